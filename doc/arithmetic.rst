@@ -1,0 +1,178 @@
+.. ===========================================================================
+.. arithmetic.rst : fixed-point formats, rounding and shared operations
+.. ===========================================================================
+
+=========================
+Thyme-MMSE arithmetic
+=========================
+
+1 Detector
+==========
+
+For each segment the block forms T = H^H H and A = T + N0 Cx^-1, factors A =
+L D L^H with Algorithm 1 of the document "Efficient VLSI Architectures for
+Matrix Inversion in Soft-Input Soft-Output MMSE MIMO Detectors" (section
+III), and solves z = A^-1 (H^H y - T mu) for every RE by forward and back
+substitution. Each layer's output is corrected for bias as x_k = mu_k + z_k
+/ beta_k with beta_k = (A^-1 T)_kk, and max-log demapped with the
+post-equalization SINR of x_k. On the first pass mu = 0 and Cx = I. On the
+feedback pass mu and Cx come from the prior LLRs.
+
+Every value is a two's complement or unsigned integer with an implied binary
+point. The bit-accurate model in ``dv/model`` fixes every operation and the
+RTL matches it bit for bit. This chapter gives the formats and the
+operations shared between units. The unit chapters give the rest, one
+section each:
+
+* ``unit_mfg.rst``, array A (schedule only, its arithmetic is here);
+* ``unit_ldl.rst``, the LDL unit, including the pivot threshold, the
+  guards and the parameter set values;
+* ``unit_sub.rst``, array B (schedule only, its arithmetic is here);
+* ``unit_dmp.rst``, the demapper;
+* ``unit_map.rst``, the soft-symbol mapper.
+
+2 Notation
+==========
+
+sI.F is a signed value of 1 + I + F bits with F fraction bits, and uI.F an
+unsigned value of I + F bits. The operations on integers are:
+
+* rnd(v, n) = floor((v + 2^(n-1)) / 2^n) for n > 0, and v for n = 0, which
+  rounds half up;
+* shl(v, n) = v 2^n for n >= 0, and rnd(v, -n) for n < 0;
+* sat_w(v) limits v to -2^(w-1) to 2^(w-1) - 1, and usat_w(v) to 0 to
+  2^w - 1;
+* msb(v) for v > 0 is floor(log2 v).
+
+A complex product is exact. Three real multiplies and five adds give the
+same integer as four multiplies and two adds, so the model uses either.
+
+3 Formats
+=========
+
+The formats that cross a unit boundary or reach memory are listed in the
+table below.
+
+.. table:: Formats
+
+   ==================  ===========  =======================================================
+   Quantity            Format       Notes
+   ==================  ===========  =======================================================
+   y, H                s15.0        per component
+   N0                  u16 x 2^e    mantissa u16.0, exponent 0 to 31, in y LSB squared
+   T (exact)           s36.0        per component
+   H^H y (exact)       s36.0
+   block exponent s    u6           0 to 46
+   T~, to LDL          s1.22        24 bits, T 2^-s
+   N0~, to LDL         u1.22        24 bits, N0 2^-s
+   H^H y~ (b~)         s3.12        16 bits, to the ring and the store
+   sigma^2             u2.14        16 bits, floored segment variance
+   L, to array B       s5.12        18 bits
+   dm, to array B      u0.18        D^-1 mantissa, common task exponent
+   gm, to array B      u0.18        bias mantissa
+   sh, to array B      u6           bias shift
+   T, to array B       s1.16        18 bits
+   array B data        s3.14        18 bits
+   x, mu               s2.13        16 bits
+   SINR                u1.15, s8    mantissa m in [2^15, 2^16) or 0, exponent e,
+                                    SINR = m 2^(e-15)
+   SINR in dB          s7.8         16 bits
+   LLR                 s5.2         8 bits, saturated to -127 to 127
+   ==================  ===========  =======================================================
+
+4 Array A
+=========
+
+4.1 Gram matrix and block exponent
+----------------------------------
+
+T_ij = sum over n of conj(H_ni) H_nj, exact, for the upper triangle i <= j <
+NL. The block exponent comes from the larger of N0 and the largest diagonal
+entry of T:
+
+* g = max(max over k of T_kk, N0), with N0 = mantissa 2^exponent exact;
+* s = msb(g) for g > 0, and s = 0 for g = 0.
+
+Both terms come from the channel record alone, so the feedback pass derives
+the same exponent as the first pass. Taking N0 into g keeps N0 inside its
+format in a faded segment, where T is small and N0 is not.
+
+4.2 Normalization
+-----------------
+
+T~_ij = sat_24(shl(T_ij, 22 - s)) per component, and N0~ =
+usat_24(shl(N0, 22 - s)). By construction every T~ component and N0~ is
+below 2 in magnitude. The saturation guards the rounding carry alone.
+
+4.3 Matched filter
+------------------
+
+b_k = sum over n of conj(H_nk) y_n, exact, and b~_k = sat_16(shl(b_k, 12 -
+s)) per component. Each component that saturates adds one to the task's
+H^H y saturation count. Layers at or above NL are zero. The common scale
+2^-s of T~, N0~ and b~ cancels in z and beta, so nothing is scaled back.
+
+5 Array B
+=========
+
+Array B computes, for every RE of a task and every layer k < NL, with the
+parameter set of the task (section 7):
+
+1. c_k = shl(b~_k, 2) on the first pass. On the feedback pass, c_k =
+   sat_18(rnd(shl(b~_k, 17) - sum over j < NL of T_kj mu_j, 15)), where
+   T_kj is the set's entry for k <= j and its conjugate for k > j.
+2. Forward substitution: w_0 = c_0, and w_i = sat_18(rnd(shl(c_i, 12) - sum
+   over j < i of L_ij w_j, 12)).
+3. Scaling: v_j = sat_18(rnd(dm_j w_j, 18)) per component.
+4. Back substitution: z_(NL-1) = v_(NL-1), and z_i = sat_18(rnd(shl(v_i, 12)
+   - sum over j > i of conj(L_ji) z_j, 12)).
+5. Bias correction: x_k = sat_16(mu_k + rnd(gm_k z_k, sh_k)) per component,
+   with mu = 0 on the first pass.
+
+Each sum is formed exactly and rounded once. The output of layers at or
+above NL is zero.
+
+6 Reciprocal
+============
+
+``thm_recip`` takes a positive integer X and returns a mantissa r and the
+exponent e = msb(X), with 1 / X close to r 2^(-18-e):
+
+1. Normalize: M = X shifted so that its leading one is bit 17, truncating
+   the bits shifted out (M in [2^17, 2^18), u1.17).
+2. Table: i = bits 16 to 11 of M, and C = round(2^18 / (1 + (i + 0.5) /
+   64)), a u0.18 value from a table of 64 entries.
+3. Newton-Raphson: P = M C, E = rnd(2^36 - P, 17), and r = usat_18(rnd(C E,
+   18)).
+
+X = 0 is never passed; the caller's guard comes first. The table is
+generated by ``scripts/gen_recip_table.py`` and committed with it.
+
+7 Parameter set
+===============
+
+A parameter set holds 80 words of 36 bits, written by the LDL unit into
+array B. The words are listed in the table below. The values are fixed by
+the LDL chapter.
+
+.. table:: Parameter set words
+
+   =========  ===============================================================
+   Address    Contents
+   =========  ===============================================================
+   0 to 27    L_ij for i > j at i (i - 1) / 2 + j: [17:0] in-phase, [35:18]
+              quadrature, s5.12
+   28 to 35   dm_j at 28 + j: [17:0] u0.18
+   36 to 43   bias of layer k at 36 + k: [17:0] gm_k u0.18, [23:18] sh_k
+   44 to 79   T_ij for i <= j, row-major over the upper triangle of an 8 by 8
+              matrix: [17:0] in-phase, [35:18] quadrature, s1.16
+   =========  ===============================================================
+
+Words of layers at or above NL are written as zero.
+
+8 LLR
+=====
+
+An LLR is ln(P(b = 0) / P(b = 1)) in units of 1/4, so the integer written is
+4 lambda, rounded and saturated to -127 to 127 as the demapper chapter
+states. Priors use the same format.

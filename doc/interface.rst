@@ -1,0 +1,467 @@
+.. ===========================================================================
+.. interface.rst : ports, registers, memory formats and ordering rules
+.. ===========================================================================
+
+==========================
+Thyme-MMSE interface
+==========================
+
+1 Overview
+==========
+
+Thyme-MMSE is a soft-input soft-output MMSE MIMO detector for an NR uplink
+of 16 receive streams and up to 8 layers. Software places job descriptors in
+two job rings in system memory and rings a doorbell. The block reads the
+descriptor, the samples and the channel estimates through its AXI4 manager
+port, writes LLRs, statistics records and one completion entry per job, and
+raises its interrupt. This chapter specifies everything that can be seen at
+the ports, fully enough to verify the block from it.
+
+The block has one clock domain (``clk``, 393.216 MHz) and one synchronous,
+active-low reset (``rst_n``).
+
+2 Ports
+=======
+
+The ports of ``thm_top`` are listed in the table below. Every AXI signal not
+listed is absent and takes its default value at the interconnect.
+
+.. table:: Ports of thm_top
+
+   ======================  =====  ======  ===============================================
+   Signal                  Dir    Width   Description
+   ======================  =====  ======  ===============================================
+   ``clk``                 in     1       clock
+   ``rst_n``               in     1       synchronous reset, active low, ARESETn of both AXI ports
+   ``s_axil_awaddr``       in     12      register write address
+   ``s_axil_awprot``       in     3       ignored
+   ``s_axil_awvalid``      in     1
+   ``s_axil_awready``      out    1
+   ``s_axil_wdata``        in     32
+   ``s_axil_wstrb``        in     4       byte lanes, see section 4.1
+   ``s_axil_wvalid``       in     1
+   ``s_axil_wready``       out    1
+   ``s_axil_bresp``        out    2       always OKAY
+   ``s_axil_bvalid``       out    1
+   ``s_axil_bready``       in     1
+   ``s_axil_araddr``       in     12
+   ``s_axil_arprot``       in     3       ignored
+   ``s_axil_arvalid``      in     1
+   ``s_axil_arready``      out    1
+   ``s_axil_rdata``        out    32
+   ``s_axil_rresp``        out    2       always OKAY
+   ``s_axil_rvalid``       out    1
+   ``s_axil_rready``       in     1
+   ``m_axi_awid``          out    5       always 0
+   ``m_axi_awaddr``        out    40
+   ``m_axi_awlen``         out    8       0 to 15
+   ``m_axi_awsize``        out    3       always 6 (64 bytes)
+   ``m_axi_awburst``       out    2       always INCR
+   ``m_axi_awcache``       out    4       always 0011
+   ``m_axi_awprot``        out    3       always 000
+   ``m_axi_awvalid``       out    1
+   ``m_axi_awready``       in     1
+   ``m_axi_wdata``         out    512
+   ``m_axi_wstrb``         out    64
+   ``m_axi_wlast``         out    1
+   ``m_axi_wvalid``        out    1
+   ``m_axi_wready``        in     1
+   ``m_axi_bid``           in     5       ignored
+   ``m_axi_bresp``         in     2
+   ``m_axi_bvalid``        in     1
+   ``m_axi_bready``        out    1
+   ``m_axi_arid``          out    5       index of the outstanding-read table
+   ``m_axi_araddr``        out    40
+   ``m_axi_arlen``         out    8       0 to 15
+   ``m_axi_arsize``        out    3       always 6
+   ``m_axi_arburst``       out    2       always INCR
+   ``m_axi_arcache``       out    4       always 0011
+   ``m_axi_arprot``        out    3       always 000
+   ``m_axi_arvalid``       out    1
+   ``m_axi_arready``       in     1
+   ``m_axi_rid``           in     5
+   ``m_axi_rdata``         in     512
+   ``m_axi_rresp``         in     2
+   ``m_axi_rlast``         in     1
+   ``m_axi_rvalid``        in     1
+   ``m_axi_rready``        out    1
+   ``irq``                 out    1       level, active high
+   ======================  =====  ======  ===============================================
+
+2.1 Memory port rules
+---------------------
+
+Every read and write is an INCR burst of full 64-byte beats (AxSIZE = 6) of
+1 to 16 beats that does not cross a 4 KB boundary. Read responses may return
+in any order across IDs and may interleave beats of different IDs. The block
+issues at most 32 reads at once, each with its own ARID. Every write uses
+AWID 0, so write responses return in order. A write's W beats follow its AW
+in order, and the block never presents W data before the AW of that burst.
+Write strobes are all ones except on the first and last beat of an LLR run
+and on statistics records.
+
+3 Reset
+=======
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low, every
+register and every control state takes its reset value, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and
+``m_axi_rready`` are low, and no port accepts a transfer. In the first cycle
+after ``rst_n`` rises, the register port accepts an access, and a doorbell
+written then is acted on.
+
+``rst_n`` is the ARESETn of both AXI interfaces, so the interconnect and the
+memory side are reset with the block. A transaction outstanding when reset is
+asserted is abandoned on both sides and no late response belongs to the block
+after reset. Memory contents are kept. Job rings, completion ring and all
+counters restart from their reset values, so software must program the rings
+again after a reset.
+
+4 Registers
+===========
+
+The register file occupies 4 KB of the AXI4-Lite space. Every register is 32
+bits wide. A read of an address that is not listed returns zero, and a write
+to it has no effect. Both responses are OKAY.
+
+4.1 Access rules
+----------------
+
+A write takes effect only on the bytes whose strobe is set. Reads have no
+side effects, except the low half of a 64-bit counter, whose read copies the
+high half into a holding register that the next read of the high half
+returns. Write and read addresses are served in the order the block accepts
+them. When a write and a read are accepted in the same cycle, the write takes
+effect first.
+
+4.2 Register map
+----------------
+
+The register map is given in the table below. RW registers read back what was
+written. RO registers ignore writes. W1C bits clear where a one is written.
+
+.. table:: Register map
+
+   ========  ===============  ======  =========  ==================================================
+   Offset    Name             Access  Reset      Fields
+   ========  ===============  ======  =========  ==================================================
+   0x000     ``ID``           RO      0x544D0100  block identification and version
+   0x004     ``CTRL``         RW      0           [0] ENABLE, [1] PERF_EN, [2] PERF_CLEAR (reads 0)
+   0x008     ``STATUS``       RO      0           [0] BUSY, [1] RING0_ACTIVE, [2] RING1_ACTIVE, [3] CPL_HOLD
+   0x00C     ``ERR``          W1C     0           [0] CPL_WRITE, [1] DOORBELL, [2] CONFIG
+   0x010     ``IRQ_STATUS``   W1C     0           [0] CPL, [1] ERR
+   0x014     ``IRQ_ENABLE``   RW      0           [0] CPL, [1] ERR
+   0x018     ``IRQ_COUNT``    RW      1           [15:0] coalescing threshold
+   0x01C     ``IRQ_TIMER``    RW      0           [23:0] coalescing timeout in cycles, 0 disables
+   0x040     ``R0_BASE_LO``   RW      0           [31:7] ring 0 base address bits 31:7
+   0x044     ``R0_BASE_HI``   RW      0           [7:0] ring 0 base address bits 39:32
+   0x048     ``R0_SIZE``      RW      0           [15:0] entries, 0 disables the ring
+   0x04C     ``R0_HEAD``      RO      0           [15:0] next descriptor the block reads
+   0x050     ``R0_TAIL``      RW      0           [15:0] doorbell, one past the last valid descriptor
+   0x054     ``R0_ABORT``     RW      0           [0] write 1 to abort, reads 1 until the abort is done
+   0x060     ``R1_*``                             ring 1, same layout at 0x060 to 0x074
+   0x080     ``C_BASE_LO``    RW      0           [31:6] completion ring base bits 31:6
+   0x084     ``C_BASE_HI``    RW      0           [7:0] completion ring base bits 39:32
+   0x088     ``C_SIZE``       RW      0           [15:0] entries
+   0x08C     ``C_TAIL``       RO      0           [15:0] next entry the block writes
+   0x090     ``C_HEAD``       RW      0           [15:0] next entry software reads
+   0x100     ``CYCLES_LO``    RO      0           cycles while PERF_EN, bits 31:0
+   0x104     ``CYCLES_HI``    RO      0           bits 63:32 (holding register)
+   0x108     ``ABUSY_LO``     RO      0           busy lane-cycles of array A
+   0x10C     ``ABUSY_HI``     RO      0
+   0x110     ``BBUSY_LO``     RO      0           busy lane-cycles of array B
+   0x114     ``BBUSY_HI``     RO      0
+   0x118     ``MBUSY_LO``     RO      0           busy multiplier-cycles of every unit
+   0x11C     ``MBUSY_HI``     RO      0
+   0x120     ``TASKS``        RO      0           tasks retired
+   0x124     ``IDBUSY_LO``    RO      0           outstanding-read IDs in use, summed per cycle
+   0x128     ``IDBUSY_HI``    RO      0
+   0x12C     ``MULTS``        RO      const       number of real multipliers counted in MBUSY
+   ========  ===============  ======  =========  ==================================================
+
+4.3 Job rings
+-------------
+
+A job ring is a circular array of ``SIZE`` descriptors of 128 bytes at
+``BASE``, which must be 128-byte aligned. Software writes descriptors at
+``TAIL`` and then writes the new ``TAIL``. The block reads descriptors at
+``HEAD`` while ``HEAD`` differs from ``TAIL``, ``CTRL.ENABLE`` is set and the
+ring has a free job context. Each ring has two job contexts, so two jobs of a
+ring can be in the pipeline at once. ``HEAD`` advances by one, wrapping to 0
+at ``SIZE``, when the descriptor's read data has been received, so software
+may then reuse the slot. The ring is full for software when ``TAIL + 1``
+equals ``HEAD`` modulo ``SIZE``.
+
+A ring is active from the first doorbell that leaves ``HEAD`` and ``TAIL``
+different until ``HEAD`` equals ``TAIL`` and all of its jobs have their
+completion entries written.
+
+4.4 Completion ring
+-------------------
+
+The completion ring is a circular array of ``C_SIZE`` entries of 64 bytes at
+``C_BASE``, which must be 64-byte aligned. The block writes one entry per job
+at ``C_TAIL`` and advances ``C_TAIL`` when the entry's write response is
+OKAY. Software reads entries at ``C_HEAD`` and writes the new ``C_HEAD``. The
+ring is full for the block when ``C_TAIL + 1`` equals ``C_HEAD`` modulo
+``C_SIZE``. A full ring stalls retirement, and the pipeline backs up behind
+it. The number of unacknowledged completions is ``C_TAIL - C_HEAD`` modulo
+``C_SIZE``.
+
+Entries of one job ring are written in that ring's descriptor order. Entries
+of the two rings interleave in the completion ring in the order their jobs
+complete.
+
+A completion write answered with any response other than OKAY sets
+``ERR.CPL_WRITE`` and ``STATUS.CPL_HOLD``. ``C_TAIL`` does not advance, and
+no further completion entry is written until software clears
+``ERR.CPL_WRITE``. The same entry is then written again at the same
+``C_TAIL``. A completion write carries no job context, so its failure never
+marks a job.
+
+4.5 Interrupt
+-------------
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
+set. ``IRQ_STATUS.ERR`` is set while any bit of ``ERR`` is set, and a
+write of one to it has no effect while that holds.
+
+``IRQ_STATUS.CPL`` is set when the number of unacknowledged completions
+reaches ``IRQ_COUNT`` (a value of 0 acts as 1), or when the coalescing timer
+expires with at least one unacknowledged completion. The timer counts cycles
+while the number of unacknowledged completions is not zero. It restarts from
+zero when that number leaves zero and on every write to ``C_HEAD``, and it
+expires when it reaches ``IRQ_TIMER``. A write of one to ``IRQ_STATUS.CPL``
+clears it, and it is set again in a later cycle only by a new completion
+reaching the threshold or by a new timer expiry.
+
+4.6 Abort
+---------
+
+A write of one to ``Rn_ABORT`` aborts ring n. The block captures ``Rn_TAIL``
+at that write and stops issuing the ring's tasks. Tasks already issued run to
+completion, so their writes stay inside their buffers, and the ring's reads
+drain. The ring's active jobs then complete with status ABORTED and the
+number of tasks that completed. The descriptors from ``HEAD`` up to the
+captured tail complete with status ABORTED and a task count of zero without
+being read, and ``HEAD`` advances over them. ``Rn_ABORT`` reads one until the
+last of these completion entries has been written. Descriptors written
+beyond the captured tail then run normally. The other ring is not affected.
+
+4.7 Performance counters
+------------------------
+
+The counters count while ``CTRL.PERF_EN`` is set, and a write of one to
+``CTRL.PERF_CLEAR`` zeroes them. ``MBUSY`` adds, each cycle, the number of
+real multipliers of the whole block that did useful work in that cycle.
+``MULTS`` gives the number of real multipliers that it counts. Combined
+multiplier utilization is ``MBUSY / (MULTS x CYCLES)``. ``ABUSY`` and
+``BBUSY`` add the number of busy complex MAC lanes of each array, so lane
+utilization is ``ABUSY / (32 x CYCLES)``.
+
+4.8 Accesses that meet
+----------------------
+
+The outcome of every access that can meet another on one register or
+resource is listed in the table below.
+
+.. table:: Outcome of meeting accesses
+
+   ===============================================  ================================================================
+   Case                                             Outcome
+   ===============================================  ================================================================
+   ``Rn_TAIL`` written with a value not below       ignored, ``ERR.DOORBELL`` set
+   ``Rn_SIZE``
+   ``Rn_BASE_*`` or ``Rn_SIZE`` written while the   ignored, ``ERR.CONFIG`` set
+   ring is active or its abort is in progress
+   ``Rn_SIZE`` written while the ring is idle       ``Rn_HEAD`` and ``Rn_TAIL`` reset to 0
+   ``C_BASE_*`` or ``C_SIZE`` written while either  ignored, ``ERR.CONFIG`` set
+   ring is active
+   ``C_SIZE`` written while both rings are idle     ``C_HEAD`` and ``C_TAIL`` reset to 0
+   ``C_HEAD`` written in the cycle ``C_TAIL``       both take effect. The full and threshold tests of that cycle use
+   advances                                         the old ``C_HEAD``
+   ``C_HEAD`` written with a value not below        ignored, ``ERR.CONFIG`` set
+   ``C_SIZE``
+   doorbell during an abort of the same ring        ``Rn_TAIL`` updated. Descriptors beyond the captured tail wait
+                                                    for the abort to finish and then run normally
+   ``Rn_ABORT`` written while the ring is idle      no effect
+   ``Rn_ABORT`` written during that ring's abort    no effect
+   ``CTRL.ENABLE`` cleared while jobs run           no new descriptor is read. Issued jobs run to completion
+   ``ERR.CPL_WRITE`` cleared while the entry write  not possible, the bit is set only after the response
+   is outstanding
+   ``IRQ_STATUS.CPL`` cleared in the cycle it is    the set wins
+   set again
+   reset in the middle of any of the above          section 3
+   ===============================================  ================================================================
+
+5 Descriptor
+============
+
+A descriptor is 128 bytes, read as two beats. Its 32-bit words are little
+endian and laid out as in the table below.
+
+.. table:: Descriptor words
+
+   =======  ======================================================================
+   Word     Fields
+   =======  ======================================================================
+   0        [31:0] TAG, copied to the completion entry
+   1        [0] PASS (0 first pass, 1 feedback), [7:4] NL (1 to 8), [10:8]
+            NRANGES minus one (0 to 7), [31:16] VAR_FLOOR, the variance
+            floor as u2.14
+   2        [15:0] QM codes, 2 bits per layer, layer l at [2l+1:2l]: 0 QPSK,
+            1 16-QAM, 2 64-QAM, 3 256-QAM. Codes of layers at or above NL are
+            ignored
+   3        [13:0] DMRS symbol mask, [19:16] first symbol of the window,
+            [23:20] last symbol of the window
+   4 to 11  PRB range r: [8:0] first PRB, [24:16] last PRB (inclusive).
+            Ranges at or above NRANGES are ignored
+   12 to 29 six buffers of three words each, in the order Y, CHAN, MF, PRIOR,
+            LLR, STAT: base bits 31:0, base bits 39:32 in [7:0], size in bytes
+   30, 31   reserved, ignored
+   =======  ======================================================================
+
+5.1 Descriptor checks
+---------------------
+
+The block checks every descriptor before it issues any task of the job. A
+descriptor fails when any of these holds:
+
+* NL is 0 or above 8;
+* a PRB range has its last PRB below its first, or its last PRB above 272;
+* a PRB range starts at or below the last PRB of the range before it;
+* the window's last symbol is below its first or above 13;
+* the DMRS mask is zero, has more than four runs of consecutive ones, or
+  leaves no data symbol in the window;
+* the window holds more than 12 data symbols;
+* a buffer base used by the pass is not 64-byte aligned;
+* a buffer used by the pass is smaller than the job needs (section 6);
+* the pass is feedback and VAR_FLOOR is zero.
+
+A failed job completes with status DESC_ERR and makes no memory access other
+than its descriptor read and its completion write. The first pass uses Y,
+CHAN, MF, LLR and STAT. The feedback pass uses CHAN, MF, PRIOR, LLR and STAT.
+
+6 Data in memory
+================
+
+Every multi-byte field is little endian. One complex value is 32 bits with
+the in-phase part in bits 15:0 and the quadrature part in bits 31:16, each a
+signed integer.
+
+6.1 Occasions, segments and tasks
+---------------------------------
+
+A run of consecutive ones in the DMRS mask is one occasion, numbered from 0
+in symbol order over symbols 0 to 13. Every non-DMRS symbol of the slot is
+served by the nearest occasion, measured from the occasion's nearest DMRS
+symbol. A tie goes to the earlier occasion. This assignment depends on the
+mask alone, never on the window. The rank of a data symbol is its index among
+the non-DMRS symbols of the slot that its occasion serves, counted from 0 in
+symbol order.
+
+The data symbols of a job are the non-DMRS symbols in its window. A segment
+is one PRB of one occasion. A task is the part of a segment inside the
+window: the PRB's 12 subcarriers on each of the job's data symbols that the
+occasion serves. A task's REs are ordered by symbol, then subcarrier. Tasks
+are issued occasion-major, then by PRB range in descriptor order, then by
+PRB. An occasion that serves no data symbol of the window has no tasks.
+
+6.2 Buffers
+-----------
+
+The table below gives each buffer's layout and the size that the checks of
+section 5.1 require. In it, o is the occasion, r the PRB, s the symbol, k the
+subcarrier (0 to 3,275), q the rank and NT the job's task count.
+
+.. table:: Buffer layouts
+
+   ==========  ============================================================  ==================================
+   Buffer      Layout                                                        Size required
+   ==========  ============================================================  ==================================
+   Y           RE (s, k) at base + (3276 s + k) x 64. Stream n at bytes      one past the last RE read
+               4n to 4n + 3
+   CHAN        segment (o, r) at base + (273 o + r) x 576. Bytes 0 to 3:    one past the last byte read
+               N0 mantissa in [15:0] and exponent in [20:16]. Column l of
+               H at base + 64 (l + 1), stream n at bytes 4n to 4n + 3. Only
+               the first 64 (NL + 1) bytes are read
+   MF          segment (o, r) at base + (273 o + r) x 4992, RE of rank q     one past the last byte written or read
+               and subcarrier c (0 to 11) at + (12 q + c) x 32, layer l
+               at bytes 4l to 4l + 3 of it. Layers at or above NL are
+               written as zero
+   PRIOR       same layout as the job's own LLR buffer                       the job's LLR byte count
+   LLR         per task in issue order, per RE in order, per layer in        the job's LLR byte count
+               index order, Qm bytes of that layer, no padding
+   STAT        one 32-byte record per task in issue order                    32 NT
+   ==========  ============================================================  ==================================
+
+N0 is the noise variance per receive stream in units of the square of the
+sample LSB, mantissa times two to the exponent. H and y share one scale, so
+y = H x + n with unit-energy symbols x.
+
+The Gray mapping of bits to the in-phase and quadrature levels of each
+modulation is that of 3GPP TS 38.211, section 5.1. Within a layer's Qm bytes
+the LLR of bit b(i) is byte i. An LLR is 8-bit two's complement with an LSB
+of 1/4, positive for bit 0, saturated to -127 to +127. The value -128 is
+never written.
+
+6.3 Statistics record
+---------------------
+
+Each task writes one 32-byte record, laid out as in the table below.
+
+.. table:: Statistics record words
+
+   ======  ===================================================================
+   Word    Fields
+   ======  ===================================================================
+   0       [8:0] PRB, [10:9] occasion, [11] FLAGGED, [12] READ_ERR, [23:16]
+           RE count, [29:24] block exponent
+   1       [15:0] LLR saturations, [31:16] H^H y saturations
+   2 to 5  SINR of layer l in dB as s7.8 in the 16 bits at byte 2l from word
+           2. Zero for layers at or above NL and for a flagged segment
+   6, 7    zero
+   ======  ===================================================================
+
+6.4 Completion entry
+--------------------
+
+Each job writes one 64-byte entry, laid out as in the table below.
+
+.. table:: Completion entry words
+
+   =======  ==================================================================
+   Word     Fields
+   =======  ==================================================================
+   0        [31:0] TAG
+   1        [15:0] descriptor index, [16] ring, [26:24] STATUS
+   2        [15:0] tasks completed, [31:16] flagged segments
+   3        [31:0] LLR saturations
+   4        [31:0] H^H y saturations
+   5 to 8   mean SINR of layer l over the job's unflagged segments in dB as
+            s7.8, 16 bits at byte 2l from word 5
+   9 to 15  zero
+   =======  ==================================================================
+
+STATUS is 0 DONE, 1 ABORTED, 2 DESC_ERR, 3 FETCH_ERR (descriptor read
+failed), 4 READ_ERR, 5 WRITE_ERR. When several apply, the lowest code above
+DONE wins, except that ABORTED wins over READ_ERR and WRITE_ERR.
+
+7 Errors
+========
+
+A read response other than OKAY replaces the beat's data with zero. The task
+that used the beat writes its LLRs as computed from the zeroed data, sets
+READ_ERR in its statistics record, and its job completes with READ_ERR. A
+write response other than OKAY marks the job of the burst with WRITE_ERR. A
+job that sees an error issues no further tasks, its issued tasks drain, and
+it completes with the error status and the number of tasks that completed.
+
+Every write address is checked against its job's buffer before issue. A
+write that would leave its buffer is dropped and its job completes with
+WRITE_ERR. The checks of section 5.1 make this impossible for a well-formed
+descriptor, so the drop is a last guard.
+
+A failed descriptor read completes the job with FETCH_ERR and a task count of
+zero.

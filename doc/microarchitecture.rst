@@ -1,0 +1,356 @@
+.. ===========================================================================
+.. microarchitecture.rst : units, pipeline and the interfaces between units
+.. ===========================================================================
+
+==============================
+Thyme-MMSE microarchitecture
+==============================
+
+1 Pipeline
+==========
+
+The block is one in-order pipeline of coarse-grained stages. The sequencer
+splits each job into segment tasks and sends one task token per task through
+every stage in issue order. Each stage boundary is a valid/ready handshake on
+the token, and the task's data moves beside it on streams of its own. Every
+task passes every unit exactly once, including tasks of a job that has seen
+an error, so that counts and buffers stay aligned.
+
+The units and their top modules are listed in the table below.
+
+.. table:: Units
+
+   =============================  ===============  ==========================================================
+   Unit                           Top module       Function
+   =============================  ===============  ==========================================================
+   Registers and rings            ``thm_regs``     AXI4-Lite registers, ring pointers, interrupt, counters
+   DMA                            ``thm_dma``      AXI4 manager, six read streams, four write sources
+   Task sequencer                 ``thm_seq``      descriptor fetch and checks, task split, fetch commands,
+                                                   in-order retire, completion entries, abort
+   Soft-symbol mapper             ``thm_map``      prescan variances, mean symbols for Solve
+   Matched-filter and Gram array  ``thm_mfg``      array A: T, block exponent, H^H y
+   LDL unit                       ``thm_ldl``      A, LDL, diagonal of A^-1, bias and SINR terms
+   Substitution array             ``thm_sub``      array B: T mu, substitutions, bias correction
+   Max-log demapper               ``thm_dmp``      LLRs, extrinsic subtraction, saturation
+   Segment buffers                ``thm_segbuf``   H^H y ring between array A and array B
+   Statistics and packer          ``thm_pack``     LLR beats, statistics records, job sums
+   =============================  ===============  ==========================================================
+
+The token path is ``thm_seq``, ``thm_map``, ``thm_mfg``, ``thm_ldl``,
+``thm_sub``, ``thm_dmp``, ``thm_pack`` and back to ``thm_seq``.
+
+1.1 Stages of one task
+----------------------
+
+Fetch (``thm_seq``) pushes the task's read commands into the DMA's command
+queues and passes the token on. It never waits for read data.
+
+Prescan (``thm_map``) forwards a first-pass token at once. For a feedback
+token it reads the task's first priors stream, forms the per-layer segment
+variance, sends it to the LDL unit and then forwards the token. Prescan may
+run as far ahead of Solve as its token and variance queues allow, at least
+six tasks.
+
+Gram (``thm_mfg``) reads the channel record, forms T, the block exponent and
+the normalized T and N0, and sends them to the LDL unit. Filter
+(``thm_mfg``) then forms H^H y for every RE of a first-pass task, writes it
+to the segment buffer and to the matched-filter store. A feedback task has no
+Filter. Array A runs Gram and Filter of consecutive tasks back to back.
+
+Factor (``thm_ldl``) forms and factors A, writes one of three parameter sets
+in array B and passes the Solve token, which carries the per-layer SINR
+terms, the flag and the set index.
+
+Solve (``thm_sub``) reads H^H y from the segment buffer (first pass) or from
+the DMA's matched-filter stream (feedback), and mu from the mapper
+(feedback), and produces x per RE. It releases the parameter set after the
+task's last lane operation.
+
+Demap (``thm_dmp``) turns x into LLRs with the token's SINR terms, reading
+the second priors stream on feedback tasks.
+
+Pack (``thm_pack``) writes the LLR bytes and the statistics record, keeps the
+job sums and reports each retired task to the sequencer after all of the
+task's write beats have been accepted by the DMA.
+
+Retire (``thm_seq``) completes a job when its last task has retired and the
+DMA reports no write of its context queued or outstanding.
+
+1.2 Segment buffer
+------------------
+
+The segment buffer carries H^H y of first-pass tasks from Filter to Solve. It
+is a FIFO of 288 entries of 256 bits built from two single-port banks
+selected by entry parity, so it double-buffers a 144-RE task and holds four
+72-RE tasks. Array A's write has priority over array B's read in a bank.
+Each side has a small FIFO that rides out the conflicts.
+
+Feedback tasks take H^H y from a receive buffer of the DMA's own, so the
+memory latency of the matched-filter read never holds ring entries. This
+keeps a feedback task's read latency off the first-pass tasks around it.
+
+2 Interfaces between units
+==========================
+
+2.1 Handshake rule
+------------------
+
+Every ``valid``/``ready`` pair follows the AXI rule. A transfer happens in a
+cycle where both are high. Once ``valid`` is high it stays high, and the
+payload stays stable, until the transfer. ``valid`` never waits for
+``ready``. A port whose name starts with ``s_`` receives the transfer and
+one starting with ``m_`` sends it. Every such pair carries a bound assertion
+of stability and, where it feeds a FIFO, of no overflow or underflow.
+
+2.2 Task token
+--------------
+
+The task token is ``THM_TK_W`` bits, with the fields of the table below
+(``rtl/thm_defs.vh`` gives the bit ranges).
+
+.. table:: Task token fields
+
+   ========  ======  ================================================================
+   Field     Bits    Meaning
+   ========  ======  ================================================================
+   CTX       2       job context, ring in the high bit
+   PASS      1       0 first pass, 1 feedback
+   FIRST     1       first task of its job
+   LAST      1       last task of its job
+   ERR       1       a channel, sample or first priors beat of the task failed
+   OCC       2       occasion
+   PRB       9       PRB
+   NL        4       layers, 1 to 8
+   NSYM      4       data symbols of the task, 1 to 12
+   NRE       8       REs, 12 NSYM
+   QM        16      modulation code per layer
+   BPR       6       LLR bytes per RE, the sum of Qm over the layers
+   SEQ       16      task index within its job
+   MFA       40      matched-filter store address of the task's first RE
+   LLRA      40      output LLR address of the task's first byte; the priors
+                     of a feedback task use the same offset in PRIOR
+   STA       40      statistics record address
+   ========  ======  ================================================================
+
+The Solve token adds the fields of the table below.
+
+.. table:: Solve token fields
+
+   ========  ======  ================================================================
+   Field     Bits    Meaning
+   ========  ======  ================================================================
+   PSET      2       parameter set in array B, 0 to 2
+   FLAG      1       segment flagged by the LDL unit
+   SINRM     8x16    SINR mantissa per layer, u1.15
+   SINRE     8x8     SINR exponent per layer, signed
+   DB        8x16    SINR in dB per layer, s7.8
+   BEXP      6       block exponent
+   ========  ======  ================================================================
+
+2.3 Vectors of one RE
+---------------------
+
+H^H y, x and mu of one RE travel as 256 bits, layer l in bits 32l + 31 to
+32l, in-phase in the low 16 bits. Layers at or above NL are zero. The
+formats are those of the arithmetic chapter.
+
+2.4 DMA read streams
+--------------------
+
+The DMA has six read streams, each with its own command queue and receive
+buffer. The sequencer fills every command queue.
+
+.. table:: Read streams
+
+   ======  ===========  ==========================  =====================================
+   Index   Stream       Reader (reader index)       Command per task
+   ======  ===========  ==========================  =====================================
+   0       DESC         ``thm_seq`` (0)             128 bytes per descriptor
+   1       CHAN         ``thm_mfg`` (1)             64 (NL + 1) bytes
+   2       Y            ``thm_mfg`` (2)             768 bytes per data symbol (first pass)
+   3       PRI1         ``thm_map`` (3)             NRE x BPR bytes (feedback)
+   4       PRI2         ``thm_map`` (4), ``thm_dmp`` (5)   NRE x BPR bytes (feedback)
+   5       HHY          ``thm_sub`` (6)             NRE x 32 bytes (feedback)
+   ======  ===========  ==========================  =====================================
+
+A command is an address, a length in bytes of 1 to 65,535 and a context. The
+stream reads the beats that cover the byte range and delivers them in order
+on its reader port with ``err`` (the beat's response was not OKAY, data zero)
+and ``last`` (the command's final beat). A reader that asked for an
+unaligned range skips the leading bytes itself. The two readers of PRI2 read
+the same beats independently, and an entry is freed when both have read it.
+
+The command ports are flattened vectors: ``s_rcmd_valid[5:0]``,
+``s_rcmd_ready[5:0]``, ``s_rcmd_addr[6*40-1:0]``, ``s_rcmd_len[6*16-1:0]``
+and ``s_rcmd_ctx[6*2-1:0]``, stream i in slice i. The reader ports are
+``m_rdat_valid[6:0]``, ``m_rdat_ready[6:0]``, ``m_rdat_data[7*512-1:0]``,
+``m_rdat_err[6:0]`` and ``m_rdat_last[6:0]``, reader j in slice j.
+
+2.5 DMA write sources
+---------------------
+
+The DMA has four write sources, each a stream of beats: ``s_wr_valid``,
+``s_wr_ready``, ``s_wr_addr`` (64-byte aligned), ``s_wr_data``,
+``s_wr_strb``, ``s_wr_last`` and ``s_wr_ctx``, flattened with source i in
+slice i. The DMA gathers consecutive beats of one source into INCR bursts of
+up to 16 beats, closing a burst at a 4 KB boundary, at an address that does
+not follow, at 16 beats, and after a beat with ``last`` set. A source sets
+``last`` on the final beat of each task's output.
+
+.. table:: Write sources
+
+   ======  ======  ===============  ========================================
+   Index   Source  Writer           Bounds
+   ======  ======  ===============  ========================================
+   0       MF      ``thm_mfg``      context's MF buffer
+   1       LLR     ``thm_pack``     context's LLR buffer
+   2       STAT    ``thm_pack``     context's STAT buffer
+   3       CPL     ``thm_seq``      completion ring
+   ======  ======  ===============  ========================================
+
+The sequencer loads the bounds of each context's three write buffers through
+``s_bnd_valid``, ``s_bnd_ctx``, ``s_bnd_buf``, ``s_bnd_lo`` and ``s_bnd_hi``
+(end, exclusive) before the job's first task is issued, and the completion
+ring bounds through ``s_cbnd_lo`` and ``s_cbnd_hi``. A beat outside its
+bounds is dropped and reported.
+
+The DMA reports to the sequencer:
+
+* ``m_ctx_wbusy[3:0]``, high while a context has beats queued or bursts
+  without a response;
+* ``m_wev_valid``, ``m_wev_ctx``, a pulse for a write response other than
+  OKAY or a dropped beat of a context;
+* ``m_rev_valid``, ``m_rev_ctx``, a pulse for a read response other than
+  OKAY for a command of a context;
+* ``m_cpl_done`` and ``m_cpl_fail``, a pulse when a completion write's
+  response is OKAY or not.
+
+2.6 Unit ports
+--------------
+
+The ports of each unit besides ``clk`` and ``rst_n`` are listed in the
+table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
+``_valid`` and ``_ready``.
+
+.. table:: Unit ports
+
+   =============  ================================================================================
+   Unit           Ports
+   =============  ================================================================================
+   thm_regs       ``s_axil_*``, ``irq``, configuration outputs ``cfg_*`` and status inputs
+                  ``st_*`` to and from ``thm_seq``, performance inputs ``perf_*``
+   thm_seq        ``cfg_*``, ``st_*``, ``m_rcmd_*`` (all six streams), ``s_desc_*`` (reader 0),
+                  ``m_bnd_*``, ``m_cbnd_*``, ``m_cw_*`` (write source 3), DMA reports
+                  ``s_ctx_wbusy``, ``s_wev_*``, ``s_rev_*``, ``s_cpl_done``, ``s_cpl_fail``,
+                  ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from ``thm_pack``
+   thm_map        ``s_tok_*``, ``m_tok_*`` to ``thm_mfg``, ``s_pri1_*`` (reader 3),
+                  ``m_var_*`` to ``thm_ldl``, ``s_pri2_*`` (reader 4), ``m_mu_*`` to ``thm_sub``,
+                  ``m_perf_mul``
+   thm_mfg        ``s_tok_*``, ``s_ch_*`` (reader 1), ``s_y_*`` (reader 2), ``m_gram_*`` to
+                  ``thm_ldl``, ``m_seg_*`` to ``thm_segbuf``, ``m_wr_*`` (write source 0),
+                  ``m_fsat_*`` to ``thm_pack``, ``m_perf_mul``, ``m_perf_lanes``
+   thm_ldl        ``s_gram_*``, ``s_var_*``, ``m_par_*`` and ``s_pfree`` with ``thm_sub``,
+                  ``m_tok_*`` (Solve token) to ``thm_sub``, ``m_perf_mul``
+   thm_sub        ``s_tok_*``, ``s_par_*``, ``m_pfree``, ``s_seg_*`` from ``thm_segbuf``,
+                  ``s_hhy_*`` (reader 6), ``s_mu_*``, ``m_tok_*`` and ``m_x_*`` to ``thm_dmp``,
+                  ``m_perf_mul``, ``m_perf_lanes``
+   thm_segbuf     ``s_wr_*``, ``m_rd_*``
+   thm_dmp        ``s_tok_*``, ``s_x_*``, ``s_pri_*`` (reader 5), ``m_tok_*`` and ``m_llr_*`` to
+                  ``thm_pack``, ``m_perf_mul``
+   thm_pack       ``s_tok_*``, ``s_llr_*``, ``s_fsat_*``, ``m_wl_*`` (write source 1), ``m_ws_*``
+                  (write source 2), ``m_ret_*`` to ``thm_seq``, ``m_perf_mul``
+   thm_dma        ``m_axi_*``, ``s_rcmd_*``, ``m_rdat_*``, ``s_wr_*``, ``s_bnd_*``, ``s_cbnd_*``,
+                  ``m_ctx_wbusy``, ``m_wev_*``, ``m_rev_*``, ``m_cpl_done``, ``m_cpl_fail``,
+                  ``m_perf_ids``
+   =============  ================================================================================
+
+The payloads of the streams between arithmetic units are given below.
+
+``m_gram`` (``thm_mfg`` to ``thm_ldl``)
+   One beat per upper-triangle entry of T, row-major (i = 0 to NL - 1, j = i
+   to NL - 1), ``data[23:0]`` the in-phase and ``data[47:24]`` the
+   quadrature part in s1.22, ``last`` on the final entry. ``tok``
+   (task token), ``n0`` (normalized N0, u1.22 in 24 bits) and ``bexp`` are
+   stable for the whole transfer. Every task has a transfer.
+
+``m_var`` (``thm_map`` to ``thm_ldl``)
+   One beat per feedback task in order, 8 x 16 bits, layer l in bits 16l + 15
+   to 16l, the floored segment variance in u2.14.
+
+``m_par`` (``thm_ldl`` to ``thm_sub``)
+   Write port ``we``, ``set[1:0]``, ``addr[6:0]``, ``data[35:0]``. The words
+   of a set are listed in the arithmetic chapter. Sets are used in the order
+   0, 1, 2, 0 and so on. ``thm_sub`` pulses ``m_pfree`` once for each set it
+   releases, in the same order, and ``thm_ldl`` writes a set only while it
+   holds a free one. All three are free after reset.
+
+``m_tok`` and ``m_x`` (``thm_sub`` to ``thm_dmp``)
+   The Solve token of a task, then its NRE vectors of x in RE order, one RE
+   per beat. The token of the next task may pass before the last x of the
+   current one.
+
+``m_mu`` (``thm_map`` to ``thm_sub``)
+   One beat per RE of feedback tasks in order, the vector of mu.
+
+``m_llr`` (``thm_dmp`` to ``thm_pack``)
+   The Solve token of a task on ``m_tok``, then the task's LLR bytes in output
+   order on ``m_llr``: ``data[255:0]`` holds ``cnt`` bytes (1 to 32) from byte
+   0, whole layer symbols only, ``last`` on the task's final beat, and
+   ``sat[15:0]`` the task's LLR saturation count with ``last``.
+
+``m_fsat`` (``thm_mfg`` to ``thm_pack``)
+   One beat per task in order, 16 bits, the task's H^H y saturation count (0
+   for a feedback task).
+
+``m_ret`` (``thm_pack`` to ``thm_seq``)
+   One beat per task in order: ``ctx``, ``last``, ``err``; with ``last`` also
+   the job sums ``tasks[15:0]``, ``flagged[15:0]``, ``llr_sat[31:0]``,
+   ``hhy_sat[31:0]`` and ``sinr[127:0]`` (mean SINR per layer, s7.8).
+
+``m_perf_mul`` and ``m_perf_lanes``
+   The number of real multipliers, and of complex MAC lanes, that did useful
+   work in the cycle.
+
+2.7 Registers and sequencer
+---------------------------
+
+``thm_regs`` holds the software-written ring registers and ``thm_seq`` the
+pointers that the block advances. The signals between them are listed in the
+table below. Ring r uses slice r of each two-ring vector.
+
+.. table:: Signals between thm_regs and thm_seq
+
+   ====================  ======  =========================================================
+   Signal                Width   Meaning
+   ====================  ======  =========================================================
+   ``cfg_enable``        1       ``CTRL.ENABLE``
+   ``cfg_rbase``         2x40    job ring base
+   ``cfg_rsize``         2x16    job ring size
+   ``cfg_rtail``         2x16    job ring tail
+   ``cfg_rreset``        2       pulse, ring size written while idle, head to 0
+   ``cfg_cbase``         40      completion ring base
+   ``cfg_csize``         16      completion ring size
+   ``cfg_chead``         16      completion ring head
+   ``cfg_creset``        1       pulse, completion size written while idle, tail to 0
+   ``cfg_abort``         2       pulse, one written to ``Rn_ABORT``
+   ``cfg_cpl_hold``      1       ``ERR.CPL_WRITE`` is set
+   ``st_rhead``          2x16    job ring head
+   ``st_ctail``          16      completion ring tail
+   ``st_ring_active``    2       ring active (interface section 4.3)
+   ``st_abort_busy``     2       abort in progress
+   ``st_busy``           1       any job in the pipeline
+   ``ev_cpl_ok``         1       pulse, completion tail advanced
+   ``ev_cpl_fail``       1       pulse, completion write failed
+   ``ev_task``           1       pulse, a task retired
+   ====================  ======  =========================================================
+
+3 Invariants
+============
+
+The block holds three invariants, each a concurrent assertion in a bound
+checker and a check of the top-level scoreboard:
+
+* every factored matrix has every d_j above the pivot threshold, or its
+  segment is flagged;
+* every issued task retires exactly once, in issue order;
+* no write leaves its job's buffer.
