@@ -242,8 +242,9 @@ table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
    thm_seq        ``cfg_*``, ``st_*``, ``m_rcmd_*`` (all six streams), ``s_desc_*`` (reader 0),
                   ``m_bnd_*``, ``m_cbnd_*``, ``m_cw_*`` (write source 3), DMA reports
                   ``s_ctx_wbusy``, ``s_wev_*``, ``s_rev_*``, ``s_cpl_done``, ``s_cpl_fail``,
-                  ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from ``thm_pack``
-   thm_map        ``s_tok_*``, ``m_tok_*`` to ``thm_mfg``, ``s_pri1_*`` (reader 3),
+                  ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from ``thm_pack``, ``m_floor``
+                  (VAR_FLOOR of the job in each context, 16 bits per context)
+   thm_map        ``s_tok_*``, ``s_floor``, ``m_tok_*`` to ``thm_mfg``, ``s_pri1_*`` (reader 3),
                   ``m_var_*`` to ``thm_ldl``, ``s_pri2_*`` (reader 4), ``m_mu_*`` to ``thm_sub``,
                   ``m_perf_mul``
    thm_mfg        ``s_tok_*``, ``s_ch_*`` (reader 1), ``s_y_*`` (reader 2), ``m_gram_*`` to

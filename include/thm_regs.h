@@ -1,0 +1,150 @@
+/* ==========================================================================
+ * thm_regs.h : Thyme-MMSE registers and memory records
+ * ========================================================================== */
+#ifndef THM_REGS_H
+#define THM_REGS_H
+
+#include <stdint.h>
+
+/* --------------------------------------------------------------------------
+ * Register offsets
+ * -------------------------------------------------------------------------- */
+#define THM_ID                 0x000u
+#define THM_CTRL               0x004u
+#define THM_STATUS             0x008u
+#define THM_ERR                0x00Cu
+#define THM_IRQ_STATUS         0x010u
+#define THM_IRQ_ENABLE         0x014u
+#define THM_IRQ_COUNT          0x018u
+#define THM_IRQ_TIMER          0x01Cu
+
+#define THM_RING(r)            (0x040u + 0x20u * (r))
+#define THM_R_BASE_LO(r)       (THM_RING(r) + 0x00u)
+#define THM_R_BASE_HI(r)       (THM_RING(r) + 0x04u)
+#define THM_R_SIZE(r)          (THM_RING(r) + 0x08u)
+#define THM_R_HEAD(r)          (THM_RING(r) + 0x0Cu)
+#define THM_R_TAIL(r)          (THM_RING(r) + 0x10u)
+#define THM_R_ABORT(r)         (THM_RING(r) + 0x14u)
+
+#define THM_C_BASE_LO          0x080u
+#define THM_C_BASE_HI          0x084u
+#define THM_C_SIZE             0x088u
+#define THM_C_TAIL             0x08Cu
+#define THM_C_HEAD             0x090u
+
+#define THM_CYCLES_LO          0x100u
+#define THM_CYCLES_HI          0x104u
+#define THM_ABUSY_LO           0x108u
+#define THM_ABUSY_HI           0x10Cu
+#define THM_BBUSY_LO           0x110u
+#define THM_BBUSY_HI           0x114u
+#define THM_MBUSY_LO           0x118u
+#define THM_MBUSY_HI           0x11Cu
+#define THM_TASKS              0x120u
+#define THM_IDBUSY_LO          0x124u
+#define THM_IDBUSY_HI          0x128u
+#define THM_MULTS              0x12Cu
+
+/* --------------------------------------------------------------------------
+ * Register fields
+ * -------------------------------------------------------------------------- */
+#define THM_ID_VALUE           0x544D0100u
+
+#define THM_CTRL_ENABLE        (1u << 0)
+#define THM_CTRL_PERF_EN       (1u << 1)
+#define THM_CTRL_PERF_CLEAR    (1u << 2)
+
+#define THM_STATUS_BUSY        (1u << 0)
+#define THM_STATUS_RING0       (1u << 1)
+#define THM_STATUS_RING1       (1u << 2)
+#define THM_STATUS_CPL_HOLD    (1u << 3)
+
+#define THM_ERR_CPL_WRITE      (1u << 0)
+#define THM_ERR_DOORBELL       (1u << 1)
+#define THM_ERR_CONFIG         (1u << 2)
+
+#define THM_IRQ_CPL            (1u << 0)
+#define THM_IRQ_ERR            (1u << 1)
+
+/* --------------------------------------------------------------------------
+ * Descriptor, 128 bytes
+ * -------------------------------------------------------------------------- */
+#define THM_PASS_FIRST         0u
+#define THM_PASS_FEEDBACK      1u
+
+#define THM_QM_QPSK            0u
+#define THM_QM_16QAM           1u
+#define THM_QM_64QAM           2u
+#define THM_QM_256QAM          3u
+
+enum thm_buffer {
+    THM_BUF_Y      = 0,
+    THM_BUF_CHAN   = 1,
+    THM_BUF_MF     = 2,
+    THM_BUF_PRIOR  = 3,
+    THM_BUF_LLR    = 4,
+    THM_BUF_STAT   = 5,
+    THM_NUM_BUFFERS
+};
+
+struct thm_buffer_ref {
+    uint32_t base_lo;
+    uint32_t base_hi;           /* bits 39:32 in [7:0] */
+    uint32_t size;              /* bytes */
+};
+
+struct thm_descriptor {
+    uint32_t tag;
+    uint32_t mode;              /* [0] pass, [7:4] NL, [10:8] ranges - 1, [31:16] variance floor u2.14 */
+    uint32_t qm;                /* 2 bits per layer */
+    uint32_t symbols;           /* [13:0] DMRS mask, [19:16] first, [23:20] last symbol */
+    uint32_t prb_range[8];      /* [8:0] first PRB, [24:16] last PRB */
+    struct thm_buffer_ref buffer[THM_NUM_BUFFERS];
+    uint32_t reserved[2];
+};
+
+#define THM_DESC_MODE(pass, nl, nranges, floor) \
+    (((uint32_t)(pass) & 1u) | (((uint32_t)(nl) & 0xFu) << 4) | \
+     ((((uint32_t)(nranges) - 1u) & 7u) << 8) | (((uint32_t)(floor) & 0xFFFFu) << 16))
+#define THM_DESC_SYMBOLS(mask, first, last) \
+    (((uint32_t)(mask) & 0x3FFFu) | (((uint32_t)(first) & 0xFu) << 16) | \
+     (((uint32_t)(last) & 0xFu) << 20))
+#define THM_DESC_RANGE(first, last) \
+    (((uint32_t)(first) & 0x1FFu) | (((uint32_t)(last) & 0x1FFu) << 16))
+
+/* --------------------------------------------------------------------------
+ * Completion entry, 64 bytes
+ * -------------------------------------------------------------------------- */
+#define THM_ST_DONE            0u
+#define THM_ST_ABORTED         1u
+#define THM_ST_DESC_ERR        2u
+#define THM_ST_FETCH_ERR       3u
+#define THM_ST_READ_ERR        4u
+#define THM_ST_WRITE_ERR       5u
+
+struct thm_completion {
+    uint32_t tag;
+    uint32_t source;            /* [15:0] descriptor index, [16] ring, [26:24] status */
+    uint32_t tasks;             /* [15:0] tasks completed, [31:16] flagged segments */
+    uint32_t llr_saturations;
+    uint32_t hhy_saturations;
+    int16_t  mean_sinr_db[8];   /* s7.8 dB */
+    uint32_t reserved[7];
+};
+
+#define THM_CPL_INDEX(e)       ((e)->source & 0xFFFFu)
+#define THM_CPL_RING(e)        (((e)->source >> 16) & 1u)
+#define THM_CPL_STATUS(e)      (((e)->source >> 24) & 7u)
+
+/* --------------------------------------------------------------------------
+ * Statistics record, 32 bytes
+ * -------------------------------------------------------------------------- */
+struct thm_statistics {
+    uint32_t segment;           /* [8:0] PRB, [10:9] occasion, [11] flagged, [12] read error,
+                                   [23:16] REs, [29:24] block exponent */
+    uint32_t saturations;       /* [15:0] LLR, [31:16] H^H y */
+    int16_t  sinr_db[8];        /* s7.8 dB */
+    uint32_t reserved[2];
+};
+
+#endif
