@@ -23,10 +23,10 @@ foreach word [split [read $fh]] {
     }
 }
 close $fh
+set_design_rules -same_polarity
 read_rtl -top $top -include rtl $sources
 read_sdc syn/thm.sdc
 set_thread_count 8
-set_design_rules -same_polarity
 synthesize -effort medium -goal speed
 
 # Reports
