@@ -50,20 +50,47 @@ module thm_cmac #(
   end
 
   // Multiply stage
-  reg signed [KW-1:0] k1_reg;
-  reg signed [KW-1:0] k2_reg;
-  reg signed [KW-1:0] k3_reg;
+  // Each product is split on its second operand into a signed high part and
+  // an unsigned low part of LOW bits, because one full multiply misses the
+  // clock at the slow corner. The post-add joins the halves.
+  localparam LOW = 9;
+  localparam HW1 = SAW - LOW;
+  localparam HW2 = SBW - LOW;
+
+  reg signed [BW+HW1-1:0] k1_hi_reg;
+  reg signed [   BW+LOW:0] k1_lo_reg;
+  reg signed [AW+HW2-1:0] k2_hi_reg;
+  reg signed [   AW+LOW:0] k2_lo_reg;
+  reg signed [SAW+HW2-1:0] k3_hi_reg;
+  reg signed [  SAW+LOW:0] k3_lo_reg;
+
+  wire signed [HW1-1:0] asum_hi = asum_reg[SAW-1:LOW];
+  wire signed [  LOW:0] asum_lo = {1'b0, asum_reg[LOW-1:0]};
+  wire signed [HW2-1:0] bdif_hi = bdif_reg[SBW-1:LOW];
+  wire signed [  LOW:0] bdif_lo = {1'b0, bdif_reg[LOW-1:0]};
+  wire signed [HW2-1:0] bsum_hi = bsum_reg[SBW-1:LOW];
+  wire signed [  LOW:0] bsum_lo = {1'b0, bsum_reg[LOW-1:0]};
 
   always @(posedge clk) begin
-    k1_reg <= br_reg * asum_reg;
-    k2_reg <= ar_reg * bdif_reg;
-    k3_reg <= ai_reg * bsum_reg;
+    k1_hi_reg <= br_reg * asum_hi;
+    k1_lo_reg <= br_reg * asum_lo;
+    k2_hi_reg <= ar_reg * bdif_hi;
+    k2_lo_reg <= ar_reg * bdif_lo;
+    k3_hi_reg <= ai_reg * bsum_hi;
+    k3_lo_reg <= ai_reg * bsum_lo;
   end
 
   // Post-add stage
+  wire signed [KW-1:0] k1 = ($signed({{(KW - BW - HW1) {k1_hi_reg[BW+HW1-1]}}, k1_hi_reg}) <<< LOW) +
+                            {{(KW - BW - LOW - 1) {k1_lo_reg[BW+LOW]}}, k1_lo_reg};
+  wire signed [KW-1:0] k2 = ($signed({{(KW - AW - HW2) {k2_hi_reg[AW+HW2-1]}}, k2_hi_reg}) <<< LOW) +
+                            {{(KW - AW - LOW - 1) {k2_lo_reg[AW+LOW]}}, k2_lo_reg};
+  wire signed [KW-1:0] k3 = ($signed({{(KW - SAW - HW2) {k3_hi_reg[SAW+HW2-1]}}, k3_hi_reg}) <<< LOW) +
+                            {{(KW - SAW - LOW - 1) {k3_lo_reg[SAW+LOW]}}, k3_lo_reg};
+
   always @(posedge clk) begin
-    m_p_re <= k1_reg - k3_reg;
-    m_p_im <= k1_reg + k2_reg;
+    m_p_re <= k1 - k3;
+    m_p_im <= k1 + k2;
   end
 
   // Valid pipe
