@@ -1,0 +1,282 @@
+.. ===========================================================================
+.. unit_mfg.rst : array A and the segment buffer
+.. ===========================================================================
+
+=====================================
+Thyme-MMSE array A and segment buffer
+=====================================
+
+1 Function
+==========
+
+``thm_mfg`` holds array A, 32 ``thm_cmac`` lanes shared by two operations.
+Gram forms the upper triangle of T = H^H H from a channel record, the block
+exponent and the normalized T~ and N0~, and sends them to the LDL unit.
+Filter forms H^H y~ for every RE of a first-pass task and sends it to the
+segment buffer and, two REs per beat, to the matched-filter store. The
+arithmetic is that of the arithmetic chapter, section 4. ``thm_segbuf``
+carries H^H y~ from Filter to Solve.
+
+2 Ports
+=======
+
+The ports of ``thm_mfg`` besides ``clk`` and ``rst_n`` are listed in the
+table below. Every stream follows the handshake rule of the
+microarchitecture chapter, section 2.1.
+
+.. table:: Ports of thm_mfg
+
+   ====================  =====  ======  ===============================================
+   Signal                Dir    Width   Description
+   ====================  =====  ======  ===============================================
+   ``s_tok_valid``       in     1       task token from ``thm_map``
+   ``s_tok_ready``       out    1
+   ``s_tok_data``        in     191     task token
+   ``s_ch_valid``        in     1       channel record beats, DMA reader 1
+   ``s_ch_ready``        out    1
+   ``s_ch_data``         in     512
+   ``s_ch_err``          in     1       read response not OKAY
+   ``s_ch_last``         in     1       final beat of a command, not used
+   ``s_y_valid``         in     1       sample beats, DMA reader 2
+   ``s_y_ready``         out    1
+   ``s_y_data``          in     512     one RE, stream n in bits 32n + 31 to 32n
+   ``s_y_err``           in     1
+   ``s_y_last``          in     1       final beat of a command, not used
+   ``m_gram_valid``      out    1       T~ entries to ``thm_ldl``
+   ``m_gram_ready``      in     1
+   ``m_gram_data``       out    48      T~_ij, in-phase in bits 23 to 0
+   ``m_gram_last``       out    1       final entry of the task
+   ``m_gram_tok``        out    191     task token, ERR updated
+   ``m_gram_n0``         out    24      N0~, u1.22
+   ``m_gram_bexp``       out    6       block exponent
+   ``m_seg_valid``       out    1       H^H y~ of one RE to ``thm_segbuf``
+   ``m_seg_ready``       in     1
+   ``m_seg_data``        out    256
+   ``m_wr_valid``        out    1       matched-filter store beats, write source 0
+   ``m_wr_ready``        in     1
+   ``m_wr_addr``         out    40      64-byte aligned
+   ``m_wr_data``         out    512     lower RE in bits 255 to 0
+   ``m_wr_strb``         out    64
+   ``m_wr_last``         out    1       final beat of the task
+   ``m_wr_ctx``          out    2       job context of the task
+   ``m_fsat_valid``      out    1       H^H y saturation count to ``thm_pack``
+   ``m_fsat_ready``      in     1
+   ``m_fsat_data``       out    16      0 for a feedback task
+   ``m_perf_mul``        out    8       real multipliers busy in the cycle
+   ``m_perf_lanes``      out    6       lanes busy in the cycle
+   ====================  =====  ======  ===============================================
+
+The token, N0~ and block exponent on ``m_gram`` are stable for the whole
+transfer of a task. ``m_gram`` and ``m_fsat`` carry exactly one transfer
+per task in task order.
+
+3 Structure
+===========
+
+3.1 Task ring and channel banks
+-------------------------------
+
+A ring of four task entries holds the token, the N0 word, the error flag,
+the block exponent, N0~ and the saturation count of every task between its
+token and its last output. Two channel banks of 8 columns by 16 streams
+(4,096 bits each, flops) hold H, and the bank is chosen by the parity of the
+task. The channel record of task k + 1 is loaded while array A runs task k.
+A bank is loaded only after array A has issued the last operation of the
+task that used it before.
+
+Three T~ banks of 36 entries, taken in turn, hold the normalized Gram
+entries until ``m_gram`` has sent them. Gram of task k starts only when the
+T~ bank of task k - 3 has been sent in full.
+
+The ERR bit of the token is set when the token arrives with it or any
+channel or sample beat of the task has ``err`` set. Because the last sample
+beat is known only at the end of Filter, the ``m_gram`` transfer of a
+first-pass task starts after Filter has taken its last sample beat. The
+``m_gram`` transfer of a feedback task starts when its entries are ready.
+
+3.2 Lanes
+---------
+
+The lanes form eight groups of four. Lane 4g + m of group g always takes
+conj(H_ng) as its first operand, with n = 4q + m for a stream quarter q
+chosen per cycle, so every lane reads a single column. Its second operand
+is H_nb for Gram, with the column b given by the schedule, or y_n for
+Filter. Each group sums its four products in two adder stages and
+accumulates over the cycles of the operation. Every sum is exact. A product
+is at most 2^31 in magnitude, so a pair sum takes 34 bits, a group sum 35
+and the sum over 16 streams 37.
+
+A group that computes the entry (i, g) with i < g forms conj(H_g) H_i, the
+conjugate of T_ig, and the combine stage negates the quadrature part. In
+the half round two groups share one entry. Group 2p takes streams 0 to 7
+and group 2p + 1 streams 8 to 15 of the entry (2p, 2p + 1), and the combine
+stage adds the first sum to the conjugate of the second.
+
+3.3 Gram schedule
+-----------------
+
+Gram runs in rounds. A full round lasts four cycles, gives each group one
+entry and covers the 16 streams in quarters (q = 0 to 3). The half round
+lasts two cycles and covers four entries with two groups each. The rounds
+run in the order of the table below, and a round none of whose entries lies
+inside the task's NL layers is skipped.
+
+.. table:: Gram rounds, entry (i, j) per group
+
+   =======  ======  ======  ======  ======  ======  ======  ======  ======  ========
+   Round    g = 0   g = 1   g = 2   g = 3   g = 4   g = 5   g = 6   g = 7   NL
+   =======  ======  ======  ======  ======  ======  ======  ======  ======  ========
+   Diag     (0,0)   (1,1)   (2,2)   (3,3)   (4,4)   (5,5)   (6,6)   (7,7)   1 to 8
+   Half     (0,1)   (0,1)   (2,3)   (2,3)   (4,5)   (4,5)   (6,7)   (6,7)   2 to 8
+   R1       (0,2)   (1,3)   (1,2)   (0,3)   (1,4)   (0,5)   (3,6)   (1,7)   3 to 8
+   R2       (0,4)   (1,5)   (2,4)   (3,5)   (3,4)   (2,5)   (5,6)   (2,7)   5 to 8
+   R3       (0,7)   (1,6)   (2,6)   (3,7)   (4,6)   (5,7)   (0,6)   (4,7)   7 to 8
+   =======  ======  ======  ======  ======  ======  ======  ======  ======  ========
+
+A lane whose entry has a column at or above NL is idle. The diagonal round
+comes first so that the block exponent is known before the first entry is
+normalized. The Gram cycle counts that follow are listed in the table below.
+
+.. table:: Gram cycles per task
+
+   ======  ===  ===  ===  ===  ===  ===  ===  ===
+   NL      1    2    3    4    5    6    7    8
+   ======  ===  ===  ===  ===  ===  ===  ===  ===
+   Cycles  4    6    10   10   14   14   18   18
+   ======  ===  ===  ===  ===  ===  ===  ===  ===
+
+3.4 Filter schedule
+-------------------
+
+Filter takes four cycles per RE. Group g computes layer g and in cycle q
+takes streams 4q to 4q + 3, so the 32 lanes do 8 layers by 4 streams per
+cycle. The sample beat is held on ``s_y`` for the four cycles and accepted
+in the fourth. Groups of layers at or above NL are idle and their outputs
+are written as zero. An RE starts only when its sample beat is valid and the
+RE buffer has room for it and for every RE still in the pipeline.
+
+3.5 Pipeline
+------------
+
+The stages from issue to output are listed in the table below, where t is
+the issue cycle of the first cycle of a four-cycle operation.
+
+.. table:: Array A pipeline
+
+   =============  ==========  =========================================================
+   Stage          Visible     Work
+   =============  ==========  =========================================================
+   Issue          t           operand selection
+   Pre-add        t + 1       ``thm_cmac``
+   Multiply       t + 2       ``thm_cmac``
+   Post-add       t + 3       ``thm_cmac``
+   Pair sum       t + 4       lanes 4g + 2k and 4g + 2k + 1
+   Group sum      t + 5       four lanes
+   Accumulate     t + 9       sum over the four cycles (t + 7 for the half round)
+   Combine        t + 10      conjugation, half-round pairs, diagonal msb
+   Exponent       t + 11      block exponent from the diagonal and N0
+   Select         t + 11      entries 2c and 2c + 1 in cycle c
+   Shift          t + 12      arithmetic shift by 22 - s or 12 - s, clamp
+   Round          t + 13      round half up, saturate
+   Write          t + 14      T~ bank, or RE word and saturation count
+   =============  ==========  =========================================================
+
+The select stage takes entries 2c and 2c + 1 in the cycle that corresponds
+to issue cycle c, so every operation leaves the combine registers before
+the next operation overwrites them. The half round writes its four sums into
+combine registers 0 to 3, which the round before it has already passed.
+Neither Gram nor Filter ever stalls inside an operation, and the block
+exponent register is written in pipeline order, so each entry is normalized
+with the exponent of its own task. An RE reaches the RE buffer 17 cycles
+after its first issue cycle.
+
+3.6 Outputs
+-----------
+
+An RE buffer of eight REs feeds ``m_seg`` and ``m_wr``, each with its own
+read pointer. An RE leaves the buffer when both have taken it. ``m_wr``
+sends the REs of a task in pairs at MFA + 64 m for pair m, with every
+strobe set. A task with an odd RE count ends with a beat whose strobes
+cover the low 32 bytes only. ``m_wr_last`` is set on the final beat of each
+task.
+
+3.7 Throughput
+--------------
+
+With every output ready, a first-pass task of NRE REs occupies array A for
+the Gram cycles of its NL plus 4 NRE cycles, which is 306 cycles for 72 REs
+at NL = 8. A feedback task occupies it for its Gram cycles. Gram of one task
+follows Filter of the one before without a gap. The unit testbench measures
+306 cycles per first-pass task of 72 REs at NL = 8, with all 32 lanes busy.
+
+The third T~ bank covers a first-pass task whose transfer waits for the end
+of its Filter, followed by one or two feedback tasks. The unit testbench
+runs repeated mixes of two first-pass tasks and one feedback task, and of
+one first-pass task and two feedback tasks, without an idle cycle of array
+A. Array A waits only where the LDL unit holds ``m_gram``.
+
+``m_perf_lanes`` is the number of lanes whose product leaves the post-add
+stage of ``thm_cmac`` in the cycle, and ``m_perf_mul`` is three times that,
+both registered. Idle lanes of entries or layers at or above NL are not
+counted.
+
+4 Segment buffer
+================
+
+``thm_segbuf`` is a FIFO of 288 entries of 256 bits in two single-port
+banks of 144 entries (``thm_ram_sp``). Entry e is in bank e mod 2 at
+address e / 2. Its ports are listed in the table below.
+
+.. table:: Ports of thm_segbuf
+
+   ================  =====  ======  ========================================
+   Signal            Dir    Width   Description
+   ================  =====  ======  ========================================
+   ``s_wr_valid``    in     1       H^H y~ of one RE from ``thm_mfg``
+   ``s_wr_ready``    out    1
+   ``s_wr_data``     in     256
+   ``m_rd_valid``    out    1       H^H y~ of one RE to ``thm_sub``
+   ``m_rd_ready``    in     1
+   ``m_rd_data``     out    256
+   ================  =====  ======  ========================================
+
+A two-entry FIFO takes the writes and a four-entry FIFO holds the reads.
+Each cycle the write FIFO writes its head into the next entry while the
+ring holds fewer than 288 entries. A read of the oldest entry is issued
+when the ring is not empty, the read FIFO has room for it and for the reads
+in flight, and the write of the same cycle goes to the other bank. The RAM
+output is written into the read FIFO in the cycle after the read, so a read
+reaches ``m_rd`` two cycles after it is issued. A conflict delays one read
+by one cycle, after which the two pointers are in different banks for as
+long as both sides run every cycle, and the read FIFO hides the delay. The
+buffer holds up to 294 entries with its two FIFOs.
+
+5 Verification
+==============
+
+The testbench ``dv/tb_mfg`` reads ``mfg_in.txt``, ``mfg_gram.txt`` and
+``mfg_hhy.txt`` from ``+VEC``, drives the tokens, channel beats and sample
+beats with random valid gaps and holds every output with random ready and
+occasional long stalls. It compares ``m_gram`` (entries, token, N0~ and
+block exponent), ``m_fsat``, ``m_seg`` and ``m_wr`` with the model's
+values. The sets that it runs are listed in the table below.
+
+.. table:: Sets of the unit testbench
+
+   ==================  ==============================================================
+   Set                 Purpose
+   ==================  ==============================================================
+   Model vectors       reset at a random point, then the whole set from reset under
+                       three mixes of gaps and ready, once with failed reads added to
+                       15 % of the tasks (only the token's ERR bit changes)
+   Extreme values      full-scale H and y, and a small H with full-scale y that
+                       saturates every H^H y component, with results in closed form
+   Odd RE counts       zero samples, so every RE is zero, to check the half beat
+   Rate                twelve first-pass tasks of 72 REs at NL = 8, and mixes with
+                       feedback tasks, every input valid and every output ready
+   ==================  ==============================================================
+
+``dv/tb_segbuf`` checks ``thm_segbuf`` against a queue with random gaps on
+both sides, a full ring, reset in the middle of a run, a bursty reader and
+the rate of one entry per cycle on each side, and counts the reads that a
+write to the same bank delayed.

@@ -1,0 +1,245 @@
+// ============================================================================
+// thm_mfg_chk.sv : bound assertions of array A
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_mfg_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  s_tok_valid,
+    input logic                  s_tok_ready,
+    input logic [ `THM_TK_W-1:0] s_tok_data,
+    input logic                  s_ch_valid,
+    input logic                  s_ch_ready,
+    input logic [   `THM_DW-1:0] s_ch_data,
+    input logic                  s_ch_err,
+    input logic                  s_ch_last,
+    input logic                  s_y_valid,
+    input logic                  s_y_ready,
+    input logic [   `THM_DW-1:0] s_y_data,
+    input logic                  s_y_err,
+    input logic                  s_y_last,
+    input logic                  m_gram_valid,
+    input logic                  m_gram_ready,
+    input logic [          47:0] m_gram_data,
+    input logic                  m_gram_last,
+    input logic [ `THM_TK_W-1:0] m_gram_tok,
+    input logic [   `THM_TW-1:0] m_gram_n0,
+    input logic [`THM_BEXPW-1:0] m_gram_bexp,
+    input logic                  m_seg_valid,
+    input logic                  m_seg_ready,
+    input logic [  `THM_REW-1:0] m_seg_data,
+    input logic                  m_wr_valid,
+    input logic                  m_wr_ready,
+    input logic [   `THM_AW-1:0] m_wr_addr,
+    input logic [   `THM_DW-1:0] m_wr_data,
+    input logic [   `THM_SW-1:0] m_wr_strb,
+    input logic                  m_wr_last,
+    input logic [           1:0] m_wr_ctx,
+    input logic                  m_fsat_valid,
+    input logic                  m_fsat_ready,
+    input logic [          15:0] m_fsat_data,
+    input logic [           7:0] m_perf_mul,
+    input logic [           5:0] m_perf_lanes,
+    // internal taps
+    input logic                  chk_ch_end,
+    input logic [           3:0] chk_re_occ,
+    input logic [           3:0] chk_inflight,
+    input logic                  chk_re_push,
+    input logic [           2:0] chk_alloc_ptr,
+    input logic [           2:0] chk_load_ptr,
+    input logic [           2:0] chk_arr_ptr,
+    input logic [           2:0] chk_gram_ptr,
+    input logic [           2:0] chk_free_ptr
+);
+
+  localparam int TKW = `THM_TK_W;
+  localparam logic [TKW-1:0] ERR_MASK = TKW'(1) << `THM_TK_ERR;
+
+  wire tok_fire = s_tok_valid && s_tok_ready;
+  wire ch_fire = s_ch_valid && s_ch_ready;
+  wire gram_fire = m_gram_valid && m_gram_ready;
+  wire fsat_fire = m_fsat_valid && m_fsat_ready;
+
+  // --------------------------------------------------------------------------
+  // Handshake stability
+  // --------------------------------------------------------------------------
+  a_tok_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_tok_valid && !s_tok_ready |=> s_tok_valid && $stable(
+      s_tok_data
+  ));
+  a_ch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_ch_valid && !s_ch_ready |=> s_ch_valid && $stable(
+      {s_ch_data, s_ch_err, s_ch_last}
+  ));
+  a_y_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_y_valid && !s_y_ready |=> s_y_valid && $stable(
+      {s_y_data, s_y_err, s_y_last}
+  ));
+  a_gram_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_gram_valid && !m_gram_ready |=> m_gram_valid &&
+      $stable(
+      {m_gram_data, m_gram_last, m_gram_tok, m_gram_n0, m_gram_bexp}
+  ));
+  a_seg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_seg_valid && !m_seg_ready |=> m_seg_valid && $stable(
+      m_seg_data
+  ));
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_wr_valid && !m_wr_ready |=> m_wr_valid &&
+      $stable(
+      {m_wr_addr, m_wr_data, m_wr_strb, m_wr_last, m_wr_ctx}
+  ));
+  a_fsat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_fsat_valid && !m_fsat_ready |=> m_fsat_valid && $stable(
+      m_fsat_data
+  ));
+
+  // --------------------------------------------------------------------------
+  // Beat shapes
+  // --------------------------------------------------------------------------
+  a_ch_last :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_fire |-> s_ch_last == chk_ch_end);
+  a_wr_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wr_valid |-> m_wr_addr[5:0] == 6'd0);
+  a_wr_strb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_wr_valid |-> m_wr_strb == '1 || (m_wr_strb == {32'd0, {32{1'b1}}} && m_wr_last));
+  a_perf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_perf_mul == 8'(3 * m_perf_lanes) && m_perf_lanes <= 6'd32);
+
+  // --------------------------------------------------------------------------
+  // RE buffer
+  // --------------------------------------------------------------------------
+  a_re_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(chk_re_occ) + 5'(chk_inflight) <= 5'd8);
+  a_re_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_re_push |-> chk_re_occ < 4'd8 && chk_inflight != 4'd0);
+
+  // --------------------------------------------------------------------------
+  // Task ring, channel banks and T~ banks
+  // --------------------------------------------------------------------------
+  wire [2:0] used = chk_alloc_ptr - chk_free_ptr;
+  wire [2:0] loaded = chk_load_ptr - chk_free_ptr;
+  wire [2:0] issued = chk_arr_ptr - chk_free_ptr;
+  wire [2:0] sent = chk_gram_ptr - chk_free_ptr;
+
+  a_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    used <= 3'd4 && loaded <= used && issued <= loaded && sent <= issued);
+  a_channel_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(chk_load_ptr - chk_arr_ptr) <= 3'd2);
+  a_gram_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(chk_arr_ptr - chk_gram_ptr) <= 3'd3);
+
+  // --------------------------------------------------------------------------
+  // One Gram transfer and one saturation beat per token, in order
+  // --------------------------------------------------------------------------
+  logic [TKW-1:0] tok_q      [8];
+  logic [    3:0] tok_count;
+  logic [    3:0] gram_count;
+  logic [    3:0] fsat_count;
+  logic           in_gram;
+  logic [TKW-1:0] held_tok;
+  logic [   29:0] held_side;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tok_count  <= '0;
+      gram_count <= '0;
+      fsat_count <= '0;
+      in_gram    <= 1'b0;
+    end else begin
+      if (tok_fire) begin
+        tok_q[tok_count[2:0]] <= s_tok_data;
+        tok_count             <= tok_count + 4'd1;
+      end
+      if (gram_fire && m_gram_last) begin
+        gram_count <= gram_count + 4'd1;
+      end
+      if (fsat_fire) begin
+        fsat_count <= fsat_count + 4'd1;
+      end
+      if (gram_fire) begin
+        in_gram   <= !m_gram_last;
+        held_tok  <= m_gram_tok;
+        held_side <= {m_gram_n0, m_gram_bexp};
+      end
+    end
+  end
+
+  a_gram_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_gram_valid |-> gram_count != tok_count &&
+      (m_gram_tok & ~ERR_MASK) == (tok_q[gram_count[2:0]] & ~ERR_MASK));
+  a_gram_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_gram_valid && tok_q[gram_count[2:0]][`THM_TK_ERR] |-> m_gram_tok[`THM_TK_ERR]);
+  a_gram_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_gram_valid && in_gram |-> m_gram_tok == held_tok && {m_gram_n0, m_gram_bexp} == held_side);
+  a_fsat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_fsat_valid |-> fsat_count != tok_count);
+  a_tok_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    4'(tok_count - gram_count) <= 4'd4 && 4'(tok_count - fsat_count) <= 4'd4);
+
+endmodule
+
+bind thm_mfg thm_mfg_chk u_mfg_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_tok_valid  (s_tok_valid),
+    .s_tok_ready  (s_tok_ready),
+    .s_tok_data   (s_tok_data),
+    .s_ch_valid   (s_ch_valid),
+    .s_ch_ready   (s_ch_ready),
+    .s_ch_data    (s_ch_data),
+    .s_ch_err     (s_ch_err),
+    .s_ch_last    (s_ch_last),
+    .s_y_valid    (s_y_valid),
+    .s_y_ready    (s_y_ready),
+    .s_y_data     (s_y_data),
+    .s_y_err      (s_y_err),
+    .s_y_last     (s_y_last),
+    .m_gram_valid (m_gram_valid),
+    .m_gram_ready (m_gram_ready),
+    .m_gram_data  (m_gram_data),
+    .m_gram_last  (m_gram_last),
+    .m_gram_tok   (m_gram_tok),
+    .m_gram_n0    (m_gram_n0),
+    .m_gram_bexp  (m_gram_bexp),
+    .m_seg_valid  (m_seg_valid),
+    .m_seg_ready  (m_seg_ready),
+    .m_seg_data   (m_seg_data),
+    .m_wr_valid   (m_wr_valid),
+    .m_wr_ready   (m_wr_ready),
+    .m_wr_addr    (m_wr_addr),
+    .m_wr_data    (m_wr_data),
+    .m_wr_strb    (m_wr_strb),
+    .m_wr_last    (m_wr_last),
+    .m_wr_ctx     (m_wr_ctx),
+    .m_fsat_valid (m_fsat_valid),
+    .m_fsat_ready (m_fsat_ready),
+    .m_fsat_data  (m_fsat_data),
+    .m_perf_mul   (m_perf_mul),
+    .m_perf_lanes (m_perf_lanes),
+    .chk_ch_end   (ch_end),
+    .chk_re_occ   (re_occ),
+    .chk_inflight (inflight_reg),
+    .chk_re_push  (re_push),
+    .chk_alloc_ptr(alloc_ptr_reg),
+    .chk_load_ptr (load_ptr_reg),
+    .chk_arr_ptr  (arr_ptr_reg),
+    .chk_gram_ptr (gram_ptr_reg),
+    .chk_free_ptr (free_ptr_reg)
+);

@@ -1,0 +1,677 @@
+// ============================================================================
+// tb_mfg.sv : unit testbench of array A
+// ============================================================================
+`include "thm_defs.vh"
+
+module tb_mfg;
+
+  localparam int TKW = `THM_TK_W;
+  localparam int WATCHDOG = 400000;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic           s_tok_valid;
+  logic           s_tok_ready;
+  logic [TKW-1:0] s_tok_data;
+  logic           s_ch_valid;
+  logic           s_ch_ready;
+  logic [  511:0] s_ch_data;
+  logic           s_ch_err;
+  logic           s_ch_last;
+  logic           s_y_valid;
+  logic           s_y_ready;
+  logic [  511:0] s_y_data;
+  logic           s_y_err;
+  logic           s_y_last;
+  logic           m_gram_valid;
+  logic           m_gram_ready;
+  logic [   47:0] m_gram_data;
+  logic           m_gram_last;
+  logic [TKW-1:0] m_gram_tok;
+  logic [   23:0] m_gram_n0;
+  logic [    5:0] m_gram_bexp;
+  logic           m_seg_valid;
+  logic           m_seg_ready;
+  logic [  255:0] m_seg_data;
+  logic           m_wr_valid;
+  logic           m_wr_ready;
+  logic [   39:0] m_wr_addr;
+  logic [  511:0] m_wr_data;
+  logic [   63:0] m_wr_strb;
+  logic           m_wr_last;
+  logic [    1:0] m_wr_ctx;
+  logic           m_fsat_valid;
+  logic           m_fsat_ready;
+  logic [   15:0] m_fsat_data;
+  logic [    7:0] m_perf_mul;
+  logic [    5:0] m_perf_lanes;
+
+  thm_mfg u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_tok_valid (s_tok_valid),
+      .s_tok_ready (s_tok_ready),
+      .s_tok_data  (s_tok_data),
+      .s_ch_valid  (s_ch_valid),
+      .s_ch_ready  (s_ch_ready),
+      .s_ch_data   (s_ch_data),
+      .s_ch_err    (s_ch_err),
+      .s_ch_last   (s_ch_last),
+      .s_y_valid   (s_y_valid),
+      .s_y_ready   (s_y_ready),
+      .s_y_data    (s_y_data),
+      .s_y_err     (s_y_err),
+      .s_y_last    (s_y_last),
+      .m_gram_valid(m_gram_valid),
+      .m_gram_ready(m_gram_ready),
+      .m_gram_data (m_gram_data),
+      .m_gram_last (m_gram_last),
+      .m_gram_tok  (m_gram_tok),
+      .m_gram_n0   (m_gram_n0),
+      .m_gram_bexp (m_gram_bexp),
+      .m_seg_valid (m_seg_valid),
+      .m_seg_ready (m_seg_ready),
+      .m_seg_data  (m_seg_data),
+      .m_wr_valid  (m_wr_valid),
+      .m_wr_ready  (m_wr_ready),
+      .m_wr_addr   (m_wr_addr),
+      .m_wr_data   (m_wr_data),
+      .m_wr_strb   (m_wr_strb),
+      .m_wr_last   (m_wr_last),
+      .m_wr_ctx    (m_wr_ctx),
+      .m_fsat_valid(m_fsat_valid),
+      .m_fsat_ready(m_fsat_ready),
+      .m_fsat_data (m_fsat_data),
+      .m_perf_mul  (m_perf_mul),
+      .m_perf_lanes(m_perf_lanes)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stimulus and expected transfers
+  // --------------------------------------------------------------------------
+  logic [TKW-1:0] in_tok     [$];
+  logic [  513:0] in_ch      [$];  // last, err, beat
+  logic [  513:0] in_y       [$];
+  int             y_first    [$];  // index of each task's first sample beat
+
+  logic [TKW-1:0] exp_gtok   [$];
+  logic [   29:0] exp_side   [$];  // n0, bexp
+  int             exp_gcount [$];
+  logic [   47:0] exp_t      [$];
+  logic [   15:0] exp_fsat   [$];
+  logic [  255:0] exp_vec    [$];
+  logic [   39:0] exp_waddr  [$];
+  logic [  511:0] exp_wdata  [$];
+  logic [   63:0] exp_wstrb  [$];
+  logic           exp_wlast  [$];
+  logic [    1:0] exp_wctx   [$];
+  bit             check_gram;
+  bit             check_hhy;
+
+  int             passed = 0;
+  int             failed = 0;
+
+  function automatic bit chance(input int pct);
+    return int'($urandom_range(0, 99)) < pct;
+  endfunction
+
+  task automatic clear_sets();
+    in_tok.delete();
+    in_ch.delete();
+    in_y.delete();
+    y_first.delete();
+    exp_gtok.delete();
+    exp_side.delete();
+    exp_gcount.delete();
+    exp_t.delete();
+    exp_fsat.delete();
+    exp_vec.delete();
+    exp_waddr.delete();
+    exp_wdata.delete();
+    exp_wstrb.delete();
+    exp_wlast.delete();
+    exp_wctx.delete();
+  endtask
+
+  // Store beats of a first-pass task, two REs a beat
+  task automatic add_store(input logic [TKW-1:0] tok, input logic [255:0] vecs[$]);
+    int nre;
+    nre = vecs.size();
+    for (int m = 0; 2 * m < nre; m++) begin
+      exp_waddr.push_back(40'(tok[`THM_TK_MFA] + 40'(64 * m)));
+      exp_wctx.push_back(tok[`THM_TK_CTX]);
+      if (2 * m + 1 < nre) begin
+        exp_wdata.push_back({vecs[2*m+1], vecs[2*m]});
+        exp_wstrb.push_back({64{1'b1}});
+        exp_wlast.push_back(2 * m + 2 == nre);
+      end else begin
+        exp_wdata.push_back({256'd0, vecs[2*m]});
+        exp_wstrb.push_back({32'd0, {32{1'b1}}});
+        exp_wlast.push_back(1'b1);
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Model vectors
+  // --------------------------------------------------------------------------
+  // inject_pct is the share of tasks given a failed read on one of their
+  // beats. The beat keeps its data, so only the token's ERR bit changes.
+  task automatic load_vectors(input string dir, input int inject_pct);
+    int fin, fgram, fhhy;
+    int ntask, n2, n3, code;
+    logic [TKW-1:0] tok;
+    logic [TKW-1:0] gtok;
+    logic [    5:0] bexp;
+    logic [   23:0] n0;
+    logic [   15:0] fsat;
+    logic [    7:0] nvec;
+    logic [    0:0] err;
+    logic [  511:0] beat;
+    logic [   47:0] t;
+    logic [  255:0] vec;
+    logic [  255:0] vecs [$];
+    int nl, nre;
+    int ch_at, y_at, hit;
+
+    clear_sets();
+    check_gram = 1'b1;
+    check_hhy = 1'b1;
+    fin = $fopen({dir, "/mfg_in.txt"}, "r");
+    fgram = $fopen({dir, "/mfg_gram.txt"}, "r");
+    fhhy = $fopen({dir, "/mfg_hhy.txt"}, "r");
+    if (fin == 0 || fgram == 0 || fhhy == 0) begin
+      $fatal(1, "cannot open the vector files in %s", dir);
+    end
+    code = $fscanf(fin, "%h", ntask);
+    code = $fscanf(fgram, "%h", n2);
+    code = $fscanf(fhhy, "%h", n3);
+    if (n2 != ntask || n3 != ntask) begin
+      $fatal(1, "vector files disagree on the task count");
+    end
+
+    for (int i = 0; i < ntask; i++) begin
+      code  = $fscanf(fin, "%h", tok);
+      nl    = int'(tok[`THM_TK_NL]);
+      nre   = int'(tok[`THM_TK_NRE]);
+      ch_at = in_ch.size();
+      y_at  = in_y.size();
+      in_tok.push_back(tok);
+      for (int b = 0; b <= nl; b++) begin
+        code = $fscanf(fin, "%h %h", err, beat);
+        in_ch.push_back({b == nl, err, beat});
+      end
+      if (!tok[`THM_TK_PASS]) begin
+        y_first.push_back(in_y.size());
+        for (int r = 0; r < nre; r++) begin
+          code = $fscanf(fin, "%h %h", err, beat);
+          in_y.push_back({r % 12 == 11, err, beat});
+        end
+      end
+
+      code = $fscanf(fgram, "%h %h %h", gtok, bexp, n0);
+      if (chance(inject_pct)) begin
+        hit = $urandom_range(0, in_ch.size() + in_y.size() - ch_at - y_at - 1);
+        if (hit < in_ch.size() - ch_at) begin
+          in_ch[ch_at+hit][512] = 1'b1;
+        end else begin
+          in_y[y_at+hit-(in_ch.size()-ch_at)][512] = 1'b1;
+        end
+        gtok[`THM_TK_ERR] = 1'b1;
+      end
+      exp_gtok.push_back(gtok);
+      exp_side.push_back({n0, bexp});
+      exp_gcount.push_back(nl * (nl + 1) / 2);
+      for (int e = 0; e < nl * (nl + 1) / 2; e++) begin
+        code = $fscanf(fgram, "%h", t);
+        exp_t.push_back(t);
+      end
+
+      code = $fscanf(fhhy, "%h %h", fsat, nvec);
+      exp_fsat.push_back(fsat);
+      vecs.delete();
+      for (int r = 0; r < int'(nvec); r++) begin
+        code = $fscanf(fhhy, "%h", vec);
+        exp_vec.push_back(vec);
+        vecs.push_back(vec);
+      end
+      if (!tok[`THM_TK_PASS]) begin
+        add_store(tok, vecs);
+      end
+    end
+    $fclose(fin);
+    $fclose(fgram);
+    $fclose(fhhy);
+    $display("loaded %0d tasks, %0d sample beats, %0d Gram entries", ntask, in_y.size(),
+             exp_t.size());
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Rate set of first-pass tasks of 72 REs at NL = 8, values not checked
+  // --------------------------------------------------------------------------
+  task automatic make_rate_set(input int ntask, input int feedback_every);
+    logic [TKW-1:0] tok;
+    logic [  255:0] vecs [$];
+    logic [  511:0] beat;
+
+    clear_sets();
+    check_gram = 1'b0;
+    check_hhy  = 1'b0;
+    for (int i = 0; i < ntask; i++) begin
+      tok = '0;
+      for (int w = 0; w < TKW; w += 32) begin
+        tok[w+:32] = $urandom;
+      end
+      tok[`THM_TK_PASS] = (feedback_every != 0) && (i % feedback_every == feedback_every - 1);
+      tok[`THM_TK_ERR]  = 1'b0;
+      tok[`THM_TK_NL]   = 4'd8;
+      tok[`THM_TK_NSYM] = 4'd6;
+      tok[`THM_TK_NRE]  = 8'd72;
+      tok[`THM_TK_MFA]  = {8'($urandom_range(0, 255)), 26'($urandom_range(0, (1 << 26) - 1)), 6'd0};
+      in_tok.push_back(tok);
+      exp_gtok.push_back(tok);
+      exp_side.push_back('0);
+      exp_gcount.push_back(36);
+      exp_fsat.push_back('0);
+      for (int b = 0; b <= 8; b++) begin
+        for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
+        if (b == 0) beat = {491'd0, 5'd3, 16'($urandom)};
+        in_ch.push_back({b == 8, 1'b0, beat});
+      end
+      if (tok[`THM_TK_PASS]) continue;
+      y_first.push_back(in_y.size());
+      vecs.delete();
+      for (int r = 0; r < 72; r++) begin
+        for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
+        in_y.push_back({r % 12 == 11, 1'b0, beat});
+        exp_vec.push_back('0);
+        vecs.push_back('0);
+      end
+      add_store(tok, vecs);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Odd RE counts with zero samples. H^H y~ and the count are then zero
+  // whatever the channel, and Gram values are not checked.
+  // --------------------------------------------------------------------------
+  task automatic make_odd_set(input int ntask);
+    logic [TKW-1:0] tok;
+    logic [  255:0] vecs [$];
+    logic [  511:0] beat;
+    int nl, nre;
+
+    clear_sets();
+    check_gram = 1'b0;
+    check_hhy  = 1'b1;
+    for (int i = 0; i < ntask; i++) begin
+      nl  = $urandom_range(1, 8);
+      nre = 2 * $urandom_range(0, 20) + (i % 2 == 0 ? 1 : 2);
+      tok = '0;
+      for (int w = 0; w < TKW; w += 32) begin
+        tok[w+:32] = $urandom;
+      end
+      tok[`THM_TK_PASS] = 1'b0;
+      tok[`THM_TK_ERR]  = 1'b0;
+      tok[`THM_TK_NL]   = 4'(nl);
+      tok[`THM_TK_NRE]  = 8'(nre);
+      tok[`THM_TK_MFA]  = {8'($urandom_range(0, 255)), 26'($urandom_range(0, (1 << 26) - 1)), 6'd0};
+      in_tok.push_back(tok);
+      exp_gtok.push_back(tok);
+      exp_side.push_back('0);
+      exp_gcount.push_back(nl * (nl + 1) / 2);
+      exp_fsat.push_back('0);
+      for (int b = 0; b <= nl; b++) begin
+        for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
+        if (b == 0) beat = {491'd0, 5'($urandom_range(0, 31)), 16'($urandom)};
+        in_ch.push_back({b == nl, 1'b0, beat});
+      end
+      y_first.push_back(in_y.size());
+      vecs.delete();
+      for (int r = 0; r < nre; r++) begin
+        in_y.push_back({r == nre - 1, 1'b0, 512'd0});
+        exp_vec.push_back('0);
+        vecs.push_back('0);
+      end
+      add_store(tok, vecs);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Extreme values with results known in closed form
+  // --------------------------------------------------------------------------
+  // With H and y all -32768 in both parts and N0 = 1, every T_ij is 2^35,
+  // s = 35, T~ = 2^22, N0~ = 0 and every b_k is 2^35, so b~ = 2^12. With
+  // H = 1, N0 = 0 and y at full scale, T_ij = 16, s = 4, T~ = 2^22, and b~
+  // saturates to -32768 in both parts of every layer.
+  task automatic add_extreme(input bit full_scale, input int nl, input int nre);
+    logic [TKW-1:0] tok;
+    logic [  255:0] vec;
+    logic [  255:0] vecs[$];
+    logic [   31:0] h;
+
+    tok = '0;
+    for (int w = 0; w < TKW; w += 32) tok[w+:32] = $urandom;
+    tok[`THM_TK_PASS] = 1'b0;
+    tok[`THM_TK_ERR] = 1'b0;
+    tok[`THM_TK_NL] = 4'(nl);
+    tok[`THM_TK_NRE] = 8'(nre);
+    tok[`THM_TK_MFA] = {8'($urandom_range(0, 255)), 26'($urandom_range(0, (1 << 26) - 1)), 6'd0};
+    h = full_scale ? 32'h8000_8000 : 32'h0000_0001;
+    in_tok.push_back(tok);
+    exp_gtok.push_back(tok);
+    exp_side.push_back({24'd0, full_scale ? 6'd35 : 6'd4});
+    exp_gcount.push_back(nl * (nl + 1) / 2);
+    for (int e = 0; e < nl * (nl + 1) / 2; e++) exp_t.push_back(48'h000000_400000);
+    exp_fsat.push_back(full_scale ? 16'd0 : 16'(2 * nl * nre));
+    in_ch.push_back({1'b0, 1'b0, 480'd0, full_scale ? 32'd1 : 32'd0});
+    for (int b = 1; b <= nl; b++) in_ch.push_back({b == nl, 1'b0, {16{h}}});
+    y_first.push_back(in_y.size());
+    vec = '0;
+    for (int l = 0; l < nl; l++) vec[32*l+:32] = full_scale ? 32'h0000_1000 : 32'h8000_8000;
+    vecs.delete();
+    for (int r = 0; r < nre; r++) begin
+      in_y.push_back({r == nre - 1, 1'b0, {16{32'h8000_8000}}});
+      exp_vec.push_back(vec);
+      vecs.push_back(vec);
+    end
+    add_store(tok, vecs);
+  endtask
+
+  task automatic make_extreme_set();
+    clear_sets();
+    check_gram = 1'b1;
+    check_hhy  = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      add_extreme(i % 2 == 0, $urandom_range(1, 8), 12 * $urandom_range(1, 3));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Drivers with random gaps
+  // --------------------------------------------------------------------------
+  int tok_pos, ch_pos, y_pos;
+  longint cycle = 0;
+  longint y_start[$];
+  longint lane_mark[$];
+  longint lane_sum;
+  longint issue_first;
+  longint issue_last;
+  longint issue_count;
+  int gap_pct;
+  int ready_pct;
+  bit run;
+
+  always @(posedge clk) begin
+    if (!rst_n || !run) begin
+      s_tok_valid <= 1'b0;
+      s_ch_valid  <= 1'b0;
+      s_y_valid   <= 1'b0;
+    end else begin
+      if (s_tok_valid && s_tok_ready) tok_pos++;
+      if (!s_tok_valid || s_tok_ready) begin
+        s_tok_valid <= (tok_pos < in_tok.size()) && !chance(gap_pct);
+        if (tok_pos < in_tok.size()) s_tok_data <= in_tok[tok_pos];
+      end
+
+      if (s_ch_valid && s_ch_ready) ch_pos++;
+      if (!s_ch_valid || s_ch_ready) begin
+        s_ch_valid <= (ch_pos < in_ch.size()) && !chance(gap_pct);
+        if (ch_pos < in_ch.size()) {s_ch_last, s_ch_err, s_ch_data} <= in_ch[ch_pos];
+      end
+
+      if (s_y_valid && s_y_ready) begin
+        if (y_start.size() < y_first.size() && y_pos == y_first[y_start.size()]) begin
+          y_start.push_back(cycle);
+          lane_mark.push_back(lane_sum);
+        end
+        y_pos++;
+      end
+      if (!s_y_valid || s_y_ready) begin
+        s_y_valid <= (y_pos < in_y.size()) && !chance(gap_pct);
+        if (y_pos < in_y.size()) {s_y_last, s_y_err, s_y_data} <= in_y[y_pos];
+      end
+    end
+  end
+
+  // Output ready, with an occasional long hold on one output
+  int hold_left;
+  int hold_which;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_gram_ready <= 1'b0;
+      m_seg_ready  <= 1'b0;
+      m_wr_ready   <= 1'b0;
+      m_fsat_ready <= 1'b0;
+      hold_left = 0;
+    end else begin
+      if (hold_left > 0) begin
+        hold_left--;
+      end else if (ready_pct < 100 && chance(1)) begin
+        hold_left  = $urandom_range(20, 200);
+        hold_which = $urandom_range(0, 3);
+      end
+      m_gram_ready <= chance(ready_pct) && !(hold_left > 0 && hold_which == 0);
+      m_seg_ready  <= chance(ready_pct) && !(hold_left > 0 && hold_which == 1);
+      m_wr_ready   <= chance(ready_pct) && !(hold_left > 0 && hold_which == 2);
+      m_fsat_ready <= chance(ready_pct) && !(hold_left > 0 && hold_which == 3);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Monitors
+  // --------------------------------------------------------------------------
+  int g_task, g_entry, g_flat, f_task, s_pos, w_pos;
+  int report_left = 20;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (report_left > 0) begin
+        report_left--;
+        $error("%s mismatch at cycle %0d", what, cycle);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && run) begin
+      lane_sum += longint'(m_perf_lanes);
+      if (u_dut.go && u_dut.lane_valid != 8'd0) begin
+        if (issue_count == 0) issue_first = cycle;
+        issue_last = cycle;
+        issue_count++;
+      end
+
+      if (m_gram_valid && m_gram_ready) begin
+        if (g_task >= exp_gtok.size()) begin
+          check(1'b0, "extra Gram beat");
+        end else begin
+          check(m_gram_tok == exp_gtok[g_task], "Gram token");
+          if (check_gram) begin
+            check(m_gram_data == exp_t[g_flat], "Gram entry");
+            check({m_gram_n0, m_gram_bexp} == exp_side[g_task], "Gram N0 and exponent");
+          end
+          check(m_gram_last == (g_entry == exp_gcount[g_task] - 1), "Gram last");
+          g_flat++;
+          if (g_entry == exp_gcount[g_task] - 1) begin
+            g_entry = 0;
+            g_task++;
+          end else begin
+            g_entry++;
+          end
+        end
+      end
+
+      if (m_fsat_valid && m_fsat_ready) begin
+        if (f_task >= exp_fsat.size()) begin
+          check(1'b0, "extra saturation beat");
+        end else begin
+          if (check_hhy) check(m_fsat_data == exp_fsat[f_task], "saturation count");
+          f_task++;
+        end
+      end
+
+      if (m_seg_valid && m_seg_ready) begin
+        if (s_pos >= exp_vec.size()) begin
+          check(1'b0, "extra segment beat");
+        end else begin
+          if (check_hhy) check(m_seg_data == exp_vec[s_pos], "segment RE");
+          s_pos++;
+        end
+      end
+
+      if (m_wr_valid && m_wr_ready) begin
+        if (w_pos >= exp_waddr.size()) begin
+          check(1'b0, "extra store beat");
+        end else begin
+          check(m_wr_addr == exp_waddr[w_pos], "store address");
+          check(m_wr_strb == exp_wstrb[w_pos], "store strobes");
+          check(m_wr_last == exp_wlast[w_pos], "store last");
+          check(m_wr_ctx == exp_wctx[w_pos], "store context");
+          if (check_hhy) check(m_wr_data == exp_wdata[w_pos], "store data");
+          w_pos++;
+        end
+      end
+    end
+  end
+
+  function automatic bit all_done();
+    return g_task == exp_gtok.size() && f_task == exp_fsat.size() && s_pos == exp_vec.size() &&
+        w_pos == exp_waddr.size();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Phases
+  // --------------------------------------------------------------------------
+  task automatic restart(input int cycles_low);
+    run   = 1'b0;
+    rst_n = 1'b0;
+    repeat (cycles_low) @(posedge clk);
+    tok_pos  = 0;
+    ch_pos   = 0;
+    y_pos    = 0;
+    g_task   = 0;
+    g_entry  = 0;
+    g_flat   = 0;
+    f_task   = 0;
+    s_pos    = 0;
+    w_pos    = 0;
+    lane_sum    = 0;
+    issue_count = 0;
+    y_start.delete();
+    lane_mark.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    run   = 1'b1;
+  endtask
+
+  task automatic run_to_end(input string name);
+    longint start;
+    start = cycle;
+    while (!all_done()) begin
+      @(posedge clk);
+      if (cycle - start > longint'(WATCHDOG)) begin
+        $error("%s: watchdog, Gram %0d/%0d, fsat %0d/%0d, seg %0d/%0d, store %0d/%0d", name,
+               g_task, exp_gtok.size(), f_task, exp_fsat.size(), s_pos, exp_vec.size(), w_pos,
+               exp_waddr.size());
+        failed++;
+        return;
+      end
+    end
+    repeat (50) @(posedge clk);
+    check(!m_gram_valid && !m_fsat_valid && !m_seg_valid && !m_wr_valid, "idle after the set");
+    $display("%s: done in %0d cycles", name, cycle - start);
+  endtask
+
+  string  vec_dir;
+  int     seed;
+  longint rate_cycles;
+  int     last_task;
+  longint start_cycle;
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("VEC=%s", vec_dir))
+      $fatal(1, "+VEC=<directory> of the mfg vectors is needed");
+    void'($urandom(seed));
+    run = 1'b0;
+
+    // Model vectors, reset in the middle of the run
+    load_vectors(vec_dir, 0);
+    gap_pct   = 30;
+    ready_pct = 70;
+    restart(5);
+    repeat ($urandom_range(200, 3000)) @(posedge clk);
+    $display("reset after %0d Gram transfers and %0d segment REs", g_task, s_pos);
+
+    // Same set again from reset with failed reads, then with heavy backpressure
+    load_vectors(vec_dir, 15);
+    restart(3);
+    run_to_end("vectors, 30% gaps, 70% ready");
+    load_vectors(vec_dir, 0);
+    gap_pct   = 10;
+    ready_pct = 25;
+    restart(3);
+    run_to_end("vectors, 10% gaps, 25% ready");
+    gap_pct   = 0;
+    ready_pct = 100;
+    restart(3);
+    run_to_end("vectors, no gaps, always ready");
+
+    // Full-scale values and saturation
+    make_extreme_set();
+    gap_pct   = 20;
+    ready_pct = 60;
+    restart(3);
+    run_to_end("extreme values");
+
+    // Odd RE counts end with a half beat
+    make_odd_set(30);
+    gap_pct   = 20;
+    ready_pct = 60;
+    restart(3);
+    run_to_end("odd RE counts");
+
+    // Cycles per 72-RE first-pass task at NL = 8
+    gap_pct   = 0;
+    ready_pct = 100;
+    make_rate_set(12, 0);
+    restart(3);
+    run_to_end("rate set");
+    last_task   = y_start.size() - 1;
+    rate_cycles = (y_start[last_task] - y_start[2]) / (longint'(last_task) - 64'sd2);
+    $display(
+        "cycles per 72-RE first-pass task at NL = 8: %0d, lane utilization %0d%%", rate_cycles,
+        100 * (lane_mark[last_task] - lane_mark[2]) / (32 * (y_start[last_task] - y_start[2])));
+    check(rate_cycles <= 306, "cycles per task");
+
+    // Two first-pass tasks and one feedback task, repeated
+    make_rate_set(15, 3);
+    restart(3);
+    start_cycle = cycle;
+    run_to_end("mixed rate set");
+    $display("mixed set: array issued in %0d of %0d cycles from its first to its last issue",
+             issue_count, issue_last - issue_first + 1);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_mfg failed");
+    $finish;
+  end
+
+  initial begin
+    #(2 * 4000000);
+    $fatal(1, "global watchdog");
+  end
+
+endmodule

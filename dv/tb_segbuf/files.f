@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/thm_fifo.v
+rtl/thm_ram_sp.v
+rtl/thm_segbuf.v
+dv/checkers/thm_segbuf_chk.sv
+dv/tb_segbuf/tb_segbuf.sv

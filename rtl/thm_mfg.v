@@ -1,0 +1,831 @@
+// ============================================================================
+// thm_mfg.v : array A, Gram and matched filter
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_mfg (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    // task tokens
+    input  wire                  s_tok_valid,
+    output wire                  s_tok_ready,
+    input  wire [ `THM_TK_W-1:0] s_tok_data,
+    // channel records, reader 1
+    input  wire                  s_ch_valid,
+    output wire                  s_ch_ready,
+    input  wire [   `THM_DW-1:0] s_ch_data,
+    input  wire                  s_ch_err,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                  s_ch_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // samples, reader 2
+    input  wire                  s_y_valid,
+    output wire                  s_y_ready,
+    input  wire [   `THM_DW-1:0] s_y_data,
+    input  wire                  s_y_err,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                  s_y_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Gram entries to the LDL unit
+    output wire                  m_gram_valid,
+    input  wire                  m_gram_ready,
+    output wire [          47:0] m_gram_data,
+    output wire                  m_gram_last,
+    output wire [ `THM_TK_W-1:0] m_gram_tok,
+    output wire [   `THM_TW-1:0] m_gram_n0,
+    output wire [`THM_BEXPW-1:0] m_gram_bexp,
+    // H^H y to the segment buffer
+    output wire                  m_seg_valid,
+    input  wire                  m_seg_ready,
+    output wire [  `THM_REW-1:0] m_seg_data,
+    // matched-filter store, write source 0
+    output wire                  m_wr_valid,
+    input  wire                  m_wr_ready,
+    output wire [   `THM_AW-1:0] m_wr_addr,
+    output wire [   `THM_DW-1:0] m_wr_data,
+    output wire [   `THM_SW-1:0] m_wr_strb,
+    output wire                  m_wr_last,
+    output wire [           1:0] m_wr_ctx,
+    // saturation count to the packer
+    output wire                  m_fsat_valid,
+    input  wire                  m_fsat_ready,
+    output wire [          15:0] m_fsat_data,
+    // performance
+    output wire [           7:0] m_perf_mul,
+    output wire [           5:0] m_perf_lanes
+);
+
+  localparam TKW = `THM_TK_W;
+  localparam AW = 37;
+  localparam TAGW = 12;
+  localparam RE_DEPTH = 8;
+
+  localparam [2:0] ROUND_DIAG = 3'd0;
+  localparam [2:0] ROUND_HALF = 3'd1;
+  localparam [2:0] ROUND_R1 = 3'd2;
+  localparam [2:0] ROUND_R2 = 3'd3;
+  localparam [2:0] ROUND_R3 = 3'd4;
+  localparam [2:0] ROUND_END = 3'd7;
+
+  // tag fields
+  localparam T_VALID = 0;
+  localparam T_FILT = 1;
+  localparam T_FINAL = 7;
+  localparam T_GLAST = 8;
+  localparam T_ROUND = 2;
+  localparam T_CYC = 5;
+  localparam T_RLAST = 9;
+  localparam T_TASK = 10;
+
+  integer       k;
+
+  // Table instances leave their unused outputs open
+  // verilator lint_off PINCONNECTEMPTY
+
+  // ==========================================================================
+  // Task ring
+  // ==========================================================================
+  reg     [3:0] fb_reg;
+  reg     [3:0] err_reg;
+  reg     [3:0] wdone_reg;
+
+  // Task pointers with a wrap bit
+  reg     [2:0] alloc_ptr_reg;
+  reg     [2:0] load_ptr_reg;
+  reg     [2:0] arr_ptr_reg;
+  reg     [2:0] gdone_ptr_reg;
+  reg     [2:0] fdone_ptr_reg;
+  reg     [2:0] gram_ptr_reg;
+  reg     [2:0] fsat_ptr_reg;
+  reg     [2:0] free_ptr_reg;
+
+  wire    [2:0] ring_used = alloc_ptr_reg - free_ptr_reg;
+  wire    [1:0] alloc_idx = alloc_ptr_reg[1:0];
+  wire          tok_fire = s_tok_valid && s_tok_ready;
+
+  // NL - 1, 0 to 7
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [3:0] tok_last = s_tok_data[`THM_TK_NL] - 4'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s_tok_ready = (ring_used < 3'd4);
+
+  reg [TKW-1:0] tok_mem[0:3];
+  reg [2:0] last_mem[0:3];
+  reg [20:0] n0_mem[0:3];
+  reg [5:0] bexp_mem[0:3];
+  reg [23:0] n0n_mem[0:3];
+  reg [15:0] fsat_mem[0:3];
+
+  always @(posedge clk) begin
+    if (tok_fire) begin
+      tok_mem[alloc_idx]  <= s_tok_data;
+      last_mem[alloc_idx] <= tok_last[2:0];
+    end
+  end
+
+  // ==========================================================================
+  // Channel loader
+  // ==========================================================================
+  reg  [3:0] ld_beat_reg;
+
+  wire [1:0] ld_idx = load_ptr_reg[1:0];
+  wire [2:0] ld_ahead = load_ptr_reg - arr_ptr_reg;
+  wire       ld_active = (load_ptr_reg != alloc_ptr_reg) && (ld_ahead < 3'd2);
+  wire       ch_fire = s_ch_valid && ld_active;
+  wire       ch_end = ch_fire && (ld_beat_reg == {1'b0, last_mem[ld_idx]} + 4'd1);
+  wire [2:0] ld_col = ld_beat_reg[2:0] - 3'd1;
+
+  assign s_ch_ready = ld_active;
+
+  reg [511:0] h0_mem[0:7];
+  reg [511:0] h1_mem[0:7];
+
+  always @(posedge clk) begin
+    if (ch_fire) begin
+      if (ld_beat_reg == 4'd0) begin
+        n0_mem[ld_idx] <= s_ch_data[20:0];
+      end else if (!ld_idx[0]) begin
+        h0_mem[ld_col] <= s_ch_data;
+      end else begin
+        h1_mem[ld_col] <= s_ch_data;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+  reg        filt_reg;
+  reg  [2:0] round_reg;
+  reg  [1:0] cyc_reg;
+  reg  [7:0] re_reg;
+  reg  [3:0] inflight_reg;
+
+  wire [1:0] arr_idx = arr_ptr_reg[1:0];
+  wire [2:0] arr_last = last_mem[arr_idx];
+  wire       arr_fb = fb_reg[arr_idx];
+  wire [7:0] arr_nre = tok_mem[arr_idx][`THM_TK_NRE];
+  wire [2:0] arr_lead = arr_ptr_reg - gram_ptr_reg;
+  wire       gram_ok = (arr_ptr_reg != load_ptr_reg) && (arr_lead < 3'd3);
+
+  // RE buffer room for this RE and every RE in the pipeline
+  wire [3:0] re_occ;
+  wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, inflight_reg};
+  wire       y_ok = s_y_valid && (re_claim < RE_DEPTH);
+
+  wire       gram_wait = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0) && !gram_ok;
+  wire       filt_wait = filt_reg && (cyc_reg == 2'd0) && !y_ok;
+  wire       go = !gram_wait && !filt_wait;
+
+  // A round runs when one of its entries lies inside the task's layers
+  function [2:0] next_round;
+    input [2:0] round;
+    input [2:0] last;
+    begin
+      case (round)
+        ROUND_DIAG: next_round = (last >= 3'd1) ? ROUND_HALF : ROUND_END;
+        ROUND_HALF: next_round = (last >= 3'd2) ? ROUND_R1 : ROUND_END;
+        ROUND_R1:   next_round = (last >= 3'd4) ? ROUND_R2 : ROUND_END;
+        ROUND_R2:   next_round = (last >= 3'd6) ? ROUND_R3 : ROUND_END;
+        default:    next_round = ROUND_END;
+      endcase
+    end
+  endfunction
+
+  wire [2:0] round_after = next_round(round_reg, arr_last);
+  wire       round_end = (round_reg == ROUND_HALF) ? (cyc_reg == 2'd1) : (cyc_reg == 2'd3);
+  wire       gram_end = !filt_reg && round_end && (round_after == ROUND_END);
+  wire       re_end = filt_reg && (cyc_reg == 2'd3);
+  wire       task_end = filt_reg ? (re_end && (re_reg == arr_nre - 8'd1)) : (gram_end && arr_fb);
+  wire       re_start = go && filt_reg && (cyc_reg == 2'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      filt_reg  <= 1'b0;
+      round_reg <= ROUND_DIAG;
+      cyc_reg   <= 2'd0;
+      re_reg    <= 8'd0;
+    end else if (go) begin
+      cyc_reg <= cyc_reg + 2'd1;
+      if (task_end) begin
+        filt_reg  <= 1'b0;
+        round_reg <= ROUND_DIAG;
+        cyc_reg   <= 2'd0;
+        re_reg    <= 8'd0;
+      end else if (gram_end) begin
+        filt_reg <= 1'b1;
+        cyc_reg  <= 2'd0;
+      end else if (!filt_reg && round_end) begin
+        round_reg <= round_after;
+        cyc_reg   <= 2'd0;
+      end else if (re_end) begin
+        re_reg <= re_reg + 8'd1;
+      end
+    end
+  end
+
+  // T~ bank of each task, three in turn
+  wire       gram_start = go && !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0);
+  reg  [1:0] tbank_next_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tbank_next_reg <= 2'd0;
+    end else if (gram_start) begin
+      tbank_next_reg <= (tbank_next_reg == 2'd2) ? 2'd0 : tbank_next_reg + 2'd1;
+    end
+  end
+
+  reg [1:0] tbank_mem[0:3];
+
+  always @(posedge clk) begin
+    if (gram_start) begin
+      tbank_mem[arr_idx] <= tbank_next_reg;
+    end
+  end
+
+  // Operand control
+  wire [23:0] iss_colb;
+  wire [ 7:0] iss_active;
+  wire [ 7:0] iss_layer;
+  wire [ 7:0] lane_valid;
+
+  thm_mfg_sched u_sched_issue (
+      .s_round     (round_reg),
+      .s_last_layer(arr_last),
+      .m_colb      (iss_colb),
+      .m_rev       (),
+      .m_active    (iss_active),
+      .m_slot_valid(),
+      .m_slot_index()
+  );
+
+  genvar gi;
+
+  assign iss_layer  = 8'hFF >> (~arr_last);
+
+  assign lane_valid = {8{go}} & (filt_reg ? iss_layer : iss_active);
+  assign s_y_ready  = go && re_end;
+
+  wire [1:0] quarter_odd = (!filt_reg && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
+  wire [TAGW-1:0] iss_tag = {
+    arr_idx,
+    go && task_end && filt_reg,
+    go && gram_end,
+    go && (filt_reg ? re_end : round_end),
+    cyc_reg,
+    round_reg,
+    filt_reg,
+    go
+  };
+
+  // ==========================================================================
+  // Tag pipeline
+  // ==========================================================================
+  reg [TAGW-1:0] tag_reg[1:13];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 1; k <= 13; k = k + 1) begin
+        tag_reg[k] <= {TAGW{1'b0}};
+      end
+    end else begin
+      tag_reg[1] <= iss_tag;
+      for (k = 2; k <= 13; k = k + 1) begin
+        tag_reg[k] <= tag_reg[k-1];
+      end
+    end
+  end
+
+  // Last cycle of a diagonal round
+  function is_diag_final;
+    input [TAGW-1:0] tag;
+    begin
+      is_diag_final = tag[T_VALID] && !tag[T_FILT] && tag[T_FINAL] && (tag[T_ROUND+:3] == ROUND_DIAG);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  wire [4095:0] h_bank;
+  wire [31:0] lane_busy;
+  wire [7:0] comb_rev;
+  wire [8*AW-1:0] acc_re;
+  wire [8*AW-1:0] comb_re;
+  wire [8*AW-1:0] comb_im;
+
+  generate
+    for (gi = 0; gi < 8; gi = gi + 1) begin : g_bank
+      assign h_bank[512*gi+:512] = arr_idx[0] ? h1_mem[gi] : h0_mem[gi];
+    end
+  endgenerate
+
+  thm_mfg_sched u_sched_comb (
+      .s_round     (tag_reg[5][T_ROUND+:3]),
+      .s_last_layer(3'd7),
+      .m_colb      (),
+      .m_rev       (comb_rev),
+      .m_active    (),
+      .m_slot_valid(),
+      .m_slot_index()
+  );
+
+  // Accumulate and combine controls, registered a cycle ahead of their stage
+  reg       acc_first_reg;
+  reg       comb_en_reg;
+  reg       comb_half_reg;
+  reg [7:0] comb_rev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      comb_en_reg <= 1'b0;
+    end else begin
+      comb_en_reg <= tag_reg[5][T_VALID] && tag_reg[5][T_FINAL];
+    end
+  end
+
+  always @(posedge clk) begin
+    acc_first_reg <= (tag_reg[4][T_CYC+:2] == 2'd0);
+    comb_half_reg <= !tag_reg[5][T_FILT] && (tag_reg[5][T_ROUND+:3] == ROUND_HALF);
+    comb_rev_reg  <= tag_reg[5][T_FILT] ? 8'd0 : comb_rev;
+  end
+
+  thm_mfg_array #(
+      .AW(AW)
+  ) u_array (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_h           (h_bank),
+      .s_y           (s_y_data),
+      .s_valid       (lane_valid),
+      .s_filter      (filt_reg),
+      .s_quarter_even(cyc_reg),
+      .s_quarter_odd (quarter_odd),
+      .s_colb        (iss_colb),
+      .acc_first     (acc_first_reg),
+      .comb_en       (comb_en_reg),
+      .comb_half     (comb_half_reg),
+      .comb_rev      (comb_rev_reg),
+      .m_busy        (lane_busy),
+      .m_acc_re      (acc_re),
+      .m_comb_re     (comb_re),
+      .m_comb_im     (comb_im)
+  );
+
+  // ==========================================================================
+  // Block exponent
+  // ==========================================================================
+  function [5:0] msb_of;
+    input [AW-1:0] value;
+    integer b;
+    begin
+      msb_of = 6'd0;
+      for (b = 0; b < AW; b = b + 1) begin
+        if (value[b]) begin
+          msb_of = b[5:0];
+        end
+      end
+    end
+  endfunction
+
+  reg  [53:0] msb_reg;
+  reg  [ 5:0] exp_reg;
+
+  wire [ 1:0] idx6 = tag_reg[6][T_TASK+:2];
+  wire [ 1:0] idx8 = tag_reg[8][T_TASK+:2];
+  wire [ 2:0] last6 = last_mem[idx6];
+
+  // Diagonal and N0 msb, zero for idle groups and for N0 = 0
+  wire [20:0] n0_word6 = n0_mem[idx6];
+  wire [ 5:0] n0_msb = msb_of({{(AW - 16) {1'b0}}, n0_word6[15:0]}) + {1'b0, n0_word6[20:16]};
+
+  always @(posedge clk) begin
+    if (is_diag_final(tag_reg[6])) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        msb_reg[6*k+:6] <= (k[2:0] <= last6) ? msb_of(acc_re[AW*k+:AW]) : 6'd0;
+      end
+      msb_reg[48+:6] <= (n0_word6[15:0] == 16'd0) ? 6'd0 : n0_msb;
+    end
+  end
+
+  // Largest of the nine, as a tree
+  function [5:0] larger;
+    input [5:0] a;
+    input [5:0] b;
+    begin
+      larger = (a > b) ? a : b;
+    end
+  endfunction
+
+  wire [5:0] max01 = larger(msb_reg[0+:6], msb_reg[6+:6]);
+  wire [5:0] max23 = larger(msb_reg[12+:6], msb_reg[18+:6]);
+  wire [5:0] max45 = larger(msb_reg[24+:6], msb_reg[30+:6]);
+  wire [5:0] max67 = larger(msb_reg[36+:6], msb_reg[42+:6]);
+  wire [5:0] exp_next = larger(larger(larger(max01, max23), larger(max45, max67)), msb_reg[48+:6]);
+
+  always @(posedge clk) begin
+    if (is_diag_final(tag_reg[7])) begin
+      exp_reg <= exp_next;
+    end
+  end
+
+  // N0~ = usat_24(shl(N0, 22 - s)), right shift s - e of N0 2^23
+  wire [20:0] n0_word8 = n0_mem[idx8];
+  wire [ 5:0] n0_amount = (n0_word8[15:0] == 16'd0) ? 6'd0 : exp_reg - {1'b0, n0_word8[20:16]};
+  wire [24:0] n0_norm;
+
+  thm_mfg_norm #(
+      .VW(17),
+      .WA(25),
+      .WB(25),
+      .OW(25)
+  ) u_norm_n0 (
+      .clk     (clk),
+      .s_value ({1'b0, n0_word8[15:0]}),
+      .s_amount(n0_amount),
+      .s_mode  (1'b0),
+      .m_value (n0_norm),
+      .m_sat   ()
+  );
+
+  always @(posedge clk) begin
+    if (is_diag_final(tag_reg[8])) begin
+      bexp_mem[idx8] <= exp_reg;
+    end
+    if (is_diag_final(tag_reg[10])) begin
+      n0n_mem[tag_reg[10][T_TASK+:2]] <= n0_norm[24] ? 24'hFFFFFF : n0_norm[23:0];
+    end
+  end
+
+  // ==========================================================================
+  // Select and normalize, two entries a cycle
+  // ==========================================================================
+  reg  [AW-1:0] sel_re_reg[0:1];
+  reg  [AW-1:0] sel_im_reg[0:1];
+
+  wire [   1:0] sel_pair = tag_reg[10][T_CYC+:2];
+
+  always @(posedge clk) begin
+    sel_re_reg[0] <= comb_re[AW*{sel_pair, 1'b0}+:AW];
+    sel_im_reg[0] <= comb_im[AW*{sel_pair, 1'b0}+:AW];
+    sel_re_reg[1] <= comb_re[AW*{sel_pair, 1'b1}+:AW];
+    sel_im_reg[1] <= comb_im[AW*{sel_pair, 1'b1}+:AW];
+  end
+
+  // Gram shifts by 22 - s and Filter by 12 - s
+  wire [5:0] norm_amount = tag_reg[11][T_FILT] ? exp_reg + 6'd10 : exp_reg;
+  wire [23:0] norm_re[0:1];
+  wire [23:0] norm_im[0:1];
+  wire [1:0] sat_re;
+  wire [1:0] sat_im;
+
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_norm
+      thm_mfg_norm #(
+          .VW(AW),
+          .WA(`THM_TW),
+          .WB(`THM_IQW),
+          .OW(`THM_TW)
+      ) u_norm_re (
+          .clk     (clk),
+          .s_value (sel_re_reg[gi]),
+          .s_amount(norm_amount),
+          .s_mode  (tag_reg[11][T_FILT]),
+          .m_value (norm_re[gi]),
+          .m_sat   (sat_re[gi])
+      );
+
+      thm_mfg_norm #(
+          .VW(AW),
+          .WA(`THM_TW),
+          .WB(`THM_IQW),
+          .OW(`THM_TW)
+      ) u_norm_im (
+          .clk     (clk),
+          .s_value (sel_im_reg[gi]),
+          .s_amount(norm_amount),
+          .s_mode  (tag_reg[11][T_FILT]),
+          .m_value (norm_im[gi]),
+          .m_sat   (sat_im[gi])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Write: T~ banks, RE words and saturation counts
+  // ==========================================================================
+  reg  [191:0] re_word_reg;
+
+  wire [  1:0] idx13 = tag_reg[13][T_TASK+:2];
+  wire [  1:0] bank13 = tbank_mem[idx13];
+  wire [  1:0] pair13 = tag_reg[13][T_CYC+:2];
+  wire [  2:0] last13 = last_mem[idx13];
+  wire         wr_gram = tag_reg[13][T_VALID] && !tag_reg[13][T_FILT];
+  wire         wr_filt = tag_reg[13][T_VALID] && tag_reg[13][T_FILT];
+  wire [  7:0] slot_valid;
+  wire [ 47:0] slot_index;
+
+  thm_mfg_sched u_sched_write (
+      .s_round     (tag_reg[13][T_ROUND+:3]),
+      .s_last_layer(last13),
+      .m_colb      (),
+      .m_rev       (),
+      .m_active    (),
+      .m_slot_valid(slot_valid),
+      .m_slot_index(slot_index)
+  );
+
+  wire [ 1:0] layer_valid;
+  wire [63:0] layer_pair;
+  wire [ 2:0] sat_count;
+
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_layer_out
+      assign layer_valid[gi] = ({pair13, gi[0]} <= last13);
+      assign layer_pair[32*gi+:32] = layer_valid[gi] ? {norm_im[gi][15:0], norm_re[gi][15:0]} : 32'd0;
+    end
+  endgenerate
+
+  wire [5:0] tidx0 = slot_index[6*{pair13, 1'b0}+:6];
+  wire [5:0] tidx1 = slot_index[6*{pair13, 1'b1}+:6];
+  wire       tval0 = wr_gram && slot_valid[{pair13, 1'b0}];
+  wire       tval1 = wr_gram && slot_valid[{pair13, 1'b1}];
+
+  assign sat_count = {2'b00, sat_re[0] & layer_valid[0]} + {2'b00, sat_im[0] & layer_valid[0]} +
+                     {2'b00, sat_re[1] & layer_valid[1]} + {2'b00, sat_im[1] & layer_valid[1]};
+
+  reg [47:0] t0_mem[0:35];
+  reg [47:0] t1_mem[0:35];
+  reg [47:0] t2_mem[0:35];
+
+  always @(posedge clk) begin
+    if (tval0 && (bank13 == 2'd0)) t0_mem[tidx0] <= {norm_im[0], norm_re[0]};
+    if (tval0 && (bank13 == 2'd1)) t1_mem[tidx0] <= {norm_im[0], norm_re[0]};
+    if (tval0 && (bank13 == 2'd2)) t2_mem[tidx0] <= {norm_im[0], norm_re[0]};
+    if (tval1 && (bank13 == 2'd0)) t0_mem[tidx1] <= {norm_im[1], norm_re[1]};
+    if (tval1 && (bank13 == 2'd1)) t1_mem[tidx1] <= {norm_im[1], norm_re[1]};
+    if (tval1 && (bank13 == 2'd2)) t2_mem[tidx1] <= {norm_im[1], norm_re[1]};
+    if (wr_filt && (pair13 != 2'd3)) begin
+      re_word_reg[64*pair13+:64] <= layer_pair;
+    end
+  end
+
+  wire                re_push = wr_filt && (pair13 == 2'd3);
+
+  // ==========================================================================
+  // RE buffer
+  // ==========================================================================
+  reg  [RE_DEPTH-1:0] rf_last;
+  reg  [         3:0] rf_wptr_reg;
+  reg  [         3:0] rf_sptr_reg;
+  reg  [         3:0] rf_mptr_reg;
+
+  wire [         3:0] occ_seg = rf_wptr_reg - rf_sptr_reg;
+  wire [         3:0] occ_mf = rf_wptr_reg - rf_mptr_reg;
+
+  assign re_occ = (occ_seg > occ_mf) ? occ_seg : occ_mf;
+
+  reg [`THM_REW-1:0] rf_mem[0:RE_DEPTH-1];
+  reg [1:0] rf_task[0:RE_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (re_push) begin
+      rf_mem[rf_wptr_reg[2:0]]  <= {layer_pair, re_word_reg};
+      rf_task[rf_wptr_reg[2:0]] <= idx13;
+      rf_last[rf_wptr_reg[2:0]] <= tag_reg[13][T_RLAST];
+    end
+  end
+
+  // Segment buffer side
+  wire seg_fire = m_seg_valid && m_seg_ready;
+
+  assign m_seg_valid = (occ_seg != 4'd0);
+  assign m_seg_data  = rf_mem[rf_sptr_reg[2:0]];
+
+  // Store side, two REs a beat
+  reg  [`THM_AW-1:0] wr_addr_reg;
+  reg                wr_first_reg;
+
+  wire [        2:0] head = rf_mptr_reg[2:0];
+  wire [        2:0] head_next = head + 3'd1;
+  wire [        1:0] head_task = rf_task[head];
+  wire               head_last = rf_last[head];
+  wire               wr_fire = m_wr_valid && m_wr_ready;
+
+  assign m_wr_valid = (occ_mf != 4'd0) && (head_last || (occ_mf >= 4'd2));
+  assign m_wr_data = head_last ? {{`THM_REW{1'b0}}, rf_mem[head]} : {rf_mem[head_next], rf_mem[head]};
+  assign m_wr_strb = head_last ? {{(`THM_SW / 2) {1'b0}}, {(`THM_SW / 2) {1'b1}}} : {`THM_SW{1'b1}};
+  assign m_wr_last = head_last || rf_last[head_next];
+  assign m_wr_ctx = tok_mem[head_task][`THM_TK_CTX];
+  assign m_wr_addr = wr_first_reg ? tok_mem[head_task][`THM_TK_MFA] : wr_addr_reg;
+
+  always @(posedge clk) begin
+    if (wr_fire) begin
+      wr_addr_reg <= m_wr_addr + `THM_AW'd64;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rf_wptr_reg  <= 4'd0;
+      rf_sptr_reg  <= 4'd0;
+      rf_mptr_reg  <= 4'd0;
+      wr_first_reg <= 1'b1;
+      inflight_reg <= 4'd0;
+    end else begin
+      if (re_push) begin
+        rf_wptr_reg <= rf_wptr_reg + 4'd1;
+      end
+      if (seg_fire) begin
+        rf_sptr_reg <= rf_sptr_reg + 4'd1;
+      end
+      if (wr_fire) begin
+        rf_mptr_reg  <= rf_mptr_reg + (head_last ? 4'd1 : 4'd2);
+        wr_first_reg <= m_wr_last;
+      end
+      case ({
+        re_start, re_push
+      })
+        2'b10:   inflight_reg <= inflight_reg + 4'd1;
+        2'b01:   inflight_reg <= inflight_reg - 4'd1;
+        default: inflight_reg <= inflight_reg;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Gram output
+  // ==========================================================================
+  function [5:0] row_offset;
+    input [2:0] row;
+    begin
+      case (row)
+        3'd0:    row_offset = 6'd0;
+        3'd1:    row_offset = 6'd7;
+        3'd2:    row_offset = 6'd13;
+        3'd3:    row_offset = 6'd18;
+        3'd4:    row_offset = 6'd22;
+        3'd5:    row_offset = 6'd25;
+        3'd6:    row_offset = 6'd27;
+        default: row_offset = 6'd28;
+      endcase
+    end
+  endfunction
+
+  reg  [2:0] gr_row_reg;
+  reg  [2:0] gr_col_reg;
+
+  wire [1:0] gr_idx = gram_ptr_reg[1:0];
+  wire [1:0] gr_bank = tbank_mem[gr_idx];
+  wire [2:0] gr_last_row = last_mem[gr_idx];
+  wire [5:0] gr_index = row_offset(gr_row_reg) + {3'd0, gr_col_reg};
+  wire       gram_fire = m_gram_valid && m_gram_ready;
+
+  assign m_gram_valid = (gram_ptr_reg != gdone_ptr_reg) && (gram_ptr_reg != arr_ptr_reg);
+  assign m_gram_data  = (gr_bank == 2'd0) ? t0_mem[gr_index] :
+                        (gr_bank == 2'd1) ? t1_mem[gr_index] : t2_mem[gr_index];
+  assign m_gram_last = (gr_row_reg == gr_last_row);
+  assign m_gram_n0 = n0n_mem[gr_idx];
+  assign m_gram_bexp = bexp_mem[gr_idx];
+
+  localparam [TKW-1:0] ERR_MASK = {{(TKW - 1) {1'b0}}, 1'b1} << `THM_TK_ERR;
+
+  assign m_gram_tok = (tok_mem[gr_idx] & ~ERR_MASK) | (err_reg[gr_idx] ? ERR_MASK : {TKW{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gr_row_reg <= 3'd0;
+      gr_col_reg <= 3'd0;
+    end else if (gram_fire) begin
+      if (m_gram_last) begin
+        gr_row_reg <= 3'd0;
+        gr_col_reg <= 3'd0;
+      end else if (gr_col_reg == gr_last_row) begin
+        gr_row_reg <= gr_row_reg + 3'd1;
+        gr_col_reg <= gr_row_reg + 3'd1;
+      end else begin
+        gr_col_reg <= gr_col_reg + 3'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Saturation count output
+  // ==========================================================================
+  wire fsat_fire = m_fsat_valid && m_fsat_ready;
+
+  assign m_fsat_valid = (fsat_ptr_reg != fdone_ptr_reg);
+  assign m_fsat_data  = fsat_mem[fsat_ptr_reg[1:0]];
+
+  // ==========================================================================
+  // Ring bookkeeping
+  // ==========================================================================
+  wire [1:0] free_idx = free_ptr_reg[1:0];
+  wire free_go = (free_ptr_reg != alloc_ptr_reg) && (gram_ptr_reg != free_ptr_reg) &&
+                 (fsat_ptr_reg != free_ptr_reg) && wdone_reg[free_idx];
+  wire gdone_step = wr_gram && tag_reg[13][T_GLAST];
+  wire fdone_step = (gdone_step && fb_reg[idx13]) || (wr_filt && tag_reg[13][T_RLAST]);
+
+  always @(posedge clk) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      if (tok_fire && (alloc_idx == k[1:0])) begin
+        fsat_mem[k] <= 16'd0;
+      end else if (wr_filt && (idx13 == k[1:0])) begin
+        fsat_mem[k] <= fsat_mem[k] + {13'd0, sat_count};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ptr_reg <= 3'd0;
+      load_ptr_reg  <= 3'd0;
+      arr_ptr_reg   <= 3'd0;
+      gdone_ptr_reg <= 3'd0;
+      fdone_ptr_reg <= 3'd0;
+      gram_ptr_reg  <= 3'd0;
+      fsat_ptr_reg  <= 3'd0;
+      free_ptr_reg  <= 3'd0;
+      ld_beat_reg   <= 4'd0;
+      err_reg       <= 4'd0;
+      fb_reg        <= 4'd0;
+      wdone_reg     <= 4'd0;
+    end else begin
+      if (tok_fire) begin
+        alloc_ptr_reg <= alloc_ptr_reg + 3'd1;
+      end
+      if (ch_fire) begin
+        ld_beat_reg <= ch_end ? 4'd0 : ld_beat_reg + 4'd1;
+      end
+      if (ch_end) begin
+        load_ptr_reg <= load_ptr_reg + 3'd1;
+      end
+      if (go && task_end) begin
+        arr_ptr_reg <= arr_ptr_reg + 3'd1;
+      end
+      if (gdone_step) begin
+        gdone_ptr_reg <= gdone_ptr_reg + 3'd1;
+      end
+      if (fdone_step) begin
+        fdone_ptr_reg <= fdone_ptr_reg + 3'd1;
+      end
+      if (gram_fire && m_gram_last) begin
+        gram_ptr_reg <= gram_ptr_reg + 3'd1;
+      end
+      if (fsat_fire) begin
+        fsat_ptr_reg <= fsat_ptr_reg + 3'd1;
+      end
+      if (free_go) begin
+        free_ptr_reg <= free_ptr_reg + 3'd1;
+      end
+
+      // Error and store-done flags
+      for (k = 0; k < 4; k = k + 1) begin
+        if (tok_fire && (alloc_idx == k[1:0])) begin
+          fb_reg[k]    <= s_tok_data[`THM_TK_PASS];
+          err_reg[k]   <= s_tok_data[`THM_TK_ERR];
+          wdone_reg[k] <= s_tok_data[`THM_TK_PASS];
+        end else begin
+          if ((ch_fire && s_ch_err && (ld_idx == k[1:0])) || (s_y_ready && s_y_valid && s_y_err && (arr_idx == k[1:0]))) begin
+            err_reg[k] <= 1'b1;
+          end
+          if (wr_fire && m_wr_last && (head_task == k[1:0])) begin
+            wdone_reg[k] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Performance
+  // ==========================================================================
+  reg [5:0] perf_lanes_reg;
+  reg [7:0] perf_mul_reg;
+  reg [3:0] busy_groups;
+
+  always @(*) begin
+    busy_groups = 4'd0;
+    for (k = 0; k < 8; k = k + 1) begin
+      busy_groups = busy_groups + {3'd0, lane_busy[4*k]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      perf_lanes_reg <= 6'd0;
+      perf_mul_reg   <= 8'd0;
+    end else begin
+      perf_lanes_reg <= {busy_groups, 2'b00};
+      perf_mul_reg   <= {1'b0, busy_groups, 3'b000} + {2'b00, busy_groups, 2'b00};
+    end
+  end
+
+  assign m_perf_lanes = perf_lanes_reg;
+  assign m_perf_mul   = perf_mul_reg;
+
+  // verilator lint_on PINCONNECTEMPTY
+
+endmodule
