@@ -83,6 +83,7 @@ run-sim-%:
 
 # Unit test under Verilator
 run-vl-%:
+	@mkdir -p $(BUILD)/vl
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	  --top-module tb_$* -f dv/tb_$*/files.f -Mdir $(BUILD)/vl/$* -o sim_$* >/dev/null
 	$(BUILD)/vl/$*/sim_$* +SEED=$(SEED) $(call VEC_ARG,$*)
@@ -97,6 +98,7 @@ run-sim-top-%:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
 
 run-vl-top-%:
+	@mkdir -p $(BUILD)/vl
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
 	  --top-module tb_top -f dv/tb_top/files.f -Mdir $(BUILD)/vl/top -o sim_top >/dev/null
 	$(BUILD)/vl/top/sim_top +SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*
