@@ -1,0 +1,534 @@
+.. ===========================================================================
+.. verification.rst : models, vector files, test plan and open points
+.. ===========================================================================
+
+==========================
+Thyme-MMSE verification
+==========================
+
+1 Models
+========
+
+The block is verified against two Python models in ``dv/model``. The
+bit-accurate model computes every value that crosses a unit boundary or
+reaches memory exactly as the arithmetic and unit chapters define it, and
+every testbench compares the RTL against it bit for bit. The double-precision
+model runs the same algorithm in floating point and serves only to measure
+the accuracy of the fixed-point design (section 4). Both need only NumPy,
+SciPy and py3gpp.
+
+The modules are listed in the table below.
+
+.. table:: Model modules
+
+   ===================  ================================================================
+   Module               Contents
+   ===================  ================================================================
+   ``fixedpoint.py``    rnd, shl, sat, usat and msb on NumPy integers
+   ``arrays.py``        array A (Gram, block exponent, matched filter) and array B
+   ``ldl.py``           reciprocal, LDL unit, SINR and its dB value, on exact integers
+   ``softbits.py``      demapper and soft-symbol mapper
+   ``thm_model.py``     per-task chain, descriptor decode and checks, occasions and
+                        tasks, buffers, statistics records, job sums, completion entries
+   ``double_model.py``  the same detector in double precision (SciPy solves)
+   ``stimulus.py``      constellations, Rayleigh channels, samples and N0
+   ``formats.py``       packing of tokens, parameter sets and vectors
+   ``vectors.py``       unit vector generator and command line
+   ``top_cases.py``     top-level cases and their files
+   ``readback.py``      re-reads unit vector files by the rules of section 2
+   ``selfcheck.py``     independent checks of the models, py3gpp included
+   ``accuracy.py``      fixed-point against double-precision accuracy
+   ===================  ================================================================
+
+``dv/model/vectors.py`` writes the stimulus and expected files of a unit or
+of the top level. A seed fixes every random choice, so a failing run is
+reproduced from its seed alone. Unit vectors are made with::
+
+   python3 dv/model/vectors.py <unit> --seed <n> --count <k> --out <directory>
+
+where ``<unit>`` is one of ``mfg``, ``ldl``, ``sub``, ``dmp`` and ``map``,
+and ``--case <name>`` selects a corner case instead of random tasks (section
+3.1). Top-level vectors are made with::
+
+   python3 dv/model/vectors.py top --case <name> --seed <n> --out <directory>
+
+The random unit stimulus is drawn from Rayleigh channels of 16 streams with
+H entries of about 2^11 rms, a per-layer gain spread of 0 to 20 dB, an SNR
+of 0 to 40 dB per stream and layer, 1 to 8 layers of QPSK to 256-QAM and
+1 to 12 data symbols. One segment in ten is faded by 30 to 80 dB with N0
+left at the level of the unfaded channel, so N0 sets the block exponent. N0
+is encoded with a random, not always minimal, exponent. Tasks are grouped into jobs of one to five tasks with consistent
+FIRST, LAST, SEQ and addresses.
+
+2 Vector files
+==============
+
+2.1 Common rules
+----------------
+
+Every vector file is plain text. Its first line is the header and holds one
+field, the number of transactions that follow. The transactions follow one
+per line or one per block of lines, as given for each file below. Fields are
+separated by white space and every field, the header included, is written in
+hexadecimal without a prefix, so a testbench reads every field with
+``$fscanf(fd, "%h", v)``. Signed values are written in two's complement at
+the width of their field. Fields are zero-padded to the width given in the
+tables, but a reader must not depend on the padding.
+
+Wide values are written as one field. The packing of the wide fields used by
+more than one file is listed in the table below.
+
+.. table:: Packing of wide fields
+
+   ==========  ======  ================================================================
+   Field       Bits    Packing
+   ==========  ======  ================================================================
+   ``tok``     191     task token, fields as in ``rtl/thm_defs.vh`` (``THM_TK_*``)
+   ``stok``    520     Solve token, fields as in ``rtl/thm_defs.vh`` (``THM_SK_*``)
+   ``beat``    512     one 64-byte memory beat, byte i in bits 8i + 7 to 8i, as on
+                       ``m_axi_rdata``
+   ``vec``     256     one RE of 8 layers (H^H y~, x or mu), layer l in bits 32l + 31
+                       to 32l, in-phase in the low 16 bits
+   ``t``       48      one entry of T~, in-phase in bits 23 to 0 and quadrature in
+                       bits 47 to 24, s1.22
+   ``word``    36      one parameter set word, as in the arithmetic chapter
+   ``var``     128     8 segment variances, layer l in bits 16l + 15 to 16l, u2.14
+   ``llr``     8 BPR   the LLR or prior bytes of one RE in output order, byte i in
+                       bits 8i + 7 to 8i, BPR the token's LLR bytes per RE
+   ``cpl``     512     one completion entry, word w in bits 32w + 31 to 32w
+   ==========  ======  ================================================================
+
+Where a block starts with a token, the number of lines that follow is
+derived from the token's NL, NRE and PASS fields. Tokens carry every field, including the addresses, so a testbench
+drives the token field unchanged and compares a token it receives as a whole.
+
+The read streams of the DMA deliver memory beats. A unit testbench forms them
+from the vector files as the DMA would: a command covers its byte range with
+whole beats, ``last`` is set on the command's final beat, and the bytes ahead
+of an unaligned start are filled with random data, which the unit must skip.
+
+2.2 Array A (mfg)
+-----------------
+
+The input file ``mfg_in.txt`` holds one block per task. Its first line is
+``tok``. The channel record follows, one line of ``err beat`` per beat for
+its NL + 1 beats. On a first-pass task the samples follow, one line of ``err
+beat`` per RE in RE order, where the beat is the RE's 16 receive streams
+(stream n at bytes 4n to 4n + 3) and every 12 lines form the 768-byte
+command of one data symbol. ``err`` is 1 where the beat's read response is
+to be reported as failed, and the beat data is then zero already.
+
+The expected Gram transfers are in ``mfg_gram.txt``, one block per task. Its
+first line is ``tok bexp n0``, the token as ``thm_mfg`` passes it on, the
+block exponent (2 digits) and N0~ (6 digits). NL (NL + 1) / 2 lines of ``t``
+follow in the beat order of ``m_gram``.
+
+The expected matched-filter output is in ``mfg_hhy.txt``, one block per
+task. Its first line is ``fsat nre``, the task's H^H y saturation count as
+sent on ``m_fsat`` and the number of lines that follow, which is NRE for a
+first-pass task and 0 for a feedback task. Each following line is the
+``vec`` of H^H y~ of one RE in RE order. The same vectors are expected on
+``m_seg`` and, two REs per beat starting at the token's MFA with the lower RE
+in the low half, as write beats of source 0 with every strobe set and
+``last`` on the task's final beat.
+
+The header of each of the three files is the task count.
+
+2.3 LDL unit (ldl)
+------------------
+
+The input file ``ldl_in.txt`` holds one block per task. Its first line is
+``tok bexp n0 var``, with the token, the block exponent, N0~ and the variance
+beat of ``m_var``. ``var`` is zero on a first-pass task, where no variance
+beat is sent. NL (NL + 1) / 2 lines of ``t`` follow, the Gram beats in order.
+
+The expected output is in ``ldl_out.txt``, one block per task. Its first line
+is ``stok``. 80 lines follow, each ``word`` of the parameter set at addresses
+0 to 79. The set index is the token's PSET, and the testbench compares the
+set as its own copy holds it once the Solve token has been sent. Because a
+testbench without ``thm_sub`` must release the sets itself, it pulses
+``s_pfree`` for a set after comparing it.
+
+The header of both files is the task count.
+
+2.4 Array B (sub)
+-----------------
+
+The input file ``sub_in.txt`` holds one block per task. Its first line is
+``stok``. 80 lines of ``word`` follow, the parameter set that the testbench
+writes into set PSET through ``s_par`` ahead of the token. NRE lines of
+``hhy mu`` follow, two ``vec`` fields per RE in RE order. On a first-pass
+task ``hhy`` is sent on ``s_seg`` and ``mu`` is zero and not sent. On a
+feedback task ``hhy`` arrives on ``s_hhy`` as matched-filter store beats, two
+REs per beat with the lower RE in the low half, and ``mu`` on ``s_mu``.
+
+The expected output is in ``sub_out.txt``, one block per task. Its first
+line is ``stok`` as sent on ``m_tok``. NRE lines of ``vec`` follow, the x of
+each RE in RE order as sent on ``m_x``.
+
+The header of both files is the task count.
+
+2.5 Demapper (dmp)
+------------------
+
+The input file ``dmp_in.txt`` holds one block per task. Its first line is
+``stok``. NRE lines of ``x pri`` follow, ``x`` a ``vec`` and ``pri`` an
+``llr`` field holding the RE's prior bytes. On a first-pass task ``pri`` is
+zero and not sent. On a feedback task the testbench sends the prior bytes of
+the task as the beats of one command on ``s_pri``, starting at the offset of
+the token's LLRA within its beat.
+
+The expected output is in ``dmp_out.txt``, one block per task. Its first line
+is ``stok sat``, the Solve token as sent on ``m_tok`` and the task's LLR
+saturation count (4 digits). NRE lines of ``llr`` follow, the LLR bytes of
+each RE. The testbench joins the bytes of the ``m_llr`` beats in order and
+compares them with these lines, so the split into beats is free.
+
+The header of both files is the task count.
+
+2.6 Mapper (map)
+----------------
+
+The input file ``map_in.txt`` holds one block per task. Its first line is
+``tok floor fail``, the token, the VAR_FLOOR of the task's context (4
+digits) and a read failure (2 digits). On a feedback task NRE lines of
+``llr`` follow, the prior bytes of each RE, which the testbench sends as one
+command on each of ``s_pri1`` and ``s_pri2`` in the same way as for the
+demapper. A first-pass task has no further lines. Where ``fail`` is not
+zero, beat ``fail`` - 1 of the task's PRI1 command is sent with ``err`` set
+and its data zero, while its PRI2 copy is sent intact.
+
+The expected output is in ``map_out.txt``, one block per task. Its first line
+is ``tok var``, the token as passed on to ``thm_mfg`` and the variance beat
+expected on ``m_var`` (zero, and no beat expected, on a first-pass task). On
+a feedback task NRE lines of ``vec`` follow, the mu of each RE as expected on
+``m_mu``.
+
+The header of both files is the task count.
+
+2.7 Top level (top)
+-------------------
+
+A top-level case is given by four input files and one expected file. Their
+lines are listed in the table below.
+
+.. table:: Top-level files
+
+   ==================  ==================  ==================================================
+   File                Line                Contents
+   ==================  ==================  ==================================================
+   ``top_mem.txt``     ``addr beat``       memory image, 64-byte aligned address (10 digits),
+                                           memory not listed reads as zero
+   ``top_regs.txt``    ``op addr data``    register program, run in order
+   ``top_faults.txt``  ``kind addr``       injected errors, often none
+   ``top_exp.txt``     blocks, see below   expected memory contents and completions
+   ==================  ==================  ==================================================
+
+The register program has the operations of the table below. Register
+addresses take 3 digits and data 8 digits.
+
+.. table:: Register program operations
+
+   ====  =====================================================================
+   op    Operation
+   ====  =====================================================================
+   0     write ``data`` to register ``addr`` with every strobe set
+   1     wait until ``C_TAIL`` (register ``addr``) reads ``data``
+   2     wait ``data`` cycles
+   3     read register ``addr`` and compare with ``data``
+   4     hold ``rst_n`` low for ``data`` cycles, then match ``top_exp.txt``
+         from its first block again
+   ====  =====================================================================
+
+An injected error of kind 1 answers every read of the 64-byte beat at
+``addr`` with SLVERR and zero data. Kind 2 answers the write burst that
+covers ``addr`` with SLVERR, and the testbench then leaves that burst's
+bytes out of the comparison. No case injects kind 2 yet.
+
+The memory image holds the state before the run. A feedback job reads the
+matched-filter store that an earlier job of the same case writes, and its
+register program rings the feedback doorbell only after that job's
+completion entry.
+
+``top_exp.txt`` holds one block per job, and its header is the job count.
+The first line of a block is ``ring index ntasks``, the job's ring, its
+descriptor index and the number of tasks the model issues for it. Each task
+follows as a line of ``nbeats part`` and ``nbeats`` lines of ``addr beat
+mask``. The beats are every memory beat that the task writes (MF store, LLR
+bytes and statistics record), with ``mask`` (16 digits) holding a one for
+each byte the task writes. ``part`` is the completion entry that the job
+writes if it ends after this task, with the STATUS of the full run. The
+block ends with a line ``cpl``, the job's completion entry for a full run,
+which equals ``part`` of its last task.
+
+The testbench keeps the memory. When the completion entry of a job is
+written, with task count n, it checks that memory holds every expected byte
+of the job's first n tasks and that the entry equals ``part`` of the n-th
+task. n must equal ``ntasks``, except for a job of a ring that the register
+program aborts and for a job that meets an injected read error, because how
+many of their tasks are issued depends on timing. For the aborted ring the
+entry's STATUS may also read ABORTED. Where n is 0 the entry expected holds
+the job's TAG, or 0 for a descriptor that was never read, its index and
+ring, the STATUS and zero in every other field. Entries of one ring are
+matched in order, and the two rings are matched independently. A write of
+any byte that no job expects and that is not in the completion ring fails
+the test, and so does a completion entry written before the last expected
+byte of its job.
+
+Each case programs a completion ring of 64 entries at 0x2_0000 and job rings
+of 32 entries at 0x1_0000 and 0x1_8000. Data buffers lie above 4 GB, so
+every base uses its high word.
+
+3 Test plan
+===========
+
+3.1 Unit tests
+--------------
+
+Each unit testbench in ``dv/tb_<unit>`` reads the files of section 2 from
+``+VEC`` and drives its streams with random valid gaps and random ready,
+seeded by ``+SEED``. The vector sets and what they cover are listed in the
+table below. Every set is made with ``--case random`` unless a case is
+named.
+
+.. table:: Unit vector sets
+
+   ======  ======================  ===============================================================
+   Unit    Case                    Covers
+   ======  ======================  ===============================================================
+   mfg     random                  Gram and block exponent over 0 to 40 dB, exponent set by N0 in
+                                   faded segments, unnormalized N0, matched filter, feedback tasks
+                                   without Filter, MF store beats
+   mfg     single_layer            NL = 1
+   mfg     identical_columns       two equal columns at 40 dB
+   mfg     equal_columns           eight equal columns and equal symbols, clipped samples and
+                                   H^H y saturation counts
+   mfg     read_err                channel or sample beats with ``err``, zero data, token ERR
+   mfg     faded                   every segment faded, block exponent set by N0
+   ldl     random                  both passes, variances of 0 (taken as 1 LSB) and 1 LSB, prior term
+                                   limit, SINR and dB terms
+   ldl     identical_columns       pivot threshold, flagged all-zero sets
+   ldl     floor_variance          feedback tasks with every variance at 1/64
+   ldl     single_layer            NL = 1
+   ldl     faded                   N0~ near 1 against a small T~, layers clamped on beta
+   sub     random                  LDL sets of both passes and one task in ten with an arbitrary
+                                   set (saturation of every step, bias shifts up to 63)
+   sub     identical_columns       flagged sets (x = mu)
+   sub     floor_variance          feedback tasks at the variance floor
+   dmp     random                  chain tasks of both passes, and one task in five with extreme
+                                   SINR terms, x over its whole range, random priors including
+                                   -128, flagged tokens and clamped layers
+   dmp     saturated_priors        every prior at 127 in magnitude
+   dmp     identical_columns       flagged segments, zero LLRs
+   map     random                  first-pass tokens passing, floors of 1 LSB to 1/4, all
+                                   modulations
+   map     saturated_priors        every prior at 127 in magnitude, variance at the floor
+   map     read_err                a failed PRI1 beat, ERR and the variance from zeroed bytes
+   ======  ======================  ===============================================================
+
+3.2 Top-level tests
+-------------------
+
+The top-level cases are listed in the table below. The testbench in
+``dv/tb_top`` runs the register program against an AXI memory model with
+the 600-cycle latency of the reference slot and random response order.
+
+.. table:: Top-level cases
+
+   ======================  ======================================================================
+   Case                    Covers
+   ======================  ======================================================================
+   single_qpsk             one QPSK layer on PRBs 0 to 3, DMRS on symbols 2 and 11
+   full_256qam_small       eight layers of 256-QAM on PRBs 0 to 3
+   full_256qam             eight layers of 256-QAM on all 273 PRBs, 546 tasks of 72 REs
+   mixed_noncontig         QPSK and 256-QAM layers in one job on four separate PRB ranges,
+                           16-QAM to 256-QAM on a second ring at the same time
+   occasions_1             DMRS on symbols 2 and 3, 144-RE tasks, and a job with a window
+   occasions_2             two occasions, 72-RE tasks, and a job with a window
+   occasions_4             four occasions of 36 and 24 REs, and a job with a window
+   feedback_small          a first pass, then a feedback job over two ranges with Gaussian
+                           priors (sigma 2) from the decoder model
+   feedback_window         the feedback job with a shorter window than its first pass, so
+                           the MF store is read by rank
+   feedback_saturated      every prior at 127 in magnitude, variances at the floor
+   reference_slot          first pass over 273 PRBs, then feedback over PRBs 0 to 136
+   abort_feedback          ring 0 aborted 6,000 cycles into a feedback job, with a second
+                           feedback descriptor queued behind it, while ring 1 runs the next
+                           slot's first pass
+   desc_errors             one descriptor for each check of the interface chapter, section
+                           5.1, then a job whose unused PRIOR buffer is misaligned and too
+                           small and a good job, both of which run
+   read_err                a failed channel beat in the third task of a job
+   reset_rerun             reset 3,000 cycles into an eight-layer job, then the rings are
+                           programmed again and the job runs to completion
+   ======================  ======================================================================
+
+Every register program ends by reading each used ring's ``HEAD`` and the
+``ERR`` register, and ``abort_feedback`` also reads ``R0_ABORT`` back as
+zero.
+
+3.3 Requirement corner cases
+----------------------------
+
+The corner cases of the requirements and the tests that cover them are
+listed in the table below.
+
+.. table:: Corner cases
+
+   ================================================  ===================================================
+   Corner case                                       Tests
+   ================================================  ===================================================
+   a single layer                                    unit ``single_layer`` sets, top ``single_qpsk``
+   two identical channel columns at high SNR         unit ``identical_columns`` sets (mfg, ldl, sub, dmp)
+   all priors saturated                              ``map`` and ``dmp`` ``saturated_priors``, top
+                                                     ``feedback_saturated``
+   QPSK and 256-QAM on non-contiguous PRBs           top ``mixed_noncontig``
+   abort during a feedback pass while the next       top ``abort_feedback``
+   slot streams in
+   ================================================  ===================================================
+
+3.4 Invariants
+--------------
+
+The three invariants of the microarchitecture chapter, section 3, are each
+checked twice. The bound checkers in ``dv/checkers`` assert them in every
+simulation, and the models check them as follows:
+
+* the pivot threshold: the LDL model flags a segment whenever a pivot is
+  below 2,048, and ``ldl_out.txt`` holds FLAG and the set of every task,
+  which the ``ldl`` testbench compares, the ``identical_columns`` set
+  included;
+* retirement: the top testbench matches every completion entry with its
+  job in ring order and checks the statistics records, which carry PRB and
+  occasion in issue order;
+* buffer bounds: the top testbench fails on any written byte that no job
+  expects.
+
+3.5 Reset tests
+---------------
+
+The array A and segment buffer testbenches apply reset in the middle of a
+run and then check the whole vector set again (array A chapter, section 5).
+The vector files suit the same scheme in every unit testbench, because a
+set is replayed from its first transaction after reset. At the top level,
+``reset_rerun`` resets the block in the middle of a job and runs it again.
+Memory keeps its contents across the reset, and the expected file applies
+unchanged because every expected byte is written again with the same
+value.
+
+3.6 Model checks
+----------------
+
+The models are checked against independent references by two commands that
+exit non-zero on any failure:
+
+* ``python3 dv/model/selfcheck.py`` compares the constellations with
+  py3gpp's ``nrSymbolModulate``, the demapper's signs with the transmitted
+  bits for every modulation and with py3gpp's ``nrSymbolDemodulate`` for
+  QPSK and 16-QAM (the only ones it demaps), the mapper's mean of saturated
+  priors with the py3gpp symbol, and the reciprocal, the dB conversion, the
+  LDL unit and the mapper with floating point;
+* ``python3 dv/model/readback.py <unit> <directory>`` re-reads a vector
+  set by the rules of section 2, recomputes the outputs from the inputs
+  alone and compares them with the expected file. For ``top`` it finds the
+  jobs from the doorbells of the register program and runs them on the
+  memory image.
+
+4 Accuracy
+==========
+
+``python3 dv/model/accuracy.py --channels 10000 --seed 1`` runs the
+bit-accurate and the double-precision models on the same quantized samples
+and channels: 10,000 Rayleigh channels of 16 streams by 8 layers of 256-QAM
+at 25 dB SNR, 72 REs each. The feedback pass uses priors from a decoder
+model that emits consistent Gaussian LLRs of standard deviation 2 (natural
+log units), quantized to the prior format, and a variance floor of 1/64.
+Both models see the same prior bytes. The figures and their targets are
+listed in the table below. The script prints each figure against its target
+and exits non-zero on any miss or error.
+
+.. table:: Accuracy figures
+
+   =======================================================  ===========
+   Figure, per pass                                         Target
+   =======================================================  ===========
+   SINR of x against the transmitted symbols, mean over     0.1 dB
+   the channels in dB, fixed less double, worst layer
+   SINR as reported by the SINR term, same comparison       0.1 dB
+   share of bits with a double-precision LLR above 2 in     0.1 %
+   magnitude whose fixed-point LLR has the other sign
+   or is zero
+   =======================================================  ===========
+
+The default run gives the figures of the table below, with every figure
+within its target. It takes 85 to 105 s on eight processes of a shared
+machine.
+
+.. table:: Accuracy of the default run (seed 1)
+
+   ========  ======================  ==================  =============
+   Pass      Figure                  Worst layer         Double mean
+   ========  ======================  ==================  =============
+   first     SINR of x               -0.0050 dB          34.32 dB
+   first     reported SINR           below 0.0001 dB     34.30 dB
+   first     sign changes            0 of 46,079,571
+   feedback  SINR of x               -0.0031 dB          34.32 dB
+   feedback  reported SINR           below 0.0001 dB     34.30 dB
+   feedback  sign changes            0 of 46,079,582
+   ========  ======================  ==================  =============
+
+The script also prints, for information only, the error of the
+fixed-point LLRs against four times the double-precision max-log LLRs
+where the latter are not saturated (1.4 LSB rms on the first pass). Options
+set the SNR, modulation, gain spread, prior reliability, floor and REs per
+channel, so the same figures can be taken at other operating points.
+
+5 Run times
+===========
+
+The run times of the model commands, measured on a shared machine, are
+listed in the table below. The files of ``full_256qam`` take 15 MB and
+those of ``reference_slot`` 21 MB.
+
+.. table:: Run times
+
+   ===============================================  ==========
+   Command                                          Time
+   ===============================================  ==========
+   ``vectors.py <unit> --count 40``, any unit       1 to 2 s
+   ``vectors.py <unit> --count 100``, any unit      1 to 5 s
+   ``vectors.py top``, small cases                  1 to 2 s
+   ``vectors.py top --case abort_feedback``         10 s
+   ``vectors.py top --case full_256qam``            20 to 40 s
+   ``vectors.py top --case reference_slot``         40 to 60 s
+   ``selfcheck.py``                                 6 s
+   ``accuracy.py --channels 10000 --seed 1``        85 to 105 s
+   ===============================================  ==========
+
+6 Open points
+=============
+
+The points below are not settled by the specification. Each gives the
+reading that the models and vector files use.
+
+1. Read errors on PRI2 and HHY beats. The interface chapter, section 7,
+   says that the task that used a failed beat sets READ_ERR in its
+   statistics record. The packer writes READ_ERR from the token's ERR bit,
+   which covers channel, sample and PRI1 beats only, while the mapper,
+   array B and the demapper ignore ``err`` on PRI2 and HHY. The model
+   follows the packer, and gives the job status READ_ERR for a failed read
+   of any stream.
+2. Feedback after its first pass. Nothing orders the matched-filter store
+   reads of a feedback job after the writes of the first-pass job that
+   filled it. The register programs wait for the first pass's completion
+   entry before they ring the feedback doorbell, as software would after
+   decoding.
+3. Channel record padding. Bits 31 to 21 of word 0 and bytes 4 to 63 of
+   the first beat carry no field. The vectors write them as zero, and the
+   block is assumed to ignore them.
+4. TAG of an entry that carries no descriptor data. The sequencer chapter
+   gives TAG 0 for descriptors aborted without being read. For a failed
+   descriptor read (FETCH_ERR) the TAG is not stated. The model writes 0.
+5. Memory after a failed write. The content of bytes written with a
+   response other than OKAY is not stated. The top testbench leaves them
+   out of the comparison.

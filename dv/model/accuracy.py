@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+# =============================================================================
+# accuracy.py : fixed-point against double-precision detector accuracy
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import sys
+import time
+
+# The workers run in parallel already, so each keeps to one BLAS thread.
+for variable in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import arrays
+import double_model
+import ldl
+import softbits
+import stimulus
+
+SINR_TARGET_DB = 0.1
+FLIP_TARGET = 0.001
+FLIP_MAGNITUDE = 2.0
+NL = 8
+
+
+# -----------------------------------------------------------------------------
+# Fixed-point chain on a batch of channels
+# -----------------------------------------------------------------------------
+
+def ldl_batch(tt_re, tt_im, n0t, variance=None):
+    count = tt_re.shape[0]
+    fields = {name: np.zeros((count, NL, NL), dtype=np.int64) for name in ("l_re", "l_im", "tp_re", "tp_im")}
+    for name in ("dm", "gm", "sh"):
+        fields[name] = np.zeros((count, NL), dtype=np.int64)
+    mantissa = np.zeros((count, NL), dtype=np.int64)
+    exponent = np.zeros((count, NL), dtype=np.int64)
+    flag = np.zeros(count, dtype=bool)
+    for channel in range(count):
+        result = ldl.ldl_task(NL, tt_re[channel], tt_im[channel], int(n0t[channel]),
+                              None if variance is None else variance[channel])
+        for name, value in result["pset"].items():
+            fields[name][channel] = value
+        mantissa[channel] = result["sinrm"]
+        exponent[channel] = result["sinre"]
+        flag[channel] = result["flag"]
+    return fields, mantissa, exponent, flag
+
+
+def demap_batch(x_re, x_im, mantissa, exponent, flag, qm, priors=None):
+    out = np.zeros(x_re.shape + (qm,), dtype=np.int64)
+    for layer in range(NL):
+        prior = None if priors is None else priors[:, :, layer]
+        out[:, :, layer], _ = softbits.demap_layer(x_re[:, :, layer], x_im[:, :, layer],
+                                                   mantissa[:, layer:layer + 1], exponent[:, layer:layer + 1],
+                                                   qm, prior)
+    out[flag] = 0
+    return out
+
+
+def fixed_sinr_db(mantissa, exponent):
+    value = mantissa * 2.0 ** (exponent - 15)
+    with np.errstate(divide="ignore"):
+        return np.where(mantissa > 0, 10 * np.log10(np.maximum(value, 1e-300)), -np.inf)
+
+
+def measured_db(x, symbols):
+    error = np.mean(np.abs(x - symbols) ** 2, axis=1)
+    power = np.mean(np.abs(symbols) ** 2, axis=1)
+    with np.errstate(divide="ignore"):
+        return 10 * np.log10(power / error)
+
+
+def flips(fixed, reference):
+    strong = np.abs(reference) > FLIP_MAGNITUDE
+    changed = strong & (np.sign(fixed) != np.sign(reference))
+    return int(changed.sum()), int(strong.sum())
+
+
+# -----------------------------------------------------------------------------
+# One batch of channels
+# -----------------------------------------------------------------------------
+
+def run_batch(seed, count, args):
+    rng = np.random.default_rng(seed)
+    totals = {}
+    qm = args.qm
+    nre = args.res
+    h = stimulus.rayleigh(rng, (count,), NL, args.spread)
+    h_re, h_im = stimulus.quantize(h)
+    h_q = h_re + 1j * h_im
+    n0_mant, n0_exp = stimulus.encode_n0(stimulus.noise_variance(args.snr))
+    n0 = n0_mant * 2.0 ** n0_exp
+
+    points = stimulus.constellation(qm)
+    index = rng.integers(0, 1 << qm, size=(count, nre, NL))
+    symbols = points[index]
+    bits = stimulus.symbol_bits(index, qm)
+    noise = (rng.standard_normal((count, nre, 16)) + 1j * rng.standard_normal((count, nre, 16))) * np.sqrt(n0 / 2)
+    y_re, y_im = stimulus.quantize(symbols @ np.swapaxes(h_q, -1, -2) + noise)
+    y_q = y_re + 1j * y_im
+
+    # first pass, fixed point
+    _, _, tt_re, tt_im, n0t, s = arrays.gram(h_re, h_im, n0_mant, n0_exp)
+    b_re, b_im, _ = arrays.matched_filter(h_re, h_im, y_re, y_im, s)
+    pset, mantissa, exponent, flag = ldl_batch(tt_re, tt_im, n0t)
+    x_re, x_im = arrays.array_b(pset, b_re, b_im)
+    llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm)
+    x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
+
+    # first pass, double precision
+    x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0))
+    llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm)
+                           for k in range(NL)], axis=2)
+    record(totals, "first", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+           llr_fixed, llr_double)
+
+    # priors from a decoder model at a set reliability
+    sigma = args.prior_sigma
+    prior_nat = sigma ** 2 / 2 * (1 - 2 * bits) + sigma * rng.standard_normal(bits.shape)
+    prior_bytes = np.clip(np.round(4 * prior_nat), -127, 127).astype(np.int64)
+    prior_used = prior_bytes / 4.0
+
+    # feedback pass, fixed point
+    mu_re = np.zeros((count, nre, NL), dtype=np.int64)
+    mu_im = np.zeros((count, nre, NL), dtype=np.int64)
+    variance = np.zeros((count, NL), dtype=np.int64)
+    for layer in range(NL):
+        mu_re[:, :, layer], mu_im[:, :, layer], v = softbits.mean_symbol(prior_bytes[:, :, layer], qm)
+        variance[:, layer] = softbits.segment_variance(v.sum(axis=1), qm, nre // 12, args.floor)
+    pset, mantissa, exponent, flag = ldl_batch(tt_re, tt_im, n0t, variance)
+    x_re, x_im = arrays.array_b(pset, b_re, b_im, mu_re, mu_im)
+    llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm, prior_bytes)
+    x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
+
+    # feedback pass, double precision
+    mean, var = double_model.soft_symbols(prior_used, qm)
+    segment_var = np.maximum(var.mean(axis=1), args.floor / 2.0 ** 14)
+    x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0), mean, segment_var)
+    llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm,
+                                               prior_used[:, :, k]) for k in range(NL)], axis=2)
+    record(totals, "feedback", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+           llr_fixed, llr_double)
+    return totals
+
+
+def record(totals, name, x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+           llr_fixed, llr_double):
+    entry = totals.setdefault(name, {"measured_fixed": [], "measured_double": [], "reported_fixed": [],
+                                     "reported_double": [], "flipped": 0, "strong": 0, "flagged": 0,
+                                     "clamped": 0, "llr_error_sq": 0.0, "llr_error_max": 0.0, "llr_count": 0})
+    entry["measured_fixed"].append(measured_db(x_fixed, symbols))
+    entry["measured_double"].append(measured_db(x_double, symbols))
+    entry["reported_fixed"].append(fixed_sinr_db(mantissa, exponent))
+    entry["reported_double"].append(10 * np.log10(sinr_double))
+    changed, strong = flips(llr_fixed, llr_double)
+    entry["flipped"] += changed
+    entry["strong"] += strong
+    entry["flagged"] += int(flag.sum())
+    entry["clamped"] += int(((mantissa == 0) & ~flag[:, None]).sum())
+    inside = np.abs(4 * llr_double) < 127
+    error = (llr_fixed - 4 * llr_double)[inside]
+    entry["llr_error_sq"] += float(np.sum(error ** 2))
+    entry["llr_error_max"] = max(entry["llr_error_max"], float(np.max(np.abs(error), initial=0)))
+    entry["llr_count"] += int(inside.sum())
+
+
+def merge(totals, part):
+    for name, entry in part.items():
+        target = totals.setdefault(name, {key: ([] if isinstance(value, list) else 0) for key, value in entry.items()})
+        for key, value in entry.items():
+            if isinstance(value, list):
+                target[key].extend(value)
+            elif key == "llr_error_max":
+                target[key] = max(target[key], value)
+            else:
+                target[key] += value
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+
+def report(totals):
+    failures = 0
+    print("%-9s %-9s %-8s %s" % ("pass", "figure", "result", "per layer (fixed minus double, dB)"))
+    for name, entry in totals.items():
+        for kind in ("measured", "reported"):
+            fixed = np.concatenate(entry[kind + "_fixed"])
+            double = np.concatenate(entry[kind + "_double"])
+            if not np.all(np.isfinite(fixed)):
+                print("%-9s %-9s FAIL     %d non-finite fixed-point values" % (name, kind, int((~np.isfinite(fixed)).sum())))
+                failures += 1
+                continue
+            difference = fixed.mean(axis=0) - double.mean(axis=0)
+            worst = float(np.max(np.abs(difference)))
+            verdict = "pass" if worst <= SINR_TARGET_DB else "FAIL"
+            failures += verdict == "FAIL"
+            print("%-9s %-9s %-8s max %.4f dB (target %.2f), double mean %.2f dB: %s" % (
+                name, kind, verdict, worst, SINR_TARGET_DB, double.mean(),
+                " ".join("%+.4f" % value for value in difference)))
+        fraction = entry["flipped"] / max(entry["strong"], 1)
+        verdict = "pass" if fraction <= FLIP_TARGET and entry["strong"] > 0 else "FAIL"
+        failures += verdict == "FAIL"
+        print("%-9s %-9s %-8s %.5f %% of %d LLRs above %.0f changed sign (target %.3f %%), "
+              "%d flagged segments, %d clamped layers" % (
+                  name, "signs", verdict, 100 * fraction, entry["strong"], FLIP_MAGNITUDE, 100 * FLIP_TARGET,
+                  entry["flagged"], entry["clamped"]))
+        print("%-9s %-9s info     LLR error against 4 x double max-log where unsaturated: rms %.2f, max %.1f LSB" % (
+            name, "llr", np.sqrt(entry["llr_error_sq"] / max(entry["llr_count"], 1)), entry["llr_error_max"]))
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Accuracy of the fixed-point detector against double precision.")
+    parser.add_argument("--channels", type=int, default=10000)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--snr", type=float, default=25.0, help="SNR per receive stream and layer, dB")
+    parser.add_argument("--res", type=int, default=72, help="REs per channel, a multiple of 12")
+    parser.add_argument("--qm", type=int, default=8, choices=(2, 4, 6, 8))
+    parser.add_argument("--spread", type=float, default=0.0, help="per-layer gain spread, dB")
+    parser.add_argument("--prior-sigma", type=float, default=2.0,
+                        help="standard deviation of the Gaussian prior LLRs, natural log units")
+    parser.add_argument("--floor", type=int, default=256, help="VAR_FLOOR, u2.14")
+    parser.add_argument("--batch", type=int, default=250, help="channels per batch")
+    parser.add_argument("--jobs", type=int, default=0, help="worker processes, 0 for one per CPU")
+    args = parser.parse_args()
+    if args.res % 12 or not 12 <= args.res <= 144:
+        parser.error("--res must be a multiple of 12 from 12 to 144")
+
+    start = time.time()
+    sizes = [min(args.batch, args.channels - first) for first in range(0, args.channels, args.batch)]
+    seeds = np.random.SeedSequence(args.seed).spawn(len(sizes))
+    totals = {}
+    workers = max(1, min(args.jobs or os.cpu_count() or 1, len(sizes)))
+    if workers == 1:
+        parts = [run_batch(seed, size, args) for seed, size in zip(seeds, sizes)]
+    else:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=workers) as pool:
+            parts = list(pool.map(run_batch, seeds, sizes, [args] * len(sizes)))
+    for part in parts:
+        merge(totals, part)
+    print("%d channels of 16 x %d, %d-QAM, %.1f dB SNR, %d REs each, prior sigma %.2f, floor %d, seed %d" % (
+        args.channels, NL, 1 << args.qm, args.snr, args.res, args.prior_sigma, args.floor, args.seed))
+    failures = report(totals)
+    print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,145 @@
+# =============================================================================
+# formats.py : token, parameter set and vector packing
+# =============================================================================
+
+import numpy as np
+
+from fixedpoint import to_unsigned, to_signed
+
+# -----------------------------------------------------------------------------
+# Task token and Solve token fields: (low bit, width)
+# -----------------------------------------------------------------------------
+
+TOKEN_FIELDS = {
+    "ctx":   (0, 2),
+    "pass":  (2, 1),
+    "first": (3, 1),
+    "last":  (4, 1),
+    "err":   (5, 1),
+    "occ":   (6, 2),
+    "prb":   (8, 9),
+    "nl":    (17, 4),
+    "nsym":  (21, 4),
+    "nre":   (25, 8),
+    "qm":    (33, 16),
+    "bpr":   (49, 6),
+    "seq":   (55, 16),
+    "mfa":   (71, 40),
+    "llra":  (111, 40),
+    "sta":   (151, 40),
+}
+TOKEN_BITS = 191
+
+SOLVE_FIELDS = {
+    "pset":  (191, 2),
+    "flag":  (193, 1),
+    "bexp":  (514, 6),
+}
+SINRM_LOW = 194
+SINRE_LOW = 322
+DB_LOW = 386
+SOLVE_BITS = 520
+
+QM_BITS = (2, 4, 6, 8)
+
+
+def bytes_per_re(qm_codes, nl):
+    return sum(QM_BITS[(qm_codes >> (2 * layer)) & 3] for layer in range(nl))
+
+
+def pack_token(task):
+    word = 0
+    for name, (low, width) in TOKEN_FIELDS.items():
+        word |= to_unsigned(task.get(name, 0), width) << low
+    return word
+
+
+def unpack_token(word):
+    return {name: (word >> low) & ((1 << width) - 1) for name, (low, width) in TOKEN_FIELDS.items()}
+
+
+def pack_solve_token(task, solve):
+    word = pack_token(task)
+    for name, (low, width) in SOLVE_FIELDS.items():
+        word |= to_unsigned(solve.get(name, 0), width) << low
+    for layer in range(8):
+        word |= to_unsigned(solve["sinrm"][layer], 16) << (SINRM_LOW + 16 * layer)
+        word |= to_unsigned(solve["sinre"][layer], 8) << (SINRE_LOW + 8 * layer)
+        word |= to_unsigned(solve["db"][layer], 16) << (DB_LOW + 16 * layer)
+    return word
+
+
+def unpack_solve_token(word):
+    task = unpack_token(word)
+    solve = {name: (word >> low) & ((1 << width) - 1) for name, (low, width) in SOLVE_FIELDS.items()}
+    solve["sinrm"] = [(word >> (SINRM_LOW + 16 * layer)) & 0xFFFF for layer in range(8)]
+    solve["sinre"] = [to_signed(word >> (SINRE_LOW + 8 * layer), 8) for layer in range(8)]
+    solve["db"] = [to_signed(word >> (DB_LOW + 16 * layer), 16) for layer in range(8)]
+    return task, solve
+
+
+# -----------------------------------------------------------------------------
+# Complex vectors
+# -----------------------------------------------------------------------------
+
+def pack_complex(re, im):
+    return to_unsigned(re, 16) | (to_unsigned(im, 16) << 16)
+
+
+def pack_vector(re, im):
+    """One RE of up to 8 layers, layer l at bits 32l + 31 to 32l."""
+    word = 0
+    for layer in range(len(re)):
+        word |= pack_complex(re[layer], im[layer]) << (32 * layer)
+    return word
+
+
+def unpack_vector(word, count=8):
+    re = np.array([to_signed(word >> (32 * k), 16) for k in range(count)], dtype=np.int64)
+    im = np.array([to_signed(word >> (32 * k + 16), 16) for k in range(count)], dtype=np.int64)
+    return re, im
+
+
+# -----------------------------------------------------------------------------
+# Parameter set
+# -----------------------------------------------------------------------------
+
+def upper_index(i, j):
+    return 8 * i - i * (i - 1) // 2 + (j - i)
+
+
+def pack_pset(pset, nl):
+    words = [0] * 80
+    for i in range(nl):
+        for j in range(i):
+            words[i * (i - 1) // 2 + j] = (to_unsigned(pset["l_re"][i][j], 18) |
+                                           to_unsigned(pset["l_im"][i][j], 18) << 18)
+    for k in range(nl):
+        words[28 + k] = to_unsigned(pset["dm"][k], 18)
+        words[36 + k] = to_unsigned(pset["gm"][k], 18) | to_unsigned(pset["sh"][k], 6) << 18
+    for i in range(nl):
+        for j in range(i, nl):
+            words[44 + upper_index(i, j)] = (to_unsigned(pset["tp_re"][i][j], 18) |
+                                             to_unsigned(pset["tp_im"][i][j], 18) << 18)
+    return words
+
+
+def unpack_pset(words, nl):
+    pset = {name: np.zeros((nl, nl), dtype=np.int64) for name in ("l_re", "l_im", "tp_re", "tp_im")}
+    for name in ("dm", "gm", "sh"):
+        pset[name] = np.zeros(nl, dtype=np.int64)
+    for i in range(nl):
+        for j in range(i):
+            word = words[i * (i - 1) // 2 + j]
+            pset["l_re"][i, j] = to_signed(word, 18)
+            pset["l_im"][i, j] = to_signed(word >> 18, 18)
+    for k in range(nl):
+        pset["dm"][k] = words[28 + k] & 0x3FFFF
+        pset["gm"][k] = words[36 + k] & 0x3FFFF
+        pset["sh"][k] = (words[36 + k] >> 18) & 0x3F
+    for i in range(nl):
+        for j in range(i, nl):
+            word = words[44 + upper_index(i, j)]
+            pset["tp_re"][i, j] = to_signed(word, 18)
+            pset["tp_im"][i, j] = to_signed(word >> 18, 18)
+    return pset

@@ -1,0 +1,234 @@
+# =============================================================================
+# ldl.py : LDL unit, reciprocal and SINR in dB
+# =============================================================================
+
+import math
+
+W_BITS = 32
+W_FRAC = 22
+PIVOT_THRESHOLD = 2048
+P_LIMIT = (1 << 30) - 1
+BETA_ONE = 1 << 30
+BETA_MIN = 1 << 14
+DB_PER_OCTAVE = 197283
+DB_CLAMPED = -32768
+
+
+# -----------------------------------------------------------------------------
+# Integer operations on Python integers
+# -----------------------------------------------------------------------------
+
+def rnd(value, shift):
+    if shift <= 0:
+        return value << -shift if shift < 0 else value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    limit = 1 << (width - 1)
+    return max(-limit, min(limit - 1, value))
+
+
+def usat(value, width):
+    return max(0, min((1 << width) - 1, value))
+
+
+def fits(value, width):
+    limit = 1 << (width - 1)
+    return -limit <= value < limit
+
+
+def msb(value):
+    return value.bit_length() - 1
+
+
+# -----------------------------------------------------------------------------
+# Reciprocal and dB tables
+# -----------------------------------------------------------------------------
+
+RECIP_TABLE = [(2 * (1 << 25) + (129 + 2 * i)) // (2 * (129 + 2 * i)) for i in range(64)]
+DB_TABLE = [int(math.floor(65536 * 10 * math.log10(1 + (i + 0.5) / 64) + 0.5)) for i in range(64)]
+
+
+def recip(value):
+    """Mantissa r (u0.18) and exponent e with 1 / value close to r 2^(-18-e)."""
+    assert value > 0
+    exponent = msb(value)
+    if exponent >= 17:
+        mantissa = value >> (exponent - 17)
+    else:
+        mantissa = value << (17 - exponent)
+    seed = RECIP_TABLE[(mantissa >> 11) & 63]
+    error = rnd((1 << 36) - mantissa * seed, 17)
+    return usat(rnd(seed * error, 18), 18), exponent
+
+
+def sinr_db(mantissa, exponent):
+    index = (mantissa >> 9) & 63
+    return sat(rnd(DB_PER_OCTAVE * exponent + DB_TABLE[index], 8), 16)
+
+
+# -----------------------------------------------------------------------------
+# Complex W products
+# -----------------------------------------------------------------------------
+
+def cmul(a, b):
+    return (sat(rnd(a[0] * b[0] - a[1] * b[1], W_FRAC), W_BITS),
+            sat(rnd(a[0] * b[1] + a[1] * b[0], W_FRAC), W_BITS))
+
+
+def cmulc(a, b):
+    return cmul(a, (b[0], -b[1]))
+
+
+# -----------------------------------------------------------------------------
+# One task
+# -----------------------------------------------------------------------------
+
+def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
+    """Parameter set fields and Solve token terms of one task.
+
+    tt_re, tt_im hold T~ (the upper triangle is used), n0t is N0~ and
+    variance the u2.14 variances of a feedback task or None. Returns a dict
+    with pset (dm, gm, sh, l_re, l_im, tp_re, tp_im as lists), flag,
+    sinrm, sinre, db (8 entries each) and the intermediate terms."""
+    n0t = int(n0t)
+    t_up = [[(int(tt_re[i][j]), int(tt_im[i][j])) if j >= i else None for j in range(nl)] for i in range(nl)]
+
+    # prior terms
+    prior = []
+    for k in range(nl):
+        if variance is None:
+            prior.append(n0t)
+            continue
+        x_k = int(variance[k]) or 1
+        r_k, e_k = recip(x_k)
+        prior.append(min(rnd(n0t * r_k, 4 + e_k), P_LIMIT))
+
+    # matrix A, lower triangle
+    a = [[None] * nl for _ in range(nl)]
+    for i in range(nl):
+        a[i][i] = (t_up[i][i][0] + prior[i], 0)
+        for j in range(i):
+            a[i][j] = (t_up[j][i][0], -t_up[j][i][1])
+
+    flag = False
+    d = [0] * nl
+    r = [0] * nl
+    e = [0] * nl
+    t = [[(0, 0)] * nl for _ in range(nl)]
+    lw = [[(0, 0)] * nl for _ in range(nl)]
+
+    # factorization
+    for j in range(nl):
+        acc = a[j][j][0]
+        for k in range(j):
+            acc -= sat(rnd(t[j][k][0] * lw[j][k][0] + t[j][k][1] * lw[j][k][1], W_FRAC), W_BITS)
+        d[j] = sat(acc, W_BITS)
+        if d[j] < PIVOT_THRESHOLD:
+            flag = True
+        if d[j] > 0:
+            r[j], e[j] = recip(d[j])
+        for i in range(j + 1, nl):
+            acc_re, acc_im = a[i][j]
+            for k in range(j):
+                p = cmulc(t[i][k], lw[j][k])
+                acc_re -= p[0]
+                acc_im -= p[1]
+            if not (fits(acc_re, W_BITS) and fits(acc_im, W_BITS)):
+                flag = True
+            t[i][j] = (sat(acc_re, W_BITS), sat(acc_im, W_BITS))
+            if d[j] >= PIVOT_THRESHOLD:
+                lw[i][j] = (sat(rnd(t[i][j][0] * r[j], e[j] - 4), W_BITS),
+                            sat(rnd(t[i][j][1] * r[j], e[j] - 4), W_BITS))
+            for part in lw[i][j]:
+                if not fits(rnd(part, 10), 18):
+                    flag = True
+
+    result = {"flag": int(flag), "sinrm": [0] * 8, "sinre": [0] * 8, "db": [0] * 8,
+              "d": d, "prior": prior}
+    zero_set = {"l_re": [[0] * nl for _ in range(nl)], "l_im": [[0] * nl for _ in range(nl)],
+                "tp_re": [[0] * nl for _ in range(nl)], "tp_im": [[0] * nl for _ in range(nl)],
+                "dm": [0] * nl, "gm": [0] * nl, "sh": [0] * nl}
+    if flag:
+        result["pset"] = zero_set
+        return result
+
+    # inverse of L
+    v = [[(0, 0)] * nl for _ in range(nl)]
+    for k in range(nl - 1):
+        for i in range(k + 1, nl):
+            acc_re = -lw[i][k][0]
+            acc_im = -lw[i][k][1]
+            for m in range(k + 1, i):
+                p = cmul(lw[i][m], v[m][k])
+                acc_re -= p[0]
+                acc_im -= p[1]
+            if not (fits(acc_re, W_BITS) and fits(acc_im, W_BITS)):
+                flag = True
+            v[i][k] = (sat(acc_re, W_BITS), sat(acc_im, W_BITS))
+
+    # D^-1 mantissas and the diagonal of A^-1
+    emin = min(e)
+    dm = [rnd(r[j], e[j] - emin) for j in range(nl)]
+    exp_d = W_FRAC - emin
+    s_diag = []
+    for k in range(nl):
+        acc = dm[k] << 4
+        for i in range(k + 1, nl):
+            q = rnd(v[i][k][0] ** 2 + v[i][k][1] ** 2, W_FRAC)
+            if q >= 1 << 32:
+                flag = True
+            acc += rnd(q * dm[i], 18)
+        if acc >= 1 << 32:
+            flag = True
+        s_diag.append(acc)
+    if flag:
+        result["flag"] = 1
+        result["pset"] = zero_set
+        return result
+
+    # bias and SINR
+    gm = [0] * nl
+    sh = [0] * nl
+    beta = []
+    for k in range(nl):
+        beta_k = BETA_ONE - rnd(prior[k] * s_diag[k], emin - 8)
+        beta.append(beta_k)
+        if beta_k < BETA_MIN:
+            result["db"][k] = DB_CLAMPED
+            continue
+        rb, eb = recip(beta_k)
+        shift = eb - 11 - exp_d
+        if shift >= 0:
+            gm[k], sh[k] = rb, shift
+        else:
+            gm[k], sh[k] = (1 << 18) - 1, 0
+        den = n0t * s_diag[k]
+        if den == 0:
+            mantissa, exponent = 1 << 15, 20
+        else:
+            rd, ed = recip(den)
+            product = beta_k * rd
+            n = msb(product)
+            mantissa = rnd(product, n - 15)
+            if mantissa == 1 << 16:
+                mantissa = 1 << 15
+                n += 1
+            exponent = n + emin - 26 - ed
+            if exponent >= 20:
+                mantissa, exponent = 1 << 15, 20
+        result["sinrm"][k] = mantissa
+        result["sinre"][k] = exponent
+        result["db"][k] = sinr_db(mantissa, exponent)
+
+    # parameter set
+    result["pset"] = {
+        "l_re": [[sat(rnd(lw[i][j][0], 10), 18) if j < i else 0 for j in range(nl)] for i in range(nl)],
+        "l_im": [[sat(rnd(lw[i][j][1], 10), 18) if j < i else 0 for j in range(nl)] for i in range(nl)],
+        "tp_re": [[sat(rnd(t_up[i][j][0], 6), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
+        "tp_im": [[sat(rnd(t_up[i][j][1], 6), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
+        "dm": dm, "gm": gm, "sh": sh,
+    }
+    result.update({"s_diag": s_diag, "emin": emin, "exp_d": exp_d, "beta": beta, "v": v})
+    return result

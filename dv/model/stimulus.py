@@ -1,0 +1,83 @@
+# =============================================================================
+# stimulus.py : constellations, Rayleigh channels and received samples
+# =============================================================================
+
+import numpy as np
+
+H_RMS = 2.0 ** 11
+SAMPLE_MAX = 32767
+
+
+# -----------------------------------------------------------------------------
+# Constellations of TS 38.211 section 5.1, index = sum of b(i) 2^i
+# -----------------------------------------------------------------------------
+
+def constellation(qm):
+    """Points of a modulation of qm bits in index order, unit mean energy."""
+    index = np.arange(1 << qm)
+    bits = (index[:, None] >> np.arange(qm)[None, :]) & 1
+    half = qm // 2
+    levels_i = np.zeros(1 << qm)
+    levels_q = np.zeros(1 << qm)
+    for axis, out in ((0, levels_i), (1, levels_q)):
+        axis_bits = bits[:, axis::2]
+        inner = np.ones(1 << qm)
+        for depth in range(half - 1, 0, -1):
+            inner = 2.0 ** (half - depth) - (1 - 2 * axis_bits[:, depth]) * inner
+        out[:] = (1 - 2 * axis_bits[:, 0]) * inner
+    points = levels_i + 1j * levels_q
+    return points / np.sqrt(np.mean(np.abs(points) ** 2))
+
+
+def symbol_bits(index, qm):
+    return (np.asarray(index)[..., None] >> np.arange(qm)) & 1
+
+
+# -----------------------------------------------------------------------------
+# Channels
+# -----------------------------------------------------------------------------
+
+def rayleigh(rng, shape, nl, spread_db):
+    """Complex Gaussian channel (..., 16, nl) with a random gain per layer
+    drawn within spread_db, scaled to H_RMS rms over the layers."""
+    h = (rng.standard_normal(shape + (16, nl)) + 1j * rng.standard_normal(shape + (16, nl))) / np.sqrt(2)
+    gain_db = rng.uniform(-spread_db / 2, spread_db / 2, size=shape + (1, nl))
+    gain = 10.0 ** (gain_db / 20)
+    gain = gain / np.sqrt(np.mean(gain ** 2, axis=-1, keepdims=True))
+    return h * gain * H_RMS
+
+
+def quantize(values):
+    re = np.clip(np.round(np.real(values)), -SAMPLE_MAX - 1, SAMPLE_MAX).astype(np.int64)
+    im = np.clip(np.round(np.imag(values)), -SAMPLE_MAX - 1, SAMPLE_MAX).astype(np.int64)
+    return re, im
+
+
+def noise_variance(snr_db):
+    """N0 per receive stream for a mean layer power per stream of H_RMS^2."""
+    return H_RMS ** 2 / 10.0 ** (np.asarray(snr_db) / 10)
+
+
+def encode_n0(n0, rng=None):
+    """Mantissa and exponent of N0. With rng, a random non-minimal exponent
+    is chosen now and then to cover unnormalized mantissas."""
+    n0 = max(float(n0), 0.0)
+    exponent = 0
+    while n0 / 2 ** exponent > 65535:
+        exponent += 1
+    if rng is not None and rng.random() < 0.3:
+        exponent = min(31, exponent + int(rng.integers(0, 4)))
+    mantissa = int(min(65535, round(n0 / 2 ** exponent)))
+    return mantissa, exponent
+
+
+def transmit(rng, h, qm_list, nre, n0):
+    """Random symbols for every layer and the received samples.
+    h is (16, nl) complex. Returns symbol indices (nre, nl), the symbols and
+    y (nre, 16) complex before quantization."""
+    nl = h.shape[-1]
+    index = np.stack([rng.integers(0, 1 << qm_list[k], size=nre) for k in range(nl)], axis=-1)
+    symbols = np.stack([constellation(qm_list[k])[index[:, k]] for k in range(nl)], axis=-1)
+    noise = (rng.standard_normal((nre, 16)) + 1j * rng.standard_normal((nre, 16))) * np.sqrt(n0 / 2)
+    y = symbols @ h.T + noise
+    return index, symbols, y

@@ -1,0 +1,477 @@
+# =============================================================================
+# top_cases.py : top-level cases, register programs and expected writes
+# =============================================================================
+
+import os
+
+import numpy as np
+
+import stimulus
+import thm_model
+from fixedpoint import hexfield
+
+# -----------------------------------------------------------------------------
+# Registers and memory map
+# -----------------------------------------------------------------------------
+
+REG_CTRL = 0x004
+REG_RING = (0x040, 0x060)
+REG_BASE_LO = 0x0
+REG_BASE_HI = 0x4
+REG_SIZE = 0x8
+REG_TAIL = 0x10
+REG_ABORT = 0x14
+REG_C_BASE_LO = 0x080
+REG_C_BASE_HI = 0x084
+REG_C_SIZE = 0x088
+REG_C_TAIL = 0x08C
+REG_ERR = 0x00C
+REG_HEAD = 0xC
+
+OP_WRITE = 0
+OP_WAIT_CTAIL = 1
+OP_IDLE = 2
+OP_READ = 3
+OP_RESET = 4
+
+RING_BASE = (0x00_0001_0000, 0x00_0001_8000)
+RING_SIZE = 32
+CPL_BASE = 0x00_0002_0000
+CPL_SIZE = 64
+DATA_BASE = 0x01_0000_0000
+REGION = 0x0100_0000
+
+DMRS_2_11 = (1 << 2) | (1 << 11)
+DMRS_2_3 = (1 << 2) | (1 << 3)
+DMRS_4_OCC = (1 << 2) | (1 << 5) | (1 << 8) | (1 << 11)
+
+QM_CODE = {2: 0, 4: 1, 6: 2, 8: 3}
+
+
+def qm_codes(orders):
+    code = 0
+    for layer, qm in enumerate(orders):
+        code |= QM_CODE[qm] << (2 * layer)
+    return code
+
+
+# -----------------------------------------------------------------------------
+# Slot: channels, symbols and samples of one scheduled allocation
+# -----------------------------------------------------------------------------
+
+class Slot:
+    def __init__(self, rng, orders, prbs, mask, snr_db=25.0, spread_db=10.0):
+        self.orders = list(orders)
+        self.nl = len(orders)
+        self.mask = mask
+        runs, occasion, rank = thm_model.serving(mask)
+        self.segments = {}
+        self.index = {}
+        self.samples = {}
+        for occ in range(len(runs)):
+            symbols = [s for s in range(14) if not mask >> s & 1 and occasion[s] == occ]
+            for prb in prbs:
+                h = stimulus.rayleigh(rng, (), self.nl, spread_db)
+                h_re, h_im = stimulus.quantize(h)
+                n0_mant, n0_exp = stimulus.encode_n0(stimulus.noise_variance(snr_db))
+                self.segments[(occ, prb)] = (h_re, h_im, n0_mant, n0_exp)
+                nre = 12 * len(symbols)
+                index, _, y = stimulus.transmit(rng, h_re + 1j * h_im, self.orders, nre,
+                                                n0_mant * 2.0 ** n0_exp)
+                y_re, y_im = stimulus.quantize(y)
+                for position in range(nre):
+                    key = (symbols[position // 12], 12 * prb + position % 12)
+                    self.index[key] = index[position]
+                    self.samples[key] = (y_re[position], y_im[position])
+
+    def write(self, memory, y_base, chan_base):
+        for (symbol, subcarrier), (y_re, y_im) in self.samples.items():
+            memory.write(y_base + 64 * (thm_model.NSC * symbol + subcarrier), complex_bytes(y_re, y_im))
+        for (occ, prb), (h_re, h_im, n0_mant, n0_exp) in self.segments.items():
+            record = bytearray(64 * (self.nl + 1))
+            record[0:4] = (n0_mant | n0_exp << 16).to_bytes(4, "little")
+            for layer in range(self.nl):
+                record[64 * (layer + 1):64 * (layer + 2)] = complex_bytes(h_re[:, layer], h_im[:, layer])
+            memory.write(chan_base + thm_model.CHAN_STRIDE * (thm_model.NPRB * occ + prb), bytes(record))
+
+    def priors(self, rng, plan, sigma, saturated=False):
+        """Prior bytes of a feedback job in its LLR layout."""
+        out = bytearray()
+        for task in plan["tasks"]:
+            for position in range(task["nre"]):
+                key = (task["symbols"][position // 12], 12 * task["prb"] + position % 12)
+                for layer, qm in enumerate(self.orders):
+                    bits = stimulus.symbol_bits(self.index[key][layer], qm)
+                    llr = sigma ** 2 / 2 * (1 - 2 * bits) + sigma * rng.standard_normal(qm)
+                    if saturated:
+                        llr = 64.0 * (1 - 2 * bits)
+                    values = np.clip(np.round(4 * llr), -127, 127).astype(np.int64)
+                    out.extend(int(v) & 0xFF for v in values)
+        return bytes(out)
+
+
+def complex_bytes(re, im):
+    values = np.empty(2 * len(re), dtype="<i2")
+    values[0::2] = re
+    values[1::2] = im
+    return values.tobytes()
+
+
+# -----------------------------------------------------------------------------
+# Case builder
+# -----------------------------------------------------------------------------
+
+class Case:
+    def __init__(self, rng):
+        self.rng = rng
+        self.memory = thm_model.Memory()
+        self.program = []
+        self.jobs = []
+        self.next_index = [0, 0]
+        self.next_region = 0
+        self.faults = []
+        self.rings_used = set()
+
+    def region(self):
+        base = DATA_BASE + REGION * self.next_region
+        self.next_region += 1
+        return base
+
+    def descriptor(self, tag, pass_, orders, ranges, mask, window, bases, floor=256, sizes=None, nl=None):
+        desc = {"tag": tag, "pass": pass_, "nl": len(orders) if nl is None else nl, "floor": floor,
+                "qm": qm_codes(orders), "mask": mask, "first_sym": window[0], "last_sym": window[1],
+                "ranges": list(ranges)}
+        for name in thm_model.BUFFERS:
+            desc[name] = (bases[name], 1 << 30)
+        if sizes is None:
+            failures, plan = thm_model.check_descriptor(desc)
+            need = plan["need"] if plan else dict.fromkeys(thm_model.BUFFERS, 0)
+            for name in thm_model.BUFFERS:
+                desc[name] = (bases[name], need[name])
+        else:
+            for name in thm_model.BUFFERS:
+                desc[name] = (bases[name], sizes[name])
+        return desc
+
+    def submit(self, ring, desc):
+        index = self.next_index[ring]
+        self.next_index[ring] += 1
+        self.memory.write(RING_BASE[ring] + 128 * index, thm_model.encode_descriptor(desc))
+        self.jobs.append((ring, index))
+        self.rings_used.add(ring)
+        return index
+
+    def setup(self):
+        self.write(REG_C_BASE_LO, CPL_BASE & 0xFFFFFFFF)
+        self.write(REG_C_BASE_HI, CPL_BASE >> 32)
+        self.write(REG_C_SIZE, CPL_SIZE)
+        for ring in (0, 1):
+            self.write(REG_RING[ring] + REG_BASE_LO, RING_BASE[ring] & 0xFFFFFFFF)
+            self.write(REG_RING[ring] + REG_BASE_HI, RING_BASE[ring] >> 32)
+            self.write(REG_RING[ring] + REG_SIZE, RING_SIZE)
+        self.write(REG_CTRL, 3)
+
+    def write(self, address, data):
+        self.program.append((OP_WRITE, address, data))
+
+    def doorbell(self, ring):
+        self.write(REG_RING[ring] + REG_TAIL, self.next_index[ring])
+
+    def wait_completions(self, count):
+        self.program.append((OP_WAIT_CTAIL, REG_C_TAIL, count))
+
+    def idle(self, cycles):
+        self.program.append((OP_IDLE, 0, cycles))
+
+    def read(self, address, data):
+        self.program.append((OP_READ, address, data))
+
+    def reset(self, cycles):
+        self.program.append((OP_RESET, 0, cycles))
+
+    def finish(self):
+        for ring in sorted(self.rings_used):
+            self.read(REG_RING[ring] + REG_HEAD, self.next_index[ring])
+        self.read(REG_ERR, 0)
+
+
+def job_bases(case):
+    base = case.region()
+    return {"y": base, "chan": base + 0x0040_0000, "mf": base + 0x0050_0000,
+            "prior": base + 0x00A0_0000, "llr": base + 0x00C0_0000, "stat": base + 0x00F0_0000}
+
+
+def first_pass(case, ring, tag, slot, ranges, window=(0, 13), bases=None):
+    bases = bases or job_bases(case)
+    slot.write(case.memory, bases["y"], bases["chan"])
+    desc = case.descriptor(tag, 0, slot.orders, ranges, slot.mask, window, bases)
+    case.submit(ring, desc)
+    return bases
+
+
+def feedback(case, ring, tag, slot, ranges, bases, window=(0, 13), sigma=2.0, floor=256, saturated=False):
+    desc = case.descriptor(tag, 1, slot.orders, ranges, slot.mask, window, bases, floor=floor)
+    plan = thm_model.plan_job(desc)
+    case.memory.write(bases["prior"], slot.priors(case.rng, plan, sigma, saturated))
+    case.submit(ring, desc)
+
+
+def prbs_of(ranges):
+    return [prb for first, last in ranges for prb in range(first, last + 1)]
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+def case_single_qpsk(case):
+    ranges = [(0, 3)]
+    slot = Slot(case.rng, [2], prbs_of(ranges), DMRS_2_11)
+    first_pass(case, 0, 0x51000001, slot, ranges)
+    case.doorbell(0)
+    case.wait_completions(1)
+
+
+def full_256qam(case, ranges):
+    slot = Slot(case.rng, [8] * 8, prbs_of(ranges), DMRS_2_11, snr_db=30.0, spread_db=6.0)
+    first_pass(case, 0, 0x25600001, slot, ranges)
+    case.doorbell(0)
+    case.wait_completions(1)
+
+
+def case_full_256qam(case):
+    full_256qam(case, [(0, 272)])
+
+
+def case_full_256qam_small(case):
+    full_256qam(case, [(0, 3)])
+
+
+def case_mixed_noncontig(case):
+    ranges_a = [(5, 7), (20, 21), (100, 100), (270, 272)]
+    ranges_b = [(8, 9), (40, 43), (150, 151)]
+    slot_a = Slot(case.rng, [2, 8, 2, 8], prbs_of(ranges_a), DMRS_2_11, snr_db=28.0)
+    slot_b = Slot(case.rng, [4, 6, 8], prbs_of(ranges_b), DMRS_2_11, snr_db=28.0)
+    first_pass(case, 0, 0x3E000001, slot_a, ranges_a)
+    first_pass(case, 1, 0x3E000002, slot_b, ranges_b)
+    case.doorbell(0)
+    case.doorbell(1)
+    case.wait_completions(2)
+
+
+def occasions(case, mask, windows):
+    ranges = [(30, 33)]
+    slot = Slot(case.rng, [4, 4], prbs_of(ranges), mask)
+    bases = job_bases(case)
+    slot.write(case.memory, bases["y"], bases["chan"])
+    for number, window in enumerate(windows):
+        job = dict(bases)
+        job["mf"] = bases["mf"] + 0x0010_0000 * number
+        job["llr"] = bases["llr"] + 0x0008_0000 * number
+        job["stat"] = bases["stat"] + 0x0001_0000 * number
+        desc = case.descriptor(0x0CC00000 + number, 0, slot.orders, ranges, mask, window, job)
+        case.submit(0, desc)
+    case.doorbell(0)
+    case.wait_completions(len(windows))
+
+
+def case_occasions_1(case):
+    occasions(case, DMRS_2_3, [(0, 13), (4, 9)])
+
+
+def case_occasions_2(case):
+    occasions(case, DMRS_2_11, [(0, 13), (5, 8)])
+
+
+def case_occasions_4(case):
+    occasions(case, DMRS_4_OCC, [(0, 13), (3, 9)])
+
+
+def case_feedback(case, saturated=False, window=(0, 13), sigma=2.0):
+    ranges = [(10, 15)]
+    slot = Slot(case.rng, [4, 8, 2, 6], prbs_of(ranges), DMRS_2_11, snr_db=22.0)
+    bases = first_pass(case, 0, 0xFB000001, slot, ranges)
+    case.doorbell(0)
+    case.wait_completions(1)
+    feedback(case, 0, 0xFB000002, slot, [(10, 12), (14, 15)], bases, window=window, sigma=sigma,
+             saturated=saturated, floor=256)
+    case.doorbell(0)
+    case.wait_completions(2)
+
+
+def case_feedback_small(case):
+    case_feedback(case)
+
+
+def case_feedback_window(case):
+    case_feedback(case, window=(3, 9))
+
+
+def case_feedback_saturated(case):
+    case_feedback(case, saturated=True)
+
+
+def case_reference_slot(case):
+    ranges = [(0, 272)]
+    slot = Slot(case.rng, [8] * 8, prbs_of(ranges), DMRS_2_11, snr_db=30.0, spread_db=6.0)
+    bases = first_pass(case, 0, 0x5E000001, slot, ranges)
+    case.doorbell(0)
+    case.wait_completions(1)
+    feedback(case, 0, 0x5E000002, slot, [(0, 136)], bases, sigma=3.0, floor=256)
+    case.doorbell(0)
+    case.wait_completions(2)
+
+
+def case_abort_feedback(case):
+    ranges = [(0, 39)]
+    slot_a = Slot(case.rng, [6, 6, 6, 6], prbs_of(ranges), DMRS_2_11)
+    slot_b = Slot(case.rng, [6, 6, 6, 6], prbs_of(ranges), DMRS_2_11)
+    bases_a = first_pass(case, 0, 0xAB000001, slot_a, ranges)
+    case.doorbell(0)
+    case.wait_completions(1)
+    feedback(case, 0, 0xAB000002, slot_a, ranges, bases_a)
+    feedback(case, 0, 0xAB000003, slot_a, ranges, bases_a)
+    first_pass(case, 1, 0xAB000004, slot_b, ranges)
+    case.doorbell(0)
+    case.doorbell(1)
+    case.idle(6000)
+    case.write(REG_RING[0] + REG_ABORT, 1)
+    case.wait_completions(4)
+    case.read(REG_RING[0] + REG_ABORT, 0)
+
+
+def case_read_err(case):
+    ranges = [(50, 57)]
+    slot = Slot(case.rng, [4, 4], prbs_of(ranges), DMRS_2_11)
+    bases = first_pass(case, 0, 0xEE000001, slot, ranges)
+    case.faults.append((1, bases["chan"] + thm_model.CHAN_STRIDE * 52 + 64))
+    case.doorbell(0)
+    case.wait_completions(1)
+
+
+def case_desc_errors(case):
+    ranges = [(60, 61)]
+    slot = Slot(case.rng, [2, 4], prbs_of(ranges), DMRS_2_11)
+    good = job_bases(case)
+    slot.write(case.memory, good["y"], good["chan"])
+    tag = [0xDE000000]
+
+    def submit(pass_=0, orders=(2, 4), job_ranges=ranges, mask=DMRS_2_11, window=(0, 13), nl=None,
+               floor=256, change=None):
+        tag[0] += 1
+        desc = case.descriptor(tag[0], pass_, orders, job_ranges, mask, window, good, floor=floor, nl=nl)
+        if change:
+            name, base_delta, size_delta = change
+            base, size = desc[name]
+            desc[name] = (base + base_delta, size + size_delta)
+        case.submit(0, desc)
+
+    submit(nl=0)
+    submit(nl=9)
+    submit(job_ranges=[(61, 60)])
+    submit(job_ranges=[(270, 273)])
+    submit(job_ranges=[(60, 61), (61, 62)])
+    submit(job_ranges=[(60, 61), (50, 52)])
+    submit(window=(9, 4))
+    submit(window=(0, 14))
+    submit(mask=0)
+    submit(mask=0b10101010101, window=(0, 13))
+    submit(window=(2, 2))
+    submit(mask=1 << 0, window=(0, 13))
+    for name in ("y", "chan", "mf", "llr", "stat"):
+        submit(change=(name, 32, 0))
+        submit(change=(name, 0, -1))
+    submit(pass_=1, change=("prior", 16, 0))
+    submit(pass_=1, change=("prior", 0, -1))
+    submit(pass_=1, floor=0)
+    # unused buffers are not checked: these two run
+    submit(change=("prior", 8, -100))
+    submit()
+    case.doorbell(0)
+    case.wait_completions(case.next_index[0])
+
+
+def case_reset_rerun(case):
+    ranges = [(0, 7)]
+    slot = Slot(case.rng, [8] * 8, prbs_of(ranges), DMRS_2_11, snr_db=30.0, spread_db=6.0)
+    first_pass(case, 0, 0x2E000001, slot, ranges)
+    case.doorbell(0)
+    case.idle(3000)
+    case.reset(16)
+    case.setup()
+    case.doorbell(0)
+    case.wait_completions(1)
+
+
+CASES = {
+    "single_qpsk": case_single_qpsk,
+    "full_256qam": case_full_256qam,
+    "full_256qam_small": case_full_256qam_small,
+    "mixed_noncontig": case_mixed_noncontig,
+    "occasions_1": case_occasions_1,
+    "occasions_2": case_occasions_2,
+    "occasions_4": case_occasions_4,
+    "desc_errors": case_desc_errors,
+    "feedback_small": case_feedback_small,
+    "feedback_window": case_feedback_window,
+    "feedback_saturated": case_feedback_saturated,
+    "reference_slot": case_reference_slot,
+    "abort_feedback": case_abort_feedback,
+    "read_err": case_read_err,
+    "reset_rerun": case_reset_rerun,
+}
+
+
+# -----------------------------------------------------------------------------
+# Run the model and write the files
+# -----------------------------------------------------------------------------
+
+def generate(args, rng):
+    if args.case not in CASES:
+        raise SystemExit("unknown top case %s, expected one of %s" % (args.case, ", ".join(CASES)))
+    case = Case(rng)
+    case.setup()
+    CASES[args.case](case)
+    case.finish()
+
+    image = sorted(case.memory.beats.items())
+    model_memory = thm_model.Memory(read_faults=[address for kind, address in case.faults if kind == 1])
+    for address, content in image:
+        model_memory.beats[address] = bytearray(content)
+    counter = [0]
+    jobs = [thm_model.run_job(model_memory, ring, index, RING_BASE[ring] + 128 * index, counter)
+            for ring, index in case.jobs]
+
+    with open(os.path.join(args.out, "top_mem.txt"), "w") as handle:
+        handle.write("%x\n" % len(image))
+        for address, content in image:
+            handle.write("%s %s\n" % (hexfield(address, 40), hexfield(int.from_bytes(content, "little"), 512)))
+    with open(os.path.join(args.out, "top_regs.txt"), "w") as handle:
+        handle.write("%x\n" % len(case.program))
+        for op, address, data in case.program:
+            handle.write("%x %s %s\n" % (op, hexfield(address, 12), hexfield(data, 32)))
+    with open(os.path.join(args.out, "top_faults.txt"), "w") as handle:
+        handle.write("%x\n" % len(case.faults))
+        for kind, address in case.faults:
+            handle.write("%x %s\n" % (kind, hexfield(address, 40)))
+    with open(os.path.join(args.out, "top_exp.txt"), "w") as handle:
+        handle.write("%x\n" % len(jobs))
+        for job in jobs:
+            handle.write("%x %s %s\n" % (job["ring"], hexfield(job["index"], 16), hexfield(len(job["tasks"]), 16)))
+            for entry, part in zip(job["tasks"], job["parts"]):
+                handle.write("%s %s\n" % (hexfield(len(entry["writes"]), 16), hexfield(part, 512)))
+                for address, value, mask in entry["writes"]:
+                    handle.write("%s %s %s\n" % (hexfield(address, 40), hexfield(value, 512), hexfield(mask, 64)))
+            handle.write(hexfield(job["cpl"], 512) + "\n")
+    summary(jobs, args)
+
+
+STATUS_NAMES = ("DONE", "ABORTED", "DESC_ERR", "FETCH_ERR", "READ_ERR", "WRITE_ERR")
+
+
+def summary(jobs, args):
+    for job in jobs:
+        detail = ",".join(job.get("failures", [])) if job["status"] == thm_model.ST_DESC_ERR else ""
+        flagged = sum(entry["solve"]["flag"] for entry in job["tasks"])
+        print("ring %d index %2d %-9s tasks %4d flagged %3d %s" % (
+            job["ring"], job["index"], STATUS_NAMES[job["status"]], len(job["tasks"]), flagged, detail))

@@ -1,0 +1,510 @@
+#!/usr/bin/env python3
+# =============================================================================
+# vectors.py : unit and top-level vector generator
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import arrays
+import double_model
+import ldl
+import stimulus
+import thm_model
+from fixedpoint import hexfield
+from formats import (QM_BITS, TOKEN_BITS, SOLVE_BITS, bytes_per_re, pack_token,
+                     pack_solve_token, pack_complex, pack_vector, pack_pset)
+
+
+# -----------------------------------------------------------------------------
+# Files
+# -----------------------------------------------------------------------------
+
+class VectorFile:
+    def __init__(self, directory, name):
+        self.path = os.path.join(directory, name)
+        self.lines = []
+        self.count = 0
+
+    def transaction(self, *lines):
+        self.count += 1
+        self.lines.extend(lines)
+
+    def write(self):
+        with open(self.path, "w") as handle:
+            handle.write("%x\n" % self.count)
+            for text in self.lines:
+                handle.write(text + "\n")
+
+
+def fields(*pairs):
+    return " ".join(hexfield(value, width) for value, width in pairs)
+
+
+# -----------------------------------------------------------------------------
+# Random tasks
+# -----------------------------------------------------------------------------
+
+class TaskSource:
+    """Random but consistent task tokens, grouped into jobs."""
+
+    def __init__(self, rng, feedback_share):
+        self.rng = rng
+        self.feedback_share = feedback_share
+        self.left = 0
+        self.job = None
+
+    def _new_job(self):
+        rng = self.rng
+        self.left = int(rng.integers(1, 6))
+        self.job = {
+            "ctx": int(rng.integers(0, 4)),
+            "pass": int(rng.random() < self.feedback_share),
+            "seq": 0,
+            "mf_base": int(rng.integers(0, 1 << 20)) * 64,
+            "llr_next": int(rng.integers(0, 1 << 24)),
+            "stat_next": int(rng.integers(0, 1 << 20)) * 32,
+        }
+
+    def next(self, nl=None, nsym=None, qm=None, feedback=None):
+        rng = self.rng
+        if self.left == 0:
+            self._new_job()
+        job = self.job
+        if feedback is not None:
+            job["pass"] = int(feedback)
+        nl = int(rng.integers(1, 9)) if nl is None else nl
+        nsym = int(rng.integers(1, 13)) if nsym is None else nsym
+        if qm is None:
+            qm = 0
+            for layer in range(8):
+                qm |= int(rng.integers(0, 4)) << (2 * layer)
+        occ = int(rng.integers(0, 4))
+        prb = int(rng.integers(0, 273))
+        rank = int(rng.integers(0, 14 - nsym))
+        bpr = bytes_per_re(qm, nl)
+        task = {
+            "ctx": job["ctx"], "pass": job["pass"],
+            "first": int(job["seq"] == 0), "last": int(self.left == 1), "err": 0,
+            "occ": occ, "prb": prb, "nl": nl, "nsym": nsym, "nre": 12 * nsym,
+            "qm": qm, "bpr": bpr, "seq": job["seq"],
+            "mfa": job["mf_base"] + (273 * occ + prb) * 4992 + 12 * rank * 32,
+            "llra": job["llr_next"], "sta": job["stat_next"],
+        }
+        job["seq"] += 1
+        job["llr_next"] += 12 * nsym * bpr
+        job["stat_next"] += 32
+        self.left -= 1
+        return task
+
+
+def qm_list(task):
+    return [QM_BITS[(task["qm"] >> (2 * k)) & 3] for k in range(task["nl"])]
+
+
+def random_segment(rng, task, snr_db=None, spread_db=None, columns=None, fade_db=None):
+    """Channel, samples and N0 of one segment in the sample domain. A fade
+    scales H down while N0 stays at the level of the unfaded channel."""
+    nl = task["nl"]
+    snr_db = rng.uniform(0, 40) if snr_db is None else snr_db
+    spread_db = rng.uniform(0, 20) if spread_db is None else spread_db
+    if fade_db is None:
+        fade_db = rng.uniform(30, 80) if rng.random() < 0.1 else 0.0
+    h = stimulus.rayleigh(rng, (), nl, spread_db) * 10.0 ** (-fade_db / 20)
+    if columns == "identical" and nl >= 2:
+        first = int(rng.integers(0, nl - 1))
+        h[:, first + 1] = h[:, first]
+    elif columns == "equal":
+        h[:, :] = h[:, :1]
+    h_re, h_im = stimulus.quantize(h)
+    h_q = h_re + 1j * h_im
+    n0 = float(stimulus.noise_variance(snr_db))
+    n0_mant, n0_exp = stimulus.encode_n0(n0, rng)
+    n0_q = n0_mant * 2.0 ** n0_exp
+    index, symbols, y = stimulus.transmit(rng, h_q, qm_list(task), task["nre"], n0_q)
+    if columns == "equal":
+        index[:] = index[:, :1]
+        symbols[:] = symbols[:, :1]
+        y = (symbols[:, :1] * nl) @ h_q[:, :1].T
+    y_re, y_im = stimulus.quantize(y)
+    return {"h_re": h_re, "h_im": h_im, "n0_mant": n0_mant, "n0_exp": n0_exp,
+            "y_re": y_re, "y_im": y_im, "index": index, "symbols": symbols}
+
+
+def channel_beats(segment, nl):
+    beats = [segment["n0_mant"] | segment["n0_exp"] << 16]
+    for layer in range(nl):
+        word = 0
+        for stream in range(16):
+            word |= pack_complex(segment["h_re"][stream, layer], segment["h_im"][stream, layer]) << (32 * stream)
+        beats.append(word)
+    return beats
+
+
+def sample_beats(segment):
+    beats = []
+    for re_index in range(segment["y_re"].shape[0]):
+        word = 0
+        for stream in range(16):
+            word |= pack_complex(segment["y_re"][re_index, stream], segment["y_im"][re_index, stream]) << (32 * stream)
+        beats.append(word)
+    return beats
+
+
+# -----------------------------------------------------------------------------
+# Array A
+# -----------------------------------------------------------------------------
+
+def mfg_task(task, chan, samples):
+    """chan and samples are lists of (err, beat). Returns the output token,
+    block exponent, N0~, T~ upper entries, H^H y~ per RE and the count."""
+    nl = task["nl"]
+    chan_bytes = b"".join(beat.to_bytes(64, "little") for _, beat in chan)
+    sample_bytes = [beat.to_bytes(64, "little") for _, beat in samples]
+    front = thm_model.array_a_task(nl, chan_bytes, sample_bytes)
+    out = dict(task)
+    out["err"] = int(task["err"] or any(err for err, _ in chan) or any(err for err, _ in samples))
+    entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j])) for i in range(nl) for j in range(i, nl)]
+    hhy = []
+    if task["pass"] == 0:
+        hhy = [(front["b_re"][r], front["b_im"][r]) for r in range(task["nre"])]
+    return out, front["bexp"], front["n0t"], entries, hhy, front["fsat"]
+
+
+def gen_mfg(args, rng):
+    source = TaskSource(rng, feedback_share=0.2)
+    files = {name: VectorFile(args.out, name) for name in ("mfg_in.txt", "mfg_gram.txt", "mfg_hhy.txt")}
+    for index in range(args.count):
+        task = case_task(args.case, source, index)
+        segment = random_segment(rng, task, **case_segment(args.case, rng))
+        chan = [(0, beat) for beat in channel_beats(segment, task["nl"])]
+        samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
+        if args.case == "read_err" and rng.random() < 0.5:
+            where = int(rng.integers(0, len(chan) + len(samples)))
+            if where < len(chan):
+                chan[where] = (1, 0)
+            else:
+                samples[where - len(chan)] = (1, 0)
+
+        out, s, n0t, entries, hhy, fsat = mfg_task(task, chan, samples)
+
+        files["mfg_in.txt"].transaction(
+            hexfield(pack_token(task), TOKEN_BITS),
+            *[fields((err, 1), (beat, 512)) for err, beat in chan + samples])
+        files["mfg_gram.txt"].transaction(
+            fields((pack_token(out), TOKEN_BITS), (s, 6), (n0t, 24)),
+            *[fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries])
+        files["mfg_hhy.txt"].transaction(
+            fields((fsat, 16), (len(hhy), 8)),
+            *[hexfield(pack_vector(re, im), 256) for re, im in hhy])
+    for handle in files.values():
+        handle.write()
+
+
+# -----------------------------------------------------------------------------
+# Corner cases shared by the unit generators
+# -----------------------------------------------------------------------------
+
+UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
+              "saturated_priors", "faded")
+
+
+def case_task(case, source, index):
+    if case == "single_layer":
+        return source.next(nl=1)
+    if case == "identical_columns":
+        return source.next(nl=int(source.rng.integers(2, 9)), feedback=False)
+    if case == "equal_columns":
+        code = int(source.rng.integers(0, 4))
+        return source.next(nl=8, qm=code * 0x5555, feedback=False)
+    if case in ("saturated_priors", "floor_variance"):
+        return source.next(feedback=True)
+    return source.next()
+
+
+def case_segment(case, rng):
+    if case == "identical_columns":
+        return {"snr_db": 40.0, "columns": "identical", "fade_db": 0.0}
+    if case == "equal_columns":
+        return {"snr_db": 40.0, "columns": "equal", "fade_db": 0.0}
+    if case == "faded":
+        return {"fade_db": float(rng.uniform(30, 80))}
+    return {}
+
+
+# -----------------------------------------------------------------------------
+# LDL unit and array B
+# -----------------------------------------------------------------------------
+
+def solve_fields(result, pset_index, bexp):
+    return {"pset": pset_index, "flag": result["flag"], "bexp": bexp,
+            "sinrm": result["sinrm"], "sinre": result["sinre"], "db": result["db"]}
+
+
+def random_variances(rng, nl, case):
+    if case == "floor_variance":
+        return np.full(nl, 256, dtype=np.int64)
+    variance = np.round(2.0 ** rng.uniform(-6, 0, size=nl) * 2 ** 14).astype(np.int64)
+    pick = rng.random(nl)
+    variance[pick < 0.03] = 0
+    variance[(pick >= 0.03) & (pick < 0.06)] = 1
+    return variance
+
+
+def gen_ldl(args, rng):
+    source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
+    files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
+    for index in range(args.count):
+        task = case_task(args.case, source, index)
+        nl = task["nl"]
+        segment = random_segment(rng, task, **case_segment(args.case, rng))
+        _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
+                                                 segment["n0_mant"], segment["n0_exp"])
+        variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
+        result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+        var_word = 0 if variance is None else pack_vector_u16(variance)
+
+        files["ldl_in.txt"].transaction(
+            fields((pack_token(task), TOKEN_BITS), (int(s), 6), (int(n0t), 24), (var_word, 128)),
+            *[fields((int(tt_re[i, j]) & 0xFFFFFF | (int(tt_im[i, j]) & 0xFFFFFF) << 24, 48))
+              for i in range(nl) for j in range(i, nl)])
+        stok = pack_solve_token(task, solve_fields(result, index % 3, int(s)))
+        files["ldl_out.txt"].transaction(
+            hexfield(stok, SOLVE_BITS),
+            *[hexfield(word, 36) for word in pack_pset(result["pset"], nl)])
+    for handle in files.values():
+        handle.write()
+
+
+def pack_vector_u16(values):
+    word = 0
+    for k, value in enumerate(values):
+        word |= (int(value) & 0xFFFF) << (16 * k)
+    return word
+
+
+def random_priors(rng, index, qm_list_of_task, sigma):
+    """Consistent Gaussian priors per bit in natural log units."""
+    llrs = []
+    for k, qm in enumerate(qm_list_of_task):
+        bits = stimulus.symbol_bits(index[:, k], qm)
+        mean = sigma ** 2 / 2
+        llrs.append(mean * (1 - 2 * bits) + sigma * rng.standard_normal(bits.shape))
+    return llrs
+
+
+def gen_sub(args, rng):
+    source = TaskSource(rng, feedback_share=0.5)
+    files = {name: VectorFile(args.out, name) for name in ("sub_in.txt", "sub_out.txt")}
+    for index in range(args.count):
+        task = case_task(args.case, source, index)
+        nl = task["nl"]
+        segment = random_segment(rng, task, **case_segment(args.case, rng))
+        _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
+                                                 segment["n0_mant"], segment["n0_exp"])
+        b_re, b_im, _ = arrays.matched_filter(segment["h_re"], segment["h_im"],
+                                              segment["y_re"], segment["y_im"], s)
+        mu_re = mu_im = variance = None
+        if task["pass"] == 1:
+            sigma = rng.uniform(0.5, 6)
+            priors = random_priors(rng, segment["index"], qm_list(task), sigma)
+            mu_re = np.zeros_like(b_re)
+            mu_im = np.zeros_like(b_im)
+            variance = np.zeros(nl, dtype=np.int64)
+            for k, qm in enumerate(qm_list(task)):
+                mean, var = double_model.soft_symbols(priors[k], qm)
+                mu_re[:, k] = np.clip(np.round(np.real(mean) * 2 ** 13), -2 ** 15, 2 ** 15 - 1)
+                mu_im[:, k] = np.clip(np.round(np.imag(mean) * 2 ** 13), -2 ** 15, 2 ** 15 - 1)
+                variance[k] = max(int(round(np.mean(var) * 2 ** 14)), 256)
+        result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+        pset = {name: np.array(value, dtype=np.int64) for name, value in result["pset"].items()}
+        if args.case == "random" and rng.random() < 0.1:
+            # arbitrary sets drive the saturations of array B
+            pset = {name: rng.integers(-(1 << 17), 1 << 17, size=value.shape) for name, value in pset.items()}
+            pset["dm"] = rng.integers(0, 1 << 18, size=nl)
+            pset["gm"] = rng.integers(0, 1 << 18, size=nl)
+            pset["sh"] = rng.integers(0, 64, size=nl)
+            pset["l_re"] = np.tril(pset["l_re"], -1)
+            pset["l_im"] = np.tril(pset["l_im"], -1)
+            pset["tp_re"] = np.triu(pset["tp_re"])
+            pset["tp_im"] = np.triu(pset["tp_im"])
+        x_re, x_im = arrays.array_b(pset, b_re, b_im, mu_re, mu_im)
+
+        solve = solve_fields(result, index % 3, int(s))
+        stok = hexfield(pack_solve_token(task, solve), SOLVE_BITS)
+        zero = np.zeros(nl, dtype=np.int64)
+        lines = [stok] + [hexfield(word, 36) for word in pack_pset(pset, nl)]
+        for r in range(task["nre"]):
+            mu = (zero, zero) if mu_re is None else (mu_re[r], mu_im[r])
+            lines.append(fields((pack_vector(b_re[r], b_im[r]), 256), (pack_vector(*mu), 256)))
+        files["sub_in.txt"].transaction(*lines)
+        files["sub_out.txt"].transaction(stok, *[hexfield(pack_vector(x_re[r], x_im[r]), 256)
+                                                 for r in range(task["nre"])])
+    for handle in files.values():
+        handle.write()
+
+
+# -----------------------------------------------------------------------------
+# Priors, mapper and demapper
+# -----------------------------------------------------------------------------
+
+def prior_bytes(rng, task, index, sigma, saturated=False):
+    """Prior bytes (NRE, BPR) from a decoder that emits consistent Gaussian
+    LLRs of standard deviation sigma (natural log units)."""
+    columns = []
+    for k, qm in enumerate(qm_list(task)):
+        bits = stimulus.symbol_bits(index[:, k], qm)
+        llr = sigma ** 2 / 2 * (1 - 2 * bits) + sigma * rng.standard_normal(bits.shape)
+        if saturated:
+            llr = 64.0 * (1 - 2 * bits)
+        columns.append(np.clip(np.round(4 * llr), -127, 127).astype(np.int64))
+    values = np.concatenate(columns, axis=1)
+    if not saturated:
+        values[rng.random(values.shape) < 0.002] = -128
+    return values
+
+
+def random_floor(rng, case):
+    if case == "saturated_priors":
+        return 256
+    return int(rng.choice([1, 64, 256, 1024, 4096, int(rng.integers(1, 1 << 14))]))
+
+
+def feedback_chain(rng, task, case):
+    """A realistic feedback task: segment, priors, floor and the model
+    outputs of every unit."""
+    segment = random_segment(rng, task, **case_segment(case, rng))
+    sigma = rng.uniform(0.5, 6)
+    priors = prior_bytes(rng, task, segment["index"], sigma, saturated=(case == "saturated_priors"))
+    floor = random_floor(rng, case)
+    return segment, priors, floor
+
+
+def gen_map(args, rng):
+    source = TaskSource(rng, feedback_share=0.8)
+    files = {name: VectorFile(args.out, name) for name in ("map_in.txt", "map_out.txt")}
+    for index in range(args.count):
+        task = case_task(args.case, source, index)
+        if task["pass"] == 0:
+            floor = random_floor(rng, args.case)
+            files["map_in.txt"].transaction(fields((pack_token(task), TOKEN_BITS), (floor, 16), (0, 8)))
+            files["map_out.txt"].transaction(fields((pack_token(task), TOKEN_BITS), (0, 128)))
+            continue
+        segment, priors, floor = feedback_chain(rng, task, args.case)
+        priors_var = priors.copy()
+        fail = 0
+        out = dict(task)
+        if args.case == "read_err" and rng.random() < 0.5:
+            offset = task["llra"] % 64
+            total = priors.size
+            beats = (offset + total + 63) // 64
+            beat = int(rng.integers(0, beats))
+            flat = priors_var.reshape(-1)
+            flat[max(0, 64 * beat - offset):max(0, 64 * beat + 64 - offset)] = 0
+            fail = beat + 1
+            out["err"] = 1
+        mu_re, mu_im, variance = thm_model.mapper_task(task, priors, priors_var, floor)
+        files["map_in.txt"].transaction(
+            fields((pack_token(task), TOKEN_BITS), (floor, 16), (fail, 8)),
+            *[hexfield(pack_prior(priors[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+        files["map_out.txt"].transaction(
+            fields((pack_token(out), TOKEN_BITS), (pack_vector_u16(variance), 128)),
+            *[hexfield(pack_vector(mu_re[r], mu_im[r]), 256) for r in range(task["nre"])])
+    for handle in files.values():
+        handle.write()
+
+
+def pack_prior(values):
+    word = 0
+    for position, value in enumerate(values):
+        word |= (int(value) & 0xFF) << (8 * position)
+    return word
+
+
+def random_solve(rng, task, pset_index):
+    solve = {"pset": pset_index, "flag": int(rng.random() < 0.1), "bexp": int(rng.integers(0, 47)),
+             "sinrm": [0] * 8, "sinre": [0] * 8, "db": [0] * 8}
+    for k in range(task["nl"]):
+        if rng.random() < 0.1:
+            solve["db"][k] = -32768
+            continue
+        solve["sinrm"][k] = int(rng.integers(1 << 15, 1 << 16))
+        solve["sinre"][k] = int(rng.integers(-24, 24))
+        solve["db"][k] = int(rng.integers(-32768, 32768))
+    return solve
+
+
+def gen_dmp(args, rng):
+    source = TaskSource(rng, feedback_share=0.5)
+    files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
+    for index in range(args.count):
+        task = case_task(args.case, source, index)
+        nl = task["nl"]
+        priors = None
+        if args.case == "random" and rng.random() < 0.2:
+            # extreme SINR terms and x over the whole s2.13 range
+            solve = random_solve(rng, task, index % 3)
+            x_re = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
+            x_im = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
+            if task["pass"] == 1:
+                priors = rng.integers(-128, 128, size=(task["nre"], task["bpr"]))
+        else:
+            if task["pass"] == 1:
+                segment, priors, floor = feedback_chain(rng, task, args.case)
+                mu_re, mu_im, variance = thm_model.mapper_task(task, priors, priors, floor)
+            else:
+                segment = random_segment(rng, task, **case_segment(args.case, rng))
+                mu_re = mu_im = variance = None
+            front = thm_model.array_a_task(
+                nl, b"".join(beat.to_bytes(64, "little") for beat in channel_beats(segment, nl)),
+                [beat.to_bytes(64, "little") for beat in sample_beats(segment)])
+            solve, _, x_re, x_im = thm_model.solve_task(task, front, variance, mu_re, mu_im,
+                                                        front["b_re"], front["b_im"], index % 3)
+        llr, sat_count = thm_model.demap_task(task, solve, x_re, x_im, priors)
+        stok = pack_solve_token(task, solve)
+        lines = [hexfield(stok, SOLVE_BITS)]
+        for r in range(task["nre"]):
+            prior_word = 0 if priors is None else pack_prior(priors[r])
+            lines.append(fields((pack_vector(x_re[r], x_im[r]), 256), (prior_word, 8 * task["bpr"])))
+        files["dmp_in.txt"].transaction(*lines)
+        files["dmp_out.txt"].transaction(
+            fields((stok, SOLVE_BITS), (sat_count, 16)),
+            *[hexfield(pack_prior(llr[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+    for handle in files.values():
+        handle.write()
+
+
+# -----------------------------------------------------------------------------
+# Command line
+# -----------------------------------------------------------------------------
+
+GENERATORS = {"mfg": gen_mfg, "ldl": gen_ldl, "sub": gen_sub, "dmp": gen_dmp, "map": gen_map}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write unit or top-level vector files.")
+    parser.add_argument("unit", choices=sorted(GENERATORS) + ["top"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=100)
+    parser.add_argument("--case", default="random")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    if args.unit == "top":
+        import top_cases
+        top_cases.generate(args, rng)
+        return
+    if args.case not in UNIT_CASES:
+        parser.error("unknown case %s, expected one of %s" % (args.case, ", ".join(UNIT_CASES)))
+    GENERATORS[args.unit](args, rng)
+
+
+if __name__ == "__main__":
+    main()
