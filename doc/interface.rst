@@ -143,42 +143,42 @@ written. RO registers ignore writes. W1C bits clear where a one is written.
 
 .. table:: Register map
 
-   ========  ===============  ======  =========  ==================================================
-   Offset    Name             Access  Reset      Fields
-   ========  ===============  ======  =========  ==================================================
-   0x000     ``ID``           RO      0x544D0100  block identification and version
-   0x004     ``CTRL``         RW      0           [0] ENABLE, [1] PERF_EN, [2] PERF_CLEAR (reads 0)
-   0x008     ``STATUS``       RO      0           [0] BUSY, [1] RING0_ACTIVE, [2] RING1_ACTIVE, [3] CPL_HOLD
-   0x00C     ``ERR``          W1C     0           [0] CPL_WRITE, [1] DOORBELL, [2] CONFIG
-   0x010     ``IRQ_STATUS``   W1C     0           [0] CPL, [1] ERR
-   0x014     ``IRQ_ENABLE``   RW      0           [0] CPL, [1] ERR
-   0x018     ``IRQ_COUNT``    RW      1           [15:0] coalescing threshold
-   0x01C     ``IRQ_TIMER``    RW      0           [23:0] coalescing timeout in cycles, 0 disables
-   0x040     ``R0_BASE_LO``   RW      0           [31:7] ring 0 base address bits 31:7
-   0x044     ``R0_BASE_HI``   RW      0           [7:0] ring 0 base address bits 39:32
-   0x048     ``R0_SIZE``      RW      0           [15:0] entries, 0 disables the ring
-   0x04C     ``R0_HEAD``      RO      0           [15:0] next descriptor the block reads
-   0x050     ``R0_TAIL``      RW      0           [15:0] doorbell, one past the last valid descriptor
-   0x054     ``R0_ABORT``     RW      0           [0] write 1 to abort, reads 1 until the abort is done
-   0x060     ``R1_*``                             ring 1, same layout at 0x060 to 0x074
-   0x080     ``C_BASE_LO``    RW      0           [31:6] completion ring base bits 31:6
-   0x084     ``C_BASE_HI``    RW      0           [7:0] completion ring base bits 39:32
-   0x088     ``C_SIZE``       RW      0           [15:0] entries
-   0x08C     ``C_TAIL``       RO      0           [15:0] next entry the block writes
-   0x090     ``C_HEAD``       RW      0           [15:0] next entry software reads
-   0x100     ``CYCLES_LO``    RO      0           cycles while PERF_EN, bits 31:0
-   0x104     ``CYCLES_HI``    RO      0           bits 63:32 (holding register)
-   0x108     ``ABUSY_LO``     RO      0           busy lane-cycles of array A
+   ========  ===============  ======  ===========  ==================================================
+   Offset    Name             Access  Reset        Fields
+   ========  ===============  ======  ===========  ==================================================
+   0x000     ``ID``           RO      0x544D0100   block identification and version
+   0x004     ``CTRL``         RW      0            [0] ENABLE, [1] PERF_EN, [2] PERF_CLEAR (reads 0)
+   0x008     ``STATUS``       RO      0            [0] BUSY, [1] RING0_ACTIVE, [2] RING1_ACTIVE, [3] CPL_HOLD
+   0x00C     ``ERR``          W1C     0            [0] CPL_WRITE, [1] DOORBELL, [2] CONFIG
+   0x010     ``IRQ_STATUS``   W1C     0            [0] CPL, [1] ERR
+   0x014     ``IRQ_ENABLE``   RW      0            [0] CPL, [1] ERR
+   0x018     ``IRQ_COUNT``    RW      1            [15:0] coalescing threshold
+   0x01C     ``IRQ_TIMER``    RW      0            [23:0] coalescing timeout in cycles, 0 disables
+   0x040     ``R0_BASE_LO``   RW      0            [31:7] ring 0 base address bits 31:7
+   0x044     ``R0_BASE_HI``   RW      0            [7:0] ring 0 base address bits 39:32
+   0x048     ``R0_SIZE``      RW      0            [15:0] entries, 0 disables the ring
+   0x04C     ``R0_HEAD``      RO      0            [15:0] next descriptor the block reads
+   0x050     ``R0_TAIL``      RW      0            [15:0] doorbell, one past the last valid descriptor
+   0x054     ``R0_ABORT``     RW      0            [0] write 1 to abort, reads 1 until the abort is done
+   0x060     ``R1_*``                              ring 1, same layout at 0x060 to 0x074
+   0x080     ``C_BASE_LO``    RW      0            [31:6] completion ring base bits 31:6
+   0x084     ``C_BASE_HI``    RW      0            [7:0] completion ring base bits 39:32
+   0x088     ``C_SIZE``       RW      0            [15:0] entries
+   0x08C     ``C_TAIL``       RO      0            [15:0] next entry the block writes
+   0x090     ``C_HEAD``       RW      0            [15:0] next entry software reads
+   0x100     ``CYCLES_LO``    RO      0            cycles while PERF_EN, bits 31:0
+   0x104     ``CYCLES_HI``    RO      0            bits 63:32 (holding register)
+   0x108     ``ABUSY_LO``     RO      0            busy lane-cycles of array A
    0x10C     ``ABUSY_HI``     RO      0
-   0x110     ``BBUSY_LO``     RO      0           busy lane-cycles of array B
+   0x110     ``BBUSY_LO``     RO      0            busy lane-cycles of array B
    0x114     ``BBUSY_HI``     RO      0
-   0x118     ``MBUSY_LO``     RO      0           busy multiplier-cycles of every unit
+   0x118     ``MBUSY_LO``     RO      0            busy multiplier-cycles of every unit
    0x11C     ``MBUSY_HI``     RO      0
-   0x120     ``TASKS``        RO      0           tasks retired
-   0x124     ``IDBUSY_LO``    RO      0           outstanding-read IDs in use, summed per cycle
+   0x120     ``TASKS``        RO      0            tasks retired
+   0x124     ``IDBUSY_LO``    RO      0            outstanding-read IDs in use, summed per cycle
    0x128     ``IDBUSY_HI``    RO      0
-   0x12C     ``MULTS``        RO      const       number of real multipliers counted in MBUSY
-   ========  ===============  ======  =========  ==================================================
+   0x12C     ``MULTS``        RO      const        number of real multipliers counted in MBUSY
+   ========  ===============  ======  ===========  ==================================================
 
 4.3 Job rings
 -------------
@@ -303,24 +303,24 @@ endian and laid out as in the table below.
 
 .. table:: Descriptor words
 
-   =======  ======================================================================
-   Word     Fields
-   =======  ======================================================================
-   0        [31:0] TAG, copied to the completion entry
-   1        [0] PASS (0 first pass, 1 feedback), [7:4] NL (1 to 8), [10:8]
-            NRANGES minus one (0 to 7), [31:16] VAR_FLOOR, the variance
-            floor as u2.14
-   2        [15:0] QM codes, 2 bits per layer, layer l at [2l+1:2l]: 0 QPSK,
-            1 16-QAM, 2 64-QAM, 3 256-QAM. Codes of layers at or above NL are
-            ignored
-   3        [13:0] DMRS symbol mask, [19:16] first symbol of the window,
-            [23:20] last symbol of the window
-   4 to 11  PRB range r: [8:0] first PRB, [24:16] last PRB (inclusive).
-            Ranges at or above NRANGES are ignored
-   12 to 29 six buffers of three words each, in the order Y, CHAN, MF, PRIOR,
-            LLR, STAT: base bits 31:0, base bits 39:32 in [7:0], size in bytes
-   30, 31   reserved, ignored
-   =======  ======================================================================
+   ========  ======================================================================
+   Word      Fields
+   ========  ======================================================================
+   0         [31:0] TAG, copied to the completion entry
+   1         [0] PASS (0 first pass, 1 feedback), [7:4] NL (1 to 8), [10:8]
+             NRANGES minus one (0 to 7), [31:16] VAR_FLOOR, the variance
+             floor as u2.14
+   2         [15:0] QM codes, 2 bits per layer, layer l at [2l+1:2l]: 0 QPSK,
+             1 16-QAM, 2 64-QAM, 3 256-QAM. Codes of layers at or above NL are
+             ignored
+   3         [13:0] DMRS symbol mask, [19:16] first symbol of the window,
+             [23:20] last symbol of the window
+   4 to 11   PRB range r: [8:0] first PRB, [24:16] last PRB (inclusive).
+             Ranges at or above NRANGES are ignored
+   12 to 29  six buffers of three words each, in the order Y, CHAN, MF, PRIOR,
+             LLR, STAT: base bits 31:0, base bits 39:32 in [7:0], size in bytes
+   30, 31    reserved, ignored
+   ========  ======================================================================
 
 5.1 Descriptor checks
 ---------------------
@@ -382,10 +382,11 @@ subcarrier (0 to 3,275), q the rank and NT the job's task count.
    ==========  ============================================================  ==================================
    Y           RE (s, k) at base + (3276 s + k) x 64. Stream n at bytes      one past the last RE read
                4n to 4n + 3
-   CHAN        segment (o, r) at base + (273 o + r) x 576. Bytes 0 to 3:    one past the last byte read
-               N0 mantissa in [15:0] and exponent in [20:16]. Column l of
-               H at base + 64 (l + 1), stream n at bytes 4n to 4n + 3. Only
-               the first 64 (NL + 1) bytes are read
+   CHAN        segment (o, r) at base + (273 o + r) x 576. Bytes 0 to 3:     one past the last byte read
+               N0 mantissa in [15:0] and exponent in [20:16], other
+               bits of beat 0 ignored. Column l of H at base + 64 (l +
+               1), stream n at bytes 4n to 4n + 3. Only the first 64
+               (NL + 1) bytes are read
    MF          segment (o, r) at base + (273 o + r) x 4992, RE of rank q     one past the last byte written or read
                and subcarrier c (0 to 11) at + (12 q + c) x 32, layer l
                at bytes 4l to 4l + 3 of it. Layers at or above NL are
@@ -452,16 +453,31 @@ DONE wins, except that ABORTED wins over READ_ERR and WRITE_ERR.
 ========
 
 A read response other than OKAY replaces the beat's data with zero. The task
-that used the beat writes its LLRs as computed from the zeroed data, sets
-READ_ERR in its statistics record, and its job completes with READ_ERR. A
-write response other than OKAY marks the job of the burst with WRITE_ERR. A
-job that sees an error issues no further tasks, its issued tasks drain, and
-it completes with the error status and the number of tasks that completed.
+that used the beat writes its LLRs as computed from the zeroed data, and its
+job completes with READ_ERR. The task's statistics record sets READ_ERR when
+the failed beat belongs to the task's channel record, samples or first
+priors read. A failure of the second priors read or of the matched-filter
+read marks the job alone. A write response other than OKAY marks the job of
+the burst with WRITE_ERR, and the bytes of that burst in memory are
+undefined. A job that sees an error issues no further tasks, its issued
+tasks drain, and it completes with the error status and the number of tasks
+that completed.
 
 Every write address is checked against its job's buffer before issue. A
 write that would leave its buffer is dropped and its job completes with
 WRITE_ERR. The checks of section 5.1 make this impossible for a well-formed
 descriptor, so the drop is a last guard.
 
-A failed descriptor read completes the job with FETCH_ERR and a task count of
-zero.
+A failed descriptor read completes the job with FETCH_ERR, a task count of
+zero and a TAG of zero, because the descriptor is unknown. A descriptor that
+an abort completes without reading it also has a TAG of zero.
+
+8 Ordering between jobs
+=======================
+
+The block does not order jobs of different rings against each other. A
+feedback job reads the matched-filter store and the priors that earlier jobs
+wrote, so software rings its doorbell only after the completion entries of
+those jobs have been written. Jobs of one ring run in ring order, but a job
+may start reading while its predecessor still writes, so the same rule holds
+within a ring for a job that reads what its predecessor writes.

@@ -162,16 +162,16 @@ buffer. The sequencer fills every command queue.
 
 .. table:: Read streams
 
-   ======  ===========  ==========================  =====================================
-   Index   Stream       Reader (reader index)       Command per task
-   ======  ===========  ==========================  =====================================
-   0       DESC         ``thm_seq`` (0)             128 bytes per descriptor
-   1       CHAN         ``thm_mfg`` (1)             64 (NL + 1) bytes
-   2       Y            ``thm_mfg`` (2)             768 bytes per data symbol (first pass)
-   3       PRI1         ``thm_map`` (3)             NRE x BPR bytes (feedback)
-   4       PRI2         ``thm_map`` (4), ``thm_dmp`` (5)   NRE x BPR bytes (feedback)
-   5       HHY          ``thm_sub`` (6)             NRE x 32 bytes (feedback)
-   ======  ===========  ==========================  =====================================
+   ======  ===========  ================================  =====================================
+   Index   Stream       Reader (reader index)             Command per task
+   ======  ===========  ================================  =====================================
+   0       DESC         ``thm_seq`` (0)                   128 bytes per descriptor
+   1       CHAN         ``thm_mfg`` (1)                   64 (NL + 1) bytes
+   2       Y            ``thm_mfg`` (2)                   768 bytes per data symbol (first pass)
+   3       PRI1         ``thm_map`` (3)                   NRE x BPR bytes (feedback)
+   4       PRI2         ``thm_map`` (4), ``thm_dmp`` (5)  NRE x BPR bytes (feedback)
+   5       HHY          ``thm_sub`` (6)                   NRE x 32 bytes (feedback)
+   ======  ===========  ================================  =====================================
 
 A command is an address, a length in bytes of 1 to 65,535 and a context. The
 stream reads the beats that cover the byte range and delivers them in order
