@@ -217,10 +217,10 @@ module thm_top (
 
   // Performance
   wire [         7:0] mul_mfg;
-  wire [         7:0] mul_sub;
-  wire [         7:0] mul_ldl;
-  wire [         7:0] mul_map;
-  wire [         7:0] mul_dmp;
+  wire [         6:0] mul_sub;
+  wire [         3:0] mul_ldl;
+  wire [         4:0] mul_map;
+  wire [         3:0] mul_dmp;
   wire [         7:0] mul_pack;
   wire [         5:0] lanes_mfg;
   wire [         5:0] lanes_sub;
@@ -661,8 +661,8 @@ module thm_top (
       perf_blanes_reg <= 6'd0;
       perf_ids_reg    <= 6'd0;
     end else begin
-      perf_mul_reg    <= {2'b00, mul_mfg} + {2'b00, mul_sub} + {2'b00, mul_ldl} +
-                         {2'b00, mul_map} + {2'b00, mul_dmp} + {2'b00, mul_pack};
+      perf_mul_reg    <= {2'b00, mul_mfg} + {3'b000, mul_sub} + {6'd0, mul_ldl} +
+                         {5'd0, mul_map} + {6'd0, mul_dmp} + {2'b00, mul_pack};
       perf_alanes_reg <= lanes_mfg;
       perf_blanes_reg <= lanes_sub;
       perf_ids_reg    <= perf_ids;

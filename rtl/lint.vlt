@@ -1,0 +1,17 @@
+// ============================================================================
+// lint.vlt : lint waivers, each with its reason
+// ============================================================================
+`verilator_config
+
+// AXI4-Lite byte offsets below the word are ignored, accesses are word-wide
+lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*s_axil_awaddr*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*s_axil_araddr*"
+
+// The completion ring base is 64-byte aligned, its low bits are never stored
+lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*cbase_reg*"
+
+// Byte-lane merges give a whole word, each register keeps only its field
+lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*_new'*"
+
+// The wrapped pending count is modulo the ring size, its carry is dropped
+lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*pending_wrap*"

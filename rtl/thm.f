@@ -1,0 +1,41 @@
++incdir+rtl
+rtl/thm_cmac.v
+rtl/thm_dma.v
+rtl/thm_dma_rd.v
+rtl/thm_dma_rstream.v
+rtl/thm_dma_wr.v
+rtl/thm_dma_wsrc.v
+rtl/thm_dmp.v
+rtl/thm_dmp_slot.v
+rtl/thm_fifo.v
+rtl/thm_ldl.v
+rtl/thm_ldl_db_table.v
+rtl/thm_ldl_lane.v
+rtl/thm_ldl_sinr.v
+rtl/thm_map.v
+rtl/thm_map_engine.v
+rtl/thm_map_scale_table.v
+rtl/thm_map_tanh_table.v
+rtl/thm_map_unpack.v
+rtl/thm_mfg.v
+rtl/thm_mfg_array.v
+rtl/thm_mfg_norm.v
+rtl/thm_mfg_sched.v
+rtl/thm_pack.v
+rtl/thm_pack_ret.v
+rtl/thm_ram_1r1w.v
+rtl/thm_ram_sp.v
+rtl/thm_recip.v
+rtl/thm_recip_table.v
+rtl/thm_regs.v
+rtl/thm_segbuf.v
+rtl/thm_seq.v
+rtl/thm_seq_cpl.v
+rtl/thm_seq_dec.v
+rtl/thm_seq_gen.v
+rtl/thm_seq_iss.v
+rtl/thm_sub.v
+rtl/thm_sub_group.v
+rtl/thm_sub_lane.v
+rtl/thm_sub_par.v
+rtl/thm_top.v
