@@ -327,7 +327,7 @@ module thm_regs #(
   wire [16:0] pending_wrap = {1'b0, st_ctail} + {1'b0, csize_reg} - {1'b0, chead_reg};
   wire [15:0] pending_next = (st_ctail >= chead_reg) ? (st_ctail - chead_reg) : pending_wrap[15:0];
   wire [15:0] threshold    = (irq_count_reg == 16'd0) ? 16'd1 : irq_count_reg;
-  wire        count_hit    = cpl_ev_reg && (pending_reg >= threshold);
+  wire        count_hit    = cpl_ev_reg && (pending_next >= threshold);
   wire        timer_hit    = (irq_timer_reg != 24'd0) && !pending_zero_reg && !timer_fired_reg &&
                              (timer_reg == irq_timer_reg);
   wire        timer_restart = chead_wr_reg || (pending_zero_reg && (pending_reg != 16'd0));
