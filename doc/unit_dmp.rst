@@ -1,0 +1,233 @@
+.. ===========================================================================
+.. unit_dmp.rst : max-log demapper
+.. ===========================================================================
+
+==========================
+Max-log demapper (thm_dmp)
+==========================
+
+1 Design
+========
+
+The demapper turns the equalized symbols x of a task into LLR bytes. It
+takes the Solve token of a task from array B, derives two per-layer terms
+from the token's SINR and the layer's modulation, and then demaps four layer
+symbols a cycle. Each layer symbol is split into its in-phase and quadrature
+axis. An axis is a Gray-mapped PAM of up to 16 levels, and its bits are
+demapped by an exhaustive max-log search over those levels, with the prior
+LLRs of the axis's bits added to each level's metric on the feedback pass.
+The same datapath serves both passes. On the first pass every prior is zero.
+
+Eight multipliers (one per axis of the four layer symbols in flight) form
+the product of x and the layer's amplitude term. At the start of each task
+the same multipliers form the per-layer terms in two cycles. The rest of
+the datapath is adders, comparators and multiplexers.
+
+The Solve token is forwarded to ``thm_pack`` ahead of the task's LLRs, and
+the LLRs leave in output order, one group of up to four layer symbols of one
+RE per beat.
+
+2 Ports
+=======
+
+The ports besides ``clk`` and ``rst_n`` are listed in the table below.
+
+.. table:: Ports of thm_dmp
+
+   ==================  =====  =====  ==================================================
+   Signal              Dir    Width  Description
+   ==================  =====  =====  ==================================================
+   ``s_tok_valid``     in     1      Solve token from ``thm_sub``
+   ``s_tok_ready``     out    1
+   ``s_tok_data``      in     520    Solve token (``THM_SK_*`` fields)
+   ``s_x_valid``       in     1      x of one RE from ``thm_sub``
+   ``s_x_ready``       out    1
+   ``s_x_data``        in     256    layer l in bits 32l + 31 to 32l, in-phase low
+   ``s_pri_valid``     in     1      PRI2 beats, DMA reader 5, feedback tasks only
+   ``s_pri_ready``     out    1
+   ``s_pri_data``      in     512    64 prior bytes, byte b in bits 8b + 7 to 8b
+   ``s_pri_err``       in     1      ignored (the DMA has already zeroed the beat)
+   ``s_pri_last``      in     1      final beat of the task's read command
+   ``m_tok_valid``     out    1      Solve token to ``thm_pack``
+   ``m_tok_ready``     in     1
+   ``m_tok_data``      out    520    the token as received
+   ``m_llr_valid``     out    1      LLR beat to ``thm_pack``
+   ``m_llr_ready``     in     1
+   ``m_llr_data``      out    256    ``m_llr_cnt`` LLR bytes from byte 0, others zero
+   ``m_llr_cnt``       out    6      1 to 32
+   ``m_llr_last``      out    1      final beat of the task
+   ``m_llr_sat``       out    16     the task's saturation count, valid with ``last``
+   ``m_perf_mul``      out    4      multipliers that did useful work this cycle
+   ==================  =====  =====  ==================================================
+
+3 Arithmetic
+============
+
+Every value below is an integer. rnd, shl and sat are those of the
+arithmetic chapter, section 2. No intermediate value is saturated or
+truncated. The widths given are those of the RTL, and they always hold the
+exact value.
+
+3.1 Constellation
+-----------------
+
+For a layer of modulation order Qm the axis has K = Qm / 2 bits. The
+in-phase axis carries bits b(0), b(2), ... b(Qm - 2) as axis bits c_0 to
+c_(K-1), and the quadrature axis carries b(1), b(3), ... b(Qm - 1) in the
+same way. With s_j = 1 - 2 c_j, the level of an axis in units of the
+constellation's minimum half-distance is that of 3GPP TS 38.211, section
+5.1:
+
+* K = 1: l = s_0
+* K = 2: l = s_0 (2 - s_1)
+* K = 3: l = s_0 (4 - s_1 (2 - s_2))
+* K = 4: l = s_0 (8 - s_1 (4 - s_2 (2 - s_3)))
+
+The axis value is l / sqrt(N), with N = 2, 10, 42 and 170 for QPSK, 16-QAM,
+64-QAM and 256-QAM. Two constants per modulation stand in for 1 / sqrt(N)
+and 1 / N, as listed in the table below.
+
+.. table:: Constellation constants
+
+   ==========  ====  ===================================  ====================================
+   Modulation  N     Aq = rnd of 2^16 / sqrt(N), u0.16    A2q = rnd of 2^20 / N, u0.20
+   ==========  ====  ===================================  ====================================
+   QPSK        2     46341                                524288
+   16-QAM      10    20724                                104858
+   64-QAM      42    10112                                24966
+   256-QAM     170   5026                                 6168
+   ==========  ====  ===================================  ====================================
+
+3.2 Per-layer terms
+-------------------
+
+For each layer l below NL the token gives the SINR mantissa M (u1.15, an
+integer of 0 or 32,768 to 65,535) and the signed exponent e, SINR = M
+2^(e - 15). The demapper forms, once per task:
+
+* ec = min(e, 12), which caps the SINR used for demapping below 2^13
+  (39 dB);
+* a = rnd(M Aq, 14), an 18-bit unsigned value, the SINR mantissa times the
+  amplitude;
+* g = rnd(M A2q, 23 - ec), at most 24 bits, SINR / N in units of 2^-12
+  nat.
+
+Since ec is at most 12, both roundings shift right. A large negative ec
+gives g = 0, as the definition of rnd implies.
+
+3.3 Axis metric
+---------------
+
+For an axis with component X of x (s2.13, a signed 16-bit integer) the
+demapper forms
+
+* p = rnd(a X, 18 - ec), a signed value of at most 28 bits.
+
+For every combination c = (c_0, ... c_(K-1)) of the axis's bits, with level
+l(c) from section 3.1, the metric is
+
+  mu(c) = 2 l(c) p - l(c)^2 g + 512 (sum over j < K of s_j P_j),
+
+where P_j is the prior byte of axis bit j as a signed integer (-128 to 127),
+and P_j = 0 on the first pass. The metric is in units of 2^-12 nat. Its
+first two terms equal 4096 SINR (x^2 - (x - l / sqrt(N))^2), the Gaussian
+metric with the common x^2 removed, and its last term is 4096 times half
+the sum of the signed prior LLRs (lambda_j = P_j / 4), the usual max-log
+prior term.
+
+Every |mu(c)| is below 2^29, so 30 signed bits hold it exactly.
+
+3.4 LLR and saturation
+----------------------
+
+For each axis bit j:
+
+1. Posterior: Lp_j = max of mu(c) over the c with c_j = 0, minus the max of
+   mu(c) over the c with c_j = 1. Every max is exact.
+2. Extrinsic: E_j = Lp_j - 1024 P_j. This removes the bit's own prior and
+   leaves the max-log LLR with the priors of the other bits of the axis.
+3. Rounding to the output LSB of 1/4: o_j = rnd(E_j, 10).
+4. Saturation: LLR_j = o_j limited to -127 to 127. Each LLR with o_j outside
+   that range adds one to the task's saturation count.
+
+The byte written for b(2j) is the in-phase LLR_j, and for b(2j + 1) the
+quadrature LLR_j.
+
+Without priors the result is the exact max-log LLR, SINR (min over levels
+of the bit at one of |x - s|^2, minus the min at zero), which for Gray PAM
+is piecewise linear in x. The search form is the definition for both passes,
+so the model needs no separate closed form. The resolution of 2^-12 nat
+keeps the rounding of p and g below a tenth of the output LSB for every
+level, even for 256-QAM at low SINR.
+
+The saturation count of a task is the number of saturated LLRs over all its
+REs and layers. At most 144 x 64 = 9,216 LLRs exist in a task, so the 16-bit
+count does not wrap.
+
+3.5 Flagged segments
+--------------------
+
+When the token's FLAG is set, every LLR of the task is zero and the task's
+saturation count is zero. The task still consumes all of its x beats and,
+on the feedback pass, all of its prior beats.
+
+4 Streams
+=========
+
+4.1 Input
+---------
+
+The demapper accepts a Solve token only after the last x of the previous
+task has entered its datapath and the previous token has left on
+``m_tok``. It then takes the task's NRE x beats in RE order. Layers at or
+above NL are ignored.
+
+On a feedback task (PASS = 1) it also reads the task's prior bytes from
+``s_pri``. The bytes follow the LLR buffer layout (per RE, per layer in
+index order, Qm bytes of the layer, byte i of the layer for b(i)). The first
+beat of the task starts at the 64-byte aligned address below the task's
+LLRA, so the first LLRA[5:0] bytes of that beat are skipped, and the bytes
+after the task's last prior byte in its final beat are discarded. The beat
+marked ``last`` is the final beat of the task, and the next beat belongs to
+the next feedback task. ``s_pri_err`` is not used, because the DMA delivers
+such a beat as zeros and reports the failed read to the sequencer itself.
+
+4.2 Output
+----------
+
+Each RE is demapped in groups of up to four layers, layers 0 to 3 and then
+layers 4 to 7, so an RE with NL up to 4 takes one group and otherwise two.
+Each group gives one ``m_llr`` beat that holds the LLR bytes of its layers
+packed in output order from byte 0. ``m_llr_cnt`` is the sum of Qm over the
+group's layers, and the unused bytes are zero. ``m_llr_last`` is set on the
+task's final beat, with the task's saturation count on ``m_llr_sat``.
+``m_llr_sat`` is zero on other beats.
+
+The Solve token of a task is offered on ``m_tok`` once the previous task's
+final LLR beat has been accepted, and the task's first LLR beat is offered
+only after its token has been accepted. ``thm_pack`` therefore sees a
+strict alternation of one token and that task's beats.
+
+5 Throughput and latency
+========================
+
+The datapath takes one group each cycle, so four layer symbols a cycle on
+both passes. An RE of eight layers takes two cycles and an RE of up to four
+layers one cycle. Each task adds five cycles in which its per-layer terms
+are formed and one cycle for its token on ``m_tok``. A 72-RE task of eight
+layers thus takes about 150 cycles, against 162 at array B's first-pass
+rate of one RE every 2.25 cycles, and 306 at its feedback rate.
+
+A group reaches the output FIFO 11 cycles after it enters the datapath. The
+FIFO holds 12 beats, and a group enters the datapath only while the FIFO
+has room for every group in flight, so back-pressure on ``m_llr`` never
+stalls the pipeline itself.
+
+6 Performance count
+===================
+
+``m_perf_mul`` is the number of the eight multipliers that formed a product
+for a valid layer in the previous cycle: two per layer of the group in the
+multiply stage, or two per layer while the per-layer terms are formed.
+Products for layers at or above NL, idle cycles and the groups of flagged
+tasks count zero. The output is registered.
