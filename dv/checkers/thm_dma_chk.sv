@@ -1,0 +1,347 @@
+// ============================================================================
+// thm_dma_chk.sv : bound assertions of the DMA
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_dma_chk (
+    input logic                          clk,
+    input logic                          rst_n,
+    // read commands and readers
+    input logic [          `THM_NRS-1:0] s_rcmd_valid,
+    input logic [          `THM_NRS-1:0] s_rcmd_ready,
+    input logic [  `THM_NRS*`THM_AW-1:0] s_rcmd_addr,
+    input logic [`THM_NRS*`THM_LENW-1:0] s_rcmd_len,
+    input logic [        `THM_NRS*2-1:0] s_rcmd_ctx,
+    input logic [          `THM_NRD-1:0] m_rdat_valid,
+    input logic [          `THM_NRD-1:0] m_rdat_ready,
+    input logic [  `THM_NRD*`THM_DW-1:0] m_rdat_data,
+    input logic [          `THM_NRD-1:0] m_rdat_err,
+    input logic [          `THM_NRD-1:0] m_rdat_last,
+    // write sources and bounds
+    input logic [          `THM_NWS-1:0] s_wr_valid,
+    input logic [          `THM_NWS-1:0] s_wr_ready,
+    input logic [  `THM_NWS*`THM_AW-1:0] s_wr_addr,
+    input logic [  `THM_NWS*`THM_DW-1:0] s_wr_data,
+    input logic [  `THM_NWS*`THM_SW-1:0] s_wr_strb,
+    input logic [          `THM_NWS-1:0] s_wr_last,
+    input logic [        `THM_NWS*2-1:0] s_wr_ctx,
+    input logic                          s_bnd_valid,
+    input logic [                   1:0] s_bnd_ctx,
+    input logic [                   1:0] s_bnd_buf,
+    input logic [           `THM_AW-1:0] s_bnd_lo,
+    input logic [           `THM_AW-1:0] s_bnd_hi,
+    input logic [           `THM_AW-1:0] s_cbnd_lo,
+    input logic [           `THM_AW-1:0] s_cbnd_hi,
+    // AXI4
+    input logic [          `THM_IDW-1:0] m_axi_awid,
+    input logic [           `THM_AW-1:0] m_axi_awaddr,
+    input logic [                   7:0] m_axi_awlen,
+    input logic [                   2:0] m_axi_awsize,
+    input logic [                   1:0] m_axi_awburst,
+    input logic                          m_axi_awvalid,
+    input logic                          m_axi_awready,
+    input logic [           `THM_DW-1:0] m_axi_wdata,
+    input logic [           `THM_SW-1:0] m_axi_wstrb,
+    input logic                          m_axi_wlast,
+    input logic                          m_axi_wvalid,
+    input logic                          m_axi_wready,
+    input logic [                   1:0] m_axi_bresp,
+    input logic                          m_axi_bvalid,
+    input logic                          m_axi_bready,
+    input logic [          `THM_IDW-1:0] m_axi_arid,
+    input logic [           `THM_AW-1:0] m_axi_araddr,
+    input logic [                   7:0] m_axi_arlen,
+    input logic [                   2:0] m_axi_arsize,
+    input logic [                   1:0] m_axi_arburst,
+    input logic                          m_axi_arvalid,
+    input logic                          m_axi_arready,
+    input logic [          `THM_IDW-1:0] m_axi_rid,
+    input logic [           `THM_DW-1:0] m_axi_rdata,
+    input logic [                   1:0] m_axi_rresp,
+    input logic                          m_axi_rlast,
+    input logic                          m_axi_rvalid,
+    input logic                          m_axi_rready,
+    // internal taps
+    input logic                          chk_overrun,
+    input logic                          chk_rfifo_ovf,
+    input logic                          chk_wflow,
+    input logic [                   1:0] chk_aw_src,
+    input logic [                   1:0] chk_aw_ctx
+);
+
+  localparam int NID = 32;
+
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+
+  // --------------------------------------------------------------------------
+  // Handshake stability
+  // --------------------------------------------------------------------------
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
+      $stable(
+      {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
+  ));
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      m_axi_bresp
+  ));
+
+  genvar g;
+  generate
+    for (g = 0; g < `THM_NRS; g = g + 1) begin : g_cmd
+      a_rcmd_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        s_rcmd_valid[g] && !s_rcmd_ready[g] |=> s_rcmd_valid[g] &&
+          $stable(
+          {s_rcmd_addr[g*`THM_AW+:`THM_AW], s_rcmd_len[g*`THM_LENW+:`THM_LENW], s_rcmd_ctx[g*2+:2]}
+      ));
+      a_rcmd_len :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        s_rcmd_valid[g] |-> s_rcmd_len[g*`THM_LENW+:`THM_LENW] != 0);
+    end
+    for (g = 0; g < `THM_NRD; g = g + 1) begin : g_rdat
+      a_rdat_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        m_rdat_valid[g] && !m_rdat_ready[g] |=> m_rdat_valid[g] &&
+          $stable(
+          {m_rdat_data[g*`THM_DW+:`THM_DW], m_rdat_err[g], m_rdat_last[g]}
+      ));
+    end
+    for (g = 0; g < `THM_NWS; g = g + 1) begin : g_wr
+      a_wr_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        s_wr_valid[g] && !s_wr_ready[g] |=> s_wr_valid[g] &&
+          $stable(
+          {s_wr_addr[g*`THM_AW+:`THM_AW], s_wr_data[g*`THM_DW+:`THM_DW],
+                   s_wr_strb[g*`THM_SW+:`THM_SW], s_wr_last[g], s_wr_ctx[g*2+:2]}
+      ));
+      a_wr_aligned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        s_wr_valid[g] |-> s_wr_addr[g*`THM_AW+:6] == 6'd0);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Burst shape
+  // --------------------------------------------------------------------------
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_arlen < 8'd16 && m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 &&
+      m_axi_araddr[5:0] == 6'd0 && {1'b0, m_axi_araddr[11:6]} + m_axi_arlen[6:0] < 7'd64);
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awlen < 8'd16 && m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01 &&
+      m_axi_awaddr[5:0] == 6'd0 && {1'b0, m_axi_awaddr[11:6]} + m_axi_awlen[6:0] < 7'd64 &&
+      m_axi_awid == '0);
+
+  // --------------------------------------------------------------------------
+  // Read IDs
+  // --------------------------------------------------------------------------
+  logic [NID-1:0] id_busy;
+  logic [    7:0] id_left [NID];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_busy <= '0;
+    end else begin
+      if (r_fire && m_axi_rlast) begin
+        id_busy[m_axi_rid] <= 1'b0;
+      end
+      if (r_fire) begin
+        id_left[m_axi_rid] <= id_left[m_axi_rid] - 1'b1;
+      end
+      if (ar_fire) begin
+        id_busy[m_axi_arid] <= 1'b1;
+        id_left[m_axi_arid] <= m_axi_arlen;
+      end
+    end
+  end
+
+  a_arid_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !id_busy[m_axi_arid]);
+  a_rid_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> id_busy[m_axi_rid]);
+  a_rlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_fire |-> m_axi_rlast == (id_left[m_axi_rid] == 8'd0))
+  else $error("RLAST of ID %0d with %0d beats left", m_axi_rid, id_left[m_axi_rid]);
+
+  // --------------------------------------------------------------------------
+  // Write order and WLAST
+  // --------------------------------------------------------------------------
+  logic [7:0] aw_len_q [$];
+  logic [7:0] w_beat;
+  int         aw_ahead;
+  int         b_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_len_q.delete();
+      w_beat   <= '0;
+      aw_ahead <= 0;
+      b_due    <= 0;
+    end else begin
+      if (aw_fire) begin
+        aw_len_q.push_back(m_axi_awlen);
+      end
+      if (w_fire) begin
+        if (m_axi_wlast) begin
+          w_beat <= '0;
+          void'(aw_len_q.pop_front());
+        end else begin
+          w_beat <= w_beat + 1'b1;
+        end
+      end
+      aw_ahead <= aw_ahead + (aw_fire ? 1 : 0) - ((w_fire && m_axi_wlast) ? 1 : 0);
+      b_due    <= b_due + ((w_fire && m_axi_wlast) ? 1 : 0) - (b_fire ? 1 : 0);
+    end
+  end
+
+  logic [7:0] w_len;
+
+  always_comb begin
+    w_len = (aw_len_q.size() != 0) ? aw_len_q[0] : 8'd0;
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_ahead > 0);
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> m_axi_wlast == (w_beat == w_len));
+  a_b_due :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_due > 0);
+
+  // --------------------------------------------------------------------------
+  // Write bounds at AW
+  // --------------------------------------------------------------------------
+  logic [`THM_AW-1:0] lo_q[4][3];
+  logic [`THM_AW-1:0] hi_q[4][3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 4; c++) begin
+        for (int b = 0; b < 3; b++) begin
+          lo_q[c][b] <= '0;
+          hi_q[c][b] <= '0;
+        end
+      end
+    end else if (s_bnd_valid && s_bnd_buf != 2'd3) begin
+      lo_q[s_bnd_ctx][s_bnd_buf] <= s_bnd_lo;
+      hi_q[s_bnd_ctx][s_bnd_buf] <= s_bnd_hi;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`THM_AW-1:0] aw_lo = (chk_aw_src == 2'd3) ? s_cbnd_lo : lo_q[chk_aw_ctx][chk_aw_src];
+  // verilator lint_on UNUSEDSIGNAL
+  wire [`THM_AW-1:0] aw_hi = (chk_aw_src == 2'd3) ? s_cbnd_hi : hi_q[chk_aw_ctx][chk_aw_src];
+  wire [`THM_AW-1:0] aw_end = m_axi_awaddr + {26'd0, m_axi_awlen, 6'd0};
+
+  a_aw_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_fire |-> m_axi_awaddr[`THM_AW-1:6] >= aw_lo[`THM_AW-1:6] && aw_end < aw_hi);
+
+  // --------------------------------------------------------------------------
+  // Queues and rings
+  // --------------------------------------------------------------------------
+  a_ring_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_overrun);
+  a_reader_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_rfifo_ovf);
+  a_write_queues :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_wflow);
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready &&
+      !m_axi_bready && s_rcmd_ready == '0 && m_rdat_valid == '0 && s_wr_ready == '0);
+
+endmodule
+
+bind thm_dma thm_dma_chk u_thm_dma_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_rcmd_valid (s_rcmd_valid),
+    .s_rcmd_ready (s_rcmd_ready),
+    .s_rcmd_addr  (s_rcmd_addr),
+    .s_rcmd_len   (s_rcmd_len),
+    .s_rcmd_ctx   (s_rcmd_ctx),
+    .m_rdat_valid (m_rdat_valid),
+    .m_rdat_ready (m_rdat_ready),
+    .m_rdat_data  (m_rdat_data),
+    .m_rdat_err   (m_rdat_err),
+    .m_rdat_last  (m_rdat_last),
+    .s_wr_valid   (s_wr_valid),
+    .s_wr_ready   (s_wr_ready),
+    .s_wr_addr    (s_wr_addr),
+    .s_wr_data    (s_wr_data),
+    .s_wr_strb    (s_wr_strb),
+    .s_wr_last    (s_wr_last),
+    .s_wr_ctx     (s_wr_ctx),
+    .s_bnd_valid  (s_bnd_valid),
+    .s_bnd_ctx    (s_bnd_ctx),
+    .s_bnd_buf    (s_bnd_buf),
+    .s_bnd_lo     (s_bnd_lo),
+    .s_bnd_hi     (s_bnd_hi),
+    .s_cbnd_lo    (s_cbnd_lo),
+    .s_cbnd_hi    (s_cbnd_hi),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bresp  (m_axi_bresp),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .chk_overrun  (chk_overrun),
+    .chk_rfifo_ovf(chk_rfifo_ovf),
+    .chk_wflow    (chk_wflow),
+    .chk_aw_src   (chk_aw_src),
+    .chk_aw_ctx   (chk_aw_ctx)
+);
