@@ -5,7 +5,10 @@
 lassign $argv file_list top out_dir
 file mkdir $out_dir
 
-# Libraries of the slow corner, sequential cells last
+# ----------------------------------------------------------------------------
+# Libraries
+# ----------------------------------------------------------------------------
+# Standard cells of the slow corner, sequential cells last
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs {}
 foreach group {AO INVBUF OA SIMPLE} {
@@ -14,7 +17,22 @@ foreach group {AO INVBUF OA SIMPLE} {
 lappend libs [lindex [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib*] 0]
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 
+# Macros come last because the first library sets the time unit, and theirs
+# is the nanosecond. They have one corner only.
+set macros {}
+set fh [open syn/macros.txt]
+foreach line [split [read $fh] "\n"] {
+    set name [string trim $line]
+    if {$name ne "" && ![string match "#*" $name]} {
+        lappend macros $lib_dir/$name.lib
+    }
+}
+close $fh
+read_liberty $macros
+
+# ----------------------------------------------------------------------------
 # Design
+# ----------------------------------------------------------------------------
 set sources {}
 set fh [open $file_list]
 foreach word [split [read $fh]] {
@@ -24,14 +42,31 @@ foreach word [split [read $fh]] {
 }
 close $fh
 set_design_rules -same_polarity
-read_rtl -top $top -include rtl $sources
+read_rtl -top $top -include rtl -define THM_RAM_MACROS=1 $sources
 read_sdc syn/thm.sdc
 set_thread_count 8
 synthesize -effort medium -goal speed
 
+# ----------------------------------------------------------------------------
 # Reports
-report_design_area
-report_worst_slack -max
-report_tns -max
+# ----------------------------------------------------------------------------
+report_results
+report_memories
 report_checks -path_count 3 -format end
 write_verilog $out_dir/$top.v
+
+# One summary line: unit, cells, area and worst slack
+set cells [get_cells -hierarchical *]
+set area 0.0
+foreach cell $cells {
+    set area [expr {$area + [get_property $cell area]}]
+}
+set slack [worst_slack -max]
+if {$slack > 1e29} {
+    set slack none
+} else {
+    set slack [format %.1f $slack]
+}
+set fh [open $out_dir/summary.txt w]
+puts $fh [format "%-10s %8d %12.1f %10s" $top [llength $cells] $area $slack]
+close $fh
