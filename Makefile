@@ -15,18 +15,23 @@ VL_WAIV := rtl/lint.vlt
 # ----------------------------------------------------------------------------
 # Test lists
 # ----------------------------------------------------------------------------
-# Unit testbenches that read model vectors, and those that check themselves
-VEC_UNITS  := mfg ldl sub dmp map
+# Unit vector sets are unit.case; a bare unit name is the random set
+VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.faded mfg.read_err \
+              ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded \
+              sub sub.single_layer sub.floor_variance \
+              dmp dmp.single_layer dmp.saturated_priors \
+              map map.saturated_priors map.floor_variance map.read_err
 SELF_UNITS := segbuf pack dma
-UNITS      := $(VEC_UNITS) $(SELF_UNITS)
+VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
 VEC_COUNT  ?= 40
 
-# Top-level cases; each runs under both simulators
+# Top-level cases
 TOP_CASES  := single_qpsk full_256qam_small mixed_noncontig occasions_1 occasions_2 \
               occasions_4 desc_errors
 
-UNIT_TESTS := $(foreach u,$(UNITS),sim-$(u) vl-$(u))
-TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) vl-top-single_qpsk
+UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
+              sign-dmp sign-dmp.saturated_priors
+TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk
 
 .PHONY: all ci lint elab test unit top vectors mutants synth accuracy clean
 
@@ -51,7 +56,7 @@ elab:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-UNIT_VECS := $(foreach u,$(VEC_UNITS),$(BUILD)/vec/$(u)/.done)
+UNIT_VECS := $(foreach s,$(VEC_SETS),$(BUILD)/vec/$(s)/.done)
 TOP_VECS  := $(foreach c,$(TOP_CASES),$(BUILD)/top/$(c)/.done)
 
 # Vectors are made once, before the tests that read them run side by side
@@ -69,19 +74,32 @@ top:
 	$(MAKE) -j$(JOBS) $(TOP_VECS)
 	$(PYTHON) scripts/regress.py --jobs $(JOBS) $(TOP_TESTS)
 
-# Vectors of one unit, made by the reference model
+# Vectors of one set, made by the reference model
+set_unit = $(firstword $(subst ., ,$(1)))
+set_case = $(or $(word 2,$(subst ., ,$(1))),random)
+
 $(BUILD)/vec/%/.done:
 	@mkdir -p $(dir $@)
-	$(PYTHON) dv/model/vectors.py $* --seed $(SEED) --count $(VEC_COUNT) --out $(dir $@)
+	$(PYTHON) dv/model/vectors.py $(call set_unit,$*) --case $(call set_case,$*) --seed $(SEED) \
+	  --count $(VEC_COUNT) --out $(dir $@)
 	@touch $@
 
-VEC_ARG = $(if $(filter $(1),$(VEC_UNITS)),+VEC=$(BUILD)/vec/$(1))
+VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/vec/$(1))
 
 # Unit test under the simulator
 run-sim-%:
-	$(call sim_run,dv/tb_$*/files.f,tb_$*,$(SEED),+SEED=$(SEED) $(call VEC_ARG,$*))
+	$(call sim_run,dv/tb_$(call set_unit,$*)/files.f,tb_$(call set_unit,$*),$(SEED),+SEED=$(SEED) $(call VEC_ARG,$*))
 
-# Unit test under Verilator
+# Demapper signs against an independent soft demapper
+run-sign-%:
+	$(call sim_run,dv/tb_dmp/files.f,tb_dmp,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/$* +DUMP=$(BUILD)/vec/$*/dump.txt)
+	$(PYTHON) dv/tb_dmp/sign_check.py --vec $(BUILD)/vec/$* --dump $(BUILD)/vec/$*/dump.txt
+
+# Unit test from a random two-state start of the unit, on the random set
+run-rnd-%:
+	$(call sim_run_random,dv/tb_$*/files.f,tb_$*,$(SEED),thm_$*,+SEED=$(SEED) $(call VEC_ARG,$*))
+
+# Unit test under Verilator, on the random set
 run-vl-%:
 	@mkdir -p $(BUILD)/vl
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
@@ -96,6 +114,9 @@ $(BUILD)/top/%/.done:
 
 run-sim-top-%:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
+
+run-rnd-top-%:
+	$(call sim_run_random,dv/tb_top/files.f,tb_top,$(SEED),thm_top,+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
 
 run-vl-top-%:
 	@mkdir -p $(BUILD)/vl
@@ -120,9 +141,31 @@ mutants:
 # ----------------------------------------------------------------------------
 SYNTH_UNITS ?= thm_mfg thm_ldl thm_sub thm_dmp thm_map
 
+SYNTH_DIR   := $(BUILD)/synth
+
+# A unit that fails is marked in the summary and the next one goes on,
+# because some units are still being written
 synth:
-	@mkdir -p $(BUILD)/synth
-	$(foreach u,$(SYNTH_UNITS),$(call synth_run,$(RTL_F),$(u),$(BUILD)/synth/$(u)) &&) true
+	@mkdir -p $(SYNTH_DIR)
+	@printf '%-10s %8s %12s %10s\n' unit cells area slack > $(SYNTH_DIR)/summary.txt
+	@for unit in $(SYNTH_UNITS); do \
+	  echo "synthesis of $$unit"; \
+	  mkdir -p $(SYNTH_DIR)/$$unit; \
+	  rm -f $(SYNTH_DIR)/$$unit/summary.txt; \
+	  if $(call synth_run,$(RTL_F),$$unit,$(SYNTH_DIR)/$$unit) > $(SYNTH_DIR)/$$unit/synth.log 2>&1; then \
+	    cat $(SYNTH_DIR)/$$unit/summary.txt >> $(SYNTH_DIR)/summary.txt; \
+	  else \
+	    printf '%-10s failed, see %s\n' $$unit $(SYNTH_DIR)/$$unit/synth.log >> $(SYNTH_DIR)/summary.txt; \
+	  fi; \
+	done
+	@cat $(SYNTH_DIR)/summary.txt
+
+.PHONY: synth-top
+synth-top:
+	@mkdir -p $(SYNTH_DIR)/$(TOP)
+	@$(call synth_run,$(RTL_F),$(TOP),$(SYNTH_DIR)/$(TOP)) > $(SYNTH_DIR)/$(TOP)/synth.log 2>&1 || \
+	  { echo "synthesis of $(TOP) failed, see $(SYNTH_DIR)/$(TOP)/synth.log"; exit 1; }
+	@cat $(SYNTH_DIR)/$(TOP)/summary.txt
 
 clean:
 	rm -rf $(BUILD)

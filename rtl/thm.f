@@ -15,6 +15,7 @@ rtl/thm_ldl_sinr.v
 rtl/thm_map.v
 rtl/thm_map_engine.v
 rtl/thm_map_scale_table.v
+rtl/thm_map_softbit.v
 rtl/thm_map_tanh_table.v
 rtl/thm_map_unpack.v
 rtl/thm_mfg.v
