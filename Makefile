@@ -21,7 +21,7 @@ VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.faded mfg.read_err 
               sub sub.single_layer sub.floor_variance \
               dmp dmp.single_layer dmp.saturated_priors \
               map map.saturated_priors map.floor_variance map.read_err
-SELF_UNITS := segbuf pack dma
+SELF_UNITS := segbuf pack dma ram
 VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
 VEC_COUNT  ?= 40
 
@@ -30,7 +30,7 @@ TOP_CASES  := single_qpsk full_256qam_small mixed_noncontig occasions_1 occasion
               occasions_4 desc_errors
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
-              sign-dmp sign-dmp.saturated_priors
+              sign-dmp sign-dmp.saturated_priors macros-ram
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk
 
 .PHONY: all ci lint elab test unit top vectors mutants synth accuracy clean
@@ -89,6 +89,10 @@ VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/v
 # Unit test under the simulator
 run-sim-%:
 	$(call sim_run,dv/tb_$(call set_unit,$*)/files.f,tb_$(call set_unit,$*),$(SEED),+SEED=$(SEED) $(call VEC_ARG,$*))
+
+# RAM wrappers on the macro models
+run-macros-ram:
+	$(call sim_run,dv/tb_ram/files.f,tb_ram,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED))
 
 # Demapper signs against an independent soft demapper
 run-sign-%:
