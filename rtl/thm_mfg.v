@@ -612,20 +612,41 @@ module thm_mfg (
   wire [        2:0] head_next = head + 3'd1;
   wire [        1:0] head_task = rf_task[head];
   wire               head_last = rf_last[head];
-  wire               wr_fire = m_wr_valid && m_wr_ready;
+  wire               st_valid;
+  wire               st_ready;
+  wire [`THM_DW-1:0] st_data;
+  wire [`THM_SW-1:0] st_strb;
+  wire               st_last;
+  wire [        1:0] st_ctx;
+  wire [`THM_AW-1:0] st_addr;
+  wire               wr_fire = st_valid && st_ready;
 
-  assign m_wr_valid = (occ_mf != 4'd0) && (head_last || (occ_mf >= 4'd2));
-  assign m_wr_data = head_last ? {{`THM_REW{1'b0}}, rf_mem[head]} : {rf_mem[head_next], rf_mem[head]};
-  assign m_wr_strb = head_last ? {{(`THM_SW / 2) {1'b0}}, {(`THM_SW / 2) {1'b1}}} : {`THM_SW{1'b1}};
-  assign m_wr_last = head_last || rf_last[head_next];
-  assign m_wr_ctx = tok_mem[head_task][`THM_TK_CTX];
-  assign m_wr_addr = wr_first_reg ? tok_mem[head_task][`THM_TK_MFA] : wr_addr_reg;
+  assign st_valid = (occ_mf != 4'd0) && (head_last || (occ_mf >= 4'd2));
+  assign st_data  = head_last ? {{`THM_REW{1'b0}}, rf_mem[head]} : {rf_mem[head_next], rf_mem[head]};
+  assign st_strb  = head_last ? {{(`THM_SW / 2) {1'b0}}, {(`THM_SW / 2) {1'b1}}} : {`THM_SW{1'b1}};
+  assign st_last  = head_last || rf_last[head_next];
+  assign st_ctx   = tok_mem[head_task][`THM_TK_CTX];
+  assign st_addr  = wr_first_reg ? tok_mem[head_task][`THM_TK_MFA] : wr_addr_reg;
 
   always @(posedge clk) begin
     if (wr_fire) begin
-      wr_addr_reg <= m_wr_addr + `THM_AW'd64;
+      wr_addr_reg <= st_addr + `THM_AW'd64;
     end
   end
+
+  // Register slice toward the DMA, whose ready depends on the address
+  thm_skid #(
+      .WIDTH(`THM_AW + `THM_DW + `THM_SW + 3)
+  ) u_wr_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(st_valid),
+      .s_ready(st_ready),
+      .s_data ({st_addr, st_data, st_strb, st_last, st_ctx}),
+      .m_valid(m_wr_valid),
+      .m_ready(m_wr_ready),
+      .m_data ({m_wr_addr, m_wr_data, m_wr_strb, m_wr_last, m_wr_ctx})
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -643,7 +664,7 @@ module thm_mfg (
       end
       if (wr_fire) begin
         rf_mptr_reg  <= rf_mptr_reg + (head_last ? 4'd1 : 4'd2);
-        wr_first_reg <= m_wr_last;
+        wr_first_reg <= st_last;
       end
       case ({
         re_start, re_push
@@ -791,7 +812,7 @@ module thm_mfg (
           if ((ch_fire && s_ch_err && (ld_idx == k[1:0])) || (s_y_ready && s_y_valid && s_y_err && (arr_idx == k[1:0]))) begin
             err_reg[k] <= 1'b1;
           end
-          if (wr_fire && m_wr_last && (head_task == k[1:0])) begin
+          if (wr_fire && st_last && (head_task == k[1:0])) begin
             wdone_reg[k] <= 1'b1;
           end
         end

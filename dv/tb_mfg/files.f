@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/thm_cmac.v
+rtl/thm_skid.v
 rtl/thm_mfg_sched.v
 rtl/thm_mfg_norm.v
 rtl/thm_mfg_array.v
