@@ -421,7 +421,8 @@ Each task writes one 32-byte record, laid out as in the table below.
            RE count, [29:24] block exponent
    1       [15:0] LLR saturations, [31:16] H^H y saturations
    2 to 5  SINR of layer l in dB as s7.8 in the 16 bits at byte 2l from word
-           2. Zero for layers at or above NL and for a flagged segment
+           2. Zero for layers at or above NL and for a flagged segment,
+           -128 dB (0x8000) for a layer whose bias term was clamped
    6, 7    zero
    ======  ===================================================================
 

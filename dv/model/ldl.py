@@ -177,10 +177,10 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
         acc = dm[k] << 4
         for i in range(k + 1, nl):
             q = rnd(v[i][k][0] ** 2 + v[i][k][1] ** 2, W_FRAC)
-            if q >= 1 << 32:
+            if q >= 1 << 31:
                 flag = True
             acc += rnd(q * dm[i], 18)
-        if acc >= 1 << 32:
+        if acc >= 1 << 31:
             flag = True
         s_diag.append(acc)
     if flag:

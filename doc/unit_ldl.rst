@@ -1,0 +1,435 @@
+.. ===========================================================================
+.. unit_ldl.rst : LDL unit, arithmetic and structure
+.. ===========================================================================
+
+===================
+Thyme-MMSE LDL unit
+===================
+
+1 Function
+==========
+
+``thm_ldl`` receives the normalized Gram matrix T~, N0~ and the block
+exponent of each task from array A, and on a feedback task the segment
+variances from the mapper. It forms A = T~ + N0~ Cx^-1, factors it as
+A = L D L^H, computes the diagonal of A^-1 from L^-1 and D^-1, and derives
+the bias correction and the post-equalization SINR of every layer. It writes
+the task's parameter set into array B and sends the Solve token.
+
+2 Arithmetic
+============
+
+2.1 Conventions
+---------------
+
+The notation is that of the arithmetic chapter (rnd, shl, sat_w, usat_w,
+msb). Every quantity below is an integer. Its format gives the implied
+binary point, and the text gives the operations on the integers. Indices run
+over 0 to NL - 1, and j < i for an entry of L.
+
+The working word W is s9.22 in 32 bits. Unless stated otherwise, an entry
+of A, t, d, L or V is a W word per component.
+
+A product of two complex W words is rounded once per component:
+
+* cmul(a, b) = sat_32(rnd(a_re b_re - a_im b_im, 22)) + j sat_32(rnd(a_re
+  b_im + a_im b_re, 22));
+* cmulc(a, b) = cmul(a, conj(b)).
+
+Each sum of such products is formed exactly and saturated once, with
+sat_32, where the formula shows it. The order of the terms is therefore
+free.
+
+recip(X) is the reciprocal of the arithmetic chapter, section 6. It returns
+(r, e) with e = msb(X) and 1 / X close to r 2^(-18-e).
+
+2.2 Inputs
+----------
+
+The inputs of a task are the upper triangle T~_ij (i <= j) in s1.22, N0~ in
+u1.22 (24 bits), the block exponent and, on a feedback task, the variance
+X_k of each layer in u2.14. A variance of zero is replaced by the integer 1
+(2^-14).
+
+2.3 Matrix A
+------------
+
+The prior term p_k of layer k is a W word:
+
+* first pass: p_k = N0~;
+* feedback pass: (r_k, e_k) = recip(X_k) and p_k = min(rnd(N0~ r_k, 4 +
+  e_k), 2^30 - 1).
+
+p_k is N0~ / sigma_k^2 limited to just below 256. A layer whose prior term
+reaches the limit is equalized as if its variance were N0~ / 256. Because
+beta and the SINR below use the same p_k, x stays unbiased.
+
+The entries of A are:
+
+* a_kk = T~_kk + p_k (real);
+* a_ij = conj(T~_ji) for i > j.
+
+2.4 Factorization
+-----------------
+
+The factorization follows Algorithm 1 of "Efficient VLSI Architectures for
+Matrix Inversion in Soft-Input Soft-Output MMSE MIMO Detectors" (section
+III), with t_ij = l_ij d_j. For j = 0 to NL - 1, in order:
+
+1. d_j = sat_32(a_jj - sum over k < j of Re(cmulc(t_jk, l_jk))). The real
+   part alone is formed, as sat_32(rnd(t_re l_re + t_im l_im, 22)).
+2. (r_j, e_j) = recip(d_j) when d_j > 0.
+3. t_ij = sat_32(a_ij - sum over k < j of cmulc(t_ik, l_jk)) for i > j.
+4. l_ij = sat_32(rnd(t_ij r_j, e_j - 4)) per component for i > j.
+
+1 / d_j is close to r_j 2^(4 - e_j). A pivot at or above the threshold of
+section 2.6 has e_j >= 11, so the shift of step 4 is at least 7.
+
+2.5 Inverse of L
+----------------
+
+V = L^-1 is unit lower triangular. For k = 0 to NL - 2 and i = k + 1 to
+NL - 1, in order of i:
+
+* v_ik = sat_32(-l_ik - sum over m = k + 1 to i - 1 of cmul(l_im, v_mk)).
+
+The D^-1 mantissas share the task exponent emin = min over j of e_j:
+
+* dm_j = rnd(r_j, e_j - emin), u0.18;
+* eD = 22 - emin, so 1 / d_j is close to dm_j 2^(-18) 2^eD.
+
+The diagonal of A^-1 = V^H D^-1 V is formed without A^-1:
+
+* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 22) for i > k;
+* S_k = shl(dm_k, 4) + sum over i > k of rnd(q_ik dm_i, 18), exact.
+
+S_k is u9.22 in 31 bits and (A^-1)_kk = S_k 2^(-22) 2^eD.
+
+2.6 Pivot threshold and flag
+----------------------------
+
+The pivot threshold is 2^-11, the integer 2048 in W. A segment is flagged
+when any of these holds:
+
+* d_j < 2048 for some j (a rounding residue of either sign is caught
+  together with a negative or zero pivot);
+* rnd(l_ij, 10) lies outside -2^17 to 2^17 - 1 in either component, so L
+  would saturate its s5.12 output;
+* the exact sum of step 3 of section 2.4 or of section 2.5 lies outside the
+  32-bit range in either component;
+* q_ik >= 2^31 or S_k >= 2^31.
+
+The threshold lies above the pivot of two identical channel columns at an
+SNR of 40 dB, whether the SNR is taken per receive stream or as T_kk / N0.
+There, d_1 is close to 2 N0~, at most 4 10^-4 for T~_11 below 2. A flagged
+segment stops using its intermediate values and outputs the values of the
+table below.
+
+.. table:: Output of a flagged segment
+
+   ==================  =========================================
+   Output              Value
+   ==================  =========================================
+   parameter words     0 at every address 0 to 79
+   SINRM, SINRE, DB    0 for every layer
+   FLAG                1
+   PSET, BEXP, task    as for an unflagged segment
+   ==================  =========================================
+
+With every word zero, array B outputs x = mu, and the demapper writes the
+segment's LLRs as zero.
+
+2.7 Bias and SINR
+-----------------
+
+For each layer k < NL of an unflagged segment, with the common scale 2^-s
+cancelled, beta_k = 1 - p_k (A^-1)_kk and SINR_k = beta_k / (N0~
+(A^-1)_kk). They are formed as follows:
+
+1. beta_k = 2^30 - rnd(p_k S_k, emin - 8), s1.30 (the product is exact, the
+   shift is at least 3).
+2. If beta_k < 2^14 (beta below 2^-16) the layer is clamped: gm_k = 0, sh_k
+   = 0, SINRM = 0, SINRE = 0 and DB = -32768 (-128 dB). Its x equals mu,
+   and its LLRs are zero. Steps 3 to 6 apply to the other layers.
+3. (rb, eb) = recip(beta_k) and h = eb - 11 - eD. If h >= 0 then gm_k =
+   rb and sh_k = h, else gm_k = 2^18 - 1 and sh_k = 0.
+4. den_k = N0~ S_k, exact (56 bits). If den_k = 0 the SINR is clamped as in
+   step 6.
+5. (rd, ed) = recip(den_k), P = beta_k rd, n = msb(P) and m' = rnd(P, n -
+   15). If m' = 2^16 then m = 2^15 and n is incremented, else m = m'. The
+   exponent is e = n + emin - 26 - ed.
+6. If den_k = 0 or e >= 20, then m = 2^15 and e = 20 (SINR 2^20, about 60.2
+   dB).
+
+Step 3 makes array B's step 5 give x_k = z_k / beta_k in s2.13, with z in
+s3.14 scaled by 2^-eD. The clamp in step 3 limits the gain for a small beta
+together with a small pivot.
+
+2.8 SINR in dB
+--------------
+
+For a nonzero SINR = m 2^(e-15) the dB value is
+
+* DB = sat_16(rnd(197283 e + G(i), 8)), s7.8,
+
+where i is bits 14 to 9 of m, 197283 = round(2^16 10 log10 2), and G is a
+table of 64 entries, G(i) = round(2^16 10 log10(1 + (i + 0.5) / 64)). The
+table is generated by ``scripts/gen_recip_table.py`` with the reciprocal
+table. The error against 10 log10 SINR is below 0.04 dB.
+
+2.9 Parameter set
+-----------------
+
+The words of the parameter set (arithmetic chapter, section 7) of an
+unflagged segment are listed in the table below. Every word of a layer at
+or above NL, and every bit not listed, is zero.
+
+.. table:: Parameter set values
+
+   ==========  ========================================================
+   Word        Value
+   ==========  ========================================================
+   L_ij        sat_18(rnd(l_ij, 10)) per component, s5.12
+   dm_j        dm_j of section 2.5, u0.18
+   gm_k, sh_k  section 2.7, step 3
+   T_ij        sat_18(rnd(T~_ij, 6)) per component, s1.16, both passes
+   ==========  ========================================================
+
+2.10 Solve token
+----------------
+
+The Solve token holds the task token unchanged and the fields of the table
+below.
+
+.. table:: Solve token values
+
+   ======  ================================================================
+   Field   Value
+   ======  ================================================================
+   PSET    set written for the task
+   FLAG    section 2.6
+   SINRM   m of section 2.7 per layer, 0 for a clamped layer and a layer
+           at or above NL
+   SINRE   e of section 2.7 per layer, signed, 0 where SINRM is 0
+   DB      section 2.8 per layer, -32768 for a layer clamped on beta, 0 for
+           a layer at or above NL
+   BEXP    block exponent of the Gram transfer
+   ======  ================================================================
+
+2.11 Precision
+--------------
+
+The error of the SINR against double precision with the same p_k, measured
+with ``dv/tb_ldl/ldl_ref.py`` over random tasks, is listed in the table
+below. It comes from the cancellation in beta = 1 - p_k (A^-1)_kk, whose
+absolute error is about p_k 2^-22 2^eD, so it grows as beta falls.
+
+.. table:: SINR error against double precision
+
+   ===========================================  ===============
+   Case                                         Largest error
+   ===========================================  ===============
+   beta >= 0.1                                  0.002 dB
+   beta >= 0.01                                 0.1 dB
+   beta near 2 10^-3, p_k at its limit          3 dB
+   all variances at 2^-14, SNR 0 to 40 dB       0.08 dB
+   one layer, variance 1/64                     0.001 dB
+   ===========================================  ===============
+
+3 Ports
+=======
+
+The ports of ``thm_ldl`` besides ``clk`` and ``rst_n`` are listed in the
+table below. The streams follow the handshake rule of the microarchitecture
+chapter.
+
+.. table:: Ports
+
+   ==================  =====  ===  ==========================================================
+   Port                Width  Dir  Function
+   ==================  =====  ===  ==========================================================
+   ``s_gram_valid``    1      in   Gram entry valid
+   ``s_gram_ready``    1      out  Gram entry accepted
+   ``s_gram_data``     48     in   T~ entry, in-phase in [23:0], quadrature in [47:24]
+   ``s_gram_last``     1      in   last entry of the task
+   ``s_gram_tok``      191    in   task token, stable for the transfer
+   ``s_gram_n0``       24     in   N0~, stable for the transfer
+   ``s_gram_bexp``     6      in   block exponent, stable for the transfer
+   ``s_var_valid``     1      in   variance beat valid, feedback tasks only
+   ``s_var_ready``     1      out  variance beat accepted
+   ``s_var_data``      128    in   u2.14 variance of layer l in [16l+15:16l]
+   ``m_par_we``        1      out  parameter word write
+   ``m_par_set``       2      out  parameter set
+   ``m_par_addr``      7      out  word address, 0 to 79
+   ``m_par_data``      36     out  word
+   ``s_pfree``         1      in   pulse, array B released its oldest set
+   ``m_tok_valid``     1      out  Solve token valid
+   ``m_tok_ready``     1      in   Solve token accepted
+   ``m_tok_data``      520    out  Solve token
+   ``m_perf_mul``      4      out  multipliers busy in the cycle, 0 to 10
+   ==================  =====  ===  ==========================================================
+
+4 Structure
+===========
+
+4.1 Modules
+-----------
+
+The module files are listed in the table below.
+
+.. table:: Modules
+
+   ====================  =============================================================
+   Module                Contents
+   ====================  =============================================================
+   ``thm_ldl``           storage, three programs, dispatch, hand-off, writers, token
+   ``thm_ldl_lane``      complex multiply-accumulate lane, four real multipliers
+   ``thm_ldl_sinr``      SINR mantissa, exponent and dB of one layer
+   ``thm_ldl_db_table``  dB table G, generated
+   ``thm_recip``         reciprocal (arithmetic chapter, section 6)
+   ``thm_recip_table``   reciprocal seed table, generated
+   ====================  =============================================================
+
+Both tables are written by ``scripts/gen_recip_table.py``.
+
+4.2 Lanes
+---------
+
+The arithmetic runs on two lanes. A lane has four 32 by 32 multipliers,
+each split at bit 16 of its second operand, and five stages: operand
+registers, partial products, the sum of two products with the rounding
+constant, the shift and saturation, and the accumulator. An operation is one
+dot product of section 2 (one entry of d, t, l, V, q, S, beta, den or P),
+issued as one beat per product. Its result is written in the cycle of its
+last accumulation, so a dependent operation can issue five cycles after the
+beat it depends on.
+
+A lane has three modes. The conjugate and plain modes form one complex
+product (a conj(b) or a b). The pair mode forms the squared magnitudes of a and b at once and
+serves two entries of q in one beat. Real products use one or two of the
+multipliers. Together with the reciprocal, the unit has ten multipliers.
+
+4.3 Reciprocal
+--------------
+
+One ``thm_recip`` with a 56-bit input serves the variances, the pivots, beta
+and den_k. A pivot goes to it in the cycle after it is formed, ahead of any
+waiting request, and its result is back seven cycles after the pivot was
+written. The other requests wait in pending bits per layer. The eight
+variance reciprocals of a feedback task are formed as soon as its variance
+beat arrives.
+
+4.4 Programs and hand-off
+-------------------------
+
+Every entry of the task's storage carries a valid bit, set when the entry is
+written and cleared at the end of the task. An operation issues a beat only
+when its operands are valid, so the order of results never has to be
+planned. Three programs issue operations in their own order:
+
+* the factor program: P of layer 0, d_0, the other P, then for each column
+  j, d_(j+1), the l of column j and the t of column j + 1;
+* the inverse program: V of row r and q of row r - 1 for r from 2, then q of
+  the last row;
+* the tail program of the task before: S, beta and den, and P_k = beta_k rd.
+
+A free lane takes the first ready operation of the factor program, except
+that the t operations, which have slack until the next pivot, yield to the
+inverse program. The tail program takes what is left. d_(j+1) is taken before
+its last operand is written and waits in its lane, so the chain from one
+pivot to the next is the reciprocal, one l and one product of d, 16 cycles.
+Column 0 of t is conj(T~) of row 0 and v_(r,r-1) is -l_(r,r-1). Both are
+written directly, without a lane.
+
+A task is handed from the factor context to the tail context once every l,
+q and pivot reciprocal is written and the tail of the task before has sent
+its token. The hand-off copies q, the prior terms, N0~ and the token, and
+forms dm and emin. The next task's Gram entries are accepted from the next
+cycle.
+
+4.5 Parameter sets and token
+----------------------------
+
+The unit counts free sets, three after reset, and takes the next set round
+robin when a task starts and a set is free. The factor context writes the T
+words as the Gram entries arrive and the L words as they are formed. The
+tail context writes dm and the bias words, and for a flagged segment then
+rewrites all 80 words as zero. The tail has the write port when both have a
+word. The Solve token is offered once the tail has written its last word and
+every SINR is formed, so the whole set is in array B when the token leaves.
+The factor context of the next task may hold a second set meanwhile.
+
+5 Timing
+========
+
+Every multiply sits in a stage of its own, and a 32 by 32 product takes two
+stages. No stage holds more than one carry-propagate add of 24 bits or more.
+The storage is in flops, about 12 kbit in arrays of at most 1.8 kbit each.
+Synthesized alone at the slow corner, the unit has 108,000 cells (16,500 of
+them flops) in 15,200 um^2 and closes the 2,543 ps clock with 479 ps of
+slack.
+
+The measured intervals between tasks, with the Gram entries and the
+variance beats always available, no backpressure and first-pass and feedback
+tasks alternating, are listed in the table below. From NL = 6 down, the
+interval is bound by the 80 parameter words that every task writes through
+one port.
+
+.. table:: Initiation interval
+
+   =====  ==============  ===============
+   NL     Mean (cycles)   Largest (cycles)
+   =====  ==============  ===============
+   1      80              88
+   2      81              81
+   4      80              85
+   6      104             106
+   8      154             188
+   =====  ==============  ===============
+
+At NL = 8 the hand-off comes every 153 cycles for a first-pass task and every
+155 for a feedback task. Tokens alternate between shorter and longer
+intervals, because the tail of a task takes the lanes only when the factor
+and inverse programs leave them. A flagged segment adds 80 cycles for the
+zero words. At NL = 8 the ten multipliers are busy 47% of the cycles on
+average (``m_perf_mul``), at NL = 4 15%.
+
+6 Verification
+==============
+
+``dv/tb_ldl/tb_ldl.sv`` drives the Gram and variance streams from the vector
+files of the verification chapter, keeps a copy of the three parameter sets
+from ``m_par``, and compares each Solve token and its set with the expected
+values bit for bit. It releases every set after a random delay, stalls the
+token at random, pauses the input streams, resets the unit in the middle of a
+task and discards that task, and measures the intervals between NL = 8
+tasks at the end of the vectors (plusarg ``+PERFTAIL``). PSET is checked
+against the set order alone, because the set numbering starts again after a
+reset.
+
+``dv/tb_ldl/ldl_ref.py`` is an independent implementation of section 2. It
+writes vectors in the same format with a single layer, two identical channel
+columns at 40 dB, all variances at 2^-14, one layer at variance 1/64, a
+second pivot of 2047 and one of 2048 (just below and at the threshold) among
+random tasks, and a tail of NL = 8 tasks. It fails when an identical-column
+task or the pivot of 2047 is not flagged, when the pivot of 2048 is, or when
+a task at the variance floor is more than 0.1 dB from double precision.
+
+The bound checker ``dv/checkers/thm_ldl_chk.sv`` holds the assertions listed
+in the table below.
+
+.. table:: Assertions
+
+   ==================  ===============================================================
+   Assertion           Property
+   ==================  ===============================================================
+   ``gram_stable``     a stalled Gram entry and its sideband do not change
+   ``var_stable``      a stalled variance beat does not change
+   ``tok_stable``      a stalled Solve token does not change
+   ``set_free``        no parameter word is written to a set that array B holds
+   ``set_index``       the set index is 0 to 2
+   ``token_order``     tokens name the sets round robin
+   ``pfree_bound``     array B never releases more sets than it holds
+   ``pivot_flagged``   a task with a pivot below 2^-11 leaves with FLAG set
+   ``flagged_silent``  a flagged token carries zero SINR terms
+   ==================  ===============================================================

@@ -1,0 +1,171 @@
+// ============================================================================
+// thm_ldl_chk.sv : LDL unit assertions
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_ldl_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  s_gram_valid,
+    input logic                  s_gram_ready,
+    input logic [          47:0] s_gram_data,
+    input logic                  s_gram_last,
+    input logic [ `THM_TK_W-1:0] s_gram_tok,
+    input logic [          23:0] s_gram_n0,
+    input logic [`THM_BEXPW-1:0] s_gram_bexp,
+    input logic                  s_var_valid,
+    input logic                  s_var_ready,
+    input logic [         127:0] s_var_data,
+    input logic                  m_par_we,
+    input logic [           1:0] m_par_set,
+    input logic                  s_pfree,
+    input logic                  m_tok_valid,
+    input logic                  m_tok_ready,
+    input logic [ `THM_SK_W-1:0] m_tok_data,
+    input logic                  handoff,
+    input logic [           1:0] lane_done,
+    input logic [           3:0] lane0_kind,
+    input logic [           3:0] lane1_kind,
+    input logic [          63:0] lane0_re,
+    input logic [          63:0] lane1_re
+);
+
+  localparam logic [3:0] OP_D = 4'd1;
+  localparam logic signed [63:0] PIVOT_MIN = 64'sd2048;
+
+  // --------------------------------------------------------------------------
+  // Handshake stability
+  // --------------------------------------------------------------------------
+  gram_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_gram_valid && !s_gram_ready |=> s_gram_valid && $stable(
+      s_gram_data
+  ) && $stable(
+      s_gram_last
+  ) && $stable(
+      s_gram_tok
+  ) && $stable(
+      s_gram_n0
+  ) && $stable(
+      s_gram_bexp
+  ));
+
+  var_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_var_valid && !s_var_ready |=> s_var_valid && $stable(
+      s_var_data
+  ));
+
+  tok_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tok_valid && !m_tok_ready |=> m_tok_valid && $stable(
+      m_tok_data
+  ));
+
+  // --------------------------------------------------------------------------
+  // Parameter sets
+  // --------------------------------------------------------------------------
+  // Tokens name the sets round robin, and array B releases them in the same
+  // order. in_use marks the sets that array B holds, and no write may reach
+  // one of them.
+  logic [1:0] token_set;
+  logic [1:0] release_set;
+  logic [2:0] in_use;
+  logic [1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_set   <= 2'd0;
+      release_set <= 2'd0;
+      in_use      <= 3'b000;
+      held        <= 2'd0;
+    end else begin
+      if (m_tok_valid && m_tok_ready) begin
+        token_set <= (token_set == 2'd2) ? 2'd0 : token_set + 2'd1;
+      end
+      if (s_pfree) begin
+        release_set <= (release_set == 2'd2) ? 2'd0 : release_set + 2'd1;
+      end
+      in_use <= (in_use | ((m_tok_valid && m_tok_ready) ? (3'b001 << token_set) : 3'b000)) &
+          ~(s_pfree ? (3'b001 << release_set) : 3'b000);
+      held <= held + {1'b0, m_tok_valid && m_tok_ready} - {1'b0, s_pfree};
+    end
+  end
+
+  set_free :
+  assert property (@(posedge clk) disable iff (!rst_n) m_par_we |-> !in_use[m_par_set]);
+
+  set_index :
+  assert property (@(posedge clk) disable iff (!rst_n) m_par_we |-> m_par_set != 2'd3);
+
+  token_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tok_valid |-> m_tok_data[`THM_SK_PSET] == token_set);
+
+  pfree_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) s_pfree |-> held != 2'd0);
+
+  // --------------------------------------------------------------------------
+  // Pivot invariant
+  // --------------------------------------------------------------------------
+  // Tracks the pivots of the task being factored, independently of the
+  // unit's own flag logic, and hands the result on with the task.
+  logic pivot_new;
+  logic factor_low;
+  logic tail_low;
+
+  assign pivot_new = (lane_done[0] && lane0_kind == OP_D && $signed(
+      lane0_re
+  ) < PIVOT_MIN) || (lane_done[1] && lane1_kind == OP_D && $signed(
+      lane1_re
+  ) < PIVOT_MIN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      factor_low <= 1'b0;
+      tail_low   <= 1'b0;
+    end else if (handoff) begin
+      factor_low <= 1'b0;
+      tail_low   <= factor_low || pivot_new;
+    end else if (pivot_new) begin
+      factor_low <= 1'b1;
+    end
+  end
+
+  pivot_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tok_valid && tail_low |-> m_tok_data[`THM_SK_FLAG]);
+
+  flagged_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tok_valid && m_tok_data[`THM_SK_FLAG] |-> m_tok_data[`THM_SK_DB] == '0
+      && m_tok_data[`THM_SK_SINRM] == '0 && m_tok_data[`THM_SK_SINRE] == '0);
+
+endmodule
+
+bind thm_ldl thm_ldl_chk u_ldl_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_gram_valid(s_gram_valid),
+    .s_gram_ready(s_gram_ready),
+    .s_gram_data (s_gram_data),
+    .s_gram_last (s_gram_last),
+    .s_gram_tok  (s_gram_tok),
+    .s_gram_n0   (s_gram_n0),
+    .s_gram_bexp (s_gram_bexp),
+    .s_var_valid (s_var_valid),
+    .s_var_ready (s_var_ready),
+    .s_var_data  (s_var_data),
+    .m_par_we    (m_par_we),
+    .m_par_set   (m_par_set),
+    .s_pfree     (s_pfree),
+    .m_tok_valid (m_tok_valid),
+    .m_tok_ready (m_tok_ready),
+    .m_tok_data  (m_tok_data),
+    .handoff     (handoff),
+    .lane_done   (lane_done),
+    .lane0_kind  (lane0_tag[9:6]),
+    .lane1_kind  (lane1_tag[9:6]),
+    .lane0_re    (lane0_re),
+    .lane1_re    (lane1_re)
+);

@@ -1,0 +1,404 @@
+// ============================================================================
+// tb_ldl.sv : LDL unit testbench against model vectors
+// ============================================================================
+`include "thm_defs.vh"
+
+module tb_ldl;
+
+  localparam MAXT = 512;
+  localparam WATCHDOG = 200000;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+
+  logic                  s_gram_valid;
+  logic                  s_gram_ready;
+  logic [          47:0] s_gram_data;
+  logic                  s_gram_last;
+  logic [ `THM_TK_W-1:0] s_gram_tok;
+  logic [          23:0] s_gram_n0;
+  logic [`THM_BEXPW-1:0] s_gram_bexp;
+  logic                  s_var_valid;
+  logic                  s_var_ready;
+  logic [         127:0] s_var_data;
+  logic                  m_par_we;
+  logic [           1:0] m_par_set;
+  logic [           6:0] m_par_addr;
+  logic [          35:0] m_par_data;
+  logic                  s_pfree;
+  logic                  m_tok_valid;
+  logic                  m_tok_ready;
+  logic [ `THM_SK_W-1:0] m_tok_data;
+  logic [           3:0] m_perf_mul;
+
+  always #5 clk = ~clk;
+
+  thm_ldl dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_gram_valid(s_gram_valid),
+      .s_gram_ready(s_gram_ready),
+      .s_gram_data (s_gram_data),
+      .s_gram_last (s_gram_last),
+      .s_gram_tok  (s_gram_tok),
+      .s_gram_n0   (s_gram_n0),
+      .s_gram_bexp (s_gram_bexp),
+      .s_var_valid (s_var_valid),
+      .s_var_ready (s_var_ready),
+      .s_var_data  (s_var_data),
+      .m_par_we    (m_par_we),
+      .m_par_set   (m_par_set),
+      .m_par_addr  (m_par_addr),
+      .m_par_data  (m_par_data),
+      .s_pfree     (s_pfree),
+      .m_tok_valid (m_tok_valid),
+      .m_tok_ready (m_tok_ready),
+      .m_tok_data  (m_tok_data),
+      .m_perf_mul  (m_perf_mul)
+  );
+
+  // --------------------------------------------------------------------------
+  // Vectors
+  // --------------------------------------------------------------------------
+  int                    ntask;
+  logic  [`THM_TK_W-1:0] in_tok     [MAXT];
+  logic  [          5:0] in_bexp    [MAXT];
+  logic  [         23:0] in_n0      [MAXT];
+  logic  [        127:0] in_var     [MAXT];
+  logic  [         47:0] in_beat    [MAXT] [36];
+  logic  [`THM_SK_W-1:0] exp_stok   [MAXT];
+  logic  [         35:0] exp_word   [MAXT] [80];
+
+  string                 vec_dir;
+  int                    seed;
+  int                    perf_tail;
+  int                    perf_first;
+  int                    reset_task;
+
+  function automatic int task_nl(int t);
+    return int'(in_tok[t][`THM_TK_NL]);
+  endfunction
+
+  task automatic load_vectors();
+    int fd_in;
+    int fd_out;
+    int count;
+    int nbeats;
+    logic [`THM_TK_W-1:0] tok;
+    logic [5:0] bexp;
+    logic [23:0] n0;
+    logic [127:0] var_word;
+    logic [47:0] beat;
+    logic [`THM_SK_W-1:0] stok;
+    logic [35:0] word;
+    fd_in  = $fopen({vec_dir, "/ldl_in.txt"}, "r");
+    fd_out = $fopen({vec_dir, "/ldl_out.txt"}, "r");
+    if (fd_in == 0 || fd_out == 0) begin
+      $fatal(1, "cannot open vectors in %s", vec_dir);
+    end
+    void'($fscanf(fd_in, "%h", ntask));
+    void'($fscanf(fd_out, "%h", count));
+    if (ntask != count || ntask > MAXT) begin
+      $fatal(1, "vector task counts %0d and %0d", ntask, count);
+    end
+    for (int t = 0; t < ntask; t++) begin
+      void'($fscanf(fd_in, "%h %h %h %h", tok, bexp, n0, var_word));
+      in_tok[t]  = tok;
+      in_bexp[t] = bexp;
+      in_n0[t]   = n0;
+      in_var[t]  = var_word;
+      nbeats     = task_nl(t) * (task_nl(t) + 1) / 2;
+      for (int b = 0; b < nbeats; b++) begin
+        void'($fscanf(fd_in, "%h", beat));
+        in_beat[t][b] = beat;
+      end
+      void'($fscanf(fd_out, "%h", stok));
+      exp_stok[t] = stok;
+      for (int a = 0; a < 80; a++) begin
+        void'($fscanf(fd_out, "%h", word));
+        exp_word[t][a] = word;
+      end
+    end
+    $fclose(fd_in);
+    $fclose(fd_out);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scoreboard state
+  // --------------------------------------------------------------------------
+  int          passed = 0;
+  int          failed = 0;
+  int          next_check = 0;
+  int          cycle = 0;
+  bit          perf_mode = 1'b0;
+  logic [35:0] set_copy         [   3] [80];
+  bit          set_busy         [   3];
+  int          free_queue       [   $];
+  int          next_pset = 0;
+  int          fire_cycle       [MAXT];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // multiplier activity over the back-to-back tasks
+  longint mul_sum = 0;
+  longint mul_cycles = 0;
+
+  always @(posedge clk) begin
+    if (perf_mode && next_check > perf_first && next_check < ntask - 1) begin
+      mul_sum    <= mul_sum + m_perf_mul;
+      mul_cycles <= mul_cycles + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $error("watchdog: %0d of %0d tasks checked", next_check, ntask);
+      $finish;
+    end
+  end
+
+  // parameter writes
+  always @(posedge clk) begin
+    if (rst_n && m_par_we) begin
+      if (set_busy[m_par_set]) begin
+        $error("set %0d written while array B holds it", m_par_set);
+        failed++;
+      end
+      set_copy[m_par_set][m_par_addr] <= m_par_data;
+    end
+  end
+
+  // token checks
+  always @(posedge clk) begin
+    if (rst_n && m_tok_valid && m_tok_ready) begin
+      check_task(next_check, m_tok_data);
+      fire_cycle[next_check] = cycle;
+      set_busy[m_tok_data[`THM_SK_PSET]] = 1'b1;
+      free_queue.push_back(int'(m_tok_data[`THM_SK_PSET]));
+      next_check++;
+    end
+  end
+
+  // The model numbers the sets from its first task. After a reset the unit
+  // starts again from set 0, so PSET is checked against the set order alone.
+  task automatic check_task(int t, logic [`THM_SK_W-1:0] stok);
+    int bad;
+    int pset;
+    logic [`THM_SK_W-1:0] expected;
+    bad = 0;
+    expected = exp_stok[t];
+    expected[`THM_SK_PSET] = stok[`THM_SK_PSET];
+    pset = int'(stok[`THM_SK_PSET]);
+    if (pset != next_pset) begin
+      $error("task %0d: set %0d, expected %0d", t, pset, next_pset);
+      bad++;
+    end
+    next_pset = (next_pset + 1) % 3;
+    if (stok !== expected) begin
+      $error("task %0d: Solve token mismatch\n  got %h\n  exp %h", t, stok, expected);
+      bad++;
+    end
+    for (int a = 0; a < 80; a++) begin
+      if (set_copy[pset][a] !== exp_word[t][a]) begin
+        if (bad < 6) begin
+          $error("task %0d: word %0d got %h exp %h", t, a, set_copy[pset][a], exp_word[t][a]);
+        end
+        bad++;
+      end
+    end
+    if (bad == 0) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+  endtask
+
+  // set release, in order, after a random delay
+  initial begin
+    s_pfree = 1'b0;
+    forever begin
+      @(posedge clk);
+      s_pfree <= 1'b0;
+      if (free_queue.size() != 0 && rst_n) begin
+        if (perf_mode || $urandom_range(0, 7) == 0) begin
+          set_busy[free_queue[0]] = 1'b0;
+          void'(free_queue.pop_front());
+          s_pfree <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // token backpressure
+  always @(posedge clk) begin
+    m_tok_ready <= perf_mode ? 1'b1 : ($urandom_range(0, 3) != 0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Drivers
+  // --------------------------------------------------------------------------
+  // Inputs change just after the falling edge, and a transfer is taken
+  // when ready is high there, since ready never depends on valid.
+  task automatic idle_gap();
+    if (!perf_mode) begin
+      while ($urandom_range(0, 3) == 0) begin @(negedge clk);
+          end
+    end
+  endtask
+
+  task automatic send_gram(int t);
+    int nbeats;
+    nbeats = task_nl(t) * (task_nl(t) + 1) / 2;
+    for (int b = 0; b < nbeats; b++) begin
+      idle_gap();
+      s_gram_valid = 1'b1;
+      s_gram_data  = in_beat[t][b];
+      s_gram_last  = (b == nbeats - 1);
+      s_gram_tok   = in_tok[t];
+      s_gram_n0    = in_n0[t];
+      s_gram_bexp  = in_bexp[t];
+      #1;
+      while (!s_gram_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      s_gram_valid = 1'b0;
+      s_gram_data  = 48'hx;
+    end
+  endtask
+
+  task automatic send_var(int t);
+    idle_gap();
+    s_var_valid = 1'b1;
+    s_var_data  = in_var[t];
+    #1;
+    while (!s_var_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_var_valid = 1'b0;
+    s_var_data  = 128'hx;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_gram_valid = 1'b0;
+    s_var_valid = 1'b0;
+    repeat (cycles) @(negedge clk);
+    free_queue.delete();
+    for (int s = 0; s < 3; s++) begin
+      set_busy[s] = 1'b0;
+    end
+    next_pset = 0;
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // variance beats of the feedback tasks, in order
+  task automatic var_driver(int first, int last);
+    for (int t = first; t <= last; t++) begin
+      if (in_tok[t][`THM_TK_PASS]) begin
+        send_var(t);
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main sequence
+  // --------------------------------------------------------------------------
+  int ii_sum;
+  int ii_count;
+  int ii_max;
+
+  initial begin
+    if (!$value$plusargs("VEC=%s", vec_dir)) begin
+      vec_dir = "build/ldl/vec";
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("PERFTAIL=%d", perf_tail)) begin
+      perf_tail = 0;
+    end
+    void'($urandom(seed));
+    load_vectors();
+    perf_first = ntask - perf_tail;
+    reset_task = (perf_first >= 8) ? perf_first / 2 : -1;
+
+    s_gram_valid = 1'b0;
+    s_gram_data  = '0;
+    s_gram_last  = 1'b0;
+    s_gram_tok   = '0;
+    s_gram_n0    = '0;
+    s_gram_bexp  = '0;
+    s_var_valid  = 1'b0;
+    s_var_data   = '0;
+    apply_reset(5);
+
+    // random tasks, with a reset in the middle of one of them
+    if (reset_task >= 0) begin
+      fork
+        var_driver(0, reset_task);
+        for (int t = 0; t <= reset_task; t++) send_gram(t);
+      join
+      repeat ($urandom_range(3, 60)) @(negedge clk);
+      if (next_check == reset_task) begin
+        apply_reset($urandom_range(1, 4));
+        next_check = reset_task + 1;
+        $display("reset during task %0d", reset_task);
+      end
+    end
+    fork
+      var_driver(reset_task + 1, perf_first - 1);
+      for (int t = reset_task + 1; t < perf_first; t++) send_gram(t);
+    join
+    wait (next_check == perf_first);
+    @(negedge clk);
+
+    // back-to-back tasks for the initiation interval
+    perf_mode = 1'b1;
+    fork
+      var_driver(perf_first, ntask - 1);
+      for (int t = perf_first; t < ntask; t++) send_gram(t);
+    join
+    wait (next_check == ntask);
+    repeat (10) @(posedge clk);
+
+    if (perf_tail > 2) begin
+      ii_sum   = 0;
+      ii_count = 0;
+      ii_max   = 0;
+      // The last task is left out, because its token follows the one before
+      // without a task behind it to wait for.
+      for (int t = perf_first + 1; t < ntask - 1; t++) begin
+        $display("task %0d (%s): %0d cycles after the task before", t,
+                 in_tok[t][`THM_TK_PASS] ? "feedback" : "first pass",
+                 fire_cycle[t] - fire_cycle[t-1]);
+        ii_sum += fire_cycle[t] - fire_cycle[t-1];
+        ii_count++;
+        if (fire_cycle[t] - fire_cycle[t-1] > ii_max) ii_max = fire_cycle[t] - fire_cycle[t-1];
+      end
+      $display("initiation interval at NL = %0d: mean %0d, max %0d cycles over %0d tasks", task_nl(
+               ntask - 1), ii_sum / ii_count, ii_max, ii_count);
+      if (mul_cycles > 0) begin
+        $display("multipliers busy: %0d.%02d of 10 on average", mul_sum / mul_cycles,
+                 (mul_sum * 100 / mul_cycles) % 100);
+      end
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $error("LDL unit test failed");
+    end
+    $finish;
+  end
+
+
+endmodule
