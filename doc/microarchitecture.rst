@@ -124,7 +124,8 @@ The task token is ``THM_TK_W`` bits, with the fields of the table below
    NSYM      4       data symbols of the task, 1 to 12
    NRE       8       REs, 12 NSYM
    QM        16      modulation code per layer
-   BPR       6       LLR bytes per RE, the sum of Qm over the layers
+   BPR       6       LLR bytes per RE, the sum of Qm over the layers,
+                     modulo 64 (8 layers of 256-QAM give 0)
    SEQ       16      task index within its job
    MFA       40      matched-filter store address of the task's first RE
    LLRA      40      output LLR address of the task's first byte; the priors
@@ -179,6 +180,9 @@ on its reader port with ``err`` (the beat's response was not OKAY, data zero)
 and ``last`` (the command's final beat). A reader that asked for an
 unaligned range skips the leading bytes itself. The two readers of PRI2 read
 the same beats independently, and an entry is freed when both have read it.
+The demapper reads PRI2 up to one task's priors (144 beats) behind the
+mapper, so the PRI2 receive buffer must hold at least that lag plus one
+burst, 160 beats, or the pipeline deadlocks.
 
 The command ports are flattened vectors: ``s_rcmd_valid[5:0]``,
 ``s_rcmd_ready[5:0]``, ``s_rcmd_addr[6*40-1:0]``, ``s_rcmd_len[6*16-1:0]``
@@ -214,14 +218,21 @@ The sequencer loads the bounds of each context's three write buffers through
 ring bounds through ``s_cbnd_lo`` and ``s_cbnd_hi``. A beat outside its
 bounds is dropped and reported.
 
+A beat is kept when it starts below ``hi``, does not start below ``lo``
+rounded down to 64 bytes, and every byte with its strobe set lies in
+``[lo, hi)``. A completion beat outside ``s_cbnd`` is dropped and reported
+as a failed completion write.
+
 The DMA reports to the sequencer:
 
-* ``m_ctx_wbusy[3:0]``, high while a context has beats queued or bursts
-  without a response;
-* ``m_wev_valid``, ``m_wev_ctx``, a pulse for a write response other than
-  OKAY or a dropped beat of a context;
-* ``m_rev_valid``, ``m_rev_ctx``, a pulse for a read response other than
-  OKAY for a command of a context;
+* ``m_ctx_wbusy[3:0]``, high from the cycle after a beat of a context is
+  accepted until none of its beats is queued, dropped beats included, and
+  every burst of it has its response;
+* ``m_wev_valid``, ``m_wev_ctx``, pulses for write responses other than OKAY
+  and for dropped beats of a context, at least one per failed burst or
+  dropped beat and never one without such an event;
+* ``m_rev_valid``, ``m_rev_ctx``, pulses for read responses other than OKAY,
+  at least one per command with a failed beat and never one without;
 * ``m_cpl_done`` and ``m_cpl_fail``, a pulse when a completion write's
   response is OKAY or not.
 

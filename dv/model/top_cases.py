@@ -311,14 +311,27 @@ def case_feedback_saturated(case):
     case_feedback(case, saturated=True)
 
 
+def previous_slot(case, ranges, slot):
+    """First pass of an earlier slot, run by the model alone, so that its
+    matched-filter store is in memory before the case starts."""
+    bases = job_bases(case)
+    slot.write(case.memory, bases["y"], bases["chan"])
+    desc = case.descriptor(0x5E000000, 0, slot.orders, ranges, slot.mask, (0, 13), bases)
+    scratch = bases["stat"] + 0x0008_0000
+    case.memory.write(scratch, thm_model.encode_descriptor(desc))
+    thm_model.run_job(case.memory, 0, 0, scratch, [0])
+    return bases
+
+
 def case_reference_slot(case):
     ranges = [(0, 272)]
-    slot = Slot(case.rng, [8] * 8, prbs_of(ranges), DMRS_2_11, snr_db=30.0, spread_db=6.0)
-    bases = first_pass(case, 0, 0x5E000001, slot, ranges)
+    previous = Slot(case.rng, [8] * 8, prbs_of(ranges), DMRS_2_11, snr_db=30.0, spread_db=6.0)
+    previous_bases = previous_slot(case, ranges, previous)
+    current = Slot(case.rng, [8] * 8, prbs_of(ranges), DMRS_2_11, snr_db=30.0, spread_db=6.0)
+    first_pass(case, 0, 0x5E000001, current, ranges)
+    feedback(case, 1, 0x5E000002, previous, [(0, 136)], previous_bases, sigma=3.0, floor=256)
     case.doorbell(0)
-    case.wait_completions(1)
-    feedback(case, 0, 0x5E000002, slot, [(0, 136)], bases, sigma=3.0, floor=256)
-    case.doorbell(0)
+    case.doorbell(1)
     case.wait_completions(2)
 
 
