@@ -315,9 +315,12 @@ The payloads of the streams between arithmetic units are given below.
    for a feedback task).
 
 ``m_ret`` (``thm_pack`` to ``thm_seq``)
-   One beat per task in order: ``ctx``, ``last``, ``err``; with ``last`` also
-   the job sums ``tasks[15:0]``, ``flagged[15:0]``, ``llr_sat[31:0]``,
-   ``hhy_sat[31:0]`` and ``sinr[127:0]`` (mean SINR per layer, s7.8).
+   One beat per task in order: ``ctx``, ``last``, ``err`` and the job's
+   running sums up to and including the task, ``tasks[15:0]``,
+   ``flagged[15:0]``, ``llr_sat[31:0]``, ``hhy_sat[31:0]`` and
+   ``sinr[127:0]`` (mean SINR per layer, s7.8). The sums are valid on every
+   beat, because a job stopped by an error completes after a task that is
+   not its last.
 
 ``m_perf_mul`` and ``m_perf_lanes``
    The number of real multipliers, and of complex MAC lanes, that did useful

@@ -1,0 +1,171 @@
+// ============================================================================
+// thm_seq_chk.sv : bound assertions of the task sequencer
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_seq_chk (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 m_tok_valid,
+    input logic                 m_tok_ready,
+    input logic [`THM_TK_W-1:0] m_tok_data,
+    input logic [          5:0] m_rcmd_valid,
+    input logic [          5:0] m_rcmd_ready,
+    input logic [        239:0] m_rcmd_addr,
+    input logic [         95:0] m_rcmd_len,
+    input logic [         11:0] m_rcmd_ctx,
+    input logic                 m_cw_valid,
+    input logic                 m_cw_ready,
+    input logic [         39:0] m_cw_addr,
+    input logic [        511:0] m_cw_data,
+    input logic                 s_ret_valid,
+    input logic                 s_ret_ready,
+    input logic [          1:0] s_ret_ctx,
+    input logic                 s_ret_last,
+    input logic                 s_desc_valid,
+    input logic                 s_desc_ready,
+    input logic [         15:0] cfg_csize,
+    input logic [         15:0] cfg_chead,
+    input logic [         15:0] st_ctail,
+    input logic                 cfg_creset
+);
+
+  // --------------------------------------------------------------------------
+  // Handshake stability
+  // --------------------------------------------------------------------------
+  a_tok_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tok_valid && !m_tok_ready |=> m_tok_valid && $stable(m_tok_data))
+  else $error("task token dropped or changed before the transfer");
+
+  a_cw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cw_valid && !m_cw_ready |=> m_cw_valid && $stable({m_cw_addr, m_cw_data}))
+  else $error("completion entry dropped or changed before the transfer");
+
+  genvar stream;
+  generate
+    for (stream = 0; stream < 6; stream = stream + 1) begin : g_cmd
+      a_cmd_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_rcmd_valid[stream] && !m_rcmd_ready[stream] |=> m_rcmd_valid[stream] &&
+          $stable({m_rcmd_addr[40*stream+:40], m_rcmd_len[16*stream+:16], m_rcmd_ctx[2*stream+:2]}))
+      else $error("read command of stream %0d dropped or changed", stream);
+
+      a_cmd_len :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_rcmd_valid[stream] |-> m_rcmd_len[16*stream+:16] != 16'd0)
+      else $error("read command of stream %0d with zero length", stream);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Retire order
+  // --------------------------------------------------------------------------
+  // Every issued task is queued with its context and last flag. A retire
+  // report must match the oldest queued task, so tasks retire once and in
+  // issue order. Per context, SEQ counts from 0 at FIRST.
+  localparam int DEPTH = 1024;
+
+  logic [2:0] issue_queue[DEPTH];
+  int         wr_index;
+  int         rd_index;
+  int         in_flight;
+  logic [15:0] next_seq[4];
+  logic        seq_ok;
+  logic        ret_ok;
+  logic        ret_known;
+
+  wire tok_take = m_tok_valid && m_tok_ready;
+  wire ret_take = s_ret_valid && s_ret_ready;
+  wire [1:0] tok_ctx = m_tok_data[`THM_TK_CTX];
+
+  always_comb begin
+    seq_ok    = m_tok_data[`THM_TK_FIRST] ? (m_tok_data[`THM_TK_SEQ] == 16'd0) :
+                (m_tok_data[`THM_TK_SEQ] == next_seq[tok_ctx]);
+    ret_known = (in_flight != 0);
+    ret_ok    = ret_known && (issue_queue[rd_index] == {s_ret_last, s_ret_ctx});
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_index  <= 0;
+      rd_index  <= 0;
+      in_flight <= 0;
+      for (int c = 0; c < 4; c++) next_seq[c] <= 16'd0;
+    end else begin
+      if (tok_take) begin
+        issue_queue[wr_index] <= {m_tok_data[`THM_TK_LAST], tok_ctx};
+        wr_index              <= (wr_index + 1) % DEPTH;
+        next_seq[tok_ctx]     <= m_tok_data[`THM_TK_SEQ] + 16'd1;
+      end
+      if (ret_take) begin
+        rd_index <= (rd_index + 1) % DEPTH;
+      end
+      in_flight <= in_flight + int'(tok_take) - int'(ret_take);
+    end
+  end
+
+  a_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_take |-> seq_ok)
+  else $error("task token SEQ out of order in its context");
+
+  a_ret_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_take |-> ret_known)
+  else $error("retire report without an issued task");
+
+  a_ret_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_take |-> ret_ok)
+  else $error("retire report out of issue order");
+
+  a_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight < DEPTH)
+  else $error("checker queue overflow");
+
+  // --------------------------------------------------------------------------
+  // Completion ring
+  // --------------------------------------------------------------------------
+  wire [15:0] ctail_inc = st_ctail + 16'd1;
+  wire [15:0] ctail_next = (ctail_inc == cfg_csize) ? 16'd0 : ctail_inc;
+
+  a_cpl_room :
+  assert property (@(posedge clk) disable iff (!rst_n || cfg_creset)
+      m_cw_valid && m_cw_ready |-> (cfg_csize != 16'd0) && (ctail_next != cfg_chead))
+  else $error("completion entry written into a full ring");
+
+  a_cpl_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cw_valid |-> m_cw_addr[5:0] == 6'd0)
+  else $error("completion entry address not aligned");
+
+  a_desc_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) s_desc_valid |-> s_desc_ready)
+  else $error("descriptor beat while no fetch waits");
+
+endmodule
+
+bind thm_seq thm_seq_chk u_seq_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .m_tok_valid (m_tok_valid),
+    .m_tok_ready (m_tok_ready),
+    .m_tok_data  (m_tok_data),
+    .m_rcmd_valid(m_rcmd_valid),
+    .m_rcmd_ready(m_rcmd_ready),
+    .m_rcmd_addr (m_rcmd_addr),
+    .m_rcmd_len  (m_rcmd_len),
+    .m_rcmd_ctx  (m_rcmd_ctx),
+    .m_cw_valid  (m_cw_valid),
+    .m_cw_ready  (m_cw_ready),
+    .m_cw_addr   (m_cw_addr),
+    .m_cw_data   (m_cw_data),
+    .s_ret_valid (s_ret_valid),
+    .s_ret_ready (s_ret_ready),
+    .s_ret_ctx   (s_ret_ctx),
+    .s_ret_last  (s_ret_last),
+    .s_desc_valid(s_desc_valid),
+    .s_desc_ready(s_desc_ready),
+    .cfg_csize   (cfg_csize),
+    .cfg_chead   (cfg_chead),
+    .st_ctail    (st_ctail),
+    .cfg_creset  (cfg_creset)
+);

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/thm_pack_ret.v
+rtl/thm_pack.v
+dv/checkers/thm_pack_chk.sv
+dv/tb_pack/tb_pack.sv

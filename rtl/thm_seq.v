@@ -1,0 +1,650 @@
+// ============================================================================
+// thm_seq.v : task sequencer
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_seq (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // registers
+    input  wire                          cfg_enable,
+    input  wire [         2*`THM_AW-1:0] cfg_rbase,
+    input  wire [                  31:0] cfg_rsize,
+    input  wire [                  31:0] cfg_rtail,
+    input  wire [                   1:0] cfg_rreset,
+    input  wire [           `THM_AW-1:0] cfg_cbase,
+    input  wire [                  15:0] cfg_csize,
+    input  wire [                  15:0] cfg_chead,
+    input  wire                          cfg_creset,
+    input  wire [                   1:0] cfg_abort,
+    input  wire                          cfg_cpl_hold,
+    output wire [                  31:0] st_rhead,
+    output wire [                  15:0] st_ctail,
+    output wire [                   1:0] st_ring_active,
+    output wire [                   1:0] st_abort_busy,
+    output wire                          st_busy,
+    output wire                          ev_cpl_ok,
+    output wire                          ev_cpl_fail,
+    output wire                          ev_task,
+    // DMA read commands
+    output wire [          `THM_NRS-1:0] m_rcmd_valid,
+    input  wire [          `THM_NRS-1:0] m_rcmd_ready,
+    output wire [  `THM_NRS*`THM_AW-1:0] m_rcmd_addr,
+    output wire [`THM_NRS*`THM_LENW-1:0] m_rcmd_len,
+    output wire [        `THM_NRS*2-1:0] m_rcmd_ctx,
+    // descriptor reader
+    input  wire                          s_desc_valid,
+    output wire                          s_desc_ready,
+    input  wire [           `THM_DW-1:0] s_desc_data,
+    input  wire                          s_desc_err,
+    input  wire                          s_desc_last,
+    // write bounds
+    output wire                          m_bnd_valid,
+    output wire [                   1:0] m_bnd_ctx,
+    output wire [                   1:0] m_bnd_buf,
+    output wire [           `THM_AW-1:0] m_bnd_lo,
+    output wire [           `THM_AW-1:0] m_bnd_hi,
+    output wire [           `THM_AW-1:0] m_cbnd_lo,
+    output wire [           `THM_AW-1:0] m_cbnd_hi,
+    // completion write
+    output wire                          m_cw_valid,
+    input  wire                          m_cw_ready,
+    output wire [           `THM_AW-1:0] m_cw_addr,
+    output wire [           `THM_DW-1:0] m_cw_data,
+    output wire [           `THM_SW-1:0] m_cw_strb,
+    output wire                          m_cw_last,
+    output wire [                   1:0] m_cw_ctx,
+    // DMA reports
+    input  wire [         `THM_NCTX-1:0] s_ctx_wbusy,
+    input  wire                          s_wev_valid,
+    input  wire [                   1:0] s_wev_ctx,
+    input  wire                          s_rev_valid,
+    input  wire [                   1:0] s_rev_ctx,
+    input  wire                          s_cpl_done,
+    input  wire                          s_cpl_fail,
+    // task token
+    output wire                          m_tok_valid,
+    input  wire                          m_tok_ready,
+    output wire [         `THM_TK_W-1:0] m_tok_data,
+    // retire
+    input  wire                          s_ret_valid,
+    output wire                          s_ret_ready,
+    input  wire [                   1:0] s_ret_ctx,
+    input  wire                          s_ret_last,
+    input  wire                          s_ret_err,
+    input  wire [                  15:0] s_ret_tasks,
+    input  wire [                  15:0] s_ret_flagged,
+    input  wire [                  31:0] s_ret_llr_sat,
+    input  wire [                  31:0] s_ret_hhy_sat,
+    input  wire [                 127:0] s_ret_sinr,
+    output wire [                  63:0] m_floor
+);
+
+  localparam A_IDLE = 2'd0;
+  localparam A_DRAIN = 2'd1;
+  localparam A_SKIP = 2'd2;
+
+  genvar ring;
+  integer               c;
+
+  // --------------------------------------------------------------------------
+  // Context records
+  // --------------------------------------------------------------------------
+  reg     [        2:0] rec_status                             [0:3];
+  reg                   rec_pass                               [0:3];
+  reg     [        3:0] rec_nl                                 [0:3];
+  reg     [       15:0] rec_qm                                 [0:3];
+  reg     [        6:0] rec_bpr                                [0:3];
+  reg     [       15:0] rec_floor                              [0:3];
+  reg     [        2:0] rec_nrng                               [0:3];
+  reg     [       71:0] rec_first                              [0:3];
+  reg     [       71:0] rec_last                               [0:3];
+  reg     [       55:0] rec_symmask                            [0:3];
+  reg     [       15:0] rec_q0                                 [0:3];
+  reg     [       15:0] rec_nsym                               [0:3];
+  reg     [        1:0] rec_omax                               [0:3];
+  reg     [`THM_AW-1:0] rec_chan                               [0:3];
+  reg     [`THM_AW-1:0] rec_mf                                 [0:3];
+  reg     [`THM_AW-1:0] rec_aux                                [0:3];
+  reg     [`THM_AW-1:0] rec_llr                                [0:3];
+  reg     [`THM_AW-1:0] rec_stat                               [0:3];
+  reg     [       31:0] rec_tag                                [0:3];
+  reg     [       15:0] rec_index                              [0:3];
+
+  // running job sums from the retire reports
+  reg     [       15:0] sum_flagged                            [0:3];
+  reg     [       31:0] sum_llr_sat                            [0:3];
+  reg     [       31:0] sum_hhy_sat                            [0:3];
+  reg     [      127:0] sum_sinr                               [0:3];
+
+  // --------------------------------------------------------------------------
+  // Context flags
+  // --------------------------------------------------------------------------
+  reg     [        3:0] busy_reg;
+  reg     [        3:0] decoded_reg;
+  reg     [        3:0] taken_reg;
+  reg     [        3:0] issue_done_reg;
+  reg     [        3:0] rerr_reg;
+  reg     [        3:0] werr_reg;
+  reg     [        3:0] abort_reg;
+  reg     [       15:0] issued_reg                             [0:3];
+  reg     [       15:0] retired_reg                            [0:3];
+
+  // A write error may be reported in the cycle that its context's busy flag
+  // falls, so that cycle does not count as drained.
+  wire    [        3:0] stop = rerr_reg | werr_reg | abort_reg;
+  reg     [        3:0] drained;
+  always @(*) begin
+    for (c = 0; c < 4; c = c + 1) begin
+      drained[c] = busy_reg[c] && decoded_reg[c] && issue_done_reg[c] &&
+                   (issued_reg[c] == retired_reg[c]) && !s_ctx_wbusy[c] &&
+                   !(s_wev_valid && s_wev_ctx == c[1:0]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ring pointers
+  // --------------------------------------------------------------------------
+  reg  [15:0] head_reg       [0:1];
+  reg  [ 1:0] fetch_slot_reg;
+  reg  [ 1:0] cpl_slot_reg;
+  reg         fetch_last_reg;
+  reg  [ 1:0] abort_state_reg[0:1];
+  reg  [15:0] abort_tail_reg [0:1];
+  wire [ 1:0] abort_busy;
+  wire [ 1:0] skip_pending;
+  wire [ 1:0] fetch_ok;
+
+  wire        dec_busy;
+  wire        dec_ring;
+  wire        head_adv;
+  wire        cpl_done;
+  wire        cpl_ring;
+  wire [ 1:0] gen_take;
+  wire [ 1:0] gen_done;
+  wire [ 1:0] gen_slot;
+  wire        issued;
+  wire [ 1:0] issued_ctx;
+
+  function [15:0] wrap_inc;
+    input [15:0] value;
+    input [15:0] size;
+    begin
+      wrap_inc = (value + 16'd1 == size) ? 16'd0 : value + 16'd1;
+    end
+  endfunction
+
+  generate
+    for (ring = 0; ring < 2; ring = ring + 1) begin : g_ring
+      wire [15:0] size = cfg_rsize[16*ring+:16];
+      wire [15:0] tail = cfg_rtail[16*ring+:16];
+      wire        ring_busy = busy_reg[2*ring] || busy_reg[2*ring+1];
+
+      assign abort_busy[ring] = (abort_state_reg[ring] != A_IDLE);
+      assign skip_pending[ring] = (abort_state_reg[ring] == A_SKIP) &&
+                                  (head_reg[ring] != abort_tail_reg[ring]);
+      assign fetch_ok[ring] = cfg_enable && (size != 16'd0) && (head_reg[ring] != tail) &&
+                              !abort_busy[ring] && !cfg_abort[ring] &&
+                              !busy_reg[{ring[0], fetch_slot_reg[ring]}];
+      assign st_ring_active[ring] = (head_reg[ring] != tail) || ring_busy || abort_busy[ring];
+      assign st_rhead[16*ring+:16] = head_reg[ring];
+
+      // head pointer
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          head_reg[ring] <= 16'd0;
+        end else if (cfg_rreset[ring]) begin
+          head_reg[ring] <= 16'd0;
+        end else if ((head_adv && dec_ring == ring) ||
+                     (cpl_done && cpl_ring == ring && skip_pending[ring])) begin
+          head_reg[ring] <= wrap_inc(head_reg[ring], size);
+        end
+      end
+
+      // abort control
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          abort_state_reg[ring] <= A_IDLE;
+        end else begin
+          case (abort_state_reg[ring])
+            A_IDLE: begin
+              if (cfg_abort[ring] && st_ring_active[ring]) begin
+                abort_state_reg[ring] <= A_DRAIN;
+                abort_tail_reg[ring]  <= tail;
+              end
+            end
+            A_DRAIN:
+            if (!ring_busy && !(dec_busy && dec_ring == ring)) abort_state_reg[ring] <= A_SKIP;
+            default: begin
+              if (head_reg[ring] == abort_tail_reg[ring]) begin
+                abort_state_reg[ring] <= A_IDLE;
+              end
+            end
+          endcase
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Fetch start
+  // --------------------------------------------------------------------------
+  wire       fetch_start = !dec_busy && (fetch_ok != 2'b00);
+  wire       fetch_pick = (fetch_ok == 2'b10) || ((fetch_ok == 2'b11) && !fetch_last_reg);
+  wire [1:0] fetch_ctx = {fetch_pick, fetch_slot_reg[fetch_pick]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_slot_reg <= 2'b00;
+      fetch_last_reg <= 1'b1;
+    end else if (fetch_start) begin
+      fetch_slot_reg[fetch_pick] <= !fetch_slot_reg[fetch_pick];
+      fetch_last_reg             <= fetch_pick;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Descriptor decode
+  // --------------------------------------------------------------------------
+  wire               dec_we;
+  wire [        1:0] dec_ctx;
+  wire [        2:0] dec_status;
+  wire               dec_pass;
+  wire [        3:0] dec_nl;
+  wire [       15:0] dec_qm;
+  wire [        6:0] dec_bpr;
+  wire [       15:0] dec_floor;
+  wire [        2:0] dec_nrng;
+  wire [       71:0] dec_first;
+  wire [       71:0] dec_last;
+  wire [       55:0] dec_symmask;
+  wire [       15:0] dec_q0;
+  wire [       15:0] dec_nsym;
+  wire [        1:0] dec_omax;
+  wire [`THM_AW-1:0] dec_chan;
+  wire [`THM_AW-1:0] dec_mf;
+  wire [`THM_AW-1:0] dec_aux;
+  wire [`THM_AW-1:0] dec_llr;
+  wire [`THM_AW-1:0] dec_stat;
+  wire [       31:0] dec_tag;
+  wire [       15:0] dec_index;
+
+  thm_seq_dec u_dec (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (fetch_start),
+      .start_ring  (fetch_pick),
+      .start_slot  (fetch_ctx[0]),
+      .start_base  (cfg_rbase[`THM_AW*fetch_pick+:`THM_AW]),
+      .start_index (head_reg[fetch_pick]),
+      .busy        (dec_busy),
+      .fetch_ring  (dec_ring),
+      .head_adv    (head_adv),
+      .m_cmd_valid (m_rcmd_valid[`THM_RS_DESC]),
+      .m_cmd_ready (m_rcmd_ready[`THM_RS_DESC]),
+      .m_cmd_addr  (m_rcmd_addr[`THM_RS_DESC*`THM_AW+:`THM_AW]),
+      .m_cmd_len   (m_rcmd_len[`THM_RS_DESC*`THM_LENW+:`THM_LENW]),
+      .m_cmd_ctx   (m_rcmd_ctx[`THM_RS_DESC*2+:2]),
+      .s_desc_valid(s_desc_valid),
+      .s_desc_ready(s_desc_ready),
+      .s_desc_data (s_desc_data),
+      .s_desc_err  (s_desc_err),
+      .s_desc_last (s_desc_last),
+      .m_bnd_valid (m_bnd_valid),
+      .m_bnd_ctx   (m_bnd_ctx),
+      .m_bnd_buf   (m_bnd_buf),
+      .m_bnd_lo    (m_bnd_lo),
+      .m_bnd_hi    (m_bnd_hi),
+      .rec_we      (dec_we),
+      .rec_ctx     (dec_ctx),
+      .rec_status  (dec_status),
+      .rec_pass    (dec_pass),
+      .rec_nl      (dec_nl),
+      .rec_qm      (dec_qm),
+      .rec_bpr     (dec_bpr),
+      .rec_floor   (dec_floor),
+      .rec_nrng    (dec_nrng),
+      .rec_first   (dec_first),
+      .rec_last    (dec_last),
+      .rec_symmask (dec_symmask),
+      .rec_q0      (dec_q0),
+      .rec_nsym    (dec_nsym),
+      .rec_omax    (dec_omax),
+      .rec_chan    (dec_chan),
+      .rec_mf      (dec_mf),
+      .rec_aux     (dec_aux),
+      .rec_llr     (dec_llr),
+      .rec_stat    (dec_stat),
+      .rec_tag     (dec_tag),
+      .rec_index   (dec_index)
+  );
+
+  always @(posedge clk) begin
+    if (dec_we) begin
+      rec_status[dec_ctx]  <= dec_status;
+      rec_pass[dec_ctx]    <= dec_pass;
+      rec_nl[dec_ctx]      <= dec_nl;
+      rec_qm[dec_ctx]      <= dec_qm;
+      rec_bpr[dec_ctx]     <= dec_bpr;
+      rec_floor[dec_ctx]   <= dec_floor;
+      rec_nrng[dec_ctx]    <= dec_nrng;
+      rec_first[dec_ctx]   <= dec_first;
+      rec_last[dec_ctx]    <= dec_last;
+      rec_symmask[dec_ctx] <= dec_symmask;
+      rec_q0[dec_ctx]      <= dec_q0;
+      rec_nsym[dec_ctx]    <= dec_nsym;
+      rec_omax[dec_ctx]    <= dec_omax;
+      rec_chan[dec_ctx]    <= dec_chan;
+      rec_mf[dec_ctx]      <= dec_mf;
+      rec_aux[dec_ctx]     <= dec_aux;
+      rec_llr[dec_ctx]     <= dec_llr;
+      rec_stat[dec_ctx]    <= dec_stat;
+      rec_tag[dec_ctx]     <= dec_tag;
+      rec_index[dec_ctx]   <= dec_index;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Task generators
+  // --------------------------------------------------------------------------
+  wire [          1:0] gen_offer;
+  wire [          1:0] iss_grant;
+  wire [          3:0] task_ctx;
+  wire [          1:0] task_pass;
+  wire [          1:0] task_first;
+  wire [          1:0] task_last;
+  wire [          3:0] task_occ;
+  wire [         17:0] task_prb;
+  wire [          7:0] task_nl;
+  wire [          7:0] task_nsym;
+  wire [         15:0] task_nre;
+  wire [         31:0] task_qm;
+  wire [         11:0] task_bpr;
+  wire [         31:0] task_seq;
+  wire [         27:0] task_symmask;
+  wire [         27:0] task_bytes;
+  wire [         31:0] task_change;
+  wire [2*`THM_AW-1:0] task_chan;
+  wire [2*`THM_AW-1:0] task_ya;
+  wire [2*`THM_AW-1:0] task_pria;
+  wire [2*`THM_AW-1:0] task_mfa;
+  wire [2*`THM_AW-1:0] task_llra;
+  wire [2*`THM_AW-1:0] task_sta;
+
+  generate
+    for (ring = 0; ring < 2; ring = ring + 1) begin : g_gen
+      wire [1:0] ctx = {ring[0], gen_slot[ring]};
+
+      thm_seq_gen #(
+          .RING(ring)
+      ) u_gen (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .slot        (gen_slot[ring]),
+          .job_ready   (busy_reg[ctx] && decoded_reg[ctx] && !taken_reg[ctx]),
+          .job_status  (rec_status[ctx]),
+          .job_stop    (stop[ctx]),
+          .job_pass    (rec_pass[ctx]),
+          .job_nl      (rec_nl[ctx]),
+          .job_qm      (rec_qm[ctx]),
+          .job_bpr     (rec_bpr[ctx]),
+          .job_nrng    (rec_nrng[ctx]),
+          .job_first   (rec_first[ctx]),
+          .job_last    (rec_last[ctx]),
+          .job_symmask (rec_symmask[ctx]),
+          .job_q0      (rec_q0[ctx]),
+          .job_nsym    (rec_nsym[ctx]),
+          .job_omax    (rec_omax[ctx]),
+          .job_chan    (rec_chan[ctx]),
+          .job_mf      (rec_mf[ctx]),
+          .job_aux     (rec_aux[ctx]),
+          .job_llr     (rec_llr[ctx]),
+          .job_stat    (rec_stat[ctx]),
+          .job_take    (gen_take[ring]),
+          .job_done    (gen_done[ring]),
+          .offer       (gen_offer[ring]),
+          .grant       (iss_grant[ring]),
+          .task_ctx    (task_ctx[2*ring+:2]),
+          .task_pass   (task_pass[ring]),
+          .task_first  (task_first[ring]),
+          .task_last   (task_last[ring]),
+          .task_occ    (task_occ[2*ring+:2]),
+          .task_prb    (task_prb[9*ring+:9]),
+          .task_nl     (task_nl[4*ring+:4]),
+          .task_nsym   (task_nsym[4*ring+:4]),
+          .task_nre    (task_nre[8*ring+:8]),
+          .task_qm     (task_qm[16*ring+:16]),
+          .task_bpr    (task_bpr[6*ring+:6]),
+          .task_seq    (task_seq[16*ring+:16]),
+          .task_symmask(task_symmask[14*ring+:14]),
+          .task_bytes  (task_bytes[14*ring+:14]),
+          .task_change (task_change[16*ring+:16]),
+          .task_chan   (task_chan[`THM_AW*ring+:`THM_AW]),
+          .task_ya     (task_ya[`THM_AW*ring+:`THM_AW]),
+          .task_pria   (task_pria[`THM_AW*ring+:`THM_AW]),
+          .task_mfa    (task_mfa[`THM_AW*ring+:`THM_AW]),
+          .task_llra   (task_llra[`THM_AW*ring+:`THM_AW]),
+          .task_sta    (task_sta[`THM_AW*ring+:`THM_AW])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Issue
+  // --------------------------------------------------------------------------
+  wire [ `THM_NRS-1:0] iss_valid;
+  wire [  `THM_AW-1:0] iss_addr;
+  wire [`THM_LENW-1:0] iss_len;
+  wire [          1:0] iss_ctx;
+
+  thm_seq_iss u_iss (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .offer       (gen_offer),
+      .grant       (iss_grant),
+      .task_ctx    (task_ctx),
+      .task_pass   (task_pass),
+      .task_first  (task_first),
+      .task_last   (task_last),
+      .task_occ    (task_occ),
+      .task_prb    (task_prb),
+      .task_nl     (task_nl),
+      .task_nsym   (task_nsym),
+      .task_nre    (task_nre),
+      .task_qm     (task_qm),
+      .task_bpr    (task_bpr),
+      .task_seq    (task_seq),
+      .task_symmask(task_symmask),
+      .task_bytes  (task_bytes),
+      .task_change (task_change),
+      .task_chan   (task_chan),
+      .task_ya     (task_ya),
+      .task_pria   (task_pria),
+      .task_mfa    (task_mfa),
+      .task_llra   (task_llra),
+      .task_sta    (task_sta),
+      .m_rcmd_valid(iss_valid),
+      .m_rcmd_ready(m_rcmd_ready),
+      .m_rcmd_addr (iss_addr),
+      .m_rcmd_len  (iss_len),
+      .m_rcmd_ctx  (iss_ctx),
+      .m_tok_valid (m_tok_valid),
+      .m_tok_ready (m_tok_ready),
+      .m_tok_data  (m_tok_data),
+      .issued      (issued),
+      .issued_ctx  (issued_ctx)
+  );
+
+  generate
+    for (ring = 1; ring < `THM_NRS; ring = ring + 1) begin : g_cmd
+      assign m_rcmd_valid[ring]                    = iss_valid[ring];
+      assign m_rcmd_addr[`THM_AW*ring+:`THM_AW]    = iss_addr;
+      assign m_rcmd_len[`THM_LENW*ring+:`THM_LENW] = iss_len;
+      assign m_rcmd_ctx[2*ring+:2]                 = iss_ctx;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Completion entries
+  // --------------------------------------------------------------------------
+  wire [  1:0] cand;
+  wire [  3:0] cand_ctx;
+  wire [ 63:0] cand_tag;
+  wire [ 31:0] cand_index;
+  wire [  5:0] cand_status;
+  wire [ 31:0] cand_tasks;
+  wire [ 31:0] cand_flagged;
+  wire [ 63:0] cand_llr_sat;
+  wire [ 63:0] cand_hhy_sat;
+  wire [255:0] cand_sinr;
+
+  generate
+    for (ring = 0; ring < 2; ring = ring + 1) begin : g_cand
+      wire [1:0] ctx = {ring[0], cpl_slot_reg[ring]};
+      wire [2:0] status = abort_reg[ctx] ? `THM_ST_ABORTED :
+                          (rec_status[ctx] != `THM_ST_DONE) ? rec_status[ctx] :
+                          rerr_reg[ctx] ? `THM_ST_READ_ERR :
+                          werr_reg[ctx] ? `THM_ST_WRITE_ERR : `THM_ST_DONE;
+      wire skip = skip_pending[ring];
+
+      assign cand[ring]                = skip || drained[ctx];
+      assign cand_ctx[2*ring+:2]       = ctx;
+      assign cand_tag[32*ring+:32]     = skip ? 32'd0 : rec_tag[ctx];
+      assign cand_index[16*ring+:16]   = skip ? head_reg[ring] : rec_index[ctx];
+      assign cand_status[3*ring+:3]    = skip ? `THM_ST_ABORTED : status;
+      assign cand_tasks[16*ring+:16]   = skip ? 16'd0 : retired_reg[ctx];
+      assign cand_flagged[16*ring+:16] = skip ? 16'd0 : sum_flagged[ctx];
+      assign cand_llr_sat[32*ring+:32] = skip ? 32'd0 : sum_llr_sat[ctx];
+      assign cand_hhy_sat[32*ring+:32] = skip ? 32'd0 : sum_hhy_sat[ctx];
+      assign cand_sinr[128*ring+:128]  = skip ? 128'd0 : sum_sinr[ctx];
+    end
+  endgenerate
+
+  thm_seq_cpl u_cpl (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_cbase   (cfg_cbase),
+      .cfg_csize   (cfg_csize),
+      .cfg_chead   (cfg_chead),
+      .cfg_creset  (cfg_creset),
+      .cfg_cpl_hold(cfg_cpl_hold),
+      .cand        (cand),
+      .cand_ctx    (cand_ctx),
+      .cand_tag    (cand_tag),
+      .cand_index  (cand_index),
+      .cand_status (cand_status),
+      .cand_tasks  (cand_tasks),
+      .cand_flagged(cand_flagged),
+      .cand_llr_sat(cand_llr_sat),
+      .cand_hhy_sat(cand_hhy_sat),
+      .cand_sinr   (cand_sinr),
+      .done        (cpl_done),
+      .done_ring   (cpl_ring),
+      .m_cw_valid  (m_cw_valid),
+      .m_cw_ready  (m_cw_ready),
+      .m_cw_addr   (m_cw_addr),
+      .m_cw_data   (m_cw_data),
+      .m_cw_strb   (m_cw_strb),
+      .m_cw_last   (m_cw_last),
+      .m_cw_ctx    (m_cw_ctx),
+      .m_cbnd_lo   (m_cbnd_lo),
+      .m_cbnd_hi   (m_cbnd_hi),
+      .s_cpl_done  (s_cpl_done),
+      .s_cpl_fail  (s_cpl_fail),
+      .st_ctail    (st_ctail),
+      .ev_cpl_ok   (ev_cpl_ok),
+      .ev_cpl_fail (ev_cpl_fail)
+  );
+
+  // --------------------------------------------------------------------------
+  // Context state
+  // --------------------------------------------------------------------------
+  // A completion is freed in the ring that wrote it unless that ring was
+  // writing a skipped descriptor, which holds no context.
+  wire [1:0] free_ctx = {cpl_ring, cpl_slot_reg[cpl_ring]};
+  wire       free_en = cpl_done && !skip_pending[cpl_ring];
+
+  genvar ctx_index;
+  generate
+    for (ctx_index = 0; ctx_index < 4; ctx_index = ctx_index + 1) begin : g_ctx
+      localparam [1:0] CTX = ctx_index;
+      localparam RING = ctx_index / 2;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          busy_reg[CTX]       <= 1'b0;
+          decoded_reg[CTX]    <= 1'b0;
+          taken_reg[CTX]      <= 1'b0;
+          issue_done_reg[CTX] <= 1'b0;
+          rerr_reg[CTX]       <= 1'b0;
+          werr_reg[CTX]       <= 1'b0;
+          abort_reg[CTX]      <= 1'b0;
+          issued_reg[CTX]     <= 16'd0;
+          retired_reg[CTX]    <= 16'd0;
+        end else if (free_en && free_ctx == CTX) begin
+          busy_reg[CTX]       <= 1'b0;
+          decoded_reg[CTX]    <= 1'b0;
+          taken_reg[CTX]      <= 1'b0;
+          issue_done_reg[CTX] <= 1'b0;
+          rerr_reg[CTX]       <= 1'b0;
+          werr_reg[CTX]       <= 1'b0;
+          abort_reg[CTX]      <= 1'b0;
+          issued_reg[CTX]     <= 16'd0;
+          retired_reg[CTX]    <= 16'd0;
+        end else begin
+          if (fetch_start && fetch_ctx == CTX) busy_reg[CTX] <= 1'b1;
+          if (dec_we && dec_ctx == CTX) decoded_reg[CTX] <= 1'b1;
+          if (gen_take[RING] && gen_slot[RING] == CTX[0]) taken_reg[CTX] <= 1'b1;
+          if (gen_done[RING] && gen_slot[RING] == CTX[0]) issue_done_reg[CTX] <= 1'b1;
+          if (busy_reg[CTX] && ((s_rev_valid && s_rev_ctx == CTX) ||
+                                (s_ret_valid && s_ret_err && s_ret_ctx == CTX))) begin
+            rerr_reg[CTX] <= 1'b1;
+          end
+          if (busy_reg[CTX] && s_wev_valid && s_wev_ctx == CTX) werr_reg[CTX] <= 1'b1;
+          if (busy_reg[CTX] && abort_state_reg[RING] == A_IDLE && cfg_abort[RING]) begin
+            abort_reg[CTX] <= 1'b1;
+          end
+          if (issued && issued_ctx == CTX) issued_reg[CTX] <= issued_reg[CTX] + 16'd1;
+          if (s_ret_valid && s_ret_ctx == CTX) retired_reg[CTX] <= retired_reg[CTX] + 16'd1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_slot_reg <= 2'b00;
+    end else if (free_en) begin
+      cpl_slot_reg[cpl_ring] <= !cpl_slot_reg[cpl_ring];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_start) begin
+      sum_flagged[fetch_ctx] <= 16'd0;
+      sum_llr_sat[fetch_ctx] <= 32'd0;
+      sum_hhy_sat[fetch_ctx] <= 32'd0;
+      sum_sinr[fetch_ctx]    <= 128'd0;
+    end
+    if (s_ret_valid) begin
+      sum_flagged[s_ret_ctx] <= s_ret_flagged;
+      sum_llr_sat[s_ret_ctx] <= s_ret_llr_sat;
+      sum_hhy_sat[s_ret_ctx] <= s_ret_hhy_sat;
+      sum_sinr[s_ret_ctx]    <= s_ret_sinr;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  // The retired count gives the tasks completed, so the report's own count
+  // is not needed. Its last flag is checked by the bound checker.
+  wire unused_ok = &{1'b0, s_ret_last, s_ret_tasks, iss_valid[`THM_RS_DESC]};
+
+  assign s_ret_ready   = 1'b1;
+  assign ev_task       = s_ret_valid;
+  assign st_busy       = (busy_reg != 4'd0) || dec_busy;
+  assign st_abort_busy = abort_busy;
+  assign m_floor       = {rec_floor[3], rec_floor[2], rec_floor[1], rec_floor[0]};
+
+endmodule

@@ -1,0 +1,170 @@
+// ============================================================================
+// thm_seq_cpl.v : completion entry writer
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_seq_cpl (
+    input  wire               clk,
+    input  wire               rst_n,
+    // configuration
+    input  wire [`THM_AW-1:0] cfg_cbase,
+    input  wire [       15:0] cfg_csize,
+    input  wire [       15:0] cfg_chead,
+    input  wire               cfg_creset,
+    input  wire               cfg_cpl_hold,
+    // entries offered by the rings, ring r in slice r
+    input  wire [        1:0] cand,
+    input  wire [        3:0] cand_ctx,
+    input  wire [       63:0] cand_tag,
+    input  wire [       31:0] cand_index,
+    input  wire [        5:0] cand_status,
+    input  wire [       31:0] cand_tasks,
+    input  wire [       31:0] cand_flagged,
+    input  wire [       63:0] cand_llr_sat,
+    input  wire [       63:0] cand_hhy_sat,
+    input  wire [      255:0] cand_sinr,
+    output wire               done,
+    output wire               done_ring,
+    // completion write
+    output wire               m_cw_valid,
+    input  wire               m_cw_ready,
+    output wire [`THM_AW-1:0] m_cw_addr,
+    output wire [`THM_DW-1:0] m_cw_data,
+    output wire [`THM_SW-1:0] m_cw_strb,
+    output wire               m_cw_last,
+    output wire [        1:0] m_cw_ctx,
+    output reg  [`THM_AW-1:0] m_cbnd_lo,
+    output reg  [`THM_AW-1:0] m_cbnd_hi,
+    input  wire               s_cpl_done,
+    input  wire               s_cpl_fail,
+    output wire [       15:0] st_ctail,
+    output wire               ev_cpl_ok,
+    output wire               ev_cpl_fail
+);
+
+  // --------------------------------------------------------------------------
+  // States
+  // --------------------------------------------------------------------------
+  localparam CW_IDLE = 3'd0;
+  localparam CW_SEND = 3'd1;
+  localparam CW_WAIT = 3'd2;
+  localparam CW_FAIL = 3'd3;
+  localparam CW_HOLD = 3'd4;
+
+  reg  [        2:0] state_reg;
+  reg  [        2:0] state_next;
+  reg  [       15:0] ctail_reg;
+  reg                last_ring_reg;
+  reg                ring_reg;
+
+  // entry fields
+  reg  [        1:0] ctx_reg;
+  reg  [       31:0] tag_reg;
+  reg  [       15:0] index_reg;
+  reg  [        2:0] status_reg;
+  reg  [       15:0] tasks_reg;
+  reg  [       15:0] flagged_reg;
+  reg  [       31:0] llr_sat_reg;
+  reg  [       31:0] hhy_sat_reg;
+  reg  [      127:0] sinr_reg;
+  reg  [`THM_AW-1:0] addr_reg;
+
+  // --------------------------------------------------------------------------
+  // Ring full test
+  // --------------------------------------------------------------------------
+  wire [       15:0] ctail_inc = ctail_reg + 16'd1;
+  wire [       15:0] ctail_next = (ctail_inc == cfg_csize) ? 16'd0 : ctail_inc;
+  wire               full = (cfg_csize == 16'd0) || (ctail_next == cfg_chead);
+
+  wire               pick = (cand == 2'b10) || ((cand == 2'b11) && !last_ring_reg);
+  wire               start = (state_reg == CW_IDLE) && (cand != 2'b00) && !full && !cfg_cpl_hold;
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      CW_IDLE: if (start) state_next = CW_SEND;
+      CW_SEND: if (m_cw_ready) state_next = CW_WAIT;
+      CW_WAIT: begin
+        if (s_cpl_done) begin
+          state_next = CW_IDLE;
+        end else if (s_cpl_fail) begin
+          state_next = CW_FAIL;
+        end
+      end
+      CW_FAIL: state_next = CW_HOLD;
+      CW_HOLD: if (!cfg_cpl_hold) state_next = CW_SEND;
+      default: state_next = CW_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= CW_IDLE;
+      ctail_reg     <= 16'd0;
+      last_ring_reg <= 1'b1;
+    end else begin
+      state_reg <= state_next;
+      if (start) begin
+        last_ring_reg <= pick;
+      end
+      if (cfg_creset) begin
+        ctail_reg <= 16'd0;
+      end else if (ev_cpl_ok) begin
+        ctail_reg <= ctail_next;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry capture
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (start) begin
+      ring_reg    <= pick;
+      ctx_reg     <= cand_ctx[2*pick+:2];
+      tag_reg     <= cand_tag[32*pick+:32];
+      index_reg   <= cand_index[16*pick+:16];
+      status_reg  <= cand_status[3*pick+:3];
+      tasks_reg   <= cand_tasks[16*pick+:16];
+      flagged_reg <= cand_flagged[16*pick+:16];
+      llr_sat_reg <= cand_llr_sat[32*pick+:32];
+      hhy_sat_reg <= cand_hhy_sat[32*pick+:32];
+      sinr_reg    <= cand_sinr[128*pick+:128];
+      addr_reg    <= cfg_cbase + {18'd0, ctail_reg, 6'd0};
+    end
+  end
+
+  always @(posedge clk) begin
+    m_cbnd_lo <= cfg_cbase;
+    m_cbnd_hi <= cfg_cbase + {18'd0, cfg_csize, 6'd0};
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign m_cw_valid = (state_reg == CW_SEND);
+  assign m_cw_addr = addr_reg;
+  assign m_cw_data = {
+    224'd0,
+    sinr_reg,
+    hhy_sat_reg,
+    llr_sat_reg,
+    flagged_reg,
+    tasks_reg,
+    5'd0,
+    status_reg,
+    7'd0,
+    ring_reg,
+    index_reg,
+    tag_reg
+  };
+  assign m_cw_strb = {`THM_SW{1'b1}};
+  assign m_cw_last = 1'b1;
+  assign m_cw_ctx = ctx_reg;
+  assign done = ev_cpl_ok;
+  assign done_ring = ring_reg;
+  assign st_ctail = ctail_reg;
+  assign ev_cpl_ok = (state_reg == CW_WAIT) && s_cpl_done;
+  assign ev_cpl_fail = (state_reg == CW_WAIT) && !s_cpl_done && s_cpl_fail;
+
+endmodule

@@ -1,0 +1,264 @@
+// ============================================================================
+// thm_seq_gen.v : task generator of one job ring
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_seq_gen #(
+    parameter RING = 0
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    // job of the current slot
+    output wire               slot,
+    input  wire               job_ready,
+    input  wire [        2:0] job_status,
+    input  wire               job_stop,
+    input  wire               job_pass,
+    input  wire [        3:0] job_nl,
+    input  wire [       15:0] job_qm,
+    input  wire [        6:0] job_bpr,
+    input  wire [        2:0] job_nrng,
+    input  wire [       71:0] job_first,
+    input  wire [       71:0] job_last,
+    input  wire [       55:0] job_symmask,
+    input  wire [       15:0] job_q0,
+    input  wire [       15:0] job_nsym,
+    input  wire [        1:0] job_omax,
+    input  wire [`THM_AW-1:0] job_chan,
+    input  wire [`THM_AW-1:0] job_mf,
+    input  wire [`THM_AW-1:0] job_aux,
+    input  wire [`THM_AW-1:0] job_llr,
+    input  wire [`THM_AW-1:0] job_stat,
+    output wire               job_take,
+    output wire               job_done,
+    // task offer
+    output wire               offer,
+    input  wire               grant,
+    output wire [        1:0] task_ctx,
+    output wire               task_pass,
+    output wire               task_first,
+    output wire               task_last,
+    output wire [        1:0] task_occ,
+    output wire [        8:0] task_prb,
+    output wire [        3:0] task_nl,
+    output wire [        3:0] task_nsym,
+    output wire [        7:0] task_nre,
+    output wire [       15:0] task_qm,
+    output wire [        5:0] task_bpr,
+    output wire [       15:0] task_seq,
+    output wire [       13:0] task_symmask,
+    output wire [       13:0] task_bytes,
+    output reg  [       15:0] task_change,
+    output wire [`THM_AW-1:0] task_chan,
+    output wire [`THM_AW-1:0] task_ya,
+    output wire [`THM_AW-1:0] task_pria,
+    output wire [`THM_AW-1:0] task_mfa,
+    output wire [`THM_AW-1:0] task_llra,
+    output wire [`THM_AW-1:0] task_sta
+);
+
+  // --------------------------------------------------------------------------
+  // States
+  // --------------------------------------------------------------------------
+  localparam G_IDLE = 3'd0;
+  localparam G_OCC = 3'd1;
+  localparam G_MUL = 3'd2;
+  localparam G_ADDR = 3'd3;
+  localparam G_OFFER = 3'd4;
+  localparam G_END = 3'd5;
+
+  reg  [        2:0] state_reg;
+  reg  [        2:0] state_next;
+  reg                slot_reg;
+  reg  [        2:0] step_reg;
+
+  reg  [        1:0] occ_reg;
+  reg  [        2:0] rng_reg;
+  reg  [        8:0] prb_reg;
+  reg  [       15:0] seq_reg;
+  reg  [       10:0] seg_occ_reg;
+  reg  [       10:0] seg_reg;
+  reg  [       13:0] bytes_reg;
+  reg  [`THM_AW-1:0] chan_reg;
+  reg  [`THM_AW-1:0] mfa_reg;
+  reg  [`THM_AW-1:0] ya_reg;
+  reg  [`THM_AW-1:0] pria_reg;
+  reg  [`THM_AW-1:0] llra_reg;
+  reg  [`THM_AW-1:0] sta_reg;
+
+  wire [        3:0] nsym = job_nsym[4*occ_reg+:4];
+  wire [        3:0] q0 = job_q0[4*occ_reg+:4];
+  wire [        8:0] rng_last = job_last[9*rng_reg+:9];
+  wire [        2:0] next_rng = rng_reg + 3'd1;
+  wire [        8:0] next_first = job_first[9*next_rng+:9];
+  wire               prb_end = (prb_reg == rng_last);
+  wire               rng_end = (rng_reg == job_nrng);
+  wire               is_last = (occ_reg == job_omax) && rng_end && prb_end;
+  wire [       10:0] bpr12 = {1'b0, job_bpr, 3'd0} + {2'b00, job_bpr, 2'd0};
+  wire               start_ok = (job_status == `THM_ST_DONE) && !job_stop;
+
+  // --------------------------------------------------------------------------
+  // Control
+  // --------------------------------------------------------------------------
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      G_IDLE:  if (job_ready) state_next = start_ok ? G_OCC : G_END;
+      G_OCC: begin
+        if (job_stop) begin
+          state_next = G_END;
+        end else if (nsym != 4'd0) begin
+          state_next = G_MUL;
+        end
+      end
+      G_MUL:   if (step_reg == 3'd3) state_next = G_ADDR;
+      G_ADDR:  if (step_reg == 3'd6) state_next = job_stop ? G_END : G_OFFER;
+      G_OFFER: begin
+        if (job_stop) begin
+          state_next = G_END;
+        end else if (grant) begin
+          state_next = is_last ? G_END : (prb_end && rng_end) ? G_OCC : G_ADDR;
+        end
+      end
+      default: state_next = G_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= G_IDLE;
+      slot_reg  <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      if (state_reg == G_END) begin
+        slot_reg <= !slot_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_next != state_reg) begin
+      step_reg <= 3'd0;
+    end else begin
+      step_reg <= step_reg + 3'd1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Walk over occasions, ranges and PRBs
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    case (state_reg)
+      G_IDLE: begin
+        occ_reg  <= 2'd0;
+        seq_reg  <= 16'd0;
+        llra_reg <= job_llr;
+        pria_reg <= job_aux;
+        sta_reg  <= job_stat;
+      end
+      G_OCC: begin
+        rng_reg     <= 3'd0;
+        prb_reg     <= job_first[8:0];
+        seg_occ_reg <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
+        bytes_reg   <= 14'd0;
+        if (nsym == 4'd0) begin
+          occ_reg <= occ_reg + 2'd1;
+        end
+      end
+      G_MUL: begin
+        if (nsym[step_reg[1:0]]) begin
+          bytes_reg <= bytes_reg + ({3'd0, bpr12} << step_reg[1:0]);
+        end
+      end
+      G_OFFER: begin
+        if (grant && !job_stop) begin
+          seq_reg  <= seq_reg + 16'd1;
+          llra_reg <= llra_reg + {26'd0, bytes_reg};
+          pria_reg <= pria_reg + {26'd0, bytes_reg};
+          sta_reg  <= sta_reg + 40'd32;
+          if (prb_end) begin
+            if (rng_end) begin
+              occ_reg <= occ_reg + 2'd1;
+            end else begin
+              rng_reg <= rng_reg + 3'd1;
+              prb_reg <= next_first;
+            end
+          end else begin
+            prb_reg <= prb_reg + 9'd1;
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Balance change in quarter cycles, array A less array B
+  // --------------------------------------------------------------------------
+  wire [7:0] nre = {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
+
+  always @(posedge clk) begin
+    if (state_reg == G_ADDR) begin
+      if (job_pass) begin
+        task_change <= 16'd72 - {4'd0, nre, 4'd0} - {8'd0, nre};
+      end else begin
+        task_change <= {5'd0, nre, 3'd0};
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Task addresses, one add a cycle
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (state_reg == G_ADDR) begin
+      case (step_reg)
+        3'd0: seg_reg <= seg_occ_reg + {2'd0, prb_reg};
+        3'd1: begin
+          chan_reg <= job_chan + {20'd0, seg_reg, 9'd0};
+          mfa_reg  <= job_mf + {17'd0, seg_reg, 12'd0};
+          ya_reg   <= job_aux + {22'd0, prb_reg, 9'd0};
+        end
+        3'd2: begin
+          chan_reg <= chan_reg + {23'd0, seg_reg, 6'd0};
+          mfa_reg  <= mfa_reg + {20'd0, seg_reg, 9'd0};
+          ya_reg   <= ya_reg + {23'd0, prb_reg, 8'd0};
+        end
+        3'd3: mfa_reg <= mfa_reg + {21'd0, seg_reg, 8'd0};
+        3'd4: mfa_reg <= mfa_reg + {22'd0, seg_reg, 7'd0};
+        3'd5: mfa_reg <= mfa_reg + {28'd0, q0, 8'd0};
+        default: mfa_reg <= mfa_reg + {29'd0, q0, 7'd0};
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign slot         = slot_reg;
+  assign job_take     = (state_reg == G_IDLE) && job_ready;
+  assign job_done     = (state_reg == G_END);
+  assign offer        = (state_reg == G_OFFER) && !job_stop;
+  assign task_ctx     = {RING[0], slot_reg};
+  assign task_pass    = job_pass;
+  assign task_first   = (seq_reg == 16'd0);
+  assign task_last    = is_last;
+  assign task_occ     = occ_reg;
+  assign task_prb     = prb_reg;
+  assign task_nl      = job_nl;
+  assign task_nsym    = nsym;
+  assign task_nre     = nre;
+  assign task_qm      = job_qm;
+  // The token's BPR field is six bits wide, so a BPR of 64 is sent as 0.
+  assign task_bpr     = job_bpr[5:0];
+  assign task_seq     = seq_reg;
+  assign task_symmask = job_symmask[14*occ_reg+:14];
+  assign task_bytes   = bytes_reg;
+  assign task_chan    = chan_reg;
+  assign task_ya      = ya_reg;
+  assign task_pria    = pria_reg;
+  assign task_mfa     = mfa_reg;
+  assign task_llra    = llra_reg;
+  assign task_sta     = sta_reg;
+
+endmodule
