@@ -12,14 +12,14 @@ import sys
 import tempfile
 from concurrent.futures import ThreadPoolExecutor
 
-# Fixed list of operators, tried in this order on a drawn line
+# Fixed list of operators, tried in this order on a drawn line. "<=" is left
+# out, because in Verilog it is mostly the non-blocking assignment.
 OPERATORS = [
     ("==", "!="),
     ("!=", "=="),
     ("&&", "||"),
     ("||", "&&"),
     (">=", ">"),
-    ("<=", "<"),
     (" < ", " <= "),
     (" > ", " >= "),
     ("1'b1", "1'b0"),
@@ -102,12 +102,12 @@ def draw(args):
     taken = {(r["file"], r["line"]) for r in rows}
     next_id = len(rows) + 1
     for spec in args.share:
-        unit, count, test = spec.split(":")
+        unit, count, test, controls = spec.split(":")
         control, datapath = candidates(unit)
         control = [c for c in control if tuple(c.rsplit(":", 1)) not in taken]
         datapath = [c for c in datapath if tuple(c.rsplit(":", 1)) not in taken]
         count = int(count)
-        picks = [("control", c) for c in shuf(control, (count + 1) // 2, args.seed)]
+        picks = [("control", c) for c in shuf(control, int(controls), args.seed)]
         picks += [("datapath", c) for c in shuf(datapath, count - len(picks), args.seed)]
         for kind, where in picks:
             path, number = where.rsplit(":", 1)
@@ -186,7 +186,7 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--table", default="dv/mutants.tsv")
     p_draw.add_argument("--seed", type=int, default=2026)
-    p_draw.add_argument("share", nargs="+", help="unit:count:test")
+    p_draw.add_argument("share", nargs="+", help="unit:count:test:controls")
     p_run = sub.add_parser("run")
     p_run.add_argument("--table", default="dv/mutants.tsv")
     p_run.add_argument("--joined", default="dv/mutants_joined.txt")
