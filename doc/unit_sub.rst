@@ -1,0 +1,259 @@
+.. ===========================================================================
+.. unit_sub.rst : array B, substitution and bias correction
+.. ===========================================================================
+
+==========================
+Thyme-MMSE array B
+==========================
+
+1 Design
+========
+
+``thm_sub`` solves every RE of a task with the task's parameter set, in the
+steps of the arithmetic chapter, section 5. Its 32 complex MAC lanes
+(``thm_cmac``, 18-bit operands) are arranged as eight groups of four. The
+four lanes of a group run in lock-step on four consecutive REs of one task,
+called a batch, and share one parameter read and one control path. Every
+task has a multiple of 12 REs, so a batch never spans two tasks.
+
+Each group holds two batch slots and serves them in turn, one slot a
+cycle. A slot issues at most one lane operation per turn, so one RE in a
+lane sees a turn every other cycle, and the two slots together keep the
+lane busy every cycle. The slots are independent: each carries its own
+parameter set index, pass, layer count and position in the program, so a
+group moves from one task to the next slot by slot, and a task of 36, 72 or
+144 REs leaves no slot idle at its end.
+
+The module files are listed in the table below.
+
+.. table:: Modules
+
+   =================  =========================================================
+   Module             Contents
+   =================  =========================================================
+   ``thm_sub``        task queue, input staging, dispatch, set release, output
+   ``thm_sub_par``    three parameter sets and the eight group read ports
+   ``thm_sub_group``  two slot programs, hazard check, four lanes
+   ``thm_sub_lane``   operand storage, MAC lane, accumulators, rounding
+   =================  =========================================================
+
+2 Lane program
+==============
+
+2.1 Operations
+--------------
+
+A lane operation multiplies a parameter word (operand a) by an RE value
+(operand b) and adds the product to, or subtracts it from, the slot's
+accumulator. The first operation of a sum loads the accumulator with its
+initial term, and the last one rounds and saturates the sum and writes the
+result. The program of one RE is listed in the table below, in issue order,
+with NL the task's layer count.
+
+.. table:: Program of one RE
+
+   ========  =================================  ===========  ===============================
+   Step      Operations, in order               a            b, initial term
+   ========  =================================  ===========  ===============================
+   T mu      row k = 0 to NL - 1, term j = 0    T_kj or      mu_j, b_k 2^17 + 2^14
+             to NL - 1 (feedback only)          conj(T_jk)
+   Forward   row i = 1 to NL - 1, term j = 0    L_ij         w_j, c_i 2^12 + 2^11
+             to i - 1
+   Scaling   j = NL - 2, NL - 1, 0, 1 to        dm_j (real)  w_j, 2^17 and the sign term
+             NL - 3
+   Back      row i = NL - 2 down to 0, term j   conj(L_ji)   z_j, v_i 2^12 + 2^11
+             = NL - 1 down to i + 1
+   Bias      k = NL - 1 down to 0               gm_k (real)  z_k, 2^(sh - 1) and the sign
+                                                             term
+   ========  =================================  ===========  ===============================
+
+At NL = 8 this is 64 + 28 + 8 + 28 + 8 operations, 72 on the first pass and
+136 on the feedback pass. Scaling starts with layers NL - 2 and NL - 1, so
+that at NL = 8 every result is first read at least two operations after the
+operation that writes it.
+
+2.2 Rounding
+------------
+
+The rounding constant of every step is placed in the initial term, so the
+result is the accumulator shifted right and saturated, with no further add.
+In the first four steps the constant is a single bit that the rest of the
+initial term leaves clear, so it costs no add. The bias step adds mu_k after the shift, in the rounding
+stage, as sat_16(mu_k + sat_18(r)), which equals sat_16(mu_k + r) for a
+16-bit mu_k. Its shift is limited to 36, because a product below 2^35 in
+magnitude rounds to zero at any shift of 36 or more. Every sum then fits in
+40 bits.
+
+dm and gm are unsigned 18-bit values, and the lane multiplies signed 18-bit
+operands. Where bit 17 of dm or gm is set, the lane multiplies by the
+word minus 2^18 and adds b 2^18 to the initial term (the sign term), which
+gives the product with the unsigned word exactly.
+
+2.3 Lane pipeline
+-----------------
+
+The stages of one lane are listed in the table below. Cycle 0 is the cycle
+in which the group reads the parameter word.
+
+.. table:: Lane stages
+
+   =======  ===================================================================
+   Cycle    Work
+   =======  ===================================================================
+   0        slot program decodes the operation, parameter read, hazard check
+   1        operand b and initial term read from the slot's registers, MAC
+            pre-add
+   2        multiply, initial term formed beside it (one 40-bit add for bias)
+   3        MAC post-add, accumulator base chosen (initial term or sum)
+   4        accumulate, one 40-bit add
+   5        shift and saturate (bias: add mu_k, 19 bits), result written to the
+            slot's registers
+   =======  ===================================================================
+
+A result is written to the slot's registers at the end of cycle 5, so an
+operation that reads it can issue five cycles after the one that wrote it,
+or four cycles after it through a bypass from the rounding stage to the
+operand and initial term inputs. A slot's turns are two cycles apart. An
+operation that reads the result of the slot's previous turn passes over its
+turn, and one that reads the result of the turn before takes it from the
+bypass. The group compares the b operand and initial term indices of each
+operation with the results of the slot's last two turns. At NL = 8 the
+program never reads a result of the previous turn, and smaller layer counts
+lose a few turns per RE.
+
+2.4 Storage
+-----------
+
+Every lane keeps, per slot, eight 36-bit words for c, w, v and z of its RE
+(each overwrites the one before, in place), eight 32-bit words of mu and
+eight 32-bit words of x. The slot registers of the 32 lanes hold 51,200
+bits and are the largest part of the unit's area.
+
+The accumulators are 40 bits per component, one per slot. Because the slots
+reach the accumulator on alternate cycles, the two sums rotate through two
+registers instead of being indexed. A sum that subtracts its products (T mu
+and both substitutions) is held inverted, since ~(s - p) = ~s + p, so the
+accumulator only adds, and the rounding stage inverts it back. A skipped
+turn multiplies by a zero parameter word, which carries the slot's sum on.
+
+A new batch is written into a slot's c and mu words in the cycle that the
+slot's last operation reads them. A result of the batch before that lands
+in the same cycle is dropped, because the bypass has already passed it on.
+The x words of a batch are held until the output has sent them, and a
+batch's first bias operation waits until the slot's x words are free. The x
+words act as the reorder buffer, 16 entries of four REs.
+
+3 Tasks and parameter sets
+==========================
+
+3.1 Dispatch
+------------
+
+A Solve token is accepted when the task queue (two entries) has room and
+the token register toward ``thm_dmp`` is empty, and it is sent on ``m_tok``
+at once. The x of a task are sent only after its token. The task at the head
+of the queue fills a staging buffer of one batch, from ``s_seg`` on the
+first pass, or from ``s_hhy`` (two REs a beat) and ``s_mu`` on the feedback
+pass. A full staging buffer is given to the first group, in index order,
+whose current slot is idle or issues its last operation in that cycle, and
+the batch receives the next tag in a 6-bit sequence. At most 33 batches are
+in flight (two per slot and one staged), so the tags never alias.
+
+NRE is 12 NSYM, so every task has a whole number of batches and an even
+number of REs, and ``s_hhy`` never ends a task with a half-used beat. The
+unit counts the REs of a task from NRE.
+
+3.2 Parameter sets
+------------------
+
+The three sets are flops, 80 words of 36 bits each, written through
+``s_par``. Each group reads one word a cycle for the slot in turn, so the
+store has eight read ports. Each set counts the batches that have been
+dispatched and have not issued their last operation. A set is released with
+one ``m_pfree`` pulse when its task's last batch has been dispatched and
+that count is zero, in the order 0, 1, 2, 0 and so on, which holds back a
+short task's release behind a longer one before it.
+
+3.3 Output
+----------
+
+The output finds the slot whose finished x holds the next tag and sends its
+four REs on ``m_x``, one per cycle, with layers at or above NL set to zero.
+It then frees the slot's x words. A batch that finishes early waits in its
+slot, so tasks and REs leave in order.
+
+4 Throughput
+============
+
+At NL = 8 every lane issues an operation every cycle in steady state, which
+gives 72 / 32 = 2.25 cycles per RE on the first pass and 136 / 32 = 4.25 on
+the feedback pass. For a mix of n1 first-pass and n2 feedback REs the lane
+bound is (72 n1 + 136 n2) / 32 cycles per RE.
+
+The unit testbench sends 96 tasks of 8 layers back to back, without input
+gaps or output backpressure, with the parameter sets written one word a
+cycle ahead of each token, and measures over the middle half of the output.
+Its figures are listed in the table below.
+
+.. table:: Throughput at NL = 8
+
+   ========================================  =============  ===========  ==========
+   Tasks                                     Cycles per RE  Lane bound   Lanes busy
+   ========================================  =============  ===========  ==========
+   First pass, 72 REs                        2.250          2.250        100.0%
+   Feedback pass, 72 REs                     4.250          4.250        100.0%
+   Both passes alternating, 72 REs           3.269          3.250        99.4%
+   First pass, 36, 72 and 144 REs in turn    2.250          2.250        100.0%
+   Both passes alternating, 36 to 144 REs    3.389          3.250        95.9%
+   ========================================  =============  ===========  ==========
+
+Task boundaries cost no turns. In a mix of passes, batches finish out of
+order, and the 0.6% lost with 72-RE tasks is spent where a slot waits for
+the single staging buffer, or where its next batch reaches the bias step
+while its x words still wait behind an older feedback batch. The loss of
+the last row comes from the parameter sets: a feedback batch takes 272
+cycles, so a set is released that long after its task's last dispatch, and
+two 36-RE tasks behind it do not cover that time and the 80-cycle write of
+the next set. Smaller layer counts also lose the turns of section 2.3.
+
+5 Ports
+=======
+
+The ports besides ``clk`` and ``rst_n`` are listed in the table below.
+
+.. table:: Ports of thm_sub
+
+   ==================  =====  =====  ==========================================
+   Signal              Dir    Width  Description
+   ==================  =====  =====  ==========================================
+   ``s_tok_valid``     in     1      Solve token from ``thm_ldl``
+   ``s_tok_ready``     out    1
+   ``s_tok_data``      in     520    Solve token, PSET names the set
+   ``s_par_we``        in     1      parameter word write
+   ``s_par_set``       in     2
+   ``s_par_addr``      in     7      word 0 to 79
+   ``s_par_data``      in     36
+   ``m_pfree``         out    1      pulse, one set released
+   ``s_seg_valid``     in     1      H^H y of one RE, first pass
+   ``s_seg_ready``     out    1
+   ``s_seg_data``      in     256
+   ``s_hhy_valid``     in     1      H^H y of two REs, feedback pass
+   ``s_hhy_ready``     out    1
+   ``s_hhy_data``      in     512    RE 2i in bits 255 to 0
+   ``s_hhy_err``       in     1      not used, the data is zero already
+   ``s_hhy_last``      in     1      not used, the count comes from NRE
+   ``s_mu_valid``      in     1      mu of one RE, feedback pass
+   ``s_mu_ready``      out    1
+   ``s_mu_data``       in     256
+   ``m_tok_valid``     out    1      Solve token to ``thm_dmp``
+   ``m_tok_ready``     in     1
+   ``m_tok_data``      out    520
+   ``m_x_valid``       out    1      x of one RE, in RE order
+   ``m_x_ready``       in     1
+   ``m_x_data``        out    256
+   ``m_perf_mul``      out    7      real multipliers busy in the cycle
+   ``m_perf_lanes``    out    6      lanes busy in the cycle
+   ==================  =====  =====  ==========================================
+
+A complex operation counts three multipliers and a real one (scaling, bias)
+two.

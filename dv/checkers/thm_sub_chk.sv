@@ -1,0 +1,200 @@
+// ============================================================================
+// thm_sub_chk.sv : bound assertions of array B
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_sub_chk (
+    input logic                 clk,
+    input logic                 rst_n,
+    // streams
+    input logic                 s_tok_valid,
+    input logic                 s_tok_ready,
+    input logic [`THM_SK_W-1:0] s_tok_data,
+    input logic                 s_seg_valid,
+    input logic                 s_seg_ready,
+    input logic [ `THM_REW-1:0] s_seg_data,
+    input logic                 s_hhy_valid,
+    input logic                 s_hhy_ready,
+    input logic [  `THM_DW-1:0] s_hhy_data,
+    input logic                 s_hhy_last,
+    input logic                 s_mu_valid,
+    input logic                 s_mu_ready,
+    input logic [ `THM_REW-1:0] s_mu_data,
+    input logic                 m_tok_valid,
+    input logic                 m_tok_ready,
+    input logic [`THM_SK_W-1:0] m_tok_data,
+    input logic                 m_x_valid,
+    input logic                 m_x_ready,
+    input logic [ `THM_REW-1:0] m_x_data,
+    // parameter sets
+    input logic                 s_par_we,
+    input logic [          1:0] s_par_set,
+    input logic                 m_pfree,
+    input logic [          7:0] rd_valid,
+    input logic [         15:0] rd_set,
+    // internal queues
+    input logic [          1:0] tq_count,
+    input logic [          4:0] credit,
+    input logic                 x_beat,
+    input logic                 hhy_task_end
+);
+
+  // --------------------------------------------------------------------------
+  // Handshake stability
+  // --------------------------------------------------------------------------
+  property p_hold(valid, ready, data);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
+
+  a_tok_in_stable :
+  assert property (p_hold(s_tok_valid, s_tok_ready, s_tok_data));
+  a_seg_stable :
+  assert property (p_hold(s_seg_valid, s_seg_ready, s_seg_data));
+  a_hhy_stable :
+  assert property (p_hold(s_hhy_valid, s_hhy_ready, {s_hhy_last, s_hhy_data}));
+  a_mu_stable :
+  assert property (p_hold(s_mu_valid, s_mu_ready, s_mu_data));
+  a_tok_out_stable :
+  assert property (p_hold(m_tok_valid, m_tok_ready, m_tok_data));
+  a_x_stable :
+  assert property (p_hold(m_x_valid, m_x_ready, m_x_data));
+
+  // --------------------------------------------------------------------------
+  // Task queue and token credit
+  // --------------------------------------------------------------------------
+  a_task_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tok_valid && s_tok_ready |-> tq_count != 2'd2);
+  a_hhy_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_hhy_valid && s_hhy_ready |-> s_hhy_last == hhy_task_end);
+  a_x_after_token :
+  assert property (@(posedge clk) disable iff (!rst_n) x_beat |-> credit != 5'd0);
+
+  // --------------------------------------------------------------------------
+  // Parameter sets: held from the token to the release, released in order
+  // --------------------------------------------------------------------------
+  logic [2:0] held;
+  logic [1:0] free_ptr;
+  logic [1:0] tok_set;
+
+  assign tok_set = s_tok_data[`THM_SK_PSET];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held     <= 3'b000;
+      free_ptr <= 2'd0;
+    end else begin
+      if (s_tok_valid && s_tok_ready) begin
+        held[tok_set] <= 1'b1;
+      end
+      if (m_pfree) begin
+        held[free_ptr] <= 1'b0;
+        free_ptr <= (free_ptr == 2'd2) ? 2'd0 : free_ptr + 2'd1;
+      end
+    end
+  end
+
+  a_token_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tok_valid && s_tok_ready |-> tok_set != 2'd3 && !held[tok_set]);
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) m_pfree |-> held[free_ptr]);
+  a_write_free_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_par_we |-> s_par_set != 2'd3 && !(held[s_par_set] && !(m_pfree && free_ptr == s_par_set)));
+
+  genvar g;
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_read
+      a_read_held_set :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[g] |-> held[rd_set[2*g+:2]]);
+    end
+  endgenerate
+
+endmodule
+
+// ============================================================================
+// Reorder entries of one lane group
+// ============================================================================
+module thm_sub_group_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       turn,
+    input logic       x_start,
+    input logic [1:0] xs0,
+    input logic [1:0] xs1,
+    input logic       x_write,
+    input logic       x_write_slot,
+    input logic       x_free,
+    input logic       x_slot
+);
+
+  localparam logic [1:0] XS_FREE = 2'd0;
+  localparam logic [1:0] XS_FILL = 2'd1;
+  localparam logic [1:0] XS_FULL = 2'd2;
+
+  logic [1:0] xs_turn;
+  logic [1:0] xs_write;
+  logic [1:0] xs_out;
+
+  assign xs_turn  = turn ? xs1 : xs0;
+  assign xs_write = x_write_slot ? xs1 : xs0;
+  assign xs_out   = x_slot ? xs1 : xs0;
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) x_start |-> xs_turn == XS_FREE);
+  a_write_own_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) x_write |-> xs_write == XS_FILL);
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) x_free |-> xs_out == XS_FULL);
+
+endmodule
+
+bind thm_sub thm_sub_chk u_thm_sub_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_tok_valid (s_tok_valid),
+    .s_tok_ready (s_tok_ready),
+    .s_tok_data  (s_tok_data),
+    .s_seg_valid (s_seg_valid),
+    .s_seg_ready (s_seg_ready),
+    .s_seg_data  (s_seg_data),
+    .s_hhy_valid (s_hhy_valid),
+    .s_hhy_ready (s_hhy_ready),
+    .s_hhy_data  (s_hhy_data),
+    .s_hhy_last  (s_hhy_last),
+    .s_mu_valid  (s_mu_valid),
+    .s_mu_ready  (s_mu_ready),
+    .s_mu_data   (s_mu_data),
+    .m_tok_valid (m_tok_valid),
+    .m_tok_ready (m_tok_ready),
+    .m_tok_data  (m_tok_data),
+    .m_x_valid   (m_x_valid),
+    .m_x_ready   (m_x_ready),
+    .m_x_data    (m_x_data),
+    .s_par_we    (s_par_we),
+    .s_par_set   (s_par_set),
+    .m_pfree     (m_pfree),
+    .rd_valid    (rd_valid),
+    .rd_set      (rd_set),
+    .tq_count    (tq_count),
+    .credit      (credit),
+    .x_beat      (x_beat),
+    .hhy_task_end(re_count + {5'd0, hhy_count} + 8'd2 == task_nre)
+);
+
+bind thm_sub_group thm_sub_group_chk u_thm_sub_group_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .turn        (turn),
+    .x_start     (x_start),
+    .xs0         (xs_reg[0]),
+    .xs1         (xs_reg[1]),
+    .x_write     (g_lane[0].u_lane.s4_valid && g_lane[0].u_lane.s4_dest_x),
+    .x_write_slot(g_lane[0].u_lane.s4_slot),
+    .x_free      (x_free),
+    .x_slot      (x_slot)
+);

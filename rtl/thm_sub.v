@@ -1,0 +1,460 @@
+// ============================================================================
+// thm_sub.v : array B, substitution and bias correction
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_sub (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    // Solve token from the LDL unit
+    input  wire                 s_tok_valid,
+    output wire                 s_tok_ready,
+    input  wire [`THM_SK_W-1:0] s_tok_data,
+    // parameter sets
+    input  wire                 s_par_we,
+    input  wire [          1:0] s_par_set,
+    input  wire [          6:0] s_par_addr,
+    input  wire [         35:0] s_par_data,
+    output reg                  m_pfree,
+    // H^H y of first-pass tasks
+    input  wire                 s_seg_valid,
+    output wire                 s_seg_ready,
+    input  wire [ `THM_REW-1:0] s_seg_data,
+    // H^H y of feedback tasks
+    input  wire                 s_hhy_valid,
+    output wire                 s_hhy_ready,
+    input  wire [  `THM_DW-1:0] s_hhy_data,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire                 s_hhy_err,
+    input  wire                 s_hhy_last,
+    // verilator lint_on UNUSEDSIGNAL
+    // mu of feedback tasks
+    input  wire                 s_mu_valid,
+    output wire                 s_mu_ready,
+    input  wire [ `THM_REW-1:0] s_mu_data,
+    // Solve token and x to the demapper
+    output reg                  m_tok_valid,
+    input  wire                 m_tok_ready,
+    output reg  [`THM_SK_W-1:0] m_tok_data,
+    output reg                  m_x_valid,
+    input  wire                 m_x_ready,
+    output reg  [ `THM_REW-1:0] m_x_data,
+    // activity
+    output reg  [          6:0] m_perf_mul,
+    output reg  [          5:0] m_perf_lanes
+);
+
+  localparam GROUPS = 8;
+  localparam TQ_W = 15;
+
+  // --------------------------------------------------------------------------
+  // Token register and task queue
+  // --------------------------------------------------------------------------
+  wire tok_take = s_tok_valid && s_tok_ready;
+  wire tok_send = m_tok_valid && m_tok_ready;
+  wire tq_ready;
+  wire tq_valid;
+  wire tq_pop;
+  wire [TQ_W-1:0] tq_data;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [1:0] tq_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign s_tok_ready = tq_ready && !m_tok_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_tok_valid <= 1'b0;
+    end else if (tok_take) begin
+      m_tok_valid <= 1'b1;
+    end else if (tok_send) begin
+      m_tok_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tok_take) begin
+      m_tok_data <= s_tok_data;
+    end
+  end
+
+  thm_fifo #(
+      .WIDTH(TQ_W),
+      .DEPTH(2),
+      .PTRW (1),
+      .CNTW (2)
+  ) u_task_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(tok_take),
+      .s_ready(tq_ready),
+      .s_data({
+        s_tok_data[`THM_TK_PASS],
+        s_tok_data[`THM_TK_NL],
+        s_tok_data[`THM_TK_NRE],
+        s_tok_data[`THM_SK_PSET]
+      }),
+      .m_valid(tq_valid),
+      .m_ready(tq_pop),
+      .m_data(tq_data),
+      .count(tq_count)
+  );
+
+  wire         task_pass = tq_data[14];
+  wire [  3:0] task_nl = tq_data[13:10];
+  wire [  7:0] task_nre = tq_data[9:2];
+  wire [  1:0] task_set = tq_data[1:0];
+
+  // --------------------------------------------------------------------------
+  // Input staging, one batch of four REs
+  // --------------------------------------------------------------------------
+  reg          stage_full;
+  reg  [  2:0] hhy_count;
+  reg  [  2:0] mu_count;
+  reg  [  7:0] re_count;
+  reg  [255:0] stage_hhy                      [0:3];
+  reg  [255:0] stage_mu                       [0:3];
+  reg          stage_pass;
+  reg  [  3:0] stage_nl;
+  reg  [  1:0] stage_set;
+  reg          stage_tlast;
+
+  wire         fill = tq_valid && !stage_full;
+  assign s_seg_ready = fill && !task_pass && (hhy_count != 3'd4);
+  assign s_hhy_ready = fill && task_pass && (hhy_count != 3'd4);
+  assign s_mu_ready  = fill && task_pass && (mu_count != 3'd4);
+
+  wire       seg_take = s_seg_valid && s_seg_ready;
+  wire       hhy_take = s_hhy_valid && s_hhy_ready;
+  wire       mu_take = s_mu_valid && s_mu_ready;
+  wire [2:0] hhy_next = hhy_count + (seg_take ? 3'd1 : 3'd0) + (hhy_take ? 3'd2 : 3'd0);
+  wire [2:0] mu_next = mu_count + (mu_take ? 3'd1 : 3'd0);
+  wire       batch_in = fill && (hhy_next == 3'd4) && (!task_pass || mu_next == 3'd4);
+  wire       task_end = batch_in && (re_count + 8'd4 == task_nre);
+
+  assign tq_pop = task_end;
+
+  always @(posedge clk) begin
+    if (seg_take) begin
+      stage_hhy[hhy_count[1:0]] <= s_seg_data;
+    end
+    if (hhy_take) begin
+      stage_hhy[hhy_count[1:0]]      <= s_hhy_data[255:0];
+      stage_hhy[hhy_count[1:0]+2'd1] <= s_hhy_data[511:256];
+    end
+    if (mu_take) begin
+      stage_mu[mu_count[1:0]] <= s_mu_data;
+    end
+    if (batch_in) begin
+      stage_pass  <= task_pass;
+      stage_nl    <= task_nl;
+      stage_set   <= task_set;
+      stage_tlast <= task_end;
+    end
+  end
+
+  wire grant_any;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_full <= 1'b0;
+      hhy_count  <= 3'd0;
+      mu_count   <= 3'd0;
+      re_count   <= 8'd0;
+    end else begin
+      if (batch_in) begin
+        stage_full <= 1'b1;
+        hhy_count  <= 3'd0;
+        mu_count   <= 3'd0;
+        re_count   <= task_end ? 8'd0 : re_count + 8'd4;
+      end else begin
+        if (grant_any) begin
+          stage_full <= 1'b0;
+        end
+        hhy_count <= hhy_next;
+        mu_count  <= mu_next;
+      end
+    end
+  end
+
+  // Lanes read the staging registers in the cycle after the grant, when a
+  // new beat may already be written: the write lands one edge later.
+  wire [1023:0] load_hhy = {stage_hhy[3], stage_hhy[2], stage_hhy[1], stage_hhy[0]};
+  wire [1023:0] load_mu = stage_pass ? {stage_mu[3], stage_mu[2], stage_mu[1], stage_mu[0]} :
+                                       1024'd0;
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+  reg turn_reg;
+  reg [5:0] tag_reg;
+  wire [GROUPS-1:0] want;
+  reg [GROUPS-1:0] grant;
+  integer gi;
+
+  always @(*) begin
+    grant = {GROUPS{1'b0}};
+    if (stage_full) begin
+      for (gi = GROUPS - 1; gi >= 0; gi = gi - 1) begin
+        if (want[gi]) begin
+          grant = {GROUPS{1'b0}};
+          grant[gi] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign grant_any = |grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_reg <= 1'b0;
+      tag_reg  <= 6'd0;
+    end else begin
+      turn_reg <= !turn_reg;
+      if (grant_any) begin
+        tag_reg <= tag_reg + 6'd1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Groups and parameter sets
+  // --------------------------------------------------------------------------
+  wire [     GROUPS-1:0] fin_valid;
+  wire [   GROUPS*2-1:0] fin_set;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [     GROUPS-1:0] rd_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [   GROUPS*2-1:0] rd_set;
+  wire [   GROUPS*7-1:0] rd_addr;
+  wire [  GROUPS*36-1:0] rd_data;
+  wire [   GROUPS*2-1:0] x_full;
+  wire [  GROUPS*12-1:0] x_tag;
+  wire [   GROUPS*8-1:0] x_nl;
+  wire [   GROUPS*2-1:0] x_tlast;
+  wire [GROUPS*1024-1:0] x_data;
+  wire [     GROUPS-1:0] perf_valid;
+  wire [     GROUPS-1:0] perf_real;
+  reg                    out_slot;
+  reg  [     GROUPS-1:0] x_free;
+
+  thm_sub_par #(
+      .PORTS(GROUPS)
+  ) u_par (
+      .clk       (clk),
+      .s_par_we  (s_par_we),
+      .s_par_set (s_par_set),
+      .s_par_addr(s_par_addr),
+      .s_par_data(s_par_data),
+      .rd_set    (rd_set),
+      .rd_addr   (rd_addr),
+      .rd_data   (rd_data)
+  );
+
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      thm_sub_group u_group (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .turn      (turn_reg),
+          .want      (want[g]),
+          .grant     (grant[g]),
+          .bat_pass  (stage_pass),
+          .bat_nl    (stage_nl),
+          .bat_set   (stage_set),
+          .bat_tag   (tag_reg),
+          .bat_tlast (stage_tlast),
+          .load_hhy  (load_hhy),
+          .load_mu   (load_mu),
+          .fin_valid (fin_valid[g]),
+          .fin_set   (fin_set[2*g+:2]),
+          .rd_valid  (rd_valid[g]),
+          .rd_set    (rd_set[2*g+:2]),
+          .rd_addr   (rd_addr[7*g+:7]),
+          .rd_data   (rd_data[36*g+:36]),
+          .x_full    (x_full[2*g+:2]),
+          .x_tag     (x_tag[12*g+:12]),
+          .x_nl      (x_nl[8*g+:8]),
+          .x_tlast   (x_tlast[2*g+:2]),
+          .x_slot    (out_slot),
+          .x_free    (x_free[g]),
+          .x_data    (x_data[1024*g+:1024]),
+          .perf_valid(perf_valid[g]),
+          .perf_real (perf_real[g])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Set release, in set order
+  // --------------------------------------------------------------------------
+  reg [5:0] set_count[0:2];
+  reg [2:0] set_done;
+  reg [1:0] free_ptr;
+  reg [3:0] set_fin[0:2];
+  reg release_set;
+  integer si;
+
+  always @(*) begin
+    release_set = 1'b0;
+    for (si = 0; si < 3; si = si + 1) begin
+      set_fin[si] = 4'd0;
+      for (gi = 0; gi < GROUPS; gi = gi + 1) begin
+        if (fin_valid[gi] && fin_set[2*gi+:2] == si[1:0]) begin
+          set_fin[si] = set_fin[si] + 4'd1;
+        end
+      end
+      if (free_ptr == si[1:0] && set_done[si] && set_count[si] == 6'd0) begin
+        release_set = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (si = 0; si < 3; si = si + 1) begin
+        set_count[si] <= 6'd0;
+      end
+      set_done <= 3'd0;
+      free_ptr <= 2'd0;
+      m_pfree  <= 1'b0;
+    end else begin
+      for (si = 0; si < 3; si = si + 1) begin
+        set_count[si] <= set_count[si] - {2'd0, set_fin[si]} +
+                         ((grant_any && stage_set == si[1:0]) ? 6'd1 : 6'd0);
+        if (grant_any && stage_tlast && stage_set == si[1:0]) begin
+          set_done[si] <= 1'b1;
+        end else if (release_set && free_ptr == si[1:0]) begin
+          set_done[si] <= 1'b0;
+        end
+      end
+      if (release_set) begin
+        free_ptr <= (free_ptr == 2'd2) ? 2'd0 : free_ptr + 2'd1;
+      end
+      m_pfree <= release_set;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output in tag order
+  // --------------------------------------------------------------------------
+  reg           out_active;
+  reg     [2:0] out_group;
+  reg     [3:0] out_nl;
+  reg           out_tlast;
+  reg     [1:0] out_beat;
+  reg     [5:0] head_tag;
+  reg     [4:0] credit;
+  reg           found;
+  reg     [2:0] found_group;
+  reg           found_slot;
+  reg     [3:0] found_nl;
+  reg           found_tlast;
+  integer       sl;
+
+  always @(*) begin
+    found       = 1'b0;
+    found_group = 3'd0;
+    found_slot  = 1'b0;
+    found_nl    = 4'd0;
+    found_tlast = 1'b0;
+    for (gi = GROUPS - 1; gi >= 0; gi = gi - 1) begin
+      for (sl = 1; sl >= 0; sl = sl - 1) begin
+        if (x_full[2*gi+sl] && x_tag[12*gi+6*sl+:6] == head_tag) begin
+          found       = 1'b1;
+          found_group = gi[2:0];
+          found_slot  = sl[0];
+          found_nl    = x_nl[8*gi+4*sl+:4];
+          found_tlast = x_tlast[2*gi+sl];
+        end
+      end
+    end
+  end
+
+  wire x_room = !m_x_valid || m_x_ready;
+  wire x_beat = out_active && (credit != 5'd0) && x_room;
+  wire x_done = x_beat && (out_beat == 2'd3);
+  wire [1023:0] out_batch = x_data[1024*out_group+:1024];
+  wire [255:0] out_re = out_batch[256*out_beat+:256];
+  reg [255:0] out_mask;
+  integer li;
+
+  always @(*) begin
+    for (li = 0; li < 8; li = li + 1) begin
+      out_mask[32*li+:32] = (li < out_nl) ? 32'hffffffff : 32'd0;
+    end
+  end
+
+  always @(*) begin
+    x_free = {GROUPS{1'b0}};
+    x_free[out_group] = x_done;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_active <= 1'b0;
+      out_beat   <= 2'd0;
+      head_tag   <= 6'd0;
+      credit     <= 5'd0;
+      m_x_valid  <= 1'b0;
+    end else begin
+      if (!out_active && found) begin
+        out_active <= 1'b1;
+      end else if (x_done) begin
+        out_active <= 1'b0;
+        head_tag   <= head_tag + 6'd1;
+      end
+      if (x_beat) begin
+        out_beat <= out_beat + 2'd1;
+      end
+      credit <= credit + (tok_send ? 5'd1 : 5'd0) - ((x_done && out_tlast) ? 5'd1 : 5'd0);
+      if (x_beat) begin
+        m_x_valid <= 1'b1;
+      end else if (m_x_ready) begin
+        m_x_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!out_active && found) begin
+      out_group <= found_group;
+      out_slot  <= found_slot;
+      out_nl    <= found_nl;
+      out_tlast <= found_tlast;
+    end
+    if (x_beat) begin
+      m_x_data <= out_re & out_mask;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Activity
+  // --------------------------------------------------------------------------
+  reg [6:0] mul_sum;
+  reg [5:0] lane_sum;
+
+  always @(*) begin
+    mul_sum  = 7'd0;
+    lane_sum = 6'd0;
+    for (gi = 0; gi < GROUPS; gi = gi + 1) begin
+      if (perf_valid[gi]) begin
+        mul_sum  = mul_sum + (perf_real[gi] ? 7'd8 : 7'd12);
+        lane_sum = lane_sum + 6'd4;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_perf_mul   <= 7'd0;
+      m_perf_lanes <= 6'd0;
+    end else begin
+      m_perf_mul   <= mul_sum;
+      m_perf_lanes <= lane_sum;
+    end
+  end
+
+endmodule

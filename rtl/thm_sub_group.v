@@ -1,0 +1,471 @@
+// ============================================================================
+// thm_sub_group.v : array B lane group, two slot programs
+// ============================================================================
+module thm_sub_group (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          turn,
+    // dispatch
+    output wire          want,
+    input  wire          grant,
+    input  wire          bat_pass,
+    input  wire [   3:0] bat_nl,
+    input  wire [   1:0] bat_set,
+    input  wire [   5:0] bat_tag,
+    input  wire          bat_tlast,
+    input  wire [1023:0] load_hhy,
+    input  wire [1023:0] load_mu,
+    // batch end, for the set counts
+    output wire          fin_valid,
+    output wire [   1:0] fin_set,
+    // parameter read
+    output wire          rd_valid,
+    output wire [   1:0] rd_set,
+    output wire [   6:0] rd_addr,
+    input  wire [  35:0] rd_data,
+    // finished x
+    output wire [   1:0] x_full,
+    output wire [  11:0] x_tag,
+    output wire [   7:0] x_nl,
+    output wire [   1:0] x_tlast,
+    input  wire          x_slot,
+    input  wire          x_free,
+    output wire [1023:0] x_data,
+    // activity
+    output reg           perf_valid,
+    output reg           perf_real
+);
+
+  localparam KIND_TMU = 3'd0;
+  localparam KIND_FWD = 3'd1;
+  localparam KIND_SCL = 3'd2;
+  localparam KIND_BCK = 3'd3;
+  localparam KIND_BIA = 3'd4;
+
+  localparam XS_FREE = 2'd0;
+  localparam XS_FILL = 2'd1;
+  localparam XS_FULL = 2'd2;
+
+  localparam ADDR_DM = 7'd28;
+  localparam ADDR_GM = 7'd36;
+  localparam SH_MAX = 6'd36;
+
+  // --------------------------------------------------------------------------
+  // Slot state
+  // --------------------------------------------------------------------------
+  reg        active_reg                    [0:1];
+  reg  [3:0] nl_reg                        [0:1];
+  reg  [1:0] set_reg                       [0:1];
+  reg  [5:0] tag_reg                       [0:1];
+  reg        tlast_reg                     [0:1];
+  reg  [2:0] kind_reg                      [0:1];
+  reg  [2:0] row_reg                       [0:1];
+  reg  [2:0] term_reg                      [0:1];
+  reg        pend_reg                      [0:1];
+  reg  [2:0] pend_idx_reg                  [0:1];
+  reg        byp_reg                       [0:1];
+  reg  [2:0] byp_idx_reg                   [0:1];
+
+  reg  [1:0] xs_reg                        [0:1];
+  reg  [5:0] xs_tag_reg                    [0:1];
+  reg  [3:0] xs_nl_reg                     [0:1];
+  reg        xs_tlast_reg                  [0:1];
+
+  wire       cur_active = active_reg[turn];
+  wire [3:0] cur_nl = nl_reg[turn];
+  wire [2:0] cur_kind = kind_reg[turn];
+  wire [2:0] row = row_reg[turn];
+  wire [2:0] term = term_reg[turn];
+  wire [2:0] nlm1 = cur_nl[2:0] - 3'd1;
+
+  // --------------------------------------------------------------------------
+  // Operation of the slot in turn
+  // --------------------------------------------------------------------------
+  // first word of row n of the L triangle
+  function [6:0] lrow;
+    input [2:0] n;
+    case (n)
+      3'd2: lrow = 7'd1;
+      3'd3: lrow = 7'd3;
+      3'd4: lrow = 7'd6;
+      3'd5: lrow = 7'd10;
+      3'd6: lrow = 7'd15;
+      3'd7: lrow = 7'd21;
+      default: lrow = 7'd0;
+    endcase
+  endfunction
+
+  // first word of row n of the T triangle
+  function [6:0] trow;
+    input [2:0] n;
+    case (n)
+      3'd0: trow = 7'd44;
+      3'd1: trow = 7'd51;
+      3'd2: trow = 7'd57;
+      3'd3: trow = 7'd62;
+      3'd4: trow = 7'd66;
+      3'd5: trow = 7'd69;
+      3'd6: trow = 7'd71;
+      default: trow = 7'd72;
+    endcase
+  endfunction
+
+  reg [6:0] op_addr;
+  reg       op_conj;
+  reg       op_real;
+  reg       op_src_mu;
+  reg [2:0] op_src;
+  reg       op_reads_init;
+  reg [2:0] op_init;
+  reg       op_first;
+  reg       op_last;
+  reg       op_sub;
+  reg [5:0] op_shift;
+  reg       op_dest_x;
+  reg [2:0] op_dest;
+  reg       op_end;
+  reg [2:0] nx_kind;
+  reg [2:0] nx_row;
+  reg [2:0] nx_term;
+  reg [2:0] scl_idx;
+  reg [2:0] lo;
+  reg [2:0] hi;
+
+  always @(*) begin
+    op_addr       = 7'd0;
+    op_conj       = 1'b0;
+    op_real       = 1'b0;
+    op_src_mu     = 1'b0;
+    op_src        = term;
+    op_reads_init = 1'b0;
+    op_init       = row;
+    op_first      = 1'b1;
+    op_last       = 1'b1;
+    op_sub        = 1'b1;
+    op_shift      = 6'd12;
+    op_dest_x     = 1'b0;
+    op_dest       = row;
+    op_end        = 1'b0;
+    nx_kind       = cur_kind;
+    nx_row        = row;
+    nx_term       = term + 3'd1;
+    lo            = (row < term) ? row : term;
+    hi            = (row < term) ? term : row;
+    if (cur_nl == 4'd1) begin
+      scl_idx = 3'd0;
+    end else if (term == 3'd0) begin
+      scl_idx = nlm1 - 3'd1;
+    end else if (term == 3'd1) begin
+      scl_idx = nlm1;
+    end else begin
+      scl_idx = term - 3'd2;
+    end
+    case (cur_kind)
+      KIND_TMU: begin
+        op_addr       = trow(lo) + {4'd0, hi};
+        op_conj       = (row > term);
+        op_src_mu     = 1'b1;
+        op_reads_init = (term == 3'd0);
+        op_first      = (term == 3'd0);
+        op_last       = (term == nlm1);
+        op_shift      = 6'd15;
+        if (term == nlm1) begin
+          nx_term = 3'd0;
+          nx_row  = row + 3'd1;
+          if (row == nlm1) begin
+            if (cur_nl == 4'd1) begin
+              nx_kind = KIND_SCL;
+            end else begin
+              nx_kind = KIND_FWD;
+              nx_row  = 3'd1;
+            end
+          end
+        end
+      end
+      KIND_FWD: begin
+        op_addr       = lrow(row) + {4'd0, term};
+        op_reads_init = (term == 3'd0);
+        op_first      = (term == 3'd0);
+        op_last       = (term == row - 3'd1);
+        if (term == row - 3'd1) begin
+          nx_term = 3'd0;
+          nx_row  = row + 3'd1;
+          if (row == nlm1) begin
+            nx_kind = KIND_SCL;
+          end
+        end
+      end
+      KIND_SCL: begin
+        op_addr  = ADDR_DM + {4'd0, scl_idx};
+        op_real  = 1'b1;
+        op_src   = scl_idx;
+        op_sub   = 1'b0;
+        op_shift = 6'd18;
+        op_dest  = scl_idx;
+        if (term == nlm1) begin
+          if (cur_nl == 4'd1) begin
+            nx_kind = KIND_BIA;
+            nx_term = 3'd0;
+          end else begin
+            nx_kind = KIND_BCK;
+            nx_row  = nlm1 - 3'd1;
+            nx_term = nlm1;
+          end
+        end
+      end
+      KIND_BCK: begin
+        op_addr       = lrow(term) + {4'd0, row};
+        op_conj       = 1'b1;
+        op_reads_init = (term == nlm1);
+        op_first      = (term == nlm1);
+        op_last       = (term == row + 3'd1);
+        nx_term       = term - 3'd1;
+        if (term == row + 3'd1) begin
+          nx_term = nlm1;
+          nx_row  = row - 3'd1;
+          if (row == 3'd0) begin
+            nx_kind = KIND_BIA;
+            nx_term = 3'd0;
+          end
+        end
+      end
+      default: begin
+        op_addr   = ADDR_GM + {4'd0, nlm1 - term};
+        op_real   = 1'b1;
+        op_src    = nlm1 - term;
+        op_sub    = 1'b0;
+        op_dest_x = 1'b1;
+        op_dest   = nlm1 - term;
+        op_end    = (term == nlm1);
+      end
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Issue decision
+  // --------------------------------------------------------------------------
+  // Results land five cycles after the parameter read and a slot's turns are
+  // two cycles apart. A result of the slot's previous turn is not ready, and
+  // one of the turn before is taken from the lane's rounding stage.
+  wire src_is_val = !op_src_mu;
+  wire hazard = pend_reg[turn] && ((src_is_val && op_src == pend_idx_reg[turn]) ||
+                                   (op_reads_init && op_init == pend_idx_reg[turn]));
+  wire byp_src = byp_reg[turn] && src_is_val && (op_src == byp_idx_reg[turn]);
+  wire byp_init = byp_reg[turn] && op_reads_init && (op_init == byp_idx_reg[turn]);
+  wire x_block = (cur_kind == KIND_BIA) && (term == 3'd0) && (xs_reg[turn] != XS_FREE);
+  wire issue = cur_active && !hazard && !x_block;
+
+  assign want      = !cur_active || (issue && op_end);
+  assign fin_valid = issue && op_end;
+  assign fin_set   = set_reg[turn];
+  assign rd_valid  = issue;
+  assign rd_set    = set_reg[turn];
+  assign rd_addr   = op_addr;
+
+  // --------------------------------------------------------------------------
+  // Slot state update
+  // --------------------------------------------------------------------------
+  integer s;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < 2; s = s + 1) begin
+        active_reg[s] <= 1'b0;
+        pend_reg[s]   <= 1'b0;
+        byp_reg[s]    <= 1'b0;
+      end
+    end else begin
+      pend_reg[turn] <= issue && op_last && !op_dest_x;
+      byp_reg[turn]  <= pend_reg[turn];
+      if (grant) begin
+        active_reg[turn] <= 1'b1;
+      end else if (issue && op_end) begin
+        active_reg[turn] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    pend_idx_reg[turn] <= op_dest;
+    byp_idx_reg[turn]  <= pend_idx_reg[turn];
+    if (grant) begin
+      nl_reg[turn]    <= bat_nl;
+      set_reg[turn]   <= bat_set;
+      tag_reg[turn]   <= bat_tag;
+      tlast_reg[turn] <= bat_tlast;
+      row_reg[turn]   <= bat_pass ? 3'd0 : 3'd1;
+      term_reg[turn]  <= 3'd0;
+      if (bat_pass) begin
+        kind_reg[turn] <= KIND_TMU;
+      end else if (bat_nl == 4'd1) begin
+        kind_reg[turn] <= KIND_SCL;
+      end else begin
+        kind_reg[turn] <= KIND_FWD;
+      end
+    end else if (issue) begin
+      kind_reg[turn] <= nx_kind;
+      row_reg[turn]  <= nx_row;
+      term_reg[turn] <= nx_term;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // x words of each slot
+  // --------------------------------------------------------------------------
+  // The last result lands five cycles after the parameter read.
+  reg     [4:0] done_valid_reg;
+  reg           done_slot_reg  [0:4];
+  integer       d;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 5'd0;
+    end else begin
+      done_valid_reg <= {done_valid_reg[3:0], issue && op_end};
+    end
+  end
+
+  always @(posedge clk) begin
+    done_slot_reg[0] <= turn;
+    for (d = 1; d < 5; d = d + 1) begin
+      done_slot_reg[d] <= done_slot_reg[d-1];
+    end
+  end
+
+  wire x_start = issue && (cur_kind == KIND_BIA) && (term == 3'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < 2; s = s + 1) begin
+        xs_reg[s] <= XS_FREE;
+      end
+    end else begin
+      if (x_start) begin
+        xs_reg[turn] <= XS_FILL;
+      end
+      if (done_valid_reg[4]) begin
+        xs_reg[done_slot_reg[4]] <= XS_FULL;
+      end
+      if (x_free) begin
+        xs_reg[x_slot] <= XS_FREE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (x_start) begin
+      xs_tag_reg[turn]   <= tag_reg[turn];
+      xs_nl_reg[turn]    <= cur_nl;
+      xs_tlast_reg[turn] <= tlast_reg[turn];
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_xs
+      assign x_full[g]     = (xs_reg[g] == XS_FULL);
+      assign x_tag[6*g+:6] = xs_tag_reg[g];
+      assign x_nl[4*g+:4]  = xs_nl_reg[g];
+      assign x_tlast[g]    = xs_tlast_reg[g];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Issue registers, shared by the four lanes
+  // --------------------------------------------------------------------------
+  reg        iss_valid;
+  reg        iss_slot;
+  reg [17:0] iss_a_re;
+  reg [17:0] iss_a_im;
+  reg        iss_conj;
+  reg        iss_src_mu;
+  reg [ 2:0] iss_src;
+  reg [ 2:0] iss_init;
+  reg [ 2:0] iss_kind;
+  reg        iss_first;
+  reg        iss_last;
+  reg        iss_sub;
+  reg        iss_high;
+  reg [ 5:0] iss_shift;
+  reg        iss_dest_x;
+  reg [ 2:0] iss_dest;
+  reg        iss_byp_src;
+  reg        iss_byp_init;
+  reg        load_valid;
+  reg        load_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      iss_valid  <= 1'b0;
+      load_valid <= 1'b0;
+      perf_valid <= 1'b0;
+    end else begin
+      iss_valid  <= issue;
+      load_valid <= grant;
+      perf_valid <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    iss_slot   <= turn;
+    iss_a_re   <= issue ? rd_data[17:0] : 18'd0;
+    iss_a_im   <= (issue && !op_real) ? rd_data[35:18] : 18'd0;
+    iss_conj   <= op_conj;
+    iss_src_mu <= op_src_mu;
+    iss_src    <= op_src;
+    iss_init   <= op_init;
+    iss_kind   <= cur_kind;
+    iss_first  <= op_first;
+    iss_last   <= op_last;
+    iss_sub    <= op_sub;
+    iss_high   <= rd_data[17];
+    if (cur_kind == KIND_BIA) begin
+      iss_shift <= (rd_data[23:18] > SH_MAX) ? SH_MAX : rd_data[23:18];
+    end else begin
+      iss_shift <= op_shift;
+    end
+    iss_dest_x <= op_dest_x;
+    iss_dest <= op_dest;
+    iss_byp_src <= byp_src;
+    iss_byp_init <= byp_init;
+    load_slot <= turn;
+    perf_real <= op_real;
+  end
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_lane
+      thm_sub_lane u_lane (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .iss_valid   (iss_valid),
+          .iss_slot    (iss_slot),
+          .iss_a_re    (iss_a_re),
+          .iss_a_im    (iss_a_im),
+          .iss_conj    (iss_conj),
+          .iss_src_mu  (iss_src_mu),
+          .iss_src     (iss_src),
+          .iss_init    (iss_init),
+          .iss_kind    (iss_kind),
+          .iss_first   (iss_first),
+          .iss_last    (iss_last),
+          .iss_sub     (iss_sub),
+          .iss_high    (iss_high),
+          .iss_shift   (iss_shift),
+          .iss_dest_x  (iss_dest_x),
+          .iss_dest    (iss_dest),
+          .iss_byp_src (iss_byp_src),
+          .iss_byp_init(iss_byp_init),
+          .load_valid  (load_valid),
+          .load_slot   (load_slot),
+          .load_hhy    (load_hhy[256*g+:256]),
+          .load_mu     (load_mu[256*g+:256]),
+          .x_slot      (x_slot),
+          .x_data      (x_data[256*g+:256])
+      );
+    end
+  endgenerate
+
+endmodule

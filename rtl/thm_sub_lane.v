@@ -1,0 +1,352 @@
+// ============================================================================
+// thm_sub_lane.v : array B lane, operand registers and accumulators
+// ============================================================================
+module thm_sub_lane (
+    input  wire         clk,
+    input  wire         rst_n,
+    // operation issue
+    input  wire         iss_valid,
+    input  wire         iss_slot,
+    input  wire [ 17:0] iss_a_re,
+    input  wire [ 17:0] iss_a_im,
+    input  wire         iss_conj,
+    input  wire         iss_src_mu,
+    input  wire [  2:0] iss_src,
+    input  wire [  2:0] iss_init,
+    input  wire [  2:0] iss_kind,
+    input  wire         iss_first,
+    input  wire         iss_last,
+    input  wire         iss_sub,
+    input  wire         iss_high,
+    input  wire [  5:0] iss_shift,
+    input  wire         iss_dest_x,
+    input  wire [  2:0] iss_dest,
+    input  wire         iss_byp_src,
+    input  wire         iss_byp_init,
+    // batch load
+    input  wire         load_valid,
+    input  wire         load_slot,
+    input  wire [255:0] load_hhy,
+    input  wire [255:0] load_mu,
+    // x read
+    input  wire         x_slot,
+    output wire [255:0] x_data
+);
+
+  localparam KIND_TMU = 3'd0;
+  localparam KIND_FWD = 3'd1;
+  localparam KIND_SCL = 3'd2;
+  localparam KIND_BCK = 3'd3;
+
+  localparam DW = 18;
+  localparam PW = 38;
+  localparam ACCW = 40;
+  localparam [ACCW-1:0] ONE = 1;
+
+  // --------------------------------------------------------------------------
+  // Slot registers: c/w/v/z, mu and x of two REs
+  // --------------------------------------------------------------------------
+  reg [35:0] val_reg[0:15];
+  reg [31:0] mu_reg[0:15];
+  reg [31:0] x_reg[0:15];
+
+  // A result of the slot's turn before last is still in the rounding stage
+  // when it is read, so it is taken from there.
+  wire [15:0] res_re;
+  wire [15:0] res_im;
+  wire [17:0] byp_re;
+  wire [17:0] byp_im;
+  wire [35:0] src_val = iss_byp_src ? {byp_im, byp_re} : val_reg[{iss_slot, iss_src}];
+  wire [35:0] init_val = iss_byp_init ? {byp_im, byp_re} : val_reg[{iss_slot, iss_init}];
+  wire [31:0] src_mu = mu_reg[{iss_slot, iss_src}];
+
+  wire signed [DW-1:0] b_re = iss_src_mu ? {{2{src_mu[15]}}, src_mu[15:0]} : src_val[17:0];
+  wire signed [DW-1:0] b_im = iss_src_mu ? {{2{src_mu[31]}}, src_mu[31:16]} : src_val[35:18];
+
+  genvar g;
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_x
+      assign x_data[32*g+:32] = x_reg[{x_slot, g[2:0]}];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // MAC
+  // --------------------------------------------------------------------------
+  wire                 p_valid;
+  wire signed [PW-1:0] p_re;
+  wire signed [PW-1:0] p_im;
+
+  thm_cmac #(
+      .AW(DW),
+      .BW(DW)
+  ) u_cmac (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(iss_valid),
+      .s_conj (iss_conj),
+      .s_a_re (iss_a_re),
+      .s_a_im (iss_a_im),
+      .s_b_re (b_re),
+      .s_b_im (b_im),
+      .m_valid(p_valid),
+      .m_p_re (p_re),
+      .m_p_im (p_im)
+  );
+
+  // --------------------------------------------------------------------------
+  // Initial term, beside the MAC
+  // --------------------------------------------------------------------------
+  reg s1_slot;
+  reg [2:0] s1_kind;
+  reg s1_first;
+  reg s1_last;
+  reg s1_sub;
+  reg s1_high;
+  reg [5:0] s1_shift;
+  reg s1_dest_x;
+  reg [2:0] s1_dest;
+  reg [35:0] s1_b;
+  reg [35:0] s1_init;
+  reg [31:0] s1_mu;
+
+  always @(posedge clk) begin
+    s1_slot   <= iss_slot;
+    s1_kind   <= iss_kind;
+    s1_first  <= iss_first;
+    s1_last   <= iss_last;
+    s1_sub    <= iss_sub;
+    s1_high   <= iss_high;
+    s1_shift  <= iss_shift;
+    s1_dest_x <= iss_dest_x;
+    s1_dest   <= iss_dest;
+    s1_b      <= {b_im, b_re};
+    s1_init   <= init_val;
+    s1_mu     <= src_mu;
+  end
+
+  function [ACCW-1:0] init_term;
+    input [2:0] kind;
+    input high;
+    input [5:0] shift;
+    input [17:0] b;
+    input [17:0] init;
+    reg [ACCW-1:0] b_ext;
+    reg [ACCW-1:0] init_ext;
+    reg [ACCW-1:0] sign_term;
+    reg [ACCW-1:0] half;
+    begin
+      b_ext     = {{(ACCW - 18) {b[17]}}, b};
+      init_ext  = {{(ACCW - 18) {init[17]}}, init};
+      sign_term = high ? (b_ext << 18) : {ACCW{1'b0}};
+      half      = (shift == 6'd0) ? {ACCW{1'b0}} : (ONE << (shift - 6'd1));
+      case (kind)
+        KIND_TMU: init_term = ~((init_ext << 15) | (ONE << 14));
+        KIND_FWD, KIND_BCK: init_term = ~((init_ext << 12) | (ONE << 11));
+        KIND_SCL: init_term = sign_term | (ONE << 17);
+        default: init_term = sign_term + half;  // bias
+      endcase
+    end
+  endfunction
+
+  reg s2_slot;
+  reg s2_first;
+  reg s2_last;
+  reg s2_sub;
+  reg [31:0] s2_mu;
+  reg [5:0] s2_shift;
+  reg s2_dest_x;
+  reg [2:0] s2_dest;
+  reg [ACCW-1:0] s2_init_re;
+  reg [ACCW-1:0] s2_init_im;
+
+  always @(posedge clk) begin
+    s2_slot    <= s1_slot;
+    s2_first   <= s1_first;
+    s2_last    <= s1_last;
+    s2_sub     <= s1_sub;
+    s2_mu      <= s1_mu;
+    s2_shift   <= s1_shift;
+    s2_dest_x  <= s1_dest_x;
+    s2_dest    <= s1_dest;
+    s2_init_re <= init_term(s1_kind, s1_high, s1_shift, s1_b[17:0], s1_init[17:0]);
+    s2_init_im <= init_term(s1_kind, s1_high, s1_shift, s1_b[35:18], s1_init[35:18]);
+  end
+
+  reg s3_slot;
+  reg s3_last;
+  reg s3_sub;
+  reg [31:0] s3_mu;
+  reg [5:0] s3_shift;
+  reg s3_dest_x;
+  reg [2:0] s3_dest;
+
+  always @(posedge clk) begin
+    s3_slot   <= s2_slot;
+    s3_last   <= s2_last;
+    s3_sub    <= s2_sub;
+    s3_mu     <= s2_mu;
+    s3_shift  <= s2_shift;
+    s3_dest_x <= s2_dest_x;
+    s3_dest   <= s2_dest;
+  end
+
+  // --------------------------------------------------------------------------
+  // Accumulate
+  // --------------------------------------------------------------------------
+  // The two slots reach this stage on alternate cycles, so the accumulators
+  // rotate instead of being indexed. acc_new holds the sum of the cycle
+  // before, and base is chosen one cycle ahead, from the initial term or from
+  // the sum that the same slot left two cycles ago. A sum that subtracts its
+  // products is kept inverted (~(s - p) = ~s + p), so every cycle adds. A
+  // skipped turn multiplies by a zero coefficient and carries the slot's sum
+  // on; where the skipped operation starts a sum, its next issue loads the
+  // initial term again.
+  reg [ACCW-1:0] acc_new_re;
+  reg [ACCW-1:0] acc_new_im;
+  reg [ACCW-1:0] base_re;
+  reg [ACCW-1:0] base_im;
+
+  // The add is split into two halves with the upper one formed for both
+  // carries, so that no synthesis effort builds it as one ripple chain.
+  localparam LOW = ACCW / 2;
+
+  function [ACCW-1:0] split_add;
+    input [ACCW-1:0] a;
+    input [ACCW-1:0] b;
+    reg [LOW:0] low;
+    reg [ACCW-LOW-1:0] high0;
+    reg [ACCW-LOW-1:0] high1;
+    begin
+      low = {1'b0, a[LOW-1:0]} + {1'b0, b[LOW-1:0]};
+      high0 = a[ACCW-1:LOW] + b[ACCW-1:LOW];
+      high1 = a[ACCW-1:LOW] + b[ACCW-1:LOW] + 1'b1;
+      split_add = {low[LOW] ? high1 : high0, low[LOW-1:0]};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    base_re    <= s2_first ? s2_init_re : acc_new_re;
+    base_im    <= s2_first ? s2_init_im : acc_new_im;
+    acc_new_re <= split_add(base_re, {{(ACCW - PW) {p_re[PW-1]}}, p_re});
+    acc_new_im <= split_add(base_im, {{(ACCW - PW) {p_im[PW-1]}}, p_im});
+  end
+
+  reg s4_valid;
+  reg s4_slot;
+  reg s4_inv;
+  reg [1:0] s4_fixed;
+  reg [31:0] s4_mu;
+  reg [5:0] s4_shift;
+  reg s4_dest_x;
+  reg [2:0] s4_dest;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= p_valid && s3_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_slot   <= s3_slot;
+    s4_mu     <= s3_mu;
+    s4_shift  <= s3_shift;
+    s4_inv    <= s3_sub;
+    s4_fixed  <= {s3_shift == 6'd15, s3_shift == 6'd12};
+    s4_dest_x <= s3_dest_x;
+    s4_dest   <= s3_dest;
+  end
+
+  // --------------------------------------------------------------------------
+  // Shift and saturate
+  // --------------------------------------------------------------------------
+  // Bias results add mu after the shift: sat_16(mu + r) equals
+  // sat_16(mu + sat_18(r)) for a 16-bit mu.
+  function [15:0] round_sat;
+    input [ACCW-1:0] acc;
+    input [5:0] shift;
+    input [15:0] mu;
+    reg [ACCW-1:0] shifted;
+    reg [17:0] r;
+    reg [18:0] x;
+    begin
+      shifted = $signed(acc) >>> shift;
+      if ((&shifted[ACCW-1:17]) || !(|shifted[ACCW-1:17])) begin
+        r = shifted[17:0];
+      end else begin
+        r = shifted[ACCW-1] ? 18'h20000 : 18'h1ffff;
+      end
+      x = {r[17], r} + {{3{mu[15]}}, mu};
+      if (x[18:15] == 4'b0000 || x[18:15] == 4'b1111) begin
+        round_sat = x[15:0];
+      end else begin
+        round_sat = x[18] ? 16'h8000 : 16'h7fff;
+      end
+    end
+  endfunction
+
+  // Results for the slot registers and the bypass take the fixed shifts (12,
+  // 15, else 18). The saturation tests run side by side on the stored sum,
+  // which inversion does not change, to keep the path into the MAC pre-add
+  // short.
+  function [17:0] bypass_sat;
+    input [ACCW-1:0] acc;
+    input [1:0] fixed;
+    input inv;
+    reg [17:0] limit;
+    reg [17:0] bits;
+    reg fits;
+    begin
+      limit = (acc[ACCW-1] ^ inv) ? 18'h20000 : 18'h1ffff;
+      case (1'b1)
+        fixed[0]: begin
+          fits = (&acc[ACCW-1:29]) || !(|acc[ACCW-1:29]);
+          bits = acc[29:12];
+        end
+        fixed[1]: begin
+          fits = (&acc[ACCW-1:32]) || !(|acc[ACCW-1:32]);
+          bits = acc[32:15];
+        end
+        default: begin
+          fits = (&acc[ACCW-1:35]) || !(|acc[ACCW-1:35]);
+          bits = acc[35:18];
+        end
+      endcase
+      bypass_sat = fits ? (bits ^ {18{inv}}) : limit;
+    end
+  endfunction
+
+  // Bias results, which are never inverted, take the variable shift.
+  assign res_re = round_sat(acc_new_re, s4_shift, s4_mu[15:0]);
+  assign res_im = round_sat(acc_new_im, s4_shift, s4_mu[31:16]);
+  assign byp_re = bypass_sat(acc_new_re, s4_fixed, s4_inv);
+  assign byp_im = bypass_sat(acc_new_im, s4_fixed, s4_inv);
+
+  // --------------------------------------------------------------------------
+  // Register writes
+  // --------------------------------------------------------------------------
+  integer i;
+
+  // A load and the last result of the batch before can meet in one slot, and
+  // the load wins: that result was already passed on by the bypass.
+  always @(posedge clk) begin
+    if (s4_valid && !s4_dest_x) begin
+      val_reg[{s4_slot, s4_dest}] <= {byp_im, byp_re};
+    end
+    if (load_valid) begin
+      for (i = 0; i < 8; i = i + 1) begin
+        val_reg[{load_slot, i[2:0]}] <= {load_hhy[32*i+16+:16], 2'b00, load_hhy[32*i+:16], 2'b00};
+        mu_reg[{load_slot, i[2:0]}]  <= load_mu[32*i+:32];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_valid && s4_dest_x) begin
+      x_reg[{s4_slot, s4_dest}] <= {res_im, res_re};
+    end
+  end
+
+endmodule
