@@ -26,12 +26,24 @@ VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
 VEC_COUNT  ?= 40
 
 # Top-level cases
-TOP_CASES  := single_qpsk full_256qam_small mixed_noncontig occasions_1 occasions_2 \
-              occasions_4 desc_errors
+TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasions_1 \
+              occasions_2 occasions_4 desc_errors feedback_small feedback_window \
+              feedback_saturated read_err reset_rerun abort_feedback
+
+# Top-level variants: name, case and plusargs
+TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
+                stalls_desc stalls_abort
+VAR_reset_in_traffic      := occasions_2 +RESET_AT=1500
+VAR_completion_ring_full  := mixed_noncontig +CPL_RING=2
+VAR_completion_write_fail := occasions_4 +CPL_FAIL
+VAR_write_fault           := mixed_noncontig +WR_FAULT
+VAR_stalls_desc           := desc_errors +STALL=30
+VAR_stalls_abort          := abort_feedback +STALL=20
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
               sign-dmp sign-dmp.saturated_priors macros-ram
-TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk
+TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
+              vl-top-single_qpsk rnd-top-single_qpsk slot
 
 .PHONY: all ci lint elab test unit top vectors mutants synth accuracy clean
 
@@ -57,7 +69,7 @@ elab:
 # Tests
 # ----------------------------------------------------------------------------
 UNIT_VECS := $(foreach s,$(VEC_SETS),$(BUILD)/vec/$(s)/.done)
-TOP_VECS  := $(foreach c,$(TOP_CASES),$(BUILD)/top/$(c)/.done)
+TOP_VECS  := $(foreach c,$(TOP_CASES) reference_slot,$(BUILD)/top/$(c)/.done)
 
 # Vectors are made once, before the tests that read them run side by side
 vectors:
@@ -118,6 +130,18 @@ $(BUILD)/top/%/.done:
 
 run-sim-top-%:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
+
+# Top-level variant: a case with plusargs of its own
+run-var-%:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=$(firstword $(VAR_$*)) \
+	  +VEC=$(BUILD)/top/$(firstword $(VAR_$*)) $(wordlist 2,9,$(VAR_$*)))
+
+# Reference slot against its targets: 196,608 cycles and 75.0% of the
+# multipliers busy, at 600 cycles of memory latency with random stalls
+run-slot:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=reference_slot \
+	  +VEC=$(BUILD)/top/reference_slot +LATENCY=600 +STALL=5 +TIMEOUT=2000000 \
+	  +SLOT_CYCLES=196608 +SLOT_UTIL=750)
 
 run-rnd-top-%:
 	$(call sim_run_random,dv/tb_top/files.f,tb_top,$(SEED),thm_top,+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)

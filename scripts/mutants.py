@@ -139,7 +139,11 @@ def run_row(row, timeout):
         lines = open(target).read().splitlines(True)
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            return row, "line gone"
+            # Edits above the line move it; a text found once is the same line
+            matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                return row, "line gone"
+            index = matches[0]
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         open(target, "w").writelines(lines)
@@ -165,7 +169,7 @@ def run_row(row, timeout):
 def run(args):
     rows = read_table(args.table)
     joined = joined_units(args.joined)
-    active = [r for r in rows if r["unit"] in joined]
+    active = [r for r in rows if r["unit"] in joined and (not args.only or r["id"] in args.only)]
     if not active:
         print("no mutant rows of joined units to run")
         sys.exit(1)
@@ -193,6 +197,7 @@ def main():
     p_run.add_argument("--waived", default="dv/mutants_waived.txt")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("--only", nargs="*", help="row ids to run")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 

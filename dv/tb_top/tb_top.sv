@@ -170,6 +170,8 @@ module tb_top;
   int           latency;
   int           stall_pct;
   int           reset_at;
+  int           slot_cycles = 0;
+  int           slot_util = 0;
   int           cpl_ring;
   bit           cpl_fail_test;
   bit           wr_fault_test;
@@ -580,6 +582,18 @@ module tb_top;
     if (final_check)
       expect_true(tasks == 32'(total_tasks_done()) || reset_at > 0 || cpl_fail_test || wr_fault_test,
                   $sformatf("TASKS reads %0d, completions report %0d", tasks, total_tasks_done()));
+
+    // Slot targets, over the cycles from the first doorbell to the last completion
+    if (final_check && slot_cycles > 0) begin
+      longint run;
+      run = last_completion - first_doorbell;
+      $display("slot: %0d cycles (target %0d), multiplier utilization %0d.%01d%% (target %0d.%01d%%)",
+               run, slot_cycles, 1000 * mbusy / (mults * run) / 10, 1000 * mbusy / (mults * run) % 10,
+               slot_util / 10, slot_util % 10);
+      expect_true(run <= slot_cycles, $sformatf("slot took %0d cycles, target %0d", run, slot_cycles));
+      expect_true(1000 * mbusy >= longint'(slot_util) * mults * run,
+                  $sformatf("multiplier utilization over the slot below %0d.%01d%%", slot_util / 10, slot_util % 10));
+    end
   endtask
 
   // ==========================================================================
@@ -601,6 +615,8 @@ module tb_top;
     reset_at  = 0;
     cpl_ring  = 0;
     void'($value$plusargs("LATENCY=%d", latency));
+    void'($value$plusargs("SLOT_CYCLES=%d", slot_cycles));
+    void'($value$plusargs("SLOT_UTIL=%d", slot_util));
     void'($value$plusargs("STALL=%d", stall_pct));
     void'($value$plusargs("RESET_AT=%d", reset_at));
     void'($value$plusargs("CPL_RING=%d", cpl_ring));
