@@ -17,7 +17,7 @@ VL_WAIV := rtl/lint.vlt
 # ----------------------------------------------------------------------------
 # Unit vector sets are unit.case; a bare unit name is the random set
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.faded mfg.read_err \
-              ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded \
+              ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
               sub sub.single_layer sub.floor_variance \
               dmp dmp.single_layer dmp.saturated_priors \
               map map.saturated_priors map.floor_variance map.read_err
@@ -41,7 +41,7 @@ VAR_stalls_desc           := desc_errors +STALL=30
 VAR_stalls_abort          := abort_feedback +STALL=20
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
-              sign-dmp sign-dmp.saturated_priors macros-ram
+              sign-dmp sign-dmp.saturated_priors macros-ram interval-ldl
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               vl-top-single_qpsk rnd-top-single_qpsk slot
 
@@ -101,6 +101,11 @@ VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/v
 # Unit test under the simulator
 run-sim-%:
 	$(call sim_run,dv/tb_$(call set_unit,$*)/files.f,tb_$(call set_unit,$*),$(SEED),+SEED=$(SEED) $(call VEC_ARG,$*))
+
+# LDL initiation interval at NL = 8, at most 160 cycles
+run-interval-ldl:
+	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
+	  +PERFTAIL=24 +II_MAX=160)
 
 # RAM wrappers on the macro models
 run-macros-ram:

@@ -211,7 +211,7 @@ def gen_mfg(args, rng):
 # -----------------------------------------------------------------------------
 
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
-              "saturated_priors", "faded")
+              "saturated_priors", "faded", "full_layers")
 
 
 def case_task(case, source, index):
@@ -224,6 +224,8 @@ def case_task(case, source, index):
         return source.next(nl=8, qm=code * 0x5555, feedback=False)
     if case in ("saturated_priors", "floor_variance"):
         return source.next(feedback=True)
+    if case == "full_layers":
+        return source.next(nl=8)
     return source.next()
 
 

@@ -75,6 +75,7 @@ module tb_ldl;
   string                 vec_dir;
   int                    seed;
   int                    perf_tail;
+  int                    ii_limit;
   int                    perf_first;
   int                    reset_task;
 
@@ -387,6 +388,10 @@ module tb_ldl;
       end
       $display("initiation interval at NL = %0d: mean %0d, max %0d cycles over %0d tasks", task_nl(
                ntask - 1), ii_sum / ii_count, ii_max, ii_count);
+      if ($value$plusargs("II_MAX=%d", ii_limit) && (ii_sum / ii_count > ii_limit)) begin
+        failed++;
+        $error("mean initiation interval %0d cycles, above %0d", ii_sum / ii_count, ii_limit);
+      end
       if (mul_cycles > 0) begin
         $display("multipliers busy: %0d.%02d of 10 on average", mul_sum / mul_cycles,
                  (mul_sum * 100 / mul_cycles) % 100);
