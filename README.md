@@ -69,8 +69,27 @@ py3gpp, and the tools of `tools/README.rst`.
 
 ## Measured results
 
-Results are filled in from the runs named beside them.
+Every figure below was measured by the make target beside it. Figures of
+the reference slot come from the simulator at 600 cycles of memory latency
+with 5% random stalls on every channel.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Reference slot, last completion | 196,608 cycles | 226,009 cycles (missed) | `make run-slot` |
+| Combined multiplier utilization over the slot | 75% | 70.9% of 226 multipliers (missed) | `make run-slot` |
+| Lane utilization of arrays A and B over the slot | | 76.1% and 76.2% | `make run-slot` |
+| First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,338 cycles | `make run-sim-top-full_256qam` |
+| SINR of x against double precision, first pass | 0.1 dB | 0.0050 dB (worst layer) | `make accuracy` |
+| SINR of x against double precision, feedback pass | 0.1 dB | 0.0031 dB | `make accuracy` |
+| Reported SINR against double precision | 0.1 dB | below 0.0001 dB | `make accuracy` |
+| LLR sign changes where the float LLR exceeds 2 | 0.1% | 0 of 46 million, both passes | `make accuracy` |
+| Array A, 72-RE first-pass task at 8 layers | 306 cycles | 306 cycles | `make run-sim-mfg` |
+| Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
+| LDL initiation interval at 8 layers | 160 cycles | mean 154, largest 188 | `make run-interval-ldl` |
+| Read IDs in use, DMA stream mix | 32 | 23.7 on average | `make run-sim-dma` |
+
+SYNTH_RESULTS
 
 ## Known issues
 
-The list is kept below.
+KNOWN_ISSUES
