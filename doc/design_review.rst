@@ -71,3 +71,30 @@ target is missed is carried in the README's known-issues list.
                      exponent from T alone saturated N0 and          and the largest diagonal entry of T
                      reported -3 dB for a -18 dB layer
    ======  ========  ==============================================  ==============================================  ==========================================
+
+2 Changes after design
+======================
+
+The changes below were found by measuring the reference slot on the RTL,
+not by an independent review of the plan. They are listed with the case
+that showed them and the test that covers them.
+
+.. table:: Changes after design
+
+   ======  ==============================================  ==============================================  ==========================
+   Entry   Failing case                                    Change                                          Covering test or run
+   ======  ==============================================  ==============================================  ==========================
+   C-1     Reference slot: a first-pass task has 12 Y      The Y stream's command queue holds 12 commands  ``slot``
+           commands and a queue of 4 blocked the
+           sequencer, so feedback priors were read late
+           and array A waited on the mapper 20% of the
+           slot
+   C-2     Array A frees a task entry only after the       The packer queues two counts and takes them     ``slot``, ``sim-pack``
+           packer takes its saturation count, which it     as array A sends them
+           took at the end of the pipeline
+   C-3     Three parameter sets: a feedback task holds     Four parameter sets, and a two-entry token      ``slot``, ``sim-top-*``
+           its set 272 cycles after its last dispatch and  queue from array B to the demapper
+           the LDL unit 180 cycles before its token, so
+           array B idled behind two first-pass tasks
+           (review entry R-6 chose three)
+   ======  ==============================================  ==============================================  ==========================

@@ -57,7 +57,7 @@ the normalized T and N0, and sends them to the LDL unit. Filter
 to the segment buffer and to the matched-filter store. A feedback task has no
 Filter. Array A runs Gram and Filter of consecutive tasks back to back.
 
-Factor (``thm_ldl``) forms and factors A, writes one of three parameter sets
+Factor (``thm_ldl``) forms and factors A, writes one of four parameter sets
 in array B and passes the Solve token, which carries the per-layer SINR
 terms, the flag and the set index.
 
@@ -140,7 +140,7 @@ The Solve token adds the fields of the table below.
    ========  ======  ================================================================
    Field     Bits    Meaning
    ========  ======  ================================================================
-   PSET      2       parameter set in array B, 0 to 2
+   PSET      2       parameter set in array B, 0 to 3
    FLAG      1       segment flagged by the LDL unit
    SINRM     8x16    SINR mantissa per layer, u1.15
    SINRE     8x8     SINR exponent per layer, signed
@@ -291,10 +291,14 @@ The payloads of the streams between arithmetic units are given below.
 
 ``m_par`` (``thm_ldl`` to ``thm_sub``)
    Write port ``we``, ``set[1:0]``, ``addr[6:0]``, ``data[35:0]``. The words
-   of a set are listed in the arithmetic chapter. Sets are used in the order
-   0, 1, 2, 0 and so on. ``thm_sub`` pulses ``m_pfree`` once for each set it
+   of a set are listed in the arithmetic chapter. The top level builds four
+   sets (the parameter ``SETS`` of both units), used in the order 0, 1, 2,
+   3, 0 and so on. ``thm_sub`` pulses ``m_pfree`` once for each set it
    releases, in the same order, and ``thm_ldl`` writes a set only while it
-   holds a free one. All three are free after reset.
+   holds a free one. All sets are free after reset. Array B holds a
+   feedback task's set for about 272 cycles after its last dispatch and the
+   LDL unit holds a set for about 180 cycles before its token leaves, so
+   three sets idle array B behind two first-pass tasks in the reference mix.
 
 ``m_tok`` and ``m_x`` (``thm_sub`` to ``thm_dmp``)
    The Solve token of a task, then its NRE vectors of x in RE order, one RE

@@ -129,7 +129,8 @@ depths are in 64-byte beats.
    ``PRI1_DEPTH``      196      receive ring of PRI1
    ``PRI2_DEPTH``      196      receive ring of PRI2
    ``HHY_DEPTH``       106      receive ring of HHY
-   ``CMD_DEPTH``       4        command queue of each stream
+   ``CMD_DEPTH``       4        command queue of each stream but Y
+   ``Y_CMD_DEPTH``     12       command queue of Y
    ``RFIFO_DEPTH``     3        beat FIFO of each reader
    ``MF_GATHER``       32       gather buffer of MF
    ``LLR_GATHER``      32       gather buffer of LLR
@@ -153,6 +154,13 @@ floor((A mod 64 + L + 63) / 64) beats from A rounded down to 64 bytes. The
 beats are cut into INCR bursts of at most 16 beats, and a burst ends early
 at a 4 KB boundary or at the command's final beat. The next burst of the
 stream is formed while the current one waits for issue.
+
+The sequencer pushes the commands of a task in order and stalls on a full
+queue. Y has one command per data symbol, 12 for a first-pass task, and
+its ring holds about one task, so Y's queue is the one that fills. Its 12
+entries hold the commands of a whole task, so that the PRI1 command of the
+feedback task behind it is issued early enough to cover the memory latency
+before the prescan needs the priors.
 
 3.2 Receive rings
 -----------------

@@ -239,9 +239,10 @@ absolute error is about p_k 2^-22 2^eD, so it grows as beta falls.
 3 Ports
 =======
 
-The ports of ``thm_ldl`` besides ``clk`` and ``rst_n`` are listed in the
-table below. The streams follow the handshake rule of the microarchitecture
-chapter.
+The unit has one parameter, ``SETS``, the number of parameter sets in array
+B (3 or 4, default 3). The ports of ``thm_ldl`` besides ``clk`` and
+``rst_n`` are listed in the table below. The streams follow the handshake
+rule of the microarchitecture chapter.
 
 .. table:: Ports
 
@@ -350,14 +351,22 @@ cycle.
 4.5 Parameter sets and token
 ----------------------------
 
-The unit counts free sets, three after reset, and takes the next set round
-robin when a task starts and a set is free. The factor context writes the T
-words as the Gram entries arrive and the L words as they are formed. The
-tail context writes dm and the bias words, and for a flagged segment then
-rewrites all 80 words as zero. The tail has the write port when both have a
-word. The Solve token is offered once the tail has written its last word and
-every SINR is formed, so the whole set is in array B when the token leaves.
-The factor context of the next task may hold a second set meanwhile.
+The unit counts free sets, SETS after reset, and takes the next set round
+robin (0 to SETS - 1) when a task starts and a set is free. The factor
+context writes the T words as the Gram entries arrive and the L words as
+they are formed. The tail context writes dm and the bias words, and for a
+flagged segment then rewrites all 80 words as zero. The tail has the write
+port when both have a word. The Solve token is offered once the tail has
+written its last word and every SINR is formed, so the whole set is in array
+B when the token leaves. The factor context of the next task may hold a
+second set meanwhile.
+
+SETS is a parameter of 3 or 4 and must equal that of array B. The top uses
+four. From taking a set to sending the token the unit needs about 180 cycles
+at NL = 8, and array B holds the set of a feedback task for 272 cycles after
+its last dispatch. With three sets, the two first-pass tasks (2 x 162
+cycles) that follow a feedback task in the reference mix do not cover that
+time, and array B waits for the third token.
 
 5 Timing
 ========
@@ -427,7 +436,7 @@ in the table below.
    ``var_stable``      a stalled variance beat does not change
    ``tok_stable``      a stalled Solve token does not change
    ``set_free``        no parameter word is written to a set that array B holds
-   ``set_index``       the set index is 0 to 2
+   ``set_index``       the set index is below SETS
    ``token_order``     tokens name the sets round robin
    ``pfree_bound``     array B never releases more sets than it holds
    ``pivot_flagged``   a task with a pivot below 2^-11 leaves with FLAG set

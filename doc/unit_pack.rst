@@ -86,6 +86,12 @@ below.
    ``P_RET``    pass the task to the report stage
    ===========  ==============================================================
 
+The H^H y saturation counts pass through a queue of two entries, which
+takes a count as soon as array A offers it. Array A frees a task entry
+only after the task's count has left, so a count held until ``P_STAT``
+would tie up the entries of array A's task ring with tasks that have long
+left it.
+
 3.2 Byte placement
 ------------------
 

@@ -32,7 +32,7 @@ The module files are listed in the table below.
    Module             Contents
    =================  =========================================================
    ``thm_sub``        task queue, input staging, dispatch, set release, output
-   ``thm_sub_par``    three parameter sets and the eight group read ports
+   ``thm_sub_par``    SETS parameter sets and the eight group read ports
    ``thm_sub_group``  two slot programs, hazard check, four lanes
    ``thm_sub_lane``   operand storage, MAC lane, accumulators, rounding
    =================  =========================================================
@@ -149,15 +149,19 @@ words act as the reorder buffer, 16 entries of four REs.
 3.1 Dispatch
 ------------
 
-A Solve token is accepted when the task queue (two entries) has room and
-the token register toward ``thm_dmp`` is empty, and it is sent on ``m_tok``
-at once. The x of a task are sent only after its token. The task at the head
-of the queue fills a staging buffer of one batch, from ``s_seg`` on the
-first pass, or from ``s_hhy`` (two REs a beat) and ``s_mu`` on the feedback
-pass. A full staging buffer is given to the first group, in index order,
-whose current slot is idle or issues its last operation in that cycle, and
-the batch receives the next tag in a 6-bit sequence. At most 33 batches are
-in flight (two per slot and one staged), so the tags never alias.
+A Solve token is accepted when the task queue and the token queue toward
+``thm_dmp`` (two entries each) both have room, and it is offered on
+``m_tok`` from the next cycle. The x of a task are sent only after its
+token. ``thm_dmp`` takes a token only after the last x of the task before,
+so the second token entry is needed to take the next task while the groups
+still finish the task before. Otherwise the groups run dry at the end of
+every feedback task. The task at the head of the queue fills a staging
+buffer of one batch, from ``s_seg`` on the first pass, or from ``s_hhy``
+(two REs a beat) and ``s_mu`` on the feedback pass. A full staging buffer is
+given to the first group, in index order, whose current slot is idle or
+issues its last operation in that cycle, and the batch receives the next tag
+in a 6-bit sequence. At most 33 batches are in flight (two per slot and one
+staged), so the tags never alias.
 
 NRE is 12 NSYM, so every task has a whole number of batches and an even
 number of REs, and ``s_hhy`` never ends a task with a half-used beat. The
@@ -166,13 +170,15 @@ unit counts the REs of a task from NRE.
 3.2 Parameter sets
 ------------------
 
-The three sets are flops, 80 words of 36 bits each, written through
-``s_par``. Each group reads one word a cycle for the slot in turn, so the
-store has eight read ports. Each set counts the batches that have been
-dispatched and have not issued their last operation. A set is released with
-one ``m_pfree`` pulse when its task's last batch has been dispatched and
-that count is zero, in the order 0, 1, 2, 0 and so on, which holds back a
-short task's release behind a longer one before it.
+The unit holds ``SETS`` sets, a parameter of 3 or 4 (the top uses 4). The
+sets are flops, 80 words of 36 bits each, written through ``s_par``. Each
+group reads one word a cycle for the slot in turn, so the store has eight
+read ports. Each set counts the batches that have been dispatched and have
+not issued their last operation. A set is released with one ``m_pfree``
+pulse when its task's last batch has been dispatched and that count is zero,
+in the order 0, 1 and on to ``SETS`` - 1, then 0 again, which holds back a
+short task's release behind a longer one before it. The LDL unit chapter,
+section 4.5, gives the reason for a fourth set.
 
 3.3 Output
 ----------
@@ -219,7 +225,9 @@ the next set. Smaller layer counts also lose the turns of section 2.3.
 5 Ports
 =======
 
-The ports besides ``clk`` and ``rst_n`` are listed in the table below.
+The unit has one parameter, ``SETS``, the number of parameter sets (3 or
+4, default 3). The ports besides ``clk`` and ``rst_n`` are listed in the
+table below.
 
 .. table:: Ports of thm_sub
 

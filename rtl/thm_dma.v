@@ -11,6 +11,7 @@ module thm_dma #(
     parameter PRI2_DEPTH     = 196,
     parameter HHY_DEPTH      = 106,
     parameter CMD_DEPTH      = 4,
+    parameter Y_CMD_DEPTH    = 12,
     parameter RFIFO_DEPTH    = 3,
     parameter MF_GATHER      = 32,
     parameter LLR_GATHER     = 32,
@@ -132,6 +133,7 @@ module thm_dma #(
       .PRI2_DEPTH (PRI2_DEPTH),
       .HHY_DEPTH  (HHY_DEPTH),
       .CMD_DEPTH  (CMD_DEPTH),
+      .Y_CMD_DEPTH(Y_CMD_DEPTH),
       .RFIFO_DEPTH(RFIFO_DEPTH)
   ) u_rd (
       .clk            (clk),

@@ -11,6 +11,7 @@ module thm_dma_rd #(
     parameter PRI2_DEPTH  = 196,
     parameter HHY_DEPTH   = 106,
     parameter CMD_DEPTH   = 4,
+    parameter Y_CMD_DEPTH = 12,
     parameter RFIFO_DEPTH = 3
 ) (
     input  wire                          clk,
@@ -92,6 +93,7 @@ module thm_dma_rd #(
       localparam DEPTH = (s == 0) ? DESC_DEPTH : (s == 1) ? CHAN_DEPTH : (s == 2) ? Y_DEPTH :
                          (s == 3) ? PRI1_DEPTH : (s == 4) ? PRI2_DEPTH : HHY_DEPTH;
       localparam READERS = (s == `THM_RS_PRI2) ? 2 : 1;
+      localparam QDEPTH = (s == `THM_RS_Y) ? Y_CMD_DEPTH : CMD_DEPTH;
       localparam FIRST = (s > `THM_RS_PRI2) ? s + 1 : s;
       localparam PTRW = $clog2(DEPTH);
       wire [PTRW-1:0] slot;
@@ -105,7 +107,7 @@ module thm_dma_rd #(
           .DEPTH      (DEPTH),
           .PTRW       (PTRW),
           .READERS    (READERS),
-          .CMD_DEPTH  (CMD_DEPTH),
+          .CMD_DEPTH  (QDEPTH),
           .RFIFO_DEPTH(RFIFO_DEPTH)
       ) u_stream (
           .clk            (clk),

@@ -3,7 +3,9 @@
 // ============================================================================
 `include "thm_defs.vh"
 
-module thm_ldl (
+module thm_ldl #(
+    parameter SETS = 3
+) (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  s_gram_valid,
@@ -1595,23 +1597,27 @@ module thm_ldl (
   // ==========================================================================
   // Parameter sets
   // ==========================================================================
-  reg  [1:0] credit_reg;
+  localparam integer LAST_SET = SETS - 1;
+  localparam [2:0] SET_COUNT = SETS[2:0];
+  localparam [1:0] SET_LAST = LAST_SET[1:0];
+
+  reg  [2:0] credit_reg;
   reg  [1:0] set_next_reg;
   reg  [1:0] f_set_reg;
   reg        f_held_reg;
 
-  wire       acquire = f_active_reg & ~f_held_reg & (credit_reg != 2'd0);
+  wire       acquire = f_active_reg & ~f_held_reg & (credit_reg != 3'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg   <= 2'd3;
+      credit_reg   <= SET_COUNT;
       set_next_reg <= 2'd0;
       f_held_reg   <= 1'b0;
     end else begin
-      credit_reg <= credit_reg - {1'b0, acquire} + {1'b0, s_pfree};
+      credit_reg <= credit_reg - {2'b00, acquire} + {2'b00, s_pfree};
       if (acquire) begin
         f_held_reg   <= 1'b1;
-        set_next_reg <= (set_next_reg == 2'd2) ? 2'd0 : set_next_reg + 2'd1;
+        set_next_reg <= (set_next_reg == SET_LAST) ? 2'd0 : set_next_reg + 2'd1;
       end else if (handoff) begin
         f_held_reg <= 1'b0;
       end

@@ -131,6 +131,35 @@ module thm_pack (
   wire [`THM_SW-1:0] merged_strb = cur_strb_reg | low_mask;
 
   // --------------------------------------------------------------------------
+  // Saturation count queue
+  // --------------------------------------------------------------------------
+  // Counts are taken as array A sends them, because array A frees a task
+  // entry only after its count has left.
+  wire               fsat_q_valid;
+  wire               fsat_q_ready;
+  wire [       15:0] fsat_q_data;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [        1:0] fsat_q_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  thm_fifo #(
+      .WIDTH(16),
+      .DEPTH(2),
+      .PTRW (1),
+      .CNTW (2)
+  ) u_fsat_q (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_fsat_valid),
+      .s_ready(s_fsat_ready),
+      .s_data (s_fsat_data),
+      .m_valid(fsat_q_valid),
+      .m_ready(fsat_q_ready),
+      .m_data (fsat_q_data),
+      .count  (fsat_q_count)
+  );
+
+  // --------------------------------------------------------------------------
   // Output beats
   // --------------------------------------------------------------------------
   reg                wl_valid_reg;
@@ -144,7 +173,7 @@ module thm_pack (
   wire               ws_free = !ws_valid_reg || m_ws_ready;
   wire               tok_take = s_tok_valid && s_tok_ready;
   wire               llr_take = s_llr_valid && s_llr_ready;
-  wire               fsat_take = s_fsat_valid && s_fsat_ready;
+  wire               fsat_take = fsat_q_valid && fsat_q_ready;
   wire               ret_free;
   wire               crosses = end_pos[6];
   wire               spills = crosses && (end_pos[5:0] != 6'd0);
@@ -153,7 +182,7 @@ module thm_pack (
 
   assign s_tok_ready  = (state_reg == P_TOK);
   assign s_llr_ready  = (state_reg == P_LLR) && wl_free;
-  assign s_fsat_ready = (state_reg == P_STAT) && ws_free;
+  assign fsat_q_ready = (state_reg == P_STAT) && ws_free;
 
   always @(*) begin
     state_next = state_reg;
@@ -262,7 +291,7 @@ module thm_pack (
 
   always @(posedge clk) begin
     if (fsat_take) begin
-      fsat_reg <= s_fsat_data;
+      fsat_reg <= fsat_q_data;
     end
   end
 

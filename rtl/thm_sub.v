@@ -3,7 +3,9 @@
 // ============================================================================
 `include "thm_defs.vh"
 
-module thm_sub (
+module thm_sub #(
+    parameter SETS = 3
+) (
     input  wire                 clk,
     input  wire                 rst_n,
     // Solve token from the LDL unit
@@ -33,9 +35,9 @@ module thm_sub (
     output wire                 s_mu_ready,
     input  wire [ `THM_REW-1:0] s_mu_data,
     // Solve token and x to the demapper
-    output reg                  m_tok_valid,
+    output wire                 m_tok_valid,
     input  wire                 m_tok_ready,
-    output reg  [`THM_SK_W-1:0] m_tok_data,
+    output wire [`THM_SK_W-1:0] m_tok_data,
     output reg                  m_x_valid,
     input  wire                 m_x_ready,
     output reg  [ `THM_REW-1:0] m_x_data,
@@ -46,37 +48,47 @@ module thm_sub (
 
   localparam GROUPS = 8;
   localparam TQ_W = 15;
+  localparam integer LAST_SET = SETS - 1;
+  localparam [1:0] SET_LAST = LAST_SET[1:0];
 
   // --------------------------------------------------------------------------
-  // Token register and task queue
+  // Token queue and task queue
   // --------------------------------------------------------------------------
-  wire tok_take = s_tok_valid && s_tok_ready;
-  wire tok_send = m_tok_valid && m_tok_ready;
-  wire tq_ready;
-  wire tq_valid;
-  wire tq_pop;
+  wire            tok_take = s_tok_valid && s_tok_ready;
+  wire            tok_send = m_tok_valid && m_tok_ready;
+  wire            tq_ready;
+  wire            tq_valid;
+  wire            tq_pop;
   wire [TQ_W-1:0] tq_data;
   // verilator lint_off UNUSEDSIGNAL
-  wire [1:0] tq_count;
+  wire [     1:0] tq_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign s_tok_ready = tq_ready && !m_tok_valid;
+  // Two tokens wait for thm_dmp, so the next task is taken while the
+  // previous token waits for the last x of the task before it.
+  wire            otq_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [     1:0] otq_count;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_tok_valid <= 1'b0;
-    end else if (tok_take) begin
-      m_tok_valid <= 1'b1;
-    end else if (tok_send) begin
-      m_tok_valid <= 1'b0;
-    end
-  end
+  assign s_tok_ready = tq_ready && otq_ready;
 
-  always @(posedge clk) begin
-    if (tok_take) begin
-      m_tok_data <= s_tok_data;
-    end
-  end
+  thm_fifo #(
+      .WIDTH(`THM_SK_W),
+      .DEPTH(2),
+      .PTRW (1),
+      .CNTW (2)
+  ) u_tok_q (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(tok_take),
+      .s_ready(otq_ready),
+      .s_data (s_tok_data),
+      .m_valid(m_tok_valid),
+      .m_ready(m_tok_ready),
+      .m_data (m_tok_data),
+      .count  (otq_count)
+  );
 
   thm_fifo #(
       .WIDTH(TQ_W),
@@ -240,7 +252,8 @@ module thm_sub (
   reg  [     GROUPS-1:0] x_free;
 
   thm_sub_par #(
-      .PORTS(GROUPS)
+      .PORTS(GROUPS),
+      .SETS (SETS)
   ) u_par (
       .clk       (clk),
       .s_par_we  (s_par_we),
@@ -290,16 +303,16 @@ module thm_sub (
   // --------------------------------------------------------------------------
   // Set release, in set order
   // --------------------------------------------------------------------------
-  reg [5:0] set_count[0:2];
-  reg [2:0] set_done;
+  reg [5:0] set_count[0:SETS-1];
+  reg [SETS-1:0] set_done;
   reg [1:0] free_ptr;
-  reg [3:0] set_fin[0:2];
+  reg [3:0] set_fin[0:SETS-1];
   reg release_set;
   integer si;
 
   always @(*) begin
     release_set = 1'b0;
-    for (si = 0; si < 3; si = si + 1) begin
+    for (si = 0; si < SETS; si = si + 1) begin
       set_fin[si] = 4'd0;
       for (gi = 0; gi < GROUPS; gi = gi + 1) begin
         if (fin_valid[gi] && fin_set[2*gi+:2] == si[1:0]) begin
@@ -314,14 +327,14 @@ module thm_sub (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (si = 0; si < 3; si = si + 1) begin
+      for (si = 0; si < SETS; si = si + 1) begin
         set_count[si] <= 6'd0;
       end
-      set_done <= 3'd0;
+      set_done <= {SETS{1'b0}};
       free_ptr <= 2'd0;
       m_pfree  <= 1'b0;
     end else begin
-      for (si = 0; si < 3; si = si + 1) begin
+      for (si = 0; si < SETS; si = si + 1) begin
         set_count[si] <= set_count[si] - {2'd0, set_fin[si]} +
                          ((grant_any && stage_set == si[1:0]) ? 6'd1 : 6'd0);
         if (grant_any && stage_tlast && stage_set == si[1:0]) begin
@@ -331,7 +344,7 @@ module thm_sub (
         end
       end
       if (release_set) begin
-        free_ptr <= (free_ptr == 2'd2) ? 2'd0 : free_ptr + 2'd1;
+        free_ptr <= (free_ptr == SET_LAST) ? 2'd0 : free_ptr + 2'd1;
       end
       m_pfree <= release_set;
     end

@@ -2,7 +2,8 @@
 // thm_sub_par.v : array B parameter sets, eight read ports
 // ============================================================================
 module thm_sub_par #(
-    parameter PORTS = 8
+    parameter PORTS = 8,
+    parameter SETS  = 3
 ) (
     input  wire                clk,
     input  wire                s_par_we,
@@ -20,13 +21,15 @@ module thm_sub_par #(
   reg [35:0] set0[0:WORDS-1];
   reg [35:0] set1[0:WORDS-1];
   reg [35:0] set2[0:WORDS-1];
+  reg [35:0] set3[0:WORDS-1];
 
   always @(posedge clk) begin
     if (s_par_we) begin
       case (s_par_set)
         2'd0:    set0[s_par_addr] <= s_par_data;
         2'd1:    set1[s_par_addr] <= s_par_data;
-        default: set2[s_par_addr] <= s_par_data;
+        2'd2:    set2[s_par_addr] <= s_par_data;
+        default: set3[s_par_addr] <= s_par_data;
       endcase
     end
   end
@@ -43,7 +46,8 @@ module thm_sub_par #(
       case (port_set)
         2'd0:    rd_data[port*36+:36] = set0[port_addr];
         2'd1:    rd_data[port*36+:36] = set1[port_addr];
-        default: rd_data[port*36+:36] = set2[port_addr];
+        2'd2:    rd_data[port*36+:36] = set2[port_addr];
+        default: rd_data[port*36+:36] = (SETS > 3) ? set3[port_addr] : set2[port_addr];
       endcase
     end
   end

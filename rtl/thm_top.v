@@ -81,6 +81,9 @@ module thm_top (
   localparam SKW  = `THM_SK_W;
   localparam REW  = `THM_REW;
 
+  // Parameter sets in array B
+  localparam PSETS = 4;
+
   // Real multipliers counted in MBUSY, per unit
   localparam MULTS_MFG  = 96;
   localparam MULTS_SUB  = 96;
@@ -444,7 +447,9 @@ module thm_top (
   // --------------------------------------------------------------------------
   // LDL unit
   // --------------------------------------------------------------------------
-  thm_ldl u_ldl (
+  thm_ldl #(
+      .SETS(PSETS)
+  ) u_ldl (
       .clk         (clk),
       .rst_n       (rst_n),
       .s_gram_valid(gram_valid),
@@ -471,7 +476,9 @@ module thm_top (
   // --------------------------------------------------------------------------
   // Substitution and cancellation array
   // --------------------------------------------------------------------------
-  thm_sub u_sub (
+  thm_sub #(
+      .SETS(PSETS)
+  ) u_sub (
       .clk         (clk),
       .rst_n       (rst_n),
       .s_tok_valid (ldl_tok_valid),

@@ -3,7 +3,9 @@
 // ============================================================================
 `include "thm_defs.vh"
 
-module thm_ldl_chk (
+module thm_ldl_chk #(
+    parameter int SETS = 3
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  s_gram_valid,
@@ -68,27 +70,29 @@ module thm_ldl_chk (
   // Tokens name the sets round robin, and array B releases them in the same
   // order. in_use marks the sets that array B holds, and no write may reach
   // one of them.
-  logic [1:0] token_set;
-  logic [1:0] release_set;
-  logic [2:0] in_use;
-  logic [1:0] held;
+  localparam logic [1:0] SET_LAST = 2'(SETS - 1);
+
+  logic [     1:0] token_set;
+  logic [     1:0] release_set;
+  logic [SETS-1:0] in_use;
+  logic [     2:0] held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       token_set   <= 2'd0;
       release_set <= 2'd0;
-      in_use      <= 3'b000;
-      held        <= 2'd0;
+      in_use      <= '0;
+      held        <= 3'd0;
     end else begin
       if (m_tok_valid && m_tok_ready) begin
-        token_set <= (token_set == 2'd2) ? 2'd0 : token_set + 2'd1;
+        token_set <= (token_set == SET_LAST) ? 2'd0 : token_set + 2'd1;
       end
       if (s_pfree) begin
-        release_set <= (release_set == 2'd2) ? 2'd0 : release_set + 2'd1;
+        release_set <= (release_set == SET_LAST) ? 2'd0 : release_set + 2'd1;
       end
-      in_use <= (in_use | ((m_tok_valid && m_tok_ready) ? (3'b001 << token_set) : 3'b000)) &
-          ~(s_pfree ? (3'b001 << release_set) : 3'b000);
-      held <= held + {1'b0, m_tok_valid && m_tok_ready} - {1'b0, s_pfree};
+      in_use <= (in_use | ((m_tok_valid && m_tok_ready) ? (SETS'(1) << token_set) : '0)) &
+          ~(s_pfree ? (SETS'(1) << release_set) : '0);
+      held <= held + {2'b00, m_tok_valid && m_tok_ready} - {2'b00, s_pfree};
     end
   end
 
@@ -96,14 +100,14 @@ module thm_ldl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_par_we |-> !in_use[m_par_set]);
 
   set_index :
-  assert property (@(posedge clk) disable iff (!rst_n) m_par_we |-> m_par_set != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) m_par_we |-> 32'(m_par_set) < SETS);
 
   token_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_tok_valid |-> m_tok_data[`THM_SK_PSET] == token_set);
 
   pfree_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) s_pfree |-> held != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) s_pfree |-> held != 3'd0);
 
   // --------------------------------------------------------------------------
   // Pivot invariant
@@ -143,7 +147,9 @@ module thm_ldl_chk (
 
 endmodule
 
-bind thm_ldl thm_ldl_chk u_ldl_chk (
+bind thm_ldl thm_ldl_chk #(
+    .SETS(SETS)
+) u_ldl_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .s_gram_valid(s_gram_valid),
@@ -168,4 +174,36 @@ bind thm_ldl thm_ldl_chk u_ldl_chk (
     .lane1_kind  (lane1_tag[9:6]),
     .lane0_re    (lane0_re),
     .lane1_re    (lane1_re)
+);
+
+// ============================================================================
+// Parameter-set credits
+// ============================================================================
+module thm_ldl_set_chk #(
+    parameter int SETS = 3
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] credit,
+    input logic       acquire,
+    input logic       s_pfree
+);
+
+  a_set_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credit) <= SETS);
+  a_set_acquire_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) acquire |-> credit != 3'd0);
+  a_set_pfree_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s_pfree |-> 32'(credit) < SETS);
+
+endmodule
+
+bind thm_ldl thm_ldl_set_chk #(
+    .SETS(SETS)
+) u_ldl_set_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .credit (credit_reg),
+    .acquire(acquire),
+    .s_pfree(s_pfree)
 );

@@ -3,7 +3,9 @@
 // ============================================================================
 `include "thm_defs.vh"
 
-module thm_sub_chk (
+module thm_sub_chk #(
+    parameter int SETS = 3
+) (
     input logic                 clk,
     input logic                 rst_n,
     // streams
@@ -76,15 +78,17 @@ module thm_sub_chk (
   // --------------------------------------------------------------------------
   // Parameter sets: held from the token to the release, released in order
   // --------------------------------------------------------------------------
-  logic [2:0] held;
-  logic [1:0] free_ptr;
-  logic [1:0] tok_set;
+  localparam logic [1:0] SET_LAST = 2'(SETS - 1);
+
+  logic [SETS-1:0] held;
+  logic [     1:0] free_ptr;
+  logic [     1:0] tok_set;
 
   assign tok_set = s_tok_data[`THM_SK_PSET];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held     <= 3'b000;
+      held     <= '0;
       free_ptr <= 2'd0;
     end else begin
       if (s_tok_valid && s_tok_ready) begin
@@ -92,19 +96,19 @@ module thm_sub_chk (
       end
       if (m_pfree) begin
         held[free_ptr] <= 1'b0;
-        free_ptr <= (free_ptr == 2'd2) ? 2'd0 : free_ptr + 2'd1;
+        free_ptr <= (free_ptr == SET_LAST) ? 2'd0 : free_ptr + 2'd1;
       end
     end
   end
 
   a_token_set_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_tok_valid && s_tok_ready |-> tok_set != 2'd3 && !held[tok_set]);
+      s_tok_valid && s_tok_ready |-> 32'(tok_set) < SETS && !held[tok_set]);
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n) m_pfree |-> held[free_ptr]);
   a_write_free_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_par_we |-> s_par_set != 2'd3 && !(held[s_par_set] && !(m_pfree && free_ptr == s_par_set)));
+      s_par_we |-> 32'(s_par_set) < SETS && !(held[s_par_set] && !(m_pfree && free_ptr == s_par_set)));
 
   genvar g;
   generate
@@ -153,7 +157,9 @@ module thm_sub_group_chk (
 
 endmodule
 
-bind thm_sub thm_sub_chk u_thm_sub_chk (
+bind thm_sub thm_sub_chk #(
+    .SETS(SETS)
+) u_thm_sub_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .s_tok_valid (s_tok_valid),
