@@ -345,3 +345,41 @@ bind thm_dma thm_dma_chk u_thm_dma_chk (
     .chk_aw_src   (chk_aw_src),
     .chk_aw_ctx   (chk_aw_ctx)
 );
+
+// ============================================================================
+// Read ID table: one owner per ID
+// ============================================================================
+module thm_dma_rd_id_chk #(
+    parameter int NID = 32
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [     NID-1:0] busy,
+    input logic                issue,
+    input logic [`THM_IDW-1:0] free_id,
+    input logic                release_id,
+    input logic [`THM_IDW-1:0] release_slot,
+    input logic [         5:0] ids
+);
+
+  a_rd_issue_free :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !busy[free_id]);
+  a_rd_release_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) release_id |-> busy[release_slot]);
+  a_rd_issue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |=> busy[$past(free_id)]);
+  a_rd_ids_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ids) == $countones(busy));
+
+endmodule
+
+bind thm_dma_rd thm_dma_rd_id_chk u_rd_id_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .busy        (busy_reg),
+    .issue       (issue),
+    .free_id     (free_id),
+    .release_id  (release_id),
+    .release_slot(r1_id_reg),
+    .ids         (ids_reg)
+);

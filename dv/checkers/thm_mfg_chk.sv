@@ -243,3 +243,65 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_gram_ptr (gram_ptr_reg),
     .chk_free_ptr (free_ptr_reg)
 );
+
+// ============================================================================
+// Register slice: order, registered ready and no bubble
+// ============================================================================
+module thm_skid_chk #(
+    parameter int WIDTH = 32
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             s_valid,
+    input logic             s_ready,
+    input logic [WIDTH-1:0] s_data,
+    input logic             m_valid,
+    input logic             m_ready,
+    input logic [WIDTH-1:0] m_data
+);
+
+  // Reference copy of the two entries
+  logic [WIDTH-1:0] expect_q[2];
+  logic [      1:0] in_count;
+  logic [      1:0] out_count;
+
+  wire  [      1:0] held = in_count - out_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_count  <= '0;
+      out_count <= '0;
+    end else begin
+      if (s_valid && s_ready) begin
+        expect_q[in_count[0]] <= s_data;
+        in_count <= in_count + 2'd1;
+      end
+      if (m_valid && m_ready) begin
+        out_count <= out_count + 2'd1;
+      end
+    end
+  end
+
+  a_skid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= 2'd2);
+  a_skid_ready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (held != 2'd2));
+  a_skid_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (held != 2'd0));
+  a_skid_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data == expect_q[out_count[0]]);
+
+endmodule
+
+bind thm_skid thm_skid_chk #(
+    .WIDTH(WIDTH)
+) u_skid_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data)
+);

@@ -72,3 +72,133 @@ bind thm_segbuf thm_segbuf_chk u_segbuf_chk (
     .chk_rd_pend (rd_pend_reg),
     .chk_rq_count(rq_count)
 );
+
+// ============================================================================
+// Flop FIFO: count, order and the two ends
+// ============================================================================
+module thm_fifo_chk #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 4,
+    parameter int CNTW  = 3
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             s_valid,
+    input logic             s_ready,
+    input logic [WIDTH-1:0] s_data,
+    input logic             m_valid,
+    input logic             m_ready,
+    input logic [WIDTH-1:0] m_data,
+    input logic [ CNTW-1:0] count
+);
+
+  // Reference copy of the contents
+  logic [WIDTH-1:0] expect_q[DEPTH];
+  int unsigned      in_count;
+  int unsigned      out_count;
+
+  wire              push = s_valid && s_ready;
+  wire              pop = m_valid && m_ready;
+  wire [      31:0] held = in_count - out_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_count  <= 0;
+      out_count <= 0;
+    end else begin
+      if (push) begin
+        expect_q[in_count%DEPTH] <= s_data;
+        in_count <= in_count + 1;
+      end
+      if (pop) begin
+        out_count <= out_count + 1;
+      end
+    end
+  end
+
+  a_fifo_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == held && held <= DEPTH);
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (held != DEPTH));
+  a_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (held != 0));
+  a_fifo_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data == expect_q[out_count%DEPTH]);
+
+endmodule
+
+bind thm_fifo thm_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .CNTW (CNTW)
+) u_fifo_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
+);
+
+// ============================================================================
+// Segment buffer: end-to-end order
+// ============================================================================
+// Two write FIFO entries, 288 ring entries, one read in flight and four read
+// FIFO entries fit in 512 reference slots.
+module thm_segbuf_order_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_wr_valid,
+    input logic         s_wr_ready,
+    input logic [255:0] s_wr_data,
+    input logic         m_rd_valid,
+    input logic         m_rd_ready,
+    input logic [255:0] m_rd_data
+);
+
+  logic [255:0] expect_q[512];
+  logic [  8:0] in_count;
+  logic [  8:0] out_count;
+  logic [  2:0] starve;
+
+  wire  [  8:0] held = in_count - out_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_count  <= '0;
+      out_count <= '0;
+      starve    <= '0;
+    end else begin
+      if (s_wr_valid && s_wr_ready) begin
+        expect_q[in_count] <= s_wr_data;
+        in_count <= in_count + 9'd1;
+      end
+      if (m_rd_valid && m_rd_ready) begin
+        out_count <= out_count + 9'd1;
+      end
+      starve <= (held != 0 && !m_rd_valid) ? starve + 3'd1 : 3'd0;
+    end
+  end
+
+  a_segbuf_no_creation :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> held != 9'd0);
+  a_segbuf_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> m_rd_data == expect_q[out_count]);
+  a_segbuf_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) starve < 3'd4);
+
+endmodule
+
+bind thm_segbuf thm_segbuf_order_chk u_segbuf_order_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_wr_valid(s_wr_valid),
+    .s_wr_ready(s_wr_ready),
+    .s_wr_data (s_wr_data),
+    .m_rd_valid(m_rd_valid),
+    .m_rd_ready(m_rd_ready),
+    .m_rd_data (m_rd_data)
+);

@@ -169,3 +169,72 @@ bind thm_seq thm_seq_chk u_seq_chk (
     .st_ctail    (st_ctail),
     .cfg_creset  (cfg_creset)
 );
+
+// ============================================================================
+// Completion writer: one write at a time, tail on OKAY only
+// ============================================================================
+module thm_seq_cpl_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         m_cw_valid,
+    input logic         m_cw_ready,
+    input logic [ 39:0] m_cw_addr,
+    input logic [511:0] m_cw_data,
+    input logic         s_cpl_done,
+    input logic         s_cpl_fail,
+    input logic         ev_cpl_ok,
+    input logic         ev_cpl_fail,
+    input logic         cfg_creset,
+    input logic [ 15:0] st_ctail
+);
+
+  logic        outstanding;
+  logic        retry;
+  logic [39:0] retry_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+      retry       <= 1'b0;
+    end else begin
+      if (m_cw_valid && m_cw_ready) begin
+        outstanding <= 1'b1;
+        retry       <= 1'b0;
+      end else if (ev_cpl_ok || ev_cpl_fail) begin
+        outstanding <= 1'b0;
+      end
+      if (ev_cpl_fail) begin
+        retry      <= 1'b1;
+        retry_addr <= m_cw_addr;
+      end
+    end
+  end
+
+  a_cpl_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cw_valid |-> !outstanding);
+  a_cpl_event_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_cpl_ok || ev_cpl_fail |-> outstanding);
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cw_valid && !m_cw_ready |=> m_cw_valid && $stable(m_cw_addr) && $stable(m_cw_data));
+  a_cpl_tail_on_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) !ev_cpl_ok && !cfg_creset |=> $stable(st_ctail));
+  a_cpl_retry_same :
+  assert property (@(posedge clk) disable iff (!rst_n) retry && m_cw_valid |-> m_cw_addr == retry_addr);
+
+endmodule
+
+bind thm_seq_cpl thm_seq_cpl_chk u_seq_cpl_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .m_cw_valid (m_cw_valid),
+    .m_cw_ready (m_cw_ready),
+    .m_cw_addr  (m_cw_addr),
+    .m_cw_data  (m_cw_data),
+    .s_cpl_done (s_cpl_done),
+    .s_cpl_fail (s_cpl_fail),
+    .ev_cpl_ok  (ev_cpl_ok),
+    .ev_cpl_fail(ev_cpl_fail),
+    .cfg_creset (cfg_creset),
+    .st_ctail   (st_ctail)
+);
