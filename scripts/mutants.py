@@ -174,13 +174,20 @@ def run(args):
         print("no mutant rows of joined units to run")
         sys.exit(1)
     waived = joined_units(args.waived)
+    # Rows proved equivalent are not run; their proofs run outside CI
+    proved = joined_units(args.proved)
+    for row in active:
+        if row["id"] in proved:
+            print("%-4s %-8s %-32s %s" % (row["id"], row["unit"], row["test"], "proved equivalent"))
+    active = [r for r in active if r["id"] not in proved]
     survivors = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run_row(r, args.timeout), active):
             print("%-4s %-8s %-32s %s" % (row["id"], row["unit"], row["test"], outcome), flush=True)
             if outcome != "killed" and row["id"] not in waived:
                 survivors.append(row["id"])
-    print("%d killed, %d not killed" % (len(active) - len(survivors), len(survivors)))
+    print("%d run, %d proved equivalent, %d waived, %d not killed" %
+          (len(active), len(proved & {r["id"] for r in rows}), len(waived), len(survivors)))
     sys.exit(1 if survivors else 0)
 
 
@@ -195,6 +202,7 @@ def main():
     p_run.add_argument("--table", default="dv/mutants.tsv")
     p_run.add_argument("--joined", default="dv/mutants_joined.txt")
     p_run.add_argument("--waived", default="dv/mutants_waived.txt")
+    p_run.add_argument("--proved", default="dv/mutants_proved.txt")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--timeout", type=int, default=900)
     p_run.add_argument("--only", nargs="*", help="row ids to run")

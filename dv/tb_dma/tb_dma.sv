@@ -163,7 +163,14 @@ module tb_dma;
     logic [511:0] data;
     logic         last;
     logic [1:0]   ctx;
+    logic [31:0]  seq;
   } write_beat_t;
+
+  typedef struct packed {
+    logic         kept;
+    logic [1:0]   ctx;
+    logic [39:0]  addr;
+  } source_beat_t;
 
   typedef struct packed {
     logic [1:0]  src;
@@ -224,6 +231,10 @@ module tb_dma;
   int           cpl_fail_exp;
   int           cpl_ok_seen;
   int           cpl_fail_seen;
+
+  // Every accepted beat of a source, by acceptance order
+  source_beat_t source_log   [NWS][int];
+  int           source_count [NWS];
 
   // Command generators
   int           cmd_task     [NRS];
@@ -471,6 +482,8 @@ module tb_dma;
     for (int s = 0; s < NWS; s++) begin
       wr_exp[s].delete();
       wr_left[s] = 0;
+      source_log[s].delete();
+      source_count[s] = 0;
     end
     for (int c = 0; c < NCTX; c++) begin
       pending[c]  = 0;
@@ -575,7 +588,10 @@ module tb_dma;
         e.data = wr_data[512*s +: 512];
         e.last = wr_last[s];
         e.ctx  = wr_ctx[2*s +: 2];
+        e.seq  = 32'(source_count[s]);
         ctx    = e.ctx;
+        source_log[s][source_count[s]] = '{beat_in_bounds(s, ctx, e.addr), ctx, e.addr};
+        source_count[s]++;
         if (shot_cycle >= 0 && s == `THM_WS_CPL) begin
           $display("reset: write presented in the first cycle accepted after %0d cycles", cycle - shot_cycle);
           shot_cycle = -1;
@@ -651,6 +667,9 @@ module tb_dma;
           fail($sformatf("source %0d: burst at %h runs past a beat with last", bu.src, bu.addr));
         if (e.ctx != bu.ctx && bu.src != `THM_WS_CPL)
           fail($sformatf("source %0d: beat of context %0d in the window of context %0d", bu.src, e.ctx, bu.ctx));
+        if (m_axi_wlast && !e.last && w_beat < 15 && e.addr[11:6] != 6'h3f)
+          check_burst_close(int'(bu.src), bu.addr, w_beat + 1, e);
+        source_log[bu.src].delete(int'(e.seq));
       end
       if (m_axi_wlast) begin
         b_wait.push_back(aw_seen.pop_front());
@@ -677,6 +696,26 @@ module tb_dma;
         end
       end
     end
+  endtask
+
+  // A burst shorter than 16 beats that neither ends on a beat with last nor
+  // at a 4 KB boundary must end because the source's next beat does not
+  // follow it or is dropped. That beat is either accepted already or still
+  // presented, since the DMA can only see it on the port.
+  task automatic check_burst_close(input int s, input logic [39:0] addr, input int beats, input write_beat_t e);
+    source_beat_t next;
+    logic [1:0]   ctx;
+    if (source_log[s].exists(int'(e.seq) + 1)) begin
+      next = source_log[s][int'(e.seq) + 1];
+    end else if (wr_valid[s]) begin
+      ctx  = wr_ctx[2*s +: 2];
+      next = '{beat_in_bounds(s, ctx, wr_addr[40*s +: 40]), ctx, wr_addr[40*s +: 40]};
+    end else begin
+      fail($sformatf("source %0d: burst at %h closed after %0d beats with no beat after it", s, addr, beats));
+      return;
+    end
+    expect_true(!(next.kept && next.ctx == e.ctx && next.addr == e.addr + 40'd64),
+                $sformatf("source %0d: burst at %h closed after %0d beats, beat %h follows it", s, addr, beats, next.addr));
   endtask
 
   // --------------------------------------------------------------------------

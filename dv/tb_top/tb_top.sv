@@ -596,6 +596,30 @@ module tb_top;
     end
   endtask
 
+  // Every low-half read must load the holding register with the high half
+  // of its own counter. A high half moves only after 2^32 counts, so the
+  // test deposits a distinct value in each before reading. A carry that
+  // lands between the deposit and the read may add one.
+  task automatic check_counter_halves();
+    logic [11:0] lo_addr [5];
+    logic [31:0] lo, hi, base;
+    lo_addr = '{REG_CYCLES_LO, REG_ABUSY_LO, REG_BBUSY_LO, REG_MBUSY_LO, REG_IDBUSY_LO};
+    base    = 32'h0000_5A10;
+    @(negedge clk);
+    u_top.u_regs.cnt_hi_reg[0] = base;
+    u_top.u_regs.cnt_hi_reg[1] = base + 32'd1;
+    u_top.u_regs.cnt_hi_reg[2] = base + 32'd2;
+    u_top.u_regs.cnt_hi_reg[3] = base + 32'd3;
+    u_top.u_regs.cnt_hi_reg[4] = base + 32'd4;
+    foreach (lo_addr[i]) begin
+      u_axil.read(lo_addr[i], lo);
+      u_axil.read(lo_addr[i] + 12'h4, hi);
+      expect_true(hi == base + 32'(i) || hi == base + 32'(i) + 32'd1,
+                  $sformatf("register %h reads %h after a read of %h, expected %h", lo_addr[i] + 12'h4, hi,
+                            lo_addr[i], base + 32'(i)));
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -679,6 +703,7 @@ module tb_top;
       $display("run: %0d cycles from the first doorbell to the last completion write",
                last_completion - first_doorbell);
     report_counters(1);
+    check_counter_halves();
 
     failed += u_mem.errors + u_axil.errors + u_top.u_thm_top_chk.errors;
     $display("%0d passed, %0d failed", passed, failed);
