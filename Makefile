@@ -45,12 +45,12 @@ UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_U
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               vl-top-single_qpsk rnd-top-single_qpsk slot
 
-.PHONY: all ci lint elab test unit top vectors mutants synth accuracy clean
+.PHONY: all ci lint elab test unit top vectors mutants synth accuracy formal clean
 
 all: lint elab test
 
 # The checks of every landing
-ci: lint elab test mutants
+ci: lint elab test mutants coverage formal
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -76,15 +76,15 @@ vectors:
 	$(MAKE) -j$(JOBS) $(UNIT_VECS) $(TOP_VECS)
 
 test: vectors
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS)
 
 unit:
 	$(MAKE) -j$(JOBS) $(UNIT_VECS)
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) $(UNIT_TESTS)
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(UNIT_TESTS)
 
 top:
 	$(MAKE) -j$(JOBS) $(TOP_VECS)
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) $(TOP_TESTS)
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(TOP_TESTS)
 
 # Vectors of one set, made by the reference model
 set_unit = $(firstword $(subst ., ,$(1)))
@@ -158,6 +158,67 @@ run-vl-top-%:
 	$(BUILD)/vl/top/sim_top +SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*
 
 # ----------------------------------------------------------------------------
+# Line and branch coverage
+# ----------------------------------------------------------------------------
+COV_DIR     := $(BUILD)/cov
+
+# The coverage counters make sequential blocks of the top so large that the
+# compiler takes over ten minutes on them, so functions are split small
+COV_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
+               --output-split 5000 --output-split-cfuncs 500
+COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh dv/*/*.sv dv/*/*.svh dv/*/files.f)
+COV_TARGET  ?= 90
+
+# Top-level cases and variants measured
+COV_TOP_CASES    := single_qpsk mixed_noncontig desc_errors feedback_small abort_feedback \
+                    read_err reset_rerun
+COV_TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault
+
+# Builds other than one per testbench: testbench and defines
+COV_TB_ram_macros  := ram
+COV_DEF_ram_macros := +define+THM_RAM_MACROS
+
+$(COV_DIR)/%/sim: $(COV_SOURCES)
+	@mkdir -p $(@D)
+	verilator $(COV_FLAGS) -j $(if $(filter top,$*),4,2) $(COV_DEF_$*) \
+	  --top-module tb_$(or $(COV_TB_$*),$*) -f dv/tb_$(or $(COV_TB_$*),$*)/files.f \
+	  -Mdir $(@D) -o sim > $(COV_DIR)/$*.build.log 2>&1 || \
+	  { echo "coverage build of $* failed, see $(COV_DIR)/$*.build.log"; exit 1; }
+
+# One run: $(call cov_run,NAME,BUILD,PLUSARGS,VECTORS)
+define cov_run
+COV_DATA += $(COV_DIR)/data/$(1).dat
+$(COV_DIR)/data/$(1).dat: $(COV_DIR)/$(2)/sim $(4)
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	$(COV_DIR)/$(2)/sim +SEED=$(SEED) $(3) +verilator+coverage+file+$$@.part > $(COV_DIR)/data/$(1).log 2>&1 || \
+	  { echo "coverage run $(1) failed, see $(COV_DIR)/data/$(1).log"; exit 1; }
+	@mv $$@.part $$@
+endef
+
+$(foreach s,$(VEC_SETS),$(eval $(call cov_run,$(s),$(call set_unit,$(s)),+VEC=$(BUILD)/vec/$(s),$(BUILD)/vec/$(s)/.done)))
+$(foreach u,$(SELF_UNITS),$(eval $(call cov_run,$(u),$(u))))
+$(eval $(call cov_run,interval-ldl,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +PERFTAIL=24 +II_MAX=160,$(BUILD)/vec/ldl.full_layers/.done))
+$(eval $(call cov_run,macros-ram,ram_macros))
+$(foreach c,$(COV_TOP_CASES),$(eval $(call cov_run,top-$(c),top,+CASE=$(c) +VEC=$(BUILD)/top/$(c),$(BUILD)/top/$(c)/.done)))
+$(foreach v,$(COV_TOP_VARIANTS),$(eval $(call cov_run,var-$(v),top,+CASE=$(firstword $(VAR_$(v))) \
+  +VEC=$(BUILD)/top/$(firstword $(VAR_$(v))) $(wordlist 2,9,$(VAR_$(v))),$(BUILD)/top/$(firstword $(VAR_$(v)))/.done)))
+
+# A run that fails leaves no data and fails the target, after the report of
+# the others is written
+.PHONY: coverage
+coverage: vectors
+	@status=0; \
+	$(MAKE) -k -j$(JOBS) $(COV_DIR)/top/sim $(COV_DATA) || status=1; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(ls $(COV_DATA) 2>/dev/null) || exit 1; \
+	$(PYTHON) scripts/coverage_check.py $(COV_DIR)/merged.dat --target $(COV_TARGET) \
+	  --exclusions dv/coverage_exclusions.txt --write $(COV_DIR)/rtl.dat \
+	  --summary $(COV_DIR)/summary.txt --uncovered $(COV_DIR)/uncovered.txt || status=1; \
+	rm -rf $(COV_DIR)/annotated; \
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/rtl.dat || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Accuracy of the bit-accurate model
 # ----------------------------------------------------------------------------
 accuracy:
@@ -168,6 +229,23 @@ accuracy:
 # ----------------------------------------------------------------------------
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS)
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+FORMAL_DIR    := $(BUILD)/formal
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/thm_*.sby)))
+
+# The proofs run side by side, and the target fails unless every one passes
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS)); \
+	  status=$$?; grep -h "DONE" $(addprefix $(FORMAL_DIR)/,$(addsuffix .log,$(FORMAL_PROOFS))); \
+	  exit $$status
+
+formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	cd dv/formal && sby -f --prefix $(abspath $(FORMAL_DIR))/$* $*.sby > $(abspath $(FORMAL_DIR))/$*.log 2>&1
 
 # ----------------------------------------------------------------------------
 # Synthesis
