@@ -312,22 +312,22 @@ module thm_sub_group (
   // --------------------------------------------------------------------------
   // x words of each slot
   // --------------------------------------------------------------------------
-  // The last result lands five cycles after the parameter read.
-  reg     [4:0] done_valid_reg;
-  reg           done_slot_reg  [0:4];
+  // The last x word lands six cycles after the parameter read.
+  reg     [5:0] done_valid_reg;
+  reg           done_slot_reg  [0:5];
   integer       d;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_valid_reg <= 5'd0;
+      done_valid_reg <= 6'd0;
     end else begin
-      done_valid_reg <= {done_valid_reg[3:0], issue && op_end};
+      done_valid_reg <= {done_valid_reg[4:0], issue && op_end};
     end
   end
 
   always @(posedge clk) begin
     done_slot_reg[0] <= turn;
-    for (d = 1; d < 5; d = d + 1) begin
+    for (d = 1; d < 6; d = d + 1) begin
       done_slot_reg[d] <= done_slot_reg[d-1];
     end
   end
@@ -343,8 +343,8 @@ module thm_sub_group (
       if (x_start) begin
         xs_reg[turn] <= XS_FILL;
       end
-      if (done_valid_reg[4]) begin
-        xs_reg[done_slot_reg[4]] <= XS_FULL;
+      if (done_valid_reg[5]) begin
+        xs_reg[done_slot_reg[5]] <= XS_FULL;
       end
       if (x_free) begin
         xs_reg[x_slot] <= XS_FREE;

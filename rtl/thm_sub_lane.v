@@ -262,27 +262,33 @@ module thm_sub_lane (
   // --------------------------------------------------------------------------
   // Shift and saturate
   // --------------------------------------------------------------------------
-  // Bias results add mu after the shift: sat_16(mu + r) equals
-  // sat_16(mu + sat_18(r)) for a 16-bit mu.
-  function [15:0] round_sat;
+  // Bias results add mu one stage after the shift: sat_16(mu + r) equals
+  // sat_16(mu + sat_18(r)) for a 16-bit mu. The split keeps the variable
+  // shift and the add in separate stages.
+  function [17:0] shift_sat;
     input [ACCW-1:0] acc;
     input [5:0] shift;
-    input [15:0] mu;
     reg [ACCW-1:0] shifted;
-    reg [17:0] r;
-    reg [18:0] x;
     begin
       shifted = $signed(acc) >>> shift;
       if ((&shifted[ACCW-1:17]) || !(|shifted[ACCW-1:17])) begin
-        r = shifted[17:0];
+        shift_sat = shifted[17:0];
       end else begin
-        r = shifted[ACCW-1] ? 18'h20000 : 18'h1ffff;
+        shift_sat = shifted[ACCW-1] ? 18'h20000 : 18'h1ffff;
       end
+    end
+  endfunction
+
+  function [15:0] add_sat;
+    input [17:0] r;
+    input [15:0] mu;
+    reg [18:0] x;
+    begin
       x = {r[17], r} + {{3{mu[15]}}, mu};
       if (x[18:15] == 4'b0000 || x[18:15] == 4'b1111) begin
-        round_sat = x[15:0];
+        add_sat = x[15:0];
       end else begin
-        round_sat = x[18] ? 16'h8000 : 16'h7fff;
+        add_sat = x[18] ? 16'h8000 : 16'h7fff;
       end
     end
   endfunction
@@ -319,8 +325,31 @@ module thm_sub_lane (
   endfunction
 
   // Bias results, which are never inverted, take the variable shift.
-  assign res_re = round_sat(acc_new_re, s4_shift, s4_mu[15:0]);
-  assign res_im = round_sat(acc_new_im, s4_shift, s4_mu[31:16]);
+  reg        s5_valid;
+  reg        s5_slot;
+  reg [ 2:0] s5_dest;
+  reg [31:0] s5_mu;
+  reg [17:0] s5_r_re;
+  reg [17:0] s5_r_im;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s5_valid <= 1'b0;
+    end else begin
+      s5_valid <= s4_valid && s4_dest_x;
+    end
+  end
+
+  always @(posedge clk) begin
+    s5_slot <= s4_slot;
+    s5_dest <= s4_dest;
+    s5_mu   <= s4_mu;
+    s5_r_re <= shift_sat(acc_new_re, s4_shift);
+    s5_r_im <= shift_sat(acc_new_im, s4_shift);
+  end
+
+  assign res_re = add_sat(s5_r_re, s5_mu[15:0]);
+  assign res_im = add_sat(s5_r_im, s5_mu[31:16]);
   assign byp_re = bypass_sat(acc_new_re, s4_fixed, s4_inv);
   assign byp_im = bypass_sat(acc_new_im, s4_fixed, s4_inv);
 
@@ -344,8 +373,8 @@ module thm_sub_lane (
   end
 
   always @(posedge clk) begin
-    if (s4_valid && s4_dest_x) begin
-      x_reg[{s4_slot, s4_dest}] <= {res_im, res_re};
+    if (s5_valid) begin
+      x_reg[{s5_slot, s5_dest}] <= {res_im, res_re};
     end
   end
 

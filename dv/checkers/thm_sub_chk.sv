@@ -199,8 +199,8 @@ bind thm_sub_group thm_sub_group_chk u_thm_sub_group_chk (
     .x_start     (x_start),
     .xs0         (xs_reg[0]),
     .xs1         (xs_reg[1]),
-    .x_write     (g_lane[0].u_lane.s4_valid && g_lane[0].u_lane.s4_dest_x),
-    .x_write_slot(g_lane[0].u_lane.s4_slot),
+    .x_write     (g_lane[0].u_lane.s5_valid),
+    .x_write_slot(g_lane[0].u_lane.s5_slot),
     .x_free      (x_free),
     .x_slot      (x_slot)
 );
