@@ -351,7 +351,9 @@ the 600-cycle latency of the reference slot and random response order.
    feedback_window         the feedback job with a shorter window than its first pass, so
                            the MF store is read by rank
    feedback_saturated      every prior at 127 in magnitude, variances at the floor
-   reference_slot          first pass over 273 PRBs, then feedback over PRBs 0 to 136
+   reference_slot          first pass over 273 PRBs on ring 0 and, rung in the same cycle, a
+                           feedback job of the previous slot over PRBs 0 to 136 on ring 1,
+                           measured against its targets by the ``slot`` test
    abort_feedback          ring 0 aborted 6,000 cycles into a feedback job, with a second
                            feedback descriptor queued behind it, while ring 1 runs the next
                            slot's first pass
