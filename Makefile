@@ -49,8 +49,9 @@ TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS)
 
 all: lint elab test
 
-# The checks of every landing
-ci: lint elab test mutants coverage formal
+# The checks of every landing; the tests run last, so their summary closes
+# the output
+ci: lint elab vectors mutants coverage formal test
 
 # ----------------------------------------------------------------------------
 # Lint
