@@ -100,7 +100,7 @@ HEADER = ("# Deliberate test bugs: each row is a one-line fault planted in a cop
 def draw(args):
     rows = read_table(args.table)
     taken = {(r["file"], r["line"]) for r in rows}
-    next_id = len(rows) + 1
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for spec in args.share:
         unit, count, test, controls = spec.split(":")
         control, datapath = candidates(unit)
