@@ -78,9 +78,9 @@ with 5% random stalls on every channel.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference slot, last completion | 196,608 cycles | 188,445 cycles | `make run-slot` |
-| Combined multiplier utilization over the slot | 75% | 84.9% of 226 multipliers | `make run-slot` |
-| Lane utilization of arrays A and B (counters) | | 90.9% and 91.1% | `make run-slot` |
+| Reference slot, last completion | 196,608 cycles | 188,073 cycles | `make run-slot` |
+| Combined multiplier utilization over the slot | 75% | 85.1% of 226 multipliers | `make run-slot` |
+| Lane utilization of arrays A and B (counters) | | 91.1% and 91.2% | `make run-slot` |
 | Read IDs in use over the slot | 32 | 28.7 on average | `make run-slot` |
 | First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,364 cycles | `make run-sim-top-full_256qam` |
 | SINR of x against double precision, first pass | 0.1 dB | 0.0050 dB (worst layer) | `make accuracy` |
@@ -117,8 +117,8 @@ LDL unit in the whole design. Both meet the clock once the layout buffers
 their fan-out, by the estimate.
 
 Line and branch coverage of the RTL over the unit and top-level tests is
-measured by `make coverage`, which fails below 90%: 98.0% of 1,375 line
-points and 97.6% of 1,446 branch points, counted once per source location
+measured by `make coverage`, which fails below 90%: 98.0% of 1,378 line
+points and 97.6% of 1,448 branch points, counted once per source location
 (the sequencer is lowest, at 92.3% and 91.5%).
 The formal proofs of `make formal` (FIFO, register slice, segment buffer
 order, completion writer, read-ID allocation, parameter-set hand-off) all
