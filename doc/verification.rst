@@ -507,30 +507,25 @@ those of ``reference_slot`` 21 MB.
    ``accuracy.py --channels 10000 --seed 1``        85 to 105 s
    ===============================================  ==========
 
-6 Open points
-=============
+6 Settled points
+================
 
-The points below are not settled by the specification. Each gives the
-reading that the models and vector files use.
+The points below were open when the models were written. The interface
+chapter now settles each of them, and the models follow it.
 
-1. Read errors on PRI2 and HHY beats. The interface chapter, section 7,
-   says that the task that used a failed beat sets READ_ERR in its
-   statistics record. The packer writes READ_ERR from the token's ERR bit,
-   which covers channel, sample and PRI1 beats only, while the mapper,
-   array B and the demapper ignore ``err`` on PRI2 and HHY. The model
-   follows the packer, and gives the job status READ_ERR for a failed read
-   of any stream.
-2. Feedback after its first pass. Nothing orders the matched-filter store
-   reads of a feedback job after the writes of the first-pass job that
-   filled it. The register programs wait for the first pass's completion
-   entry before they ring the feedback doorbell, as software would after
-   decoding.
-3. Channel record padding. Bits 31 to 21 of word 0 and bytes 4 to 63 of
-   the first beat carry no field. The vectors write them as zero, and the
-   block is assumed to ignore them.
-4. TAG of an entry that carries no descriptor data. The sequencer chapter
-   gives TAG 0 for descriptors aborted without being read. For a failed
-   descriptor read (FETCH_ERR) the TAG is not stated. The model writes 0.
-5. Memory after a failed write. The content of bytes written with a
-   response other than OKAY is not stated. The top testbench leaves them
-   out of the comparison.
+1. Read errors on PRI2 and HHY beats mark the job with READ_ERR but not the
+   task's statistics record, which covers the channel, sample and first
+   priors reads (interface chapter, section 7).
+2. The block does not order a feedback job's reads after the writes of the
+   job that filled the matched-filter store. Software rings the feedback
+   doorbell after that job's completion entry (interface chapter, section
+   8). The reference slot's feedback job reads an earlier slot, so both of
+   its jobs start together.
+3. The bits of the channel record's first beat other than N0 are ignored
+   (interface chapter, section 6.2). The vectors write them as zero.
+4. A completion entry without descriptor data (FETCH_ERR, or a descriptor
+   completed by an abort without being read) has a TAG of zero (interface
+   chapter, section 7).
+5. The bytes of a write burst answered with an error are undefined
+   (interface chapter, section 7), so the top testbench leaves them out of
+   the comparison.
