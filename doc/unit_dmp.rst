@@ -135,7 +135,7 @@ metric with the common x^2 removed, and its last term is 4096 times half
 the sum of the signed prior LLRs (lambda_j = P_j / 4), the usual max-log
 prior term.
 
-Every |mu(c)| is below 2^29, so 30 signed bits hold it exactly.
+Every magnitude of mu(c) is below 2^29, so 30 signed bits hold it exactly.
 
 3.4 LLR and saturation
 ----------------------
@@ -154,7 +154,7 @@ The byte written for b(2j) is the in-phase LLR_j, and for b(2j + 1) the
 quadrature LLR_j.
 
 Without priors the result is the exact max-log LLR, SINR (min over levels
-of the bit at one of |x - s|^2, minus the min at zero), which for Gray PAM
+of the bit at one of the squared distance from x to s, minus the min at zero), which for Gray PAM
 is piecewise linear in x. The search form is the definition for both passes,
 so the model needs no separate closed form. The resolution of 2^-12 nat
 keeps the rounding of p and g below a tenth of the output LSB for every
