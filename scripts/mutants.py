@@ -119,14 +119,14 @@ def draw(args):
     write_table(args.table, rows, HEADER)
 
 
-def joined_units(path):
-    units = set()
+def read_names(path):
+    names = set()
     if os.path.exists(path):
         for line in open(path):
             line = line.split("#", 1)[0].strip()
             if line:
-                units.add(line)
-    return units
+                names.add(line)
+    return names
 
 
 def run_row(row, timeout):
@@ -168,14 +168,14 @@ def run_row(row, timeout):
 
 def run(args):
     rows = read_table(args.table)
-    joined = joined_units(args.joined)
+    joined = read_names(args.joined)
     active = [r for r in rows if r["unit"] in joined and (not args.only or r["id"] in args.only)]
     if not active:
         print("no mutant rows of joined units to run")
         sys.exit(1)
-    waived = joined_units(args.waived)
+    waived = read_names(args.waived)
     # Rows proved equivalent are not run; their proofs run outside CI
-    proved = joined_units(args.proved)
+    proved = read_names(args.proved)
     for row in active:
         if row["id"] in proved:
             print("%-4s %-8s %-32s %s" % (row["id"], row["unit"], row["test"], "proved equivalent"))
