@@ -136,14 +136,25 @@ def run_row(row, timeout):
             shutil.copytree(folder, os.path.join(work, folder))
         shutil.copy("Makefile", work)
         target = os.path.join(work, row["file"])
-        lines = open(target).read().splitlines(True)
+        lines = open(target).read().splitlines(True) if os.path.exists(target) else []
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            # Edits above the line move it; a text found once is the same line
-            matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+            # Edits above the line move it, and a module split moves it to
+            # another file of its unit; a text found once is the same line
+            matches = []
+            others = [path for path in unit_files(row["unit"]) if path != row["file"]]
+            for group in ([row["file"]], others):
+                for path in group:
+                    if os.path.exists(os.path.join(work, path)):
+                        found = open(os.path.join(work, path)).read().splitlines(True)
+                        matches += [(path, n) for n, text in enumerate(found) if text.strip() == row["old"]]
+                if matches:
+                    break
             if len(matches) != 1:
                 return row, "line gone"
-            index = matches[0]
+            target = os.path.join(work, matches[0][0])
+            lines = open(target).read().splitlines(True)
+            index = matches[0][1]
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         open(target, "w").writelines(lines)
