@@ -28,7 +28,7 @@ VEC_COUNT  ?= 40
 # Top-level cases
 TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasions_1 \
               occasions_2 occasions_4 desc_errors feedback_small feedback_window \
-              feedback_saturated read_err reset_rerun abort_feedback
+              feedback_saturated feedback_only read_err reset_rerun abort_feedback
 
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
@@ -144,10 +144,38 @@ run-var-%:
 
 # Reference slot against its targets: 196,608 cycles and 75.0% of the
 # multipliers busy, at 600 cycles of memory latency with random stalls
+SLOT_LATENCY ?= 600
+
 run-slot:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=reference_slot \
-	  +VEC=$(BUILD)/top/reference_slot +LATENCY=600 +STALL=5 +TIMEOUT=2000000 \
+	  +VEC=$(BUILD)/top/reference_slot +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=2000000 \
 	  +SLOT_CYCLES=196608 +SLOT_UTIL=750)
+
+# The reference slot on three fixed seeds of the memory model, and at longer
+# read latencies; each run leaves its log, and the summary lists the slot line
+# of each (a run that misses a target fails, and the sweep goes on)
+SLOT_SEEDS     := 1 2 3
+SLOT_LATENCIES := 600 650 700 750 800 850 900
+SLOT_DIR       := $(BUILD)/slot
+
+$(SLOT_DIR)/seed-%.log: $(BUILD)/top/reference_slot/.done
+	@mkdir -p $(@D)
+	-$(MAKE) -s run-slot SEED=$* > $@ 2>&1; echo "exit $$?" >> $@
+
+$(SLOT_DIR)/latency-%.log: $(BUILD)/top/reference_slot/.done
+	@mkdir -p $(@D)
+	-$(MAKE) -s run-slot SLOT_LATENCY=$* > $@ 2>&1; echo "exit $$?" >> $@
+
+.PHONY: slot-seeds slot-latency
+slot-seeds:
+	@rm -f $(SLOT_SEEDS:%=$(SLOT_DIR)/seed-%.log)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(SLOT_SEEDS:%=$(SLOT_DIR)/seed-%.log)
+	@$(PYTHON) scripts/slot_summary.py $(SLOT_SEEDS:%=$(SLOT_DIR)/seed-%.log)
+
+slot-latency:
+	@rm -f $(SLOT_LATENCIES:%=$(SLOT_DIR)/latency-%.log)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(SLOT_LATENCIES:%=$(SLOT_DIR)/latency-%.log)
+	@$(PYTHON) scripts/slot_summary.py --sweep $(SLOT_LATENCIES:%=$(SLOT_DIR)/latency-%.log)
 
 run-rnd-top-%:
 	$(call sim_run_random,dv/tb_top/files.f,tb_top,$(SEED),thm_top,+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)

@@ -335,6 +335,15 @@ def case_reference_slot(case):
     case.wait_completions(2)
 
 
+def case_feedback_only(case):
+    ranges = [(0, 19)]
+    previous = Slot(case.rng, [8] * 8, prbs_of(ranges), DMRS_2_11, snr_db=30.0, spread_db=6.0)
+    previous_bases = previous_slot(case, ranges, previous)
+    feedback(case, 1, 0x5E000003, previous, ranges, previous_bases, sigma=3.0, floor=256)
+    case.doorbell(1)
+    case.wait_completions(1)
+
+
 def case_abort_feedback(case):
     ranges = [(0, 39)]
     slot_a = Slot(case.rng, [6, 6, 6, 6], prbs_of(ranges), DMRS_2_11)
@@ -429,6 +438,7 @@ CASES = {
     "feedback_window": case_feedback_window,
     "feedback_saturated": case_feedback_saturated,
     "reference_slot": case_reference_slot,
+    "feedback_only": case_feedback_only,
     "abort_feedback": case_abort_feedback,
     "read_err": case_read_err,
     "reset_rerun": case_reset_rerun,
