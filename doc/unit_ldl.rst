@@ -283,13 +283,27 @@ The module files are listed in the table below.
    ====================  =============================================================
    Module                Contents
    ====================  =============================================================
-   ``thm_ldl``           storage, three programs, dispatch, hand-off, writers, token
+   ``thm_ldl``           task contexts, hand-off, SINR results, Solve token
+   ``thm_ldl_fprog``     factor program
+   ``thm_ldl_iprog``     inverse program (V and q)
+   ``thm_ldl_tprog``     tail program (S, beta, den and P)
+   ``thm_ldl_issue``     operand readiness, lane choice and lane state
+   ``thm_ldl_store``     factor and tail storage, operands, write-back
+   ``thm_ldl_retire``    lane results decoded into valid bits and flag terms
    ``thm_ldl_lane``      complex multiply-accumulate lane, four real multipliers
+   ``thm_ldl_rq``        reciprocal requests and result routing
+   ``thm_ldl_pset``      parameter-set credits and hand-off to the tail
+   ``thm_ldl_writer``    factor and tail writers of the parameter words
    ``thm_ldl_sinr``      SINR mantissa, exponent and dB of one layer
    ``thm_ldl_db_table``  dB table G, generated
    ``thm_recip``         reciprocal (arithmetic chapter, section 6)
    ``thm_recip_table``   reciprocal seed table, generated
    ====================  =============================================================
+
+The operation codes and the triangle index maps are shared through
+``thm_ldl_ops.vh``. ``thm_ldl_pset`` holds the whole bookkeeping by which
+a set passes from the factor context to the tail and back with
+``s_pfree``, so a proof can take it with array B and no datapath.
 
 Both tables are written by ``scripts/gen_recip_table.py``.
 

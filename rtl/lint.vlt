@@ -15,3 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*_new'*"
 
 // The wrapped pending count is modulo the ring size, its carry is dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*pending_wrap*"
+
+// The LDL operation codes come from one include, and each module names only
+// the operations it handles
+lint_off -rule UNUSEDPARAM -file "*" -match "*not used: 'OP_*"

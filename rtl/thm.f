@@ -10,8 +10,17 @@ rtl/thm_dmp_slot.v
 rtl/thm_fifo.v
 rtl/thm_ldl.v
 rtl/thm_ldl_db_table.v
+rtl/thm_ldl_fprog.v
+rtl/thm_ldl_iprog.v
+rtl/thm_ldl_issue.v
 rtl/thm_ldl_lane.v
+rtl/thm_ldl_pset.v
+rtl/thm_ldl_retire.v
+rtl/thm_ldl_rq.v
 rtl/thm_ldl_sinr.v
+rtl/thm_ldl_store.v
+rtl/thm_ldl_tprog.v
+rtl/thm_ldl_writer.v
 rtl/thm_map.v
 rtl/thm_map_engine.v
 rtl/thm_map_scale_table.v

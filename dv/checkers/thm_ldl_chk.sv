@@ -198,12 +198,12 @@ module thm_ldl_set_chk #(
 
 endmodule
 
-bind thm_ldl thm_ldl_set_chk #(
+bind thm_ldl_pset thm_ldl_set_chk #(
     .SETS(SETS)
 ) u_ldl_set_chk (
     .clk    (clk),
     .rst_n  (rst_n),
     .credit (credit_reg),
-    .acquire(acquire),
+    .acquire(m_acquire),
     .s_pfree(s_pfree)
 );

@@ -1,0 +1,63 @@
+// ============================================================================
+// thm_ldl_ops.vh : LDL operation codes and triangle index maps
+// ============================================================================
+// Included inside the LDL modules that name operations or triangle entries.
+
+  // --------------------------------------------------------------------------
+  // Operations
+  // --------------------------------------------------------------------------
+  // P to L and Q2 (two entries of Q in one beat) belong to the factor and
+  // inverse programs, S to M to the tail program
+  localparam [3:0] OP_P = 4'd0;
+  localparam [3:0] OP_D = 4'd1;
+  localparam [3:0] OP_T = 4'd2;
+  localparam [3:0] OP_V = 4'd3;
+  localparam [3:0] OP_Q = 4'd4;
+  localparam [3:0] OP_L = 4'd5;
+  localparam [3:0] OP_S = 4'd6;
+  localparam [3:0] OP_B = 4'd7;
+  localparam [3:0] OP_N = 4'd8;
+  localparam [3:0] OP_M = 4'd9;
+  localparam [3:0] OP_Q2 = 4'd10;
+
+  // --------------------------------------------------------------------------
+  // Index maps
+  // --------------------------------------------------------------------------
+  // lower triangle, 28 entries in 32
+  function [4:0] low_index;
+    input [2:0] row;
+    input [2:0] col;
+    reg [4:0] base;
+    begin
+      case (row)
+        3'd2: base = 5'd1;
+        3'd3: base = 5'd3;
+        3'd4: base = 5'd6;
+        3'd5: base = 5'd10;
+        3'd6: base = 5'd15;
+        3'd7: base = 5'd21;
+        default: base = 5'd0;
+      endcase
+      low_index = base + {2'd0, col};
+    end
+  endfunction
+
+  // upper triangle with its diagonal, 36 entries in 64
+  function [5:0] up_index;
+    input [2:0] row;
+    input [2:0] col;
+    reg [5:0] base;
+    begin
+      case (row)
+        3'd1: base = 6'd7;
+        3'd2: base = 6'd13;
+        3'd3: base = 6'd18;
+        3'd4: base = 6'd22;
+        3'd5: base = 6'd25;
+        3'd6: base = 6'd27;
+        3'd7: base = 6'd28;
+        default: base = 6'd0;
+      endcase
+      up_index = base + {3'd0, col};
+    end
+  endfunction

@@ -1,0 +1,170 @@
+// ============================================================================
+// thm_ldl_retire.v : LDL lane results, entry valid bits and flag terms
+// ============================================================================
+module thm_ldl_retire #(
+    parameter TAGW = 10
+) (
+    input  wire        [     1:0] s_done,
+    input  wire        [TAGW-1:0] s_tag0,
+    input  wire        [TAGW-1:0] s_tag1,
+    input  wire signed [    63:0] s_re0,
+    input  wire signed [    63:0] s_im0,
+    input  wire signed [    63:0] s_re1,
+    input  wire signed [    63:0] s_im1,
+    output wire                   m_f_flag,
+    output wire                   m_t_flag,
+    output wire        [     7:0] m_pivot,
+    output wire        [    31:0] m_pivot_value,
+    output wire        [     7:0] m_beta,
+    output wire        [     7:0] m_den,
+    output wire        [     7:0] m_p,
+    output wire        [    31:0] m_t,
+    output wire        [    31:0] m_l,
+    output wire        [    31:0] m_v,
+    output wire        [    31:0] m_q,
+    output wire        [     7:0] m_s,
+    output wire        [     7:0] m_pp
+);
+
+  `include "thm_ldl_ops.vh"
+
+  localparam NLMAX = 8;
+  localparam LOWS = 32;
+
+  localparam signed [31:0] PIVOT_MIN = 32'sd2048;
+
+  // ==========================================================================
+  // Range checks
+  // ==========================================================================
+  function signed [31:0] sat32;
+    input signed [63:0] value;
+    begin
+      if (value > 64'sh7fff_ffff) begin
+        sat32 = 32'sh7fff_ffff;
+      end else if (value < -64'sh8000_0000) begin
+        sat32 = -32'sh8000_0000;
+      end else begin
+        sat32 = value[31:0];
+      end
+    end
+  endfunction
+
+  function out32;
+    input signed [63:0] value;
+    begin
+      out32 = (value > 64'sh7fff_ffff) || (value < -64'sh8000_0000);
+    end
+  endfunction
+
+  // rnd(l, 10) outside s5.12
+  function out_l;
+    input signed [63:0] value;
+    begin
+      out_l = (value >= 64'sh7ff_fe00) || (value < -64'sh800_0200);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Results of the cycle
+  // ==========================================================================
+  reg        [      1:0] f_flag_set;
+  reg        [      1:0] t_flag_set;
+  reg        [NLMAX-1:0] d_written;
+  reg signed [     31:0] d_written_value;
+  reg        [NLMAX-1:0] beta_written;
+  reg        [NLMAX-1:0] den_written;
+  reg        [ LOWS-1:0] t_set;
+  reg        [ LOWS-1:0] l_set;
+  reg        [ LOWS-1:0] v_set;
+  reg        [ LOWS-1:0] q_set;
+  reg        [NLMAX-1:0] p_set;
+  reg        [NLMAX-1:0] s_set;
+  reg        [NLMAX-1:0] pp_set;
+
+  reg        [ TAGW-1:0] wb_tag;
+  reg signed [     63:0] wb_re;
+  reg signed [     63:0] wb_im;
+  reg        [      2:0] wb_row;
+  reg        [      4:0] wb_index;
+  integer                w;
+
+  always @(*) begin
+    f_flag_set      = 2'b00;
+    t_flag_set      = 2'b00;
+    d_written       = {NLMAX{1'b0}};
+    d_written_value = 32'sd0;
+    beta_written    = {NLMAX{1'b0}};
+    den_written     = {NLMAX{1'b0}};
+    t_set           = {LOWS{1'b0}};
+    l_set           = {LOWS{1'b0}};
+    v_set           = {LOWS{1'b0}};
+    q_set           = {LOWS{1'b0}};
+    p_set           = {NLMAX{1'b0}};
+    s_set           = {NLMAX{1'b0}};
+    pp_set          = {NLMAX{1'b0}};
+    for (w = 0; w < 2; w = w + 1) begin
+      wb_tag   = (w == 0) ? s_tag0 : s_tag1;
+      wb_re    = (w == 0) ? s_re0 : s_re1;
+      wb_im    = (w == 0) ? s_im0 : s_im1;
+      wb_row   = wb_tag[5:3];
+      wb_index = low_index(wb_tag[5:3], wb_tag[2:0]);
+      if (s_done[w]) begin
+        case (wb_tag[9:6])
+          OP_P:    p_set[wb_row] = 1'b1;
+          OP_D: begin
+            f_flag_set[w]     = sat32(wb_re) < PIVOT_MIN;
+            d_written[wb_row] = 1'b1;
+            d_written_value   = sat32(wb_re);
+          end
+          OP_T: begin
+            f_flag_set[w]   = out32(wb_re) | out32(wb_im);
+            t_set[wb_index] = 1'b1;
+          end
+          OP_V: begin
+            f_flag_set[w]   = out32(wb_re) | out32(wb_im);
+            v_set[wb_index] = 1'b1;
+          end
+          OP_L: begin
+            f_flag_set[w]   = out_l(wb_re) | out_l(wb_im);
+            l_set[wb_index] = 1'b1;
+            if (wb_tag[5:3] == wb_tag[2:0] + 3'd1) begin
+              v_set[wb_index] = 1'b1;
+            end
+          end
+          OP_Q: begin
+            f_flag_set[w]   = wb_re > 64'sh7fff_ffff;
+            q_set[wb_index] = 1'b1;
+          end
+          OP_Q2: begin
+            f_flag_set[w]        = (wb_re > 64'sh7fff_ffff) | (wb_im > 64'sh7fff_ffff);
+            q_set[wb_index]      = 1'b1;
+            q_set[wb_index+5'd1] = 1'b1;
+          end
+          OP_S: begin
+            t_flag_set[w] = wb_re > 64'sh7fff_ffff;
+            s_set[wb_row] = 1'b1;
+          end
+          OP_B:    beta_written[wb_row] = 1'b1;
+          OP_N:    den_written[wb_row] = 1'b1;
+          OP_M:    pp_set[wb_row] = 1'b1;
+          default: f_flag_set[w] = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  assign m_f_flag      = |f_flag_set;
+  assign m_t_flag      = |t_flag_set;
+  assign m_pivot       = d_written;
+  assign m_pivot_value = d_written_value;
+  assign m_beta        = beta_written;
+  assign m_den         = den_written;
+  assign m_p           = p_set;
+  assign m_t           = t_set;
+  assign m_l           = l_set;
+  assign m_v           = v_set;
+  assign m_q           = q_set;
+  assign m_s           = s_set;
+  assign m_pp          = pp_set;
+
+endmodule

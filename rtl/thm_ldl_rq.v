@@ -1,0 +1,158 @@
+// ============================================================================
+// thm_ldl_rq.v : LDL reciprocal requests and results
+// ============================================================================
+module thm_ldl_rq (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 7:0] s_pivot,
+    input  wire [31:0] s_pivot_value,
+    input  wire [ 7:0] s_den,
+    input  wire [ 7:0] s_beta,
+    input  wire        s_var,
+    output reg  [ 2:0] m_pick_layer,
+    input  wire [15:0] s_var_pick,
+    input  wire [55:0] s_den_pick,
+    input  wire [31:0] s_beta_pick,
+    output wire        m_busy,
+    output wire        m_valid,
+    output wire [ 1:0] m_kind,
+    output wire [ 2:0] m_layer,
+    output wire [17:0] m_r,
+    output wire [ 5:0] m_e
+);
+
+  localparam NLMAX = 8;
+  localparam RECIP_STAGES = 5;
+
+  localparam [1:0] RQ_D = 2'd0;
+  localparam [1:0] RQ_SIG = 2'd1;
+  localparam [1:0] RQ_DEN = 2'd2;
+  localparam [1:0] RQ_BETA = 2'd3;
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  // A pivot goes to the reciprocal in the cycle after it is formed, ahead of
+  // every waiting request, because it is on the critical path of the
+  // factorization. Two pivots are never formed in one cycle.
+  reg     [NLMAX-1:0] sig_pend_reg;
+  reg     [NLMAX-1:0] den_pend_reg;
+  reg     [NLMAX-1:0] beta_pend_reg;
+
+  reg                 rq_valid_reg;
+  reg     [     55:0] rq_x_reg;
+  reg     [      4:0] rq_tag_reg;
+
+  reg                 pick;
+  reg     [      1:0] pick_kind;
+  reg     [NLMAX-1:0] pick_mask;
+  wire                bypass = |s_pivot;
+  integer             c;
+
+  always @(*) begin
+    pick         = 1'b0;
+    pick_kind    = RQ_D;
+    m_pick_layer = 3'd0;
+    for (c = NLMAX - 1; c >= 0; c = c - 1) begin
+      if (beta_pend_reg[c]) begin
+        pick         = 1'b1;
+        pick_kind    = RQ_BETA;
+        m_pick_layer = c[2:0];
+      end
+    end
+    for (c = NLMAX - 1; c >= 0; c = c - 1) begin
+      if (den_pend_reg[c]) begin
+        pick         = 1'b1;
+        pick_kind    = RQ_DEN;
+        m_pick_layer = c[2:0];
+      end
+    end
+    for (c = NLMAX - 1; c >= 0; c = c - 1) begin
+      if (sig_pend_reg[c]) begin
+        pick         = 1'b1;
+        pick_kind    = RQ_SIG;
+        m_pick_layer = c[2:0];
+      end
+    end
+    pick_mask = (pick && !bypass) ? (8'd1 << m_pick_layer) : 8'd0;
+  end
+
+  // zero and negative inputs belong to flagged or clamped cases and are
+  // replaced by 1 so that the result stays defined
+  reg [55:0] pick_x;
+
+  always @(*) begin
+    case (pick_kind)
+      RQ_SIG:  pick_x = (s_var_pick != 16'd0) ? {40'd0, s_var_pick} : 56'd1;
+      RQ_DEN:  pick_x = (s_den_pick != 56'd0) ? s_den_pick : 56'd1;
+      default: pick_x = ($signed(s_beta_pick) > 32'sd0) ? {24'd0, s_beta_pick} : 56'd1;
+    endcase
+  end
+
+  reg [2:0] bypass_layer;
+
+  always @(*) begin
+    bypass_layer = 3'd0;
+    for (c = 0; c < NLMAX; c = c + 1) begin
+      if (s_pivot[c]) begin
+        bypass_layer = c[2:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_valid_reg  <= 1'b0;
+      sig_pend_reg  <= {NLMAX{1'b0}};
+      den_pend_reg  <= {NLMAX{1'b0}};
+      beta_pend_reg <= {NLMAX{1'b0}};
+    end else begin
+      rq_valid_reg <= pick | bypass;
+      sig_pend_reg  <= (sig_pend_reg & ~((pick_kind == RQ_SIG) ? pick_mask : 8'd0)) |
+          (s_var ? 8'hff : 8'd0);
+      den_pend_reg <= (den_pend_reg & ~((pick_kind == RQ_DEN) ? pick_mask : 8'd0)) | s_den;
+      beta_pend_reg <= (beta_pend_reg & ~((pick_kind == RQ_BETA) ? pick_mask : 8'd0)) | s_beta;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bypass) begin
+      rq_x_reg   <= ($signed(s_pivot_value) > 32'sd0) ? {24'd0, s_pivot_value} : 56'd1;
+      rq_tag_reg <= {RQ_D, bypass_layer};
+    end else begin
+      rq_x_reg   <= pick_x;
+      rq_tag_reg <= {pick_kind, m_pick_layer};
+    end
+  end
+
+  // ==========================================================================
+  // Reciprocal
+  // ==========================================================================
+  thm_recip #(
+      .XW(56),
+      .EW(6)
+  ) u_recip (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rq_valid_reg),
+      .s_x    (rq_x_reg),
+      .m_valid(m_valid),
+      .m_r    (m_r),
+      .m_e    (m_e)
+  );
+
+  reg [4:0] tag_reg[0:RECIP_STAGES-1];
+  integer stage;
+
+  always @(posedge clk) begin
+    tag_reg[0] <= rq_tag_reg;
+    for (stage = 1; stage < RECIP_STAGES; stage = stage + 1) begin
+      tag_reg[stage] <= tag_reg[stage-1];
+    end
+  end
+
+  assign m_kind  = tag_reg[RECIP_STAGES-1][4:3];
+  assign m_layer = tag_reg[RECIP_STAGES-1][2:0];
+  assign m_busy  = rq_valid_reg;
+
+endmodule

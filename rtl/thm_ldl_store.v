@@ -1,0 +1,648 @@
+// ============================================================================
+// thm_ldl_store.v : LDL storage, operands and write-back
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_ldl_store #(
+    parameter TAGW = 10
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_gram_fire,
+    input  wire        [    47:0] s_gram_data,
+    input  wire        [     2:0] s_in_row,
+    input  wire        [     2:0] s_in_col,
+    input  wire                   s_first_start,
+    input  wire        [    23:0] s_gram_n0,
+    input  wire                   s_var_fire,
+    input  wire        [   127:0] s_var_data,
+    input  wire                   s_prior_done,
+    input  wire                   s_handoff,
+    input  wire        [     3:0] s_f_nl,
+    input  wire        [    23:0] s_f_n0,
+    input  wire        [    23:0] s_t_n0,
+    input  wire        [     7:0] s_lane_kind,
+    input  wire        [     5:0] s_lane_row,
+    input  wire        [     5:0] s_lane_cidx,
+    input  wire        [     5:0] s_lane_beat,
+    input  wire        [     1:0] s_lane_zero,
+    output wire        [    63:0] m_a_re,
+    output wire        [    63:0] m_a_im,
+    output wire        [    63:0] m_b_re,
+    output wire        [    63:0] m_b_im,
+    output wire        [   127:0] m_init_re,
+    output wire        [   127:0] m_init_im,
+    output wire        [     9:0] m_shift,
+    output wire        [     3:0] m_sat,
+    output wire        [     1:0] m_conj,
+    output wire        [     1:0] m_pair,
+    output wire        [     1:0] m_neg,
+    input  wire        [     1:0] s_done,
+    input  wire                   s_f_flag,
+    input  wire                   s_t_flag,
+    input  wire        [     7:0] s_p_set,
+    input  wire        [    31:0] s_t_set,
+    input  wire        [    31:0] s_l_set,
+    input  wire        [    31:0] s_v_set,
+    input  wire        [    31:0] s_q_set,
+    input  wire        [     7:0] s_s_set,
+    input  wire        [     7:0] s_beta_set,
+    input  wire        [     7:0] s_pp_set,
+    input  wire        [TAGW-1:0] s_tag0,
+    input  wire        [TAGW-1:0] s_tag1,
+    input  wire signed [    63:0] s_re0,
+    input  wire signed [    63:0] s_im0,
+    input  wire signed [    63:0] s_re1,
+    input  wire signed [    63:0] s_im1,
+    input  wire                   s_recip_valid,
+    input  wire        [     1:0] s_recip_kind,
+    input  wire        [     2:0] s_recip_layer,
+    input  wire        [    17:0] s_recip_r,
+    input  wire        [     5:0] s_recip_e,
+    input  wire        [     2:0] s_pick_layer,
+    output wire        [    15:0] m_var_pick,
+    output wire        [    55:0] m_den_pick,
+    output wire        [    31:0] m_beta_pick,
+    input  wire        [     4:0] s_fw_low,
+    input  wire        [     5:0] s_fw_up,
+    output wire        [    31:0] m_fw_l_re,
+    output wire        [    31:0] m_fw_l_im,
+    output wire        [    23:0] m_fw_ta_re,
+    output wire        [    23:0] m_fw_ta_im,
+    input  wire        [     2:0] s_tw_layer,
+    output wire        [    17:0] m_tw_dm,
+    output wire        [    31:0] m_tw_beta,
+    output wire        [    17:0] m_tw_rb,
+    output wire        [     5:0] m_tw_eb,
+    input  wire        [     2:0] s_sinr_layer,
+    output wire        [    47:0] m_sinr_prod,
+    output wire        [     5:0] m_sinr_eden,
+    output wire                   m_sinr_den_zero,
+    output wire        [    31:0] m_sinr_beta,
+    output wire        [    63:0] m_ta_valid,
+    output wire        [     7:0] m_rs_valid,
+    output wire        [     7:0] m_p_valid,
+    output wire        [     7:0] m_r_valid,
+    output wire        [    31:0] m_t_valid,
+    output wire        [    31:0] m_l_valid,
+    output wire        [    31:0] m_v_valid,
+    output wire                   m_tdm_valid,
+    output wire        [     7:0] m_s_valid,
+    output wire        [     7:0] m_beta_valid,
+    output wire        [     7:0] m_rd_valid,
+    output wire        [     7:0] m_rb_valid,
+    output wire        [     7:0] m_pp_valid,
+    output wire                   m_f_results,
+    output wire                   m_t_flag,
+    output wire                   m_t_flag_now,
+    output wire        [     5:0] m_t_emin
+);
+
+  `include "thm_ldl_ops.vh"
+
+  localparam NLMAX = 8;
+  localparam LOWS = 32;
+  localparam UPS = 64;
+
+  localparam [1:0] RQ_D = 2'd0;
+  localparam [1:0] RQ_SIG = 2'd1;
+  localparam [1:0] RQ_DEN = 2'd2;
+  localparam [1:0] RQ_BETA = 2'd3;
+
+  // ==========================================================================
+  // Factor context
+  // ==========================================================================
+  // Every entry is written once per task, and its valid bit orders the reads.
+  // Pivots are not kept, they go straight to the reciprocal.
+  reg signed [     23:0] ta_re                                   [  0:UPS-1];
+  reg signed [     23:0] ta_im                                   [  0:UPS-1];
+  reg        [  UPS-1:0] ta_valid_reg;
+
+  reg        [     15:0] var_val                                 [0:NLMAX-1];
+  reg        [     17:0] rs_val                                  [0:NLMAX-1];
+  reg        [      5:0] es_val                                  [0:NLMAX-1];
+  reg        [NLMAX-1:0] rs_valid_reg;
+
+  reg signed [     31:0] p_val                                   [0:NLMAX-1];
+  reg        [NLMAX-1:0] p_valid_reg;
+
+  reg        [     17:0] r_val                                   [0:NLMAX-1];
+  reg        [      5:0] e_val                                   [0:NLMAX-1];
+  reg        [NLMAX-1:0] r_valid_reg;
+  reg        [      5:0] emin_reg;
+
+  reg signed [     31:0] t_re                                    [ 0:LOWS-1];
+  reg signed [     31:0] t_im                                    [ 0:LOWS-1];
+  reg        [ LOWS-1:0] t_valid_reg;
+  reg signed [     31:0] l_re                                    [ 0:LOWS-1];
+  reg signed [     31:0] l_im                                    [ 0:LOWS-1];
+  reg        [ LOWS-1:0] l_valid_reg;
+  reg signed [     31:0] v_re                                    [ 0:LOWS-1];
+  reg signed [     31:0] v_im                                    [ 0:LOWS-1];
+  reg        [ LOWS-1:0] v_valid_reg;
+  reg        [     30:0] q_val                                   [ 0:LOWS-1];
+  reg        [ LOWS-1:0] q_valid_reg;
+  reg                    f_flag_reg;
+
+  wire       [      5:0] in_index = up_index(s_in_row, s_in_col);
+  integer                layer;
+
+  always @(posedge clk) begin
+    if (s_gram_fire) begin
+      ta_re[in_index] <= s_gram_data[23:0];
+      ta_im[in_index] <= s_gram_data[47:24];
+    end
+    if (s_var_fire) begin
+      for (layer = 0; layer < NLMAX; layer = layer + 1) begin
+        var_val[layer] <= s_var_data[16*layer+:16];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tail context
+  // ==========================================================================
+  // Once a task is factored its tail (diagonal of A^-1, bias, SINR and the
+  // rest of its parameter set) moves here, and the next task is factored
+  // meanwhile.
+  reg        [     30:0] tq_val         [ 0:LOWS-1];
+  reg signed [     31:0] tp_val         [0:NLMAX-1];
+  reg        [     17:0] tdm_val        [0:NLMAX-1];
+  reg        [      5:0] t_emin_reg;
+  reg                    tdm_valid_reg;
+
+  reg        [     30:0] s_val          [0:NLMAX-1];
+  reg        [NLMAX-1:0] s_valid_reg;
+  reg signed [     31:0] beta_val       [0:NLMAX-1];
+  reg        [NLMAX-1:0] beta_valid_reg;
+  reg        [     55:0] den_val        [0:NLMAX-1];
+  reg        [     17:0] rb_val         [0:NLMAX-1];
+  reg        [      5:0] eb_val         [0:NLMAX-1];
+  reg        [NLMAX-1:0] rb_valid_reg;
+  reg        [     17:0] rd_val         [0:NLMAX-1];
+  reg        [      5:0] ed_val         [0:NLMAX-1];
+  reg        [NLMAX-1:0] rd_valid_reg;
+  reg        [     47:0] pp_val         [0:NLMAX-1];
+  reg        [NLMAX-1:0] pp_valid_reg;
+  reg                    t_flag_reg;
+
+  function [17:0] round_down;
+    input [17:0] value;
+    input [5:0] shift;
+    reg [17:0] kept;
+    reg [31:0] wide;
+    reg [4:0] below;
+    reg half;
+    begin
+      wide  = {14'd0, value};
+      kept  = 18'd0;
+      below = 5'd0;
+      half  = 1'b0;
+      if (shift == 6'd0) begin
+        round_down = value;
+      end else if (shift > 6'd18) begin
+        round_down = 18'd0;
+      end else begin
+        kept       = value >> shift;
+        below      = shift[4:0] - 5'd1;
+        half       = wide[below];
+        round_down = kept + {17'd0, half};
+      end
+    end
+  endfunction
+
+  integer h;
+
+  always @(posedge clk) begin
+    if (s_handoff) begin
+      t_emin_reg <= emin_reg;
+      for (h = 0; h < LOWS; h = h + 1) begin
+        tq_val[h] <= q_val[h];
+      end
+      for (h = 0; h < NLMAX; h = h + 1) begin
+        tp_val[h]  <= p_val[h];
+        tdm_val[h] <= (h < s_f_nl) ? round_down(r_val[h], e_val[h] - emin_reg) : 18'd0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Operands
+  // ==========================================================================
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_operand
+      wire       [ 3:0] kind = s_lane_kind[4*lane+:4];
+      wire       [ 2:0] row = s_lane_row[3*lane+:3];
+      wire       [ 2:0] cidx = s_lane_cidx[3*lane+:3];
+      wire       [ 2:0] beat = s_lane_beat[3*lane+:3];
+      wire              zero = s_lane_zero[lane];
+
+      reg signed [31:0] a_re;
+      reg signed [31:0] a_im;
+      reg signed [31:0] b_re;
+      reg signed [31:0] b_im;
+      reg signed [63:0] init_re;
+      reg signed [63:0] init_im;
+      reg        [ 4:0] shift;
+      reg        [ 1:0] sat;
+      reg               conj;
+      reg               pair;
+      reg               neg;
+
+      reg        [ 4:0] ia;
+      reg        [ 4:0] ib;
+      reg        [ 4:0] ic;
+      reg        [ 5:0] iu;
+      reg        [ 2:0] term;
+
+      always @(*) begin
+        a_re    = 32'sd0;
+        a_im    = 32'sd0;
+        b_re    = 32'sd0;
+        b_im    = 32'sd0;
+        init_re = 64'sd0;
+        init_im = 64'sd0;
+        shift   = 5'd22;
+        sat     = 2'd1;
+        conj    = 1'b1;
+        pair    = 1'b0;
+        neg     = 1'b0;
+        ia      = 5'd0;
+        ib      = 5'd0;
+        ic      = 5'd0;
+        iu      = 6'd0;
+        term    = 3'd0;
+        case (kind)
+          OP_P: begin
+            a_re  = {8'd0, s_f_n0};
+            b_re  = {14'd0, rs_val[row]};
+            shift = 5'd4 + es_val[row][4:0];
+            sat   = 2'd2;
+          end
+          OP_D: begin
+            ia      = low_index(row, beat);
+            iu      = up_index(row, row);
+            a_re    = t_re[ia];
+            a_im    = t_im[ia];
+            b_re    = l_re[ia];
+            b_im    = l_im[ia];
+            neg     = 1'b1;
+            init_re = {{40{ta_re[iu][23]}}, ta_re[iu]} + {{32{p_val[row][31]}}, p_val[row]};
+          end
+          OP_T: begin
+            ia      = low_index(row, beat);
+            ib      = low_index(cidx, beat);
+            iu      = up_index(cidx, row);
+            a_re    = t_re[ia];
+            a_im    = t_im[ia];
+            b_re    = l_re[ib];
+            b_im    = l_im[ib];
+            neg     = 1'b1;
+            init_re = {{40{ta_re[iu][23]}}, ta_re[iu]};
+            init_im = -{{40{ta_im[iu][23]}}, ta_im[iu]};
+          end
+          OP_V: begin
+            term    = cidx + beat + 3'd1;
+            ia      = low_index(row, term);
+            ib      = low_index(term, cidx);
+            ic      = low_index(row, cidx);
+            a_re    = l_re[ia];
+            a_im    = l_im[ia];
+            b_re    = v_re[ib];
+            b_im    = v_im[ib];
+            conj    = 1'b0;
+            neg     = 1'b1;
+            init_re = -{{32{l_re[ic][31]}}, l_re[ic]};
+            init_im = -{{32{l_im[ic][31]}}, l_im[ic]};
+          end
+          OP_Q: begin
+            ia   = low_index(row, cidx);
+            a_re = v_re[ia];
+            a_im = v_im[ia];
+            b_re = v_re[ia];
+            b_im = v_im[ia];
+            sat  = 2'd0;
+          end
+          OP_Q2: begin
+            ia   = low_index(row, cidx);
+            ib   = low_index(row, cidx + 3'd1);
+            a_re = v_re[ia];
+            a_im = v_im[ia];
+            b_re = v_re[ib];
+            b_im = v_im[ib];
+            sat  = 2'd0;
+            pair = 1'b1;
+          end
+          OP_L: begin
+            ia    = low_index(row, cidx);
+            a_re  = t_re[ia];
+            a_im  = t_im[ia];
+            b_re  = {14'd0, r_val[cidx]};
+            shift = (e_val[cidx] > 6'd4) ? (e_val[cidx][4:0] - 5'd4) : 5'd0;
+          end
+          OP_S: begin
+            term    = row + beat + 3'd1;
+            ia      = low_index(term, row);
+            a_re    = {1'b0, tq_val[ia]};
+            b_re    = {14'd0, tdm_val[term]};
+            shift   = 5'd18;
+            sat     = 2'd0;
+            init_re = {42'd0, tdm_val[row], 4'd0};
+          end
+          OP_B: begin
+            a_re    = tp_val[row];
+            b_re    = {1'b0, s_val[row]};
+            shift   = t_emin_reg[4:0] - 5'd8;
+            neg     = 1'b1;
+            init_re = 64'sd1073741824;
+          end
+          OP_N: begin
+            a_re  = {8'd0, s_t_n0};
+            b_re  = {1'b0, s_val[row]};
+            shift = 5'd0;
+            sat   = 2'd0;
+          end
+          default: begin
+            a_re  = beta_val[row];
+            b_re  = {14'd0, rd_val[row]};
+            shift = 5'd0;
+            sat   = 2'd0;
+          end
+        endcase
+        if (zero) begin
+          a_re = 32'sd0;
+          a_im = 32'sd0;
+          b_re = 32'sd0;
+          b_im = 32'sd0;
+        end
+      end
+
+      assign m_a_re[32*lane+:32]    = a_re;
+      assign m_a_im[32*lane+:32]    = a_im;
+      assign m_b_re[32*lane+:32]    = b_re;
+      assign m_b_im[32*lane+:32]    = b_im;
+      assign m_init_re[64*lane+:64] = init_re;
+      assign m_init_im[64*lane+:64] = init_im;
+      assign m_shift[5*lane+:5]     = shift;
+      assign m_sat[2*lane+:2]       = sat;
+      assign m_conj[lane]           = conj;
+      assign m_pair[lane]           = pair;
+      assign m_neg[lane]            = neg;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+  function signed [31:0] sat32;
+    input signed [63:0] value;
+    begin
+      if (value > 64'sh7fff_ffff) begin
+        sat32 = 32'sh7fff_ffff;
+      end else if (value < -64'sh8000_0000) begin
+        sat32 = -32'sh8000_0000;
+      end else begin
+        sat32 = value[31:0];
+      end
+    end
+  endfunction
+
+  // Column 0 of t is conj(T~) of row 0, and v(r, r-1) is -l(r, r-1). Both
+  // are written directly rather than through a lane.
+  wire       in_first_row = s_gram_fire & (s_in_row == 3'd0) & (s_in_col != 3'd0);
+  wire [4:0] in_low = low_index(s_in_col, 3'd0);
+
+  task store_result;
+    input [TAGW-1:0] tag;
+    input signed [63:0] re;
+    input signed [63:0] im;
+    begin
+      case (tag[9:6])
+        OP_P:    p_val[tag[5:3]] <= re[31:0];
+        OP_T: begin
+          t_re[low_index(tag[5:3], tag[2:0])] <= sat32(re);
+          t_im[low_index(tag[5:3], tag[2:0])] <= sat32(im);
+        end
+        OP_V: begin
+          v_re[low_index(tag[5:3], tag[2:0])] <= sat32(re);
+          v_im[low_index(tag[5:3], tag[2:0])] <= sat32(im);
+        end
+        OP_L: begin
+          l_re[low_index(tag[5:3], tag[2:0])] <= re[31:0];
+          l_im[low_index(tag[5:3], tag[2:0])] <= im[31:0];
+          if (tag[5:3] == tag[2:0] + 3'd1) begin
+            v_re[low_index(tag[5:3], tag[2:0])] <= sat32(-re);
+            v_im[low_index(tag[5:3], tag[2:0])] <= sat32(-im);
+          end
+        end
+        OP_Q:    q_val[low_index(tag[5:3], tag[2:0])] <= re[30:0];
+        OP_Q2: begin
+          q_val[low_index(tag[5:3], tag[2:0])]      <= re[30:0];
+          q_val[low_index(tag[5:3], tag[2:0])+5'd1] <= im[30:0];
+        end
+        OP_S:    s_val[tag[5:3]] <= re[30:0];
+        OP_B:    beta_val[tag[5:3]] <= sat32(re);
+        OP_N:    den_val[tag[5:3]] <= re[55:0];
+        OP_M:    pp_val[tag[5:3]] <= re[47:0];
+        default: ;
+      endcase
+    end
+  endtask
+
+  integer u;
+
+  always @(posedge clk) begin
+    if (s_first_start) begin
+      for (u = 0; u < NLMAX; u = u + 1) begin
+        p_val[u] <= {8'd0, s_gram_n0};
+      end
+    end
+    if (in_first_row) begin
+      t_re[in_low] <= {{8{s_gram_data[23]}}, s_gram_data[23:0]};
+      t_im[in_low] <= -{{8{s_gram_data[47]}}, s_gram_data[47:24]};
+    end
+    if (s_done[0]) begin
+      store_result(s_tag0, s_re0, s_im0);
+    end
+    if (s_done[1]) begin
+      store_result(s_tag1, s_re1, s_im1);
+    end
+  end
+
+  // ==========================================================================
+  // Reciprocal results
+  // ==========================================================================
+  wire [NLMAX-1:0] recip_mask = s_recip_valid ? (8'd1 << s_recip_layer) : 8'd0;
+
+  always @(posedge clk) begin
+    if (s_recip_valid) begin
+      case (s_recip_kind)
+        RQ_D: begin
+          r_val[s_recip_layer] <= s_recip_r;
+          e_val[s_recip_layer] <= s_recip_e;
+        end
+        RQ_SIG: begin
+          rs_val[s_recip_layer] <= s_recip_r;
+          es_val[s_recip_layer] <= s_recip_e;
+        end
+        RQ_DEN: begin
+          rd_val[s_recip_layer] <= s_recip_r;
+          ed_val[s_recip_layer] <= s_recip_e;
+        end
+        default: begin
+          rb_val[s_recip_layer] <= s_recip_r;
+          eb_val[s_recip_layer] <= s_recip_e;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Factor valid bits and flag
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      ta_valid_reg <= {UPS{1'b0}};
+      p_valid_reg  <= {NLMAX{1'b0}};
+      r_valid_reg  <= {NLMAX{1'b0}};
+      t_valid_reg  <= {LOWS{1'b0}};
+      l_valid_reg  <= {LOWS{1'b0}};
+      v_valid_reg  <= {LOWS{1'b0}};
+      q_valid_reg  <= {LOWS{1'b0}};
+      emin_reg     <= 6'h3f;
+      f_flag_reg   <= 1'b0;
+    end else begin
+      if (s_gram_fire) begin
+        ta_valid_reg[in_index] <= 1'b1;
+      end
+      if (s_first_start) begin
+        p_valid_reg <= {NLMAX{1'b1}};
+      end else begin
+        p_valid_reg <= p_valid_reg | s_p_set;
+      end
+      t_valid_reg <= t_valid_reg | s_t_set | (in_first_row ? (32'd1 << in_low) : 32'd0);
+      l_valid_reg <= l_valid_reg | s_l_set;
+      v_valid_reg <= v_valid_reg | s_v_set;
+      q_valid_reg <= q_valid_reg | s_q_set;
+      if (s_recip_valid && s_recip_kind == RQ_D) begin
+        r_valid_reg <= r_valid_reg | recip_mask;
+        if (s_recip_e < emin_reg) begin
+          emin_reg <= s_recip_e;
+        end
+      end
+      if (s_f_flag) begin
+        f_flag_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || s_prior_done) begin
+      rs_valid_reg <= {NLMAX{1'b0}};
+    end else if (s_recip_valid && s_recip_kind == RQ_SIG) begin
+      rs_valid_reg <= rs_valid_reg | recip_mask;
+    end
+  end
+
+  // entries of the lower triangle below row nl
+  function [LOWS-1:0] low_mask;
+    input [3:0] nl;
+    begin
+      case (nl)
+        4'd1: low_mask = 32'h0000000;
+        4'd2: low_mask = 32'h0000001;
+        4'd3: low_mask = 32'h0000007;
+        4'd4: low_mask = 32'h000003f;
+        4'd5: low_mask = 32'h00003ff;
+        4'd6: low_mask = 32'h0007fff;
+        4'd7: low_mask = 32'h01fffff;
+        default: low_mask = 32'hfffffff;
+      endcase
+    end
+  endfunction
+
+  wire [ LOWS-1:0] f_low_mask = low_mask(s_f_nl);
+  wire [NLMAX-1:0] f_layer_mask = ~(8'hff << s_f_nl);
+
+  assign m_f_results = ((q_valid_reg & f_low_mask) == f_low_mask) &&
+      ((l_valid_reg & f_low_mask) == f_low_mask) && ((r_valid_reg & f_layer_mask) == f_layer_mask);
+
+  // ==========================================================================
+  // Tail valid bits and flag
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tdm_valid_reg  <= 1'b0;
+      s_valid_reg    <= {NLMAX{1'b0}};
+      beta_valid_reg <= {NLMAX{1'b0}};
+      rb_valid_reg   <= {NLMAX{1'b0}};
+      rd_valid_reg   <= {NLMAX{1'b0}};
+      pp_valid_reg   <= {NLMAX{1'b0}};
+      t_flag_reg     <= 1'b0;
+    end else if (s_handoff) begin
+      tdm_valid_reg  <= 1'b1;
+      s_valid_reg    <= {NLMAX{1'b0}};
+      beta_valid_reg <= {NLMAX{1'b0}};
+      rb_valid_reg   <= {NLMAX{1'b0}};
+      rd_valid_reg   <= {NLMAX{1'b0}};
+      pp_valid_reg   <= {NLMAX{1'b0}};
+      t_flag_reg     <= f_flag_reg | s_f_flag;
+    end else begin
+      s_valid_reg    <= s_valid_reg | s_s_set;
+      beta_valid_reg <= beta_valid_reg | s_beta_set;
+      pp_valid_reg   <= pp_valid_reg | s_pp_set;
+      if (s_recip_valid && s_recip_kind == RQ_DEN) begin
+        rd_valid_reg <= rd_valid_reg | recip_mask;
+      end
+      if (s_recip_valid && s_recip_kind == RQ_BETA) begin
+        rb_valid_reg <= rb_valid_reg | recip_mask;
+      end
+      if (s_t_flag) begin
+        t_flag_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read ports
+  // ==========================================================================
+
+  assign m_var_pick      = var_val[s_pick_layer];
+  assign m_den_pick      = den_val[s_pick_layer];
+  assign m_beta_pick     = beta_val[s_pick_layer];
+
+  assign m_fw_l_re       = l_re[s_fw_low];
+  assign m_fw_l_im       = l_im[s_fw_low];
+  assign m_fw_ta_re      = ta_re[s_fw_up];
+  assign m_fw_ta_im      = ta_im[s_fw_up];
+
+  assign m_tw_dm         = tdm_val[s_tw_layer];
+  assign m_tw_beta       = beta_val[s_tw_layer];
+  assign m_tw_rb         = rb_val[s_tw_layer];
+  assign m_tw_eb         = eb_val[s_tw_layer];
+
+  assign m_sinr_prod     = pp_val[s_sinr_layer];
+  assign m_sinr_eden     = ed_val[s_sinr_layer];
+  assign m_sinr_den_zero = den_val[s_sinr_layer] == 56'd0;
+  assign m_sinr_beta     = beta_val[s_sinr_layer];
+
+  assign m_ta_valid      = ta_valid_reg;
+  assign m_rs_valid      = rs_valid_reg;
+  assign m_p_valid       = p_valid_reg;
+  assign m_r_valid       = r_valid_reg;
+  assign m_t_valid       = t_valid_reg;
+  assign m_l_valid       = l_valid_reg;
+  assign m_v_valid       = v_valid_reg;
+  assign m_tdm_valid     = tdm_valid_reg;
+  assign m_s_valid       = s_valid_reg;
+  assign m_beta_valid    = beta_valid_reg;
+  assign m_rd_valid      = rd_valid_reg;
+  assign m_rb_valid      = rb_valid_reg;
+  assign m_pp_valid      = pp_valid_reg;
+  assign m_t_flag        = t_flag_reg;
+  assign m_t_flag_now    = t_flag_reg | s_t_flag;
+  assign m_t_emin        = t_emin_reg;
+
+endmodule

@@ -1,0 +1,297 @@
+// ============================================================================
+// thm_ldl_writer.v : LDL parameter word writers
+// ============================================================================
+module thm_ldl_writer (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        s_handoff,
+    input  wire        s_acquire,
+    input  wire        s_token_fire,
+    input  wire [ 3:0] s_f_nl,
+    input  wire [ 3:0] s_t_nl,
+    input  wire [ 1:0] s_f_set,
+    input  wire [ 1:0] s_t_set,
+    input  wire [31:0] s_l_valid,
+    input  wire [63:0] s_ta_valid,
+    input  wire [ 7:0] s_beta_valid,
+    input  wire [ 7:0] s_rb_valid,
+    input  wire        s_t_flag,
+    input  wire [ 5:0] s_t_emin,
+    output wire [ 4:0] m_fw_low,
+    output wire [ 5:0] m_fw_up,
+    input  wire [31:0] s_fw_l_re,
+    input  wire [31:0] s_fw_l_im,
+    input  wire [23:0] s_fw_ta_re,
+    input  wire [23:0] s_fw_ta_im,
+    output wire [ 2:0] m_tw_layer,
+    input  wire [17:0] s_tw_dm,
+    input  wire [31:0] s_tw_beta,
+    input  wire [17:0] s_tw_rb,
+    input  wire [ 5:0] s_tw_eb,
+    output wire        m_factor_done,
+    output wire        m_tail_done,
+    output wire        m_tail_go,
+    output reg         m_par_we,
+    output reg  [ 1:0] m_par_set,
+    output reg  [ 6:0] m_par_addr,
+    output reg  [35:0] m_par_data
+);
+
+  `include "thm_ldl_ops.vh"
+
+  localparam signed [31:0] BETA_MIN = 32'sd16384;
+
+  localparam [1:0] FW_IDLE = 2'd0;
+  localparam [1:0] FW_L = 2'd1;
+  localparam [1:0] FW_T = 2'd2;
+  localparam [1:0] FW_DONE = 2'd3;
+
+  localparam [2:0] TW_IDLE = 3'd0;
+  localparam [2:0] TW_DM = 3'd1;
+  localparam [2:0] TW_BIAS = 3'd2;
+  localparam [2:0] TW_ZERO = 3'd3;
+  localparam [2:0] TW_DONE = 3'd4;
+
+  // ==========================================================================
+  // Word formats
+  // ==========================================================================
+  function [35:0] bias_word;
+    input signed [31:0] beta;
+    input [17:0] rb;
+    input [5:0] eb;
+    input signed [5:0] ed;
+    reg signed [7:0] excess;
+    begin
+      excess = $signed({2'd0, eb}) - 8'sd11 - {{2{ed[5]}}, ed};
+      if (beta < BETA_MIN) begin
+        bias_word = 36'd0;
+      end else if (excess < 8'sd0) begin
+        bias_word = {12'd0, 6'd0, 18'h3ffff};
+      end else begin
+        bias_word = {12'd0, excess[5:0], rb};
+      end
+    end
+  endfunction
+
+  function [17:0] sat18;
+    input signed [31:0] value;
+    begin
+      if (value > 32'sd131071) begin
+        sat18 = 18'h1ffff;
+      end else if (value < -32'sd131072) begin
+        sat18 = 18'h20000;
+      end else begin
+        sat18 = value[17:0];
+      end
+    end
+  endfunction
+
+  function [35:0] pack18;
+    input signed [31:0] re;
+    input signed [31:0] im;
+    input [4:0] shift;
+    reg signed [31:0] re_r;
+    reg signed [31:0] im_r;
+    begin
+      re_r   = (re + (32'sd1 <<< (shift - 5'd1))) >>> shift;
+      im_r   = (im + (32'sd1 <<< (shift - 5'd1))) >>> shift;
+      pack18 = {sat18(im_r), sat18(re_r)};
+    end
+  endfunction
+
+  // ==========================================================================
+  // Factor writer
+  // ==========================================================================
+  // T words as the Gram entries arrive, L words as they are formed
+  reg  [ 1:0] fw_state_reg;
+  reg  [ 2:0] fw_row_reg;
+  reg  [ 2:0] fw_col_reg;
+  reg         fw_word;
+  reg  [ 6:0] fw_addr;
+  reg  [35:0] fw_data;
+  wire        fw_go;
+
+  assign m_fw_low = low_index(fw_row_reg, fw_col_reg);
+  assign m_fw_up  = up_index(fw_row_reg, fw_col_reg);
+
+  always @(*) begin
+    fw_word = 1'b0;
+    fw_addr = 7'd0;
+    fw_data = 36'd0;
+    case (fw_state_reg)
+      FW_L: begin
+        fw_addr = {2'd0, m_fw_low};
+        if ({1'b0, fw_row_reg} >= s_f_nl) begin
+          fw_word = 1'b1;
+        end else begin
+          fw_word = s_l_valid[m_fw_low];
+          fw_data = pack18(s_fw_l_re, s_fw_l_im, 5'd10);
+        end
+      end
+      FW_T: begin
+        fw_addr = 7'd44 + {1'b0, m_fw_up};
+        if ({1'b0, fw_col_reg} >= s_f_nl) begin
+          fw_word = 1'b1;
+        end else begin
+          fw_word = s_ta_valid[m_fw_up];
+          fw_data =
+              pack18({{8{s_fw_ta_re[23]}}, s_fw_ta_re}, {{8{s_fw_ta_im[23]}}, s_fw_ta_im}, 5'd6);
+        end
+      end
+      default: fw_word = 1'b0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      fw_state_reg <= FW_IDLE;
+    end else begin
+      case (fw_state_reg)
+        FW_IDLE: begin
+          if (s_acquire) begin
+            fw_state_reg <= FW_T;
+            fw_row_reg   <= 3'd0;
+            fw_col_reg   <= 3'd0;
+          end
+        end
+        FW_T: begin
+          if (fw_go) begin
+            if (fw_col_reg == 3'd7) begin
+              fw_row_reg <= fw_row_reg + 3'd1;
+              fw_col_reg <= fw_row_reg + 3'd1;
+              if (fw_row_reg == 3'd7) begin
+                fw_state_reg <= FW_L;
+                fw_row_reg   <= 3'd1;
+                fw_col_reg   <= 3'd0;
+              end
+            end else begin
+              fw_col_reg <= fw_col_reg + 3'd1;
+            end
+          end
+        end
+        FW_L: begin
+          if (fw_go) begin
+            if (fw_col_reg + 3'd1 == fw_row_reg) begin
+              fw_col_reg <= 3'd0;
+              fw_row_reg <= fw_row_reg + 3'd1;
+              if (fw_row_reg == 3'd7) begin
+                fw_state_reg <= FW_DONE;
+              end
+            end else begin
+              fw_col_reg <= fw_col_reg + 3'd1;
+            end
+          end
+        end
+        default: fw_state_reg <= fw_state_reg;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Tail writer
+  // ==========================================================================
+  // D^-1 and bias words, or zeros for a flagged segment
+  reg         [ 2:0] tw_state_reg;
+  reg         [ 6:0] tw_index_reg;
+  reg                tw_word;
+  reg         [ 6:0] tw_addr;
+  reg         [35:0] tw_data;
+  wire signed [ 5:0] t_eden = 6'sd22 - $signed(s_t_emin);
+
+  assign m_tw_layer = tw_index_reg[2:0];
+
+  always @(*) begin
+    tw_word = 1'b0;
+    tw_addr = tw_index_reg;
+    tw_data = 36'd0;
+    case (tw_state_reg)
+      TW_DM: begin
+        tw_addr = 7'd28 + {4'd0, m_tw_layer};
+        tw_word = 1'b1;
+        if ({1'b0, m_tw_layer} < s_t_nl) begin
+          tw_data = {18'd0, s_tw_dm};
+        end
+      end
+      TW_BIAS: begin
+        tw_addr = 7'd36 + {4'd0, m_tw_layer};
+        if ({1'b0, m_tw_layer} >= s_t_nl) begin
+          tw_word = 1'b1;
+        end else begin
+          tw_word = s_beta_valid[m_tw_layer] &
+              (($signed(s_tw_beta) < BETA_MIN) | s_rb_valid[m_tw_layer]);
+          tw_data = bias_word(s_tw_beta, s_tw_rb, s_tw_eb, t_eden);
+        end
+      end
+      TW_ZERO: tw_word = 1'b1;
+      default: tw_word = 1'b0;
+    endcase
+  end
+
+  // The flag is final once every S_k is written, which the bias words wait
+  // for through beta.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tw_state_reg <= TW_IDLE;
+    end else if (s_handoff) begin
+      tw_state_reg <= TW_DM;
+      tw_index_reg <= 7'd0;
+    end else begin
+      case (tw_state_reg)
+        TW_DM: begin
+          tw_index_reg <= tw_index_reg + 7'd1;
+          if (m_tw_layer == 3'd7) begin
+            tw_state_reg <= TW_BIAS;
+            tw_index_reg <= 7'd0;
+          end
+        end
+        TW_BIAS: begin
+          if (tw_word) begin
+            tw_index_reg <= tw_index_reg + 7'd1;
+            if (m_tw_layer == 3'd7) begin
+              tw_state_reg <= s_t_flag ? TW_ZERO : TW_DONE;
+              tw_index_reg <= 7'd0;
+            end
+          end
+        end
+        TW_ZERO: begin
+          tw_index_reg <= tw_index_reg + 7'd1;
+          if (tw_index_reg == 7'd79) begin
+            tw_state_reg <= TW_DONE;
+          end
+        end
+        TW_DONE: begin
+          if (s_token_fire) begin
+            tw_state_reg <= TW_IDLE;
+          end
+        end
+        default: tw_state_reg <= TW_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Write port
+  // ==========================================================================
+  // the tail writer has the port when it has a word
+  wire tw_go = tw_word;
+  assign fw_go = fw_word & ~tw_go;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_par_we <= 1'b0;
+    end else begin
+      m_par_we <= tw_go | fw_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_par_set  <= tw_go ? s_t_set : s_f_set;
+    m_par_addr <= tw_go ? tw_addr : fw_addr;
+    m_par_data <= tw_go ? tw_data : fw_data;
+  end
+
+  assign m_tail_go     = tw_go;
+  assign m_factor_done = fw_state_reg == FW_DONE;
+  assign m_tail_done   = tw_state_reg == TW_DONE;
+
+endmodule
