@@ -73,6 +73,22 @@ per task in task order.
 3 Structure
 ===========
 
+The unit is built from the modules in the table below.
+
+.. table:: Modules of thm_mfg
+
+   ==================  ============================================================
+   Module              Function
+   ==================  ============================================================
+   ``thm_mfg``         task ring, channel loader, issue, tag pipeline, ring
+                       bookkeeping and performance counts
+   ``thm_mfg_sched``   Gram round table (three instances)
+   ``thm_mfg_array``   lanes, group sums and combine
+   ``thm_mfg_tstore``  block exponent, normalization, T~ banks and Gram read
+   ``thm_mfg_norm``    shift, round and saturate of one value
+   ``thm_mfg_rebuf``   RE buffer, segment buffer side and matched-filter store
+   ==================  ============================================================
+
 3.1 Task ring and channel banks
 -------------------------------
 

@@ -21,7 +21,9 @@ rtl/thm_map_unpack.v
 rtl/thm_mfg.v
 rtl/thm_mfg_array.v
 rtl/thm_mfg_norm.v
+rtl/thm_mfg_rebuf.v
 rtl/thm_mfg_sched.v
+rtl/thm_mfg_tstore.v
 rtl/thm_pack.v
 rtl/thm_pack_ret.v
 rtl/thm_ram_1r1w.v

@@ -113,8 +113,6 @@ module thm_mfg (
   reg [TKW-1:0] tok_mem[0:3];
   reg [2:0] last_mem[0:3];
   reg [20:0] n0_mem[0:3];
-  reg [5:0] bexp_mem[0:3];
-  reg [23:0] n0n_mem[0:3];
   reg [15:0] fsat_mem[0:3];
 
   always @(posedge clk) begin
@@ -160,7 +158,6 @@ module thm_mfg (
   reg  [2:0] round_reg;
   reg  [1:0] cyc_reg;
   reg  [7:0] re_reg;
-  reg  [3:0] inflight_reg;
 
   wire [1:0] arr_idx = arr_ptr_reg[1:0];
   wire [2:0] arr_last = last_mem[arr_idx];
@@ -171,7 +168,8 @@ module thm_mfg (
 
   // RE buffer room for this RE and every RE in the pipeline
   wire [3:0] re_occ;
-  wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, inflight_reg};
+  wire [3:0] re_inflight;
+  wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, re_inflight};
   wire       y_ok = s_y_valid && (re_claim < RE_DEPTH);
 
   wire       gram_wait = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0) && !gram_ok;
@@ -298,14 +296,6 @@ module thm_mfg (
     end
   end
 
-  // Last cycle of a diagonal round
-  function is_diag_final;
-    input [TAGW-1:0] tag;
-    begin
-      is_diag_final = tag[T_VALID] && !tag[T_FILT] && tag[T_FINAL] && (tag[T_ROUND+:3] == ROUND_DIAG);
-    end
-  endfunction
-
   // ==========================================================================
   // Lanes
   // ==========================================================================
@@ -375,306 +365,84 @@ module thm_mfg (
   );
 
   // ==========================================================================
-  // Block exponent
+  // Block exponent, normalization and T~ banks
   // ==========================================================================
-  function [5:0] msb_of;
-    input [AW-1:0] value;
-    integer b;
-    begin
-      msb_of = 6'd0;
-      for (b = 0; b < AW; b = b + 1) begin
-        if (value[b]) begin
-          msb_of = b[5:0];
-        end
-      end
-    end
-  endfunction
+  wire [         1:0] idx6 = tag_reg[6][T_TASK+:2];
+  wire [         1:0] idx8 = tag_reg[8][T_TASK+:2];
+  wire [         1:0] idx13 = tag_reg[13][T_TASK+:2];
+  wire [         2:0] last13 = last_mem[idx13];
+  wire                wr_gram = tag_reg[13][T_VALID] && !tag_reg[13][T_FILT];
+  wire                wr_filt = tag_reg[13][T_VALID] && tag_reg[13][T_FILT];
+  wire                re_push;
+  wire [`THM_REW-1:0] re_word;
+  wire [         2:0] sat_count;
+  wire [         1:0] gr_idx = gram_ptr_reg[1:0];
+  wire [         1:0] gr_bank = tbank_mem[gr_idx];
+  wire [         5:0] gr_index;
 
-  reg  [53:0] msb_reg;
-  reg  [ 5:0] exp_reg;
-
-  wire [ 1:0] idx6 = tag_reg[6][T_TASK+:2];
-  wire [ 1:0] idx8 = tag_reg[8][T_TASK+:2];
-  wire [ 2:0] last6 = last_mem[idx6];
-
-  // Diagonal and N0 msb, zero for idle groups and for N0 = 0
-  wire [20:0] n0_word6 = n0_mem[idx6];
-  wire [ 5:0] n0_msb = msb_of({{(AW - 16) {1'b0}}, n0_word6[15:0]}) + {1'b0, n0_word6[20:16]};
-
-  always @(posedge clk) begin
-    if (is_diag_final(tag_reg[6])) begin
-      for (k = 0; k < 8; k = k + 1) begin
-        msb_reg[6*k+:6] <= (k[2:0] <= last6) ? msb_of(acc_re[AW*k+:AW]) : 6'd0;
-      end
-      msb_reg[48+:6] <= (n0_word6[15:0] == 16'd0) ? 6'd0 : n0_msb;
-    end
-  end
-
-  // Largest of the nine, as a tree
-  function [5:0] larger;
-    input [5:0] a;
-    input [5:0] b;
-    begin
-      larger = (a > b) ? a : b;
-    end
-  endfunction
-
-  wire [5:0] max01 = larger(msb_reg[0+:6], msb_reg[6+:6]);
-  wire [5:0] max23 = larger(msb_reg[12+:6], msb_reg[18+:6]);
-  wire [5:0] max45 = larger(msb_reg[24+:6], msb_reg[30+:6]);
-  wire [5:0] max67 = larger(msb_reg[36+:6], msb_reg[42+:6]);
-  wire [5:0] exp_next = larger(larger(larger(max01, max23), larger(max45, max67)), msb_reg[48+:6]);
-
-  always @(posedge clk) begin
-    if (is_diag_final(tag_reg[7])) begin
-      exp_reg <= exp_next;
-    end
-  end
-
-  // N0~ = usat_24(shl(N0, 22 - s)), right shift s - e of N0 2^23
-  wire [20:0] n0_word8 = n0_mem[idx8];
-  wire [ 5:0] n0_amount = (n0_word8[15:0] == 16'd0) ? 6'd0 : exp_reg - {1'b0, n0_word8[20:16]};
-  wire [24:0] n0_norm;
-
-  thm_mfg_norm #(
-      .VW(17),
-      .WA(25),
-      .WB(25),
-      .OW(25)
-  ) u_norm_n0 (
-      .clk     (clk),
-      .s_value ({1'b0, n0_word8[15:0]}),
-      .s_amount(n0_amount),
-      .s_mode  (1'b0),
-      .m_value (n0_norm),
-      .m_sat   ()
+  thm_mfg_tstore #(
+      .AW  (AW),
+      .TAGW(TAGW)
+  ) u_tstore (
+      .clk        (clk),
+      .tag6       (tag_reg[6]),
+      .tag7       (tag_reg[7]),
+      .tag8       (tag_reg[8]),
+      .tag10      (tag_reg[10]),
+      .tag11      (tag_reg[11]),
+      .tag13      (tag_reg[13]),
+      .last6      (last_mem[idx6]),
+      .n0_word6   (n0_mem[idx6]),
+      .n0_word8   (n0_mem[idx8]),
+      .last13     (last13),
+      .bank13     (tbank_mem[idx13]),
+      .acc_re     (acc_re),
+      .comb_re    (comb_re),
+      .comb_im    (comb_im),
+      .re_push    (re_push),
+      .re_word    (re_word),
+      .sat_count  (sat_count),
+      .gr_idx     (gr_idx),
+      .gr_bank    (gr_bank),
+      .gr_index   (gr_index),
+      .m_gram_data(m_gram_data),
+      .m_gram_n0  (m_gram_n0),
+      .m_gram_bexp(m_gram_bexp)
   );
 
-  always @(posedge clk) begin
-    if (is_diag_final(tag_reg[8])) begin
-      bexp_mem[idx8] <= exp_reg;
-    end
-    if (is_diag_final(tag_reg[10])) begin
-      n0n_mem[tag_reg[10][T_TASK+:2]] <= n0_norm[24] ? 24'hFFFFFF : n0_norm[23:0];
-    end
-  end
-
   // ==========================================================================
-  // Select and normalize, two entries a cycle
+  // RE buffer and store
   // ==========================================================================
-  reg  [AW-1:0] sel_re_reg[0:1];
-  reg  [AW-1:0] sel_im_reg[0:1];
+  wire [1:0] head_task;
+  wire       wr_done;
 
-  wire [   1:0] sel_pair = tag_reg[10][T_CYC+:2];
-
-  always @(posedge clk) begin
-    sel_re_reg[0] <= comb_re[AW*{sel_pair, 1'b0}+:AW];
-    sel_im_reg[0] <= comb_im[AW*{sel_pair, 1'b0}+:AW];
-    sel_re_reg[1] <= comb_re[AW*{sel_pair, 1'b1}+:AW];
-    sel_im_reg[1] <= comb_im[AW*{sel_pair, 1'b1}+:AW];
-  end
-
-  // Gram shifts by 22 - s and Filter by 12 - s
-  wire [5:0] norm_amount = tag_reg[11][T_FILT] ? exp_reg + 6'd10 : exp_reg;
-  wire [23:0] norm_re[0:1];
-  wire [23:0] norm_im[0:1];
-  wire [1:0] sat_re;
-  wire [1:0] sat_im;
-
-  generate
-    for (gi = 0; gi < 2; gi = gi + 1) begin : g_norm
-      thm_mfg_norm #(
-          .VW(AW),
-          .WA(`THM_TW),
-          .WB(`THM_IQW),
-          .OW(`THM_TW)
-      ) u_norm_re (
-          .clk     (clk),
-          .s_value (sel_re_reg[gi]),
-          .s_amount(norm_amount),
-          .s_mode  (tag_reg[11][T_FILT]),
-          .m_value (norm_re[gi]),
-          .m_sat   (sat_re[gi])
-      );
-
-      thm_mfg_norm #(
-          .VW(AW),
-          .WA(`THM_TW),
-          .WB(`THM_IQW),
-          .OW(`THM_TW)
-      ) u_norm_im (
-          .clk     (clk),
-          .s_value (sel_im_reg[gi]),
-          .s_amount(norm_amount),
-          .s_mode  (tag_reg[11][T_FILT]),
-          .m_value (norm_im[gi]),
-          .m_sat   (sat_im[gi])
-      );
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Write: T~ banks, RE words and saturation counts
-  // ==========================================================================
-  reg  [191:0] re_word_reg;
-
-  wire [  1:0] idx13 = tag_reg[13][T_TASK+:2];
-  wire [  1:0] bank13 = tbank_mem[idx13];
-  wire [  1:0] pair13 = tag_reg[13][T_CYC+:2];
-  wire [  2:0] last13 = last_mem[idx13];
-  wire         wr_gram = tag_reg[13][T_VALID] && !tag_reg[13][T_FILT];
-  wire         wr_filt = tag_reg[13][T_VALID] && tag_reg[13][T_FILT];
-  wire [  7:0] slot_valid;
-  wire [ 47:0] slot_index;
-
-  thm_mfg_sched u_sched_write (
-      .s_round     (tag_reg[13][T_ROUND+:3]),
-      .s_last_layer(last13),
-      .m_colb      (),
-      .m_rev       (),
-      .m_active    (),
-      .m_slot_valid(slot_valid),
-      .m_slot_index(slot_index)
+  thm_mfg_rebuf #(
+      .RE_DEPTH(RE_DEPTH)
+  ) u_rebuf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .re_start   (re_start),
+      .re_push    (re_push),
+      .re_word    (re_word),
+      .re_task    (idx13),
+      .re_last    (tag_reg[13][T_RLAST]),
+      .re_occ     (re_occ),
+      .re_inflight(re_inflight),
+      .head_task  (head_task),
+      .head_ctx   (tok_mem[head_task][`THM_TK_CTX]),
+      .head_mfa   (tok_mem[head_task][`THM_TK_MFA]),
+      .wr_done    (wr_done),
+      .m_seg_valid(m_seg_valid),
+      .m_seg_ready(m_seg_ready),
+      .m_seg_data (m_seg_data),
+      .m_wr_valid (m_wr_valid),
+      .m_wr_ready (m_wr_ready),
+      .m_wr_addr  (m_wr_addr),
+      .m_wr_data  (m_wr_data),
+      .m_wr_strb  (m_wr_strb),
+      .m_wr_last  (m_wr_last),
+      .m_wr_ctx   (m_wr_ctx)
   );
-
-  wire [ 1:0] layer_valid;
-  wire [63:0] layer_pair;
-  wire [ 2:0] sat_count;
-
-  generate
-    for (gi = 0; gi < 2; gi = gi + 1) begin : g_layer_out
-      assign layer_valid[gi] = ({pair13, gi[0]} <= last13);
-      assign layer_pair[32*gi+:32] = layer_valid[gi] ? {norm_im[gi][15:0], norm_re[gi][15:0]} : 32'd0;
-    end
-  endgenerate
-
-  wire [5:0] tidx0 = slot_index[6*{pair13, 1'b0}+:6];
-  wire [5:0] tidx1 = slot_index[6*{pair13, 1'b1}+:6];
-  wire       tval0 = wr_gram && slot_valid[{pair13, 1'b0}];
-  wire       tval1 = wr_gram && slot_valid[{pair13, 1'b1}];
-
-  assign sat_count = {2'b00, sat_re[0] & layer_valid[0]} + {2'b00, sat_im[0] & layer_valid[0]} +
-                     {2'b00, sat_re[1] & layer_valid[1]} + {2'b00, sat_im[1] & layer_valid[1]};
-
-  reg [47:0] t0_mem[0:35];
-  reg [47:0] t1_mem[0:35];
-  reg [47:0] t2_mem[0:35];
-
-  always @(posedge clk) begin
-    if (tval0 && (bank13 == 2'd0)) t0_mem[tidx0] <= {norm_im[0], norm_re[0]};
-    if (tval0 && (bank13 == 2'd1)) t1_mem[tidx0] <= {norm_im[0], norm_re[0]};
-    if (tval0 && (bank13 == 2'd2)) t2_mem[tidx0] <= {norm_im[0], norm_re[0]};
-    if (tval1 && (bank13 == 2'd0)) t0_mem[tidx1] <= {norm_im[1], norm_re[1]};
-    if (tval1 && (bank13 == 2'd1)) t1_mem[tidx1] <= {norm_im[1], norm_re[1]};
-    if (tval1 && (bank13 == 2'd2)) t2_mem[tidx1] <= {norm_im[1], norm_re[1]};
-    if (wr_filt && (pair13 != 2'd3)) begin
-      re_word_reg[64*pair13+:64] <= layer_pair;
-    end
-  end
-
-  wire                re_push = wr_filt && (pair13 == 2'd3);
-
-  // ==========================================================================
-  // RE buffer
-  // ==========================================================================
-  reg  [RE_DEPTH-1:0] rf_last;
-  reg  [         3:0] rf_wptr_reg;
-  reg  [         3:0] rf_sptr_reg;
-  reg  [         3:0] rf_mptr_reg;
-
-  wire [         3:0] occ_seg = rf_wptr_reg - rf_sptr_reg;
-  wire [         3:0] occ_mf = rf_wptr_reg - rf_mptr_reg;
-
-  assign re_occ = (occ_seg > occ_mf) ? occ_seg : occ_mf;
-
-  reg [`THM_REW-1:0] rf_mem[0:RE_DEPTH-1];
-  reg [1:0] rf_task[0:RE_DEPTH-1];
-
-  always @(posedge clk) begin
-    if (re_push) begin
-      rf_mem[rf_wptr_reg[2:0]]  <= {layer_pair, re_word_reg};
-      rf_task[rf_wptr_reg[2:0]] <= idx13;
-      rf_last[rf_wptr_reg[2:0]] <= tag_reg[13][T_RLAST];
-    end
-  end
-
-  // Segment buffer side
-  wire seg_fire = m_seg_valid && m_seg_ready;
-
-  assign m_seg_valid = (occ_seg != 4'd0);
-  assign m_seg_data  = rf_mem[rf_sptr_reg[2:0]];
-
-  // Store side, two REs a beat
-  reg  [`THM_AW-1:0] wr_addr_reg;
-  reg                wr_first_reg;
-
-  wire [        2:0] head = rf_mptr_reg[2:0];
-  wire [        2:0] head_next = head + 3'd1;
-  wire [        1:0] head_task = rf_task[head];
-  wire               head_last = rf_last[head];
-  wire               st_valid;
-  wire               st_ready;
-  wire [`THM_DW-1:0] st_data;
-  wire [`THM_SW-1:0] st_strb;
-  wire               st_last;
-  wire [        1:0] st_ctx;
-  wire [`THM_AW-1:0] st_addr;
-  wire               wr_fire = st_valid && st_ready;
-
-  assign st_valid = (occ_mf != 4'd0) && (head_last || (occ_mf >= 4'd2));
-  assign st_data  = head_last ? {{`THM_REW{1'b0}}, rf_mem[head]} : {rf_mem[head_next], rf_mem[head]};
-  assign st_strb  = head_last ? {{(`THM_SW / 2) {1'b0}}, {(`THM_SW / 2) {1'b1}}} : {`THM_SW{1'b1}};
-  assign st_last  = head_last || rf_last[head_next];
-  assign st_ctx   = tok_mem[head_task][`THM_TK_CTX];
-  assign st_addr  = wr_first_reg ? tok_mem[head_task][`THM_TK_MFA] : wr_addr_reg;
-
-  always @(posedge clk) begin
-    if (wr_fire) begin
-      wr_addr_reg <= st_addr + `THM_AW'd64;
-    end
-  end
-
-  // Register slice toward the DMA, whose ready depends on the address
-  thm_skid #(
-      .WIDTH(`THM_AW + `THM_DW + `THM_SW + 3)
-  ) u_wr_slice (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(st_valid),
-      .s_ready(st_ready),
-      .s_data ({st_addr, st_data, st_strb, st_last, st_ctx}),
-      .m_valid(m_wr_valid),
-      .m_ready(m_wr_ready),
-      .m_data ({m_wr_addr, m_wr_data, m_wr_strb, m_wr_last, m_wr_ctx})
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rf_wptr_reg  <= 4'd0;
-      rf_sptr_reg  <= 4'd0;
-      rf_mptr_reg  <= 4'd0;
-      wr_first_reg <= 1'b1;
-      inflight_reg <= 4'd0;
-    end else begin
-      if (re_push) begin
-        rf_wptr_reg <= rf_wptr_reg + 4'd1;
-      end
-      if (seg_fire) begin
-        rf_sptr_reg <= rf_sptr_reg + 4'd1;
-      end
-      if (wr_fire) begin
-        rf_mptr_reg  <= rf_mptr_reg + (head_last ? 4'd1 : 4'd2);
-        wr_first_reg <= st_last;
-      end
-      case ({
-        re_start, re_push
-      })
-        2'b10:   inflight_reg <= inflight_reg + 4'd1;
-        2'b01:   inflight_reg <= inflight_reg - 4'd1;
-        default: inflight_reg <= inflight_reg;
-      endcase
-    end
-  end
 
   // ==========================================================================
   // Gram output
@@ -698,18 +466,12 @@ module thm_mfg (
   reg  [2:0] gr_row_reg;
   reg  [2:0] gr_col_reg;
 
-  wire [1:0] gr_idx = gram_ptr_reg[1:0];
-  wire [1:0] gr_bank = tbank_mem[gr_idx];
   wire [2:0] gr_last_row = last_mem[gr_idx];
-  wire [5:0] gr_index = row_offset(gr_row_reg) + {3'd0, gr_col_reg};
-  wire       gram_fire = m_gram_valid && m_gram_ready;
+  assign gr_index = row_offset(gr_row_reg) + {3'd0, gr_col_reg};
+  wire gram_fire = m_gram_valid && m_gram_ready;
 
   assign m_gram_valid = (gram_ptr_reg != gdone_ptr_reg) && (gram_ptr_reg != arr_ptr_reg);
-  assign m_gram_data  = (gr_bank == 2'd0) ? t0_mem[gr_index] :
-                        (gr_bank == 2'd1) ? t1_mem[gr_index] : t2_mem[gr_index];
-  assign m_gram_last = (gr_row_reg == gr_last_row);
-  assign m_gram_n0 = n0n_mem[gr_idx];
-  assign m_gram_bexp = bexp_mem[gr_idx];
+  assign m_gram_last  = (gr_row_reg == gr_last_row);
 
   localparam [TKW-1:0] ERR_MASK = {{(TKW - 1) {1'b0}}, 1'b1} << `THM_TK_ERR;
 
@@ -812,7 +574,7 @@ module thm_mfg (
           if ((ch_fire && s_ch_err && (ld_idx == k[1:0])) || (s_y_ready && s_y_valid && s_y_err && (arr_idx == k[1:0]))) begin
             err_reg[k] <= 1'b1;
           end
-          if (wr_fire && st_last && (head_task == k[1:0])) begin
+          if (wr_done && (head_task == k[1:0])) begin
             wdone_reg[k] <= 1'b1;
           end
         end

@@ -235,7 +235,7 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .m_perf_lanes (m_perf_lanes),
     .chk_ch_end   (ch_end),
     .chk_re_occ   (re_occ),
-    .chk_inflight (inflight_reg),
+    .chk_inflight (re_inflight),
     .chk_re_push  (re_push),
     .chk_alloc_ptr(alloc_ptr_reg),
     .chk_load_ptr (load_ptr_reg),

@@ -1,0 +1,293 @@
+// ============================================================================
+// thm_mfg_tstore.v : array A block exponent, normalization and T~ banks
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_mfg_tstore #(
+    parameter AW   = 37,
+    parameter TAGW = 12
+) (
+    input  wire                  clk,
+    // stage tags
+    input  wire [      TAGW-1:0] tag6,
+    input  wire [      TAGW-1:0] tag7,
+    input  wire [      TAGW-1:0] tag8,
+    input  wire [      TAGW-1:0] tag10,
+    input  wire [      TAGW-1:0] tag11,
+    input  wire [      TAGW-1:0] tag13,
+    // task fields at stages 6, 8 and 13
+    input  wire [           2:0] last6,
+    input  wire [          20:0] n0_word6,
+    input  wire [          20:0] n0_word8,
+    input  wire [           2:0] last13,
+    input  wire [           1:0] bank13,
+    // lane results
+    input  wire [      8*AW-1:0] acc_re,
+    input  wire [      8*AW-1:0] comb_re,
+    input  wire [      8*AW-1:0] comb_im,
+    // RE words and saturation counts
+    output wire                  re_push,
+    output wire [  `THM_REW-1:0] re_word,
+    output wire [           2:0] sat_count,
+    // Gram read
+    input  wire [           1:0] gr_idx,
+    input  wire [           1:0] gr_bank,
+    input  wire [           5:0] gr_index,
+    output reg  [          47:0] m_gram_data,
+    output wire [   `THM_TW-1:0] m_gram_n0,
+    output wire [`THM_BEXPW-1:0] m_gram_bexp
+);
+
+  localparam [5:0] T_LAST = 6'd35;
+
+  // tag fields
+  localparam T_VALID = 0;
+  localparam T_FILT = 1;
+  localparam T_FINAL = 7;
+  localparam T_ROUND = 2;
+  localparam T_CYC = 5;
+  localparam T_TASK = 10;
+
+  localparam [2:0] ROUND_DIAG = 3'd0;
+
+  integer k;
+  genvar gi;
+
+  // Table instances leave their unused outputs open
+  // verilator lint_off PINCONNECTEMPTY
+
+  reg [ 5:0] bexp_mem[0:3];
+  reg [23:0] n0n_mem [0:3];
+
+  // Last cycle of a diagonal round
+  function is_diag_final;
+    input [TAGW-1:0] tag;
+    begin
+      is_diag_final = tag[T_VALID] && !tag[T_FILT] && tag[T_FINAL] && (tag[T_ROUND+:3] == ROUND_DIAG);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Block exponent
+  // ==========================================================================
+  function [5:0] msb_of;
+    input [AW-1:0] value;
+    integer b;
+    begin
+      msb_of = 6'd0;
+      for (b = 0; b < AW; b = b + 1) begin
+        if (value[b]) begin
+          msb_of = b[5:0];
+        end
+      end
+    end
+  endfunction
+
+  reg  [53:0] msb_reg;
+  reg  [ 5:0] exp_reg;
+
+  wire [ 1:0] idx8 = tag8[T_TASK+:2];
+
+  // Diagonal and N0 msb, zero for idle groups and for N0 = 0
+  wire [ 5:0] n0_msb = msb_of({{(AW - 16) {1'b0}}, n0_word6[15:0]}) + {1'b0, n0_word6[20:16]};
+
+  always @(posedge clk) begin
+    if (is_diag_final(tag6)) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        msb_reg[6*k+:6] <= (k[2:0] <= last6) ? msb_of(acc_re[AW*k+:AW]) : 6'd0;
+      end
+      msb_reg[48+:6] <= (n0_word6[15:0] == 16'd0) ? 6'd0 : n0_msb;
+    end
+  end
+
+  // Largest of the nine, as a tree
+  function [5:0] larger;
+    input [5:0] a;
+    input [5:0] b;
+    begin
+      larger = (a > b) ? a : b;
+    end
+  endfunction
+
+  wire [5:0] max01 = larger(msb_reg[0+:6], msb_reg[6+:6]);
+  wire [5:0] max23 = larger(msb_reg[12+:6], msb_reg[18+:6]);
+  wire [5:0] max45 = larger(msb_reg[24+:6], msb_reg[30+:6]);
+  wire [5:0] max67 = larger(msb_reg[36+:6], msb_reg[42+:6]);
+  wire [5:0] exp_next = larger(larger(larger(max01, max23), larger(max45, max67)), msb_reg[48+:6]);
+
+  always @(posedge clk) begin
+    if (is_diag_final(tag7)) begin
+      exp_reg <= exp_next;
+    end
+  end
+
+  // N0~ = usat_24(shl(N0, 22 - s)), right shift s - e of N0 2^23
+  wire [ 5:0] n0_amount = (n0_word8[15:0] == 16'd0) ? 6'd0 : exp_reg - {1'b0, n0_word8[20:16]};
+  wire [24:0] n0_norm;
+
+  thm_mfg_norm #(
+      .VW(17),
+      .WA(25),
+      .WB(25),
+      .OW(25)
+  ) u_norm_n0 (
+      .clk     (clk),
+      .s_value ({1'b0, n0_word8[15:0]}),
+      .s_amount(n0_amount),
+      .s_mode  (1'b0),
+      .m_value (n0_norm),
+      .m_sat   ()
+  );
+
+  always @(posedge clk) begin
+    if (is_diag_final(tag8)) begin
+      bexp_mem[idx8] <= exp_reg;
+    end
+    if (is_diag_final(tag10)) begin
+      n0n_mem[tag10[T_TASK+:2]] <= n0_norm[24] ? 24'hFFFFFF : n0_norm[23:0];
+    end
+  end
+
+  // ==========================================================================
+  // Select and normalize, two entries a cycle
+  // ==========================================================================
+  reg  [AW-1:0] sel_re_reg[0:1];
+  reg  [AW-1:0] sel_im_reg[0:1];
+
+  wire [   1:0] sel_pair = tag10[T_CYC+:2];
+
+  always @(posedge clk) begin
+    sel_re_reg[0] <= comb_re[AW*{sel_pair, 1'b0}+:AW];
+    sel_im_reg[0] <= comb_im[AW*{sel_pair, 1'b0}+:AW];
+    sel_re_reg[1] <= comb_re[AW*{sel_pair, 1'b1}+:AW];
+    sel_im_reg[1] <= comb_im[AW*{sel_pair, 1'b1}+:AW];
+  end
+
+  // Gram shifts by 22 - s and Filter by 12 - s
+  wire [5:0] norm_amount = tag11[T_FILT] ? exp_reg + 6'd10 : exp_reg;
+  wire [23:0] norm_re[0:1];
+  wire [23:0] norm_im[0:1];
+  wire [1:0] sat_re;
+  wire [1:0] sat_im;
+
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_norm
+      thm_mfg_norm #(
+          .VW(AW),
+          .WA(`THM_TW),
+          .WB(`THM_IQW),
+          .OW(`THM_TW)
+      ) u_norm_re (
+          .clk     (clk),
+          .s_value (sel_re_reg[gi]),
+          .s_amount(norm_amount),
+          .s_mode  (tag11[T_FILT]),
+          .m_value (norm_re[gi]),
+          .m_sat   (sat_re[gi])
+      );
+
+      thm_mfg_norm #(
+          .VW(AW),
+          .WA(`THM_TW),
+          .WB(`THM_IQW),
+          .OW(`THM_TW)
+      ) u_norm_im (
+          .clk     (clk),
+          .s_value (sel_im_reg[gi]),
+          .s_amount(norm_amount),
+          .s_mode  (tag11[T_FILT]),
+          .m_value (norm_im[gi]),
+          .m_sat   (sat_im[gi])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Write: T~ banks, RE words and saturation counts
+  // ==========================================================================
+  reg  [191:0] re_word_reg;
+
+  wire [  1:0] pair13 = tag13[T_CYC+:2];
+  wire         wr_gram = tag13[T_VALID] && !tag13[T_FILT];
+  wire         wr_filt = tag13[T_VALID] && tag13[T_FILT];
+  wire [  7:0] slot_valid;
+  wire [ 47:0] slot_index;
+
+  thm_mfg_sched u_sched_write (
+      .s_round     (tag13[T_ROUND+:3]),
+      .s_last_layer(last13),
+      .m_colb      (),
+      .m_rev       (),
+      .m_active    (),
+      .m_slot_valid(slot_valid),
+      .m_slot_index(slot_index)
+  );
+
+  wire [ 1:0] layer_valid;
+  wire [63:0] layer_pair;
+
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_layer_out
+      assign layer_valid[gi] = ({pair13, gi[0]} <= last13);
+      assign layer_pair[32*gi+:32] = layer_valid[gi] ? {norm_im[gi][15:0], norm_re[gi][15:0]} : 32'd0;
+    end
+  endgenerate
+
+  wire [5:0] tidx0 = slot_index[6*{pair13, 1'b0}+:6];
+  wire [5:0] tidx1 = slot_index[6*{pair13, 1'b1}+:6];
+  wire       tval0 = wr_gram && slot_valid[{pair13, 1'b0}];
+  wire       tval1 = wr_gram && slot_valid[{pair13, 1'b1}];
+
+  assign sat_count = {2'b00, sat_re[0] & layer_valid[0]} + {2'b00, sat_im[0] & layer_valid[0]} +
+                     {2'b00, sat_re[1] & layer_valid[1]} + {2'b00, sat_im[1] & layer_valid[1]};
+
+  reg [47:0] t0_mem[0:35];
+  reg [47:0] t1_mem[0:35];
+  reg [47:0] t2_mem[0:35];
+
+  always @(posedge clk) begin
+    if (tval0 && (bank13 == 2'd0)) t0_mem[tidx0] <= {norm_im[0], norm_re[0]};
+    if (tval0 && (bank13 == 2'd1)) t1_mem[tidx0] <= {norm_im[0], norm_re[0]};
+    if (tval0 && (bank13 == 2'd2)) t2_mem[tidx0] <= {norm_im[0], norm_re[0]};
+    if (tval1 && (bank13 == 2'd0)) t0_mem[tidx1] <= {norm_im[1], norm_re[1]};
+    if (tval1 && (bank13 == 2'd1)) t1_mem[tidx1] <= {norm_im[1], norm_re[1]};
+    if (tval1 && (bank13 == 2'd2)) t2_mem[tidx1] <= {norm_im[1], norm_re[1]};
+  end
+
+  // The fourth pair goes straight into the RE buffer with the other three
+  always @(posedge clk) begin
+    if (wr_filt) begin
+      case (pair13)
+        2'd0:    re_word_reg[0+:64] <= layer_pair;
+        2'd1:    re_word_reg[64+:64] <= layer_pair;
+        2'd2:    re_word_reg[128+:64] <= layer_pair;
+        default: re_word_reg <= re_word_reg;
+      endcase
+    end
+  end
+
+  assign re_push = wr_filt && (pair13 == 2'd3);
+  assign re_word = {layer_pair, re_word_reg};
+
+  // ==========================================================================
+  // Gram read
+  // ==========================================================================
+  // The index never passes the last entry, and the guard lets elaboration
+  // see that the reads stay inside the banks.
+  always @(*) begin
+    m_gram_data = 48'd0;
+    if (gr_index <= T_LAST) begin
+      case (gr_bank)
+        2'd0:    m_gram_data = t0_mem[gr_index];
+        2'd1:    m_gram_data = t1_mem[gr_index];
+        default: m_gram_data = t2_mem[gr_index];
+      endcase
+    end
+  end
+
+  assign m_gram_n0   = n0n_mem[gr_idx];
+  assign m_gram_bexp = bexp_mem[gr_idx];
+
+  // verilator lint_on PINCONNECTEMPTY
+
+endmodule
