@@ -27,6 +27,21 @@ The Solve token is forwarded to ``thm_pack`` ahead of the task's LLRs, and
 the LLRs leave in output order, one group of up to four layer symbols of one
 RE per beat.
 
+The unit is built from the modules in the table below.
+
+.. table:: Modules of thm_dmp
+
+   ==================  ============================================================
+   Module              Function
+   ==================  ============================================================
+   ``thm_dmp``         task control, prior window, group control, packing, output
+                       queues and the held token
+   ``thm_dmp_term``    operands, products and rounding of the per-layer terms and
+                       of the scaled symbols, with the per-layer term registers
+   ``thm_dmp_slot``    max-log search for one layer symbol (four instances)
+   ``thm_map_unpack``  byte window over the prior stream
+   ==================  ============================================================
+
 2 Ports
 =======
 

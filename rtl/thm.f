@@ -7,6 +7,7 @@ rtl/thm_dma_wr.v
 rtl/thm_dma_wsrc.v
 rtl/thm_dmp.v
 rtl/thm_dmp_slot.v
+rtl/thm_dmp_term.v
 rtl/thm_fifo.v
 rtl/thm_ldl.v
 rtl/thm_ldl_db_table.v

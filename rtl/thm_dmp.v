@@ -26,7 +26,7 @@ module thm_dmp (
     output wire [  5:0] m_llr_cnt,
     output wire         m_llr_last,
     output wire [ 15:0] m_llr_sat,
-    output reg  [  3:0] m_perf_mul
+    output wire [  3:0] m_perf_mul
 );
 
   localparam ST_IDLE = 3'd0;
@@ -38,56 +38,6 @@ module thm_dmp (
   localparam LW = 256 + 6 + 1;
   localparam SLOT_LAT = 6;
 
-  // Modulation constants
-  function [19:0] amp_const;
-    input [1:0] qm;
-    begin
-      case (qm)
-        2'd0:    amp_const = 20'd46341;
-        2'd1:    amp_const = 20'd20724;
-        2'd2:    amp_const = 20'd10112;
-        default: amp_const = 20'd5026;
-      endcase
-    end
-  endfunction
-
-  function [19:0] pow_const;
-    input [1:0] qm;
-    begin
-      case (qm)
-        2'd0:    pow_const = 20'd524288;
-        2'd1:    pow_const = 20'd104858;
-        2'd2:    pow_const = 20'd24966;
-        default: pow_const = 20'd6168;
-      endcase
-    end
-  endfunction
-
-  // Right shift of a product, capped where every result is already zero
-  function [5:0] cap_shift;
-    input signed [9:0] value;
-    begin
-      if (value > 10'sd40) begin
-        cap_shift = 6'd40;
-      end else begin
-        cap_shift = value[5:0];
-      end
-    end
-  endfunction
-
-  function [1:0] count4_low;
-    input [3:0] bits;
-    begin
-      count4_low = {1'b0, bits[0]} + {1'b0, bits[1]} + {1'b0, bits[2]} + {1'b0, bits[3]};
-    end
-  endfunction
-
-  function [2:0] count4;
-    input [3:0] bits;
-    begin
-      count4 = (bits == 4'hf) ? 3'd4 : {1'b0, count4_low(bits)};
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Token fields
@@ -117,9 +67,6 @@ module thm_dmp (
   reg     [  5:0] skip_reg;
   reg             pass_reg;
   reg             flag_reg;
-  reg     [  5:0] psh_reg                                              [0:7];
-  reg     [ 17:0] amp_reg                                              [0:7];
-  reg     [ 23:0] pow_reg                                              [0:7];
 
   reg             tok_full_reg;
   wire            lf_valid;
@@ -138,8 +85,8 @@ module thm_dmp (
   wire            group_last = !two_groups || half_reg;
   wire            task_last = group_last && (re_reg == nre_reg - 8'd1);
   reg     [  3:0] slot_used;
-  reg     [  1:0] slot_qm                                              [0:3];
-  reg     [  4:0] slot_pre                                             [0:3];
+  reg     [  7:0] slot_qm;
+  reg     [ 19:0] slot_pre;
   reg     [  5:0] group_cnt;
   integer         gs;
 
@@ -147,10 +94,10 @@ module thm_dmp (
     group_cnt = 6'd0;
     for (gs = 0; gs < 4; gs = gs + 1) begin
       slot_used[gs] = ({1'b0, half_reg, gs[1:0]} < nl_reg);
-      slot_qm[gs]   = qm_reg[{half_reg, gs[1:0], 1'b0}+:2];
-      slot_pre[gs]  = group_cnt[4:0];
+      slot_qm[2*gs+:2] = qm_reg[{half_reg, gs[1:0], 1'b0}+:2];
+      slot_pre[5*gs+:5] = group_cnt[4:0];
       if (slot_used[gs]) begin
-        group_cnt = group_cnt + {3'd0, slot_qm[gs], 1'b0} + 6'd2;
+        group_cnt = group_cnt + {3'd0, slot_qm[2*gs+:2], 1'b0} + 6'd2;
       end
     end
   end
@@ -232,273 +179,53 @@ module thm_dmp (
   );
 
   // --------------------------------------------------------------------------
-  // Stage 1: operands (per-layer terms or x)
+  // Per-layer terms and symbol scaling
   // --------------------------------------------------------------------------
-  reg                s1_v_reg;
-  reg                s1_prep_reg;
-  reg                s1_half_reg;
-  reg        [  3:0] s1_used_reg;
-  reg        [ 20:0] s1_opa_reg  [0:7];
-  reg        [ 16:0] s1_opb_reg  [0:7];
-  reg        [  5:0] s1_sh_reg   [0:7];
-  reg        [  1:0] s1_qm_reg   [0:3];
-  reg        [ 23:0] s1_pow_reg  [0:3];
-  reg        [  4:0] s1_pre_reg  [0:3];
-  reg        [255:0] s1_win_reg;
-  reg        [  5:0] s1_cnt_reg;
-  reg                s1_last_reg;
-  reg                s1_flag_reg;
+  wire         s4_valid;
+  wire         s4_prep;
+  wire [  3:0] s4_used;
+  wire [223:0] s4_p;
+  wire [  7:0] s4_qm;
+  wire [ 95:0] s4_pow;
+  wire [255:0] s4_pri;
+  wire [ 19:0] s4_pre;
+  wire [  5:0] s4_cnt;
+  wire         s4_last;
+  wire         s4_flag;
 
-  // Operand selection
-  reg        [  3:0] used1;
-  reg        [ 20:0] opa1        [0:7];
-  reg        [ 16:0] opb1        [0:7];
-  reg        [  5:0] sh1         [0:7];
-  reg        [  5:0] psh1        [0:3];
-  reg        [  2:0] layer1;
-  reg        [  1:0] code1;
-  reg        [ 15:0] mant1;
-  reg signed [  7:0] exp1;
-  reg signed [  7:0] expc1;
-  reg        [ 15:0] x_i1;
-  reg        [ 15:0] x_q1;
-  integer            k1;
-
-  always @(*) begin
-    for (k1 = 0; k1 < 4; k1 = k1 + 1) begin
-      if (prep_issue) begin
-        layer1 = {(state_reg == ST_PREP), k1[1:0]};
-      end else begin
-        layer1 = {half_reg, k1[1:0]};
-      end
-      code1    = tok_qm[{layer1, 1'b0}+:2];
-      mant1    = tok_sinrm[{layer1, 4'b0000}+:16];
-      exp1     = tok_sinre[{layer1, 3'b000}+:8];
-      expc1    = (exp1 > 8'sd12) ? 8'sd12 : exp1;
-      x_i1     = s_x_data[{layer1, 5'd0}+:16];
-      x_q1     = s_x_data[{layer1, 5'd16}+:16];
-      psh1[k1] = cap_shift(10'sd18 - {{2{expc1[7]}}, expc1});
-      if (prep_issue) begin
-        used1[k1]    = ({1'b0, layer1} < tok_nl);
-        opa1[2*k1]   = {1'b0, amp_const(code1)};
-        opa1[2*k1+1] = {1'b0, pow_const(code1)};
-        opb1[2*k1]   = {1'b0, mant1};
-        opb1[2*k1+1] = {1'b0, mant1};
-        sh1[2*k1]    = 6'd14;
-        sh1[2*k1+1]  = cap_shift(10'sd23 - {{2{expc1[7]}}, expc1});
-      end else begin
-        used1[k1]    = slot_used[k1];
-        opa1[2*k1]   = {3'd0, amp_reg[layer1]};
-        opa1[2*k1+1] = {3'd0, amp_reg[layer1]};
-        opb1[2*k1]   = {x_i1[15], x_i1};
-        opb1[2*k1+1] = {x_q1[15], x_q1};
-        sh1[2*k1]    = psh_reg[layer1];
-        sh1[2*k1+1]  = psh_reg[layer1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_v_reg <= 1'b0;
-    end else begin
-      s1_v_reg <= prep_issue || run_issue;
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_prep_reg <= prep_issue;
-    s1_half_reg <= prep_issue ? (state_reg == ST_PREP) : half_reg;
-    s1_used_reg <= used1;
-    s1_win_reg  <= pass_reg ? up_win : 256'd0;
-    s1_cnt_reg  <= group_cnt;
-    s1_last_reg <= task_last;
-    s1_flag_reg <= flag_reg;
-    for (k1 = 0; k1 < 8; k1 = k1 + 1) begin
-      s1_opa_reg[k1] <= opa1[k1];
-      s1_opb_reg[k1] <= opb1[k1];
-      s1_sh_reg[k1]  <= sh1[k1];
-    end
-    for (k1 = 0; k1 < 4; k1 = k1 + 1) begin
-      s1_qm_reg[k1]  <= slot_qm[k1];
-      s1_pow_reg[k1] <= pow_reg[{half_reg, k1[1:0]}];
-      s1_pre_reg[k1] <= slot_pre[k1];
-    end
-  end
-
-  // Shift of p per layer, written while the per-layer terms are formed
-  integer kp;
-
-  always @(posedge clk) begin
-    if (prep_issue) begin
-      for (kp = 0; kp < 4; kp = kp + 1) begin
-        psh_reg[{(state_reg==ST_PREP), kp[1:0]}] <= psh1[kp];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 2: products
-  // --------------------------------------------------------------------------
-  reg               s2_v_reg;
-  reg               s2_prep_reg;
-  reg               s2_half_reg;
-  reg        [ 3:0] s2_used_reg;
-  reg signed [29:0] s2_high_reg    [0:7];
-  reg signed [29:0] s2_low_reg     [0:7];
-  reg        [ 5:0] s2_half_pos_reg[0:7];
-  reg        [ 1:0] s2_qm_reg      [0:3];
-  reg        [23:0] s2_pow_reg     [0:3];
-  reg        [ 4:0] s2_pre_reg     [0:3];
-  reg        [63:0] s2_pri_reg     [0:3];
-  reg        [ 5:0] s2_cnt_reg;
-  reg               s2_last_reg;
-  reg               s2_flag_reg;
-  integer           k2;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_v_reg <= 1'b0;
-    end else begin
-      s2_v_reg <= s1_v_reg;
-    end
-  end
-
-  // Zeros above the window keep every offset inside the vector
-  wire [511:0] win_ext = {256'd0, s1_win_reg};
-
-  always @(posedge clk) begin
-    s2_prep_reg <= s1_prep_reg;
-    s2_half_reg <= s1_half_reg;
-    s2_used_reg <= s1_used_reg;
-    s2_cnt_reg  <= s1_cnt_reg;
-    s2_last_reg <= s1_last_reg;
-    s2_flag_reg <= s1_flag_reg;
-    for (k2 = 0; k2 < 8; k2 = k2 + 1) begin
-      s2_high_reg[k2] <= $signed(s1_opa_reg[k2]) * $signed(s1_opb_reg[k2][16:8]);
-      s2_low_reg[k2] <= $signed(s1_opa_reg[k2]) * $signed({1'b0, s1_opb_reg[k2][7:0]});
-      s2_half_pos_reg[k2] <= s1_sh_reg[k2] - 6'd1;
-    end
-    for (k2 = 0; k2 < 4; k2 = k2 + 1) begin
-      s2_qm_reg[k2]  <= s1_qm_reg[k2];
-      s2_pow_reg[k2] <= s1_pow_reg[k2];
-      s2_pre_reg[k2] <= s1_pre_reg[k2];
-      s2_pri_reg[k2] <= win_ext[{1'b0, s1_pre_reg[k2], 3'b000}+:64];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 3: product sum
-  // --------------------------------------------------------------------------
-  reg               s3_v_reg;
-  reg               s3_prep_reg;
-  reg               s3_half_reg;
-  reg        [ 3:0] s3_used_reg;
-  reg signed [39:0] s3_sum_reg     [0:7];
-  reg        [ 5:0] s3_half_pos_reg[0:7];
-  reg        [ 1:0] s3_qm_reg      [0:3];
-  reg        [23:0] s3_pow_reg     [0:3];
-  reg        [ 4:0] s3_pre_reg     [0:3];
-  reg        [63:0] s3_pri_reg     [0:3];
-  reg        [ 5:0] s3_cnt_reg;
-  reg               s3_last_reg;
-  reg               s3_flag_reg;
-  integer           k3;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s3_v_reg <= 1'b0;
-    end else begin
-      s3_v_reg <= s2_v_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s3_prep_reg <= s2_prep_reg;
-    s3_half_reg <= s2_half_reg;
-    s3_used_reg <= s2_used_reg;
-    s3_cnt_reg  <= s2_cnt_reg;
-    s3_last_reg <= s2_last_reg;
-    s3_flag_reg <= s2_flag_reg;
-    for (k3 = 0; k3 < 8; k3 = k3 + 1) begin
-      s3_sum_reg[k3] <= ({{10{s2_high_reg[k3][29]}}, s2_high_reg[k3]} <<< 8)
-                        + {{10{s2_low_reg[k3][29]}}, s2_low_reg[k3]};
-      s3_half_pos_reg[k3] <= s2_half_pos_reg[k3];
-    end
-    for (k3 = 0; k3 < 4; k3 = k3 + 1) begin
-      s3_qm_reg[k3]  <= s2_qm_reg[k3];
-      s3_pow_reg[k3] <= s2_pow_reg[k3];
-      s3_pre_reg[k3] <= s2_pre_reg[k3];
-      s3_pri_reg[k3] <= s2_pri_reg[k3];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 4: rounding shift
-  // --------------------------------------------------------------------------
-  reg               s4_v_reg;
-  reg               s4_prep_reg;
-  reg               s4_half_reg;
-  reg        [ 3:0] s4_used_reg;
-  reg        [27:0] s4_p_reg    [0:7];
-  reg        [ 1:0] s4_qm_reg   [0:3];
-  reg        [23:0] s4_pow_reg  [0:3];
-  reg        [ 4:0] s4_pre_reg  [0:3];
-  reg        [63:0] s4_pri_reg  [0:3];
-  reg        [ 5:0] s4_cnt_reg;
-  reg               s4_last_reg;
-  reg               s4_flag_reg;
-  integer           k4;
-  reg signed [39:0] shifted4;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [39:0] rounded4    [0:7];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Shift to the half LSB, add it, then drop it
-  always @(*) begin
-    for (k4 = 0; k4 < 8; k4 = k4 + 1) begin
-      shifted4     = s3_sum_reg[k4] >>> s3_half_pos_reg[k4];
-      rounded4[k4] = (shifted4 + 40'sd1) >>> 1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s4_v_reg <= 1'b0;
-    end else begin
-      s4_v_reg <= s3_v_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s4_prep_reg <= s3_prep_reg;
-    s4_half_reg <= s3_half_reg;
-    s4_used_reg <= s3_used_reg;
-    s4_cnt_reg  <= s3_cnt_reg;
-    s4_last_reg <= s3_last_reg;
-    s4_flag_reg <= s3_flag_reg;
-    for (k4 = 0; k4 < 8; k4 = k4 + 1) begin
-      s4_p_reg[k4] <= rounded4[k4][27:0];
-    end
-    for (k4 = 0; k4 < 4; k4 = k4 + 1) begin
-      s4_qm_reg[k4]  <= s3_qm_reg[k4];
-      s4_pow_reg[k4] <= s3_pow_reg[k4];
-      s4_pre_reg[k4] <= s3_pre_reg[k4];
-      s4_pri_reg[k4] <= s3_pri_reg[k4];
-    end
-  end
-
-  // Per-layer terms land here
-  integer ka;
-
-  always @(posedge clk) begin
-    if (s4_v_reg && s4_prep_reg) begin
-      for (ka = 0; ka < 4; ka = ka + 1) begin
-        amp_reg[{s4_half_reg, ka[1:0]}] <= s4_p_reg[2*ka][17:0];
-        pow_reg[{s4_half_reg, ka[1:0]}] <= s4_p_reg[2*ka+1][23:0];
-      end
-    end
-  end
+  thm_dmp_term u_term (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .prep_issue(prep_issue),
+      .prep_upper(state_reg == ST_PREP),
+      .run_issue (run_issue),
+      .half      (half_reg),
+      .pass      (pass_reg),
+      .flag      (flag_reg),
+      .task_last (task_last),
+      .group_cnt (group_cnt),
+      .slot_used (slot_used),
+      .slot_qm   (slot_qm),
+      .slot_pre  (slot_pre),
+      .tok_nl    (tok_nl),
+      .tok_qm    (tok_qm),
+      .tok_sinrm (tok_sinrm),
+      .tok_sinre (tok_sinre),
+      .s_x_data  (s_x_data),
+      .up_win    (up_win),
+      .s4_valid  (s4_valid),
+      .s4_prep   (s4_prep),
+      .s4_used   (s4_used),
+      .s4_p      (s4_p),
+      .s4_qm     (s4_qm),
+      .s4_pow    (s4_pow),
+      .s4_pri    (s4_pri),
+      .s4_pre    (s4_pre),
+      .s4_cnt    (s4_cnt),
+      .s4_last   (s4_last),
+      .s4_flag   (s4_flag),
+      .m_perf_mul(m_perf_mul)
+  );
 
   // --------------------------------------------------------------------------
   // Layer symbols
@@ -511,11 +238,11 @@ module thm_dmp (
     for (sl = 0; sl < 4; sl = sl + 1) begin : g_slot
       thm_dmp_slot u_slot (
           .clk  (clk),
-          .s_qm (s4_qm_reg[sl]),
-          .s_p_i(s4_p_reg[2*sl]),
-          .s_p_q(s4_p_reg[2*sl+1]),
-          .s_g  (s4_pow_reg[sl]),
-          .s_pri(s4_pri_reg[sl]),
+          .s_qm (s4_qm[2*sl+:2]),
+          .s_p_i(s4_p[56*sl+:28]),
+          .s_p_q(s4_p[56*sl+28+:28]),
+          .s_g  (s4_pow[24*sl+:24]),
+          .s_pri(s4_pri[64*sl+:64]),
           .m_llr(slot_llr[sl]),
           .m_sat(slot_sat[sl])
       );
@@ -535,16 +262,16 @@ module thm_dmp (
     if (!rst_n) begin
       dl_v_reg <= {SLOT_LAT{1'b0}};
     end else begin
-      dl_v_reg <= {dl_v_reg[SLOT_LAT-2:0], s4_v_reg && !s4_prep_reg};
+      dl_v_reg <= {dl_v_reg[SLOT_LAT-2:0], s4_valid && !s4_prep};
     end
   end
 
   always @(posedge clk) begin
-    dl_used_reg[0] <= s4_used_reg;
-    dl_pre_reg[0]  <= {s4_pre_reg[3], s4_pre_reg[2], s4_pre_reg[1], s4_pre_reg[0]};
-    dl_cnt_reg[0]  <= s4_cnt_reg;
-    dl_last_reg    <= {dl_last_reg[SLOT_LAT-2:0], s4_last_reg};
-    dl_flag_reg    <= {dl_flag_reg[SLOT_LAT-2:0], s4_flag_reg};
+    dl_used_reg[0] <= s4_used;
+    dl_pre_reg[0]  <= s4_pre;
+    dl_cnt_reg[0]  <= s4_cnt;
+    dl_last_reg    <= {dl_last_reg[SLOT_LAT-2:0], s4_last};
+    dl_flag_reg    <= {dl_flag_reg[SLOT_LAT-2:0], s4_flag};
     for (kd = 1; kd < SLOT_LAT; kd = kd + 1) begin
       dl_used_reg[kd] <= dl_used_reg[kd-1];
       dl_pre_reg[kd]  <= dl_pre_reg[kd-1];
@@ -689,18 +416,5 @@ module thm_dmp (
   assign m_llr_cnt   = lf_data[261:256];
   assign m_llr_last  = lf_data[262];
   assign m_llr_sat   = m_llr_last ? sf_data : 16'd0;
-
-  // --------------------------------------------------------------------------
-  // Multiplier activity
-  // --------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_perf_mul <= 4'd0;
-    end else if (s1_v_reg && (s1_prep_reg || !s1_flag_reg)) begin
-      m_perf_mul <= {count4(s1_used_reg), 1'b0};
-    end else begin
-      m_perf_mul <= 4'd0;
-    end
-  end
 
 endmodule
