@@ -29,8 +29,8 @@ The unit is built from the modules in the table below.
    ==================  ============================================================
    Module              Function
    ==================  ============================================================
-   ``thm_seq``         ring pointers, context records and flags, fetch arbitration,
-                       abort control
+   ``thm_seq``         context records and flags, completion candidates
+   ``thm_seq_ring``    ring heads, abort control and fetch arbitration
    ``thm_seq_dec``     descriptor command, descriptor decode and checks, bounds load
    ``thm_seq_gen``     task generator of one ring (two instances)
    ``thm_seq_iss``     ring choice by balance, read commands and task token

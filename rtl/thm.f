@@ -38,6 +38,7 @@ rtl/thm_seq_cpl.v
 rtl/thm_seq_dec.v
 rtl/thm_seq_gen.v
 rtl/thm_seq_iss.v
+rtl/thm_seq_ring.v
 rtl/thm_skid.v
 rtl/thm_sub.v
 rtl/thm_sub_group.v

@@ -80,10 +80,6 @@ module thm_seq (
     output wire [                  63:0] m_floor
 );
 
-  localparam A_IDLE = 2'd0;
-  localparam A_DRAIN = 2'd1;
-  localparam A_SKIP = 2'd2;
-
   genvar ring;
   integer               c;
 
@@ -143,17 +139,15 @@ module thm_seq (
   end
 
   // --------------------------------------------------------------------------
-  // Ring pointers
+  // Ring heads and fetch start
   // --------------------------------------------------------------------------
-  reg  [15:0] head_reg       [0:1];
-  reg  [ 1:0] fetch_slot_reg;
   reg  [ 1:0] cpl_slot_reg;
-  reg         fetch_last_reg;
-  reg  [ 1:0] abort_state_reg[0:1];
-  reg  [15:0] abort_tail_reg [0:1];
+  wire [31:0] ring_head;
   wire [ 1:0] abort_busy;
   wire [ 1:0] skip_pending;
-  wire [ 1:0] fetch_ok;
+  wire        fetch_start;
+  wire        fetch_pick;
+  wire [ 1:0] fetch_ctx;
 
   wire        dec_busy;
   wire        dec_ring;
@@ -166,82 +160,30 @@ module thm_seq (
   wire        issued;
   wire [ 1:0] issued_ctx;
 
-  function [15:0] wrap_inc;
-    input [15:0] value;
-    input [15:0] size;
-    begin
-      wrap_inc = (value + 16'd1 == size) ? 16'd0 : value + 16'd1;
-    end
-  endfunction
+  thm_seq_ring u_ring (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_enable    (cfg_enable),
+      .cfg_rsize     (cfg_rsize),
+      .cfg_rtail     (cfg_rtail),
+      .cfg_rreset    (cfg_rreset),
+      .cfg_abort     (cfg_abort),
+      .st_rhead      (ring_head),
+      .st_ring_active(st_ring_active),
+      .busy          (busy_reg),
+      .dec_busy      (dec_busy),
+      .dec_ring      (dec_ring),
+      .head_adv      (head_adv),
+      .cpl_done      (cpl_done),
+      .cpl_ring      (cpl_ring),
+      .abort_busy    (abort_busy),
+      .skip_pending  (skip_pending),
+      .fetch_start   (fetch_start),
+      .fetch_pick    (fetch_pick),
+      .fetch_ctx     (fetch_ctx)
+  );
 
-  generate
-    for (ring = 0; ring < 2; ring = ring + 1) begin : g_ring
-      wire [15:0] size = cfg_rsize[16*ring+:16];
-      wire [15:0] tail = cfg_rtail[16*ring+:16];
-      wire        ring_busy = busy_reg[2*ring] || busy_reg[2*ring+1];
-
-      assign abort_busy[ring] = (abort_state_reg[ring] != A_IDLE);
-      assign skip_pending[ring] = (abort_state_reg[ring] == A_SKIP) &&
-                                  (head_reg[ring] != abort_tail_reg[ring]);
-      assign fetch_ok[ring] = cfg_enable && (size != 16'd0) && (head_reg[ring] != tail) &&
-                              !abort_busy[ring] && !cfg_abort[ring] &&
-                              !busy_reg[{ring[0], fetch_slot_reg[ring]}];
-      assign st_ring_active[ring] = (head_reg[ring] != tail) || ring_busy || abort_busy[ring];
-      assign st_rhead[16*ring+:16] = head_reg[ring];
-
-      // head pointer
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          head_reg[ring] <= 16'd0;
-        end else if (cfg_rreset[ring]) begin
-          head_reg[ring] <= 16'd0;
-        end else if ((head_adv && dec_ring == ring) ||
-                     (cpl_done && cpl_ring == ring && skip_pending[ring])) begin
-          head_reg[ring] <= wrap_inc(head_reg[ring], size);
-        end
-      end
-
-      // abort control
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          abort_state_reg[ring] <= A_IDLE;
-        end else begin
-          case (abort_state_reg[ring])
-            A_IDLE: begin
-              if (cfg_abort[ring] && st_ring_active[ring]) begin
-                abort_state_reg[ring] <= A_DRAIN;
-                abort_tail_reg[ring]  <= tail;
-              end
-            end
-            A_DRAIN:
-            if (!ring_busy && !(dec_busy && dec_ring == ring)) abort_state_reg[ring] <= A_SKIP;
-            default: begin
-              if (head_reg[ring] == abort_tail_reg[ring]) begin
-                abort_state_reg[ring] <= A_IDLE;
-              end
-            end
-          endcase
-        end
-      end
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Fetch start
-  // --------------------------------------------------------------------------
-  wire       fetch_start = !dec_busy && (fetch_ok != 2'b00);
-  wire       fetch_pick = (fetch_ok == 2'b10) || ((fetch_ok == 2'b11) && !fetch_last_reg);
-  wire [1:0] fetch_ctx = {fetch_pick, fetch_slot_reg[fetch_pick]};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_slot_reg <= 2'b00;
-      fetch_last_reg <= 1'b1;
-    end else if (fetch_start) begin
-      fetch_slot_reg[fetch_pick] <= !fetch_slot_reg[fetch_pick];
-      fetch_last_reg             <= fetch_pick;
-    end
-  end
+  assign st_rhead = ring_head;
 
   // --------------------------------------------------------------------------
   // Descriptor decode
@@ -276,7 +218,7 @@ module thm_seq (
       .start_ring  (fetch_pick),
       .start_slot  (fetch_ctx[0]),
       .start_base  (cfg_rbase[`THM_AW*fetch_pick+:`THM_AW]),
-      .start_index (head_reg[fetch_pick]),
+      .start_index (ring_head[16*fetch_pick+:16]),
       .busy        (dec_busy),
       .fetch_ring  (dec_ring),
       .head_adv    (head_adv),
@@ -510,7 +452,7 @@ module thm_seq (
       assign cand[ring]                = skip || drained[ctx];
       assign cand_ctx[2*ring+:2]       = ctx;
       assign cand_tag[32*ring+:32]     = skip ? 32'd0 : rec_tag[ctx];
-      assign cand_index[16*ring+:16]   = skip ? head_reg[ring] : rec_index[ctx];
+      assign cand_index[16*ring+:16]   = skip ? ring_head[16*ring+:16] : rec_index[ctx];
       assign cand_status[3*ring+:3]    = skip ? `THM_ST_ABORTED : status;
       assign cand_tasks[16*ring+:16]   = skip ? 16'd0 : retired_reg[ctx];
       assign cand_flagged[16*ring+:16] = skip ? 16'd0 : sum_flagged[ctx];
@@ -601,7 +543,7 @@ module thm_seq (
             rerr_reg[CTX] <= 1'b1;
           end
           if (busy_reg[CTX] && s_wev_valid && s_wev_ctx == CTX) werr_reg[CTX] <= 1'b1;
-          if (busy_reg[CTX] && abort_state_reg[RING] == A_IDLE && cfg_abort[RING]) begin
+          if (busy_reg[CTX] && !abort_busy[RING] && cfg_abort[RING]) begin
             abort_reg[CTX] <= 1'b1;
           end
           if (issued && issued_ctx == CTX) issued_reg[CTX] <= issued_reg[CTX] + 16'd1;

@@ -1,0 +1,123 @@
+// ============================================================================
+// thm_seq_ring.v : job ring heads, abort control and fetch choice
+// ============================================================================
+module thm_seq_ring (
+    input  wire        clk,
+    input  wire        rst_n,
+    // registers
+    input  wire        cfg_enable,
+    input  wire [31:0] cfg_rsize,
+    input  wire [31:0] cfg_rtail,
+    input  wire [ 1:0] cfg_rreset,
+    input  wire [ 1:0] cfg_abort,
+    output wire [31:0] st_rhead,
+    output wire [ 1:0] st_ring_active,
+    // contexts, decoder and completion writer
+    input  wire [ 3:0] busy,
+    input  wire        dec_busy,
+    input  wire        dec_ring,
+    input  wire        head_adv,
+    input  wire        cpl_done,
+    input  wire        cpl_ring,
+    output wire [ 1:0] abort_busy,
+    output wire [ 1:0] skip_pending,
+    // fetch start
+    output wire        fetch_start,
+    output wire        fetch_pick,
+    output wire [ 1:0] fetch_ctx
+);
+
+  localparam A_IDLE = 2'd0;
+  localparam A_DRAIN = 2'd1;
+  localparam A_SKIP = 2'd2;
+
+  genvar ring;
+
+  reg  [15:0] head_reg       [0:1];
+  reg  [ 1:0] fetch_slot_reg;
+  reg         fetch_last_reg;
+  reg  [ 1:0] abort_state_reg[0:1];
+  reg  [15:0] abort_tail_reg [0:1];
+  wire [ 1:0] fetch_ok;
+
+  // --------------------------------------------------------------------------
+  // Ring heads and abort control
+  // --------------------------------------------------------------------------
+  function [15:0] wrap_inc;
+    input [15:0] value;
+    input [15:0] size;
+    begin
+      wrap_inc = (value + 16'd1 == size) ? 16'd0 : value + 16'd1;
+    end
+  endfunction
+
+  generate
+    for (ring = 0; ring < 2; ring = ring + 1) begin : g_ring
+      wire [15:0] size = cfg_rsize[16*ring+:16];
+      wire [15:0] tail = cfg_rtail[16*ring+:16];
+      wire        ring_busy = busy[2*ring] || busy[2*ring+1];
+
+      assign abort_busy[ring] = (abort_state_reg[ring] != A_IDLE);
+      assign skip_pending[ring] = (abort_state_reg[ring] == A_SKIP) &&
+                                  (head_reg[ring] != abort_tail_reg[ring]);
+      assign fetch_ok[ring] = cfg_enable && (size != 16'd0) && (head_reg[ring] != tail) &&
+                              !abort_busy[ring] && !cfg_abort[ring] &&
+                              !busy[{ring[0], fetch_slot_reg[ring]}];
+      assign st_ring_active[ring] = (head_reg[ring] != tail) || ring_busy || abort_busy[ring];
+      assign st_rhead[16*ring+:16] = head_reg[ring];
+
+      // head pointer
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          head_reg[ring] <= 16'd0;
+        end else if (cfg_rreset[ring]) begin
+          head_reg[ring] <= 16'd0;
+        end else if ((head_adv && dec_ring == ring) ||
+                     (cpl_done && cpl_ring == ring && skip_pending[ring])) begin
+          head_reg[ring] <= wrap_inc(head_reg[ring], size);
+        end
+      end
+
+      // abort control
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          abort_state_reg[ring] <= A_IDLE;
+        end else begin
+          case (abort_state_reg[ring])
+            A_IDLE: begin
+              if (cfg_abort[ring] && st_ring_active[ring]) begin
+                abort_state_reg[ring] <= A_DRAIN;
+                abort_tail_reg[ring]  <= tail;
+              end
+            end
+            A_DRAIN:
+            if (!ring_busy && !(dec_busy && dec_ring == ring)) abort_state_reg[ring] <= A_SKIP;
+            default: begin
+              if (head_reg[ring] == abort_tail_reg[ring]) begin
+                abort_state_reg[ring] <= A_IDLE;
+              end
+            end
+          endcase
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Fetch start
+  // --------------------------------------------------------------------------
+  assign fetch_start = !dec_busy && (fetch_ok != 2'b00);
+  assign fetch_pick  = (fetch_ok == 2'b10) || ((fetch_ok == 2'b11) && !fetch_last_reg);
+  assign fetch_ctx   = {fetch_pick, fetch_slot_reg[fetch_pick]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_slot_reg <= 2'b00;
+      fetch_last_reg <= 1'b1;
+    end else if (fetch_start) begin
+      fetch_slot_reg[fetch_pick] <= !fetch_slot_reg[fetch_pick];
+      fetch_last_reg             <= fetch_pick;
+    end
+  end
+
+endmodule
