@@ -20,6 +20,8 @@ module thm_fifo #(
     output wire [ CNTW-1:0] count
 );
 
+  localparam [PTRW-1:0] LAST = DEPTH[PTRW-1:0] - 1'b1;
+
   // Storage and pointers
   reg  [WIDTH-1:0] mem      [0:DEPTH-1];
   reg  [ PTRW-1:0] wptr_reg;
@@ -31,10 +33,19 @@ module thm_fifo #(
 
   assign s_ready = (cnt_reg != DEPTH[CNTW-1:0]);
   assign m_valid = (cnt_reg != {CNTW{1'b0}});
-  assign m_data  = mem[rptr_reg];
   assign count   = cnt_reg;
   assign push    = s_valid && s_ready;
   assign pop     = m_valid && m_ready;
+
+  // The read pointer never passes the last entry. Where the depth is no power
+  // of two, the guard lets elaboration see that too.
+  generate
+    if (DEPTH == (1 << PTRW)) begin : g_read
+      assign m_data = mem[rptr_reg];
+    end else begin : g_read_guarded
+      assign m_data = (rptr_reg <= LAST) ? mem[rptr_reg] : {WIDTH{1'b0}};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (push) begin
