@@ -94,6 +94,7 @@
 `define THM_TK_SEQ          70:55   // task index within its job
 `define THM_TK_MFA          110:71  // matched-filter store address of the first RE
 `define THM_TK_LLRA         150:111 // output LLR address of the first byte
+`define THM_TK_LLRA_OFS     116:111 // its byte offset within a 64-byte beat
 `define THM_TK_STA          190:151 // statistics record address
 `define THM_TK_W            191
 

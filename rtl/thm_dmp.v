@@ -45,9 +45,7 @@ module thm_dmp (
   wire    [  3:0] tok_nl = s_tok_data[`THM_TK_NL];
   wire    [ 15:0] tok_qm = s_tok_data[`THM_TK_QM];
   wire    [  7:0] tok_nre = s_tok_data[`THM_TK_NRE];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [ 39:0] tok_llra = s_tok_data[`THM_TK_LLRA];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [  5:0] tok_llra_ofs = s_tok_data[`THM_TK_LLRA_OFS];
   wire            tok_pass = s_tok_data[`THM_TK_PASS];
   wire            tok_flag = s_tok_data[`THM_SK_FLAG];
   wire    [127:0] tok_sinrm = s_tok_data[`THM_SK_SINRM];
@@ -148,7 +146,7 @@ module thm_dmp (
       nl_reg   <= tok_nl;
       qm_reg   <= tok_qm;
       nre_reg  <= tok_nre;
-      skip_reg <= tok_llra[5:0];
+      skip_reg <= tok_llra_ofs;
       pass_reg <= tok_pass;
       flag_reg <= tok_flag;
     end

@@ -101,9 +101,7 @@ module thm_map (
   wire [   3:0] tok_nsym = tok_reg[`THM_TK_NSYM];
   wire [   7:0] tok_nre = tok_reg[`THM_TK_NRE];
   wire [  15:0] tok_qm = tok_reg[`THM_TK_QM];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  39:0] tok_llra = tok_reg[`THM_TK_LLRA];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   5:0] tok_llra_ofs = tok_reg[`THM_TK_LLRA_OFS];
 
   wire          grant_solve;
   wire          grant_pre;
@@ -157,7 +155,7 @@ module thm_map (
       .rst_n  (rst_n),
       .s_valid(start_pre),
       .s_ready(q_ready),
-      .s_data ({tok_llra[5:0], tok_nre, tok_qm, tok_nl}),
+      .s_data ({tok_llra_ofs, tok_nre, tok_qm, tok_nl}),
       .m_valid(q_valid),
       .m_ready(sv_done),
       .m_data (q_data),
@@ -198,7 +196,7 @@ module thm_map (
       .s_err    (s_pri1_err),
       .s_last   (s_pri1_last),
       .req_first((ps_re_reg == 8'd0) && (ps_op_reg == 2'd0)),
-      .req_skip (tok_llra[5:0]),
+      .req_skip (tok_llra_ofs),
       .req_cnt  ({2'b00, ps_cnt}),
       .req_end  (ps_task_last),
       .take     (grant_pre),
