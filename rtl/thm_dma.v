@@ -75,6 +75,8 @@ module thm_dma #(
     output wire                          m_axi_wvalid,
     input  wire                          m_axi_wready,
     // AXI4 write response
+    // Every write carries ID 0, so responses come back in order and BID is
+    // not read.
     // verilator lint_off UNUSEDSIGNAL
     input  wire [          `THM_IDW-1:0] m_axi_bid,
     // verilator lint_on UNUSEDSIGNAL
@@ -168,6 +170,7 @@ module thm_dma #(
   // --------------------------------------------------------------------------
   // Write side
   // --------------------------------------------------------------------------
+  // The chk_ nets are read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
   wire [1:0] chk_aw_src;
   wire [1:0] chk_aw_ctx;

@@ -73,6 +73,9 @@ module thm_dmp (
 
   wire            up_avail;
   wire    [255:0] up_win;
+  // A failed prior read arrives as zeros and the DMA reports it to the
+  // sequencer, so the window's error flag is not used. The bound checker reads
+  // its last flag.
   /* verilator lint_off UNUSEDSIGNAL */
   wire            up_err;
   wire            up_last;
@@ -329,6 +332,9 @@ module thm_dmp (
   // Output queues
   // --------------------------------------------------------------------------
   reg           out_tok_reg;
+  // Credits keep the LLR FIFO from filling, and only the bound checker reads
+  // its ready flag. The saturation FIFO is written with the last beat of a
+  // task and read with it, so its own flags and fill level are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire          lf_ready;
   wire          sf_ready;

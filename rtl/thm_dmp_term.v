@@ -314,6 +314,8 @@ module thm_dmp_term (
   reg               s4_flag_reg;
   integer           k4;
   reg signed [39:0] shifted4;
+  // p has at most 28 bits (max-log demapper chapter, section 3.3), and a and
+  // g fewer, so the bits above the 28 kept are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [39:0] rounded4    [0:7];
   /* verilator lint_on UNUSEDSIGNAL */

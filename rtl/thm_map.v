@@ -110,6 +110,7 @@ module thm_map (
   wire          q_ready;
   wire          q_valid;
   wire [QW-1:0] q_data;
+  // The queue's ready flag paces the prescan, so its fill level is not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [   3:0] q_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -179,6 +180,9 @@ module thm_map (
   wire         up1_avail;
   wire [127:0] up1_win;
   wire         up1_err;
+  // The last flags of both windows are read by the bound checker only. PRI2
+  // reads the bytes of PRI1, whose errors already mark the token (mapper
+  // chapter, section 3.5).
   /* verilator lint_off UNUSEDSIGNAL */
   wire         up1_last;
   wire         up2_err;
@@ -370,6 +374,8 @@ module thm_map (
   wire mu_push = solve_result && eng_tag[2];
   reg [255:0] mu_asm_reg;
   reg [255:0] mu_full;
+  // Solve is granted only with a mu credit, so the FIFO always has room. The
+  // bound checker reads its ready flag.
   /* verilator lint_off UNUSEDSIGNAL */
   wire mu_ready;
   /* verilator lint_on UNUSEDSIGNAL */

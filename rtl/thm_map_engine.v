@@ -170,6 +170,8 @@ module thm_map_engine (
       reg signed  [23:0] w4_reg;
       reg         [ 7:0] p_b4_reg;
       reg         [ 7:0] p_c4_reg;
+      // r stays within 15 times 2^15 (mapper chapter, section 3.2), so q fits
+      // the 21 bits kept and the bits above are sign copies.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [35:0] qa_full = (pa3_reg + 36'sd16384) >>> 15;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -226,6 +228,7 @@ module thm_map_engine (
       reg signed  [19:0] r7_reg;
       reg signed  [23:0] w7_reg;
       reg         [ 7:0] p_c7_reg;
+      // As for qa_full, q fits the 21 bits kept.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [35:0] qb_full = (pb6_reg + 36'sd16384) >>> 15;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -276,6 +279,8 @@ module thm_map_engine (
       // Stage 10: mean level
       reg signed  [19:0] m10_reg;
       reg signed  [23:0] w10_reg;
+      // The mean level is s4.15 (mapper chapter, section 3.2), so the 20 bits
+      // kept hold it.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [35:0] m_full = (pc9_reg + 36'sd16384) >>> 15;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -317,6 +322,8 @@ module thm_map_engine (
       end
 
       // Stage 12: rounding
+      // The mean symbol, m m and V all stay below 2^23 (mapper chapter,
+      // sections 3.2 to 3.4), so the 26 bits kept hold every kind.
       /* verilator lint_off UNUSEDSIGNAL */
       reg signed [44:0] rounded12;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -334,6 +341,8 @@ module thm_map_engine (
 
       // Stage 13: variance, mean or scaled sum
       wire [1:0] kind12 = kind_reg[12];
+      // w and m m are both below 2^23, so bit 24 of the difference is a copy
+      // of its sign.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [25:0] var_diff = {{2{w12_reg[23]}}, w12_reg} - e12_reg;
       /* verilator lint_on UNUSEDSIGNAL */

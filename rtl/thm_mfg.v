@@ -15,6 +15,8 @@ module thm_mfg (
     output wire                  s_ch_ready,
     input  wire [   `THM_DW-1:0] s_ch_data,
     input  wire                  s_ch_err,
+    // Channel beats are counted from NL, and the bound checker compares the
+    // last flag with that count.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                  s_ch_last,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,6 +25,8 @@ module thm_mfg (
     output wire                  s_y_ready,
     input  wire [   `THM_DW-1:0] s_y_data,
     input  wire                  s_y_err,
+    // Sample beats are counted per RE from the token, so their last flag is
+    // not needed.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                  s_y_last,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -103,7 +107,7 @@ module thm_mfg (
   wire    [1:0] alloc_idx = alloc_ptr_reg[1:0];
   wire          tok_fire = s_tok_valid && s_tok_ready;
 
-  // NL - 1, 0 to 7
+  // NL is 1 to 8, so NL - 1 fits the three bits kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [3:0] tok_last = s_tok_data[`THM_TK_NL] - 4'd1;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -138,6 +138,7 @@ module thm_pack (
   wire               fsat_q_valid;
   wire               fsat_q_ready;
   wire [       15:0] fsat_q_data;
+  // The queue's ready flag paces array A, so its fill level is not used.
   // verilator lint_off UNUSEDSIGNAL
   wire [        1:0] fsat_q_count;
   // verilator lint_on UNUSEDSIGNAL

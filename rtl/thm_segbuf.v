@@ -26,6 +26,7 @@ module thm_segbuf (
   wire [WIDTH-1:0] wq_data;
   wire             do_write;
 
+  // Only the write FIFO's flags are needed, so its fill level is left open.
   // verilator lint_off PINCONNECTEMPTY
   thm_fifo #(
       .WIDTH(WIDTH),
@@ -129,6 +130,8 @@ module thm_segbuf (
   // --------------------------------------------------------------------------
   // Read FIFO, written from the RAM output in the cycle after the read
   // --------------------------------------------------------------------------
+  // A read is issued only while the read FIFO has room for it (rd_claim), so
+  // its ready flag is left open.
   // verilator lint_off PINCONNECTEMPTY
   thm_fifo #(
       .WIDTH(WIDTH),
