@@ -314,8 +314,6 @@ module thm_dma_wr #(
   wire [    3:0] b_len = oq_word[7:4];
   wire           b_ok = (m_axi_bresp == 2'b00);
 
-  // The queue's ready flag limits the writes in flight, so its fill level is
-  // left open.
   // verilator lint_off PINCONNECTEMPTY
   thm_fifo #(
       .WIDTH(OQW),
@@ -331,7 +329,7 @@ module thm_dma_wr #(
       .m_valid(oq_valid),
       .m_ready(b_fire),
       .m_data (oq_word),
-      .count  ()
+      .count  ()                             // its ready flag alone limits the writes in flight
   );
   // verilator lint_on PINCONNECTEMPTY
 

@@ -75,9 +75,8 @@ module thm_dmp_slot (
     reg signed [EW-1:0] a;
     reg signed [EW-1:0] b;
     reg signed [EW-1:0] c;
-    // The ten bits below the output LSB go once the half LSB has been added.
     /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [EW-1:0] e;
+    reg signed [EW-1:0] e;  // the ten bits below the output LSB are dropped
     /* verilator lint_on UNUSEDSIGNAL */
     begin
       a = {best0[MW-1], best0};
