@@ -7,6 +7,7 @@ rtl/thm_dma_wr.v
 rtl/thm_dma_wsrc.v
 rtl/thm_dmp.v
 rtl/thm_dmp_slot.v
+rtl/thm_dmp_term.v
 rtl/thm_fifo.v
 rtl/thm_ldl.v
 rtl/thm_ldl_db_table.v
@@ -30,7 +31,9 @@ rtl/thm_map_unpack.v
 rtl/thm_mfg.v
 rtl/thm_mfg_array.v
 rtl/thm_mfg_norm.v
+rtl/thm_mfg_rebuf.v
 rtl/thm_mfg_sched.v
+rtl/thm_mfg_tstore.v
 rtl/thm_pack.v
 rtl/thm_pack_ret.v
 rtl/thm_ram_1r1w.v
@@ -44,6 +47,7 @@ rtl/thm_seq_cpl.v
 rtl/thm_seq_dec.v
 rtl/thm_seq_gen.v
 rtl/thm_seq_iss.v
+rtl/thm_seq_ring.v
 rtl/thm_skid.v
 rtl/thm_sub.v
 rtl/thm_sub_group.v

@@ -329,7 +329,7 @@ module thm_dma_wr #(
       .m_valid(oq_valid),
       .m_ready(b_fire),
       .m_data (oq_word),
-      .count  ()
+      .count  ()                             // its ready flag alone limits the writes in flight
   );
   // verilator lint_on PINCONNECTEMPTY
 

@@ -101,9 +101,7 @@ module thm_map (
   wire [   3:0] tok_nsym = tok_reg[`THM_TK_NSYM];
   wire [   7:0] tok_nre = tok_reg[`THM_TK_NRE];
   wire [  15:0] tok_qm = tok_reg[`THM_TK_QM];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  39:0] tok_llra = tok_reg[`THM_TK_LLRA];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   5:0] tok_llra_ofs = tok_reg[`THM_TK_LLRA_OFS];
 
   wire          grant_solve;
   wire          grant_pre;
@@ -112,6 +110,7 @@ module thm_map (
   wire          q_ready;
   wire          q_valid;
   wire [QW-1:0] q_data;
+  // The queue's ready flag paces the prescan, so its fill level is not used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [   3:0] q_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -157,7 +156,7 @@ module thm_map (
       .rst_n  (rst_n),
       .s_valid(start_pre),
       .s_ready(q_ready),
-      .s_data ({tok_llra[5:0], tok_nre, tok_qm, tok_nl}),
+      .s_data ({tok_llra_ofs, tok_nre, tok_qm, tok_nl}),
       .m_valid(q_valid),
       .m_ready(sv_done),
       .m_data (q_data),
@@ -181,6 +180,9 @@ module thm_map (
   wire         up1_avail;
   wire [127:0] up1_win;
   wire         up1_err;
+  // The last flags of both windows are read by the bound checker only. PRI2
+  // reads the bytes of PRI1, whose errors already mark the token (mapper
+  // chapter, section 3.5).
   /* verilator lint_off UNUSEDSIGNAL */
   wire         up1_last;
   wire         up2_err;
@@ -198,7 +200,7 @@ module thm_map (
       .s_err    (s_pri1_err),
       .s_last   (s_pri1_last),
       .req_first((ps_re_reg == 8'd0) && (ps_op_reg == 2'd0)),
-      .req_skip (tok_llra[5:0]),
+      .req_skip (tok_llra_ofs),
       .req_cnt  ({2'b00, ps_cnt}),
       .req_end  (ps_task_last),
       .take     (grant_pre),
@@ -372,6 +374,8 @@ module thm_map (
   wire mu_push = solve_result && eng_tag[2];
   reg [255:0] mu_asm_reg;
   reg [255:0] mu_full;
+  // Solve is granted only with a mu credit, so the FIFO always has room. The
+  // bound checker reads its ready flag.
   /* verilator lint_off UNUSEDSIGNAL */
   wire mu_ready;
   /* verilator lint_on UNUSEDSIGNAL */
