@@ -81,7 +81,10 @@ module thm_mfg (
   localparam T_RLAST = 9;
   localparam T_TASK = 10;
 
-  integer       k;
+  integer       stage;
+  integer       fsat_index;
+  integer       flag_index;
+  integer       group;
 
   // Table instances leave their unused outputs open
   // verilator lint_off PINCONNECTEMPTY
@@ -289,13 +292,13 @@ module thm_mfg (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (k = 1; k <= 13; k = k + 1) begin
-        tag_reg[k] <= {TAGW{1'b0}};
+      for (stage = 1; stage <= 13; stage = stage + 1) begin
+        tag_reg[stage] <= {TAGW{1'b0}};
       end
     end else begin
       tag_reg[1] <= iss_tag;
-      for (k = 2; k <= 13; k = k + 1) begin
-        tag_reg[k] <= tag_reg[k-1];
+      for (stage = 2; stage <= 13; stage = stage + 1) begin
+        tag_reg[stage] <= tag_reg[stage-1];
       end
     end
   end
@@ -516,11 +519,11 @@ module thm_mfg (
   wire fdone_step = (gdone_step && fb_reg[idx13]) || (wr_filt && tag_reg[13][T_RLAST]);
 
   always @(posedge clk) begin
-    for (k = 0; k < 4; k = k + 1) begin
-      if (tok_fire && (alloc_idx == k[1:0])) begin
-        fsat_mem[k] <= 16'd0;
-      end else if (wr_filt && (idx13 == k[1:0])) begin
-        fsat_mem[k] <= fsat_mem[k] + {13'd0, sat_count};
+    for (fsat_index = 0; fsat_index < 4; fsat_index = fsat_index + 1) begin
+      if (tok_fire && (alloc_idx == fsat_index[1:0])) begin
+        fsat_mem[fsat_index] <= 16'd0;
+      end else if (wr_filt && (idx13 == fsat_index[1:0])) begin
+        fsat_mem[fsat_index] <= fsat_mem[fsat_index] + {13'd0, sat_count};
       end
     end
   end
@@ -569,17 +572,17 @@ module thm_mfg (
       end
 
       // Error and store-done flags
-      for (k = 0; k < 4; k = k + 1) begin
-        if (tok_fire && (alloc_idx == k[1:0])) begin
-          fb_reg[k]    <= s_tok_data[`THM_TK_PASS];
-          err_reg[k]   <= s_tok_data[`THM_TK_ERR];
-          wdone_reg[k] <= s_tok_data[`THM_TK_PASS];
+      for (flag_index = 0; flag_index < 4; flag_index = flag_index + 1) begin
+        if (tok_fire && (alloc_idx == flag_index[1:0])) begin
+          fb_reg[flag_index]    <= s_tok_data[`THM_TK_PASS];
+          err_reg[flag_index]   <= s_tok_data[`THM_TK_ERR];
+          wdone_reg[flag_index] <= s_tok_data[`THM_TK_PASS];
         end else begin
-          if ((ch_fire && s_ch_err && (ld_idx == k[1:0])) || (s_y_ready && s_y_valid && s_y_err && (arr_idx == k[1:0]))) begin
-            err_reg[k] <= 1'b1;
+          if ((ch_fire && s_ch_err && (ld_idx == flag_index[1:0])) || (s_y_ready && s_y_valid && s_y_err && (arr_idx == flag_index[1:0]))) begin
+            err_reg[flag_index] <= 1'b1;
           end
-          if (wr_done && (head_task == k[1:0])) begin
-            wdone_reg[k] <= 1'b1;
+          if (wr_done && (head_task == flag_index[1:0])) begin
+            wdone_reg[flag_index] <= 1'b1;
           end
         end
       end
@@ -595,8 +598,8 @@ module thm_mfg (
 
   always @(*) begin
     busy_groups = 4'd0;
-    for (k = 0; k < 8; k = k + 1) begin
-      busy_groups = busy_groups + {3'd0, lane_busy[4*k]};
+    for (group = 0; group < 8; group = group + 1) begin
+      busy_groups = busy_groups + {3'd0, lane_busy[4*group]};
     end
   end
 
