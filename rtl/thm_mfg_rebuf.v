@@ -35,6 +35,9 @@ module thm_mfg_rebuf #(
     output wire [         1:0] m_wr_ctx
 );
 
+  // ==========================================================================
+  // RE buffer
+  // ==========================================================================
   reg  [         3:0] inflight_reg;
 
   reg  [RE_DEPTH-1:0] rf_last;
@@ -109,6 +112,9 @@ module thm_mfg_rebuf #(
       .m_data ({m_wr_addr, m_wr_data, m_wr_strb, m_wr_last, m_wr_ctx})
   );
 
+  // ==========================================================================
+  // Pointers and REs in flight
+  // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
       rf_wptr_reg  <= 4'd0;
@@ -136,7 +142,6 @@ module thm_mfg_rebuf #(
       endcase
     end
   end
-
 
   assign re_inflight = inflight_reg;
 
