@@ -38,12 +38,19 @@ module thm_fifo #(
   assign pop     = m_valid && m_ready;
 
   // The read pointer never passes the last entry. Where the depth is no power
-  // of two, the guard lets elaboration see that too.
+  // of two, the clamp lets elaboration see that too.
   generate
     if (DEPTH == (1 << PTRW)) begin : g_read
       assign m_data = mem[rptr_reg];
-    end else begin : g_read_guarded
-      assign m_data = (rptr_reg <= LAST) ? mem[rptr_reg] : {WIDTH{1'b0}};
+    end else begin : g_read_clamped
+      function [PTRW-1:0] clamp;
+        input [PTRW-1:0] index;
+        begin
+          clamp = (index > LAST) ? LAST : index;
+        end
+      endfunction
+
+      assign m_data = mem[clamp(rptr_reg)];
     end
   endgenerate
 

@@ -272,17 +272,21 @@ module thm_mfg_tstore #(
   // ==========================================================================
   // Gram read
   // ==========================================================================
-  // The index never passes the last entry, and the guard lets elaboration
-  // see that the reads stay inside the banks.
-  always @(*) begin
-    m_gram_data = 48'd0;
-    if (gr_index <= T_LAST) begin
-      case (gr_bank)
-        2'd0:    m_gram_data = t0_mem[gr_index];
-        2'd1:    m_gram_data = t1_mem[gr_index];
-        default: m_gram_data = t2_mem[gr_index];
-      endcase
+  function [5:0] clamp;
+    input [5:0] index;
+    begin
+      clamp = (index > T_LAST) ? T_LAST : index;
     end
+  endfunction
+
+  // The index never passes the last entry, and the clamp lets elaboration see
+  // that the reads stay inside the banks.
+  always @(*) begin
+    case (gr_bank)
+      2'd0:    m_gram_data = t0_mem[clamp(gr_index)];
+      2'd1:    m_gram_data = t1_mem[clamp(gr_index)];
+      default: m_gram_data = t2_mem[clamp(gr_index)];
+    endcase
   end
 
   assign m_gram_n0   = n0n_mem[gr_idx];
