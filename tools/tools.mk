@@ -16,8 +16,10 @@ sim_run_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3
 ELAB_LOG   = $(BUILD)/elab.log
 ELAB_FATAL = SV-250|SV-254|SV-276|SV-277
 
-elab_run = mkdir -p $(BUILD) && \
-  gatesyn lint --top $(2) --rules chip --no-latches --no-guesses -f $(1) > $(ELAB_LOG) 2>&1; \
+ELAB_CMD   = gatesyn lint --top $(2) --rules chip --no-latches --no-guesses -f $(1)
+
+elab_run = @mkdir -p $(BUILD); echo "$(ELAB_CMD)"; \
+  $(ELAB_CMD) > $(ELAB_LOG) 2>&1; \
   status=$$?; cat $(ELAB_LOG); \
   if grep -Eq '^Warning: \[($(ELAB_FATAL))\]' $(ELAB_LOG); then \
     echo "elaboration failed: index warnings above, see $(ELAB_LOG)"; exit 1; \
