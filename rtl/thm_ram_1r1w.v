@@ -1,8 +1,6 @@
 // ============================================================================
 // thm_ram_1r1w.v : one-read one-write RAM wrapper
 // ============================================================================
-// A read of the address written in the same cycle returns the old word.
-// Read data appears one cycle after an enabled read and holds until the next.
 module thm_ram_1r1w #(
     parameter DEPTH = 64,
     parameter WIDTH = 64,
@@ -83,8 +81,6 @@ module thm_ram_1r1w #(
       // verilator lint_off UNUSEDSIGNAL
       wire [WIDTH+WIDEST-1:0] wdata_wide = {{WIDEST{1'b0}}, wdata};
       // verilator lint_on UNUSEDSIGNAL
-      reg read_reg;
-      reg [WIDTH-1:0] hold_reg;
 
       for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
         localparam ID = (column < MAIN_COLUMNS) ? MAIN : TAIL;
@@ -104,12 +100,13 @@ module thm_ram_1r1w #(
         wire [ROWS*BITS-1:0] row_rdata;
         reg [ADDRW-1:0] select_reg;
 
+        // Loaded in every cycle. The output is defined only in the cycle
+        // after a read, so the select needs no enable.
         always @(posedge clk) begin
-          if (re) begin
-            select_reg <= read_select;
-          end
+          select_reg <= read_select;
         end
 
+        // The pad bits of a narrow tail column are never read
         // verilator lint_off UNUSEDSIGNAL
         reg     [BITS-1:0] column_rdata;
         // verilator lint_on UNUSEDSIGNAL
@@ -175,18 +172,8 @@ module thm_ram_1r1w #(
         end
       end
 
-      // ----------------------------------------------------------------------
-      // Read hold
-      // ----------------------------------------------------------------------
-      // The macro output is undefined after a cycle without a read, so the
-      // last word read is kept in flops and returned until the next read.
-      always @(posedge clk) begin
-        read_reg <= re;
-        hold_reg <= rdata;
-      end
-
       always @* begin
-        rdata = read_reg ? macro_rdata : hold_reg;
+        rdata = macro_rdata;
       end
 `endif
     end else begin : g_array
@@ -201,7 +188,14 @@ module thm_ram_1r1w #(
         end
       end
 
+      // A read of the address written at the same edge returns the old word.
+      // Simulation makes the output unknown after a cycle without a read, as
+      // the macros do, so that a reader which counts on a held word fails in
+      // the flop build too.
       always @(posedge clk) begin
+`ifndef SYNTHESIS
+        rdata <= {WIDTH{1'bx}};
+`endif
         if (re) begin
           rdata <= mem[raddr];
         end

@@ -1,8 +1,6 @@
 // ============================================================================
 // thm_ram_sp.v : single-port RAM wrapper
 // ============================================================================
-// One access a cycle. Read data appears one cycle after an enabled read and
-// holds until the next enabled read. Contents are not reset.
 module thm_ram_sp #(
     parameter DEPTH = 256,
     parameter WIDTH = 256,
@@ -100,8 +98,6 @@ module thm_ram_sp #(
       // verilator lint_off UNUSEDSIGNAL
       wire [WIDTH+WIDEST-1:0] wdata_wide = {{WIDEST{1'b0}}, wdata};
       // verilator lint_on UNUSEDSIGNAL
-      reg                     read_reg;
-      reg  [       WIDTH-1:0] hold_reg;
 
       for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
         localparam ID = (column < MAIN_COLUMNS) ? MAIN : TAIL;
@@ -118,12 +114,13 @@ module thm_ram_sp #(
         wire [  ROWS*BITS-1:0] row_rdata;
         reg  [      ADDRW-1:0] select_reg;
 
+        // Loaded in every cycle. The output is defined only in the cycle
+        // after a read, so the select needs no enable.
         always @(posedge clk) begin
-          if (en && !we) begin
-            select_reg <= select;
-          end
+          select_reg <= select;
         end
 
+        // The pad bits of a narrow tail column are never read
         // verilator lint_off UNUSEDSIGNAL
         reg     [BITS-1:0] column_rdata;
         // verilator lint_on UNUSEDSIGNAL
@@ -239,18 +236,8 @@ module thm_ram_sp #(
         end
       end
 
-      // ----------------------------------------------------------------------
-      // Read hold
-      // ----------------------------------------------------------------------
-      // The macro output is undefined after a write or an idle cycle, so the
-      // last word read is kept in flops and returned until the next read.
-      always @(posedge clk) begin
-        read_reg <= en && !we;
-        hold_reg <= rdata;
-      end
-
       always @* begin
-        rdata = read_reg ? macro_rdata : hold_reg;
+        rdata = macro_rdata;
       end
 `endif
     end else begin : g_array
@@ -260,10 +247,22 @@ module thm_ram_sp #(
       reg [WIDTH-1:0] mem[0:DEPTH-1];
 
       always @(posedge clk) begin
-        if (en) begin
-          if (we) begin
-            mem[addr] <= wdata;
-          end else begin
+        if (en && we) begin
+          mem[addr] <= wdata;
+        end
+      end
+
+      // Simulation makes the output unknown in every cycle that follows no
+      // read, as the macros do, so that a reader which counts on a held word
+      // fails in the flop build too. An address past the end is never read.
+      // The compare stands alone in its own if, where elaboration can see
+      // that the index stays inside a depth that is not a power of two.
+      always @(posedge clk) begin
+`ifndef SYNTHESIS
+        rdata <= {WIDTH{1'bx}};
+`endif
+        if (en && !we) begin
+          if ({1'b0, addr} < DEPTH[ADDRW:0]) begin
             rdata <= mem[addr];
           end
         end
