@@ -37,8 +37,6 @@ module tb_ram_sp_run #(
   );
 
   logic [WIDTH-1:0] model               [DEPTH];
-  logic [WIDTH-1:0] expected;
-  bit               expect_valid = 1'b0;
   int               cycle = 0;
   int               report_left = 5;
 
@@ -58,18 +56,27 @@ module tb_ram_sp_run #(
     return word[WIDTH-1:0];
   endfunction
 
+  // Read data is defined only in the cycle after a read. A four-state
+  // simulator must see it unknown in any other cycle, so that a reader which
+  // counts on a held word fails. Verilator has no unknown value to check.
+  task automatic check_unknown();
+`ifndef VERILATOR
+    if ($isunknown(rdata)) begin
+      passed++;
+    end else begin
+      failed++;
+      if (report_left > 0) begin
+        report_left--;
+        $error("sp %0dx%0d: read data is known at cycle %0d, after no read", DEPTH, WIDTH, cycle);
+      end
+    end
+`endif
+  endtask
+
   // Inputs change on the falling edge, the wrapper takes them on the rising
   always @(negedge clk) begin
-    if (en && !we) begin
-      expected     = model[addr];
-      expect_valid = 1'b1;
-    end
-    if (en && we) begin
-      model[addr] = wdata;
-    end
-
-    if (expect_valid && !done) begin
-      if (rdata === expected) begin
+    if (en && !we && !done) begin
+      if (rdata === model[addr]) begin
         passed++;
       end else begin
         failed++;
@@ -78,6 +85,11 @@ module tb_ram_sp_run #(
           $error("sp %0dx%0d: read data differs at cycle %0d", DEPTH, WIDTH, cycle);
         end
       end
+    end else if (!done) begin
+      check_unknown();
+    end
+    if (en && we) begin
+      model[addr] = wdata;
     end
 
     cycle++;
@@ -136,8 +148,6 @@ module tb_ram_1r1w_run #(
   );
 
   logic [WIDTH-1:0] model               [DEPTH];
-  logic [WIDTH-1:0] expected;
-  bit               expect_valid = 1'b0;
   int               cycle = 0;
   int               collisions = 0;
   int               report_left = 5;
@@ -158,21 +168,30 @@ module tb_ram_1r1w_run #(
     return word[WIDTH-1:0];
   endfunction
 
+  // Read data is defined only in the cycle after a read. A four-state
+  // simulator must see it unknown in any other cycle, so that a reader which
+  // counts on a held word fails. Verilator has no unknown value to check.
+  task automatic check_unknown();
+`ifndef VERILATOR
+    if ($isunknown(rdata)) begin
+      passed++;
+    end else begin
+      failed++;
+      if (report_left > 0) begin
+        report_left--;
+        $error("1r1w %0dx%0d: read data is known at cycle %0d, after no read", DEPTH, WIDTH, cycle);
+      end
+    end
+`endif
+  endtask
+
   // A read of the address written at the same edge expects the old word
   always @(negedge clk) begin
-    if (re) begin
-      expected     = model[raddr];
-      expect_valid = 1'b1;
+    if (re && !done) begin
       if (we && raddr == waddr) begin
         collisions++;
       end
-    end
-    if (we) begin
-      model[waddr] = wdata;
-    end
-
-    if (expect_valid && !done) begin
-      if (rdata === expected) begin
+      if (rdata === model[raddr]) begin
         passed++;
       end else begin
         failed++;
@@ -181,6 +200,11 @@ module tb_ram_1r1w_run #(
           $error("1r1w %0dx%0d: read data differs at cycle %0d", DEPTH, WIDTH, cycle);
         end
       end
+    end else if (!done) begin
+      check_unknown();
+    end
+    if (we) begin
+      model[waddr] = wdata;
     end
 
     cycle++;
@@ -213,7 +237,7 @@ endmodule
 // ----------------------------------------------------------------------------
 module tb_ram;
 
-  localparam int RUNS = 8;
+  localparam int RUNS = 15;
 
   logic clk = 1'b0;
 
@@ -312,6 +336,87 @@ module tb_ram;
       .passed(passed[7]),
       .failed(failed[7]),
       .done  (done[7])
+  );
+
+
+  // Macro types that no array of the design picks today: 2048x39, 128x64 and
+  // 256x34 alone, 64x25 and 64x28 as tails beside a 64x256 column, the 128x64
+  // register file alone and the 32x46 one beside two 64x64 columns
+  tb_ram_sp_run #(
+      .DEPTH(2048),
+      .WIDTH(39),
+      .ADDRW(11)
+  ) u_pick_2048x39 (
+      .clk   (clk),
+      .passed(passed[8]),
+      .failed(failed[8]),
+      .done  (done[8])
+  );
+
+  tb_ram_sp_run #(
+      .DEPTH(128),
+      .WIDTH(64),
+      .ADDRW(7)
+  ) u_pick_128x64 (
+      .clk   (clk),
+      .passed(passed[9]),
+      .failed(failed[9]),
+      .done  (done[9])
+  );
+
+  tb_ram_sp_run #(
+      .DEPTH(256),
+      .WIDTH(34),
+      .ADDRW(8)
+  ) u_pick_256x34 (
+      .clk   (clk),
+      .passed(passed[10]),
+      .failed(failed[10]),
+      .done  (done[10])
+  );
+
+  tb_ram_sp_run #(
+      .DEPTH(64),
+      .WIDTH(281),
+      .ADDRW(6)
+  ) u_pick_64x25 (
+      .clk   (clk),
+      .passed(passed[11]),
+      .failed(failed[11]),
+      .done  (done[11])
+  );
+
+  tb_ram_sp_run #(
+      .DEPTH(64),
+      .WIDTH(284),
+      .ADDRW(6)
+  ) u_pick_64x28 (
+      .clk   (clk),
+      .passed(passed[12]),
+      .failed(failed[12]),
+      .done  (done[12])
+  );
+
+  tb_ram_1r1w_run #(
+      .DEPTH(128),
+      .WIDTH(64),
+      .ADDRW(7)
+  ) u_pick_rf_128x64 (
+      .clk   (clk),
+      .passed(passed[13]),
+      .failed(failed[13]),
+      .done  (done[13])
+  );
+
+  tb_ram_1r1w_run #(
+      .DEPTH(32),
+      .WIDTH(174),
+      .ADDRW(5)
+  ) u_pick_rf_32x46 (
+      .clk   (clk),
+      .passed(passed[14]),
+      .failed(failed[14]),
+      .done  (done[14])
   );
 
   // --------------------------------------------------------------------------
