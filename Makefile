@@ -40,10 +40,15 @@ VAR_write_fault           := mixed_noncontig +WR_FAULT
 VAR_stalls_desc           := desc_errors +STALL=30
 VAR_stalls_abort          := abort_feedback +STALL=20
 
+# Units and top-level cases run again on the RAM macro models, whose read
+# data is unknown after a cycle without a read
+MACRO_UNITS := ram dma segbuf
+MACRO_CASES := single_qpsk mixed_noncontig feedback_small
+
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
-              sign-dmp sign-dmp.saturated_priors macros-ram interval-ldl
+              sign-dmp sign-dmp.saturated_priors $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
-              vl-top-single_qpsk rnd-top-single_qpsk slot
+              $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
 .PHONY: all ci lint elab test unit top vectors mutants synth accuracy formal clean
 
@@ -108,9 +113,9 @@ run-interval-ldl:
 	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
 	  +PERFTAIL=24 +II_MAX=160)
 
-# RAM wrappers on the macro models
-run-macros-ram:
-	$(call sim_run,dv/tb_ram/files.f,tb_ram,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED))
+# Unit test on the RAM macro models
+run-macros-%:
+	$(call sim_run,dv/tb_$*/files.f,tb_$*,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED) $(call VEC_ARG,$*))
 
 # Demapper signs against an independent soft demapper
 run-sign-%:
@@ -136,6 +141,10 @@ $(BUILD)/top/%/.done:
 
 run-sim-top-%:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
+
+# Top-level case on the RAM macro models
+run-macros-top-%:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
 
 # Top-level variant: a case with plusargs of its own
 run-var-%:

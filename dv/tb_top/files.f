@@ -1,5 +1,6 @@
 -f rtl/thm.f
 +incdir+dv/tb_top
+-f dv/macros/files.f
 dv/checkers/thm_dma_chk.sv
 dv/checkers/thm_seq_chk.sv
 dv/checkers/thm_map_chk.sv
