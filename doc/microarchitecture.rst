@@ -89,6 +89,48 @@ Feedback tasks take H^H y from a receive buffer of the DMA's own, so the
 memory latency of the matched-filter read never holds ring entries. This
 keeps a feedback task's read latency off the first-pass tasks around it.
 
+1.3 RAM wrappers
+----------------
+
+Every RAM of the block sits behind one of two wrappers. ``thm_ram_sp`` has
+one port, which reads or writes in each cycle. ``thm_ram_1r1w`` has a read
+port and a write port, and a read of the address written at the same edge
+returns the old word. An array of more than 4,096 bits is built from the
+PDK's SRAM macros when ``THM_RAM_MACROS`` is defined, as it is for
+synthesis, and from flops otherwise. The wrapper tiles an array with full
+columns of one macro type and at most one narrower column of another, and
+takes the tiling with the fewest macros and then the smallest footprint.
+Contents are not reset.
+
+Read data appears in the cycle after an enabled read and is valid in that
+cycle only, in both builds. The macros give undefined data after a write or
+an idle cycle, and the wrappers keep no copy of the last word read, because
+such copies cost about 7,700 flops. A flop array gives unknown read data in
+those cycles too, in simulation only, so that a test sees a reader that
+counts on a held word. A consumer that needs the word longer must keep it in
+a register of its own pipeline or read again. Every consumer in the block
+takes the word into a FIFO in the cycle after the read, so no read data is
+held anywhere. A single-port flop array never reads an address at or past
+its depth.
+
+The instances are listed in the table below, with the macros that the
+wrapper picks for each.
+
+.. table:: RAM instances
+
+   ============================  =======  ============  ===================================
+   Instance                      Wrapper  Words x bits  Macros of one instance
+   ============================  =======  ============  ===================================
+   Segment buffer banks (2)      sp       144 x 256     one 256x256
+   DESC ring banks (2)           sp       8 x 514       two 64x256, one 64x21
+   CHAN ring banks (2)           sp       20 x 514      two 64x256, one 64x21
+   Y ring banks (2)              sp       76 x 514      two 256x256, one 256x32
+   PRI1 and PRI2 ring banks (4)  sp       98 x 514      two 256x256, one 256x32
+   HHY ring banks (2)            sp       53 x 514      two 64x256, one 64x21
+   MF and LLR gather buffers     1r1w     32 x 576      nine 64x64 register files
+   STAT and CPL gather buffers   1r1w     2 x 576       none (flops)
+   ============================  =======  ============  ===================================
+
 2 Interfaces between units
 ==========================
 

@@ -201,6 +201,10 @@ carries the reader through the cycles lost to writes. A read is started
 only when the FIFO has room for it, counting the read in flight. Three
 beats is the least depth that lets a reader take a beat in every cycle.
 
+A bank's read data is valid only in the cycle after the read (Thyme-MMSE
+microarchitecture, section 1.3), and the reader's FIFO takes it in that
+cycle. No copy of the last word read is kept.
+
 3.3 Outstanding-read table
 --------------------------
 
@@ -284,6 +288,11 @@ their AW, and a beat is presented only after the AW of its burst has been
 accepted. A burst is not chosen while the response queue is full or the AW
 register is occupied and not being accepted. Every AW uses ID 0, so the
 responses return in the order of the response queue.
+
+A beat read from a gather buffer is valid only in the cycle after the read,
+and the W FIFO takes it in that cycle. A read is started only when the W
+FIFO has room for it, counting the beat in flight, so the gather buffers
+keep no copy of a word either.
 
 4.4 Responses and reports
 -------------------------

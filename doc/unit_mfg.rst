@@ -246,10 +246,12 @@ ring holds fewer than 288 entries. A read of the oldest entry is issued
 when the ring is not empty, the read FIFO has room for it and for the reads
 in flight, and the write of the same cycle goes to the other bank. The RAM
 output is written into the read FIFO in the cycle after the read, so a read
-reaches ``m_rd`` two cycles after it is issued. A conflict delays one read
-by one cycle, after which the two pointers are in different banks for as
-long as both sides run every cycle, and the read FIFO hides the delay. The
-buffer holds up to 294 entries with its two FIFOs.
+reaches ``m_rd`` two cycles after it is issued. That cycle is the only one
+in which a bank's read data is valid, and the buffer keeps no copy of it. A
+conflict delays one read by one cycle, after which the two pointers are in
+different banks for as long as both sides run every cycle, and the read
+FIFO hides the delay. The buffer holds up to 294 entries with its two
+FIFOs.
 
 5 Verification
 ==============
@@ -279,4 +281,5 @@ values. The sets that it runs are listed in the table below.
 ``dv/tb_segbuf`` checks ``thm_segbuf`` against a queue with random gaps on
 both sides, a full ring, reset in the middle of a run, a bursty reader and
 the rate of one entry per cycle on each side, and counts the reads that a
-write to the same bank delayed.
+write to the same bank delayed. It runs once with the banks in flops and
+once on the macro models.

@@ -436,6 +436,34 @@ exit non-zero on any failure:
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
+3.7 RAM read data
+-----------------
+
+The read data of a RAM wrapper is valid only in the cycle after the read
+(microarchitecture chapter, section 1.3). Under the four-state simulator
+the macro models and the flop arrays both give unknown read data in any
+cycle that does not follow a read, so a reader that takes a word late
+passes unknown data on and fails its test. The RAM wrapper test checks the
+valid cycle against a scoreboard and the unknown cycles with
+``$isunknown``, for the arrays of the design and for one array on each of
+the twelve macro types. Verilator has no unknown value, so its runs check
+the valid cycles only.
+
+The runs on the macro models are listed in the table below.
+
+.. table:: Runs on the RAM macro models
+
+   ==============================  ===========================================================
+   Test                            Covers
+   ==============================  ===========================================================
+   ``macros-ram``                  both wrappers on every macro type
+   ``macros-dma``                  receive rings and gather buffers under the DMA unit test
+   ``macros-segbuf``               segment buffer banks under its unit test
+   ``macros-top-single_qpsk``      top-level case ``single_qpsk``
+   ``macros-top-mixed_noncontig``  top-level case ``mixed_noncontig``
+   ``macros-top-feedback_small``   top-level case ``feedback_small``
+   ==============================  ===========================================================
+
 4 Accuracy
 ==========
 
