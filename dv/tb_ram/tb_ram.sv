@@ -36,7 +36,7 @@ module tb_ram_sp_run #(
       .rdata(rdata)
   );
 
-  logic [WIDTH-1:0] model               [DEPTH];
+  logic [WIDTH-1:0] model           [DEPTH];
   int               cycle = 0;
   int               report_left = 5;
 
@@ -147,7 +147,7 @@ module tb_ram_1r1w_run #(
       .rdata(rdata)
   );
 
-  logic [WIDTH-1:0] model               [DEPTH];
+  logic [WIDTH-1:0] model           [DEPTH];
   int               cycle = 0;
   int               collisions = 0;
   int               report_left = 5;
@@ -337,7 +337,6 @@ module tb_ram;
       .failed(failed[7]),
       .done  (done[7])
   );
-
 
   // Macro types that no array of the design picks today: 2048x39, 128x64 and
   // 256x34 alone, 64x25 and 64x28 as tails beside a 64x256 column, the 128x64
