@@ -122,3 +122,118 @@ bind thm_pack thm_pack_chk u_pack_chk (
     .m_ret_tasks(m_ret_tasks),
     .m_ret_sinr (m_ret_sinr)
 );
+
+// ============================================================================
+// Retire reports: one per task, with the job's sums
+// ============================================================================
+module thm_pack_ret_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_valid,
+    input logic        s_ready,
+    input logic [ 1:0] s_ctx,
+    input logic        s_first,
+    input logic        s_last,
+    input logic        s_err,
+    input logic        s_flag,
+    input logic [15:0] s_llr_sat,
+    input logic        m_ret_valid,
+    input logic        m_ret_ready,
+    input logic [ 1:0] m_ret_ctx,
+    input logic        m_ret_last,
+    input logic        m_ret_err,
+    input logic [15:0] m_ret_tasks,
+    input logic [15:0] m_ret_flagged,
+    input logic [31:0] m_ret_llr_sat
+);
+
+  // Sums are not reset, so a context's sums are checked from its first task on
+  logic        pending;
+  logic [ 1:0] ctx;
+  logic        first;
+  logic        last;
+  logic        err;
+  logic        flag;
+  logic [15:0] llr_sat;
+  logic [ 3:0] known;
+  logic [15:0] tasks_sum  [4];
+  logic [15:0] flagged_sum[4];
+  logic [31:0] llr_sum    [4];
+
+  wire take = s_valid && s_ready;
+  wire report = m_ret_valid && m_ret_ready;
+  wire sums_known = first || known[ctx];
+  wire [15:0] tasks_exp = (first ? 16'd0 : tasks_sum[ctx]) + 16'd1;
+  wire [15:0] flagged_exp = (first ? 16'd0 : flagged_sum[ctx]) + {15'd0, flag};
+  wire [31:0] llr_exp = (first ? 32'd0 : llr_sum[ctx]) + {16'd0, llr_sat};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      known   <= 4'd0;
+    end else begin
+      if (take) begin
+        pending <= 1'b1;
+      end else if (report) begin
+        pending <= 1'b0;
+      end
+      if (report && first) begin
+        known[ctx] <= 1'b1;
+      end
+    end
+    if (take) begin
+      ctx     <= s_ctx;
+      first   <= s_first;
+      last    <= s_last;
+      err     <= s_err;
+      flag    <= s_flag;
+      llr_sat <= s_llr_sat;
+    end
+    if (report) begin
+      tasks_sum[ctx]   <= tasks_exp;
+      flagged_sum[ctx] <= flagged_exp;
+      llr_sum[ctx]     <= llr_exp;
+    end
+  end
+
+  a_ret_once :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ret_valid |-> pending)
+  else $error("retire report without a task");
+
+  a_ret_one_task :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ready |-> !pending)
+  else $error("task taken before the last one was reported");
+
+  a_ret_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ret_valid |-> m_ret_ctx == ctx && m_ret_last == last && m_ret_err == err)
+  else $error("retire report of context %0d for a task of context %0d", m_ret_ctx, ctx);
+
+  a_ret_sums :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ret_valid && sums_known |-> m_ret_tasks == tasks_exp && m_ret_flagged == flagged_exp &&
+      m_ret_llr_sat == llr_exp)
+  else $error("retire report of context %0d with %0d tasks, %0d expected", ctx, m_ret_tasks, tasks_exp);
+
+endmodule
+
+bind thm_pack_ret thm_pack_ret_chk u_pack_ret_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_valid      (s_valid),
+    .s_ready      (s_ready),
+    .s_ctx        (s_ctx),
+    .s_first      (s_first),
+    .s_last       (s_last),
+    .s_err        (s_err),
+    .s_flag       (s_flag),
+    .s_llr_sat    (s_llr_sat),
+    .m_ret_valid  (m_ret_valid),
+    .m_ret_ready  (m_ret_ready),
+    .m_ret_ctx    (m_ret_ctx),
+    .m_ret_last   (m_ret_last),
+    .m_ret_err    (m_ret_err),
+    .m_ret_tasks  (m_ret_tasks),
+    .m_ret_flagged(m_ret_flagged),
+    .m_ret_llr_sat(m_ret_llr_sat)
+);
