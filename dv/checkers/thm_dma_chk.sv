@@ -347,19 +347,35 @@ bind thm_dma thm_dma_chk u_thm_dma_chk (
 );
 
 // ============================================================================
-// Read ID table: one owner per ID
+// Read ID table: one owner per ID, beats back to their stream and position
 // ============================================================================
 module thm_dma_rd_id_chk #(
-    parameter int NID = 32
+    parameter int NID        = 32,
+    parameter int NRS        = 6,
+    parameter int DESC_DEPTH = 16,
+    parameter int CHAN_DEPTH = 40,
+    parameter int Y_DEPTH    = 152,
+    parameter int PRI1_DEPTH = 196,
+    parameter int PRI2_DEPTH = 196,
+    parameter int HHY_DEPTH  = 106
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [     NID-1:0] busy,
-    input logic                issue,
-    input logic [`THM_IDW-1:0] free_id,
-    input logic                release_id,
-    input logic [`THM_IDW-1:0] release_slot,
-    input logic [         5:0] ids
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [       NID-1:0] busy,
+    input logic                  issue,
+    input logic [  `THM_IDW-1:0] free_id,
+    input logic                  release_id,
+    input logic [  `THM_IDW-1:0] release_slot,
+    input logic [           5:0] ids,
+    input logic [       NRS-1:0] grant,
+    input logic [     NRS*8-1:0] req_slot,
+    input logic [     NRS*4-1:0] req_len,
+    input logic [       NRS-1:0] req_final,
+    input logic                  beat_valid,
+    input logic [  `THM_IDW-1:0] beat_id,
+    input logic [       NRS-1:0] ring_we,
+    input logic [           7:0] ring_slot,
+    input logic                  ring_last
 );
 
   a_rd_issue_free :
@@ -370,10 +386,76 @@ module thm_dma_rd_id_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) issue |=> busy[$past(free_id)]);
   a_rd_ids_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ids) == $countones(busy));
+  a_rd_ids_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ids <= 6'(NID));
+
+  // Stream, position and beats left of every ID, taken at issue
+  function automatic logic [7:0] ring_end(input int stream);
+    case (stream)
+      0:       return 8'(DESC_DEPTH - 1);
+      1:       return 8'(CHAN_DEPTH - 1);
+      2:       return 8'(Y_DEPTH - 1);
+      3:       return 8'(PRI1_DEPTH - 1);
+      4:       return 8'(PRI2_DEPTH - 1);
+      default: return 8'(HHY_DEPTH - 1);
+    endcase
+  endfunction
+
+  int         owner[NID];
+  logic [7:0] slot [NID];
+  logic [3:0] left [NID];
+  logic       final_burst[NID];
+  int         granted;
+
+  always_comb begin
+    granted = 0;
+    for (int s = 0; s < NRS; s++) begin
+      if (grant[s]) granted = s;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      slot[beat_id] <= (slot[beat_id] == ring_end(owner[beat_id])) ? 8'd0 : slot[beat_id] + 8'd1;
+      left[beat_id] <= left[beat_id] - 4'd1;
+    end
+    if (issue) begin
+      owner[free_id]       <= granted;
+      slot[free_id]        <= req_slot[granted*8+:8];
+      left[free_id]        <= req_len[granted*4+:4];
+      final_burst[free_id] <= req_final[granted];
+    end
+  end
+
+  a_rd_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> $onehot(grant))
+  else $error("read ID %0d issued without one granted stream", free_id);
+
+  a_rd_beat_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> ring_we == NRS'(1) << owner[beat_id])
+  else $error("beat of read ID %0d written to streams %b, stream %0d issued it", beat_id, ring_we,
+              owner[beat_id]);
+
+  a_rd_beat_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> ring_slot == slot[beat_id])
+  else $error("beat of read ID %0d written at position %0d, %0d expected", beat_id, ring_slot,
+              slot[beat_id]);
+
+  a_rd_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> ring_last == (final_burst[beat_id] && left[beat_id] == 4'd0))
+  else $error("last flag of read ID %0d wrong", beat_id);
 
 endmodule
 
-bind thm_dma_rd thm_dma_rd_id_chk u_rd_id_chk (
+bind thm_dma_rd thm_dma_rd_id_chk #(
+    .DESC_DEPTH(DESC_DEPTH),
+    .CHAN_DEPTH(CHAN_DEPTH),
+    .Y_DEPTH   (Y_DEPTH),
+    .PRI1_DEPTH(PRI1_DEPTH),
+    .PRI2_DEPTH(PRI2_DEPTH),
+    .HHY_DEPTH (HHY_DEPTH)
+) u_rd_id_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .busy        (busy_reg),
@@ -381,5 +463,132 @@ bind thm_dma_rd thm_dma_rd_id_chk u_rd_id_chk (
     .free_id     (free_id),
     .release_id  (release_id),
     .release_slot(r1_id_reg),
-    .ids         (ids_reg)
+    .ids         (ids_reg),
+    .grant       (grant),
+    .req_slot    (req_slot),
+    .req_len     (req_len),
+    .req_final   (req_final),
+    .beat_valid  (r1_valid_reg),
+    .beat_id     (r1_id_reg),
+    .ring_we     (ring_we),
+    .ring_slot   (ring_slot),
+    .ring_last   (ring_word[`THM_DW+1])
+);
+
+// ============================================================================
+// Write bounds: beats kept only inside their buffer, dropped ones reported
+// ============================================================================
+module thm_dma_wr_chk (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [        `THM_NWS-1:0] s_wr_valid,
+    input logic [        `THM_NWS-1:0] s_wr_ready,
+    input logic [`THM_NWS*`THM_AW-1:0] s_wr_addr,
+    input logic [`THM_NWS*`THM_SW-1:0] s_wr_strb,
+    input logic [      `THM_NWS*2-1:0] s_wr_ctx,
+    input logic                        s_bnd_valid,
+    input logic [                 1:0] s_bnd_ctx,
+    input logic [                 1:0] s_bnd_buf,
+    input logic [         `THM_AW-1:0] s_bnd_lo,
+    input logic [         `THM_AW-1:0] s_bnd_hi,
+    input logic [         `THM_AW-1:0] s_cbnd_lo,
+    input logic [         `THM_AW-1:0] s_cbnd_hi,
+    input logic [        `THM_NWS-1:0] keep,
+    input logic [        `THM_NWS-1:0] drop,
+    input logic [       `THM_NCTX-1:0] m_ctx_wbusy,
+    input logic                        m_wev_valid,
+    input logic [                 1:0] m_wev_ctx
+);
+
+  logic [`THM_AW-1:0] lo_q[4][`THM_NWB];
+  logic [`THM_AW-1:0] hi_q[4][`THM_NWB];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 4; c++) begin
+        for (int b = 0; b < `THM_NWB; b++) begin
+          lo_q[c][b] <= '0;
+          hi_q[c][b] <= '0;
+        end
+      end
+    end else if (s_bnd_valid && s_bnd_buf < `THM_NWB) begin
+      lo_q[s_bnd_ctx][s_bnd_buf] <= s_bnd_lo;
+      hi_q[s_bnd_ctx][s_bnd_buf] <= s_bnd_hi;
+    end
+  end
+
+  // A beat belongs in its buffer if it starts below hi, its beat is not below
+  // lo's, and every strobed byte lies in [lo, hi)
+  logic [`THM_NWS-1:0] beat_ok;
+  logic [         3:0] dropped_ctx;
+
+  always_comb begin
+    dropped_ctx = '0;
+    for (int k = 0; k < `THM_NWS; k++) begin
+      logic [`THM_AW-1:0] base;
+      logic [`THM_AW-1:0] lo;
+      logic [`THM_AW-1:0] hi;
+      base = s_wr_addr[k*`THM_AW+:`THM_AW];
+      lo   = (k == `THM_WS_CPL) ? s_cbnd_lo : lo_q[s_wr_ctx[k*2+:2]][k];
+      hi   = (k == `THM_WS_CPL) ? s_cbnd_hi : hi_q[s_wr_ctx[k*2+:2]][k];
+      beat_ok[k] = base < hi && base[`THM_AW-1:6] >= lo[`THM_AW-1:6];
+      for (int i = 0; i < `THM_SW; i++) begin
+        if (s_wr_strb[k*`THM_SW+i] && !(base + `THM_AW'(i) >= lo && base + `THM_AW'(i) < hi)) begin
+          beat_ok[k] = 1'b0;
+        end
+      end
+      if (k < `THM_NWB && drop[k]) dropped_ctx[s_wr_ctx[k*2+:2]] = 1'b1;
+    end
+  end
+
+  logic [3:0] marked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked <= '0;
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        if (dropped_ctx[c]) begin
+          marked[c] <= 1'b1;
+        end else if (m_wev_valid && m_wev_ctx == c) begin
+          marked[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_wr_keep_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) (keep & ~beat_ok) == '0)
+  else $error("write beat kept outside its buffer, sources %b", keep & ~beat_ok);
+
+  a_wr_drop_outside :
+  assert property (@(posedge clk) disable iff (!rst_n) drop == (s_wr_valid & s_wr_ready & ~beat_ok))
+  else $error("write beats dropped %b, %b expected", drop, s_wr_valid & s_wr_ready & ~beat_ok);
+
+  a_wr_drop_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) (marked & ~m_ctx_wbusy) == '0)
+  else $error("context %b idle before its dropped write was reported", marked & ~m_ctx_wbusy);
+
+endmodule
+
+bind thm_dma_wr thm_dma_wr_chk u_wr_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_wr_valid (s_wr_valid),
+    .s_wr_ready (s_wr_ready),
+    .s_wr_addr  (s_wr_addr),
+    .s_wr_strb  (s_wr_strb),
+    .s_wr_ctx   (s_wr_ctx),
+    .s_bnd_valid(s_bnd_valid),
+    .s_bnd_ctx  (s_bnd_ctx),
+    .s_bnd_buf  (s_bnd_buf),
+    .s_bnd_lo   (s_bnd_lo),
+    .s_bnd_hi   (s_bnd_hi),
+    .s_cbnd_lo  (s_cbnd_lo),
+    .s_cbnd_hi  (s_cbnd_hi),
+    .keep       (keep),
+    .drop       (drop),
+    .m_ctx_wbusy(m_ctx_wbusy),
+    .m_wev_valid(m_wev_valid),
+    .m_wev_ctx  (m_wev_ctx)
 );
