@@ -21,6 +21,9 @@ module thm_ldl_chk #(
     input logic                  m_par_we,
     input logic [           1:0] m_par_set,
     input logic                  s_pfree,
+    input logic [           2:0] set_credit,
+    input logic                  set_held,
+    input logic                  tail_active,
     input logic                  m_tok_valid,
     input logic                  m_tok_ready,
     input logic [ `THM_SK_W-1:0] m_tok_data,
@@ -109,6 +112,13 @@ module thm_ldl_chk #(
   pfree_bound :
   assert property (@(posedge clk) disable iff (!rst_n) s_pfree |-> held != 3'd0);
 
+  // Every set is a credit, Factor's, the tail's or array B's
+  sets_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(set_credit) + 32'(set_held) + 32'(tail_active) + $countones(in_use) == SETS)
+  else $error("%0d credits, %0d held, %0d in the tail, %0d in array B", set_credit, set_held,
+              tail_active, $countones(in_use));
+
   // --------------------------------------------------------------------------
   // Pivot invariant
   // --------------------------------------------------------------------------
@@ -165,6 +175,9 @@ bind thm_ldl thm_ldl_chk #(
     .m_par_we    (m_par_we),
     .m_par_set   (m_par_set),
     .s_pfree     (s_pfree),
+    .set_credit  (u_pset.credit_reg),
+    .set_held    (u_pset.held_reg),
+    .tail_active (t_active_reg),
     .m_tok_valid (m_tok_valid),
     .m_tok_ready (m_tok_ready),
     .m_tok_data  (m_tok_data),
