@@ -238,3 +238,125 @@ bind thm_seq_cpl thm_seq_cpl_chk u_seq_cpl_chk (
     .cfg_creset (cfg_creset),
     .st_ctail   (st_ctail)
 );
+
+// ============================================================================
+// Ring order: entries by ring position, jobs by fetch, tasks all retired
+// ============================================================================
+module thm_seq_ring_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 31:0] cfg_rsize,
+    input logic [  1:0] cfg_rreset,
+    input logic         fetch,
+    input logic [  1:0] fetch_ctx,
+    input logic         issued,
+    input logic [  1:0] issued_ctx,
+    input logic         s_ret_valid,
+    input logic [  1:0] s_ret_ctx,
+    input logic         m_cw_valid,
+    input logic [511:0] m_cw_data,
+    input logic [  1:0] m_cw_ctx,
+    input logic         ev_cpl_ok
+);
+
+  logic [15:0] next_index[2];
+  logic [ 1:0] jobs      [2];
+  logic [ 1:0] slots     [2];
+  logic        entry_ring;
+  logic [15:0] issued_count [4];
+  logic [15:0] retired_count[4];
+
+  wire        ring = m_cw_data[48];
+  wire [15:0] index = m_cw_data[47:32];
+  wire [ 2:0] status = m_cw_data[58:56];
+  wire [15:0] tasks = m_cw_data[79:64];
+  wire [ 1:0] oldest = {ring, slots[ring][0]};
+  wire        skipped = (jobs[ring] == 2'd0);
+
+  // Fetched slots of a ring, oldest in bit 0
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < 2; r++) begin
+        next_index[r] <= 16'd0;
+        jobs[r]       <= 2'd0;
+      end
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        logic       done;
+        logic [1:0] count;
+        logic [1:0] order;
+        done  = ev_cpl_ok && entry_ring == r && jobs[r] != 2'd0;
+        count = jobs[r];
+        order = slots[r];
+        if (done) begin
+          count = count - 2'd1;
+          order = {1'b0, order[1]};
+        end
+        if (fetch && fetch_ctx[1] == r) begin
+          order[count[0]] = fetch_ctx[0];
+          count           = count + 2'd1;
+        end
+        jobs[r]  <= count;
+        slots[r] <= order;
+        if (cfg_rreset[r]) begin
+          next_index[r] <= 16'd0;
+        end else if (ev_cpl_ok && entry_ring == r) begin
+          next_index[r] <= (next_index[r] + 16'd1 == cfg_rsize[16*r+:16]) ? 16'd0 : next_index[r] + 16'd1;
+        end
+      end
+    end
+    if (m_cw_valid) begin
+      entry_ring <= ring;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 4; c++) begin
+      if (fetch && fetch_ctx == c) begin
+        issued_count[c]  <= 16'd0;
+        retired_count[c] <= 16'd0;
+      end else begin
+        if (issued && issued_ctx == c) issued_count[c] <= issued_count[c] + 16'd1;
+        if (s_ret_valid && s_ret_ctx == c) retired_count[c] <= retired_count[c] + 16'd1;
+      end
+    end
+  end
+
+  a_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cw_valid |-> index == next_index[ring])
+  else $error("completion entry of ring %0d at position %0d, %0d expected", ring, index, next_index[ring]);
+
+  a_job_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cw_valid && !skipped |-> m_cw_ctx == oldest)
+  else $error("completion entry of context %0d ahead of context %0d", m_cw_ctx, oldest);
+
+  a_all_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cw_valid && !skipped |-> issued_count[oldest] == retired_count[oldest] &&
+      tasks == retired_count[oldest])
+  else $error("completion entry of context %0d with %0d of %0d tasks retired", oldest,
+              retired_count[oldest], issued_count[oldest]);
+
+  a_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cw_valid && skipped |-> status == `THM_ST_ABORTED && tasks == 16'd0)
+  else $error("completion entry of ring %0d with no fetched job", ring);
+
+endmodule
+
+bind thm_seq thm_seq_ring_chk u_seq_ring_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg_rsize  (cfg_rsize),
+    .cfg_rreset (cfg_rreset),
+    .fetch      (fetch_start),
+    .fetch_ctx  (fetch_ctx),
+    .issued     (issued),
+    .issued_ctx (issued_ctx),
+    .s_ret_valid(s_ret_valid),
+    .s_ret_ctx  (s_ret_ctx),
+    .m_cw_valid (m_cw_valid),
+    .m_cw_data  (m_cw_data),
+    .m_cw_ctx   (m_cw_ctx),
+    .ev_cpl_ok  (ev_cpl_ok)
+);

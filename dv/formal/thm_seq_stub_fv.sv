@@ -1,0 +1,318 @@
+// ============================================================================
+// thm_seq_stub_fv.sv : free decoder, generators and issue for the sequencer
+// ============================================================================
+// Stand in for thm_seq_dec, thm_seq_gen and thm_seq_iss in the ring order
+// proof. Each keeps the handshakes of the unit it replaces and leaves its
+// timing and its outcome free.
+`include "thm_defs.vh"
+
+module thm_seq_dec (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    // fetch request
+    input  wire                 start,
+    input  wire                 start_ring,
+    input  wire                 start_slot,
+    input  wire [  `THM_AW-1:0] start_base,
+    input  wire [         15:0] start_index,
+    output wire                 busy,
+    output wire                 fetch_ring,
+    output wire                 head_adv,
+    // DESC command
+    output wire                 m_cmd_valid,
+    input  wire                 m_cmd_ready,
+    output wire [  `THM_AW-1:0] m_cmd_addr,
+    output wire [`THM_LENW-1:0] m_cmd_len,
+    output wire [          1:0] m_cmd_ctx,
+    // descriptor beats
+    input  wire                 s_desc_valid,
+    output wire                 s_desc_ready,
+    input  wire [  `THM_DW-1:0] s_desc_data,
+    input  wire                 s_desc_err,
+    input  wire                 s_desc_last,
+    // bounds
+    output wire                 m_bnd_valid,
+    output wire [          1:0] m_bnd_ctx,
+    output wire [          1:0] m_bnd_buf,
+    output wire [  `THM_AW-1:0] m_bnd_lo,
+    output wire [  `THM_AW-1:0] m_bnd_hi,
+    // decoded record
+    output wire                 rec_we,
+    output wire [          1:0] rec_ctx,
+    output wire [          2:0] rec_status,
+    output wire                 rec_pass,
+    output wire [          3:0] rec_nl,
+    output wire [         15:0] rec_qm,
+    output wire [          6:0] rec_bpr,
+    output wire [         15:0] rec_floor,
+    output wire [          2:0] rec_nrng,
+    output wire [         71:0] rec_first,
+    output wire [         71:0] rec_last,
+    output wire [         55:0] rec_symmask,
+    output wire [         15:0] rec_q0,
+    output wire [         15:0] rec_nsym,
+    output wire [          1:0] rec_omax,
+    output wire [  `THM_AW-1:0] rec_chan,
+    output wire [  `THM_AW-1:0] rec_mf,
+    output wire [  `THM_AW-1:0] rec_aux,
+    output wire [  `THM_AW-1:0] rec_llr,
+    output wire [  `THM_AW-1:0] rec_stat,
+    output wire [         31:0] rec_tag,
+    output wire [         15:0] rec_index
+);
+
+  (* anyseq *) wire       go;
+  (* anyseq *) wire [2:0] status;
+  (* anyseq *) wire [31:0] tag;
+
+  reg [ 1:0] phase_reg;
+  reg        ring_reg;
+  reg        slot_reg;
+  reg [15:0] index_reg;
+  reg [ 2:0] status_reg;
+  reg [31:0] tag_reg;
+  reg        adv_reg;
+  reg        we_reg;
+
+  // A descriptor ends in success, a descriptor error or a fetch error
+  always @(*) begin
+    assume (status == `THM_ST_DONE || status == `THM_ST_DESC_ERR || status == `THM_ST_FETCH_ERR);
+  end
+
+  // Phases: idle, fetching, checking
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= 2'd0;
+      adv_reg   <= 1'b0;
+      we_reg    <= 1'b0;
+    end else begin
+      adv_reg <= (phase_reg == 2'd1) && go;
+      we_reg  <= (phase_reg == 2'd2) && go;
+      case (phase_reg)
+        2'd0:    if (start) phase_reg <= 2'd1;
+        2'd1:    if (go) phase_reg <= 2'd2;
+        default: if (go) phase_reg <= 2'd0;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase_reg == 2'd0 && start) begin
+      ring_reg  <= start_ring;
+      slot_reg  <= start_slot;
+      index_reg <= start_index;
+    end
+    if (phase_reg == 2'd2 && go) begin
+      status_reg <= status;
+      tag_reg    <= tag;
+    end
+  end
+
+  assign busy         = (phase_reg != 2'd0);
+  assign fetch_ring   = ring_reg;
+  assign head_adv     = adv_reg;
+  assign m_cmd_valid  = 1'b0;
+  assign m_cmd_addr   = {`THM_AW{1'b0}};
+  assign m_cmd_len    = {`THM_LENW{1'b0}};
+  assign m_cmd_ctx    = 2'd0;
+  assign s_desc_ready = 1'b0;
+  assign m_bnd_valid  = 1'b0;
+  assign m_bnd_ctx    = 2'd0;
+  assign m_bnd_buf    = 2'd0;
+  assign m_bnd_lo     = {`THM_AW{1'b0}};
+  assign m_bnd_hi     = {`THM_AW{1'b0}};
+  assign rec_we       = we_reg;
+  assign rec_ctx      = {ring_reg, slot_reg};
+  assign rec_status   = status_reg;
+  assign rec_pass     = 1'b0;
+  assign rec_nl       = 4'd1;
+  assign rec_qm       = 16'd0;
+  assign rec_bpr      = 7'd2;
+  assign rec_floor    = 16'd0;
+  assign rec_nrng     = 3'd1;
+  assign rec_first    = 72'd0;
+  assign rec_last     = 72'd0;
+  assign rec_symmask  = 56'd0;
+  assign rec_q0       = 16'd0;
+  assign rec_nsym     = 16'd0;
+  assign rec_omax     = 2'd0;
+  assign rec_chan     = {`THM_AW{1'b0}};
+  assign rec_mf       = {`THM_AW{1'b0}};
+  assign rec_aux      = {`THM_AW{1'b0}};
+  assign rec_llr      = {`THM_AW{1'b0}};
+  assign rec_stat     = {`THM_AW{1'b0}};
+  assign rec_tag      = tag_reg;
+  assign rec_index    = index_reg;
+
+endmodule
+
+module thm_seq_gen #(
+    parameter RING = 0
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    // job of the current slot
+    output wire               slot,
+    input  wire               job_ready,
+    input  wire [        2:0] job_status,
+    input  wire               job_stop,
+    input  wire               job_pass,
+    input  wire [        3:0] job_nl,
+    input  wire [       15:0] job_qm,
+    input  wire [        6:0] job_bpr,
+    input  wire [        2:0] job_nrng,
+    input  wire [       71:0] job_first,
+    input  wire [       71:0] job_last,
+    input  wire [       55:0] job_symmask,
+    input  wire [       15:0] job_q0,
+    input  wire [       15:0] job_nsym,
+    input  wire [        1:0] job_omax,
+    input  wire [`THM_AW-1:0] job_chan,
+    input  wire [`THM_AW-1:0] job_mf,
+    input  wire [`THM_AW-1:0] job_aux,
+    input  wire [`THM_AW-1:0] job_llr,
+    input  wire [`THM_AW-1:0] job_stat,
+    output wire               job_take,
+    output wire               job_done,
+    // task offer
+    output wire               offer,
+    input  wire               grant,
+    output wire [        1:0] task_ctx,
+    output wire               task_pass,
+    output wire               task_first,
+    output wire               task_last,
+    output wire [        1:0] task_occ,
+    output wire [        8:0] task_prb,
+    output wire [        3:0] task_nl,
+    output wire [        3:0] task_nsym,
+    output wire [        7:0] task_nre,
+    output wire [       15:0] task_qm,
+    output wire [        5:0] task_bpr,
+    output wire [       15:0] task_seq,
+    output wire [       13:0] task_symmask,
+    output wire [       13:0] task_bytes,
+    output wire [       15:0] task_change,
+    output wire [`THM_AW-1:0] task_chan,
+    output wire [`THM_AW-1:0] task_ya,
+    output wire [`THM_AW-1:0] task_pria,
+    output wire [`THM_AW-1:0] task_mfa,
+    output wire [`THM_AW-1:0] task_llra,
+    output wire [`THM_AW-1:0] task_sta
+);
+
+  (* anyseq *) wire want;
+  (* anyseq *) wire fin;
+
+  localparam G_IDLE = 2'd0;
+  localparam G_RUN = 2'd1;
+  localparam G_END = 2'd2;
+
+  reg [1:0] state_reg;
+  reg       slot_reg;
+
+  // A job with a bad record or stopped ends without tasks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= G_IDLE;
+      slot_reg  <= 1'b0;
+    end else begin
+      case (state_reg)
+        G_IDLE: begin
+          if (job_ready) begin
+            state_reg <= (job_status == `THM_ST_DONE && !job_stop) ? G_RUN : G_END;
+          end
+        end
+        G_RUN:   if (job_stop || fin) state_reg <= G_END;
+        default: begin
+          state_reg <= G_IDLE;
+          slot_reg  <= !slot_reg;
+        end
+      endcase
+    end
+  end
+
+  assign slot         = slot_reg;
+  assign job_take     = (state_reg == G_IDLE) && job_ready;
+  assign job_done     = (state_reg == G_END);
+  assign offer        = (state_reg == G_RUN) && want && !job_stop;
+  assign task_ctx     = {RING[0], slot_reg};
+  assign task_pass    = 1'b0;
+  assign task_first   = 1'b0;
+  assign task_last    = 1'b0;
+  assign task_occ     = 2'd0;
+  assign task_prb     = 9'd0;
+  assign task_nl      = 4'd1;
+  assign task_nsym    = 4'd1;
+  assign task_nre     = 8'd12;
+  assign task_qm      = 16'd0;
+  assign task_bpr     = 6'd2;
+  assign task_seq     = 16'd0;
+  assign task_symmask = 14'd0;
+  assign task_bytes   = 14'd0;
+  assign task_change  = 16'd0;
+  assign task_chan    = {`THM_AW{1'b0}};
+  assign task_ya      = {`THM_AW{1'b0}};
+  assign task_pria    = {`THM_AW{1'b0}};
+  assign task_mfa     = {`THM_AW{1'b0}};
+  assign task_llra    = {`THM_AW{1'b0}};
+  assign task_sta     = {`THM_AW{1'b0}};
+
+endmodule
+
+module thm_seq_iss (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    // offers of the two generators, ring r in slice r
+    input  wire [          1:0] offer,
+    output wire [          1:0] grant,
+    input  wire [          3:0] task_ctx,
+    input  wire [          1:0] task_pass,
+    input  wire [          1:0] task_first,
+    input  wire [          1:0] task_last,
+    input  wire [          3:0] task_occ,
+    input  wire [         17:0] task_prb,
+    input  wire [          7:0] task_nl,
+    input  wire [          7:0] task_nsym,
+    input  wire [         15:0] task_nre,
+    input  wire [         31:0] task_qm,
+    input  wire [         11:0] task_bpr,
+    input  wire [         31:0] task_seq,
+    input  wire [         27:0] task_symmask,
+    input  wire [         27:0] task_bytes,
+    input  wire [         31:0] task_change,
+    input  wire [2*`THM_AW-1:0] task_chan,
+    input  wire [2*`THM_AW-1:0] task_ya,
+    input  wire [2*`THM_AW-1:0] task_pria,
+    input  wire [2*`THM_AW-1:0] task_mfa,
+    input  wire [2*`THM_AW-1:0] task_llra,
+    input  wire [2*`THM_AW-1:0] task_sta,
+    // read commands of streams 1 to 5
+    output wire [ `THM_NRS-1:0] m_rcmd_valid,
+    input  wire [ `THM_NRS-1:0] m_rcmd_ready,
+    output wire [  `THM_AW-1:0] m_rcmd_addr,
+    output wire [`THM_LENW-1:0] m_rcmd_len,
+    output wire [          1:0] m_rcmd_ctx,
+    // task token
+    output wire                 m_tok_valid,
+    input  wire                 m_tok_ready,
+    output wire [`THM_TK_W-1:0] m_tok_data,
+    output wire                 issued,
+    output wire [          1:0] issued_ctx
+);
+
+  (* anyseq *) wire prefer;
+
+  wire pick = (offer == 2'b10) || (offer == 2'b11 && prefer);
+  wire take = (offer != 2'b00);
+
+  assign grant        = take ? (pick ? 2'b10 : 2'b01) : 2'b00;
+  assign issued       = take;
+  assign issued_ctx   = task_ctx[2*pick+:2];
+  assign m_rcmd_valid = {`THM_NRS{1'b0}};
+  assign m_rcmd_addr  = {`THM_AW{1'b0}};
+  assign m_rcmd_len   = {`THM_LENW{1'b0}};
+  assign m_rcmd_ctx   = 2'd0;
+  assign m_tok_valid  = 1'b0;
+  assign m_tok_data   = {`THM_TK_W{1'b0}};
+
+endmodule
