@@ -1,15 +1,16 @@
 # ============================================================================
-# thm_dma_rd.sby : DMA read ID allocation, bounded to 16 cycles
+# thm_dma_rd.sby : DMA read ID allocation, unbounded
 # ============================================================================
 [options]
-mode bmc
-depth 16
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -I. --top thm_dma_rd_fv thm_dma_rd.v thm_dma_rstream_fv.sv thm_dma_rd_fv.sv
+setundef -undriven -anyconst a:anyconst
 setundef -undriven -anyseq a:anyseq
 prep -top thm_dma_rd_fv
 

@@ -1,8 +1,9 @@
 // ============================================================================
 // thm_dma_rstream_fv.sv : free read stream for the read ID proof
 // ============================================================================
-// Stands in for thm_dma_rstream. Every output is free in every cycle, which
-// covers any request order a real stream can make.
+// Stands in for thm_dma_rstream. Every request field is free in every cycle,
+// which covers any request order a real stream can make. A ring position
+// stays inside the ring, as the real stream's allocator keeps it.
 `include "thm_defs.vh"
 
 module thm_dma_rstream #(
@@ -40,14 +41,20 @@ module thm_dma_rstream #(
   (* anyseq *) wire [3:0] req_len;
   (* anyseq *) wire [1:0] req_ctx;
   (* anyseq *) wire       req_final;
+  (* anyseq *) wire [`THM_AW-7:0] req_beat;
+  (* anyseq *) wire [PTRW-1:0] req_slot;
+
+  always @(*) begin
+    assume (req_slot < DEPTH);
+  end
 
   assign s_cmd_ready     = 1'b0;
   assign m_req_valid     = req_valid;
-  assign m_req_beat      = {(`THM_AW - 6) {1'b0}};
+  assign m_req_beat      = req_beat;
   assign m_req_len       = req_len;
   assign m_req_final     = req_final;
   assign m_req_ctx       = req_ctx;
-  assign m_req_slot      = {PTRW{1'b0}};
+  assign m_req_slot      = req_slot;
   assign m_rdat_valid    = {READERS{1'b0}};
   assign m_rdat_word     = {(READERS * (`THM_DW + 2)) {1'b0}};
   assign m_chk_overrun   = 1'b0;
