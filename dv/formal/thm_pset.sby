@@ -1,5 +1,5 @@
 # ============================================================================
-# thm_pset.sby : parameter-set hand-off on the LDL unit and array B, four sets
+# thm_pset.sby : parameter-set hand-off on LDL and array B
 # ============================================================================
 [options]
 mode prove
