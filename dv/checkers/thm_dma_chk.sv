@@ -352,6 +352,7 @@ bind thm_dma thm_dma_chk u_thm_dma_chk (
 module thm_dma_rd_id_chk #(
     parameter int NID        = 32,
     parameter int NRS        = 6,
+    parameter int BEATW      = `THM_AW - 6,
     parameter int DESC_DEPTH = 16,
     parameter int CHAN_DEPTH = 40,
     parameter int Y_DEPTH    = 152,
@@ -371,12 +372,21 @@ module thm_dma_rd_id_chk #(
     input logic [     NRS*8-1:0] req_slot,
     input logic [     NRS*4-1:0] req_len,
     input logic [       NRS-1:0] req_final,
+    input logic [ NRS*BEATW-1:0] req_beat,
+    input logic                  ar_valid,
+    input logic [   `THM_AW-1:0] ar_addr,
+    input logic [           7:0] ar_len,
+    input logic                  r_fire,
+    input logic [   `THM_DW-1:0] r_data,
+    input logic [           1:0] r_resp,
     input logic                  beat_valid,
     input logic [  `THM_IDW-1:0] beat_id,
     input logic [       NRS-1:0] ring_we,
     input logic [           7:0] ring_slot,
-    input logic                  ring_last
+    input logic [   `THM_DW+1:0] ring_word
 );
+
+  wire ring_last = ring_word[`THM_DW+1];
 
   a_rd_issue_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !busy[free_id]);
@@ -441,6 +451,22 @@ module thm_dma_rd_id_chk #(
   else $error("beat of read ID %0d written at position %0d, %0d expected", beat_id, ring_slot,
               slot[beat_id]);
 
+  a_rd_ar_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |=> ar_valid && ar_len == {4'd0, $past(req_len[granted*4+:4])} &&
+      ar_addr == {$past(req_beat[granted*BEATW+:BEATW]), 6'd0})
+  else $error("AR does not carry the granted request");
+
+  a_rd_ring_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ring_we))
+  else $error("beat written to streams %b", ring_we);
+
+  a_rd_beat_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |=> ring_word[`THM_DW] == ($past(r_resp) != 2'b00) &&
+      ring_word[`THM_DW-1:0] == (($past(r_resp) != 2'b00) ? '0 : $past(r_data)))
+  else $error("beat written with the wrong data or error flag");
+
   a_rd_beat_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid |-> ring_last == (final_burst[beat_id] && left[beat_id] == 4'd0))
@@ -468,11 +494,18 @@ bind thm_dma_rd thm_dma_rd_id_chk #(
     .req_slot    (req_slot),
     .req_len     (req_len),
     .req_final   (req_final),
+    .req_beat    (req_beat),
+    .ar_valid    (m_axi_arvalid),
+    .ar_addr     (m_axi_araddr),
+    .ar_len      (m_axi_arlen),
+    .r_fire      (m_axi_rvalid && m_axi_rready),
+    .r_data      (m_axi_rdata),
+    .r_resp      (m_axi_rresp),
     .beat_valid  (r1_valid_reg),
     .beat_id     (r1_id_reg),
     .ring_we     (ring_we),
     .ring_slot   (ring_slot),
-    .ring_last   (ring_word[`THM_DW+1])
+    .ring_word   (ring_word)
 );
 
 // ============================================================================
