@@ -436,6 +436,131 @@ exit non-zero on any failure:
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
+3.7 Formal proofs
+-----------------
+
+``make formal`` runs every ``dv/formal/thm_*.sby`` with SymbiYosys, two at a
+time, and fails unless each one ends in PASS. A proof that fails, stops
+undecided or runs out of time fails the target. Each harness
+``dv/formal/thm_*_fv.sv`` states its properties as clocked immediate
+assertions, because the proof flow takes no sequences. Assertions named
+``i_*`` are the invariants an induction needs and are proved like the
+others. The same properties are written as concurrent assertions in the
+bound checkers of ``dv/checkers`` and run in every simulation.
+
+The proofs, their mode, engine and depth are listed in the table below. A
+proof in prove mode holds in every reachable state. A proof in bmc mode
+holds only for the stated number of cycles after reset. Run times were
+measured by ``make formal JOBS=1`` on a shared machine, where the whole
+target took 5 min 17 s.
+
+.. table:: Formal proofs
+
+   ================  ===========================  ====================  =====  ========
+   Proof             Design                       Mode, engine          Depth  Run time
+   ================  ===========================  ====================  =====  ========
+   thm_fifo          thm_fifo at depths 2, 3, 4   prove, smtbmc yices   6      4 to 6 s
+   thm_skid          thm_skid                     prove, smtbmc yices   8      3 s
+   thm_segbuf        thm_segbuf                   prove, smtbmc         6      57 s
+                                                  bitwuzla
+   thm_seq_cpl       thm_seq_cpl                  prove, smtbmc yices   8      7 s
+   thm_dma_rd        thm_dma_rd                   prove, smtbmc yices   3      10 s
+   thm_dma_wr        thm_dma_wr, thm_dma_wsrc,    bmc, abc bmc3         7      99 s
+                     thm_fifo
+   thm_dma_wr_beats  the same                     prove, smtbmc yices   1      49 s
+   thm_pack_ret      thm_pack_ret                 prove, smtbmc yices   4      8 s
+   thm_seq           thm_seq, thm_seq_ring,       bmc, abc bmc3         14     45 s
+                     thm_seq_cpl
+   thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      18 s
+                     submodules, four sets
+   ================  ===========================  ====================  =====  ========
+
+What each proof shows is listed in the table below, with the checker that
+asserts the same properties in simulation.
+
+.. table:: Properties of the proofs
+
+   ================  =========================================================  ======================
+   Proof             Shows                                                      Bound checker
+   ================  =========================================================  ======================
+   thm_fifo          words leave in order, none lost or made, count and ready   thm_fifo_chk
+                     flags exact
+   thm_skid          the same for the register slice, with ready from a flop    thm_skid_chk
+   thm_segbuf        segment words leave in order, none lost or made, the ring  thm_segbuf_chk
+                     never overruns, a waiting reader is served within four
+                     cycles
+   thm_seq_cpl       one completion write at a time, a failed write is retried  thm_seq_cpl_chk
+                     at the same address, the tail moves by one on OKAY only
+   thm_dma_rd        an ID is never issued while outstanding, every beat is     thm_dma_rd_id_chk
+                     written to the stream and ring position that issued its
+                     burst, with its error, data and last flag, the AR carries
+                     the granted request and holds while stalled
+   thm_dma_wr        every AW starts at or above its buffer's lower bound, its  thm_dma_chk
+                     last beat starts below the upper bound, no burst crosses
+                     4 KB, and no write queue overflows
+   thm_dma_wr_beats  a beat is kept only if it lies inside the bounds           thm_dma_wr_chk
+                     registered for its context and buffer, any other is
+                     dropped, and its context stays busy until its write
+                     error is reported
+   thm_pack_ret      every task taken gives exactly one retire report, with     thm_pack_ret_chk
+                     its context and flags, and the report's task count,
+                     flagged count and LLR saturation sum are those of its job
+   thm_seq           completion entries of a ring carry consecutive ring        thm_seq_ring_chk
+                     positions, jobs complete in fetch order, a job completes
+                     only once every issued task has retired, with TASKS equal
+                     to the retired count, and a skipped descriptor completes
+                     as ABORTED with no tasks
+   thm_pset          Factor and the tail never write a set that array B holds,  thm_ldl_chk,
+                     from its Solve token to its release, sets are handed over  thm_sub_chk
+                     and released round robin, each release frees a set that
+                     was handed over, and credits, Factor, the tail and array
+                     B hold exactly four sets between them
+   ================  =========================================================  ======================
+
+Each proof replaces or frees what lies outside its logic, as listed in the
+table below. Free inputs cover any behaviour of the units they stand for.
+
+.. table:: What each proof cuts away
+
+   ================  ==============================================================================
+   Proof             Cut away or free
+   ================  ==============================================================================
+   thm_segbuf        the two RAMs are one-word abstract RAMs at free addresses
+   thm_dma_rd        the six read streams are free request sources, with ring depths of 2 to 4 so
+                     that every wrap is reached. One ID chosen freely is followed from its grant to
+                     its last beat, so the properties hold for every ID. The slave answers the
+                     watched ID within its open burst and any other ID only while the table holds
+                     it past the AR and short of its last beat. Data is one byte wide
+   thm_dma_wr        in both write proofs the gather RAMs return zero. Gather depths are 4, 4, 2
+                     and 2, with 4 bursts outstanding. Addresses lie in the lowest 64 KB. Bounds
+                     are written only while their context has no write in flight and offers no
+                     beat, as the sequencer does, and the completion ring's bounds are held
+                     constant
+   thm_pack_ret      the mean SINR and H^H y saturation inputs are tied off. The packer holds a
+                     task's fields for the cycle after it is taken
+   thm_seq           the descriptor decoder, task generators and issue stage are free models
+                     (``thm_seq_stub_fv.sv``) that keep their handshakes. Rings hold one to three
+                     descriptors, the completion ring two to four entries, and each doorbell is
+                     rung once at the start. At most three tasks are in the pipeline, which
+                     retires them in issue order. Ring resets are not driven
+   thm_pset          every arithmetic and progress submodule of the LDL unit (thm_ldl_fprog,
+                     iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store
+                     and groups are cut, so their outputs are free. thm_ldl_pset, thm_ldl_writer,
+                     the control of both units and array B's set release run as built
+   ================  ==============================================================================
+
+At most 32 reads are outstanding because an ID is never reissued while
+outstanding and IDs are 5 bits wide. That the ID count register equals the
+number of busy IDs is checked in simulation only (``thm_dma_rd_id_chk``).
+
+The bounded proofs reach these states in their depth: thm_seq completes a
+second job on a ring, and thm_dma_wr issues bursts of more than one beat.
+Neither covers longer histories, which the checkers cover in simulation. In
+thm_pset, array B holds a set from its Solve token to its release by
+definition, because its groups are cut, so the proof does not show that the
+groups finish reading a set before its release. thm_sub_chk checks that in
+simulation.
+
 4 Accuracy
 ==========
 
