@@ -112,21 +112,17 @@ module thm_dma_wr_fv (
   // Environment
   // --------------------------------------------------------------------------
   logic started = 1'b0;
-  logic [4:0] aw_ahead_reg;
   logic [4:0] b_due_reg;
 
-  wire  aw_fire = m_axi_awvalid && m_axi_awready;
   wire  w_done = m_axi_wvalid && m_axi_wready && m_axi_wlast;
   wire  b_fire = m_axi_bvalid && m_axi_bready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      started      <= 1'b1;
-      aw_ahead_reg <= 5'd0;
-      b_due_reg    <= 5'd0;
+      started   <= 1'b1;
+      b_due_reg <= 5'd0;
     end else begin
-      aw_ahead_reg <= aw_ahead_reg + {4'd0, aw_fire} - {4'd0, w_done};
-      b_due_reg    <= b_due_reg + {4'd0, w_done} - {4'd0, b_fire};
+      b_due_reg <= b_due_reg + {4'd0, w_done} - {4'd0, b_fire};
     end
   end
 
