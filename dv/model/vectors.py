@@ -500,7 +500,9 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     if args.unit == "top":
+        import random_jobs
         import top_cases
+        random_jobs.register(top_cases.CASES)
         top_cases.generate(args, rng)
         return
     if args.case not in UNIT_CASES:
