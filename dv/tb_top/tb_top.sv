@@ -289,6 +289,8 @@ module tb_top;
     end
   end
 
+  `include "tb_top_random.svh"
+
   // ==========================================================================
   // Register program
   // ==========================================================================
@@ -649,6 +651,7 @@ module tb_top;
     u_mem.set_read_latency(latency, 64);
     u_mem.set_stalls(stall_pct, (latency >= 600) ? 4 : 8);
     u_axil.set_delay(stall_pct > 0 ? 4 : 1);
+    random_setup();
     $display("case %s seed %0d: latency %0d, stalls %0d%%, reset at %0d, completion ring %0d, failed completion %0d, write fault %0d",
              test_case, seed, latency, stall_pct, reset_at, cpl_ring, cpl_fail_test, wr_fault_test);
 
@@ -687,6 +690,7 @@ module tb_top;
 
     repeat (200) @(posedge clk);
     check_all_matched();
+    random_final();
     if (cpl_fail_test) expect_true(cpl_failures >= 1, "no completion write failed");
     if (cpl_written > 0) begin
       u_axil.read(REG_IRQ_STATUS, v);

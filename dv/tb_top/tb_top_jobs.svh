@@ -238,6 +238,7 @@
       fail($sformatf("%s: completion out of order, expected descriptor %0d", what, jobs[job].index));
       return;
     end
+    check_abort_outcome(job, status, n);
     if (job == fault_job)
       expect_true(status == `THM_ST_WRITE_ERR || status == `THM_ST_ABORTED,
                   $sformatf("%s: status %0d after a failed write, expected WRITE_ERR", what, status));
@@ -272,6 +273,7 @@
       want[58:56] = 3'(status);
     compare_entry(entry, want, what);
     check_task_memory(job, n);
+    note_partial(job, n);
     desc_read[ring].delete(index);
     $display("%s: completed at %0d cycles after the first doorbell, status %0d, %0d of %0d tasks", what,
              cycle - first_doorbell, status, n, jobs[job].ntasks);
@@ -283,6 +285,7 @@
     tasks_done   = 0;
     desc_read[0].delete();
     desc_read[1].delete();
+    clear_abort_state();
   endtask
 
   task automatic check_all_matched();

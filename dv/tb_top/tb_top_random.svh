@@ -1,0 +1,246 @@
+// ============================================================================
+// tb_top_random.svh : random bus settings and abort outcome checks
+// ============================================================================
+
+  // ==========================================================================
+  // Random bus settings
+  // ==========================================================================
+  localparam int ABORT_SLACK = 8;
+
+  int           mix_seed = 0;
+
+  // A case named rnd_mix_N draws its memory and register port timing from
+  // N, so that the vectors and the bus of one seed go together.
+  task automatic random_setup();
+    int rd_lat, rd_jit, wr_lat, stall_len, axil_delay;
+    int pct [5];
+    if ($sscanf(test_case, "rnd_mix_%d", mix_seed) != 1) return;
+    void'($urandom(32'(mix_seed) * 32'h9E37_79B9 + 32'(seed)));
+    rd_lat     = int'($urandom_range(800, 40));
+    rd_jit     = int'($urandom_range(128, 0));
+    wr_lat     = int'($urandom_range(64, 2));
+    stall_len  = int'($urandom_range(16, 2));
+    axil_delay = int'($urandom_range(6, 0));
+    foreach (pct[c]) pct[c] = int'($urandom_range(25, 0));
+    u_mem.set_seed(64'(mix_seed) << 8 | 64'(seed));
+    u_mem.set_read_latency(rd_lat, rd_jit);
+    u_mem.set_write_latency(wr_lat);
+    u_mem.set_stalls(0, stall_len);
+    foreach (pct[c]) u_mem.set_channel_stall(c, pct[c]);
+    u_axil.set_delay(axil_delay);
+    latency   = rd_lat;
+    stall_pct = pct[0];
+    $display("random mix %0d: read latency %0d + 0..%0d, write latency %0d, stalls of up to %0d cycles",
+             mix_seed, rd_lat, rd_jit, wr_lat, stall_len);
+    $display("random mix %0d: stall %% AR %0d R %0d AW %0d W %0d B %0d, register port delay 0..%0d",
+             mix_seed, pct[0], pct[1], pct[2], pct[3], pct[4], axil_delay);
+  endtask
+
+  // ==========================================================================
+  // Register writes seen at the port
+  // ==========================================================================
+  // Doorbells and aborts take effect when both the address and the data of
+  // the write have been accepted.
+  logic [11:0]  axil_aw_q   [$];
+  logic [35:0]  axil_w_q    [$];
+  int           tail_seen   [2] = '{0, 0};
+
+  // Abort state per ring
+  longint       abort_at    [2] = '{-1, -1};
+  int           abort_tail  [2];
+  int           abort_head  [2];
+  int           abort_last  [2] = '{-1, -1};
+  longint       abort_done  [2] = '{-1, -1};
+  bit           abortable   [int];
+  int           aborts_seen = 0;
+
+  // Completion entry AW, first cycle presented, per ring slot address
+  longint       cpl_aw_at   [logic [39:0]];
+  longint       aw_start    = -1;
+  longint       ar_start    = -1;
+
+  function automatic bit ring_busy(input int ring);
+    return ring_next[ring] < ring_jobs[ring].size() &&
+           int'(jobs[ring_jobs[ring][ring_next[ring]]].index) != tail_seen[ring];
+  endfunction
+
+  // Descriptors from the first one not yet completed up to the tail may be
+  // aborted. The last of them closes the abort.
+  task automatic note_abort(input int ring);
+    int job;
+    if (abort_at[ring] >= 0 && abort_done[ring] < 0) return;
+    if (!ring_busy(ring)) begin
+      $display("abort of ring %0d at cycle %0d with the ring idle, no effect", ring, cycle);
+      return;
+    end
+    abort_at[ring]   = cycle;
+    abort_tail[ring] = tail_seen[ring];
+    abort_head[ring] = int'(jobs[ring_jobs[ring][ring_next[ring]]].index);
+    abort_done[ring] = -1;
+    abort_last[ring] = -1;
+    aborts_seen++;
+    for (int k = ring_next[ring]; k < ring_jobs[ring].size(); k++) begin
+      job = ring_jobs[ring][k];
+      if (!in_captured(ring, int'(jobs[job].index))) break;
+      abortable[job]   = 1;
+      abort_last[ring] = job;
+    end
+    $display("abort of ring %0d at cycle %0d: descriptors from %0d up to the captured tail %0d may complete ABORTED",
+             ring, cycle, abort_head[ring], abort_tail[ring]);
+  endtask
+
+  function automatic bit in_captured(input int ring, input int index);
+    int size;
+    size = (ring_size[ring] > 0) ? ring_size[ring] : 65536;
+    return (index - abort_head[ring] + size) % size < (abort_tail[ring] - abort_head[ring] + size) % size;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [11:0] addr;
+    logic [35:0] data;
+    int          ring;
+    if (!rst_n) begin
+      axil_aw_q.delete();
+      axil_w_q.delete();
+      aw_start = -1;
+      ar_start = -1;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) axil_aw_q.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) axil_w_q.push_back({s_axil_wstrb, s_axil_wdata});
+      while (axil_aw_q.size() != 0 && axil_w_q.size() != 0) begin
+        addr = axil_aw_q.pop_front();
+        data = axil_w_q.pop_front();
+        ring = int'(addr[5]);
+        if ((addr == 12'h050 || addr == 12'h070) && data[33:32] == 2'b11 &&
+            (ring_size[ring] == 0 || int'(data[15:0]) < ring_size[ring]))
+          tail_seen[ring] = int'(data[15:0]);
+        if ((addr == 12'h048 || addr == 12'h068) && abort_at[ring] < 0) tail_seen[ring] = 0;
+        if ((addr == 12'h054 || addr == 12'h074) && data[32] && data[0]) note_abort(ring);
+      end
+
+      // First cycle each completion AW and each descriptor AR is presented
+      if (m_axi_awvalid && aw_start < 0) aw_start = cycle;
+      if (m_axi_awvalid && m_axi_awready) begin
+        if (in_cpl_ring(m_axi_awaddr)) cpl_aw_at[m_axi_awaddr] = aw_start;
+        aw_start = -1;
+      end
+      if (m_axi_arvalid && ar_start < 0) ar_start = cycle;
+      if (m_axi_arvalid && m_axi_arready) begin
+        check_descriptor_read(m_axi_araddr, ar_start);
+        ar_start = -1;
+      end
+    end
+  end
+
+  // After an abort the captured descriptors complete without being read,
+  // and those beyond the captured tail wait for the abort to finish.
+  task automatic check_descriptor_read(input logic [39:0] addr, input longint presented);
+    int index;
+    for (int r = 0; r < 2; r++) begin
+      if (ring_size[r] == 0 || abort_at[r] < 0) continue;
+      if (addr < ring_base[r] || addr >= ring_base[r] + 40'(128 * ring_size[r])) continue;
+      if (presented <= abort_at[r] + ABORT_SLACK) continue;
+      index = int'((addr - ring_base[r]) >> 7);
+      if (abort_done[r] < 0 && in_captured(r, index))
+        fail($sformatf("ring %0d descriptor %0d read at cycle %0d, after the abort at cycle %0d captured it",
+                       r, index, presented, abort_at[r]));
+      else if (abort_done[r] < 0)
+        fail($sformatf("ring %0d descriptor %0d beyond the captured tail read at cycle %0d, before the abort finished",
+                       r, index, presented));
+    end
+  endtask
+
+  // ==========================================================================
+  // Abort outcome of one completion entry
+  // ==========================================================================
+  // ABORTED is allowed only for a descriptor that the abort captured. Such
+  // a job may still report its full run if its entry was presented before
+  // the abort could reach it.
+  task automatic check_abort_outcome(input int job, input int status, input int n);
+    int          ring;
+    logic [39:0] slot;
+    longint      presented;
+    string       what;
+    ring = int'(jobs[job].ring);
+    what = $sformatf("ring %0d descriptor %0d", ring, jobs[job].index);
+    slot = cpl_base + 40'(64 * ((cpl_written - 1) % cpl_size));
+    presented = cpl_aw_at.exists(slot) ? cpl_aw_at[slot] : -1;
+    if (status == `THM_ST_ABORTED)
+      expect_true(abortable.exists(job), $sformatf("%s: ABORTED without an abort of its ring", what));
+    else if (abortable.exists(job))
+      expect_true(presented <= abort_at[ring] + ABORT_SLACK,
+                  $sformatf("%s: status %0d with %0d of %0d tasks, entry presented at cycle %0d after the abort at %0d",
+                            what, status, n, jobs[job].ntasks, presented, abort_at[ring]));
+    if (job == abort_last[ring]) begin
+      abort_done[ring] = cycle;
+      $display("abort of ring %0d done at cycle %0d, %0d cycles after the write", ring, cycle, cycle - abort_at[ring]);
+    end
+  endtask
+
+  // ==========================================================================
+  // Bytes of tasks that did not complete
+  // ==========================================================================
+  // Only beats that a single job writes are checked, because some cases
+  // let a feedback job overwrite its first pass's LLRs.
+  int           beat_owner  [logic [33:0]];
+  bit           owners_made = 0;
+  int           partial_n   [int];
+
+  task automatic make_owners();
+    foreach (jobs[j])
+      for (int k = 0; k < jobs[j].ntasks; k++)
+        for (int m = 0; m < tasks[jobs[j].first_task + k].nbeats; m++) begin
+          logic [33:0] key;
+          key = beats_exp[tasks[jobs[j].first_task + k].first_beat + m].addr[39:6];
+          if (!beat_owner.exists(key))   beat_owner[key] = j;
+          else if (beat_owner[key] != j) beat_owner[key] = -1;
+        end
+    owners_made = 1;
+  endtask
+
+  task automatic check_unwritten(input int job, input int n);
+    beat_t b;
+    int    stray;
+    if (!owners_made) make_owners();
+    stray = 0;
+    for (int k = n; k < jobs[job].ntasks; k++)
+      for (int m = 0; m < tasks[jobs[job].first_task + k].nbeats; m++) begin
+        b = beats_exp[tasks[jobs[job].first_task + k].first_beat + m];
+        if (beat_owner[b.addr[39:6]] != job) continue;
+        for (int y = 0; y < 64; y++)
+          if (b.mask[y] && u_mem.written(b.addr + 40'(y))) begin
+            if (stray == 0)
+              fail($sformatf("ring %0d descriptor %0d: task %0d of the %0d not completed writes byte %h",
+                             jobs[job].ring, jobs[job].index, k, jobs[job].ntasks - n, b.addr + 40'(y)));
+            stray++;
+          end
+      end
+    if (stray == 0 && n < jobs[job].ntasks) passed++;
+  endtask
+
+  task automatic note_partial(input int job, input int n);
+    if (n >= jobs[job].ntasks) return;
+    partial_n[job] = n;
+    check_unwritten(job, n);
+  endtask
+
+  // Late writes of tasks that did not complete would show only now.
+  task automatic random_final();
+    foreach (partial_n[job]) check_unwritten(job, partial_n[job]);
+    for (int r = 0; r < 2; r++)
+      if (abort_at[r] >= 0)
+        expect_true(abort_done[r] >= 0, $sformatf("ring %0d: the abort at cycle %0d never finished", r, abort_at[r]));
+    if (mix_seed > 0)
+      $display("random mix %0d: %0d aborts, %0d jobs with tasks not completed", mix_seed, aborts_seen,
+               partial_n.size());
+  endtask
+
+  task automatic clear_abort_state();
+    abort_at    = '{-1, -1};
+    abort_done  = '{-1, -1};
+    abort_last  = '{-1, -1};
+    tail_seen   = '{0, 0};
+    abortable.delete();
+    partial_n.delete();
+    cpl_aw_at.delete();
+  endtask
