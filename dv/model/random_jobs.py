@@ -14,7 +14,7 @@ ORDERS = (2, 4, 6, 8)
 FLOORS = (1, 16, 64, 256, 1024, 4096)
 MAX_TASKS = 60
 CYCLES_PER_TASK = 200
-FEEDBACK_SLOTS = 2
+PHASES = 4
 
 
 # -----------------------------------------------------------------------------
@@ -162,12 +162,12 @@ def draw_slot(rng, orders, ranges, mask):
 class Source:
     """A first pass whose matched-filter store feedback jobs may read."""
 
-    def __init__(self, slot, ranges, window, bases):
+    def __init__(self, slot, ranges, window, bases, ring):
         self.slot = slot
         self.ranges = ranges
         self.window = window
         self.bases = bases
-        self.feedbacks = 0
+        self.ring = ring
 
 
 def new_first_pass(case, rng, ring, tag):
@@ -175,7 +175,7 @@ def new_first_pass(case, rng, ring, tag):
     slot = draw_slot(rng, draw_orders(rng), ranges, mask)
     bases = tc.first_pass(case, ring, tag, slot, ranges, window=window)
     case.pending[ring] += task_count(mask, window, ranges)
-    return Source(slot, ranges, window, bases)
+    return Source(slot, ranges, window, bases, ring)
 
 
 def earlier_slot(case, rng, tag):
@@ -189,32 +189,28 @@ def earlier_slot(case, rng, tag):
     scratch = bases["stat"] + 0x0008_0000
     case.memory.write(scratch, thm_model.encode_descriptor(desc))
     thm_model.run_job(case.memory, 0, 0, scratch, [0])
-    return Source(slot, ranges, window, bases)
+    return Source(slot, ranges, window, bases, None)
 
 
 def new_feedback(case, rng, ring, tag, source):
-    """Feedback over drawn PRBs and symbols of the source, with its own
-    prior, LLR and statistics buffers."""
-    source.feedbacks += 1
-    number = source.feedbacks
-    bases = dict(source.bases)
-    bases["prior"] = source.bases["prior"] + 0x0008_0000 * number
-    bases["llr"] = source.bases["llr"] + 0x0008_0000 * number
-    bases["stat"] = source.bases["stat"] + 0x0001_0000 * number
+    """Feedback over drawn PRBs and symbols of the source. Its prior, LLR
+    and statistics buffers lie in a region of their own."""
+    bases = tc.job_bases(case)
+    bases["chan"] = source.bases["chan"]
+    bases["mf"] = source.bases["mf"]
     while True:
         ranges = draw_subset(rng, source.ranges)
         window = draw_window(rng, source.slot.mask, source.window)
         if window is not None and task_count(source.slot.mask, window, ranges) >= 1:
             break
-    saturated = rng.random() < 0.1
     case.pending[ring] += task_count(source.slot.mask, window, ranges)
     tc.feedback(case, ring, tag, source.slot, ranges, bases, window=window,
                 sigma=float(rng.uniform(0.5, 4.0)), floor=FLOORS[int(rng.integers(0, len(FLOORS)))],
-                saturated=saturated)
+                saturated=rng.random() < 0.1)
 
 
 # -----------------------------------------------------------------------------
-# Doorbells and abort
+# Doorbells
 # -----------------------------------------------------------------------------
 
 def ring_doorbells(case, rng, targets, gap):
@@ -232,70 +228,100 @@ def ring_doorbells(case, rng, targets, gap):
         case.rung[ring] = tails[ring]
 
 
+# -----------------------------------------------------------------------------
+# Random mix
+# -----------------------------------------------------------------------------
+
+class Mix:
+    """Jobs of one random mix. Rings hold RING_SIZE - 1 descriptors and the
+    completion ring CPL_SIZE - 1 entries, so neither wraps."""
+
+    def __init__(self, case, rng, number):
+        self.case = case
+        self.rng = rng
+        self.tag = 0x7A000000 | number << 16
+        self.sources = []
+
+    def next_tag(self):
+        self.tag += 1
+        return self.tag
+
+    def ring_with_room(self, ring):
+        case = self.case
+        if len(case.jobs) >= tc.CPL_SIZE - 1:
+            return None
+        for choice in (ring, 1 - ring):
+            if case.next_index[choice] < tc.RING_SIZE - 1:
+                return choice
+        return None
+
+    def add_job(self, ring, feedback_share=0.35):
+        """A first pass or a feedback job. Returns the first pass, or None."""
+        rng = self.rng
+        ring = self.ring_with_room(ring)
+        if ring is None:
+            return None
+        if rng.random() < feedback_share:
+            if self.sources and rng.random() < 0.6:
+                source = self.sources[int(rng.integers(0, len(self.sources)))]
+            else:
+                source = earlier_slot(self.case, rng, self.next_tag())
+            new_feedback(self.case, rng, ring, self.next_tag(), source)
+            return None
+        return new_first_pass(self.case, rng, ring, self.next_tag())
+
+    def phase(self):
+        """Jobs on both rings, rung at drawn times. None, one or both rings
+        are aborted, with descriptors rung behind each abort. First passes
+        that an abort may cut short are no source for later feedback."""
+        case = self.case
+        rng = self.rng
+        case.pending = [0, 0]
+        made = []
+        for _ in range(int(rng.integers(4, 9))):
+            made.append(self.add_job(int(rng.integers(0, 2))))
+        draw = rng.random()
+        aborted = [] if draw < 0.35 else [int(rng.integers(0, 2))] if draw < 0.85 else [0, 1]
+        aborted = [ring for ring in aborted if case.next_index[ring] > case.rung[ring]]
+        rng.shuffle(aborted)
+        if not aborted:
+            ring_doorbells(case, rng, {0: case.next_index[0], 1: case.next_index[1]}, 4000)
+        else:
+            # The other ring is sometimes still being rung when the abort comes
+            targets = {ring: case.next_index[ring] for ring in (0, 1)}
+            for ring in (0, 1):
+                if ring not in aborted and rng.random() < 0.3:
+                    targets[ring] = min(targets[ring], case.rung[ring] + 1)
+            ring_doorbells(case, rng, targets, 3000)
+            for ring in aborted:
+                case.idle(int(rng.integers(100, max(200, CYCLES_PER_TASK * case.pending[ring]))))
+                case.write(tc.REG_RING[ring] + tc.REG_ABORT, 1)
+                if rng.random() < 0.2:
+                    case.idle(int(rng.integers(0, 50)))
+                    case.write(tc.REG_RING[ring] + tc.REG_ABORT, 1)
+            cut = [source for source in made if source is not None and source.ring in aborted]
+            made = [source for source in made if source not in cut]
+            for ring in aborted:
+                for _ in range(int(rng.integers(0, 3))):
+                    made.append(self.add_job(ring, feedback_share=0.5))
+            case.idle(int(rng.integers(0, 400)))
+            ring_doorbells(case, rng, {0: case.next_index[0], 1: case.next_index[1]}, 2000)
+        case.wait_completions(len(case.jobs))
+        for ring in aborted:
+            case.read(tc.REG_RING[ring] + tc.REG_ABORT, 0)
+        self.sources += [source for source in made if source is not None]
+
+
 def random_mix(case, number):
-    """Two phases of jobs on both rings. The second phase runs feedback on
-    the first phase's output and may abort one ring while the other runs,
-    with descriptors rung behind the abort."""
+    """Phases of jobs on both rings. Each phase runs feedback on the output
+    of earlier phases and may abort one or both rings."""
     rng = np.random.default_rng(number)
     case.rng = rng
     case.rung = [0, 0]
     case.pending = [0, 0]
-    tag = [0x7A000000 | number << 16]
-
-    def next_tag():
-        tag[0] += 1
-        return tag[0]
-
-    def submit_first_passes(count, rings):
-        made = []
-        for _ in range(count):
-            ring = int(rng.choice(rings))
-            if rng.random() < 0.35:
-                new_feedback(case, rng, ring, next_tag(), earlier_slot(case, rng, next_tag()))
-            else:
-                made.append(new_first_pass(case, rng, ring, next_tag()))
-        return made
-
-    # Phase 1: first passes and feedback of earlier slots
-    sources = submit_first_passes(int(rng.integers(5, 10)), [0, 1])
-    ring_doorbells(case, rng, {0: case.next_index[0], 1: case.next_index[1]}, 4000)
-    case.wait_completions(len(case.jobs))
-
-    # Phase 2: feedback of phase 1 and the next slot, and the abort
-    case.pending = [0, 0]
-    abort_ring = int(rng.integers(0, 2)) if rng.random() < 0.85 else None
-    for source in sources:
-        for _ in range(int(rng.integers(0, FEEDBACK_SLOTS + 1))):
-            new_feedback(case, rng, int(rng.integers(0, 2)), next_tag(), source)
-    submit_first_passes(int(rng.integers(2, 6)), [0, 1])
-    if abort_ring is not None and case.next_index[abort_ring] == case.rung[abort_ring]:
-        new_feedback(case, rng, abort_ring, next_tag(), earlier_slot(case, rng, next_tag()))
-    if abort_ring is None:
-        ring_doorbells(case, rng, {0: case.next_index[0], 1: case.next_index[1]}, 3000)
-    else:
-        # The other ring is sometimes still being rung when the abort comes
-        other = 1 - abort_ring
-        early = case.next_index[other] if rng.random() < 0.7 else case.rung[other] + 1
-        ring_doorbells(case, rng, {abort_ring: case.next_index[abort_ring], other: min(early, case.next_index[other])},
-                       3000)
-        work = CYCLES_PER_TASK * case.pending[abort_ring]
-        case.idle(int(rng.integers(100, max(200, work))))
-        case.write(tc.REG_RING[abort_ring] + tc.REG_ABORT, 1)
-        for _ in range(int(rng.integers(1, 3))):
-            open_sources = [source for source in sources if source.feedbacks < FEEDBACK_SLOTS]
-            if rng.random() < 0.5:
-                source = (open_sources[int(rng.integers(0, len(open_sources)))] if open_sources
-                          else earlier_slot(case, rng, next_tag()))
-                new_feedback(case, rng, abort_ring, next_tag(), source)
-            else:
-                new_first_pass(case, rng, abort_ring, next_tag())
-        if rng.random() < 0.5:
-            new_first_pass(case, rng, other, next_tag())
-        case.idle(int(rng.integers(0, 400)))
-        ring_doorbells(case, rng, {0: case.next_index[0], 1: case.next_index[1]}, 2000)
-    case.wait_completions(len(case.jobs))
-    if abort_ring is not None:
-        case.read(tc.REG_RING[abort_ring] + tc.REG_ABORT, 0)
+    mix = Mix(case, rng, number)
+    for _ in range(PHASES):
+        mix.phase()
 
 
 # -----------------------------------------------------------------------------
@@ -325,7 +351,9 @@ def case_identical_columns(case):
 # Registration
 # -----------------------------------------------------------------------------
 
-def register(cases, seeds=range(1, 17)):
+def register(cases, name):
+    """Adds the cases of this file. rnd_mix_N is any positive N."""
     cases["identical_columns"] = case_identical_columns
-    for number in seeds:
-        cases["rnd_mix_%d" % number] = lambda case, number=number: random_mix(case, number)
+    prefix, _, number = name.rpartition("_")
+    if prefix == "rnd_mix" and number.isdigit() and int(number) > 0:
+        cases[name] = lambda case: random_mix(case, int(number))

@@ -502,7 +502,7 @@ def main():
     if args.unit == "top":
         import random_jobs
         import top_cases
-        random_jobs.register(top_cases.CASES)
+        random_jobs.register(top_cases.CASES, args.case)
         top_cases.generate(args, rng)
         return
     if args.case not in UNIT_CASES:
