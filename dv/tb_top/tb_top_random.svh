@@ -210,8 +210,8 @@
         for (int y = 0; y < 64; y++)
           if (b.mask[y] && u_mem.written(b.addr + 40'(y))) begin
             if (stray == 0)
-              fail($sformatf("ring %0d descriptor %0d: task %0d of the %0d not completed writes byte %h",
-                             jobs[job].ring, jobs[job].index, k, jobs[job].ntasks - n, b.addr + 40'(y)));
+              fail($sformatf("ring %0d descriptor %0d: task %0d wrote byte %h, but %0d of %0d tasks completed",
+                             jobs[job].ring, jobs[job].index, k, b.addr + 40'(y), n, jobs[job].ntasks));
             stray++;
           end
       end
