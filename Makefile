@@ -28,7 +28,8 @@ VEC_COUNT  ?= 40
 # Top-level cases
 TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasions_1 \
               occasions_2 occasions_4 desc_errors feedback_small feedback_window \
-              feedback_saturated read_err reset_rerun abort_feedback
+              feedback_saturated read_err reset_rerun abort_feedback identical_columns \
+              rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4
 
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
