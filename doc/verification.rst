@@ -363,6 +363,11 @@ the 600-cycle latency of the reference slot and random response order.
    read_err                a failed channel beat in the third task of a job
    reset_rerun             reset 3,000 cycles into an eight-layer job, then the rings are
                            programmed again and the job runs to completion
+   identical_columns       four layers (QPSK to 256-QAM) on two PRB ranges at 40 dB, with two
+                           equal channel columns in every segment, so segments are flagged
+                           and their LLRs are zero
+   rnd_mix_1 to rnd_mix_4  random job mixes on both rings with a random abort and random
+                           memory timing, drawn from seeds 1 to 4 (section 3.7)
    ======================  ======================================================================
 
 Every register program ends by reading each used ring's ``HEAD`` and the
@@ -381,7 +386,8 @@ listed in the table below.
    Corner case                                       Tests
    ================================================  ===================================================
    a single layer                                    unit ``single_layer`` sets, top ``single_qpsk``
-   two identical channel columns at high SNR         unit ``identical_columns`` sets (mfg, ldl, sub, dmp)
+   two identical channel columns at high SNR         unit ``identical_columns`` sets (mfg, ldl, sub, dmp),
+                                                     top ``identical_columns``
    all priors saturated                              ``map`` and ``dmp`` ``saturated_priors``, top
                                                      ``feedback_saturated``
    QPSK and 256-QAM on non-contiguous PRBs           top ``mixed_noncontig``
@@ -435,6 +441,95 @@ exit non-zero on any failure:
   alone and compares them with the expected file. For ``top`` it finds the
   jobs from the doorbells of the register program and runs them on the
   memory image.
+
+3.7 Random job mixes
+--------------------
+
+The cases ``rnd_mix_1`` to ``rnd_mix_4`` run random job mixes at the top
+level, one seed each. Case ``rnd_mix_N`` draws its jobs, its register
+program and the timing of the memory and register port from seed N alone,
+so a failure is reproduced from its name. ``make test`` runs seeds 1 to 4,
+and any other seed is made with ``vectors.py top --case rnd_mix_N``.
+
+Each job draws the fields of the table below. A draw that fails a check
+of the interface chapter, section 5.1, is drawn again, so every job runs.
+
+.. table:: Drawn job fields
+
+   ===================  ================================================================
+   Field                Drawn
+   ===================  ================================================================
+   layers               1 to 8, each QPSK, 16-QAM, 64-QAM or 256-QAM
+   PRB ranges           1 to 8 ranges of 1 to 3 PRBs at random places, some adjacent,
+                        PRB 0 and PRB 272 now and then
+   DMRS mask            1 to 4 runs of 1 or 2 symbols
+   window               the whole slot, or any window with 1 to 12 data symbols
+   tasks                1 to 60 per job
+   channel              SNR of 0 to 40 dB per segment, gain spread of 0 to 20 dB, N0 with
+                        a random exponent, 6% of segments with two equal columns at
+                        40 dB and 6% faded by 30 to 80 dB
+   feedback             PRBs and window inside those of the first pass, priors of sigma
+                        0.5 to 4 or (one job in ten) saturated, VAR_FLOOR from 1 to 4,096
+   ===================  ================================================================
+
+The register program runs four phases, and each phase waits for every
+entry of the earlier ones. A phase holds 4 to 8 jobs on random rings. About
+a third are feedback jobs, either of a first pass of an earlier phase or of
+an earlier slot whose matched-filter store the model writes into the memory
+image. The others are first passes. Every job has LLR, PRIOR and STAT
+buffers of its own. Doorbells advance each ring by 1 to 3 descriptors, with
+up to 4,000 idle cycles between writes. In 35% of the phases no ring is
+aborted, in 50% one ring and in 15% both. An abort is written 100 cycles to
+200 cycles per task of the ring's jobs in the phase after its last
+doorbell, sometimes while the other ring is still being rung, and one abort
+in five is written twice. Zero to two descriptors of each aborted ring are
+rung right behind the abort. A first pass that an abort may cut short is
+never read by a later feedback job. Neither the job rings nor the
+completion ring wrap.
+
+The memory model draws a read latency of 40 to 800 cycles with 0 to 128
+cycles of jitter, a write response latency of 2 to 64 cycles, and a stall
+chance of 0 to 25% on each of AR, R, AW, W and B, with stalls of up to 2 to
+16 cycles. The register port draws a valid and ready delay of up to 0 to 6
+cycles.
+
+Every entry, written byte and unexpected write is checked as for the other
+top-level cases (section 2.7). The testbench also follows the doorbell and
+abort writes at the register port, and checks the outcome of an abort by
+the interface chapter, section 4.6, in every top-level case:
+
+* ABORTED is accepted only for a descriptor between the first job of the
+  ring not yet completed and the tail captured by the abort;
+* such a job may report its full run, but only if its entry's AW was
+  presented within 8 cycles of the abort;
+* the first n tasks of an aborted job, n being its task count, must have
+  written exactly the model's bytes, and no byte of its other tasks may be
+  written, checked at the entry and again at the end of the run, on every
+  beat that no other job writes;
+* a captured descriptor is not read after the abort, one beyond the
+  captured tail is not read before the last captured entry is written, and
+  the abort must finish;
+* every job of the other ring, and every descriptor beyond the captured
+  tail, must match the model's full run.
+
+The seeds of ``make test`` draw the mixes of the table below. Run times
+were measured under the simulator with two tests side by side, and run
+cycles count from the first doorbell to the last completion entry. A job
+cut short is an aborted job that completed fewer tasks than it has.
+
+.. table:: Seeds of make test
+
+   ====  ====  =====  ======  =========  ==========  ========
+   Seed  Jobs  Tasks  Aborts  Cut short  Run cycles  Run time
+   ====  ====  =====  ======  =========  ==========  ========
+   1     20    222    1       1          54,437      28 s
+   2     29    356    3       4          75,525      33 s
+   3     28    547    3       3          106,559     58 s
+   4     30    393    3       2          73,847      35 s
+   ====  ====  =====  ======  =========  ==========  ========
+
+Seeds 1 and 4 also abort a ring that is idle, which has no effect. The
+aborts count only those that found the ring busy.
 
 4 Accuracy
 ==========
