@@ -225,6 +225,7 @@ def ring_doorbells(case, rng, targets, gap):
         if idle:
             case.idle(idle)
         case.write(tc.REG_RING[ring] + tc.REG_TAIL, tails[ring])
+        case.rung_order += [(ring, index) for index in range(case.rung[ring], tails[ring])]
         case.rung[ring] = tails[ring]
 
 
@@ -319,9 +320,15 @@ def random_mix(case, number):
     case.rng = rng
     case.rung = [0, 0]
     case.pending = [0, 0]
+    case.rung_order = []
     mix = Mix(case, rng, number)
     for _ in range(PHASES):
         mix.phase()
+
+    # The expected file lists jobs in doorbell order, as the model check
+    # replays them
+    assert sorted(case.rung_order) == sorted(case.jobs)
+    case.jobs = case.rung_order
 
 
 # -----------------------------------------------------------------------------
