@@ -5,6 +5,8 @@
   // ==========================================================================
   // Random bus settings
   // ==========================================================================
+  // Cycles an abort write may take to reach the ring's jobs. A captured job
+  // whose entry was presented within them may still report its full run.
   localparam int ABORT_SLACK = 8;
 
   int           mix_seed = 0;
