@@ -446,10 +446,11 @@ exit non-zero on any failure:
 --------------------
 
 The cases ``rnd_mix_1`` to ``rnd_mix_4`` run random job mixes at the top
-level, one seed each. Case ``rnd_mix_N`` draws its jobs, its register
-program and the timing of the memory and register port from seed N alone,
-so a failure is reproduced from its name. ``make test`` runs seeds 1 to 4,
-and any other seed is made with ``vectors.py top --case rnd_mix_N``.
+level, one seed each. The jobs and the register program of ``rnd_mix_N``
+depend on N alone, and the timing of the memory and register port on N and
+the testbench seed (``SEED`` of the Makefile, 1 by default), so a failure is
+reproduced from its name and seed. ``make test`` runs seeds 1 to 4, and any
+other seed is made with ``vectors.py top --case rnd_mix_N``.
 
 Each job draws the fields of the table below. A draw that fails a check
 of the interface chapter, section 5.1, is drawn again, so every job runs.
