@@ -56,6 +56,10 @@
   bit           abortable   [int];
   int           aborts_seen = 0;
 
+  bit           abort_seen0 [2] = '{0, 0};
+  int           abort_reads = 0;
+  longint       abort_ar_at = -1;
+
   // Completion entry AW, first cycle presented, per ring slot address
   longint       cpl_aw_at   [logic [39:0]];
   longint       aw_start    = -1;
@@ -80,6 +84,7 @@
     abort_head[ring] = int'(jobs[ring_jobs[ring][ring_next[ring]]].index);
     abort_done[ring] = -1;
     abort_last[ring] = -1;
+    abort_seen0[ring] = 0;
     aborts_seen++;
     for (int k = ring_next[ring]; k < ring_jobs[ring].size(); k++) begin
       job = ring_jobs[ring][k];
@@ -120,6 +125,9 @@
         if ((addr == 12'h054 || addr == 12'h074) && data[32] && data[0]) note_abort(ring);
       end
 
+      if (s_axil_arvalid && s_axil_arready && (s_axil_araddr == 12'h054 || s_axil_araddr == 12'h074))
+        abort_ar_at = cycle;
+
       // First cycle each completion AW and each descriptor AR is presented
       if (m_axi_awvalid && aw_start < 0) aw_start = cycle;
       if (m_axi_awvalid && m_axi_awready) begin
@@ -151,6 +159,37 @@
                        r, index, presented));
     end
   endtask
+
+  // ==========================================================================
+  // Abort register
+  // ==========================================================================
+  // In a random mix Rn_ABORT is read now and then during an abort. It must
+  // read one until the last captured entry is written and zero after it,
+  // except within ABORT_SLACK cycles of the abort write or of that entry.
+  initial begin
+    logic [31:0] v;
+    longint      asked;
+    forever begin
+      repeat (64 + $urandom % 128) @(posedge clk);
+      if (mix_seed == 0 || !rst_n) continue;
+      for (int r = 0; r < 2; r++) begin
+        if (abort_at[r] < 0 || abort_seen0[r]) continue;
+        u_axil.read(r ? 12'h074 : 12'h054, v);
+        asked = abort_ar_at;
+        abort_reads++;
+        if (v[0])
+          expect_true(abort_done[r] < 0 || asked <= abort_done[r] + ABORT_SLACK,
+                      $sformatf("R%0d_ABORT reads 1 at cycle %0d, the abort finished at cycle %0d", r, asked,
+                                abort_done[r]));
+        else begin
+          expect_true(asked <= abort_at[r] + ABORT_SLACK || (abort_done[r] >= 0 && asked + ABORT_SLACK >= abort_done[r]),
+                      $sformatf("R%0d_ABORT reads 0 at cycle %0d, during the abort written at cycle %0d", r, asked,
+                                abort_at[r]));
+          if (abort_done[r] >= 0) abort_seen0[r] = 1;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Abort outcome of one completion entry
@@ -233,14 +272,15 @@
       if (abort_at[r] >= 0)
         expect_true(abort_done[r] >= 0, $sformatf("ring %0d: the abort at cycle %0d never finished", r, abort_at[r]));
     if (mix_seed > 0)
-      $display("random mix %0d: %0d aborts, %0d jobs with tasks not completed", mix_seed, aborts_seen,
-               partial_n.size());
+      $display("random mix %0d: %0d aborts, %0d jobs with tasks not completed, %0d reads of the abort registers",
+               mix_seed, aborts_seen, partial_n.size(), abort_reads);
   endtask
 
   task automatic clear_abort_state();
     abort_at    = '{-1, -1};
     abort_done  = '{-1, -1};
     abort_last  = '{-1, -1};
+    abort_seen0 = '{0, 0};
     tail_seen   = '{0, 0};
     abortable.delete();
     partial_n.delete();
