@@ -513,6 +513,11 @@ the interface chapter, section 4.6, in every top-level case:
 * every job of the other ring, and every descriptor beyond the captured
   tail, must match the model's full run.
 
+In a random mix the testbench also reads ``Rn_ABORT`` every 64 to 191
+cycles during an abort. It must read one until the last captured entry is
+written and zero after it, except within 8 cycles of the abort write or of
+that entry.
+
 The seeds of ``make test`` draw the mixes of the table below. Run times
 were measured under the simulator with two tests side by side, and run
 cycles count from the first doorbell to the last completion entry. A job
