@@ -267,7 +267,9 @@ of the job's first n tasks and that the entry equals ``part`` of the n-th
 task. n must equal ``ntasks``, except for a job of a ring that the register
 program aborts and for a job that meets an injected read error, because how
 many of their tasks are issued depends on timing. For the aborted ring the
-entry's STATUS may also read ABORTED. Where n is 0 the entry expected holds
+entry's STATUS may also read ABORTED. The abort checks of section 3.9, which
+run in every top-level case, then fix which descriptors may complete as
+ABORTED and which bytes an aborted job may write. Where n is 0 the entry expected holds
 the job's TAG, or 0 for a descriptor that was never read, its index and
 ring, the STATUS and zero in every other field. Entries of one ring are
 matched in order, and the two rings are matched independently. A write of
