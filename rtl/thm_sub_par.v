@@ -15,39 +15,75 @@ module thm_sub_par #(
     output reg  [PORTS*36-1:0] rd_data
 );
 
-  localparam WORDS = 80;
-
+  // --------------------------------------------------------------------------
   // Storage
-  reg [35:0] set0[0:WORDS-1];
-  reg [35:0] set1[0:WORDS-1];
-  reg [35:0] set2[0:WORDS-1];
-  reg [35:0] set3[0:WORDS-1];
+  // --------------------------------------------------------------------------
+  // Each set of 80 words is held as words 0 to 63 and words 64 to 79, so that
+  // every index covers its whole array and no read can pass an end.
+  reg  [35:0] set0_low                                             [0:63];
+  reg  [35:0] set1_low                                             [0:63];
+  reg  [35:0] set2_low                                             [0:63];
+  reg  [35:0] set3_low                                             [0:63];
+  reg  [35:0] set0_high                                            [0:15];
+  reg  [35:0] set1_high                                            [0:15];
+  reg  [35:0] set2_high                                            [0:15];
+  reg  [35:0] set3_high                                            [0:15];
+
+  // --------------------------------------------------------------------------
+  // Writes
+  // --------------------------------------------------------------------------
+  // Writes past word 79 are dropped
+  wire        write_low = s_par_we && !s_par_addr[6];
+  wire        write_high = s_par_we && (s_par_addr[6:4] == 3'b100);
 
   always @(posedge clk) begin
-    if (s_par_we) begin
+    if (write_low) begin
       case (s_par_set)
-        2'd0:    set0[s_par_addr] <= s_par_data;
-        2'd1:    set1[s_par_addr] <= s_par_data;
-        2'd2:    set2[s_par_addr] <= s_par_data;
-        default: set3[s_par_addr] <= s_par_data;
+        2'd0:    set0_low[s_par_addr[5:0]] <= s_par_data;
+        2'd1:    set1_low[s_par_addr[5:0]] <= s_par_data;
+        2'd2:    set2_low[s_par_addr[5:0]] <= s_par_data;
+        default: set3_low[s_par_addr[5:0]] <= s_par_data;
+      endcase
+    end
+    if (write_high) begin
+      case (s_par_set)
+        2'd0:    set0_high[s_par_addr[3:0]] <= s_par_data;
+        2'd1:    set1_high[s_par_addr[3:0]] <= s_par_data;
+        2'd2:    set2_high[s_par_addr[3:0]] <= s_par_data;
+        default: set3_high[s_par_addr[3:0]] <= s_par_data;
       endcase
     end
   end
 
+  // --------------------------------------------------------------------------
   // Read ports
-  integer port;
-  reg [1:0] port_set;
-  reg [6:0] port_addr;
+  // --------------------------------------------------------------------------
+  // Addresses 80 to 127 are never issued, and read words 64 to 79 again.
+  integer        port;
+  reg     [ 1:0] port_set;
+  reg            port_high;
+  reg     [ 5:0] port_low_addr;
+  reg     [ 3:0] port_high_addr;
+  reg     [35:0] word0;
+  reg     [35:0] word1;
+  reg     [35:0] word2;
+  reg     [35:0] word3;
 
   always @(*) begin
     for (port = 0; port < PORTS; port = port + 1) begin
-      port_set  = rd_set[port*2+:2];
-      port_addr = rd_addr[port*7+:7];
+      port_set       = rd_set[port*2+:2];
+      port_high      = rd_addr[port*7+6];
+      port_low_addr  = rd_addr[port*7+:6];
+      port_high_addr = rd_addr[port*7+:4];
+      word0          = port_high ? set0_high[port_high_addr] : set0_low[port_low_addr];
+      word1          = port_high ? set1_high[port_high_addr] : set1_low[port_low_addr];
+      word2          = port_high ? set2_high[port_high_addr] : set2_low[port_low_addr];
+      word3          = port_high ? set3_high[port_high_addr] : set3_low[port_low_addr];
       case (port_set)
-        2'd0:    rd_data[port*36+:36] = set0[port_addr];
-        2'd1:    rd_data[port*36+:36] = set1[port_addr];
-        2'd2:    rd_data[port*36+:36] = set2[port_addr];
-        default: rd_data[port*36+:36] = (SETS > 3) ? set3[port_addr] : set2[port_addr];
+        2'd0:    rd_data[port*36+:36] = word0;
+        2'd1:    rd_data[port*36+:36] = word1;
+        2'd2:    rd_data[port*36+:36] = word2;
+        default: rd_data[port*36+:36] = (SETS > 3) ? word3 : word2;
       endcase
     end
   end
