@@ -26,6 +26,8 @@ module thm_sub #(
     input  wire                 s_hhy_valid,
     output wire                 s_hhy_ready,
     input  wire [  `THM_DW-1:0] s_hhy_data,
+    // A failed read arrives as zero data, and the RE count comes from NRE,
+    // so these two are read by the bound checker alone.
     // verilator lint_off UNUSEDSIGNAL
     input  wire                 s_hhy_err,
     input  wire                 s_hhy_last,
@@ -60,6 +62,7 @@ module thm_sub #(
   wire            tq_valid;
   wire            tq_pop;
   wire [TQ_W-1:0] tq_data;
+  // Queue fill levels are read by the bound checker alone
   // verilator lint_off UNUSEDSIGNAL
   wire [     1:0] tq_count;
   // verilator lint_on UNUSEDSIGNAL
@@ -67,6 +70,7 @@ module thm_sub #(
   // Two tokens wait for thm_dmp, so the next task is taken while the
   // previous token waits for the last x of the task before it.
   wire            otq_ready;
+  // Read by the bound checker alone
   // verilator lint_off UNUSEDSIGNAL
   wire [     1:0] otq_count;
   // verilator lint_on UNUSEDSIGNAL
@@ -235,6 +239,7 @@ module thm_sub #(
   // --------------------------------------------------------------------------
   wire [     GROUPS-1:0] fin_valid;
   wire [   GROUPS*2-1:0] fin_set;
+  // Read by the bound checker alone, the store needs no read enable
   // verilator lint_off UNUSEDSIGNAL
   wire [     GROUPS-1:0] rd_valid;
   // verilator lint_on UNUSEDSIGNAL

@@ -18,6 +18,7 @@ module thm_sub_chk #(
     input logic                 s_hhy_valid,
     input logic                 s_hhy_ready,
     input logic [  `THM_DW-1:0] s_hhy_data,
+    input logic                 s_hhy_err,
     input logic                 s_hhy_last,
     input logic                 s_mu_valid,
     input logic                 s_mu_ready,
@@ -36,6 +37,7 @@ module thm_sub_chk #(
     input logic [         15:0] rd_set,
     // internal queues
     input logic [          1:0] tq_count,
+    input logic [          1:0] otq_count,
     input logic [          4:0] credit,
     input logic                 x_beat,
     input logic                 hhy_task_end
@@ -55,7 +57,7 @@ module thm_sub_chk #(
   a_seg_stable :
   assert property (p_hold(s_seg_valid, s_seg_ready, s_seg_data));
   a_hhy_stable :
-  assert property (p_hold(s_hhy_valid, s_hhy_ready, {s_hhy_last, s_hhy_data}));
+  assert property (p_hold(s_hhy_valid, s_hhy_ready, {s_hhy_err, s_hhy_last, s_hhy_data}));
   a_mu_stable :
   assert property (p_hold(s_mu_valid, s_mu_ready, s_mu_data));
   a_tok_out_stable :
@@ -69,6 +71,12 @@ module thm_sub_chk #(
   a_task_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_tok_valid && s_tok_ready |-> tq_count != 2'd2);
+  a_token_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tok_valid && s_tok_ready |-> otq_count != 2'd2);
+  a_hhy_err_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_hhy_valid && s_hhy_err |-> s_hhy_data == '0);
   a_hhy_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_hhy_valid && s_hhy_ready |-> s_hhy_last == hhy_task_end);
@@ -171,6 +179,7 @@ bind thm_sub thm_sub_chk #(
     .s_hhy_valid (s_hhy_valid),
     .s_hhy_ready (s_hhy_ready),
     .s_hhy_data  (s_hhy_data),
+    .s_hhy_err   (s_hhy_err),
     .s_hhy_last  (s_hhy_last),
     .s_mu_valid  (s_mu_valid),
     .s_mu_ready  (s_mu_ready),
@@ -187,6 +196,7 @@ bind thm_sub thm_sub_chk #(
     .rd_valid    (rd_valid),
     .rd_set      (rd_set),
     .tq_count    (tq_count),
+    .otq_count   (otq_count),
     .credit      (credit),
     .x_beat      (x_beat),
     .hhy_task_end(re_count + {5'd0, hhy_count} + 8'd2 == task_nre)
