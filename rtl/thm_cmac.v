@@ -30,10 +30,13 @@ module thm_cmac #(
   localparam KW = SAW + SBW;
 
   // Pre-add stage
+  // The a operand registers are kept apart. Lanes that run in lock-step load
+  // them with equal values, and one shared copy would drive every lane's
+  // multipliers, which misses the clock.
   reg  [        2:0] valid_reg;
-  reg signed [SAW-1:0] asum_reg;
-  reg signed [ AW-1:0] ar_reg;
-  reg signed [SAW-1:0] ai_reg;
+  (* keep *) reg signed [SAW-1:0] asum_reg;
+  (* keep *) reg signed [ AW-1:0] ar_reg;
+  (* keep *) reg signed [SAW-1:0] ai_reg;
   reg signed [ BW-1:0] br_reg;
   reg signed [SBW-1:0] bdif_reg;
   reg signed [SBW-1:0] bsum_reg;
