@@ -110,6 +110,13 @@ in which the group reads the parameter word.
             slot's registers
    =======  ===================================================================
 
+The four lanes of a group receive the same parameter word, so their a
+operand registers in the pre-add stage of cycle 1 hold equal values. Each
+lane keeps its own copy of them, and synthesis is told not to merge the
+copies, because a single shared copy would drive the multipliers of all
+four lanes and miss the clock at the slow corner. The copies cost about
+1,100 registers.
+
 A result is written to the slot's registers at the end of cycle 5, so an
 operation that reads it can issue five cycles after the one that wrote it,
 or four cycles after it through a bypass from the rounding stage to the
@@ -173,7 +180,14 @@ unit counts the REs of a task from NRE.
 The unit holds ``SETS`` sets, a parameter of 3 or 4 (the top uses 4). The
 sets are flops, 80 words of 36 bits each, written through ``s_par``. Each
 group reads one word a cycle for the slot in turn, so the store has eight
-read ports. Each set counts the batches that have been dispatched and have
+read ports.
+
+Each set is held as two arrays, words 0 to 63 and words 64 to 79, so that
+every read index spans its whole array. A write past word 79 is dropped.
+The groups never read past word 79, and such an address would read words
+64 to 79 again.
+
+Each set counts the batches that have been dispatched and have
 not issued their last operation. A set is released with one ``m_pfree``
 pulse when its task's last batch has been dispatched and that count is zero,
 in the order 0, 1 and on to ``SETS`` - 1, then 0 again, which holds back a
