@@ -26,7 +26,7 @@ section each:
 
 * ``unit_mfg.rst``, array A (schedule only, its arithmetic is here);
 * ``unit_ldl.rst``, the LDL unit, including the pivot threshold, the
-  guards and the parameter set values;
+  guards and the parameter set values (its widths follow from section 9);
 * ``unit_sub.rst``, array B (schedule only, its arithmetic is here);
 * ``unit_dmp.rst``, the demapper;
 * ``unit_map.rst``, the soft-symbol mapper.
@@ -45,7 +45,9 @@ unsigned value of I + F bits. The operations on integers are:
 * msb(v) for v > 0 is floor(log2 v).
 
 A complex product is exact. Three real multiplies and five adds give the
-same integer as four multiplies and two adds, so the model uses either.
+same integer as four multiplies and two adds, so the model uses either. The
+LDL unit forms its products in the three-multiply form (unit chapter,
+section 4.2).
 
 3 Formats
 =========
@@ -176,3 +178,64 @@ Words of layers at or above NL are written as zero.
 An LLR is ln(P(b = 0) / P(b = 1)) in units of 1/4, so the integer written is
 4 lambda, rounded and saturated to -127 to 127 as the demapper chapter
 states. Priors use the same format.
+
+9 Error budget of the LDL unit
+==============================
+
+The accuracy targets of the requirements (the SINR of x within 0.1 dB of
+double precision per layer, and at most 0.1% of the bits whose float LLR
+magnitude exceeds 2 changing sign) hold for the whole detector. The LDL
+unit's own terms are held tighter, by the model's check
+(``dv/model/selfcheck.py``) against double precision with the same prior
+terms: the reported SINR within 0.01 dB and beta within 10^-4. Each width
+is the smallest that meets every limit with a factor of two to spare.
+
+The binding limit is beta = 1 - p_k (A^-1)_kk. The prior term is N0~ rounded
+into W, and its absolute error, multiplied by (A^-1)_kk, goes straight into
+beta, so the fraction bits F of the working word are set by beta. The
+results of the model for a few F are listed in the table below. The SINR
+of x is the worst layer of 1,000 channels of the accuracy run (seed 1),
+first pass and feedback pass, and the other two columns come from the
+model's check. The SINR of x hardly moves with F, because the parameter
+set's own formats and array B set it.
+
+.. table:: LDL word against its error budget
+
+   ====  =====  ============  ==============  ================
+   F     Bits   beta error    Reported SINR   SINR of x (dB)
+   ====  =====  ============  ==============  ================
+   16    26     4.1 10^-4     0.0034 dB       0.0049, 0.0040
+   17    27     3.2 10^-4     0.0014 dB       0.0056, 0.0043
+   18    28     8.6 10^-5     0.0013 dB       0.0058, 0.0043
+   19    29     4.6 10^-5     0.0008 dB       0.0054, 0.0039
+   22    32     1.8 10^-5     0.0005 dB       0.0053, 0.0042
+   ====  =====  ============  ==============  ================
+
+F = 19 is the smallest with beta inside half its limit, so W is s9.19. The
+integer part of W is kept at 9 bits, because a_kk = Tw_kk + p_k reaches 258
+and the flag on the range of t and V relies on it. beta takes 21 fraction
+bits, which give the same error as 24 at F = 19 (4.6 and 4.7 10^-5) and
+keep the shift of its product (emin - 2) positive for every unflagged
+segment.
+
+The widths of the unit that follow from W are listed in the table below.
+
+.. table:: Widths of the LDL unit
+
+   ============================  ======  ============================================
+   Quantity                      Bits    Reason
+   ============================  ======  ============================================
+   W, lane operands              29      s9.19
+   pre-add outputs               30      sum of two W words
+   partial products              45, 46  30 by 15 and 30 by 16 bits
+   post-add sums                 60      two 30 by 30 products and a rounding constant
+   accumulator                   61      seven complex products and the initial term
+   Tw (stored T~)                21      s1.19
+   prior term p                  27      u8.19, below 256
+   q, S                          28      u9.19, larger values flag the segment
+   beta                          23      s1.21, saturated below -2^22
+   den                           52      24-bit N0~ times 28-bit S
+   beta rd                       41      22-bit beta times 18-bit rd
+   reciprocal input              52      den
+   ============================  ======  ============================================
+

@@ -32,7 +32,17 @@ module thm_ldl #(
   localparam NLMAX = 8;
   localparam TAGW = 10;
 
-  localparam signed [31:0] BETA_MIN = 32'sd16384;
+  // W word, lane initial value, accumulator and stored word widths, sized
+  // by the error budget of the arithmetic chapter
+  localparam WB = 29;
+  localparam IW = 30;
+  localparam ACCW = 61;
+  localparam TAW = 21;
+  localparam BW = 23;
+  localparam DENW = 52;
+  localparam PPW = 41;
+
+  localparam signed [BW-1:0] BETA_MIN = 32;
 
   // ==========================================================================
   // Factor context: task registers and input
@@ -228,6 +238,9 @@ module thm_ldl #(
   wire [31:0] l_valid;
   wire [31:0] v_valid;
   wire        tdm_valid;
+  wire [31:0] tq_valid;
+  wire        q_waiting;
+  wire        late;
   wire [ 7:0] s_valid;
   wire [ 7:0] beta_valid;
   wire [ 7:0] rd_valid;
@@ -269,6 +282,7 @@ module thm_ldl #(
       .s_l_valid   (l_valid),
       .s_v_valid   (v_valid),
       .s_tdm_valid (tdm_valid),
+      .s_tq_valid  (tq_valid),
       .s_s_valid   (s_valid),
       .s_beta_valid(beta_valid),
       .s_rd_valid  (rd_valid),
@@ -282,31 +296,37 @@ module thm_ldl #(
       .m_beat      (lane_beat),
       .m_last      (lane_last),
       .m_zero      (lane_zero),
-      .m_mults     (lane_mults)
+      .m_mults     (lane_mults),
+      .m_q_waiting (q_waiting)
   );
 
   // ==========================================================================
   // Storage
   // ==========================================================================
-  wire [    63:0] op_a_re;
-  wire [    63:0] op_a_im;
-  wire [    63:0] op_b_re;
-  wire [    63:0] op_b_im;
-  wire [   127:0] op_init_re;
-  wire [   127:0] op_init_im;
+  wire [2*WB-1:0] op_a_re;
+  wire [2*WB-1:0] op_a_im;
+  wire [2*WB-1:0] op_b_re;
+  wire [2*WB-1:0] op_b_im;
+  wire [2*IW-1:0] op_init_re;
+  wire [2*IW-1:0] op_init_im;
+  wire [     3:0] op_init_scale;
   wire [     9:0] op_shift;
-  wire [     3:0] op_sat;
+  wire [     3:0] op_mode;
   wire [     1:0] op_conj;
-  wire [     1:0] op_pair;
+  wire [     1:0] op_re_only;
   wire [     1:0] op_neg;
 
   wire [     1:0] lane_done;
   wire [TAGW-1:0] lane0_tag;
   wire [TAGW-1:0] lane1_tag;
-  wire [    63:0] lane0_re;
-  wire [    63:0] lane0_im;
-  wire [    63:0] lane1_re;
-  wire [    63:0] lane1_im;
+  wire [ACCW-1:0] lane0_re;
+  wire [ACCW-1:0] lane0_im;
+  wire [ACCW-1:0] lane1_re;
+  wire [ACCW-1:0] lane1_im;
+  wire [ACCW-1:0] wb0_re;
+  wire [ACCW-1:0] wb0_im;
+  wire [ACCW-1:0] wb1_re;
+  wire [ACCW-1:0] wb1_im;
 
   wire            retire_f_flag;
   wire            retire_t_flag;
@@ -315,6 +335,7 @@ module thm_ldl #(
   wire [    31:0] l_new;
   wire [    31:0] v_new;
   wire [    31:0] q_new;
+  wire [    31:0] tq_new;
   wire [     7:0] s_new;
   wire [     7:0] pp_new;
 
@@ -326,31 +347,31 @@ module thm_ldl #(
   wire            recip_busy;
 
   wire [     7:0] pivot;
-  wire [    31:0] pivot_value;
+  wire [  WB-1:0] pivot_value;
   wire [     7:0] den_new;
   wire [     7:0] beta_new;
   wire [     2:0] pick_layer;
   wire [    15:0] var_pick;
-  wire [    55:0] den_pick;
-  wire [    31:0] beta_pick;
+  wire [DENW-1:0] den_pick;
+  wire [  BW-1:0] beta_pick;
 
   wire [     4:0] fw_low;
   wire [     5:0] fw_up;
-  wire [    31:0] fw_l_re;
-  wire [    31:0] fw_l_im;
-  wire [    23:0] fw_ta_re;
-  wire [    23:0] fw_ta_im;
+  wire [  WB-1:0] fw_l_re;
+  wire [  WB-1:0] fw_l_im;
+  wire [ TAW-1:0] fw_ta_re;
+  wire [ TAW-1:0] fw_ta_im;
   wire [     2:0] tw_layer;
   wire [    17:0] tw_dm;
-  wire [    31:0] tw_beta;
+  wire [  BW-1:0] tw_beta;
   wire [    17:0] tw_rb;
   wire [     5:0] tw_eb;
 
   reg  [     3:0] sinr_feed_reg;
-  wire [    47:0] sinr_prod;
+  wire [ PPW-1:0] sinr_prod;
   wire [     5:0] sinr_eden;
   wire            sinr_den_zero;
-  wire [    31:0] sinr_beta;
+  wire [  BW-1:0] sinr_beta;
 
   wire            f_results;
   wire            t_flag;
@@ -358,7 +379,14 @@ module thm_ldl #(
   wire [     5:0] t_emin;
 
   thm_ldl_store #(
-      .TAGW(TAGW)
+      .TAGW(TAGW),
+      .WB  (WB),
+      .IW  (IW),
+      .ACCW(ACCW),
+      .TAW (TAW),
+      .BW  (BW),
+      .DENW(DENW),
+      .PPW (PPW)
   ) u_store (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -372,6 +400,7 @@ module thm_ldl #(
       .s_var_data     (s_var_data),
       .s_prior_done   (prior_done),
       .s_handoff      (handoff),
+      .s_late         (late),
       .s_f_nl         (f_nl_reg),
       .s_f_n0         (f_n0_reg),
       .s_t_n0         (t_n0_reg),
@@ -386,10 +415,11 @@ module thm_ldl #(
       .m_b_im         (op_b_im),
       .m_init_re      (op_init_re),
       .m_init_im      (op_init_im),
+      .m_init_scale   (op_init_scale),
       .m_shift        (op_shift),
-      .m_sat          (op_sat),
+      .m_mode         (op_mode),
       .m_conj         (op_conj),
-      .m_pair         (op_pair),
+      .m_re_only      (op_re_only),
       .m_neg          (op_neg),
       .s_done         (lane_done),
       .s_f_flag       (retire_f_flag),
@@ -399,15 +429,16 @@ module thm_ldl #(
       .s_l_set        (l_new),
       .s_v_set        (v_new),
       .s_q_set        (q_new),
+      .s_tq_set       (tq_new),
       .s_s_set        (s_new),
       .s_beta_set     (beta_new),
       .s_pp_set       (pp_new),
       .s_tag0         (lane0_tag),
       .s_tag1         (lane1_tag),
-      .s_re0          (lane0_re),
-      .s_im0          (lane0_im),
-      .s_re1          (lane1_re),
-      .s_im1          (lane1_im),
+      .s_re0          (wb0_re),
+      .s_im0          (wb0_im),
+      .s_re1          (wb1_re),
+      .s_im1          (wb1_im),
       .s_recip_valid  (recip_valid),
       .s_recip_kind   (recip_kind),
       .s_recip_layer  (recip_layer),
@@ -441,6 +472,7 @@ module thm_ldl #(
       .m_l_valid      (l_valid),
       .m_v_valid      (v_valid),
       .m_tdm_valid    (tdm_valid),
+      .m_tq_valid     (tq_valid),
       .m_s_valid      (s_valid),
       .m_beta_valid   (beta_valid),
       .m_rd_valid     (rd_valid),
@@ -460,33 +492,37 @@ module thm_ldl #(
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
       wire [TAGW-1:0] tag;
-      wire [    63:0] re;
-      wire [    63:0] im;
+      wire [ACCW-1:0] re;
+      wire [ACCW-1:0] im;
 
       thm_ldl_lane #(
-          .TAGW(TAGW)
+          .TAGW(TAGW),
+          .OW  (WB),
+          .IW  (IW),
+          .ACCW(ACCW)
       ) u_lane (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .s_valid  (lane_issue[lane]),
-          .s_first  (lane_beat[3*lane+:3] == 3'd0),
-          .s_last   (lane_last[lane]),
-          .s_conj   (op_conj[lane]),
-          .s_pair   (op_pair[lane]),
-          .s_neg    (op_neg[lane]),
-          .s_shift  (op_shift[5*lane+:5]),
-          .s_sat    (op_sat[2*lane+:2]),
-          .s_a_re   (op_a_re[32*lane+:32]),
-          .s_a_im   (op_a_im[32*lane+:32]),
-          .s_b_re   (op_b_re[32*lane+:32]),
-          .s_b_im   (op_b_im[32*lane+:32]),
-          .s_init_re(op_init_re[64*lane+:64]),
-          .s_init_im(op_init_im[64*lane+:64]),
-          .s_tag    ({lane_kind[4*lane+:4], lane_row[3*lane+:3], lane_cidx[3*lane+:3]}),
-          .m_valid  (lane_done[lane]),
-          .m_tag    (tag),
-          .m_re     (re),
-          .m_im     (im)
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_valid     (lane_issue[lane]),
+          .s_first     (lane_beat[3*lane+:3] == 3'd0),
+          .s_last      (lane_last[lane]),
+          .s_mode      (op_mode[2*lane+:2]),
+          .s_conj      (op_conj[lane]),
+          .s_re_only   (op_re_only[lane]),
+          .s_neg       (op_neg[lane]),
+          .s_shift     (op_shift[5*lane+:5]),
+          .s_a_re      (op_a_re[WB*lane+:WB]),
+          .s_a_im      (op_a_im[WB*lane+:WB]),
+          .s_b_re      (op_b_re[WB*lane+:WB]),
+          .s_b_im      (op_b_im[WB*lane+:WB]),
+          .s_init_re   (op_init_re[IW*lane+:IW]),
+          .s_init_im   (op_init_im[IW*lane+:IW]),
+          .s_init_scale(op_init_scale[2*lane+:2]),
+          .s_tag       ({lane_kind[4*lane+:4], lane_row[3*lane+:3], lane_cidx[3*lane+:3]}),
+          .m_valid     (lane_done[lane]),
+          .m_tag       (tag),
+          .m_re        (re),
+          .m_im        (im)
       );
 
       if (lane == 0) begin : g_out0
@@ -505,15 +541,22 @@ module thm_ldl #(
   // Results
   // ==========================================================================
   thm_ldl_retire #(
-      .TAGW(TAGW)
+      .TAGW(TAGW),
+      .WB  (WB),
+      .ACCW(ACCW)
   ) u_retire (
       .s_done       (lane_done),
+      .s_late       (late),
       .s_tag0       (lane0_tag),
       .s_tag1       (lane1_tag),
       .s_re0        (lane0_re),
       .s_im0        (lane0_im),
       .s_re1        (lane1_re),
       .s_im1        (lane1_im),
+      .m_re0        (wb0_re),
+      .m_im0        (wb0_im),
+      .m_re1        (wb1_re),
+      .m_im1        (wb1_im),
       .m_f_flag     (retire_f_flag),
       .m_t_flag     (retire_t_flag),
       .m_pivot      (pivot),
@@ -525,6 +568,7 @@ module thm_ldl #(
       .m_l          (l_new),
       .m_v          (v_new),
       .m_q          (q_new),
+      .m_tq         (tq_new),
       .m_s          (s_new),
       .m_pp         (pp_new)
   );
@@ -558,7 +602,20 @@ module thm_ldl #(
   wire [NLMAX-1:0] f_layer_mask = ~(8'hff << f_nl_reg);
   wire             fw_done;
 
-  assign handoff = f_active_reg & f_done & v_done & f_results & fw_done & ~t_active_reg;
+  // q entries still in the lanes at the hand-off land in the tail context
+  // within four cycles
+  reg  [      3:0] late_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_reg <= 4'd0;
+    end else begin
+      late_reg <= {late_reg[2:0], handoff};
+    end
+  end
+
+  assign late = |late_reg;
+  assign handoff = f_active_reg & f_done & v_done & ~q_waiting & f_results & fw_done & ~t_active_reg;
 
   // The buffer is released only after all eight reciprocals have returned,
   // so that no result of an old variance beat lands after the release.

@@ -49,8 +49,7 @@ module thm_ldl_iprog (
         end
       end
       VS_Q: begin
-        item_next = item_reg + 3'd2;
-        if ({1'b0, item_reg} + 4'd3 >= {1'b0, row_reg}) begin
+        if ({1'b0, item_reg} + 4'd2 >= {1'b0, row_reg}) begin
           item_next = 3'd0;
           if (row_after < s_nl) begin
             stage_next = VS_V;
@@ -61,8 +60,7 @@ module thm_ldl_iprog (
         end
       end
       VS_QL: begin
-        item_next = item_reg + 3'd2;
-        if ({1'b0, item_reg} + 4'd3 >= s_nl) begin
+        if ({1'b0, item_reg} + 4'd2 >= s_nl) begin
           stage_next = VS_END;
         end
       end
@@ -91,8 +89,7 @@ module thm_ldl_iprog (
   // ==========================================================================
   // Operation at the position
   // ==========================================================================
-  // Q entries go in pairs along a row, the last one alone when the row has
-  // an odd count.
+  // one entry of Q a beat
   always @(*) begin
     case (stage_reg)
       VS_V: begin
@@ -100,12 +97,12 @@ module thm_ldl_iprog (
         m_row  = row_reg;
       end
       VS_Q: begin
+        m_kind = OP_Q;
         m_row  = row_reg - 3'd1;
-        m_kind = (item_reg + 3'd1 < m_row) ? OP_Q2 : OP_Q;
       end
       default: begin
+        m_kind = OP_Q;
         m_row  = s_nl[2:0] - 3'd1;
-        m_kind = (item_reg + 3'd1 < m_row) ? OP_Q2 : OP_Q;
       end
     endcase
   end

@@ -27,6 +27,7 @@ module thm_ldl_issue (
     input  wire [31:0] s_l_valid,
     input  wire [31:0] s_v_valid,
     input  wire        s_tdm_valid,
+    input  wire [31:0] s_tq_valid,
     input  wire [ 7:0] s_s_valid,
     input  wire [ 7:0] s_beta_valid,
     input  wire [ 7:0] s_rd_valid,
@@ -40,7 +41,8 @@ module thm_ldl_issue (
     output wire [ 5:0] m_beat,
     output wire [ 1:0] m_last,
     output wire [ 1:0] m_zero,
-    output wire [ 5:0] m_mults
+    output wire [ 5:0] m_mults,
+    output wire        m_q_waiting
 );
 
   `include "thm_ldl_ops.vh"
@@ -89,6 +91,7 @@ module thm_ldl_issue (
     input [31:0] l_valid;
     input [31:0] v_valid;
     input tdm_valid;
+    input [31:0] tq_valid;
     input [7:0] s_valid;
     input [7:0] beta_valid;
     input [7:0] rd_valid;
@@ -108,9 +111,11 @@ module thm_ldl_issue (
           op_ready = l_valid[low_index(row, row-3'd1)] & (zero | v_valid[low_index(term, cidx)]);
         end
         OP_Q: op_ready = v_valid[low_index(row, cidx)];
-        OP_Q2: op_ready = v_valid[low_index(row, cidx)] & v_valid[low_index(row, cidx+3'd1)];
         OP_L: op_ready = t_valid[low_index(row, cidx)] & r_valid[cidx];
-        OP_S: op_ready = tdm_valid;
+        OP_S: begin
+          term     = row + beat + 3'd1;
+          op_ready = tdm_valid & (zero | tq_valid[low_index(term, row)]);
+        end
         OP_B, OP_N: op_ready = s_valid[row];
         OP_M: op_ready = beta_valid[row] & rd_valid[row];
         default: op_ready = 1'b0;
@@ -125,7 +130,7 @@ module thm_ldl_issue (
     begin
       case (kind)
         OP_D, OP_Q, OP_L: op_mults = 3'd2;
-        OP_T, OP_V, OP_Q2: op_mults = 3'd4;
+        OP_T, OP_V: op_mults = 3'd3;
         default: op_mults = 3'd1;
       endcase
       if (zero) begin
@@ -153,6 +158,7 @@ module thm_ldl_issue (
       s_l_valid,
       s_v_valid,
       s_tdm_valid,
+      s_tq_valid,
       s_s_valid,
       s_beta_valid,
       s_rd_valid
@@ -171,6 +177,7 @@ module thm_ldl_issue (
       s_l_valid,
       s_v_valid,
       s_tdm_valid,
+      s_tq_valid,
       s_s_valid,
       s_beta_valid,
       s_rd_valid
@@ -189,6 +196,7 @@ module thm_ldl_issue (
       s_l_valid,
       s_v_valid,
       s_tdm_valid,
+      s_tq_valid,
       s_s_valid,
       s_beta_valid,
       s_rd_valid
@@ -203,6 +211,7 @@ module thm_ldl_issue (
   // tail of the task before comes last. Each program gives one operation a
   // cycle at most.
   wire [1:0] lane_busy;
+  wire [1:0] lane_q;
 
   wire f_urgent = f_ready & s_f_urgent;
   wire f_first = f_urgent | (f_ready & ~v_ready);
@@ -292,6 +301,7 @@ module thm_ldl_issue (
           s_l_valid,
           s_v_valid,
           s_tdm_valid,
+          s_tq_valid,
           s_s_valid,
           s_beta_valid,
           s_rd_valid
@@ -322,6 +332,7 @@ module thm_ldl_issue (
       end
 
       assign lane_busy[lane]    = busy_reg;
+      assign lane_q[lane]       = busy_reg & (kind_reg == OP_Q);
       assign m_issue[lane]      = issue;
       assign m_kind[4*lane+:4]  = kind;
       assign m_row[3*lane+:3]   = row;
@@ -332,5 +343,8 @@ module thm_ldl_issue (
       assign m_mults[3*lane+:3] = issue ? op_mults(kind, zero) : 3'd0;
     end
   endgenerate
+
+  // a q entry taken but not yet issued holds the hand-off back
+  assign m_q_waiting = |lane_q;
 
 endmodule

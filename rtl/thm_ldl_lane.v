@@ -1,222 +1,251 @@
 // ============================================================================
-// thm_ldl_lane.v : complex multiply-accumulate lane of the LDL unit
+// thm_ldl_lane.v : three-multiply complex MAC lane of the LDL unit
 // ============================================================================
 // The accumulator sum leaves on m_re and m_im in the cycle it is formed,
 // before its register.
 module thm_ldl_lane #(
-    parameter TAGW = 10
+    parameter TAGW = 10,
+    parameter OW   = 29,
+    parameter IW   = 30,
+    parameter ACCW = 61
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   s_valid,
     input  wire                   s_first,
     input  wire                   s_last,
+    input  wire        [     1:0] s_mode,
     input  wire                   s_conj,
-    input  wire                   s_pair,
+    input  wire                   s_re_only,
     input  wire                   s_neg,
     input  wire        [     4:0] s_shift,
-    input  wire        [     1:0] s_sat,
-    input  wire signed [    31:0] s_a_re,
-    input  wire signed [    31:0] s_a_im,
-    input  wire signed [    31:0] s_b_re,
-    input  wire signed [    31:0] s_b_im,
-    input  wire signed [    63:0] s_init_re,
-    input  wire signed [    63:0] s_init_im,
+    input  wire signed [  OW-1:0] s_a_re,
+    input  wire signed [  OW-1:0] s_a_im,
+    input  wire signed [  OW-1:0] s_b_re,
+    input  wire signed [  OW-1:0] s_b_im,
+    input  wire signed [  IW-1:0] s_init_re,
+    input  wire signed [  IW-1:0] s_init_im,
+    input  wire        [     1:0] s_init_scale,
     input  wire        [TAGW-1:0] s_tag,
     output wire                   m_valid,
     output wire        [TAGW-1:0] m_tag,
-    output wire signed [    63:0] m_re,
-    output wire signed [    63:0] m_im
+    output wire signed [ACCW-1:0] m_re,
+    output wire signed [ACCW-1:0] m_im
 );
 
-  localparam SAT_NONE = 2'd0;
-  localparam SAT_32 = 2'd1;
+  // ==========================================================================
+  // Widths and modes
+  // ==========================================================================
+  localparam PW = OW + 1;
+  localparam LOW = 15;
+  localparam HIW = PW - LOW;
+  localparam PPW = PW + LOW + 1;
+  localparam SUMW = 2 * PW;
 
-  // ------------------------------------------------------------------------
+  localparam [1:0] MODE_CPLX = 2'd0;
+  localparam [1:0] MODE_SCALE = 2'd1;
+  // any other mode is a real product
+
+  localparam [1:0] INIT_PLAIN = 2'd0;
+  localparam [1:0] INIT_W = 2'd1;
+
+  // ==========================================================================
   // Operand stage
-  // ------------------------------------------------------------------------
-  // conj:  re = ar br + ai bi, im = ai br - ar bi
-  // plain: re = ar br - ai bi, im = ar bi + ai br
-  // pair:  re = ar ar + ai ai, im = br br + bi bi
-  reg signed [31:0] x0_reg, x1_reg, x2_reg, x3_reg;
-  reg signed [31:0] y0_reg, y1_reg, y2_reg, y3_reg;
+  // ==========================================================================
+  reg signed [  OW-1:0] a_re1_reg;
+  reg signed [  OW-1:0] a_im1_reg;
+  reg signed [  OW-1:0] b_re1_reg;
+  reg signed [  OW-1:0] b_im1_reg;
+  reg        [     1:0] mode1_reg;
   reg                   conj1_reg;
-  reg                   pair1_reg;
-  reg        [     4:0] shift1_reg;
-  reg        [     1:0] sat1_reg;
+  reg                   re_only1_reg;
   reg                   neg1_reg;
+  reg        [     4:0] shift1_reg;
+  reg signed [  IW-1:0] init_re1_reg;
+  reg signed [  IW-1:0] init_im1_reg;
+  reg        [     1:0] init_scale1_reg;
   reg                   first1_reg;
   reg                   last1_reg;
-  reg signed [    63:0] init_re1_reg;
-  reg signed [    63:0] init_im1_reg;
   reg        [TAGW-1:0] tag1_reg;
 
   always @(posedge clk) begin
-    x0_reg       <= s_a_re;
-    y0_reg       <= s_pair ? s_a_re : s_b_re;
-    x1_reg       <= s_a_im;
-    y1_reg       <= s_pair ? s_a_im : s_b_im;
-    x2_reg       <= (s_conj & ~s_pair) ? s_a_im : (s_pair ? s_b_re : s_a_re);
-    y2_reg       <= (s_conj | s_pair) ? s_b_re : s_b_im;
-    x3_reg       <= (s_conj & ~s_pair) ? s_a_re : (s_pair ? s_b_im : s_a_im);
-    y3_reg       <= (s_conj | s_pair) ? s_b_im : s_b_re;
-    conj1_reg    <= s_conj;
-    pair1_reg    <= s_pair;
-    shift1_reg   <= s_shift;
-    sat1_reg     <= s_sat;
-    neg1_reg     <= s_neg;
-    first1_reg   <= s_first;
-    last1_reg    <= s_last;
-    init_re1_reg <= s_init_re;
-    init_im1_reg <= s_init_im;
-    tag1_reg     <= s_tag;
+    a_re1_reg       <= s_a_re;
+    a_im1_reg       <= s_a_im;
+    b_re1_reg       <= s_b_re;
+    b_im1_reg       <= s_b_im;
+    mode1_reg       <= s_mode;
+    conj1_reg       <= s_conj;
+    re_only1_reg    <= s_re_only;
+    neg1_reg        <= s_neg;
+    shift1_reg      <= s_shift;
+    init_re1_reg    <= s_init_re;
+    init_im1_reg    <= s_init_im;
+    init_scale1_reg <= s_init_scale;
+    first1_reg      <= s_first;
+    last1_reg       <= s_last;
+    tag1_reg        <= s_tag;
   end
 
-  // ------------------------------------------------------------------------
-  // Partial products
-  // ------------------------------------------------------------------------
-  // Each 32 x 32 product is split at bit 16 of y and summed in the next stage.
-  reg signed [47:0] hi0_reg, hi1_reg, hi2_reg, hi3_reg;
-  reg signed [48:0] lo0_reg, lo1_reg, lo2_reg, lo3_reg;
-  reg                   conj2_reg;
-  reg                   pair2_reg;
-  reg        [     4:0] shift2_reg;
-  reg        [     1:0] sat2_reg;
-  reg                   neg2_reg;
-  reg                   first2_reg;
-  reg                   last2_reg;
-  reg signed [    63:0] init_re2_reg;
-  reg signed [    63:0] init_im2_reg;
-  reg        [TAGW-1:0] tag2_reg;
+  // ==========================================================================
+  // Pre-add
+  // ==========================================================================
+  // k1 = y1 x1, k2 = y2 x2, k3 = y3 x3, re = k1 - k3, im = k1 + k2
+  //   complex a b:       x1 = ar + ai, y1 = br, x2 = ar, y2 = bi - br, x3 = ai, y3 = br + bi
+  //   complex a conj(b): as above with bi negated
+  //   scale a by br:     x1 = ar, y1 = br, x2 = ai - ar, y2 = br, x3 = 0
+  //   real ar br:        x1 = ar, y1 = br, x2 = x3 = 0
+  // The real part alone (pivots and squared magnitudes) leaves x2 at zero.
+  // y2 of a conjugate product overflows only when both components of b sit
+  // at the negative limit, which flags the segment before the product is
+  // used.
+  wire signed [  PW-1:0] ar = {a_re1_reg[OW-1], a_re1_reg};
+  wire signed [  PW-1:0] ai = {a_im1_reg[OW-1], a_im1_reg};
+  wire signed [  PW-1:0] br = {b_re1_reg[OW-1], b_re1_reg};
+  wire signed [  PW-1:0] bi = {b_im1_reg[OW-1], b_im1_reg};
+  wire                   cplx = mode1_reg == MODE_CPLX;
+  wire                   scale = mode1_reg == MODE_SCALE;
+
+  reg signed  [  PW-1:0] x1_reg;
+  reg signed  [  PW-1:0] y1_reg;
+  reg signed  [  PW-1:0] x2_reg;
+  reg signed  [  PW-1:0] y2_reg;
+  reg signed  [  PW-1:0] x3_reg;
+  reg signed  [  PW-1:0] y3_reg;
+  reg                    neg2_reg;
+  reg         [     4:0] shift2_reg;
+  reg signed  [  IW-1:0] init_re2_reg;
+  reg signed  [  IW-1:0] init_im2_reg;
+  reg         [     1:0] init_scale2_reg;
+  reg                    first2_reg;
+  reg                    last2_reg;
+  reg         [TAGW-1:0] tag2_reg;
 
   always @(posedge clk) begin
-    hi0_reg      <= x0_reg * $signed(y0_reg[31:16]);
-    hi1_reg      <= x1_reg * $signed(y1_reg[31:16]);
-    hi2_reg      <= x2_reg * $signed(y2_reg[31:16]);
-    hi3_reg      <= x3_reg * $signed(y3_reg[31:16]);
-    lo0_reg      <= x0_reg * $signed({1'b0, y0_reg[15:0]});
-    lo1_reg      <= x1_reg * $signed({1'b0, y1_reg[15:0]});
-    lo2_reg      <= x2_reg * $signed({1'b0, y2_reg[15:0]});
-    lo3_reg      <= x3_reg * $signed({1'b0, y3_reg[15:0]});
-    conj2_reg    <= conj1_reg;
-    pair2_reg    <= pair1_reg;
-    shift2_reg   <= shift1_reg;
-    sat2_reg     <= sat1_reg;
-    neg2_reg     <= neg1_reg;
-    first2_reg   <= first1_reg;
-    last2_reg    <= last1_reg;
-    init_re2_reg <= init_re1_reg;
-    init_im2_reg <= init_im1_reg;
-    tag2_reg     <= tag1_reg;
+    x1_reg          <= cplx ? ar + ai : ar;
+    y1_reg          <= br;
+    x2_reg          <= scale ? ai - ar : ((cplx && !re_only1_reg) ? ar : {PW{1'b0}});
+    y2_reg          <= !cplx ? br : (conj1_reg ? -bi - br : bi - br);
+    x3_reg          <= cplx ? ai : {PW{1'b0}};
+    y3_reg          <= conj1_reg ? br - bi : br + bi;
+    neg2_reg        <= neg1_reg;
+    shift2_reg      <= shift1_reg;
+    init_re2_reg    <= init_re1_reg;
+    init_im2_reg    <= init_im1_reg;
+    init_scale2_reg <= init_scale1_reg;
+    first2_reg      <= first1_reg;
+    last2_reg       <= last1_reg;
+    tag2_reg        <= tag1_reg;
   end
 
-  // ------------------------------------------------------------------------
-  // Sum and round constant
-  // ------------------------------------------------------------------------
-  wire signed [65:0] prod0 = ($signed(
-      {{2{hi0_reg[47]}}, hi0_reg, 16'd0}
-  )) + $signed(
-      {{17{lo0_reg[48]}}, lo0_reg}
-  );
-  wire signed [65:0] prod1 = ($signed(
-      {{2{hi1_reg[47]}}, hi1_reg, 16'd0}
-  )) + $signed(
-      {{17{lo1_reg[48]}}, lo1_reg}
-  );
-  wire signed [65:0] prod2 = ($signed(
-      {{2{hi2_reg[47]}}, hi2_reg, 16'd0}
-  )) + $signed(
-      {{17{lo2_reg[48]}}, lo2_reg}
-  );
-  wire signed [65:0] prod3 = ($signed(
-      {{2{hi3_reg[47]}}, hi3_reg, 16'd0}
-  )) + $signed(
-      {{17{lo3_reg[48]}}, lo3_reg}
-  );
-  wire signed [65:0] half = (shift2_reg == 5'd0) ? 66'sd0 : $signed(66'd1 << (shift2_reg - 5'd1));
-
-  reg signed [65:0] sum_re_reg;
-  reg signed [65:0] sum_im_reg;
-  reg [4:0] shift3_reg;
-  reg [1:0] sat3_reg;
-  reg neg3_reg;
-  reg first3_reg;
-  reg last3_reg;
-  reg signed [63:0] init_re3_reg;
-  reg signed [63:0] init_im3_reg;
-  reg [TAGW-1:0] tag3_reg;
+  // ==========================================================================
+  // Multiply
+  // ==========================================================================
+  // Each product is split at bit 15 of y and summed in the post-add.
+  reg signed [HIW+PW-1:0] hi1_reg;
+  reg signed [HIW+PW-1:0] hi2_reg;
+  reg signed [HIW+PW-1:0] hi3_reg;
+  reg signed [   PPW-1:0] lo1_reg;
+  reg signed [   PPW-1:0] lo2_reg;
+  reg signed [   PPW-1:0] lo3_reg;
+  reg                     neg3_reg;
+  reg        [       4:0] shift3_reg;
+  reg signed [    IW-1:0] init_re3_reg;
+  reg signed [    IW-1:0] init_im3_reg;
+  reg        [       1:0] init_scale3_reg;
+  reg                     first3_reg;
+  reg                     last3_reg;
+  reg        [  TAGW-1:0] tag3_reg;
 
   always @(posedge clk) begin
-    sum_re_reg   <= (conj2_reg | pair2_reg) ? (prod0 + prod1 + half) : (prod0 - prod1 + half);
-    sum_im_reg   <= (conj2_reg & ~pair2_reg) ? (prod2 - prod3 + half) : (prod2 + prod3 + half);
-    shift3_reg   <= shift2_reg;
-    sat3_reg     <= sat2_reg;
-    neg3_reg     <= neg2_reg;
-    first3_reg   <= first2_reg;
-    last3_reg    <= last2_reg;
-    init_re3_reg <= init_re2_reg;
-    init_im3_reg <= init_im2_reg;
-    tag3_reg     <= tag2_reg;
+    hi1_reg         <= x1_reg * $signed(y1_reg[PW-1:LOW]);
+    hi2_reg         <= x2_reg * $signed(y2_reg[PW-1:LOW]);
+    hi3_reg         <= x3_reg * $signed(y3_reg[PW-1:LOW]);
+    lo1_reg         <= x1_reg * $signed({1'b0, y1_reg[LOW-1:0]});
+    lo2_reg         <= x2_reg * $signed({1'b0, y2_reg[LOW-1:0]});
+    lo3_reg         <= x3_reg * $signed({1'b0, y3_reg[LOW-1:0]});
+    neg3_reg        <= neg2_reg;
+    shift3_reg      <= shift2_reg;
+    init_re3_reg    <= init_re2_reg;
+    init_im3_reg    <= init_im2_reg;
+    init_scale3_reg <= init_scale2_reg;
+    first3_reg      <= first2_reg;
+    last3_reg       <= last2_reg;
+    tag3_reg        <= tag2_reg;
   end
 
-  // ------------------------------------------------------------------------
-  // Shift and saturation
-  // ------------------------------------------------------------------------
-  wire signed [65:0] shifted_re = sum_re_reg >>> shift3_reg;
-  wire signed [65:0] shifted_im = sum_im_reg >>> shift3_reg;
+  // ==========================================================================
+  // Post-add
+  // ==========================================================================
+  // One rounding constant for the shifted single-beat operations; sums that
+  // are rounded once at the end carry theirs in the initial value.
+  wire signed [SUMW-1:0] hi1 = {hi1_reg, {LOW{1'b0}}};
+  wire signed [SUMW-1:0] hi2 = {hi2_reg, {LOW{1'b0}}};
+  wire signed [SUMW-1:0] hi3 = {hi3_reg, {LOW{1'b0}}};
+  wire signed [SUMW-1:0] lo1 = {{(SUMW - PPW) {lo1_reg[PPW-1]}}, lo1_reg};
+  wire signed [SUMW-1:0] lo2 = {{(SUMW - PPW) {lo2_reg[PPW-1]}}, lo2_reg};
+  wire signed [SUMW-1:0] lo3 = {{(SUMW - PPW) {lo3_reg[PPW-1]}}, lo3_reg};
+  wire signed [SUMW-1:0] half = (shift3_reg == 5'd0) ? {SUMW{1'b0}} : $signed(
+      {{(SUMW - 1) {1'b0}}, 1'b1} << (shift3_reg - 5'd1)
+  );
 
-  function signed [63:0] limit;
-    input signed [65:0] value;
+  // one carry-propagate add each, after a carry-save tree
+  wire signed [SUMW-1:0] sum_re = hi1 + lo1 - hi3 - lo3 + half;
+  wire signed [SUMW-1:0] sum_im = hi1 + lo1 + hi2 + lo2 + half;
+
+  reg signed [SUMW-1:0] term_re_reg;
+  reg signed [SUMW-1:0] term_im_reg;
+  reg neg4_reg;
+  reg signed [IW-1:0] init_re4_reg;
+  reg signed [IW-1:0] init_im4_reg;
+  reg [1:0] init_scale4_reg;
+  reg first4_reg;
+  reg last4_reg;
+  reg [TAGW-1:0] tag4_reg;
+
+  always @(posedge clk) begin
+    term_re_reg     <= sum_re >>> shift3_reg;
+    term_im_reg     <= sum_im >>> shift3_reg;
+    neg4_reg        <= neg3_reg;
+    init_re4_reg    <= init_re3_reg;
+    init_im4_reg    <= init_im3_reg;
+    init_scale4_reg <= init_scale3_reg;
+    first4_reg      <= first3_reg;
+    last4_reg       <= last3_reg;
+    tag4_reg        <= tag3_reg;
+  end
+
+  // ==========================================================================
+  // Accumulator
+  // ==========================================================================
+  // Initial values in W are scaled to the product's binary point, with the
+  // rounding constant of the final shift (19 for W results, 18 for S).
+  function signed [ACCW-1:0] init_value;
+    input signed [IW-1:0] value;
     input [1:0] mode;
     begin
-      if (mode == SAT_NONE) begin
-        limit = value[63:0];
-      end else if (mode == SAT_32) begin
-        if (value > 66'sh0_7fff_ffff) begin
-          limit = 64'sh7fff_ffff;
-        end else if (value < -66'sh0_8000_0000) begin
-          limit = -64'sh8000_0000;
-        end else begin
-          limit = value[63:0];
-        end
-      end else begin
-        if (value > 66'sh0_3fff_ffff) begin
-          limit = 64'sh3fff_ffff;
-        end else if (value < 66'sd0) begin
-          limit = 64'sd0;
-        end else begin
-          limit = value[63:0];
-        end
-      end
+      case (mode)
+        INIT_PLAIN: init_value = {{(ACCW - IW) {value[IW-1]}}, value};
+        INIT_W: init_value = {{(ACCW - IW - 19) {value[IW-1]}}, value, 1'b1, 18'd0};
+        default: init_value = {{(ACCW - IW - 19) {value[IW-1]}}, value, 2'b01, 17'd0};
+      endcase
     end
   endfunction
 
-  reg signed [    63:0] term_re_reg;
-  reg signed [    63:0] term_im_reg;
-  reg                   first4_reg;
-  reg                   last4_reg;
-  reg signed [    63:0] init_re4_reg;
-  reg signed [    63:0] init_im4_reg;
-  reg        [TAGW-1:0] tag4_reg;
+  reg signed [ACCW-1:0] acc_re_reg;
+  reg signed [ACCW-1:0] acc_im_reg;
 
-  always @(posedge clk) begin
-    term_re_reg  <= neg3_reg ? -limit(shifted_re, sat3_reg) : limit(shifted_re, sat3_reg);
-    term_im_reg  <= neg3_reg ? -limit(shifted_im, sat3_reg) : limit(shifted_im, sat3_reg);
-    first4_reg   <= first3_reg;
-    last4_reg    <= last3_reg;
-    init_re4_reg <= init_re3_reg;
-    init_im4_reg <= init_im3_reg;
-    tag4_reg     <= tag3_reg;
-  end
-
-  // ------------------------------------------------------------------------
-  // Accumulator
-  // ------------------------------------------------------------------------
-  reg signed [63:0] acc_re_reg;
-  reg signed [63:0] acc_im_reg;
-
-  wire signed [63:0] acc_re_next = (first4_reg ? init_re4_reg : acc_re_reg) + term_re_reg;
-  wire signed [63:0] acc_im_next = (first4_reg ? init_im4_reg : acc_im_reg) + term_im_reg;
+  wire signed [ACCW-1:0] base_re = first4_reg ? init_value(
+      init_re4_reg, init_scale4_reg
+  ) : acc_re_reg;
+  wire signed [ACCW-1:0] base_im = first4_reg ? init_value(
+      init_im4_reg, init_scale4_reg
+  ) : acc_im_reg;
+  wire signed [ACCW-1:0] term_re = {{(ACCW - SUMW) {term_re_reg[SUMW-1]}}, term_re_reg};
+  wire signed [ACCW-1:0] term_im = {{(ACCW - SUMW) {term_im_reg[SUMW-1]}}, term_im_reg};
+  wire signed [ACCW-1:0] flip = {ACCW{neg4_reg}};
+  wire signed [ACCW-1:0] carry = {{(ACCW - 1) {1'b0}}, neg4_reg};
+  wire signed [ACCW-1:0] acc_re_next = base_re + (term_re ^ flip) + carry;
+  wire signed [ACCW-1:0] acc_im_next = base_im + (term_im ^ flip) + carry;
 
   // Valid pipe
   reg [3:0] valid_reg;

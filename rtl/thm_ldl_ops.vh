@@ -6,8 +6,8 @@
   // --------------------------------------------------------------------------
   // Operations
   // --------------------------------------------------------------------------
-  // P to L and Q2 (two entries of Q in one beat) belong to the factor and
-  // inverse programs, S to M to the tail program
+  // P to L belong to the factor and inverse programs, S to M to the tail
+  // program
   localparam [3:0] OP_P = 4'd0;
   localparam [3:0] OP_D = 4'd1;
   localparam [3:0] OP_T = 4'd2;
@@ -18,7 +18,6 @@
   localparam [3:0] OP_B = 4'd7;
   localparam [3:0] OP_N = 4'd8;
   localparam [3:0] OP_M = 4'd9;
-  localparam [3:0] OP_Q2 = 4'd10;
 
   // --------------------------------------------------------------------------
   // Index maps

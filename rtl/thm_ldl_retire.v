@@ -2,19 +2,26 @@
 // thm_ldl_retire.v : LDL lane results, entry valid bits and flag terms
 // ============================================================================
 module thm_ldl_retire #(
-    parameter TAGW = 10
+    parameter TAGW = 10,
+    parameter WB   = 29,
+    parameter ACCW = 61
 ) (
     input  wire        [     1:0] s_done,
+    input  wire                   s_late,
     input  wire        [TAGW-1:0] s_tag0,
     input  wire        [TAGW-1:0] s_tag1,
-    input  wire signed [    63:0] s_re0,
-    input  wire signed [    63:0] s_im0,
-    input  wire signed [    63:0] s_re1,
-    input  wire signed [    63:0] s_im1,
+    input  wire signed [ACCW-1:0] s_re0,
+    input  wire signed [ACCW-1:0] s_im0,
+    input  wire signed [ACCW-1:0] s_re1,
+    input  wire signed [ACCW-1:0] s_im1,
+    output wire signed [ACCW-1:0] m_re0,
+    output wire signed [ACCW-1:0] m_im0,
+    output wire signed [ACCW-1:0] m_re1,
+    output wire signed [ACCW-1:0] m_im1,
     output wire                   m_f_flag,
     output wire                   m_t_flag,
     output wire        [     7:0] m_pivot,
-    output wire        [    31:0] m_pivot_value,
+    output wire        [  WB-1:0] m_pivot_value,
     output wire        [     7:0] m_beta,
     output wire        [     7:0] m_den,
     output wire        [     7:0] m_p,
@@ -22,6 +29,7 @@ module thm_ldl_retire #(
     output wire        [    31:0] m_l,
     output wire        [    31:0] m_v,
     output wire        [    31:0] m_q,
+    output wire        [    31:0] m_tq,
     output wire        [     7:0] m_s,
     output wire        [     7:0] m_pp
 );
@@ -31,36 +39,62 @@ module thm_ldl_retire #(
   localparam NLMAX = 8;
   localparam LOWS = 32;
 
-  localparam signed [31:0] PIVOT_MIN = 32'sd2048;
+  localparam WF = WB - 10;
+
+  // pivot threshold 2^-11, and the limits of W, of q and S, and of rnd(l, 7)
+  // in s5.12
+  localparam signed [ACCW-1:0] PIVOT_MIN = 256;
+  localparam signed [ACCW-1:0] W_MAX = (1 << (WB - 1)) - 1;
+  localparam signed [ACCW-1:0] W_MIN = -(1 << (WB - 1));
+  localparam signed [ACCW-1:0] L_HIGH = (1 << 24) - (1 << 6);
+  localparam signed [ACCW-1:0] L_LOW = -(1 << 24) - (1 << 6);
 
   // ==========================================================================
-  // Range checks
+  // Binary point
   // ==========================================================================
-  function signed [31:0] sat32;
-    input signed [63:0] value;
+  // Sums rounded once at the end carry their rounding constant already, so
+  // the shift is wiring.
+  function signed [ACCW-1:0] point;
+    input [3:0] kind;
+    input signed [ACCW-1:0] value;
     begin
-      if (value > 64'sh7fff_ffff) begin
-        sat32 = 32'sh7fff_ffff;
-      end else if (value < -64'sh8000_0000) begin
-        sat32 = -32'sh8000_0000;
+      case (kind)
+        OP_D, OP_T, OP_V, OP_Q: point = value >>> WF;
+        OP_S: point = value >>> 18;
+        default: point = value;
+      endcase
+    end
+  endfunction
+
+  assign m_re0 = point(s_tag0[9:6], s_re0);
+  assign m_im0 = point(s_tag0[9:6], s_im0);
+  assign m_re1 = point(s_tag1[9:6], s_re1);
+  assign m_im1 = point(s_tag1[9:6], s_im1);
+
+  function signed [WB-1:0] sat_w;
+    input signed [ACCW-1:0] value;
+    begin
+      if (value > W_MAX) begin
+        sat_w = W_MAX[WB-1:0];
+      end else if (value < W_MIN) begin
+        sat_w = W_MIN[WB-1:0];
       end else begin
-        sat32 = value[31:0];
+        sat_w = value[WB-1:0];
       end
     end
   endfunction
 
-  function out32;
-    input signed [63:0] value;
+  function out_w;
+    input signed [ACCW-1:0] value;
     begin
-      out32 = (value > 64'sh7fff_ffff) || (value < -64'sh8000_0000);
+      out_w = (value > W_MAX) || (value < W_MIN);
     end
   endfunction
 
-  // rnd(l, 10) outside s5.12
   function out_l;
-    input signed [63:0] value;
+    input signed [ACCW-1:0] value;
     begin
-      out_l = (value >= 64'sh7ff_fe00) || (value < -64'sh800_0200);
+      out_l = (value >= L_HIGH) || (value < L_LOW);
     end
   endfunction
 
@@ -70,20 +104,21 @@ module thm_ldl_retire #(
   reg        [      1:0] f_flag_set;
   reg        [      1:0] t_flag_set;
   reg        [NLMAX-1:0] d_written;
-  reg signed [     31:0] d_written_value;
+  reg signed [   WB-1:0] d_written_value;
   reg        [NLMAX-1:0] beta_written;
   reg        [NLMAX-1:0] den_written;
   reg        [ LOWS-1:0] t_set;
   reg        [ LOWS-1:0] l_set;
   reg        [ LOWS-1:0] v_set;
   reg        [ LOWS-1:0] q_set;
+  reg        [ LOWS-1:0] tq_set;
   reg        [NLMAX-1:0] p_set;
   reg        [NLMAX-1:0] s_set;
   reg        [NLMAX-1:0] pp_set;
 
   reg        [ TAGW-1:0] wb_tag;
-  reg signed [     63:0] wb_re;
-  reg signed [     63:0] wb_im;
+  reg signed [ ACCW-1:0] wb_re;
+  reg signed [ ACCW-1:0] wb_im;
   reg        [      2:0] wb_row;
   reg        [      4:0] wb_index;
   integer                w;
@@ -92,36 +127,37 @@ module thm_ldl_retire #(
     f_flag_set      = 2'b00;
     t_flag_set      = 2'b00;
     d_written       = {NLMAX{1'b0}};
-    d_written_value = 32'sd0;
+    d_written_value = {WB{1'b0}};
     beta_written    = {NLMAX{1'b0}};
     den_written     = {NLMAX{1'b0}};
     t_set           = {LOWS{1'b0}};
     l_set           = {LOWS{1'b0}};
     v_set           = {LOWS{1'b0}};
     q_set           = {LOWS{1'b0}};
+    tq_set          = {LOWS{1'b0}};
     p_set           = {NLMAX{1'b0}};
     s_set           = {NLMAX{1'b0}};
     pp_set          = {NLMAX{1'b0}};
     for (w = 0; w < 2; w = w + 1) begin
       wb_tag   = (w == 0) ? s_tag0 : s_tag1;
-      wb_re    = (w == 0) ? s_re0 : s_re1;
-      wb_im    = (w == 0) ? s_im0 : s_im1;
+      wb_re    = (w == 0) ? m_re0 : m_re1;
+      wb_im    = (w == 0) ? m_im0 : m_im1;
       wb_row   = wb_tag[5:3];
       wb_index = low_index(wb_tag[5:3], wb_tag[2:0]);
       if (s_done[w]) begin
         case (wb_tag[9:6])
           OP_P:    p_set[wb_row] = 1'b1;
           OP_D: begin
-            f_flag_set[w]     = sat32(wb_re) < PIVOT_MIN;
+            f_flag_set[w]     = wb_re < PIVOT_MIN;
             d_written[wb_row] = 1'b1;
-            d_written_value   = sat32(wb_re);
+            d_written_value   = sat_w(wb_re);
           end
           OP_T: begin
-            f_flag_set[w]   = out32(wb_re) | out32(wb_im);
+            f_flag_set[w]   = out_w(wb_re) | out_w(wb_im);
             t_set[wb_index] = 1'b1;
           end
           OP_V: begin
-            f_flag_set[w]   = out32(wb_re) | out32(wb_im);
+            f_flag_set[w]   = out_w(wb_re) | out_w(wb_im);
             v_set[wb_index] = 1'b1;
           end
           OP_L: begin
@@ -132,16 +168,16 @@ module thm_ldl_retire #(
             end
           end
           OP_Q: begin
-            f_flag_set[w]   = wb_re > 64'sh7fff_ffff;
-            q_set[wb_index] = 1'b1;
-          end
-          OP_Q2: begin
-            f_flag_set[w]        = (wb_re > 64'sh7fff_ffff) | (wb_im > 64'sh7fff_ffff);
-            q_set[wb_index]      = 1'b1;
-            q_set[wb_index+5'd1] = 1'b1;
+            if (s_late) begin
+              t_flag_set[w]    = wb_re > W_MAX;
+              tq_set[wb_index] = 1'b1;
+            end else begin
+              f_flag_set[w]   = wb_re > W_MAX;
+              q_set[wb_index] = 1'b1;
+            end
           end
           OP_S: begin
-            t_flag_set[w] = wb_re > 64'sh7fff_ffff;
+            t_flag_set[w] = wb_re > W_MAX;
             s_set[wb_row] = 1'b1;
           end
           OP_B:    beta_written[wb_row] = 1'b1;
@@ -164,6 +200,7 @@ module thm_ldl_retire #(
   assign m_l           = l_set;
   assign m_v           = v_set;
   assign m_q           = q_set;
+  assign m_tq          = tq_set;
   assign m_s           = s_set;
   assign m_pp          = pp_set;
 

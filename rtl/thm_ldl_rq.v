@@ -5,14 +5,14 @@ module thm_ldl_rq (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [ 7:0] s_pivot,
-    input  wire [31:0] s_pivot_value,
+    input  wire [28:0] s_pivot_value,
     input  wire [ 7:0] s_den,
     input  wire [ 7:0] s_beta,
     input  wire        s_var,
     output reg  [ 2:0] m_pick_layer,
     input  wire [15:0] s_var_pick,
-    input  wire [55:0] s_den_pick,
-    input  wire [31:0] s_beta_pick,
+    input  wire [51:0] s_den_pick,
+    input  wire [22:0] s_beta_pick,
     output wire        m_busy,
     output wire        m_valid,
     output wire [ 1:0] m_kind,
@@ -23,6 +23,7 @@ module thm_ldl_rq (
 
   localparam NLMAX = 8;
   localparam RECIP_STAGES = 5;
+  localparam XW = 52;
 
   localparam [1:0] RQ_D = 2'd0;
   localparam [1:0] RQ_SIG = 2'd1;
@@ -40,7 +41,7 @@ module thm_ldl_rq (
   reg     [NLMAX-1:0] beta_pend_reg;
 
   reg                 rq_valid_reg;
-  reg     [     55:0] rq_x_reg;
+  reg     [   XW-1:0] rq_x_reg;
   reg     [      4:0] rq_tag_reg;
 
   reg                 pick;
@@ -79,13 +80,13 @@ module thm_ldl_rq (
 
   // zero and negative inputs belong to flagged or clamped cases and are
   // replaced by 1 so that the result stays defined
-  reg [55:0] pick_x;
+  reg [XW-1:0] pick_x;
 
   always @(*) begin
     case (pick_kind)
-      RQ_SIG:  pick_x = (s_var_pick != 16'd0) ? {40'd0, s_var_pick} : 56'd1;
-      RQ_DEN:  pick_x = (s_den_pick != 56'd0) ? s_den_pick : 56'd1;
-      default: pick_x = ($signed(s_beta_pick) > 32'sd0) ? {24'd0, s_beta_pick} : 56'd1;
+      RQ_SIG: pick_x = (s_var_pick != 16'd0) ? {{(XW - 16) {1'b0}}, s_var_pick} : 52'd1;
+      RQ_DEN: pick_x = (s_den_pick != 52'd0) ? s_den_pick : 52'd1;
+      default: pick_x = ($signed(s_beta_pick) > 23'sd0) ? {{(XW - 23) {1'b0}}, s_beta_pick} : 52'd1;
     endcase
   end
 
@@ -117,7 +118,7 @@ module thm_ldl_rq (
 
   always @(posedge clk) begin
     if (bypass) begin
-      rq_x_reg   <= ($signed(s_pivot_value) > 32'sd0) ? {24'd0, s_pivot_value} : 56'd1;
+      rq_x_reg   <= ($signed(s_pivot_value) > 29'sd0) ? {{(XW - 29) {1'b0}}, s_pivot_value} : 52'd1;
       rq_tag_reg <= {RQ_D, bypass_layer};
     end else begin
       rq_x_reg   <= pick_x;
@@ -129,7 +130,7 @@ module thm_ldl_rq (
   // Reciprocal
   // ==========================================================================
   thm_recip #(
-      .XW(56),
+      .XW(XW),
       .EW(6)
   ) u_recip (
       .clk    (clk),

@@ -6,7 +6,7 @@ module thm_ldl_sinr (
     input  wire        rst_n,
     input  wire        s_valid,
     input  wire [ 2:0] s_layer,
-    input  wire [47:0] s_prod,
+    input  wire [40:0] s_prod,
     input  wire [ 5:0] s_emin,
     input  wire [ 5:0] s_eden,
     input  wire        s_den_zero,
@@ -29,14 +29,14 @@ module thm_ldl_sinr (
 
   always @(*) begin
     lead = 6'd0;
-    for (bit_index = 0; bit_index < 48; bit_index = bit_index + 1) begin
+    for (bit_index = 0; bit_index < 41; bit_index = bit_index + 1) begin
       if (s_prod[bit_index]) begin
         lead = bit_index[5:0];
       end
     end
   end
 
-  reg [47:0] prod1_reg;
+  reg [40:0] prod1_reg;
   reg [ 5:0] lead1_reg;
   reg [ 2:0] layer1_reg;
   reg [ 5:0] emin1_reg;
@@ -57,13 +57,13 @@ module thm_ldl_sinr (
   // ------------------------------------------------------------------------
   // Mantissa rounding
   // ------------------------------------------------------------------------
-  // The leading one is at bit 31 or above for a live layer, so the shift is
-  // at least 16.
+  // The leading one is at bit 22 or above for a live layer, so the shift is
+  // at least 7.
   wire [ 5:0] drop = (lead1_reg > 6'd15) ? (lead1_reg - 6'd15) : 6'd0;
-  wire [48:0] half = (drop == 6'd0) ? 49'd0 : (49'd1 << (drop - 6'd1));
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [48:0] rounded = ({1'b0, prod1_reg} + half) >> drop;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [41:0] half = (drop == 6'd0) ? 42'd0 : (42'd1 << (drop - 6'd1));
+  wire [41:0] rounded = ({1'b0, prod1_reg} + half) >> drop;
+  wire [16:0] rounded_mant = rounded[16:0];
+  wire        unused_rounded = ^rounded[41:17];
 
   reg  [16:0] mant2_reg;
   reg  [ 5:0] lead2_reg;
@@ -74,7 +74,7 @@ module thm_ldl_sinr (
   reg         dead2_reg;
 
   always @(posedge clk) begin
-    mant2_reg     <= rounded[16:0];
+    mant2_reg     <= rounded_mant;
     lead2_reg     <= lead1_reg;
     layer2_reg    <= layer1_reg;
     emin2_reg     <= emin1_reg;
@@ -93,7 +93,7 @@ module thm_ldl_sinr (
       {9'd0, carry}
   ) + $signed(
       {4'd0, emin2_reg}
-  ) - 10'sd26 - $signed(
+  ) - 10'sd17 - $signed(
       {4'd0, eden2_reg}
   );
   wire [15:0] mant_raw = carry ? 16'h8000 : mant2_reg[15:0];

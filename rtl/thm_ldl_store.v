@@ -4,7 +4,14 @@
 `include "thm_defs.vh"
 
 module thm_ldl_store #(
-    parameter TAGW = 10
+    parameter TAGW = 10,
+    parameter WB   = 29,
+    parameter IW   = 30,
+    parameter ACCW = 61,
+    parameter TAW  = 21,
+    parameter BW   = 23,
+    parameter DENW = 52,
+    parameter PPW  = 41
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -18,6 +25,7 @@ module thm_ldl_store #(
     input  wire        [   127:0] s_var_data,
     input  wire                   s_prior_done,
     input  wire                   s_handoff,
+    input  wire                   s_late,
     input  wire        [     3:0] s_f_nl,
     input  wire        [    23:0] s_f_n0,
     input  wire        [    23:0] s_t_n0,
@@ -26,16 +34,17 @@ module thm_ldl_store #(
     input  wire        [     5:0] s_lane_cidx,
     input  wire        [     5:0] s_lane_beat,
     input  wire        [     1:0] s_lane_zero,
-    output wire        [    63:0] m_a_re,
-    output wire        [    63:0] m_a_im,
-    output wire        [    63:0] m_b_re,
-    output wire        [    63:0] m_b_im,
-    output wire        [   127:0] m_init_re,
-    output wire        [   127:0] m_init_im,
+    output wire        [2*WB-1:0] m_a_re,
+    output wire        [2*WB-1:0] m_a_im,
+    output wire        [2*WB-1:0] m_b_re,
+    output wire        [2*WB-1:0] m_b_im,
+    output wire        [2*IW-1:0] m_init_re,
+    output wire        [2*IW-1:0] m_init_im,
+    output wire        [     3:0] m_init_scale,
     output wire        [     9:0] m_shift,
-    output wire        [     3:0] m_sat,
+    output wire        [     3:0] m_mode,
     output wire        [     1:0] m_conj,
-    output wire        [     1:0] m_pair,
+    output wire        [     1:0] m_re_only,
     output wire        [     1:0] m_neg,
     input  wire        [     1:0] s_done,
     input  wire                   s_f_flag,
@@ -45,15 +54,16 @@ module thm_ldl_store #(
     input  wire        [    31:0] s_l_set,
     input  wire        [    31:0] s_v_set,
     input  wire        [    31:0] s_q_set,
+    input  wire        [    31:0] s_tq_set,
     input  wire        [     7:0] s_s_set,
     input  wire        [     7:0] s_beta_set,
     input  wire        [     7:0] s_pp_set,
     input  wire        [TAGW-1:0] s_tag0,
     input  wire        [TAGW-1:0] s_tag1,
-    input  wire signed [    63:0] s_re0,
-    input  wire signed [    63:0] s_im0,
-    input  wire signed [    63:0] s_re1,
-    input  wire signed [    63:0] s_im1,
+    input  wire signed [ACCW-1:0] s_re0,
+    input  wire signed [ACCW-1:0] s_im0,
+    input  wire signed [ACCW-1:0] s_re1,
+    input  wire signed [ACCW-1:0] s_im1,
     input  wire                   s_recip_valid,
     input  wire        [     1:0] s_recip_kind,
     input  wire        [     2:0] s_recip_layer,
@@ -61,24 +71,24 @@ module thm_ldl_store #(
     input  wire        [     5:0] s_recip_e,
     input  wire        [     2:0] s_pick_layer,
     output wire        [    15:0] m_var_pick,
-    output wire        [    55:0] m_den_pick,
-    output wire        [    31:0] m_beta_pick,
+    output wire        [DENW-1:0] m_den_pick,
+    output wire        [  BW-1:0] m_beta_pick,
     input  wire        [     4:0] s_fw_low,
     input  wire        [     5:0] s_fw_up,
-    output wire        [    31:0] m_fw_l_re,
-    output wire        [    31:0] m_fw_l_im,
-    output wire        [    23:0] m_fw_ta_re,
-    output wire        [    23:0] m_fw_ta_im,
+    output wire        [  WB-1:0] m_fw_l_re,
+    output wire        [  WB-1:0] m_fw_l_im,
+    output wire        [ TAW-1:0] m_fw_ta_re,
+    output wire        [ TAW-1:0] m_fw_ta_im,
     input  wire        [     2:0] s_tw_layer,
     output wire        [    17:0] m_tw_dm,
-    output wire        [    31:0] m_tw_beta,
+    output wire        [  BW-1:0] m_tw_beta,
     output wire        [    17:0] m_tw_rb,
     output wire        [     5:0] m_tw_eb,
     input  wire        [     2:0] s_sinr_layer,
-    output wire        [    47:0] m_sinr_prod,
+    output wire        [ PPW-1:0] m_sinr_prod,
     output wire        [     5:0] m_sinr_eden,
     output wire                   m_sinr_den_zero,
-    output wire        [    31:0] m_sinr_beta,
+    output wire        [  BW-1:0] m_sinr_beta,
     output wire        [    63:0] m_ta_valid,
     output wire        [     7:0] m_rs_valid,
     output wire        [     7:0] m_p_valid,
@@ -87,6 +97,7 @@ module thm_ldl_store #(
     output wire        [    31:0] m_l_valid,
     output wire        [    31:0] m_v_valid,
     output wire                   m_tdm_valid,
+    output wire        [    31:0] m_tq_valid,
     output wire        [     7:0] m_s_valid,
     output wire        [     7:0] m_beta_valid,
     output wire        [     7:0] m_rd_valid,
@@ -104,6 +115,21 @@ module thm_ldl_store #(
   localparam LOWS = 32;
   localparam UPS = 64;
 
+  // fraction bits of W, widths of p, q and S
+  localparam WF = WB - 10;
+  localparam PW = WF + 8;
+  localparam QW = WB - 1;
+
+  localparam signed [IW-1:0] BETA_ONE = 2097152;
+
+  localparam [1:0] MODE_CPLX = 2'd0;
+  localparam [1:0] MODE_SCALE = 2'd1;
+  localparam [1:0] MODE_REAL = 2'd2;
+
+  localparam [1:0] INIT_PLAIN = 2'd0;
+  localparam [1:0] INIT_W = 2'd1;
+  localparam [1:0] INIT_S = 2'd2;
+
   localparam [1:0] RQ_D = 2'd0;
   localparam [1:0] RQ_SIG = 2'd1;
   localparam [1:0] RQ_DEN = 2'd2;
@@ -114,8 +140,8 @@ module thm_ldl_store #(
   // ==========================================================================
   // Every entry is written once per task, and its valid bit orders the reads.
   // Pivots are not kept, they go straight to the reciprocal.
-  reg signed [     23:0] ta_re                                   [  0:UPS-1];
-  reg signed [     23:0] ta_im                                   [  0:UPS-1];
+  reg signed [  TAW-1:0] ta_re                                   [  0:UPS-1];
+  reg signed [  TAW-1:0] ta_im                                   [  0:UPS-1];
   reg        [  UPS-1:0] ta_valid_reg;
 
   reg        [     15:0] var_val                                 [0:NLMAX-1];
@@ -123,7 +149,7 @@ module thm_ldl_store #(
   reg        [      5:0] es_val                                  [0:NLMAX-1];
   reg        [NLMAX-1:0] rs_valid_reg;
 
-  reg signed [     31:0] p_val                                   [0:NLMAX-1];
+  reg        [   PW-1:0] p_val                                   [0:NLMAX-1];
   reg        [NLMAX-1:0] p_valid_reg;
 
   reg        [     17:0] r_val                                   [0:NLMAX-1];
@@ -131,26 +157,55 @@ module thm_ldl_store #(
   reg        [NLMAX-1:0] r_valid_reg;
   reg        [      5:0] emin_reg;
 
-  reg signed [     31:0] t_re                                    [ 0:LOWS-1];
-  reg signed [     31:0] t_im                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] t_re                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] t_im                                    [ 0:LOWS-1];
   reg        [ LOWS-1:0] t_valid_reg;
-  reg signed [     31:0] l_re                                    [ 0:LOWS-1];
-  reg signed [     31:0] l_im                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] l_re                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] l_im                                    [ 0:LOWS-1];
   reg        [ LOWS-1:0] l_valid_reg;
-  reg signed [     31:0] v_re                                    [ 0:LOWS-1];
-  reg signed [     31:0] v_im                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] v_re                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] v_im                                    [ 0:LOWS-1];
   reg        [ LOWS-1:0] v_valid_reg;
-  reg        [     30:0] q_val                                   [ 0:LOWS-1];
+  reg        [   QW-1:0] q_val                                   [ 0:LOWS-1];
   reg        [ LOWS-1:0] q_valid_reg;
   reg                    f_flag_reg;
 
   wire       [      5:0] in_index = up_index(s_in_row, s_in_col);
   integer                layer;
 
+  // T~ enters W rounded once. The conjugate of row 0 goes straight to column
+  // 0 of t, negated within the same add as -rnd(x, 3) = (3 - x) >> 3.
+  // sat_21 of rnd(x, 3) reaches 2^20 - 1 at most, so its negation reaches
+  // -2^20 + 1 at least
+  function signed [TAW:0] sat_in;
+    input signed [21:0] value;
+    input neg;
+    begin
+      if (!neg && value > 22'sd1048575) begin
+        sat_in = 22'sd1048575;
+      end else if (neg && value < -22'sd1048575) begin
+        sat_in = -22'sd1048575;
+      end else begin
+        sat_in = value;
+      end
+    end
+  endfunction
+
+  wire signed [24:0] in_re_sum = {s_gram_data[23], s_gram_data[23:0]} + 25'sd4;
+  wire signed [24:0] in_im_sum = {s_gram_data[47], s_gram_data[47:24]} + 25'sd4;
+  wire signed [24:0] in_neg_sum = ~{s_gram_data[47], s_gram_data[47:24]} + 25'sd4;
+  wire signed [TAW:0] in_re_wide = sat_in(in_re_sum[24:3], 1'b0);
+  wire signed [TAW:0] in_im_wide = sat_in(in_im_sum[24:3], 1'b0);
+  wire signed [TAW-1:0] in_re = in_re_wide[TAW-1:0];
+  wire signed [TAW-1:0] in_im = in_im_wide[TAW-1:0];
+  wire signed [TAW:0] in_im_neg = sat_in(in_neg_sum[24:3], 1'b1);
+  wire unused_in = ^{in_re_sum[2:0], in_im_sum[2:0], in_neg_sum[2:0], in_re_wide[TAW],
+                     in_im_wide[TAW]};
+
   always @(posedge clk) begin
     if (s_gram_fire) begin
-      ta_re[in_index] <= s_gram_data[23:0];
-      ta_im[in_index] <= s_gram_data[47:24];
+      ta_re[in_index] <= in_re;
+      ta_im[in_index] <= in_im;
     end
     if (s_var_fire) begin
       for (layer = 0; layer < NLMAX; layer = layer + 1) begin
@@ -165,24 +220,25 @@ module thm_ldl_store #(
   // Once a task is factored its tail (diagonal of A^-1, bias, SINR and the
   // rest of its parameter set) moves here, and the next task is factored
   // meanwhile.
-  reg        [     30:0] tq_val         [ 0:LOWS-1];
-  reg signed [     31:0] tp_val         [0:NLMAX-1];
+  reg        [   QW-1:0] tq_val         [ 0:LOWS-1];
+  reg        [ LOWS-1:0] tq_valid_reg;
+  reg        [   PW-1:0] tp_val         [0:NLMAX-1];
   reg        [     17:0] tdm_val        [0:NLMAX-1];
   reg        [      5:0] t_emin_reg;
   reg                    tdm_valid_reg;
 
-  reg        [     30:0] s_val          [0:NLMAX-1];
+  reg        [   QW-1:0] s_val          [0:NLMAX-1];
   reg        [NLMAX-1:0] s_valid_reg;
-  reg signed [     31:0] beta_val       [0:NLMAX-1];
+  reg signed [   BW-1:0] beta_val       [0:NLMAX-1];
   reg        [NLMAX-1:0] beta_valid_reg;
-  reg        [     55:0] den_val        [0:NLMAX-1];
+  reg        [ DENW-1:0] den_val        [0:NLMAX-1];
   reg        [     17:0] rb_val         [0:NLMAX-1];
   reg        [      5:0] eb_val         [0:NLMAX-1];
   reg        [NLMAX-1:0] rb_valid_reg;
   reg        [     17:0] rd_val         [0:NLMAX-1];
   reg        [      5:0] ed_val         [0:NLMAX-1];
   reg        [NLMAX-1:0] rd_valid_reg;
-  reg        [     47:0] pp_val         [0:NLMAX-1];
+  reg        [  PPW-1:0] pp_val         [0:NLMAX-1];
   reg        [NLMAX-1:0] pp_valid_reg;
   reg                    t_flag_reg;
 
@@ -216,9 +272,6 @@ module thm_ldl_store #(
   always @(posedge clk) begin
     if (s_handoff) begin
       t_emin_reg <= emin_reg;
-      for (h = 0; h < LOWS; h = h + 1) begin
-        tq_val[h] <= q_val[h];
-      end
       for (h = 0; h < NLMAX; h = h + 1) begin
         tp_val[h]  <= p_val[h];
         tdm_val[h] <= (h < s_f_nl) ? round_down(r_val[h], e_val[h] - emin_reg) : 18'd0;
@@ -233,178 +286,198 @@ module thm_ldl_store #(
 
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_operand
-      wire       [ 3:0] kind = s_lane_kind[4*lane+:4];
-      wire       [ 2:0] row = s_lane_row[3*lane+:3];
-      wire       [ 2:0] cidx = s_lane_cidx[3*lane+:3];
-      wire       [ 2:0] beat = s_lane_beat[3*lane+:3];
-      wire              zero = s_lane_zero[lane];
+      wire       [   3:0] kind = s_lane_kind[4*lane+:4];
+      wire       [   2:0] row = s_lane_row[3*lane+:3];
+      wire       [   2:0] cidx = s_lane_cidx[3*lane+:3];
+      wire       [   2:0] beat = s_lane_beat[3*lane+:3];
+      wire                zero = s_lane_zero[lane];
 
-      reg signed [31:0] a_re;
-      reg signed [31:0] a_im;
-      reg signed [31:0] b_re;
-      reg signed [31:0] b_im;
-      reg signed [63:0] init_re;
-      reg signed [63:0] init_im;
-      reg        [ 4:0] shift;
-      reg        [ 1:0] sat;
-      reg               conj;
-      reg               pair;
-      reg               neg;
+      reg signed [WB-1:0] a_re;
+      reg signed [WB-1:0] a_im;
+      reg signed [WB-1:0] b_re;
+      reg signed [WB-1:0] b_im;
+      reg signed [IW-1:0] init_re;
+      reg signed [IW-1:0] init_im;
+      reg        [   1:0] init_scale;
+      reg        [   4:0] shift;
+      reg        [   1:0] mode;
+      reg                 conj;
+      reg                 re_only;
+      reg                 neg;
 
-      reg        [ 4:0] ia;
-      reg        [ 4:0] ib;
-      reg        [ 4:0] ic;
-      reg        [ 5:0] iu;
-      reg        [ 2:0] term;
+      reg        [   4:0] ia;
+      reg        [   4:0] ib;
+      reg        [   4:0] ic;
+      reg        [   5:0] iu;
+      reg        [   2:0] term;
 
       always @(*) begin
-        a_re    = 32'sd0;
-        a_im    = 32'sd0;
-        b_re    = 32'sd0;
-        b_im    = 32'sd0;
-        init_re = 64'sd0;
-        init_im = 64'sd0;
-        shift   = 5'd22;
-        sat     = 2'd1;
-        conj    = 1'b1;
-        pair    = 1'b0;
-        neg     = 1'b0;
-        ia      = 5'd0;
-        ib      = 5'd0;
-        ic      = 5'd0;
-        iu      = 6'd0;
-        term    = 3'd0;
+        a_re       = {WB{1'b0}};
+        a_im       = {WB{1'b0}};
+        b_re       = {WB{1'b0}};
+        b_im       = {WB{1'b0}};
+        init_re    = {IW{1'b0}};
+        init_im    = {IW{1'b0}};
+        init_scale = INIT_PLAIN;
+        shift      = 5'd0;
+        mode       = MODE_REAL;
+        conj       = 1'b1;
+        re_only    = 1'b0;
+        neg        = 1'b0;
+        ia         = 5'd0;
+        ib         = 5'd0;
+        ic         = 5'd0;
+        iu         = 6'd0;
+        term       = 3'd0;
         case (kind)
           OP_P: begin
-            a_re  = {8'd0, s_f_n0};
-            b_re  = {14'd0, rs_val[row]};
-            shift = 5'd4 + es_val[row][4:0];
-            sat   = 2'd2;
+            a_re  = {{(WB - 24) {1'b0}}, s_f_n0};
+            b_re  = {{(WB - 18) {1'b0}}, rs_val[row]};
+            shift = 5'd7 + {1'b0, es_val[row][3:0]};
           end
           OP_D: begin
-            ia      = low_index(row, beat);
-            iu      = up_index(row, row);
-            a_re    = t_re[ia];
-            a_im    = t_im[ia];
-            b_re    = l_re[ia];
-            b_im    = l_im[ia];
-            neg     = 1'b1;
-            init_re = {{40{ta_re[iu][23]}}, ta_re[iu]} + {{32{p_val[row][31]}}, p_val[row]};
+            ia = low_index(row, beat);
+            iu = up_index(row, row);
+            a_re = t_re[ia];
+            a_im = t_im[ia];
+            b_re = l_re[ia];
+            b_im = l_im[ia];
+            mode = MODE_CPLX;
+            re_only = 1'b1;
+            neg = 1'b1;
+            init_re    = {{(IW - TAW) {ta_re[iu][TAW-1]}}, ta_re[iu]} + {{(IW - PW) {1'b0}}, p_val[row]};
+            init_scale = INIT_W;
           end
           OP_T: begin
-            ia      = low_index(row, beat);
-            ib      = low_index(cidx, beat);
-            iu      = up_index(cidx, row);
-            a_re    = t_re[ia];
-            a_im    = t_im[ia];
-            b_re    = l_re[ib];
-            b_im    = l_im[ib];
-            neg     = 1'b1;
-            init_re = {{40{ta_re[iu][23]}}, ta_re[iu]};
-            init_im = -{{40{ta_im[iu][23]}}, ta_im[iu]};
+            ia         = low_index(row, beat);
+            ib         = low_index(cidx, beat);
+            iu         = up_index(cidx, row);
+            a_re       = t_re[ia];
+            a_im       = t_im[ia];
+            b_re       = l_re[ib];
+            b_im       = l_im[ib];
+            mode       = MODE_CPLX;
+            neg        = 1'b1;
+            init_re    = {{(IW - TAW) {ta_re[iu][TAW-1]}}, ta_re[iu]};
+            init_im    = -{{(IW - TAW) {ta_im[iu][TAW-1]}}, ta_im[iu]};
+            init_scale = INIT_W;
           end
           OP_V: begin
-            term    = cidx + beat + 3'd1;
-            ia      = low_index(row, term);
-            ib      = low_index(term, cidx);
-            ic      = low_index(row, cidx);
-            a_re    = l_re[ia];
-            a_im    = l_im[ia];
-            b_re    = v_re[ib];
-            b_im    = v_im[ib];
-            conj    = 1'b0;
-            neg     = 1'b1;
-            init_re = -{{32{l_re[ic][31]}}, l_re[ic]};
-            init_im = -{{32{l_im[ic][31]}}, l_im[ic]};
+            term       = cidx + beat + 3'd1;
+            ia         = low_index(row, term);
+            ib         = low_index(term, cidx);
+            ic         = low_index(row, cidx);
+            a_re       = l_re[ia];
+            a_im       = l_im[ia];
+            b_re       = v_re[ib];
+            b_im       = v_im[ib];
+            mode       = MODE_CPLX;
+            conj       = 1'b0;
+            neg        = 1'b1;
+            init_re    = -{{(IW - WB) {l_re[ic][WB-1]}}, l_re[ic]};
+            init_im    = -{{(IW - WB) {l_im[ic][WB-1]}}, l_im[ic]};
+            init_scale = INIT_W;
           end
           OP_Q: begin
-            ia   = low_index(row, cidx);
-            a_re = v_re[ia];
-            a_im = v_im[ia];
-            b_re = v_re[ia];
-            b_im = v_im[ia];
-            sat  = 2'd0;
-          end
-          OP_Q2: begin
-            ia   = low_index(row, cidx);
-            ib   = low_index(row, cidx + 3'd1);
-            a_re = v_re[ia];
-            a_im = v_im[ia];
-            b_re = v_re[ib];
-            b_im = v_im[ib];
-            sat  = 2'd0;
-            pair = 1'b1;
+            ia         = low_index(row, cidx);
+            a_re       = v_re[ia];
+            a_im       = v_im[ia];
+            b_re       = v_re[ia];
+            b_im       = v_im[ia];
+            mode       = MODE_CPLX;
+            re_only    = 1'b1;
+            init_scale = INIT_W;
           end
           OP_L: begin
             ia    = low_index(row, cidx);
             a_re  = t_re[ia];
             a_im  = t_im[ia];
-            b_re  = {14'd0, r_val[cidx]};
-            shift = (e_val[cidx] > 6'd4) ? (e_val[cidx][4:0] - 5'd4) : 5'd0;
+            b_re  = {{(WB - 18) {1'b0}}, r_val[cidx]};
+            mode  = MODE_SCALE;
+            shift = (e_val[cidx] != 6'd0) ? (e_val[cidx][4:0] - 5'd1) : 5'd0;
           end
           OP_S: begin
-            term    = row + beat + 3'd1;
-            ia      = low_index(term, row);
-            a_re    = {1'b0, tq_val[ia]};
-            b_re    = {14'd0, tdm_val[term]};
-            shift   = 5'd18;
-            sat     = 2'd0;
-            init_re = {42'd0, tdm_val[row], 4'd0};
+            term       = row + beat + 3'd1;
+            ia         = low_index(term, row);
+            a_re       = {1'b0, tq_val[ia]};
+            b_re       = {{(WB - 18) {1'b0}}, tdm_val[term]};
+            init_re    = {{(IW - 18) {1'b0}}, tdm_val[row]};
+            init_scale = INIT_S;
           end
           OP_B: begin
-            a_re    = tp_val[row];
+            a_re    = {{(WB - PW) {1'b0}}, tp_val[row]};
             b_re    = {1'b0, s_val[row]};
-            shift   = t_emin_reg[4:0] - 5'd8;
+            shift   = t_emin_reg[4:0] - 5'd2;
             neg     = 1'b1;
-            init_re = 64'sd1073741824;
+            init_re = BETA_ONE;
           end
           OP_N: begin
-            a_re  = {8'd0, s_t_n0};
-            b_re  = {1'b0, s_val[row]};
-            shift = 5'd0;
-            sat   = 2'd0;
+            a_re = {{(WB - 24) {1'b0}}, s_t_n0};
+            b_re = {1'b0, s_val[row]};
           end
           default: begin
-            a_re  = beta_val[row];
-            b_re  = {14'd0, rd_val[row]};
-            shift = 5'd0;
-            sat   = 2'd0;
+            a_re = {{(WB - BW) {beta_val[row][BW-1]}}, beta_val[row]};
+            b_re = {{(WB - 18) {1'b0}}, rd_val[row]};
           end
         endcase
         if (zero) begin
-          a_re = 32'sd0;
-          a_im = 32'sd0;
-          b_re = 32'sd0;
-          b_im = 32'sd0;
+          a_re = {WB{1'b0}};
+          a_im = {WB{1'b0}};
+          b_re = {WB{1'b0}};
+          b_im = {WB{1'b0}};
         end
       end
 
-      assign m_a_re[32*lane+:32]    = a_re;
-      assign m_a_im[32*lane+:32]    = a_im;
-      assign m_b_re[32*lane+:32]    = b_re;
-      assign m_b_im[32*lane+:32]    = b_im;
-      assign m_init_re[64*lane+:64] = init_re;
-      assign m_init_im[64*lane+:64] = init_im;
-      assign m_shift[5*lane+:5]     = shift;
-      assign m_sat[2*lane+:2]       = sat;
-      assign m_conj[lane]           = conj;
-      assign m_pair[lane]           = pair;
-      assign m_neg[lane]            = neg;
+      assign m_a_re[WB*lane+:WB]     = a_re;
+      assign m_a_im[WB*lane+:WB]     = a_im;
+      assign m_b_re[WB*lane+:WB]     = b_re;
+      assign m_b_im[WB*lane+:WB]     = b_im;
+      assign m_init_re[IW*lane+:IW]  = init_re;
+      assign m_init_im[IW*lane+:IW]  = init_im;
+      assign m_init_scale[2*lane+:2] = init_scale;
+      assign m_shift[5*lane+:5]      = shift;
+      assign m_mode[2*lane+:2]       = mode;
+      assign m_conj[lane]            = conj;
+      assign m_re_only[lane]         = re_only;
+      assign m_neg[lane]             = neg;
     end
   endgenerate
 
   // ==========================================================================
   // Write-back
   // ==========================================================================
-  function signed [31:0] sat32;
-    input signed [63:0] value;
+  // Results arrive shifted to their binary point.
+  function signed [WB-1:0] sat_w;
+    input signed [ACCW-1:0] value;
     begin
-      if (value > 64'sh7fff_ffff) begin
-        sat32 = 32'sh7fff_ffff;
-      end else if (value < -64'sh8000_0000) begin
-        sat32 = -32'sh8000_0000;
+      if (value > $signed({{(ACCW - WB + 1) {1'b0}}, {(WB - 1) {1'b1}}})) begin
+        sat_w = {1'b0, {(WB - 1) {1'b1}}};
+      end else if (value < -$signed({{(ACCW - WB) {1'b0}}, 1'b1, {(WB - 1) {1'b0}}})) begin
+        sat_w = {1'b1, {(WB - 1) {1'b0}}};
       end else begin
-        sat32 = value[31:0];
+        sat_w = value[WB-1:0];
+      end
+    end
+  endfunction
+
+  function signed [BW-1:0] sat_beta;
+    input signed [ACCW-1:0] value;
+    begin
+      if (value < -$signed({{(ACCW - BW) {1'b0}}, 1'b1, {(BW - 1) {1'b0}}})) begin
+        sat_beta = {1'b1, {(BW - 1) {1'b0}}};
+      end else begin
+        sat_beta = value[BW-1:0];
+      end
+    end
+  endfunction
+
+  function [PW-1:0] usat_p;
+    input signed [ACCW-1:0] value;
+    begin
+      if (value > $signed({{(ACCW - PW) {1'b0}}, {PW{1'b1}}})) begin
+        usat_p = {PW{1'b1}};
+      end else begin
+        usat_p = value[PW-1:0];
       end
     end
   endfunction
@@ -416,36 +489,37 @@ module thm_ldl_store #(
 
   task store_result;
     input [TAGW-1:0] tag;
-    input signed [63:0] re;
-    input signed [63:0] im;
+    input signed [ACCW-1:0] re;
+    input signed [ACCW-1:0] im;
     begin
       case (tag[9:6])
-        OP_P:    p_val[tag[5:3]] <= re[31:0];
+        OP_P:    p_val[tag[5:3]] <= usat_p(re);
         OP_T: begin
-          t_re[low_index(tag[5:3], tag[2:0])] <= sat32(re);
-          t_im[low_index(tag[5:3], tag[2:0])] <= sat32(im);
+          t_re[low_index(tag[5:3], tag[2:0])] <= sat_w(re);
+          t_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
         end
         OP_V: begin
-          v_re[low_index(tag[5:3], tag[2:0])] <= sat32(re);
-          v_im[low_index(tag[5:3], tag[2:0])] <= sat32(im);
+          v_re[low_index(tag[5:3], tag[2:0])] <= sat_w(re);
+          v_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
         end
         OP_L: begin
-          l_re[low_index(tag[5:3], tag[2:0])] <= re[31:0];
-          l_im[low_index(tag[5:3], tag[2:0])] <= im[31:0];
+          l_re[low_index(tag[5:3], tag[2:0])] <= sat_w(re);
+          l_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
           if (tag[5:3] == tag[2:0] + 3'd1) begin
-            v_re[low_index(tag[5:3], tag[2:0])] <= sat32(-re);
-            v_im[low_index(tag[5:3], tag[2:0])] <= sat32(-im);
+            v_re[low_index(tag[5:3], tag[2:0])] <= sat_w(-re);
+            v_im[low_index(tag[5:3], tag[2:0])] <= sat_w(-im);
           end
         end
-        OP_Q:    q_val[low_index(tag[5:3], tag[2:0])] <= re[30:0];
-        OP_Q2: begin
-          q_val[low_index(tag[5:3], tag[2:0])]      <= re[30:0];
-          q_val[low_index(tag[5:3], tag[2:0])+5'd1] <= im[30:0];
+        OP_Q: begin
+          q_val[low_index(tag[5:3], tag[2:0])] <= re[QW-1:0];
+          if (s_handoff || s_late) begin
+            tq_val[low_index(tag[5:3], tag[2:0])] <= re[QW-1:0];
+          end
         end
-        OP_S:    s_val[tag[5:3]] <= re[30:0];
-        OP_B:    beta_val[tag[5:3]] <= sat32(re);
-        OP_N:    den_val[tag[5:3]] <= re[55:0];
-        OP_M:    pp_val[tag[5:3]] <= re[47:0];
+        OP_S:    s_val[tag[5:3]] <= re[QW-1:0];
+        OP_B:    beta_val[tag[5:3]] <= sat_beta(re);
+        OP_N:    den_val[tag[5:3]] <= re[DENW-1:0];
+        OP_M:    pp_val[tag[5:3]] <= re[PPW-1:0];
         default: ;
       endcase
     end
@@ -453,15 +527,28 @@ module thm_ldl_store #(
 
   integer u;
 
+  // N0~ in W for the first pass
+  wire [24:0] n0_sum = {1'b0, s_gram_n0} + 25'd4;
+  wire [21:0] n0_w = n0_sum[24:3];
+  wire unused_n0 = ^n0_sum[2:0];
+
+
   always @(posedge clk) begin
     if (s_first_start) begin
       for (u = 0; u < NLMAX; u = u + 1) begin
-        p_val[u] <= {8'd0, s_gram_n0};
+        p_val[u] <= {{(PW - 22) {1'b0}}, n0_w};
+      end
+    end
+    // q moves to the tail at the hand-off, and the entries still in the
+    // lanes follow within four cycles
+    if (s_handoff) begin
+      for (u = 0; u < LOWS; u = u + 1) begin
+        tq_val[u] <= q_val[u];
       end
     end
     if (in_first_row) begin
-      t_re[in_low] <= {{8{s_gram_data[23]}}, s_gram_data[23:0]};
-      t_im[in_low] <= -{{8{s_gram_data[47]}}, s_gram_data[47:24]};
+      t_re[in_low] <= {{(WB - TAW) {in_re[TAW-1]}}, in_re};
+      t_im[in_low] <= {{(WB - TAW - 1) {in_im_neg[TAW]}}, in_im_neg};
     end
     if (s_done[0]) begin
       store_result(s_tag0, s_re0, s_im0);
@@ -566,8 +653,8 @@ module thm_ldl_store #(
   wire [ LOWS-1:0] f_low_mask = low_mask(s_f_nl);
   wire [NLMAX-1:0] f_layer_mask = ~(8'hff << s_f_nl);
 
-  assign m_f_results = ((q_valid_reg & f_low_mask) == f_low_mask) &&
-      ((l_valid_reg & f_low_mask) == f_low_mask) && ((r_valid_reg & f_layer_mask) == f_layer_mask);
+  assign m_f_results = ((l_valid_reg & f_low_mask) == f_low_mask) &&
+      ((r_valid_reg & f_layer_mask) == f_layer_mask);
 
   // ==========================================================================
   // Tail valid bits and flag
@@ -575,6 +662,7 @@ module thm_ldl_store #(
   always @(posedge clk) begin
     if (!rst_n) begin
       tdm_valid_reg  <= 1'b0;
+      tq_valid_reg   <= {LOWS{1'b0}};
       s_valid_reg    <= {NLMAX{1'b0}};
       beta_valid_reg <= {NLMAX{1'b0}};
       rb_valid_reg   <= {NLMAX{1'b0}};
@@ -583,6 +671,7 @@ module thm_ldl_store #(
       t_flag_reg     <= 1'b0;
     end else if (s_handoff) begin
       tdm_valid_reg  <= 1'b1;
+      tq_valid_reg   <= q_valid_reg | s_q_set;
       s_valid_reg    <= {NLMAX{1'b0}};
       beta_valid_reg <= {NLMAX{1'b0}};
       rb_valid_reg   <= {NLMAX{1'b0}};
@@ -590,6 +679,7 @@ module thm_ldl_store #(
       pp_valid_reg   <= {NLMAX{1'b0}};
       t_flag_reg     <= f_flag_reg | s_f_flag;
     end else begin
+      tq_valid_reg   <= tq_valid_reg | s_tq_set;
       s_valid_reg    <= s_valid_reg | s_s_set;
       beta_valid_reg <= beta_valid_reg | s_beta_set;
       pp_valid_reg   <= pp_valid_reg | s_pp_set;
@@ -625,7 +715,7 @@ module thm_ldl_store #(
 
   assign m_sinr_prod     = pp_val[s_sinr_layer];
   assign m_sinr_eden     = ed_val[s_sinr_layer];
-  assign m_sinr_den_zero = den_val[s_sinr_layer] == 56'd0;
+  assign m_sinr_den_zero = den_val[s_sinr_layer] == {DENW{1'b0}};
   assign m_sinr_beta     = beta_val[s_sinr_layer];
 
   assign m_ta_valid      = ta_valid_reg;
@@ -636,6 +726,7 @@ module thm_ldl_store #(
   assign m_l_valid       = l_valid_reg;
   assign m_v_valid       = v_valid_reg;
   assign m_tdm_valid     = tdm_valid_reg;
+  assign m_tq_valid      = tq_valid_reg;
   assign m_s_valid       = s_valid_reg;
   assign m_beta_valid    = beta_valid_reg;
   assign m_rd_valid      = rd_valid_reg;

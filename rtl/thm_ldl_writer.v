@@ -19,13 +19,13 @@ module thm_ldl_writer (
     input  wire [ 5:0] s_t_emin,
     output wire [ 4:0] m_fw_low,
     output wire [ 5:0] m_fw_up,
-    input  wire [31:0] s_fw_l_re,
-    input  wire [31:0] s_fw_l_im,
-    input  wire [23:0] s_fw_ta_re,
-    input  wire [23:0] s_fw_ta_im,
+    input  wire [28:0] s_fw_l_re,
+    input  wire [28:0] s_fw_l_im,
+    input  wire [20:0] s_fw_ta_re,
+    input  wire [20:0] s_fw_ta_im,
     output wire [ 2:0] m_tw_layer,
     input  wire [17:0] s_tw_dm,
-    input  wire [31:0] s_tw_beta,
+    input  wire [22:0] s_tw_beta,
     input  wire [17:0] s_tw_rb,
     input  wire [ 5:0] s_tw_eb,
     output wire        m_factor_done,
@@ -39,7 +39,7 @@ module thm_ldl_writer (
 
   `include "thm_ldl_ops.vh"
 
-  localparam signed [31:0] BETA_MIN = 32'sd16384;
+  localparam signed [22:0] BETA_MIN = 23'sd32;
 
   localparam [1:0] FW_IDLE = 2'd0;
   localparam [1:0] FW_L = 2'd1;
@@ -55,14 +55,15 @@ module thm_ldl_writer (
   // ==========================================================================
   // Word formats
   // ==========================================================================
+  // h = eb - 2 - eD, with beta in s1.21
   function [35:0] bias_word;
-    input signed [31:0] beta;
+    input signed [22:0] beta;
     input [17:0] rb;
     input [5:0] eb;
     input signed [5:0] ed;
     reg signed [7:0] excess;
     begin
-      excess = $signed({2'd0, eb}) - 8'sd11 - {{2{ed[5]}}, ed};
+      excess = $signed({2'd0, eb}) - 8'sd2 - {{2{ed[5]}}, ed};
       if (beta < BETA_MIN) begin
         bias_word = 36'd0;
       end else if (excess < 8'sd0) begin
@@ -86,15 +87,16 @@ module thm_ldl_writer (
     end
   endfunction
 
+  // rnd(v, shift) of both components, saturated to 18 bits
   function [35:0] pack18;
-    input signed [31:0] re;
-    input signed [31:0] im;
+    input signed [28:0] re;
+    input signed [28:0] im;
     input [4:0] shift;
     reg signed [31:0] re_r;
     reg signed [31:0] im_r;
     begin
-      re_r   = (re + (32'sd1 <<< (shift - 5'd1))) >>> shift;
-      im_r   = (im + (32'sd1 <<< (shift - 5'd1))) >>> shift;
+      re_r   = ($signed({{3{re[28]}}, re}) + (32'sd1 <<< (shift - 5'd1))) >>> shift;
+      im_r   = ($signed({{3{im[28]}}, im}) + (32'sd1 <<< (shift - 5'd1))) >>> shift;
       pack18 = {sat18(im_r), sat18(re_r)};
     end
   endfunction
@@ -125,7 +127,7 @@ module thm_ldl_writer (
           fw_word = 1'b1;
         end else begin
           fw_word = s_l_valid[m_fw_low];
-          fw_data = pack18(s_fw_l_re, s_fw_l_im, 5'd10);
+          fw_data = pack18(s_fw_l_re, s_fw_l_im, 5'd7);
         end
       end
       FW_T: begin
@@ -135,7 +137,7 @@ module thm_ldl_writer (
         end else begin
           fw_word = s_ta_valid[m_fw_up];
           fw_data =
-              pack18({{8{s_fw_ta_re[23]}}, s_fw_ta_re}, {{8{s_fw_ta_im[23]}}, s_fw_ta_im}, 5'd6);
+              pack18({{8{s_fw_ta_re[20]}}, s_fw_ta_re}, {{8{s_fw_ta_im[20]}}, s_fw_ta_im}, 5'd3);
         end
       end
       default: fw_word = 1'b0;
@@ -196,7 +198,7 @@ module thm_ldl_writer (
   reg                tw_word;
   reg         [ 6:0] tw_addr;
   reg         [35:0] tw_data;
-  wire signed [ 5:0] t_eden = 6'sd22 - $signed(s_t_emin);
+  wire signed [ 5:0] t_eden = 6'sd19 - $signed(s_t_emin);
 
   assign m_tw_layer = tw_index_reg[2:0];
 

@@ -33,12 +33,11 @@ module thm_recip #(
     end
   end
 
-  // Only the low 18 bits of the shifted words are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low 18 bits of the shifted words are kept
   wire [XW+17:0] x_wide = {18'd0, s_x};
   wire [XW+17:0] x_up = x_wide << (17 - lead);
   wire [XW+17:0] x_down = x_wide >> (lead - 17);
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire           unused_x = ^{x_up[XW+17:18], x_down[XW+17:18]};
 
   reg  [   17:0] mant_reg;
   reg  [ EW-1:0] e1_reg;
@@ -70,9 +69,10 @@ module thm_recip #(
   // ------------------------------------------------------------------------
   // E = rnd(2^36 - P, 17)
   // ------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
+  // E is close to 2^18, so bits 37 and 36 are zero, and the bits below 17
+  // are rounded off
   wire [  37:0] err_full = 38'h10_0000_0000 - {2'b00, prod_reg} + 38'h1_0000;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire          unused_err = ^{err_full[37:36], err_full[16:0]};
   reg  [  18:0] err_reg;
   reg  [  17:0] seed3_reg;
   reg  [EW-1:0] e3_reg;
@@ -94,9 +94,9 @@ module thm_recip #(
     e4_reg     <= e3_reg;
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
+  // the bits below 18 are rounded off
   wire [37:0] refine_rnd = {1'b0, refine_reg} + 38'h2_0000;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire        unused_refine = ^refine_rnd[17:0];
 
   always @(posedge clk) begin
     m_r <= (refine_rnd[37:18] > 20'h3_ffff) ? 18'h3_ffff : refine_rnd[35:18];

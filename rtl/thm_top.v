@@ -87,7 +87,7 @@ module thm_top (
   // Real multipliers counted in MBUSY, per unit
   localparam MULTS_MFG  = 96;
   localparam MULTS_SUB  = 96;
-  localparam MULTS_LDL  = 10;
+  localparam MULTS_LDL  = 8;
   localparam MULTS_MAP  = 16;
   localparam MULTS_DMP  = 8;
   localparam MULTS_PACK = 0;

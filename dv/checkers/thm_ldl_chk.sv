@@ -28,12 +28,18 @@ module thm_ldl_chk #(
     input logic [           1:0] lane_done,
     input logic [           3:0] lane0_kind,
     input logic [           3:0] lane1_kind,
-    input logic [          63:0] lane0_re,
-    input logic [          63:0] lane1_re
+    input logic [           5:0] lane0_entry,
+    input logic [           5:0] lane1_entry,
+    input logic                  late,
+    input logic [          31:0] tq_valid,
+    input logic [          60:0] lane0_re,
+    input logic [          60:0] lane1_re
 );
 
   localparam logic [3:0] OP_D = 4'd1;
-  localparam logic signed [63:0] PIVOT_MIN = 64'sd2048;
+  localparam logic [3:0] OP_Q = 4'd4;
+  // a pivot below 2^-11 in s9.19, on the accumulator before its 19-bit shift
+  localparam logic signed [60:0] PIVOT_MIN = 61'sd256 <<< 19;
 
   // --------------------------------------------------------------------------
   // Handshake stability
@@ -140,6 +146,27 @@ module thm_ldl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_tok_valid && tail_low |-> m_tok_data[`THM_SK_FLAG]);
 
+  // --------------------------------------------------------------------------
+  // Late q entries
+  // --------------------------------------------------------------------------
+  // A q entry that lands in the four cycles after the hand-off belongs to
+  // the task in the tail and fills one of its missing entries.
+  function automatic logic [4:0] low_index(logic [2:0] row, logic [2:0] col);
+    return 5'(row * (row - 1) / 2) + 5'(col);
+  endfunction
+
+  late_q_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late && lane_done[0] && lane0_kind == OP_Q |-> !tq_valid[low_index(
+      lane0_entry[5:3], lane0_entry[2:0]
+  )]);
+
+  late_q_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      late && lane_done[1] && lane1_kind == OP_Q |-> !tq_valid[low_index(
+      lane1_entry[5:3], lane1_entry[2:0]
+  )]);
+
   flagged_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_tok_valid && m_tok_data[`THM_SK_FLAG] |-> m_tok_data[`THM_SK_DB] == '0
@@ -172,6 +199,10 @@ bind thm_ldl thm_ldl_chk #(
     .lane_done   (lane_done),
     .lane0_kind  (lane0_tag[9:6]),
     .lane1_kind  (lane1_tag[9:6]),
+    .lane0_entry (lane0_tag[5:0]),
+    .lane1_entry (lane1_tag[5:0]),
+    .late        (late),
+    .tq_valid    (tq_valid),
     .lane0_re    (lane0_re),
     .lane1_re    (lane1_re)
 );

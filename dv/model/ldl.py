@@ -4,12 +4,16 @@
 
 import math
 
-W_BITS = 32
-W_FRAC = 22
-PIVOT_THRESHOLD = 2048
-P_LIMIT = (1 << 30) - 1
-BETA_ONE = 1 << 30
-BETA_MIN = 1 << 14
+# Working word W is s9.19 in 29 bits. T~ and N0~ arrive in s1.22 and u1.22
+# and enter W rounded once.
+W_FRAC = 19
+W_BITS = 29
+IN_SHIFT = 22 - W_FRAC
+PIVOT_THRESHOLD = 1 << (W_FRAC - 11)
+P_LIMIT = (1 << (W_FRAC + 8)) - 1
+BETA_FRAC = 21
+BETA_ONE = 1 << BETA_FRAC
+BETA_MIN = 1 << (BETA_FRAC - 16)
 DB_PER_OCTAVE = 197283
 DB_CLAMPED = -32768
 
@@ -69,12 +73,11 @@ def sinr_db(mantissa, exponent):
 
 
 # -----------------------------------------------------------------------------
-# Complex W products
+# Complex W products, exact
 # -----------------------------------------------------------------------------
 
 def cmul(a, b):
-    return (sat(rnd(a[0] * b[0] - a[1] * b[1], W_FRAC), W_BITS),
-            sat(rnd(a[0] * b[1] + a[1] * b[0], W_FRAC), W_BITS))
+    return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
 
 
 def cmulc(a, b):
@@ -94,23 +97,25 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
     sinrm, sinre, db (8 entries each) and the intermediate terms."""
     n0t = int(n0t)
     t_up = [[(int(tt_re[i][j]), int(tt_im[i][j])) if j >= i else None for j in range(nl)] for i in range(nl)]
+    t_w = [[(sat(rnd(t_up[i][j][0], IN_SHIFT), W_FRAC + 2), sat(rnd(t_up[i][j][1], IN_SHIFT), W_FRAC + 2))
+            if j >= i else None for j in range(nl)] for i in range(nl)]
 
     # prior terms
     prior = []
     for k in range(nl):
         if variance is None:
-            prior.append(n0t)
+            prior.append(rnd(n0t, IN_SHIFT))
             continue
         x_k = int(variance[k]) or 1
         r_k, e_k = recip(x_k)
-        prior.append(min(rnd(n0t * r_k, 4 + e_k), P_LIMIT))
+        prior.append(min(rnd(n0t * r_k, 26 + e_k - W_FRAC), P_LIMIT))
 
     # matrix A, lower triangle
     a = [[None] * nl for _ in range(nl)]
     for i in range(nl):
-        a[i][i] = (t_up[i][i][0] + prior[i], 0)
+        a[i][i] = (t_w[i][i][0] + prior[i], 0)
         for j in range(i):
-            a[i][j] = (t_up[j][i][0], -t_up[j][i][1])
+            a[i][j] = (t_w[j][i][0], -t_w[j][i][1])
 
     flag = False
     d = [0] * nl
@@ -119,30 +124,31 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
     t = [[(0, 0)] * nl for _ in range(nl)]
     lw = [[(0, 0)] * nl for _ in range(nl)]
 
-    # factorization
+    # factorization; every sum is exact and rounded once
     for j in range(nl):
-        acc = a[j][j][0]
+        acc = a[j][j][0] << W_FRAC
         for k in range(j):
-            acc -= sat(rnd(t[j][k][0] * lw[j][k][0] + t[j][k][1] * lw[j][k][1], W_FRAC), W_BITS)
-        d[j] = sat(acc, W_BITS)
+            acc -= t[j][k][0] * lw[j][k][0] + t[j][k][1] * lw[j][k][1]
+        d[j] = sat(rnd(acc, W_FRAC), W_BITS)
         if d[j] < PIVOT_THRESHOLD:
             flag = True
         if d[j] > 0:
             r[j], e[j] = recip(d[j])
         for i in range(j + 1, nl):
-            acc_re, acc_im = a[i][j]
+            acc_re, acc_im = a[i][j][0] << W_FRAC, a[i][j][1] << W_FRAC
             for k in range(j):
                 p = cmulc(t[i][k], lw[j][k])
                 acc_re -= p[0]
                 acc_im -= p[1]
+            acc_re, acc_im = rnd(acc_re, W_FRAC), rnd(acc_im, W_FRAC)
             if not (fits(acc_re, W_BITS) and fits(acc_im, W_BITS)):
                 flag = True
             t[i][j] = (sat(acc_re, W_BITS), sat(acc_im, W_BITS))
             if d[j] >= PIVOT_THRESHOLD:
-                lw[i][j] = (sat(rnd(t[i][j][0] * r[j], e[j] - 4), W_BITS),
-                            sat(rnd(t[i][j][1] * r[j], e[j] - 4), W_BITS))
+                lw[i][j] = (sat(rnd(t[i][j][0] * r[j], 18 + e[j] - W_FRAC), W_BITS),
+                            sat(rnd(t[i][j][1] * r[j], 18 + e[j] - W_FRAC), W_BITS))
             for part in lw[i][j]:
-                if not fits(rnd(part, 10), 18):
+                if not fits(rnd(part, W_FRAC - 12), 18):
                     flag = True
 
     result = {"flag": int(flag), "sinrm": [0] * 8, "sinre": [0] * 8, "db": [0] * 8,
@@ -158,12 +164,13 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
     v = [[(0, 0)] * nl for _ in range(nl)]
     for k in range(nl - 1):
         for i in range(k + 1, nl):
-            acc_re = -lw[i][k][0]
-            acc_im = -lw[i][k][1]
+            acc_re = -lw[i][k][0] << W_FRAC
+            acc_im = -lw[i][k][1] << W_FRAC
             for m in range(k + 1, i):
                 p = cmul(lw[i][m], v[m][k])
                 acc_re -= p[0]
                 acc_im -= p[1]
+            acc_re, acc_im = rnd(acc_re, W_FRAC), rnd(acc_im, W_FRAC)
             if not (fits(acc_re, W_BITS) and fits(acc_im, W_BITS)):
                 flag = True
             v[i][k] = (sat(acc_re, W_BITS), sat(acc_im, W_BITS))
@@ -174,13 +181,14 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
     exp_d = W_FRAC - emin
     s_diag = []
     for k in range(nl):
-        acc = dm[k] << 4
+        acc = dm[k] << W_FRAC
         for i in range(k + 1, nl):
             q = rnd(v[i][k][0] ** 2 + v[i][k][1] ** 2, W_FRAC)
-            if q >= 1 << 31:
+            if q >= 1 << (W_BITS - 1):
                 flag = True
-            acc += rnd(q * dm[i], 18)
-        if acc >= 1 << 31:
+            acc += q * dm[i]
+        acc = rnd(acc, 18)
+        if acc >= 1 << (W_BITS - 1):
             flag = True
         s_diag.append(acc)
     if flag:
@@ -193,13 +201,13 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
     sh = [0] * nl
     beta = []
     for k in range(nl):
-        beta_k = BETA_ONE - rnd(prior[k] * s_diag[k], emin - 8)
+        beta_k = BETA_ONE - rnd(prior[k] * s_diag[k], W_FRAC + emin - BETA_FRAC)
         beta.append(beta_k)
         if beta_k < BETA_MIN:
             result["db"][k] = DB_CLAMPED
             continue
         rb, eb = recip(beta_k)
-        shift = eb - 11 - exp_d
+        shift = eb - (BETA_FRAC - 19) - exp_d
         if shift >= 0:
             gm[k], sh[k] = rb, shift
         else:
@@ -215,7 +223,7 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
             if mantissa == 1 << 16:
                 mantissa = 1 << 15
                 n += 1
-            exponent = n + emin - 26 - ed
+            exponent = n + emin - (BETA_FRAC - 4) - ed
             if exponent >= 20:
                 mantissa, exponent = 1 << 15, 20
         result["sinrm"][k] = mantissa
@@ -224,10 +232,10 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
 
     # parameter set
     result["pset"] = {
-        "l_re": [[sat(rnd(lw[i][j][0], 10), 18) if j < i else 0 for j in range(nl)] for i in range(nl)],
-        "l_im": [[sat(rnd(lw[i][j][1], 10), 18) if j < i else 0 for j in range(nl)] for i in range(nl)],
-        "tp_re": [[sat(rnd(t_up[i][j][0], 6), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
-        "tp_im": [[sat(rnd(t_up[i][j][1], 6), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
+        "l_re": [[sat(rnd(lw[i][j][0], W_FRAC - 12), 18) if j < i else 0 for j in range(nl)] for i in range(nl)],
+        "l_im": [[sat(rnd(lw[i][j][1], W_FRAC - 12), 18) if j < i else 0 for j in range(nl)] for i in range(nl)],
+        "tp_re": [[sat(rnd(t_w[i][j][0], W_FRAC - 16), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
+        "tp_im": [[sat(rnd(t_w[i][j][1], W_FRAC - 16), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
         "dm": dm, "gm": gm, "sh": sh,
     }
     result.update({"s_diag": s_diag, "emin": emin, "exp_d": exp_d, "beta": beta, "v": v})

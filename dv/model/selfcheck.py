@@ -106,7 +106,7 @@ def check_ldl(rng):
         t = (tt_re + 1j * tt_im) / 2.0 ** 22
         t = np.triu(t) + np.triu(t, 1).conj().T
         prior = np.full(nl, n0t / 2.0 ** 22) if variance is None else n0t / 2.0 ** 22 / (variance / 2.0 ** 14)
-        prior = np.minimum(prior, (2 ** 30 - 1) / 2.0 ** 22)
+        prior = np.minimum(prior, ldl.P_LIMIT / 2.0 ** ldl.W_FRAC)
         a_inv = np.real(np.diag(np.linalg.inv(t + np.diag(prior))))
         beta = 1 - prior * a_inv
         sinr = beta / (n0t / 2.0 ** 22 * a_inv)
@@ -115,7 +115,7 @@ def check_ldl(rng):
                 continue
             fixed = result["sinrm"][k] * 2.0 ** (result["sinre"][k] - 15)
             worst_sinr = max(worst_sinr, abs(10 * np.log10(fixed / sinr[k])))
-            worst_beta = max(worst_beta, abs(result["beta"][k] / 2.0 ** 30 - beta[k]))
+            worst_beta = max(worst_beta, abs(result["beta"][k] / 2.0 ** ldl.BETA_FRAC - beta[k]))
     check("LDL SINR against double", worst_sinr < 0.01, "max error %.4f dB" % worst_sinr)
     check("LDL beta against double", worst_beta < 1e-4, "max error %.1e" % worst_beta)
 

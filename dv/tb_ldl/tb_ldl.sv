@@ -393,7 +393,7 @@ module tb_ldl;
         $error("mean initiation interval %0d cycles, above %0d", ii_sum / ii_count, ii_limit);
       end
       if (mul_cycles > 0) begin
-        $display("multipliers busy: %0d.%02d of 10 on average", mul_sum / mul_cycles,
+        $display("multipliers busy: %0d.%02d of 8 on average", mul_sum / mul_cycles,
                  (mul_sum * 100 / mul_cycles) % 100);
       end
     end
