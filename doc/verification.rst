@@ -311,6 +311,8 @@ named.
    ldl     floor_variance          feedback tasks with every variance at 1/64
    ldl     single_layer            NL = 1
    ldl     faded                   N0~ near 1 against a small T~, layers clamped on beta
+   ldl     pivot_edge              one pivot at 255, 256 and 257 (one LSB below, at and above
+                                   the threshold of 2^-11), both passes
    sub     random                  LDL sets of both passes and one task in ten with an arbitrary
                                    set (saturation of every step, bias shifts up to 63)
    sub     identical_columns       flagged sets (x = mu)
@@ -397,9 +399,9 @@ checked twice. The bound checkers in ``dv/checkers`` assert them in every
 simulation, and the models check them as follows:
 
 * the pivot threshold: the LDL model flags a segment whenever a pivot is
-  below 2,048, and ``ldl_out.txt`` holds FLAG and the set of every task,
-  which the ``ldl`` testbench compares, the ``identical_columns`` set
-  included;
+  below 2^-11 (256 in the LDL word), and ``ldl_out.txt`` holds FLAG and the
+  set of every task, which the ``ldl`` testbench compares, the
+  ``identical_columns`` and ``pivot_edge`` sets included;
 * retirement: the top testbench matches every completion entry with its
   job in ring order and checks the statistics records, which carry PRB and
   occasion in issue order;

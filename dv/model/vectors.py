@@ -211,7 +211,7 @@ def gen_mfg(args, rng):
 # -----------------------------------------------------------------------------
 
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
-              "saturated_priors", "faded", "full_layers")
+              "saturated_priors", "faded", "full_layers", "pivot_edge")
 
 
 def case_task(case, source, index):
@@ -258,17 +258,50 @@ def random_variances(rng, nl, case):
     return variance
 
 
+def pivot_edge_gram(rng, task, index):
+    """T~ and N0~ with the pivot of one layer one LSB below, at or one LSB
+    above the flag threshold. The layer has no off-diagonal terms, so its
+    pivot is its own entry of A exactly. A first-pass task has N0~ = 8 p,
+    which gives the prior term p, and a feedback task has N0~ = 0."""
+    nl = task["nl"]
+    layer = int(rng.integers(0, nl))
+    target = ldl.PIVOT_THRESHOLD + (index % 3) - 1
+    prior = 0 if task["pass"] else int(rng.integers(1, 64))
+    tt_re = np.zeros((nl, nl), dtype=np.int64)
+    tt_im = np.zeros((nl, nl), dtype=np.int64)
+    for i in range(nl):
+        tt_re[i, i] = int(rng.integers(1 << 21, 3 << 21))
+        for j in range(i + 1, nl):
+            tt_re[i, j] = int(rng.integers(-(1 << 17), 1 << 17))
+            tt_im[i, j] = int(rng.integers(-(1 << 17), 1 << 17))
+    tt_re[layer, :] = 0
+    tt_im[layer, :] = 0
+    tt_re[:, layer] = 0
+    tt_im[:, layer] = 0
+    tt_re[layer, layer] = (target - prior) << ldl.IN_SHIFT
+    return tt_re, tt_im, prior << ldl.IN_SHIFT, int(rng.integers(0, 47)), layer, target
+
+
 def gen_ldl(args, rng):
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
     files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
     for index in range(args.count):
         task = case_task(args.case, source, index)
         nl = task["nl"]
-        segment = random_segment(rng, task, **case_segment(args.case, rng))
-        _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
-                                                 segment["n0_mant"], segment["n0_exp"])
-        variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
-        result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+        if args.case == "pivot_edge":
+            variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
+            tt_re, tt_im, n0t, s, layer, target = pivot_edge_gram(rng, task, index)
+            result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+            # the vectors are only useful if the model sees the intended pivot
+            if result["d"][layer] != target or result["flag"] != int(target < ldl.PIVOT_THRESHOLD):
+                raise SystemExit("pivot edge task %d: pivot %d, flag %d, intended %d" % (
+                    index, result["d"][layer], result["flag"], target))
+        else:
+            segment = random_segment(rng, task, **case_segment(args.case, rng))
+            _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
+                                                     segment["n0_mant"], segment["n0_exp"])
+            variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
+            result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
         var_word = 0 if variance is None else pack_vector_u16(variance)
 
         files["ldl_in.txt"].transaction(
