@@ -27,18 +27,18 @@ msb). Every quantity below is an integer. Its format gives the implied
 binary point, and the text gives the operations on the integers. Indices run
 over 0 to NL - 1, and j < i for an entry of L.
 
-The working word W is s9.22 in 32 bits. Unless stated otherwise, an entry
-of A, t, d, L or V is a W word per component.
+The working word W is s9.19 in 29 bits, sized by the error budget of the
+arithmetic chapter, section 9. Unless stated otherwise, an entry of A, t, d,
+L or V is a W word per component.
 
-A product of two complex W words is rounded once per component:
+A product of two complex W words is exact:
 
-* cmul(a, b) = sat_32(rnd(a_re b_re - a_im b_im, 22)) + j sat_32(rnd(a_re
-  b_im + a_im b_re, 22));
+* cmul(a, b) = (a_re b_re - a_im b_im) + j (a_re b_im + a_im b_re);
 * cmulc(a, b) = cmul(a, conj(b)).
 
-Each sum of such products is formed exactly and saturated once, with
-sat_32, where the formula shows it. The order of the terms is therefore
-free.
+Every sum of products below is formed exactly, with its initial term
+scaled to the products' binary point, and rounded once. The order of the
+terms is therefore free.
 
 recip(X) is the reciprocal of the arithmetic chapter, section 6. It returns
 (r, e) with e = msb(X) and 1 / X close to r 2^(-18-e).
@@ -49,16 +49,17 @@ recip(X) is the reciprocal of the arithmetic chapter, section 6. It returns
 The inputs of a task are the upper triangle T~_ij (i <= j) in s1.22, N0~ in
 u1.22 (24 bits), the block exponent and, on a feedback task, the variance
 X_k of each layer in u2.14. A variance of zero is replaced by the integer 1
-(2^-14).
+(2^-14). T~ enters W once, as Tw_ij = sat_21(rnd(T~_ij, 3)) per component
+(s1.19).
 
 2.3 Matrix A
 ------------
 
-The prior term p_k of layer k is a W word:
+The prior term p_k of layer k is u8.19 in 27 bits:
 
-* first pass: p_k = N0~;
-* feedback pass: (r_k, e_k) = recip(X_k) and p_k = min(rnd(N0~ r_k, 4 +
-  e_k), 2^30 - 1).
+* first pass: p_k = rnd(N0~, 3);
+* feedback pass: (r_k, e_k) = recip(X_k) and p_k = min(rnd(N0~ r_k, 7 +
+  e_k), 2^27 - 1).
 
 p_k is N0~ / sigma_k^2 limited to just below 256. A layer whose prior term
 reaches the limit is equalized as if its variance were N0~ / 256. Because
@@ -66,8 +67,8 @@ beta and the SINR below use the same p_k, x stays unbiased.
 
 The entries of A are:
 
-* a_kk = T~_kk + p_k (real);
-* a_ij = conj(T~_ji) for i > j.
+* a_kk = Tw_kk + p_k (real);
+* a_ij = conj(Tw_ji) for i > j.
 
 2.4 Factorization
 -----------------
@@ -76,14 +77,15 @@ The factorization follows Algorithm 1 of "Efficient VLSI Architectures for
 Matrix Inversion in Soft-Input Soft-Output MMSE MIMO Detectors" (section
 III), with t_ij = l_ij d_j. For j = 0 to NL - 1, in order:
 
-1. d_j = sat_32(a_jj - sum over k < j of Re(cmulc(t_jk, l_jk))). The real
-   part alone is formed, as sat_32(rnd(t_re l_re + t_im l_im, 22)).
+1. d_j = sat_29(rnd(shl(a_jj, 19) - sum over k < j of Re(cmulc(t_jk,
+   l_jk)), 19)). The real part alone is formed.
 2. (r_j, e_j) = recip(d_j) when d_j > 0.
-3. t_ij = sat_32(a_ij - sum over k < j of cmulc(t_ik, l_jk)) for i > j.
-4. l_ij = sat_32(rnd(t_ij r_j, e_j - 4)) per component for i > j.
+3. t_ij = sat_29(rnd(shl(a_ij, 19) - sum over k < j of cmulc(t_ik, l_jk),
+   19)) per component for i > j.
+4. l_ij = sat_29(rnd(t_ij r_j, e_j - 1)) per component for i > j.
 
-1 / d_j is close to r_j 2^(4 - e_j). A pivot at or above the threshold of
-section 2.6 has e_j >= 11, so the shift of step 4 is at least 7.
+1 / d_j is close to r_j 2^(1 - e_j). A pivot at or above the threshold of
+section 2.6 has e_j >= 8, so the shift of step 4 is at least 7.
 
 2.5 Inverse of L
 ----------------
@@ -91,33 +93,34 @@ section 2.6 has e_j >= 11, so the shift of step 4 is at least 7.
 V = L^-1 is unit lower triangular. For k = 0 to NL - 2 and i = k + 1 to
 NL - 1, in order of i:
 
-* v_ik = sat_32(-l_ik - sum over m = k + 1 to i - 1 of cmul(l_im, v_mk)).
+* v_ik = sat_29(rnd(-shl(l_ik, 19) - sum over m = k + 1 to i - 1 of
+  cmul(l_im, v_mk), 19)).
 
 The D^-1 mantissas share the task exponent emin = min over j of e_j:
 
 * dm_j = rnd(r_j, e_j - emin), u0.18;
-* eD = 22 - emin, so 1 / d_j is close to dm_j 2^(-18) 2^eD.
+* eD = 19 - emin, so 1 / d_j is close to dm_j 2^(-18) 2^eD.
 
 The diagonal of A^-1 = V^H D^-1 V is formed without A^-1:
 
-* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 22) for i > k;
-* S_k = shl(dm_k, 4) + sum over i > k of rnd(q_ik dm_i, 18), exact.
+* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 19) for i > k;
+* S_k = rnd(shl(dm_k, 19) + sum over i > k of q_ik dm_i, 18).
 
-S_k is u9.22 in 31 bits and (A^-1)_kk = S_k 2^(-22) 2^eD.
+S_k is u9.19 in 28 bits and (A^-1)_kk = S_k 2^(-19) 2^eD.
 
 2.6 Pivot threshold and flag
 ----------------------------
 
-The pivot threshold is 2^-11, the integer 2048 in W. A segment is flagged
+The pivot threshold is 2^-11, the integer 256 in W. A segment is flagged
 when any of these holds:
 
-* d_j < 2048 for some j (a rounding residue of either sign is caught
+* d_j < 256 for some j (a rounding residue of either sign is caught
   together with a negative or zero pivot);
-* rnd(l_ij, 10) lies outside -2^17 to 2^17 - 1 in either component, so L
+* rnd(l_ij, 7) lies outside -2^17 to 2^17 - 1 in either component, so L
   would saturate its s5.12 output;
-* the exact sum of step 3 of section 2.4 or of section 2.5 lies outside the
-  32-bit range in either component;
-* q_ik >= 2^31 or S_k >= 2^31.
+* the rounded sum of step 3 of section 2.4 or of section 2.5 lies outside
+  the 29-bit range in either component;
+* q_ik >= 2^28 or S_k >= 2^28.
 
 The threshold lies above the pivot of two identical channel columns at an
 SNR of 40 dB, whether the SNR is taken per receive stream or as T_kk / N0.
@@ -146,18 +149,18 @@ For each layer k < NL of an unflagged segment, with the common scale 2^-s
 cancelled, beta_k = 1 - p_k (A^-1)_kk and SINR_k = beta_k / (N0~
 (A^-1)_kk). They are formed as follows:
 
-1. beta_k = 2^30 - rnd(p_k S_k, emin - 8), s1.30 (the product is exact, the
-   shift is at least 3).
-2. If beta_k < 2^14 (beta below 2^-16) the layer is clamped: gm_k = 0, sh_k
+1. beta_k = 2^21 - rnd(p_k S_k, emin - 2), s1.21 (the product is exact, the
+   shift is at least 6).
+2. If beta_k < 2^5 (beta below 2^-16) the layer is clamped: gm_k = 0, sh_k
    = 0, SINRM = 0, SINRE = 0 and DB = -32768 (-128 dB). Its x equals mu,
    and its LLRs are zero. Steps 3 to 6 apply to the other layers.
-3. (rb, eb) = recip(beta_k) and h = eb - 11 - eD. If h >= 0 then gm_k =
-   rb and sh_k = h, else gm_k = 2^18 - 1 and sh_k = 0.
-4. den_k = N0~ S_k, exact (56 bits). If den_k = 0 the SINR is clamped as in
+3. (rb, eb) = recip(beta_k) and h = eb - 2 - eD. If h >= 0 then gm_k = rb
+   and sh_k = h, else gm_k = 2^18 - 1 and sh_k = 0.
+4. den_k = N0~ S_k, exact (52 bits). If den_k = 0 the SINR is clamped as in
    step 6.
 5. (rd, ed) = recip(den_k), P = beta_k rd, n = msb(P) and m' = rnd(P, n -
    15). If m' = 2^16 then m = 2^15 and n is incremented, else m = m'. The
-   exponent is e = n + emin - 26 - ed.
+   exponent is e = n + emin - 17 - ed.
 6. If den_k = 0 or e >= 20, then m = 2^15 and e = 20 (SINR 2^20, about 60.2
    dB).
 
@@ -189,10 +192,10 @@ or above NL, and every bit not listed, is zero.
    ==========  ========================================================
    Word        Value
    ==========  ========================================================
-   L_ij        sat_18(rnd(l_ij, 10)) per component, s5.12
+   L_ij        sat_18(rnd(l_ij, 7)) per component, s5.12
    dm_j        dm_j of section 2.5, u0.18
    gm_k, sh_k  section 2.7, step 3
-   T_ij        sat_18(rnd(T~_ij, 6)) per component, s1.16, both passes
+   T_ij        sat_18(rnd(Tw_ij, 3)) per component, s1.16, both passes
    ==========  ========================================================
 
 2.10 Solve token
@@ -219,22 +222,25 @@ below.
 2.11 Precision
 --------------
 
-The error of the SINR against double precision with the same p_k, measured
-with ``dv/tb_ldl/ldl_ref.py`` over random tasks, is listed in the table
-below. It comes from the cancellation in beta = 1 - p_k (A^-1)_kk, whose
-absolute error is about p_k 2^-22 2^eD, so it grows as beta falls.
+The model's own check (``dv/model/selfcheck.py``) compares 300 random
+unflagged tasks of 1 to 8 layers, at 0 to 40 dB and with both passes,
+against double precision with the same p_k. The largest errors it reports
+are listed in the table below, beside those of the 32-bit word that W
+replaced.
 
-.. table:: SINR error against double precision
+.. table:: LDL terms against double precision
 
-   ===========================================  ===============
-   Case                                         Largest error
-   ===========================================  ===============
-   beta >= 0.1                                  0.002 dB
-   beta >= 0.01                                 0.1 dB
-   beta near 2 10^-3, p_k at its limit          3 dB
-   all variances at 2^-14, SNR 0 to 40 dB       0.08 dB
-   one layer, variance 1/64                     0.001 dB
-   ===========================================  ===============
+   ==========================  ==============  ==============
+   Term                        W = s9.19       s9.22 (before)
+   ==========================  ==============  ==============
+   reported SINR               0.0008 dB       0.0005 dB
+   beta                        4.6 10^-5       1.8 10^-5
+   ==========================  ==============  ==============
+
+The error comes mostly from the cancellation in beta = 1 - p_k (A^-1)_kk,
+whose absolute error grows with p_k (A^-1)_kk, so it is largest for a
+layer with a small pivot. The accuracy run of the arithmetic chapter,
+section 9, covers the whole detector.
 
 3 Ports
 =======
@@ -267,7 +273,7 @@ rule of the microarchitecture chapter.
    ``m_tok_valid``     1      out  Solve token valid
    ``m_tok_ready``     1      in   Solve token accepted
    ``m_tok_data``      520    out  Solve token
-   ``m_perf_mul``      4      out  multipliers busy in the cycle, 0 to 10
+   ``m_perf_mul``      4      out  multipliers busy in the cycle, 0 to 8
    ==================  =====  ===  ==========================================================
 
 4 Structure
@@ -290,7 +296,7 @@ The module files are listed in the table below.
    ``thm_ldl_issue``     operand readiness, lane choice and lane state
    ``thm_ldl_store``     factor and tail storage, operands, write-back
    ``thm_ldl_retire``    lane results decoded into valid bits and flag terms
-   ``thm_ldl_lane``      complex multiply-accumulate lane, four real multipliers
+   ``thm_ldl_lane``      complex multiply-accumulate lane, three real multipliers
    ``thm_ldl_rq``        reciprocal requests and result routing
    ``thm_ldl_pset``      parameter-set credits and hand-off to the tail
    ``thm_ldl_writer``    factor and tail writers of the parameter words
@@ -310,24 +316,66 @@ Both tables are written by ``scripts/gen_recip_table.py``.
 4.2 Lanes
 ---------
 
-The arithmetic runs on two lanes. A lane has four 32 by 32 multipliers,
-each split at bit 16 of its second operand, and five stages: operand
-registers, partial products, the sum of two products with the rounding
-constant, the shift and saturation, and the accumulator. An operation is one
-dot product of section 2 (one entry of d, t, l, V, q, S, beta, den or P),
-issued as one beat per product. Its result is written in the cycle of its
-last accumulation, so a dependent operation can issue five cycles after the
-beat it depends on.
+The arithmetic runs on two lanes. A lane forms a complex product with three
+real multiplies and five adds, the form that the requirements take from
+"Efficient VLSI Architectures for Matrix Inversion in Soft-Input
+Soft-Output MMSE MIMO Detectors" (section IV.B):
 
-A lane has three modes. The conjugate and plain modes form one complex
-product (a conj(b) or a b). The pair mode forms the squared magnitudes of a and b at once and
-serves two entries of q in one beat. Real products use one or two of the
-multipliers. Together with the reciprocal, the unit has ten multipliers.
+* k1 = b_re (a_re + a_im), k2 = a_re (b_im - b_re), k3 = a_im (b_re + b_im);
+* re = k1 - k3 and im = k1 + k2.
+
+For a conj(b), b_im enters negated. A lane has five stages, listed in the
+table below. The pre-add, the multiply and the post-add sit in stages of
+their own.
+
+.. table:: Lane stages
+
+   =====  ==============  ======================================================
+   Stage  Name            Work
+   =====  ==============  ======================================================
+   1      operand         29-bit operands, mode, shift and initial value
+   2      pre-add         the three 30-bit multiplier operand pairs
+   3      multiply        three 30 by 30 products, each split at bit 15 of its
+                          second operand into two partial products
+   4      post-add        the partial products merged into re and im (60 bits)
+                          with one carry-propagate add each, then the rounding
+                          shift of a single-beat product
+   5      accumulator     61-bit sum, negated term for a subtraction
+   =====  ==============  ======================================================
+
+An operation is one sum of section 2 (one entry of d, t, l, V, q, S, beta,
+den or P), issued as one beat per product. Its initial term enters the
+accumulator on the first beat, scaled to the products' binary point with
+the rounding constant of the final shift. The result leaves in the cycle of
+the last accumulation. A write-back shift by 19 (d, t, V, q) or 18 (S) is
+wiring, so a dependent operation can issue five cycles after the beat it
+depends on.
+
+The modes of a lane and the multipliers that each keeps busy are listed in
+the table below.
+
+.. table:: Lane modes
+
+   ==============  ===========  =================================================
+   Mode            Multipliers  Operations
+   ==============  ===========  =================================================
+   complex         3            t (a conj(b)), V (a b)
+   real part       2            d (Re(a conj(b))), q (squared magnitude, a conj(a))
+   scale           2            l (a complex entry times a real reciprocal)
+   real            1            P, S, beta, den and SINR products
+   ==============  ===========  =================================================
+
+The squared-magnitude mode forms a_re^2 + a_im^2 as the real part of a
+conj(a), one entry of q a beat. Two entries a beat, as the pair mode of the
+four-multiplier lane formed them, take four real products. The real-part
+mode leaves the second multiplier idle. Together with the two multipliers of
+the reciprocal, the unit has eight multipliers, where it had ten with four
+32 by 32 multipliers a lane.
 
 4.3 Reciprocal
 --------------
 
-One ``thm_recip`` with a 56-bit input serves the variances, the pivots, beta
+One ``thm_recip`` with a 52-bit input serves the variances, the pivots, beta
 and den_k. A pivot goes to it in the cycle after it is formed, ahead of any
 waiting request, and its result is back seven cycles after the pivot was
 written. The other requests wait in pending bits per layer. The eight
@@ -345,7 +393,7 @@ planned. Three programs issue operations in their own order:
 * the factor program: P of layer 0, d_0, the other P, then for each column
   j, d_(j+1), the l of column j and the t of column j + 1;
 * the inverse program: V of row r and q of row r - 1 for r from 2, then q of
-  the last row;
+  the last row, one q entry an operation;
 * the tail program of the task before: S, beta and den, and P_k = beta_k rd.
 
 A free lane takes the first ready operation of the factor program, except
@@ -353,14 +401,18 @@ that the t operations, which have slack until the next pivot, yield to the
 inverse program. The tail program takes what is left. d_(j+1) is taken before
 its last operand is written and waits in its lane, so the chain from one
 pivot to the next is the reciprocal, one l and one product of d, 16 cycles.
-Column 0 of t is conj(T~) of row 0 and v_(r,r-1) is -l_(r,r-1). Both are
+Column 0 of t is conj(Tw) of row 0 and v_(r,r-1) is -l_(r,r-1). Both are
 written directly, without a lane.
 
-A task is handed from the factor context to the tail context once every l,
-q and pivot reciprocal is written and the tail of the task before has sent
-its token. The hand-off copies q, the prior terms, N0~ and the token, and
-forms dm and emin. The next task's Gram entries are accepted from the next
-cycle.
+A task is handed from the factor context to the tail context once every l
+and pivot reciprocal is written, every q operation has issued its beat, and
+the tail of the task before has sent its token. The hand-off copies q, the
+prior terms, N0~ and the token, and forms dm and emin. The q entries still
+in the lanes land in the tail's copy within four cycles of the hand-off,
+and their range checks flag the tail's segment. S waits for its q entries
+through valid bits of the copy. The next task's Gram entries are accepted
+from the next cycle, and its first q operation comes far later than four
+cycles.
 
 4.5 Parameter sets and token
 ----------------------------
@@ -385,37 +437,40 @@ time, and array B waits for the third token.
 5 Timing
 ========
 
-Every multiply sits in a stage of its own, and a 32 by 32 product takes two
-stages. No stage holds more than one carry-propagate add of 24 bits or more.
-The storage is in flops, about 12 kbit in arrays of at most 1.8 kbit each.
-Synthesized alone at the slow corner, the unit has 108,000 cells (16,500 of
-them flops) in 15,200 um^2 and closes the 2,543 ps clock with 479 ps of
-slack.
+Every multiply sits in a stage of its own, and each 30 by 30 product is
+formed as two partial products of 30 by 15 and 30 by 16 bits. No stage
+holds more than one carry-propagate add of 24 bits or more. The storage is
+in flops. The unit synthesized alone at the slow corner (``make synth
+SYNTH_UNITS=thm_ldl``) is compared with the design of four 32 by 32
+multipliers a lane in the table below.
 
-The measured intervals between tasks, with the Gram entries and the
-variance beats always available, no backpressure and first-pass and feedback
-tasks alternating, are listed in the table below. From NL = 6 down, the
-interval is bound by the 80 parameter words that every task writes through
-one port.
+.. table:: Synthesis of the unit alone
 
-.. table:: Initiation interval
+   ==========================  ===============  ===============
+   Figure                      Three-multiply   Four-multiply
+   ==========================  ===============  ===============
+   cells                       95,902           110,597
+   registers                   14,741           16,450
+   area (um^2)                 13,425           15,504
+   slack, ideal wires          +511 ps          +632 ps
+   slack, layout estimate      +921 ps          +892 ps
+   ==========================  ===============  ===============
 
-   =====  ==============  ===============
-   NL     Mean (cycles)   Largest (cycles)
-   =====  ==============  ===============
-   1      80              88
-   2      81              81
-   4      80              85
-   6      104             106
-   8      154             188
-   =====  ==============  ===============
+The worst path by ideal wires runs from the Gram input through its rounding
+into column 0 of t.
 
-At NL = 8 the hand-off comes every 153 cycles for a first-pass task and every
-155 for a feedback task. Tokens alternate between shorter and longer
-intervals, because the tail of a task takes the lanes only when the factor
-and inverse programs leave them. A flagged segment adds 80 cycles for the
-zero words. At NL = 8 the ten multipliers are busy 47% of the cycles on
-average (``m_perf_mul``), at NL = 4 15%.
+The intervals between tasks are measured with the Gram entries and the
+variance beats always available, no backpressure and first-pass and
+feedback tasks in the order of the vectors (``make run-interval-ldl``). At
+NL = 8 the mean is 158 cycles and the largest 166, against a limit of 160
+on the mean. A first-pass task takes 159 cycles and a feedback task 158,
+with single intervals of 151 and 166 where the pass changes. The interval
+at NL = 8 is bound by the pivot chain and the V and q entries of the last
+row. The intervals at smaller NL were not measured again after the lane
+change. Before it they were bound by the 80 parameter words that every task
+writes through one port (about 80 cycles from NL = 1 to 4). A flagged
+segment adds 80 cycles for the zero words. At NL = 8 the eight multipliers
+are busy 3.92 of 8 on average (49%, ``m_perf_mul``).
 
 6 Verification
 ==============
@@ -430,13 +485,13 @@ tasks at the end of the vectors (plusarg ``+PERFTAIL``). PSET is checked
 against the set order alone, because the set numbering starts again after a
 reset.
 
-``dv/tb_ldl/ldl_ref.py`` is an independent implementation of section 2. It
-writes vectors in the same format with a single layer, two identical channel
-columns at 40 dB, all variances at 2^-14, one layer at variance 1/64, a
-second pivot of 2047 and one of 2048 (just below and at the threshold) among
-random tasks, and a tail of NL = 8 tasks. It fails when an identical-column
-task or the pivot of 2047 is not flagged, when the pivot of 2048 is, or when
-a task at the variance floor is more than 0.1 dB from double precision.
+The vectors come from the bit-accurate model (``dv/model/vectors.py``). The
+``pivot_edge`` set holds tasks in which one layer has no off-diagonal terms,
+so its pivot is its own entry of A, set one LSB below (255), at (256) or one
+LSB above (257) the threshold, on both passes. The generator stops unless
+the model forms exactly that pivot and flags the task exactly when the
+pivot is 255, and the testbench compares FLAG and the whole set of every
+task.
 
 The bound checker ``dv/checkers/thm_ldl_chk.sv`` holds the assertions listed
 in the table below.
@@ -455,4 +510,6 @@ in the table below.
    ``pfree_bound``     array B never releases more sets than it holds
    ``pivot_flagged``   a task with a pivot below 2^-11 leaves with FLAG set
    ``flagged_silent``  a flagged token carries zero SINR terms
+   ``late_q_lane0/1``  a q entry landing after the hand-off fills a missing entry of
+                       the tail
    ==================  ===============================================================
