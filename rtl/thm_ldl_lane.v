@@ -38,8 +38,7 @@ module thm_ldl_lane #(
   // ==========================================================================
   localparam PW = OW + 1;
   localparam LOW = 15;
-  localparam HIW = PW - LOW;
-  localparam PPW = PW + LOW + 1;
+  localparam HW = PW - LOW;
   localparam SUMW = 2 * PW;
 
   localparam [1:0] MODE_CPLX = 2'd0;
@@ -140,29 +139,42 @@ module thm_ldl_lane #(
   // ==========================================================================
   // Multiply
   // ==========================================================================
-  // Each product is split at bit 15 of y and summed in the post-add.
-  reg signed [HIW+PW-1:0] hi1_reg;
-  reg signed [HIW+PW-1:0] hi2_reg;
-  reg signed [HIW+PW-1:0] hi3_reg;
-  reg signed [   PPW-1:0] lo1_reg;
-  reg signed [   PPW-1:0] lo2_reg;
-  reg signed [   PPW-1:0] lo3_reg;
-  reg                     neg3_reg;
-  reg        [       4:0] shift3_reg;
-  reg signed [    IW-1:0] init_re3_reg;
-  reg signed [    IW-1:0] init_im3_reg;
-  reg        [       1:0] init_scale3_reg;
-  reg                     first3_reg;
-  reg                     last3_reg;
-  reg        [  TAGW-1:0] tag3_reg;
+  // Each 30 by 30 product is formed as four partial products of at most 16
+  // by 16 bits, split at bit 15 of x and of y, and summed in the post-add.
+  reg signed [ 2*HW-1:0] hh1_reg;
+  reg signed [   2*HW:0] hl1_reg;
+  reg signed [   2*HW:0] lh1_reg;
+  reg        [2*LOW-1:0] ll1_reg;
+  reg signed [ 2*HW-1:0] hh2_reg;
+  reg signed [   2*HW:0] hl2_reg;
+  reg signed [   2*HW:0] lh2_reg;
+  reg        [2*LOW-1:0] ll2_reg;
+  reg signed [ 2*HW-1:0] hh3_reg;
+  reg signed [   2*HW:0] hl3_reg;
+  reg signed [   2*HW:0] lh3_reg;
+  reg        [2*LOW-1:0] ll3_reg;
+  reg                    neg3_reg;
+  reg        [      4:0] shift3_reg;
+  reg signed [   IW-1:0] init_re3_reg;
+  reg signed [   IW-1:0] init_im3_reg;
+  reg        [      1:0] init_scale3_reg;
+  reg                    first3_reg;
+  reg                    last3_reg;
+  reg        [ TAGW-1:0] tag3_reg;
 
   always @(posedge clk) begin
-    hi1_reg         <= x1_reg * $signed(y1_reg[PW-1:LOW]);
-    hi2_reg         <= x2_reg * $signed(y2_reg[PW-1:LOW]);
-    hi3_reg         <= x3_reg * $signed(y3_reg[PW-1:LOW]);
-    lo1_reg         <= x1_reg * $signed({1'b0, y1_reg[LOW-1:0]});
-    lo2_reg         <= x2_reg * $signed({1'b0, y2_reg[LOW-1:0]});
-    lo3_reg         <= x3_reg * $signed({1'b0, y3_reg[LOW-1:0]});
+    hh1_reg         <= $signed(x1_reg[PW-1:LOW]) * $signed(y1_reg[PW-1:LOW]);
+    hl1_reg         <= $signed(x1_reg[PW-1:LOW]) * $signed({1'b0, y1_reg[LOW-1:0]});
+    lh1_reg         <= $signed({1'b0, x1_reg[LOW-1:0]}) * $signed(y1_reg[PW-1:LOW]);
+    ll1_reg         <= x1_reg[LOW-1:0] * y1_reg[LOW-1:0];
+    hh2_reg         <= $signed(x2_reg[PW-1:LOW]) * $signed(y2_reg[PW-1:LOW]);
+    hl2_reg         <= $signed(x2_reg[PW-1:LOW]) * $signed({1'b0, y2_reg[LOW-1:0]});
+    lh2_reg         <= $signed({1'b0, x2_reg[LOW-1:0]}) * $signed(y2_reg[PW-1:LOW]);
+    ll2_reg         <= x2_reg[LOW-1:0] * y2_reg[LOW-1:0];
+    hh3_reg         <= $signed(x3_reg[PW-1:LOW]) * $signed(y3_reg[PW-1:LOW]);
+    hl3_reg         <= $signed(x3_reg[PW-1:LOW]) * $signed({1'b0, y3_reg[LOW-1:0]});
+    lh3_reg         <= $signed({1'b0, x3_reg[LOW-1:0]}) * $signed(y3_reg[PW-1:LOW]);
+    ll3_reg         <= x3_reg[LOW-1:0] * y3_reg[LOW-1:0];
     neg3_reg        <= neg2_reg;
     shift3_reg      <= shift2_reg;
     init_re3_reg    <= init_re2_reg;
@@ -178,19 +190,37 @@ module thm_ldl_lane #(
   // ==========================================================================
   // One rounding constant for the shifted single-beat operations; sums that
   // are rounded once at the end carry theirs in the initial value.
-  wire signed [SUMW-1:0] hi1 = {hi1_reg, {LOW{1'b0}}};
-  wire signed [SUMW-1:0] hi2 = {hi2_reg, {LOW{1'b0}}};
-  wire signed [SUMW-1:0] hi3 = {hi3_reg, {LOW{1'b0}}};
-  wire signed [SUMW-1:0] lo1 = {{(SUMW - PPW) {lo1_reg[PPW-1]}}, lo1_reg};
-  wire signed [SUMW-1:0] lo2 = {{(SUMW - PPW) {lo2_reg[PPW-1]}}, lo2_reg};
-  wire signed [SUMW-1:0] lo3 = {{(SUMW - PPW) {lo3_reg[PPW-1]}}, lo3_reg};
+  wire signed [SUMW-1:0] k1_hh = {hh1_reg, {(2 * LOW) {1'b0}}};
+  wire signed [SUMW-1:0] k1_hl = {
+    {(SUMW - 2 * HW - 1 - LOW) {hl1_reg[2*HW]}}, hl1_reg, {LOW{1'b0}}
+  };
+  wire signed [SUMW-1:0] k1_lh = {
+    {(SUMW - 2 * HW - 1 - LOW) {lh1_reg[2*HW]}}, lh1_reg, {LOW{1'b0}}
+  };
+  wire signed [SUMW-1:0] k1_ll = {{(SUMW - 2 * LOW) {1'b0}}, ll1_reg};
+  wire signed [SUMW-1:0] k2_hh = {hh2_reg, {(2 * LOW) {1'b0}}};
+  wire signed [SUMW-1:0] k2_hl = {
+    {(SUMW - 2 * HW - 1 - LOW) {hl2_reg[2*HW]}}, hl2_reg, {LOW{1'b0}}
+  };
+  wire signed [SUMW-1:0] k2_lh = {
+    {(SUMW - 2 * HW - 1 - LOW) {lh2_reg[2*HW]}}, lh2_reg, {LOW{1'b0}}
+  };
+  wire signed [SUMW-1:0] k2_ll = {{(SUMW - 2 * LOW) {1'b0}}, ll2_reg};
+  wire signed [SUMW-1:0] k3_hh = {hh3_reg, {(2 * LOW) {1'b0}}};
+  wire signed [SUMW-1:0] k3_hl = {
+    {(SUMW - 2 * HW - 1 - LOW) {hl3_reg[2*HW]}}, hl3_reg, {LOW{1'b0}}
+  };
+  wire signed [SUMW-1:0] k3_lh = {
+    {(SUMW - 2 * HW - 1 - LOW) {lh3_reg[2*HW]}}, lh3_reg, {LOW{1'b0}}
+  };
+  wire signed [SUMW-1:0] k3_ll = {{(SUMW - 2 * LOW) {1'b0}}, ll3_reg};
   wire signed [SUMW-1:0] half = (shift3_reg == 5'd0) ? {SUMW{1'b0}} : $signed(
       {{(SUMW - 1) {1'b0}}, 1'b1} << (shift3_reg - 5'd1)
   );
 
   // one carry-propagate add each, after a carry-save tree
-  wire signed [SUMW-1:0] sum_re = hi1 + lo1 - hi3 - lo3 + half;
-  wire signed [SUMW-1:0] sum_im = hi1 + lo1 + hi2 + lo2 + half;
+  wire signed [SUMW-1:0] sum_re = k1_hh + k1_hl + k1_lh + k1_ll - k3_hh - k3_hl - k3_lh - k3_ll + half;
+  wire signed [SUMW-1:0] sum_im = k1_hh + k1_hl + k1_lh + k1_ll + k2_hh + k2_hl + k2_lh + k2_ll + half;
 
   reg signed [SUMW-1:0] term_re_reg;
   reg signed [SUMW-1:0] term_im_reg;

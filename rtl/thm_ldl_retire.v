@@ -163,9 +163,6 @@ module thm_ldl_retire #(
           OP_L: begin
             f_flag_set[w]   = out_l(wb_re) | out_l(wb_im);
             l_set[wb_index] = 1'b1;
-            if (wb_tag[5:3] == wb_tag[2:0] + 3'd1) begin
-              v_set[wb_index] = 1'b1;
-            end
           end
           OP_Q: begin
             if (s_late) begin

@@ -483,9 +483,44 @@ module thm_ldl_store #(
   endfunction
 
   // Column 0 of t is conj(T~) of row 0, and v(r, r-1) is -l(r, r-1). Both
-  // are written directly rather than through a lane.
+  // are written directly rather than through a lane. v(r, r-1) is negated
+  // from the stored l in the cycle after l, so that its add does not follow
+  // the accumulator's in one cycle.
   wire       in_first_row = s_gram_fire & (s_in_row == 3'd0) & (s_in_col != 3'd0);
   wire [4:0] in_low = low_index(s_in_col, 3'd0);
+
+  function signed [WB-1:0] neg_w;
+    input signed [WB-1:0] value;
+    begin
+      if (value == {1'b1, {(WB - 1) {1'b0}}}) begin
+        neg_w = {1'b0, {(WB - 1) {1'b1}}};
+      end else begin
+        neg_w = -value;
+      end
+    end
+  endfunction
+
+  wire [1:0] l_next = {
+    s_done[1] && (s_tag1[9:6] == OP_L) && (s_tag1[5:3] == s_tag1[2:0] + 3'd1),
+    s_done[0] && (s_tag0[9:6] == OP_L) && (s_tag0[5:3] == s_tag0[2:0] + 3'd1)
+  };
+
+  reg [1:0] vneg_reg;
+  reg [4:0] vneg0_index_reg;
+  reg [4:0] vneg1_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      vneg_reg <= 2'b00;
+    end else begin
+      vneg_reg <= l_next;
+    end
+    vneg0_index_reg <= low_index(s_tag0[5:3], s_tag0[2:0]);
+    vneg1_index_reg <= low_index(s_tag1[5:3], s_tag1[2:0]);
+  end
+
+  wire [LOWS-1:0] vneg_set = (vneg_reg[0] ? (32'd1 << vneg0_index_reg) : 32'd0) |
+      (vneg_reg[1] ? (32'd1 << vneg1_index_reg) : 32'd0);
 
   task store_result;
     input [TAGW-1:0] tag;
@@ -505,10 +540,6 @@ module thm_ldl_store #(
         OP_L: begin
           l_re[low_index(tag[5:3], tag[2:0])] <= sat_w(re);
           l_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
-          if (tag[5:3] == tag[2:0] + 3'd1) begin
-            v_re[low_index(tag[5:3], tag[2:0])] <= sat_w(-re);
-            v_im[low_index(tag[5:3], tag[2:0])] <= sat_w(-im);
-          end
         end
         OP_Q: begin
           q_val[low_index(tag[5:3], tag[2:0])] <= re[QW-1:0];
@@ -549,6 +580,14 @@ module thm_ldl_store #(
     if (in_first_row) begin
       t_re[in_low] <= {{(WB - TAW) {in_re[TAW-1]}}, in_re};
       t_im[in_low] <= {{(WB - TAW - 1) {in_im_neg[TAW]}}, in_im_neg};
+    end
+    if (vneg_reg[0]) begin
+      v_re[vneg0_index_reg] <= neg_w(l_re[vneg0_index_reg]);
+      v_im[vneg0_index_reg] <= neg_w(l_im[vneg0_index_reg]);
+    end
+    if (vneg_reg[1]) begin
+      v_re[vneg1_index_reg] <= neg_w(l_re[vneg1_index_reg]);
+      v_im[vneg1_index_reg] <= neg_w(l_im[vneg1_index_reg]);
     end
     if (s_done[0]) begin
       store_result(s_tag0, s_re0, s_im0);
@@ -611,7 +650,7 @@ module thm_ldl_store #(
       end
       t_valid_reg <= t_valid_reg | s_t_set | (in_first_row ? (32'd1 << in_low) : 32'd0);
       l_valid_reg <= l_valid_reg | s_l_set;
-      v_valid_reg <= v_valid_reg | s_v_set;
+      v_valid_reg <= v_valid_reg | s_v_set | vneg_set;
       q_valid_reg <= q_valid_reg | s_q_set;
       if (s_recip_valid && s_recip_kind == RQ_D) begin
         r_valid_reg <= r_valid_reg | recip_mask;

@@ -50,8 +50,11 @@ module thm_recip #(
   // ------------------------------------------------------------------------
   // Seed and P = M C
   // ------------------------------------------------------------------------
+  // The table read leaves too little of the cycle for an 18 by 18 product,
+  // so P is formed as two products of 18 by 9 bits and summed with E.
   wire [  17:0] seed;
-  reg  [  35:0] prod_reg;
+  reg  [  26:0] prod_hi_reg;
+  reg  [  26:0] prod_lo_reg;
   reg  [  17:0] seed2_reg;
   reg  [EW-1:0] e2_reg;
 
@@ -61,9 +64,10 @@ module thm_recip #(
   );
 
   always @(posedge clk) begin
-    prod_reg  <= mant_reg * seed;
-    seed2_reg <= seed;
-    e2_reg    <= e1_reg;
+    prod_hi_reg <= mant_reg * seed[17:9];
+    prod_lo_reg <= mant_reg * seed[8:0];
+    seed2_reg   <= seed;
+    e2_reg      <= e1_reg;
   end
 
   // ------------------------------------------------------------------------
@@ -71,11 +75,12 @@ module thm_recip #(
   // ------------------------------------------------------------------------
   // E is close to 2^18, so bits 37 and 36 are zero, and the bits below 17
   // are rounded off
-  wire [  37:0] err_full = 38'h10_0000_0000 - {2'b00, prod_reg} + 38'h1_0000;
-  wire          unused_err = ^{err_full[37:36], err_full[16:0]};
-  reg  [  18:0] err_reg;
-  reg  [  17:0] seed3_reg;
-  reg  [EW-1:0] e3_reg;
+  wire [  37:0] err_full = 38'h10_0000_0000 - {2'b00, prod_hi_reg, 9'd0} - {11'd0, prod_lo_reg} +
+      38'h1_0000;
+  wire unused_err = ^{err_full[37:36], err_full[16:0]};
+  reg [18:0] err_reg;
+  reg [17:0] seed3_reg;
+  reg [EW-1:0] e3_reg;
 
   always @(posedge clk) begin
     err_reg   <= err_full[35:17];
