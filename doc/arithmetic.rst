@@ -227,7 +227,7 @@ The widths of the unit that follow from W are listed in the table below.
    ============================  ======  ============================================
    W, lane operands              29      s9.19
    pre-add outputs               30      sum of two W words
-   partial products              45, 46  30 by 15 and 30 by 16 bits
+   partial products              30, 31  15 by 15 and 15 by 16 bits, four a product
    post-add sums                 60      two 30 by 30 products and a rounding constant
    accumulator                   61      seven complex products and the initial term
    Tw (stored T~)                21      s1.19

@@ -335,11 +335,12 @@ their own.
    =====  ==============  ======================================================
    1      operand         29-bit operands, mode, shift and initial value
    2      pre-add         the three 30-bit multiplier operand pairs
-   3      multiply        three 30 by 30 products, each split at bit 15 of its
-                          second operand into two partial products
-   4      post-add        the partial products merged into re and im (60 bits)
-                          with one carry-propagate add each, then the rounding
-                          shift of a single-beat product
+   3      multiply        three 30 by 30 products, each as four partial
+                          products of at most 16 by 16 bits, split at bit 15
+                          of both operands
+   4      post-add        the twelve partial products merged into re and im
+                          (60 bits) with one carry-propagate add each, then
+                          the rounding shift of a single-beat product
    5      accumulator     61-bit sum, negated term for a subtraction
    =====  ==============  ======================================================
 
@@ -376,7 +377,8 @@ the reciprocal, the unit has eight multipliers, where it had ten with four
 --------------
 
 One ``thm_recip`` with a 52-bit input serves the variances, the pivots, beta
-and den_k. A pivot goes to it in the cycle after it is formed, ahead of any
+and den_k. It forms M C as two products of 18 by 9 bits beside its table
+read, and sums them with the subtraction of its next stage. A pivot goes to it in the cycle after it is formed, ahead of any
 waiting request, and its result is back seven cycles after the pivot was
 written. The other requests wait in pending bits per layer. The eight
 variance reciprocals of a feedback task are formed as soon as its variance
@@ -402,7 +404,8 @@ inverse program. The tail program takes what is left. d_(j+1) is taken before
 its last operand is written and waits in its lane, so the chain from one
 pivot to the next is the reciprocal, one l and one product of d, 16 cycles.
 Column 0 of t is conj(Tw) of row 0 and v_(r,r-1) is -l_(r,r-1). Both are
-written directly, without a lane.
+written directly, without a lane, v_(r,r-1) in the cycle after l_(r,r-1)
+from the stored value.
 
 A task is handed from the factor context to the tail context once every l
 and pivot reciprocal is written, every q operation has issued its beat, and
@@ -438,7 +441,7 @@ time, and array B waits for the third token.
 ========
 
 Every multiply sits in a stage of its own, and each 30 by 30 product is
-formed as two partial products of 30 by 15 and 30 by 16 bits. No stage
+formed as four partial products of at most 16 by 16 bits. No stage
 holds more than one carry-propagate add of 24 bits or more. The storage is
 in flops. The unit synthesized alone at the slow corner (``make synth
 SYNTH_UNITS=thm_ldl``) is compared with the design of four 32 by 32
@@ -449,15 +452,20 @@ multipliers a lane in the table below.
    ==========================  ===============  ===============
    Figure                      Three-multiply   Four-multiply
    ==========================  ===============  ===============
-   cells                       95,902           110,597
-   registers                   14,741           16,450
-   area (um^2)                 13,425           15,504
-   slack, ideal wires          +511 ps          +632 ps
-   slack, layout estimate      +921 ps          +892 ps
+   cells                       100,416          110,597
+   registers                   15,126           16,450
+   area (um^2)                 14,087           15,504
+   slack, ideal wires          +539 ps          +632 ps
+   slack, layout estimate      +972 ps          +892 ps
    ==========================  ===============  ===============
 
 The worst path by ideal wires runs from the Gram input through its rounding
-into column 0 of t.
+into column 0 of t. In the synthesis of the whole design (``make
+synth-top``), the lanes' multiply stage is still the worst path of the
+design by ideal wires, -218 ps on a partial product of the second
+multiplier, where each operand bit drives about 31 partial-product inputs.
+By the layout estimate, with buffering, the whole design meets the clock
+with 79 ps to spare.
 
 The intervals between tasks are measured with the Gram entries and the
 variance beats always available, no backpressure and first-pass and
