@@ -28,17 +28,19 @@ VEC_COUNT  ?= 40
 # Top-level cases
 TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasions_1 \
               occasions_2 occasions_4 desc_errors feedback_small feedback_window \
-              feedback_saturated read_err reset_rerun abort_feedback
+              feedback_saturated read_err reset_rerun abort_feedback job_mix read_err_streams abort_modes \
+              irq_coalesce
 
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
-                stalls_desc stalls_abort
+                stalls_desc stalls_abort ids_full
 VAR_reset_in_traffic      := occasions_2 +RESET_AT=1500
 VAR_completion_ring_full  := mixed_noncontig +CPL_RING=2
 VAR_completion_write_fail := occasions_4 +CPL_FAIL
 VAR_write_fault           := mixed_noncontig +WR_FAULT
 VAR_stalls_desc           := desc_errors +STALL=30
 VAR_stalls_abort          := abort_feedback +STALL=20
+VAR_ids_full              := job_mix +LATENCY=2000
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
               sign-dmp sign-dmp.saturated_priors macros-ram interval-ldl
@@ -129,7 +131,7 @@ run-vl-%:
 	$(BUILD)/vl/$*/sim_$* +SEED=$(SEED) $(call VEC_ARG,$*)
 
 # Top-level case under the simulator
-$(BUILD)/top/%/.done:
+$(BUILD)/top/%/.done: $(wildcard dv/model/*.py)
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/model/vectors.py top --case $* --seed $(SEED) --out $(dir $@)
 	@touch $@

@@ -476,6 +476,7 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
             status = ST_READ_ERR
         sums.add(solve, nl, llr_sat, front["fsat"])
         job["tasks"].append({"task": task, "solve": solve, "writes": writes, "llr": llr,
+                             "variance": variance, "priors": priors,
                              "x": (x_re, x_im), "ldl": result, "front": front,
                              "sums": (sums.tasks, sums.flagged, sums.llr_sat, sums.hhy_sat,
                                       list(sums.db_sum), sums.unflagged)})

@@ -26,6 +26,8 @@ REG_C_BASE_HI = 0x084
 REG_C_SIZE = 0x088
 REG_C_TAIL = 0x08C
 REG_ERR = 0x00C
+REG_IRQ_COUNT = 0x018
+REG_IRQ_TIMER = 0x01C
 REG_HEAD = 0xC
 
 OP_WRITE = 0
@@ -44,6 +46,7 @@ REGION = 0x0100_0000
 DMRS_2_11 = (1 << 2) | (1 << 11)
 DMRS_2_3 = (1 << 2) | (1 << 3)
 DMRS_4_OCC = (1 << 2) | (1 << 5) | (1 << 8) | (1 << 11)
+DMRS_3_OCC = (1 << 2) | (1 << 7) | (1 << 11)
 
 QM_CODE = {2: 0, 4: 1, 6: 2, 8: 3}
 
@@ -60,7 +63,7 @@ def qm_codes(orders):
 # -----------------------------------------------------------------------------
 
 class Slot:
-    def __init__(self, rng, orders, prbs, mask, snr_db=25.0, spread_db=10.0):
+    def __init__(self, rng, orders, prbs, mask, snr_db=25.0, spread_db=10.0, twin=False):
         self.orders = list(orders)
         self.nl = len(orders)
         self.mask = mask
@@ -72,6 +75,8 @@ class Slot:
             symbols = [s for s in range(14) if not mask >> s & 1 and occasion[s] == occ]
             for prb in prbs:
                 h = stimulus.rayleigh(rng, (), self.nl, spread_db)
+                if twin and occ == 0 and prb == prbs[0]:
+                    h[:, 1] = h[:, 0]
                 h_re, h_im = stimulus.quantize(h)
                 n0_mant, n0_exp = stimulus.encode_n0(stimulus.noise_variance(snr_db))
                 self.segments[(occ, prb)] = (h_re, h_im, n0_mant, n0_exp)
@@ -416,6 +421,107 @@ def case_reset_rerun(case):
     case.wait_completions(1)
 
 
+# Each modulation on each layer index, 5 to 8 layers, 1 to 8 PRB ranges and
+# 1 to 4 occasions, and a segment with two equal channel columns at 40 dB
+def case_job_mix(case):
+    orders = [2, 4, 6, 8]
+    jobs = [(0, 8, 0, 8, DMRS_2_3, False), (0, 8, 1, 7, DMRS_2_11, False),
+            (0, 8, 2, 6, DMRS_3_OCC, False), (0, 8, 3, 5, DMRS_4_OCC, False),
+            (1, 5, 0, 1, DMRS_3_OCC, False), (1, 6, 1, 2, DMRS_2_3, False),
+            (1, 7, 2, 3, DMRS_2_11, True)]
+    for number, (ring, nl, shift, count, mask, twin) in enumerate(jobs):
+        ranges = [(20 * number + 2 * r, 20 * number + 2 * r) for r in range(count)]
+        layers = [orders[(layer + shift) % 4] for layer in range(nl)]
+        slot = Slot(case.rng, layers, prbs_of(ranges), mask, snr_db=40.0 if twin else 28.0, twin=twin)
+        first_pass(case, ring, 0x3A000000 + number, slot, ranges)
+    case.doorbell(0)
+    case.doorbell(1)
+    case.wait_completions(len(jobs))
+
+
+# A failed read on each stream: a descriptor beat and a sample beat on ring
+# 1, and on ring 0 a prior beat of one feedback job and a matched-filter
+# beat of another. The two feedback jobs read different PRBs of one first
+# pass, so each meets only its own fault.
+def case_read_err_streams(case):
+    slot_y = Slot(case.rng, [4, 2], [70, 71, 72], DMRS_2_11)
+    case.faults.append((1, RING_BASE[1] + 64))
+    case.submit(1, case.descriptor(0xEF000001, 0, [2], [(60, 61)], DMRS_2_11, (0, 13), job_bases(case)))
+    bases_y = first_pass(case, 1, 0xEF000002, slot_y, [(70, 72)])
+    case.faults.append((1, bases_y["y"] + 64 * (thm_model.NSC * 4 + 12 * 71 + 3)))
+
+    ranges = [(80, 83)]
+    slot = Slot(case.rng, [4, 6], prbs_of(ranges), DMRS_2_11)
+    bases = first_pass(case, 0, 0xEF000003, slot, ranges)
+    case.doorbell(1)
+    case.doorbell(0)
+    case.wait_completions(3)
+
+    feedback(case, 0, 0xEF000004, slot, [(80, 81)], bases)
+    second = dict(bases)
+    second["prior"] = bases["prior"] + 0x0010_0000
+    second["llr"] = bases["llr"] + 0x0010_0000
+    second["stat"] = bases["stat"] + 0x0001_0000
+    feedback(case, 0, 0xEF000005, slot, [(82, 83)], second)
+    case.faults.append((1, bases["prior"] + 64 * 20))
+    case.faults.append((1, bases["mf"] + thm_model.MF_STRIDE * 83 + 64 * 5))
+    case.doorbell(0)
+    case.wait_completions(5)
+
+
+# Aborts of an idle ring, of a ring whose first descriptor is being read with
+# two more queued, and of a ring with tasks in flight
+def case_abort_modes(case):
+    case.write(REG_RING[1] + REG_ABORT, 1)
+    case.read(REG_RING[1] + REG_ABORT, 0)
+
+    ranges = [(100, 103)]
+    slot = Slot(case.rng, [4, 4], prbs_of(ranges), DMRS_2_11)
+    bases = job_bases(case)
+    slot.write(case.memory, bases["y"], bases["chan"])
+    for number in range(6):
+        job = dict(bases)
+        job["mf"] = bases["mf"] + 0x0008_0000 * number
+        job["llr"] = bases["llr"] + 0x0004_0000 * number
+        job["stat"] = bases["stat"] + 0x0001_0000 * number
+        case.submit(0, case.descriptor(0xAB100000 + number, 0, slot.orders, ranges, slot.mask, (0, 13), job))
+        if number == 3:
+            case.write(REG_RING[0] + REG_TAIL, 4)
+            case.idle(20)
+            case.write(REG_RING[0] + REG_ABORT, 1)
+            case.wait_completions(4)
+            case.read(REG_RING[0] + REG_ABORT, 0)
+    case.doorbell(0)
+    case.idle(2500)
+    case.write(REG_RING[0] + REG_ABORT, 1)
+    case.wait_completions(6)
+    case.read(REG_RING[0] + REG_ABORT, 0)
+
+
+# Interrupt coalescing with a threshold of two and a timer stepped from 8
+# to 21 cycles. Each round aborts four queued descriptors, whose entries are
+# written some 15 cycles apart, so that the count, the timer and both
+# together raise the interrupt.
+def case_irq_coalesce(case):
+    ranges = [(120, 121)]
+    slot = Slot(case.rng, [2, 2], prbs_of(ranges), DMRS_2_11)
+    bases = job_bases(case)
+    slot.write(case.memory, bases["y"], bases["chan"])
+    case.write(REG_IRQ_COUNT, 2)
+    for timer in range(8, 22):
+        ring = timer % 2
+        case.write(REG_IRQ_TIMER, timer)
+        for _ in range(4):
+            tag = 0x1C000000 | ring << 8 | case.next_index[ring]
+            case.submit(ring, case.descriptor(tag, 0, slot.orders, ranges, slot.mask, (0, 13), bases))
+        case.doorbell(ring)
+        case.idle(20)
+        case.write(REG_RING[ring] + REG_ABORT, 1)
+        case.wait_completions(len(case.jobs))
+        case.read(REG_RING[ring] + REG_ABORT, 0)
+    case.write(REG_IRQ_TIMER, 0)
+    case.write(REG_IRQ_COUNT, 1)
+
 CASES = {
     "single_qpsk": case_single_qpsk,
     "full_256qam": case_full_256qam,
@@ -432,6 +538,10 @@ CASES = {
     "abort_feedback": case_abort_feedback,
     "read_err": case_read_err,
     "reset_rerun": case_reset_rerun,
+    "job_mix": case_job_mix,
+    "read_err_streams": case_read_err_streams,
+    "abort_modes": case_abort_modes,
+    "irq_coalesce": case_irq_coalesce,
 }
 
 
@@ -476,7 +586,24 @@ def generate(args, rng):
                 for address, value, mask in entry["writes"]:
                     handle.write("%s %s %s\n" % (hexfield(address, 40), hexfield(value, 512), hexfield(mask, 64)))
             handle.write(hexfield(job["cpl"], 512) + "\n")
+    with open(os.path.join(args.out, "top_cover.txt"), "w") as handle:
+        handle.write("%x\n" % len(jobs))
+        for job in jobs:
+            saturated, floored = cover_facts(job)
+            handle.write("%x %s %x %s\n" % (job["ring"], hexfield(job["index"], 16), saturated, hexfield(floored, 16)))
     summary(jobs, args)
+
+
+def cover_facts(job):
+    """Whether every prior byte of a feedback job is 127 in magnitude, and
+    how many of its tasks have a layer variance at the job's floor."""
+    tasks = job["tasks"]
+    if not tasks or job["desc"]["pass"] == 0:
+        return 0, 0
+    saturated = all(np.all(np.abs(entry["priors"]) == 127) for entry in tasks)
+    floor = job["desc"]["floor"]
+    floored = sum(bool(np.any(entry["variance"] == floor)) for entry in tasks)
+    return int(saturated), floored
 
 
 STATUS_NAMES = ("DONE", "ABORTED", "DESC_ERR", "FETCH_ERR", "READ_ERR", "WRITE_ERR")
