@@ -422,7 +422,9 @@ def case_reset_rerun(case):
 
 
 # Each modulation on each layer index, 5 to 8 layers, 1 to 8 PRB ranges and
-# 1 to 4 occasions, and a segment with two equal channel columns at 40 dB
+# 1 to 4 occasions, and a segment with two equal channel columns at 40 dB.
+# A feedback job of two 64-QAM layers then reads 864 prior bytes per task,
+# which takes a 14-beat burst.
 def case_job_mix(case):
     orders = [2, 4, 6, 8]
     jobs = [(0, 8, 0, 8, DMRS_2_3, False), (0, 8, 1, 7, DMRS_2_11, False),
@@ -434,9 +436,15 @@ def case_job_mix(case):
         layers = [orders[(layer + shift) % 4] for layer in range(nl)]
         slot = Slot(case.rng, layers, prbs_of(ranges), mask, snr_db=40.0 if twin else 28.0, twin=twin)
         first_pass(case, ring, 0x3A000000 + number, slot, ranges)
+    ranges = [(200, 201)]
+    slot = Slot(case.rng, [6, 6], prbs_of(ranges), DMRS_2_11)
+    bases = first_pass(case, 1, 0x3A000010, slot, ranges)
     case.doorbell(0)
     case.doorbell(1)
-    case.wait_completions(len(jobs))
+    case.wait_completions(len(jobs) + 1)
+    feedback(case, 1, 0x3A000011, slot, ranges, bases)
+    case.doorbell(1)
+    case.wait_completions(len(jobs) + 2)
 
 
 # A failed read on each stream: a descriptor beat and a sample beat on ring
