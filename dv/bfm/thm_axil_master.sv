@@ -199,6 +199,46 @@ module thm_axil_master #(
     busy = 0;
   endtask
 
+  // Two reads, the second presented as soon as the first is accepted, while
+  // RREADY is held low for hold cycles. The responses must come in order.
+  task automatic read_pair(input logic [11:0] addr0, input logic [11:0] addr1, input int hold,
+                           output logic [31:0] data0, output logic [31:0] data1);
+    int n, got;
+    lock();
+    m_axil_araddr  <= addr0;
+    m_axil_arprot  <= 3'($urandom);
+    m_axil_arvalid <= 1'b1;
+    wait_ready(3);
+    m_axil_araddr  <= addr1;
+    n     = 0;
+    got   = 0;
+    data0 = '0;
+    data1 = '0;
+    while (m_axil_arvalid || got < 2) begin
+      @(posedge clk);
+      n++;
+      if (m_axil_arvalid && m_axil_arready) m_axil_arvalid <= 1'b0;
+      if (n == hold) m_axil_rready <= 1'b1;
+      if (m_axil_rready && m_axil_rvalid) begin
+        if (m_axil_rresp != 2'b00) begin
+          errors++;
+          $error("axil read %h: RRESP %0d", got == 0 ? addr0 : addr1, m_axil_rresp);
+        end
+        if (got == 0) data0 = m_axil_rdata;
+        else          data1 = m_axil_rdata;
+        got++;
+        if (got == 2) m_axil_rready <= 1'b0;
+      end
+      if (n > timeout || !rst_n) begin
+        errors++;
+        $error("axil: reads of %h and %h did not finish", addr0, addr1);
+        abandon();
+        break;
+      end
+    end
+    busy = 0;
+  endtask
+
   // Reads both halves of a 64-bit counter, low half first.
   task automatic read64(input logic [11:0] addr, output logic [63:0] data);
     logic [31:0] lo, hi;

@@ -146,6 +146,19 @@ module thm_dma_chk (
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Read errors per reader
+  // --------------------------------------------------------------------------
+  wire [`THM_NRD-1:0] rdat_err = m_rdat_valid & m_rdat_ready & m_rdat_err;
+
+  c_rdat_err_desc     : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_DESC]);
+  c_rdat_err_chan     : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_CHAN]);
+  c_rdat_err_y        : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_Y]);
+  c_rdat_err_pri1     : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_PRI1]);
+  c_rdat_err_pri2_mu  : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_PRI2_MU]);
+  c_rdat_err_pri2_dmp : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_PRI2_DMP]);
+  c_rdat_err_hhy      : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_HHY]);
+
+  // --------------------------------------------------------------------------
   // Burst shape
   // --------------------------------------------------------------------------
   a_ar_shape :

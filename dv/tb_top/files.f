@@ -12,4 +12,5 @@ dv/checkers/thm_pack_chk.sv
 dv/checkers/thm_top_chk.sv
 dv/bfm/thm_axi_mem.sv
 dv/bfm/thm_axil_master.sv
+dv/tb_top/tb_top_cov.sv
 dv/tb_top/tb_top.sv

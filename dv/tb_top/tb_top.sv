@@ -69,6 +69,8 @@ module tb_top;
 
   thm_top u_top (.*);
 
+  tb_top_cov u_cov (.*);
+
   thm_axi_mem u_mem (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -468,6 +470,10 @@ module tb_top;
       u_axil.read(addr[i], v);
       expect_true(v == want[i], $sformatf("register %h reads %h after reset, expected %h", addr[i], v, want[i]));
     end
+
+    u_axil.read_pair(REG_ID, REG_IRQ_COUNT, 8, v, want[0]);
+    expect_true(v == 32'h544D_0100 && want[0] == 32'h1,
+                $sformatf("ID and IRQ_COUNT read back to back return %h and %h", v, want[0]));
 
     u_axil.write(REG_IRQ_TIMER, 32'hA5C3_9610, 4'hF);
     u_axil.write(REG_IRQ_TIMER, 32'h0000_7700, 4'b0010);

@@ -1,0 +1,562 @@
+// ============================================================================
+// tb_top_cov.sv : cover points of the top-level test plan
+// ============================================================================
+`timescale 1ns/1ps
+
+module tb_top_cov (
+  input  logic         clk,
+  input  logic         rst_n,
+  input  logic [11:0]  s_axil_awaddr,
+  input  logic         s_axil_awvalid,
+  input  logic         s_axil_awready,
+  input  logic [31:0]  s_axil_wdata,
+  input  logic [3:0]   s_axil_wstrb,
+  input  logic         s_axil_wvalid,
+  input  logic         s_axil_wready,
+  input  logic         s_axil_bvalid,
+  input  logic         s_axil_bready,
+  input  logic         s_axil_arvalid,
+  input  logic         s_axil_arready,
+  input  logic         s_axil_rvalid,
+  input  logic         s_axil_rready,
+  input  logic [39:0]  m_axi_awaddr,
+  input  logic [7:0]   m_axi_awlen,
+  input  logic         m_axi_awvalid,
+  input  logic         m_axi_awready,
+  input  logic [511:0] m_axi_wdata,
+  input  logic         m_axi_wlast,
+  input  logic         m_axi_wvalid,
+  input  logic         m_axi_wready,
+  input  logic [1:0]   m_axi_bresp,
+  input  logic         m_axi_bvalid,
+  input  logic         m_axi_bready,
+  input  logic [4:0]   m_axi_arid,
+  input  logic [39:0]  m_axi_araddr,
+  input  logic [7:0]   m_axi_arlen,
+  input  logic         m_axi_arvalid,
+  input  logic         m_axi_arready,
+  input  logic [4:0]   m_axi_rid,
+  input  logic [511:0] m_axi_rdata,
+  input  logic         m_axi_rlast,
+  input  logic         m_axi_rvalid,
+  input  logic         m_axi_rready,
+  input  logic         irq
+);
+
+  // ==========================================================================
+  // Names
+  // ==========================================================================
+  localparam int CH_AW   = 0;
+  localparam int CH_W    = 1;
+  localparam int CH_B    = 2;
+  localparam int CH_AR   = 3;
+  localparam int CH_R    = 4;
+  localparam int CH_L_AW = 5;
+  localparam int CH_L_W  = 6;
+  localparam int CH_L_B  = 7;
+  localparam int CH_L_AR = 8;
+  localparam int CH_L_R  = 9;
+
+  localparam int ABORT_IDLE      = 0;
+  localparam int ABORT_FETCHING  = 1;
+  localparam int ABORT_IN_FLIGHT = 2;
+  localparam int ABORT_UNFETCHED = 3;
+
+  localparam int IRQ_BY_COUNT = 1;
+  localparam int IRQ_BY_TIMER = 2;
+  localparam int IRQ_BY_BOTH  = 3;
+
+  // Cycles from a cause seen at the ports to the rise of irq, as the block
+  // shows them: from the write response of the entry that reaches the count,
+  // and from the timer's start plus IRQ_TIMER. A cause is matched within one
+  // cycle of its delay, so "both" means the two fell within a cycle.
+  localparam int COUNT_DELAY = 3;
+  localparam int TIMER_DELAY = 5;
+
+  // ==========================================================================
+  // Covergroups
+  // ==========================================================================
+  covergroup cg_job with function sample (int pass, int layers, int ranges, int occasions);
+    cp_pass : coverpoint pass {
+      bins first    = {0};
+      bins feedback = {1};
+    }
+    cp_layers : coverpoint layers {
+      bins layers[] = {[1:8]};
+    }
+    cp_ranges : coverpoint ranges {
+      bins ranges[] = {[1:8]};
+    }
+    cp_occasions : coverpoint occasions {
+      bins occasions[] = {[1:4]};
+    }
+  endgroup
+
+  covergroup cg_layer with function sample (int layer, int modulation);
+    cp_layer : coverpoint layer {
+      bins layer[] = {[0:7]};
+    }
+    cp_modulation : coverpoint modulation {
+      bins qpsk   = {0};
+      bins qam16  = {1};
+      bins qam64  = {2};
+      bins qam256 = {3};
+    }
+    x_layer_modulation : cross cp_layer, cp_modulation;
+  endgroup
+
+  covergroup cg_outcome with function sample (int status, int flagged, int saturated, int floored);
+    cp_status : coverpoint status {
+      bins done      = {0};
+      bins aborted   = {1};
+      bins desc_err  = {2};
+      bins fetch_err = {3};
+      bins read_err  = {4};
+      bins write_err = {5};
+    }
+    cp_flagged : coverpoint flagged {
+      bins flagged = {[1:65535]};
+    }
+    cp_saturated : coverpoint saturated {
+      bins all_priors_saturated = {1};
+    }
+    cp_floored : coverpoint floored {
+      bins floor_active = {[1:65535]};
+    }
+  endgroup
+
+  covergroup cg_abort with function sample (int kind);
+    cp_kind : coverpoint kind {
+      bins idle_ring       = {ABORT_IDLE};
+      bins while_fetching  = {ABORT_FETCHING};
+      bins tasks_in_flight = {ABORT_IN_FLIGHT};
+      bins unfetched       = {ABORT_UNFETCHED};
+    }
+  endgroup
+
+  covergroup cg_write_resp with function sample (int completion, int error);
+    cp_completion : coverpoint completion {
+      bins data       = {0};
+      bins completion = {1};
+    }
+    cp_error : coverpoint error {
+      bins okay  = {0};
+      bins error = {1};
+    }
+    x_target_response : cross cp_completion, cp_error;
+  endgroup
+
+  covergroup cg_cpl_ring with function sample (int full);
+    cp_full : coverpoint full {
+      bins full = {1};
+    }
+  endgroup
+
+  covergroup cg_burst with function sample (int write, int beats);
+    cp_direction : coverpoint write {
+      bins read  = {0};
+      bins write = {1};
+    }
+    cp_beats : coverpoint beats {
+      bins beats[] = {[1:16]};
+    }
+    x_direction_beats : cross cp_direction, cp_beats;
+  endgroup
+
+  covergroup cg_boundary with function sample (int write);
+    cp_cut : coverpoint write {
+      bins read_cut  = {0};
+      bins write_cut = {1};
+    }
+  endgroup
+
+  covergroup cg_ids with function sample (int in_use);
+    cp_in_use : coverpoint in_use {
+      bins all_32 = {32};
+    }
+  endgroup
+
+  covergroup cg_stall with function sample (int channel);
+    cp_channel : coverpoint channel {
+      bins aw       = {CH_AW};
+      bins w        = {CH_W};
+      bins b        = {CH_B};
+      bins ar       = {CH_AR};
+      bins r        = {CH_R};
+      bins axil_aw  = {CH_L_AW};
+      bins axil_w   = {CH_L_W};
+      bins axil_b   = {CH_L_B};
+      bins axil_ar  = {CH_L_AR};
+      bins axil_r   = {CH_L_R};
+    }
+  endgroup
+
+  covergroup cg_irq with function sample (int cause);
+    cp_cause : coverpoint cause {
+      bins count = {IRQ_BY_COUNT};
+      bins timer = {IRQ_BY_TIMER};
+      bins both  = {IRQ_BY_BOTH};
+    }
+  endgroup
+
+  cg_job        job_cov        = new();
+  cg_layer      layer_cov      = new();
+  cg_outcome    outcome_cov    = new();
+  cg_abort      abort_cov      = new();
+  cg_write_resp write_resp_cov = new();
+  cg_cpl_ring   cpl_ring_cov   = new();
+  cg_burst      burst_cov      = new();
+  cg_boundary   boundary_cov   = new();
+  cg_ids        ids_cov        = new();
+  cg_stall      stall_cov      = new();
+  cg_irq        irq_cov        = new();
+
+  // ==========================================================================
+  // Facts of the model
+  // ==========================================================================
+  // Per job, keyed by ring and index: all priors saturated, and the number
+  // of tasks with a layer variance at the floor.
+  int saturated_of [int];
+  int floored_of   [int];
+
+  initial begin
+    string       vec_dir, test_case, path;
+    int          fd, count;
+    logic [31:0] ring, index, saturated, floored;
+    if (!$value$plusargs("CASE=%s", test_case)) test_case = "single_qpsk";
+    if (!$value$plusargs("VEC=%s", vec_dir)) vec_dir = {"build/top/", test_case};
+    path = {vec_dir, "/top_cover.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("cover: cannot open %s", path);
+    end else begin
+      if ($fscanf(fd, "%h", count) != 1) $error("cover: %s has no header", path);
+      for (int i = 0; i < count; i++) begin
+        if ($fscanf(fd, "%h %h %h %h", ring, index, saturated, floored) != 4) begin
+          $error("cover: %s ends after %0d jobs", path, i);
+          break;
+        end
+        saturated_of[job_key(ring[0], index[15:0])] = int'(saturated);
+        floored_of[job_key(ring[0], index[15:0])]   = int'(floored);
+      end
+      $fclose(fd);
+    end
+  end
+
+  function automatic int job_key(input logic ring, input logic [15:0] index);
+    return {15'd0, ring, index};
+  endfunction
+
+  // ==========================================================================
+  // Register mirror
+  // ==========================================================================
+  logic [39:0]  ring_base  [2];
+  int           ring_size  [2];
+  int           ring_tail  [2];
+  int           rung       [2];
+  int           retired    [2];
+  logic [39:0]  cpl_base;
+  int           cpl_size;
+  int           cpl_head;
+  int           cpl_tail;
+  int           irq_count;
+  int           irq_timer;
+
+  logic [11:0]  reg_addr_q [$];
+  logic [31:0]  reg_data_q [$];
+  logic [3:0]   reg_strb_q [$];
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] value;
+    value = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b +: 8] = data[8*b +: 8];
+    return value;
+  endfunction
+
+  function automatic int unacknowledged();
+    if (cpl_size == 0) return 0;
+    return (cpl_tail - cpl_head + cpl_size) % cpl_size;
+  endfunction
+
+  // ==========================================================================
+  // Bus state
+  // ==========================================================================
+  typedef struct {
+    logic [39:0] addr;
+    int          beat;
+    int          ring;
+  } read_t;
+
+  read_t        reads      [int];
+  logic [511:0] desc_beat  [logic [33:0]];
+  bit           desc_asked [int];
+
+  logic [39:0]  aw_addr_q  [$];
+  logic [7:0]   aw_len_q   [$];
+  logic [39:0]  b_addr_q   [$];
+  logic [511:0] b_data_q   [$];
+  int           w_beat;
+
+  logic [39:0]  read_cut_at  [$];
+  logic [39:0]  write_cut_at [$];
+
+  longint       cycle;
+  longint       last_completion;
+  longint       timer_start;
+  logic         irq_prev;
+
+  function automatic int ring_of(input logic [39:0] addr);
+    for (int r = 0; r < 2; r++)
+      if (ring_size[r] != 0 && addr >= ring_base[r] && addr < ring_base[r] + 40'(128 * ring_size[r])) return r;
+    return -1;
+  endfunction
+
+  function automatic bit in_cpl_ring(input logic [39:0] addr);
+    return cpl_size != 0 && addr >= cpl_base && addr < cpl_base + 40'(64 * cpl_size);
+  endfunction
+
+  function automatic int fetching(input int ring);
+    foreach (reads[id]) if (reads[id].ring == ring) return 1;
+    return 0;
+  endfunction
+
+  // A burst shorter than 16 beats that ends on a 4 KB boundary is a cut
+  // when a later burst starts on that boundary.
+  task automatic note_burst(input bit write, input logic [39:0] addr, input logic [7:0] len);
+    logic [39:0] next;
+    next = addr + 40'(64 * (int'(len) + 1));
+    if (write) begin
+      foreach (write_cut_at[i])
+        if (write_cut_at[i] == addr) begin
+          boundary_cov.sample(1);
+          write_cut_at.delete(i);
+          break;
+        end
+      if (next[11:0] == 12'd0 && len < 8'd15) write_cut_at.push_back(next);
+      if (write_cut_at.size() > 64) void'(write_cut_at.pop_front());
+    end else begin
+      foreach (read_cut_at[i])
+        if (read_cut_at[i] == addr) begin
+          boundary_cov.sample(0);
+          read_cut_at.delete(i);
+          break;
+        end
+      if (next[11:0] == 12'd0 && len < 8'd15) read_cut_at.push_back(next);
+      if (read_cut_at.size() > 64) void'(read_cut_at.pop_front());
+    end
+    burst_cov.sample(int'(write), int'(len) + 1);
+  endtask
+
+  // ==========================================================================
+  // Register writes
+  // ==========================================================================
+  task automatic register_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb);
+    int r;
+    int value;
+    case (addr)
+      12'h018: irq_count = int'(merge(32'(irq_count), data, strb) & 32'hFFFF);
+      12'h01C: irq_timer = int'(merge(32'(irq_timer), data, strb) & 32'hFF_FFFF);
+      12'h040, 12'h060: ring_base[addr[5]][31:0] = merge(ring_base[addr[5]][31:0], data, strb) & 32'hFFFF_FF80;
+      12'h044, 12'h064: ring_base[addr[5]][39:32] = merge({24'd0, ring_base[addr[5]][39:32]}, data, strb) & 32'hFF;
+      12'h048, 12'h068: begin
+        r = int'(addr[5]);
+        if (rung[r] == retired[r]) begin
+          ring_size[r] = int'(merge(32'(ring_size[r]), data, strb) & 32'hFFFF);
+          ring_tail[r] = 0;
+        end
+      end
+      12'h050, 12'h070: begin
+        r = int'(addr[5]);
+        value = int'(merge(32'(ring_tail[r]), data, strb) & 32'hFFFF);
+        if (value < ring_size[r]) begin
+          rung[r] += (value - ring_tail[r] + ring_size[r]) % ring_size[r];
+          ring_tail[r] = value;
+        end
+      end
+      12'h054, 12'h074: if (data[0] && strb[0]) abort_written(int'(addr[5]));
+      12'h080: cpl_base[31:0]  = merge(cpl_base[31:0], data, strb) & 32'hFFFF_FFC0;
+      12'h084: cpl_base[39:32] = merge({24'd0, cpl_base[39:32]}, data, strb) & 32'hFF;
+      12'h088: begin
+        cpl_size = int'(merge(32'(cpl_size), data, strb) & 32'hFFFF);
+        cpl_head = 0;
+        cpl_tail = 0;
+      end
+      12'h090: begin
+        value = int'(merge(32'(cpl_head), data, strb) & 32'hFFFF);
+        // The mirror takes a C_HEAD write a cycle after the block does
+        if (value < cpl_size) begin
+          cpl_head    = value;
+          timer_start = cycle - 1;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic abort_written(input int ring);
+    bit          in_flight;
+    logic [39:0] addr;
+    if (rung[ring] == retired[ring] && !fetching(ring)) begin
+      abort_cov.sample(ABORT_IDLE);
+      return;
+    end
+    if (fetching(ring)) abort_cov.sample(ABORT_FETCHING);
+    in_flight = 0;
+    foreach (desc_asked[key]) begin
+      addr = ring_base[ring] + 40'(128 * (key & 32'hFFFF));
+      if (key[16] == ring[0] && desc_beat.exists(addr[39:6] + 34'd1)) in_flight = 1;
+    end
+    if (in_flight) abort_cov.sample(ABORT_IN_FLIGHT);
+  endtask
+
+  // ==========================================================================
+  // Completion entries
+  // ==========================================================================
+  task automatic completion(input logic [511:0] entry);
+    logic        ring;
+    logic [15:0] index;
+    int          key, status, tasks, flagged, nranges, layers, occasions;
+    logic [39:0] addr;
+    logic [511:0] lo;
+    logic [13:0] mask;
+    ring    = entry[48];
+    index   = entry[47:32];
+    status  = int'(entry[58:56]);
+    tasks   = int'(entry[79:64]);
+    flagged = int'(entry[95:80]);
+    key     = job_key(ring, index);
+    retired[ring]++;
+
+    outcome_cov.sample(status, flagged, saturated_of.exists(key) ? saturated_of[key] : 0,
+                       floored_of.exists(key) ? floored_of[key] : 0);
+    if (status == 1 && tasks == 0 && !desc_asked.exists(key)) abort_cov.sample(ABORT_UNFETCHED);
+
+    addr = ring_base[ring] + 40'(128 * int'(index));
+    if (status != 2 && status != 3 && tasks != 0 && desc_beat.exists(addr[39:6])) begin
+      lo        = desc_beat[addr[39:6]];
+      layers    = int'(lo[32+4 +: 4]);
+      nranges   = int'(lo[32+8 +: 3]) + 1;
+      mask      = lo[96 +: 14];
+      occasions = 0;
+      for (int s = 0; s < 14; s++)
+        if (mask[s] && (s == 0 || !mask[s-1])) occasions++;
+      job_cov.sample(int'(lo[32]), layers, nranges, occasions);
+      for (int l = 0; l < layers && l < 8; l++) layer_cov.sample(l, int'(lo[64 + 2*l +: 2]));
+    end
+    desc_asked.delete(key);
+    desc_beat.delete(addr[39:6]);
+    desc_beat.delete(addr[39:6] + 34'd1);
+  endtask
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+  always @(posedge clk) begin
+    logic [39:0] a;
+    int          r, cause;
+    bit          by_count, by_timer;
+    cycle++;
+    if (!rst_n) begin
+      ring_base = '{default: '0};
+      ring_size = '{default: 0};
+      ring_tail = '{default: 0};
+      rung      = '{default: 0};
+      retired   = '{default: 0};
+      cpl_base  = '0;
+      cpl_size  = 0;
+      cpl_head  = 0;
+      cpl_tail  = 0;
+      irq_count = 1;
+      irq_timer = 0;
+      reg_addr_q.delete();
+      reg_data_q.delete();
+      reg_strb_q.delete();
+      reads.delete();
+      desc_beat.delete();
+      desc_asked.delete();
+      aw_addr_q.delete();
+      aw_len_q.delete();
+      b_addr_q.delete();
+      b_data_q.delete();
+      read_cut_at.delete();
+      write_cut_at.delete();
+      w_beat          = 0;
+      last_completion = -1000;
+      timer_start     = 0;
+      irq_prev        = 1'b0;
+    end else begin
+      // Backpressure
+      if (m_axi_awvalid && !m_axi_awready)   stall_cov.sample(CH_AW);
+      if (m_axi_wvalid && !m_axi_wready)     stall_cov.sample(CH_W);
+      if (m_axi_bvalid && !m_axi_bready)     stall_cov.sample(CH_B);
+      if (m_axi_arvalid && !m_axi_arready)   stall_cov.sample(CH_AR);
+      if (m_axi_rvalid && !m_axi_rready)     stall_cov.sample(CH_R);
+      if (s_axil_awvalid && !s_axil_awready) stall_cov.sample(CH_L_AW);
+      if (s_axil_wvalid && !s_axil_wready)   stall_cov.sample(CH_L_W);
+      if (s_axil_bvalid && !s_axil_bready)   stall_cov.sample(CH_L_B);
+      if (s_axil_arvalid && !s_axil_arready) stall_cov.sample(CH_L_AR);
+      if (s_axil_rvalid && !s_axil_rready)   stall_cov.sample(CH_L_R);
+
+      // Register writes, address and data paired in order
+      if (s_axil_awvalid && s_axil_awready) reg_addr_q.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) begin
+        reg_data_q.push_back(s_axil_wdata);
+        reg_strb_q.push_back(s_axil_wstrb);
+      end
+      while (reg_addr_q.size() != 0 && reg_data_q.size() != 0)
+        register_write(reg_addr_q.pop_front(), reg_data_q.pop_front(), reg_strb_q.pop_front());
+
+      // Reads
+      if (m_axi_arvalid && m_axi_arready) begin
+        r = ring_of(m_axi_araddr);
+        reads[int'(m_axi_arid)] = '{m_axi_araddr, 0, r};
+        if (r >= 0) desc_asked[job_key(r[0], 16'((m_axi_araddr - ring_base[r]) >> 7))] = 1;
+        note_burst(0, m_axi_araddr, m_axi_arlen);
+        if (reads.size() >= 32) ids_cov.sample(reads.size());
+      end
+      if (m_axi_rvalid && m_axi_rready && reads.exists(int'(m_axi_rid))) begin
+        a = reads[int'(m_axi_rid)].addr + 40'(64 * reads[int'(m_axi_rid)].beat);
+        if (reads[int'(m_axi_rid)].ring >= 0) desc_beat[a[39:6]] = m_axi_rdata;
+        reads[int'(m_axi_rid)].beat++;
+        if (m_axi_rlast) reads.delete(int'(m_axi_rid));
+      end
+
+      // Writes
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_addr_q.push_back(m_axi_awaddr);
+        aw_len_q.push_back(m_axi_awlen);
+        note_burst(1, m_axi_awaddr, m_axi_awlen);
+      end
+      if (m_axi_wvalid && m_axi_wready && aw_addr_q.size() != 0 && m_axi_wlast) begin
+        b_addr_q.push_back(aw_addr_q.pop_front());
+        b_data_q.push_back(m_axi_wdata);
+        void'(aw_len_q.pop_front());
+      end
+      if (m_axi_bvalid && m_axi_bready && b_addr_q.size() != 0) begin
+        a = b_addr_q.pop_front();
+        write_resp_cov.sample(int'(in_cpl_ring(a)), int'(m_axi_bresp != 2'b00));
+        if (in_cpl_ring(a) && m_axi_bresp == 2'b00) begin
+          if (unacknowledged() == 0) timer_start = cycle;
+          cpl_tail = (cpl_tail + 1) % cpl_size;
+          last_completion = cycle;
+          completion(b_data_q[0]);
+          if (unacknowledged() == cpl_size - 1) cpl_ring_cov.sample(1);
+        end
+        void'(b_data_q.pop_front());
+      end
+
+      // Interrupt cause at each rise
+      if (irq && !irq_prev) begin
+        by_count = unacknowledged() >= ((irq_count == 0) ? 1 : irq_count) &&
+                   cycle - last_completion >= COUNT_DELAY - 1 && cycle - last_completion <= COUNT_DELAY + 1;
+        by_timer = irq_timer != 0 && unacknowledged() != 0 &&
+                   cycle - timer_start - longint'(irq_timer) >= TIMER_DELAY - 1 &&
+                   cycle - timer_start - longint'(irq_timer) <= TIMER_DELAY + 1;
+        cause = (by_count ? IRQ_BY_COUNT : 0) + (by_timer ? IRQ_BY_TIMER : 0);
+        if (cause != 0) irq_cov.sample(cause);
+      end
+      irq_prev = irq;
+    end
+  end
+
+endmodule
