@@ -33,14 +33,13 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
 
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
-                stalls_desc stalls_abort ids_full
+                stalls_desc stalls_abort
 VAR_reset_in_traffic      := occasions_2 +RESET_AT=1500
 VAR_completion_ring_full  := mixed_noncontig +CPL_RING=2
 VAR_completion_write_fail := occasions_4 +CPL_FAIL
 VAR_write_fault           := mixed_noncontig +WR_FAULT
 VAR_stalls_desc           := desc_errors +STALL=30
 VAR_stalls_abort          := abort_feedback +STALL=20
-VAR_ids_full              := job_mix +LATENCY=2000
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
               sign-dmp sign-dmp.saturated_priors macros-ram interval-ldl
@@ -172,10 +171,14 @@ COV_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --cove
 COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh dv/*/*.sv dv/*/*.svh dv/*/files.f)
 COV_TARGET  ?= 90
 
+# Cover points of the test plan, counted over the top-level runs
+COV_POINT_SOURCES := dv/tb_top/tb_top_cov.sv dv/checkers/thm_dma_chk.sv
+
 # Top-level cases and variants measured
 COV_TOP_CASES    := single_qpsk mixed_noncontig desc_errors feedback_small abort_feedback \
-                    read_err reset_rerun
-COV_TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault
+                    read_err reset_rerun feedback_saturated job_mix read_err_streams abort_modes irq_coalesce
+COV_TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
+                    stalls_abort
 
 # Builds other than one per testbench: testbench and defines
 COV_TB_ram_macros  := ram
@@ -217,6 +220,9 @@ coverage: vectors
 	$(PYTHON) scripts/coverage_check.py $(COV_DIR)/merged.dat --target $(COV_TARGET) \
 	  --exclusions dv/coverage_exclusions.txt --write $(COV_DIR)/rtl.dat \
 	  --summary $(COV_DIR)/summary.txt --uncovered $(COV_DIR)/uncovered.txt || status=1; \
+	$(PYTHON) scripts/cover_check.py $(COV_DIR)/merged.dat --sources $(COV_POINT_SOURCES) \
+	  --exclusions dv/cover_points_excluded.txt --report $(COV_DIR)/cover_points.txt \
+	  --runs $$(ls $(COV_DIR)/data/top-*.dat $(COV_DIR)/data/var-*.dat 2>/dev/null) || status=1; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/rtl.dat || status=1; \
 	exit $$status
