@@ -423,8 +423,8 @@ def case_reset_rerun(case):
 
 # Each modulation on each layer index, 5 to 8 layers, 1 to 8 PRB ranges and
 # 1 to 4 occasions, and a segment with two equal channel columns at 40 dB.
-# A feedback job of two 64-QAM layers then reads 864 prior bytes per task,
-# which takes a 14-beat burst.
+# A feedback job of two 256-QAM layers over symbols 0 to 5 then reads 960
+# prior bytes per task, a 15-beat burst, and 30 beats of H^H y, 16 and 14.
 def case_job_mix(case):
     orders = [2, 4, 6, 8]
     jobs = [(0, 8, 0, 8, DMRS_2_3, False), (0, 8, 1, 7, DMRS_2_11, False),
@@ -437,12 +437,12 @@ def case_job_mix(case):
         slot = Slot(case.rng, layers, prbs_of(ranges), mask, snr_db=40.0 if twin else 28.0, twin=twin)
         first_pass(case, ring, 0x3A000000 + number, slot, ranges)
     ranges = [(200, 201)]
-    slot = Slot(case.rng, [6, 6], prbs_of(ranges), DMRS_2_11)
+    slot = Slot(case.rng, [8, 8], prbs_of(ranges), DMRS_2_11)
     bases = first_pass(case, 1, 0x3A000010, slot, ranges)
     case.doorbell(0)
     case.doorbell(1)
     case.wait_completions(len(jobs) + 1)
-    feedback(case, 1, 0x3A000011, slot, ranges, bases)
+    feedback(case, 1, 0x3A000011, slot, ranges, bases, window=(0, 5))
     case.doorbell(1)
     case.wait_completions(len(jobs) + 2)
 
