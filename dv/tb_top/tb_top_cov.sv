@@ -292,10 +292,8 @@ module tb_top_cov (
   bit           desc_asked [int];
 
   logic [39:0]  aw_addr_q  [$];
-  logic [7:0]   aw_len_q   [$];
   logic [39:0]  b_addr_q   [$];
   logic [511:0] b_data_q   [$];
-  int           w_beat;
 
   logic [39:0]  read_cut_at  [$];
   logic [39:0]  write_cut_at [$];
@@ -475,12 +473,10 @@ module tb_top_cov (
       desc_beat.delete();
       desc_asked.delete();
       aw_addr_q.delete();
-      aw_len_q.delete();
       b_addr_q.delete();
       b_data_q.delete();
       read_cut_at.delete();
       write_cut_at.delete();
-      w_beat          = 0;
       last_completion = -1000;
       timer_start     = 0;
       irq_prev        = 1'b0;
@@ -524,13 +520,11 @@ module tb_top_cov (
       // Writes
       if (m_axi_awvalid && m_axi_awready) begin
         aw_addr_q.push_back(m_axi_awaddr);
-        aw_len_q.push_back(m_axi_awlen);
         note_burst(1, m_axi_awaddr, m_axi_awlen);
       end
       if (m_axi_wvalid && m_axi_wready && aw_addr_q.size() != 0 && m_axi_wlast) begin
         b_addr_q.push_back(aw_addr_q.pop_front());
         b_data_q.push_back(m_axi_wdata);
-        void'(aw_len_q.pop_front());
       end
       if (m_axi_bvalid && m_axi_bready && b_addr_q.size() != 0) begin
         a = b_addr_q.pop_front();
