@@ -222,7 +222,7 @@ coverage: vectors
 	  --summary $(COV_DIR)/summary.txt --uncovered $(COV_DIR)/uncovered.txt || status=1; \
 	$(PYTHON) scripts/cover_check.py $(COV_DIR)/merged.dat --sources $(COV_POINT_SOURCES) \
 	  --exclusions dv/cover_points_excluded.txt --report $(COV_DIR)/cover_points.txt \
-	  --runs $$(ls $(COV_DIR)/data/top-*.dat $(COV_DIR)/data/var-*.dat 2>/dev/null) || status=1; \
+	  --runs $$(ls $(filter $(COV_DIR)/data/top-% $(COV_DIR)/data/var-%,$(COV_DATA)) 2>/dev/null) || status=1; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/rtl.dat || status=1; \
 	exit $$status
