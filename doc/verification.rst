@@ -363,6 +363,20 @@ the 600-cycle latency of the reference slot and random response order.
    read_err                a failed channel beat in the third task of a job
    reset_rerun             reset 3,000 cycles into an eight-layer job, then the rings are
                            programmed again and the job runs to completion
+   job_mix                 eight first-pass jobs on both rings: 5 to 8 layers, every modulation
+                           on every layer index, 1 to 8 single-PRB ranges, 1 to 4 occasions, and
+                           a PRB with two equal channel columns at 40 dB, which is flagged. Then
+                           a feedback job of two 256-QAM layers over symbols 0 to 5, whose prior
+                           reads are 15-beat bursts
+   read_err_streams        a failed descriptor beat (FETCH_ERR) and a failed sample beat on ring
+                           1, and on ring 0 a failed prior beat in one feedback job and a
+                           failed matched-filter beat in another
+   abort_modes             an abort of the idle ring 1, an abort of ring 0 20 cycles after its
+                           doorbell with three descriptors queued behind the one being read,
+                           and an abort 2,500 cycles into two more jobs
+   irq_coalesce            IRQ_COUNT of 2 and IRQ_TIMER stepped from 8 to 21 cycles, each step
+                           aborting four queued descriptors whose entries follow one another
+                           closely
    ======================  ======================================================================
 
 Every register program ends by reading each used ring's ``HEAD`` and the
@@ -435,6 +449,98 @@ exit non-zero on any failure:
   alone and compares them with the expected file. For ``top`` it finds the
   jobs from the doorbells of the register program and runs them on the
   memory image.
+
+3.7 Cover points
+----------------
+
+The cover points of the test plan are collected in every top-level run. The
+covergroups of ``dv/tb_top/tb_top_cov.sv``, which ``tb_top`` instantiates,
+sample the ports alone: register writes on the AXI4-Lite port, AXI4 bursts
+and their responses, descriptors as the block reads them, completion entries
+as it writes them, and ``irq``. The read errors of each reader are cover
+properties of the DMA checker on the DMA's reader ports, because the two
+prior reads use one buffer and cannot be told apart at the memory port.
+
+Two facts of a job are not visible at the ports, so the model writes them
+into ``top_cover.txt`` beside the other top-level files. Its header is the
+job count, and each job has a line ``ring index saturated floored``: 1 where
+every prior byte of the job is 127 in magnitude, and the number of the job's
+tasks with a layer variance at VAR_FLOOR.
+
+The register checks at the start of every case include two reads back to
+back, with RREADY held low for eight cycles, so that the block holds off the
+second read address.
+
+Some points need a definition at the ports. They are listed below.
+
+* A burst is cut at a 4 KB boundary when it has fewer than 16 beats, ends on
+  the boundary, and a later burst of the same direction starts on it.
+* An abort is classified when ``Rn_ABORT`` is written. The ring is idle when
+  every descriptor rung has its entry and none is being read, fetching when
+  a read of one of its descriptors is outstanding, and has tasks in flight
+  when a descriptor has been read whose job has no entry yet. A queued job
+  retired unfetched is an entry with status ABORTED and no tasks for a
+  descriptor that was never read.
+* The completion ring is full when an entry leaves ``C_TAIL`` one behind
+  ``C_HEAD``.
+* At each rise of ``irq`` the cause is taken from the block's delays as the
+  ports show them. The rise is put down to the count when the entry that
+  reached ``IRQ_COUNT`` had its write response 2 to 4 cycles earlier, and to
+  the timer when it comes 4 to 6 cycles after the timer's start plus
+  ``IRQ_TIMER``. Both means both hold, so the two causes fell within a
+  cycle of each other.
+
+``make coverage`` runs ``scripts/cover_check.py`` on the merged data of the
+top-level runs. It fails on any bin or cover property that is not hit unless
+``dv/cover_points_excluded.txt`` lists it with its reason. It also fails on a
+covergroup or cover property of the sources that has no point in the data,
+on a line of the data that it cannot read, and on an exclusion that matches
+no point or whose point is hit. ``build/cov/cover_points.txt`` lists every
+point with its count and the runs that hit it.
+
+The points and the runs of ``make coverage`` that hit them are listed in the
+table below. A variant is named by its own name, a case by the case.
+
+.. table:: Cover points
+
+   ===============================================  ==============================  ========================================
+   Point                                            Collected by                    Hit by
+   ===============================================  ==============================  ========================================
+   each modulation on each layer index              ``cg_layer``, cross             job_mix
+   1 to 8 layers                                    ``cg_job``                      single_qpsk, mixed_noncontig, job_mix
+   1 to 8 PRB ranges                                ``cg_job``                      job_mix, mixed_noncontig
+   1 to 4 DMRS occasions per job                    ``cg_job``                      job_mix
+   first pass and feedback                          ``cg_job``                      feedback_small, job_mix and others
+   each completion status                           ``cg_outcome``                  desc_errors, read_err_streams,
+                                                                                    abort_modes, write_fault
+   a flagged segment                                ``cg_outcome``                  job_mix, read_err
+   all priors saturated                             ``cg_outcome``, model facts     feedback_saturated
+   the variance floor active                        ``cg_outcome``, model facts     feedback_saturated
+   abort of an idle ring                            ``cg_abort``                    abort_modes
+   abort while fetching                             ``cg_abort``                    abort_modes, irq_coalesce
+   abort with tasks in flight                       ``cg_abort``                    abort_modes, abort_feedback
+   queued jobs retired unfetched                    ``cg_abort``                    abort_modes, irq_coalesce
+   the completion ring full                         ``cg_cpl_ring``                 completion_ring_full
+   a failed completion write                        ``cg_write_resp``, cross        completion_write_fail
+   a write error                                    ``cg_write_resp``, cross        write_fault
+   read error on descriptors                        ``c_rdat_err_desc``             read_err_streams
+   read error on channel records                    ``c_rdat_err_chan``             read_err
+   read error on y                                  ``c_rdat_err_y``                read_err_streams
+   read error on priors for the prescan             ``c_rdat_err_pri1``             read_err_streams
+   read error on priors for Solve and Demap         ``c_rdat_err_pri2_mu``,         read_err_streams
+                                                    ``c_rdat_err_pri2_dmp``
+   read error on H^H y                              ``c_rdat_err_hhy``              read_err_streams
+   all 32 read IDs in use                           ``cg_ids``                      feedback_small, abort_feedback
+   a burst cut at a 4 KB boundary, read and write   ``cg_boundary``                 every case but irq_coalesce
+   each burst length, 1 to 16 beats, read and       ``cg_burst``, cross             job_mix, abort_feedback
+   write
+   backpressure on AW, W and AR                     ``cg_stall``                    stalls_abort
+   backpressure on B                                ``cg_stall``                    excluded, not reached
+   backpressure on R                                ``cg_stall``                    excluded, never applied
+   backpressure on every AXI4-Lite channel          ``cg_stall``                    every case
+   the interrupt by count and by timer              ``cg_irq``                      every case
+   the interrupt by both                            ``cg_irq``                      irq_coalesce
+   ===============================================  ==============================  ========================================
 
 4 Accuracy
 ==========
