@@ -30,7 +30,7 @@ VEC_COUNT  ?= 40
 TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasions_1 \
               occasions_2 occasions_4 desc_errors feedback_small feedback_window \
               feedback_saturated feedback_only read_err reset_rerun abort_feedback identical_columns \
-              rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4
+              rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4 job_mix read_err_streams abort_modes irq_coalesce
 
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
@@ -136,7 +136,7 @@ run-vl-%:
 	$(BUILD)/vl/$*/sim_$* +SEED=$(SEED) $(call VEC_ARG,$*)
 
 # Top-level case under the simulator
-$(BUILD)/top/%/.done:
+$(BUILD)/top/%/.done: $(wildcard dv/model/*.py)
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/model/vectors.py top --case $* --seed $(SEED) --out $(dir $@)
 	@touch $@
@@ -209,10 +209,14 @@ COV_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --cove
 COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh dv/*/*.sv dv/*/*.svh dv/*/files.f)
 COV_TARGET  ?= 90
 
+# Cover points of the test plan, counted over the top-level runs
+COV_POINT_SOURCES := dv/tb_top/tb_top_cov.sv dv/checkers/thm_dma_chk.sv
+
 # Top-level cases and variants measured
 COV_TOP_CASES    := single_qpsk mixed_noncontig desc_errors feedback_small abort_feedback \
-                    read_err reset_rerun
-COV_TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault
+                    read_err reset_rerun feedback_saturated job_mix read_err_streams abort_modes irq_coalesce
+COV_TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
+                    stalls_abort
 
 # Builds other than one per testbench: testbench and defines
 COV_TB_ram_macros  := ram
@@ -254,6 +258,9 @@ coverage: vectors
 	$(PYTHON) scripts/coverage_check.py $(COV_DIR)/merged.dat --target $(COV_TARGET) \
 	  --exclusions dv/coverage_exclusions.txt --write $(COV_DIR)/rtl.dat \
 	  --summary $(COV_DIR)/summary.txt --uncovered $(COV_DIR)/uncovered.txt || status=1; \
+	$(PYTHON) scripts/cover_check.py $(COV_DIR)/merged.dat --sources $(COV_POINT_SOURCES) \
+	  --exclusions dv/cover_points_excluded.txt --report $(COV_DIR)/cover_points.txt \
+	  --runs $$(ls $(filter $(COV_DIR)/data/top-% $(COV_DIR)/data/var-%,$(COV_DATA)) 2>/dev/null) || status=1; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/rtl.dat || status=1; \
 	exit $$status
