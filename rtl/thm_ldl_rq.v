@@ -24,6 +24,7 @@ module thm_ldl_rq (
   localparam NLMAX = 8;
   localparam RECIP_STAGES = 5;
   localparam XW = 52;
+  localparam signed [28:0] PIVOT_MIN = 29'sd256;
 
   localparam [1:0] RQ_D = 2'd0;
   localparam [1:0] RQ_SIG = 2'd1;
@@ -116,9 +117,14 @@ module thm_ldl_rq (
     end
   end
 
+  // A pivot below the threshold is raised to it. Its task is flagged anyway,
+  // and the raise keeps e at 8 or more, so the l shift (e - 1) and the beta
+  // shift (emin - 2) of the task stay positive.
+  wire pivot_low = $signed(s_pivot_value) < PIVOT_MIN;
+
   always @(posedge clk) begin
     if (bypass) begin
-      rq_x_reg   <= ($signed(s_pivot_value) > 29'sd0) ? {{(XW - 29) {1'b0}}, s_pivot_value} : 52'd1;
+      rq_x_reg <= pivot_low ? {{(XW - 29) {1'b0}}, PIVOT_MIN} : {{(XW - 29) {1'b0}}, s_pivot_value};
       rq_tag_reg <= {RQ_D, bypass_layer};
     end else begin
       rq_x_reg   <= pick_x;

@@ -130,10 +130,11 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
         for k in range(j):
             acc -= t[j][k][0] * lw[j][k][0] + t[j][k][1] * lw[j][k][1]
         d[j] = sat(rnd(acc, W_FRAC), W_BITS)
+        # a pivot below the threshold flags the task and is raised to it
+        # before the reciprocal, which keeps e_j at 8 or more
         if d[j] < PIVOT_THRESHOLD:
             flag = True
-        if d[j] > 0:
-            r[j], e[j] = recip(d[j])
+        r[j], e[j] = recip(max(d[j], PIVOT_THRESHOLD))
         for i in range(j + 1, nl):
             acc_re, acc_im = a[i][j][0] << W_FRAC, a[i][j][1] << W_FRAC
             for k in range(j):
@@ -144,9 +145,8 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
             if not (fits(acc_re, W_BITS) and fits(acc_im, W_BITS)):
                 flag = True
             t[i][j] = (sat(acc_re, W_BITS), sat(acc_im, W_BITS))
-            if d[j] >= PIVOT_THRESHOLD:
-                lw[i][j] = (sat(rnd(t[i][j][0] * r[j], 18 + e[j] - W_FRAC), W_BITS),
-                            sat(rnd(t[i][j][1] * r[j], 18 + e[j] - W_FRAC), W_BITS))
+            lw[i][j] = (sat(rnd(t[i][j][0] * r[j], 18 + e[j] - W_FRAC), W_BITS),
+                        sat(rnd(t[i][j][1] * r[j], 18 + e[j] - W_FRAC), W_BITS))
             for part in lw[i][j]:
                 if not fits(rnd(part, W_FRAC - 12), 18):
                     flag = True
