@@ -211,7 +211,7 @@ def gen_mfg(args, rng):
 # -----------------------------------------------------------------------------
 
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
-              "saturated_priors", "faded", "full_layers", "pivot_edge")
+              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low")
 
 
 def case_task(case, source, index):
@@ -226,6 +226,8 @@ def case_task(case, source, index):
         return source.next(feedback=True)
     if case == "full_layers":
         return source.next(nl=8)
+    if case == "pivot_low":
+        return source.next(nl=2 + (index // 3) % 2)
     return source.next()
 
 
@@ -282,13 +284,71 @@ def pivot_edge_gram(rng, task, index):
     return tt_re, tt_im, prior << ldl.IN_SHIFT, int(rng.integers(0, 47)), layer, target
 
 
+def pivot_low_gram(rng, task, index):
+    """T~ of two identical channel columns with N0~ = 0, found by a scan of
+    their common entry so that the second pivot of the pair is -1, 0 or 1.
+    At NL = 3 the third layer has no off-diagonal terms."""
+    nl = task["nl"]
+    target = index % 3 - 1
+    pair = sorted(int(k) for k in rng.choice(nl, size=2, replace=False))
+    tt_re = np.zeros((nl, nl), dtype=np.int64)
+    tt_im = np.zeros((nl, nl), dtype=np.int64)
+    for k in range(nl):
+        tt_re[k, k] = int(rng.integers(1 << 21, 3 << 21))
+    # Above about 2^19.5 the second pivot takes every other value only, so
+    # the scan starts below that.
+    start = int(rng.integers(1 << 19, 700000))
+    for common in range(start, start + 65536):
+        r_0, e_0 = ldl.recip(common)
+        l_10 = ldl.rnd(common * r_0, e_0 - 1)
+        if ldl.rnd((common << ldl.W_FRAC) - common * l_10, ldl.W_FRAC) == target:
+            for i in pair:
+                for j in pair:
+                    if i <= j:
+                        tt_re[i, j] = common << ldl.IN_SHIFT
+            return tt_re, tt_im, pair[1], target
+    raise SystemExit("pivot low task %d: no pivot of %d from %d up" % (index, target, start))
+
+
+# Two identical columns near 40 dB whose second pivot stays above the
+# threshold, because the reciprocal's error raises it (exact pivot 210)
+EDGE_40DB_GRAM = 8388032
+EDGE_40DB_N0 = 838
+EDGE_40DB_PIVOT = 273
+
+
+def edge_40db_gram(rng, task):
+    """Layers 0 and 1 are the pair, and any further layer has no
+    off-diagonal terms."""
+    nl = task["nl"]
+    tt_re = np.zeros((nl, nl), dtype=np.int64)
+    for k in range(2, nl):
+        tt_re[k, k] = int(rng.integers(1 << 21, 3 << 21))
+    tt_re[0, 0] = tt_re[0, 1] = tt_re[1, 1] = EDGE_40DB_GRAM
+    return tt_re, np.zeros((nl, nl), dtype=np.int64), EDGE_40DB_N0, 22
+
+
 def gen_ldl(args, rng):
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
     files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
     for index in range(args.count):
         task = case_task(args.case, source, index)
         nl = task["nl"]
-        if args.case == "pivot_edge":
+        if args.case == "pivot_low":
+            variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
+            tt_re, tt_im, layer, target = pivot_low_gram(rng, task, index)
+            n0t, s = 0, int(rng.integers(0, 47))
+            result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+            if result["d"][layer] != target or not result["flag"]:
+                raise SystemExit("pivot low task %d: pivot %d, flag %d, intended %d" % (
+                    index, result["d"][layer], result["flag"], target))
+        elif args.case == "identical_columns" and index == 0:
+            variance = None
+            tt_re, tt_im, n0t, s = edge_40db_gram(rng, task)
+            result = ldl.ldl_task(nl, tt_re, tt_im, n0t)
+            if result["d"][1] != EDGE_40DB_PIVOT or result["flag"]:
+                raise SystemExit("40 dB edge task: pivot %d, flag %d" % (result["d"][1], result["flag"]))
+        elif args.case == "pivot_edge":
             variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
             tt_re, tt_im, n0t, s, layer, target = pivot_edge_gram(rng, task, index)
             result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)

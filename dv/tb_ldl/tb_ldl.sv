@@ -7,6 +7,7 @@ module tb_ldl;
 
   localparam MAXT = 512;
   localparam WATCHDOG = 200000;
+  localparam TOKEN_BOUND = 1000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -140,6 +141,9 @@ module tb_ldl;
   int          free_queue       [   $];
   int          next_pset = 0;
   int          fire_cycle       [MAXT];
+  int          last_gram_cycle  [MAXT];
+  bit          gram_sent        [MAXT];
+  int          token_wait_max = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -162,6 +166,16 @@ module tb_ldl;
     end
   end
 
+  // Token within TOKEN_BOUND cycles of the task's last Gram entry
+  always @(posedge clk) begin
+    if (rst_n && next_check < ntask && gram_sent[next_check] &&
+        cycle - last_gram_cycle[next_check] > TOKEN_BOUND) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $error("task %0d: no token %0d cycles after its last Gram entry", next_check, TOKEN_BOUND);
+      $finish;
+    end
+  end
+
   // parameter writes
   always @(posedge clk) begin
     if (rst_n && m_par_we) begin
@@ -178,6 +192,9 @@ module tb_ldl;
     if (rst_n && m_tok_valid && m_tok_ready) begin
       check_task(next_check, m_tok_data);
       fire_cycle[next_check] = cycle;
+      if (cycle - last_gram_cycle[next_check] > token_wait_max) begin
+        token_wait_max = cycle - last_gram_cycle[next_check];
+      end
       set_busy[m_tok_data[`THM_SK_PSET]] = 1'b1;
       free_queue.push_back(int'(m_tok_data[`THM_SK_PSET]));
       next_check++;
@@ -271,6 +288,8 @@ module tb_ldl;
       s_gram_valid = 1'b0;
       s_gram_data  = 48'hx;
     end
+    last_gram_cycle[t] = cycle;
+    gram_sent[t] = 1'b1;
   endtask
 
   task automatic send_var(int t);
@@ -398,6 +417,7 @@ module tb_ldl;
       end
     end
 
+    $display("longest wait for a token: %0d cycles after the last Gram entry", token_wait_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("LDL unit test failed");
