@@ -1,5 +1,5 @@
 # =============================================================================
-# random_jobs.py : random top-level job mixes and the identical-columns case
+# random_jobs.py : random top-level job mixes and the identical-columns cases
 # =============================================================================
 
 import copy
@@ -27,7 +27,7 @@ class DrawnSlot(tc.Slot):
     exponent."""
 
     def __init__(self, rng, orders, prbs, mask, snr_db=(0.0, 40.0), spread_db=10.0,
-                 identical_share=0.0, fade_share=0.0):
+                 identical_share=0.0, fade_share=0.0, identical_snr_db=40.0):
         self.orders = list(orders)
         self.nl = len(orders)
         self.mask = mask
@@ -44,7 +44,7 @@ class DrawnSlot(tc.Slot):
                 if self.nl >= 2 and draw < identical_share:
                     first = int(rng.integers(0, self.nl - 1))
                     h[:, first + 1] = h[:, first]
-                    snr = 40.0
+                    snr = identical_snr_db
                 elif draw < identical_share + fade_share:
                     h = h * 10.0 ** (-rng.uniform(30, 80) / 20)
                 h_re, h_im = stimulus.quantize(h)
@@ -354,6 +354,26 @@ def case_identical_columns(case):
                          % (len(flagged), len(job["tasks"])))
 
 
+def case_identical_columns_n0(case):
+    """Two equal columns and N0 = 0 in every segment, so that every pivot
+    of the pair is a rounding residue near zero and some are zero or
+    negative. Every segment must be flagged with zero LLRs."""
+    ranges = [(20, 35)]
+    slot = DrawnSlot(case.rng, [2, 4, 6, 8], tc.prbs_of(ranges), tc.DMRS_2_11, spread_db=0.0,
+                     identical_share=1.0, identical_snr_db=np.inf)
+    tc.first_pass(case, 0, 0x1DC00002, slot, ranges)
+    case.doorbell(0)
+    case.wait_completions(1)
+
+    memory = copy.deepcopy(case.memory)
+    job = thm_model.run_job(memory, 0, 0, tc.RING_BASE[0], [0])
+    tasks = job["tasks"]
+    low = [entry for entry in tasks if min(entry["ldl"]["d"]) <= 0]
+    if not low or any(not entry["solve"]["flag"] or np.any(entry["llr"]) for entry in tasks):
+        raise SystemExit("identical_columns_n0: %d of %d segments with a pivot at or below zero, "
+                         "and every segment must be flagged with zero LLRs" % (len(low), len(tasks)))
+
+
 # -----------------------------------------------------------------------------
 # Registration
 # -----------------------------------------------------------------------------
@@ -361,6 +381,7 @@ def case_identical_columns(case):
 def register(cases, name):
     """Adds the cases of this file. rnd_mix_N is any positive N."""
     cases["identical_columns"] = case_identical_columns
+    cases["identical_columns_n0"] = case_identical_columns_n0
     prefix, _, number = name.rpartition("_")
     if prefix == "rnd_mix" and number.isdigit() and int(number) > 0:
         cases[name] = lambda case: random_mix(case, int(number))
