@@ -255,10 +255,12 @@ beyond the captured tail then run normally. The other ring is not affected.
 The counters count while ``CTRL.PERF_EN`` is set, and a write of one to
 ``CTRL.PERF_CLEAR`` zeroes them. ``MBUSY`` adds, each cycle, the number of
 real multipliers of the whole block that did useful work in that cycle.
-``MULTS`` gives the number of real multipliers that it counts. Combined
-multiplier utilization is ``MBUSY / (MULTS x CYCLES)``. ``ABUSY`` and
-``BBUSY`` add the number of busy complex MAC lanes of each array, so lane
-utilization is ``ABUSY / (32 x CYCLES)``.
+``MULTS`` gives the number of real multipliers that it counts, 224: 96 in
+each array, 16 in the mapper, 8 in the LDL unit and 8 in the demapper. A
+product formed from several partial products counts as one multiplier.
+Combined multiplier utilization is ``MBUSY / (MULTS x CYCLES)``. ``ABUSY``
+and ``BBUSY`` add the number of busy complex MAC lanes of each array, so
+lane utilization is ``ABUSY / (32 x CYCLES)``.
 
 4.8 Accesses that meet
 ----------------------

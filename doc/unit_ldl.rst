@@ -79,13 +79,17 @@ III), with t_ij = l_ij d_j. For j = 0 to NL - 1, in order:
 
 1. d_j = sat_29(rnd(shl(a_jj, 19) - sum over k < j of Re(cmulc(t_jk,
    l_jk)), 19)). The real part alone is formed.
-2. (r_j, e_j) = recip(d_j) when d_j > 0.
+2. (r_j, e_j) = recip(max(d_j, 256)).
 3. t_ij = sat_29(rnd(shl(a_ij, 19) - sum over k < j of cmulc(t_ik, l_jk),
    19)) per component for i > j.
 4. l_ij = sat_29(rnd(t_ij r_j, e_j - 1)) per component for i > j.
 
-1 / d_j is close to r_j 2^(1 - e_j). A pivot at or above the threshold of
-section 2.6 has e_j >= 8, so the shift of step 4 is at least 7.
+1 / d_j is close to r_j 2^(1 - e_j). A pivot below the threshold of section
+2.6, including a pivot of zero or below, flags the segment and is raised to
+the threshold before its reciprocal is formed. Every pivot therefore has
+e_j >= 8, the shift of step 4 is at least 7, and emin - 2 in section 2.7 is
+at least 6. The l, dm and tail terms of a flagged segment are formed with
+these values and then discarded, and the task hands off as any other.
 
 2.5 Inverse of L
 ----------------
@@ -122,11 +126,18 @@ when any of these holds:
   the 29-bit range in either component;
 * q_ik >= 2^28 or S_k >= 2^28.
 
-The threshold lies above the pivot of two identical channel columns at an
-SNR of 40 dB, whether the SNR is taken per receive stream or as T_kk / N0.
-There, d_1 is close to 2 N0~, at most 4 10^-4 for T~_11 below 2. A flagged
-segment stops using its intermediate values and outputs the values of the
-table below.
+On the first pass with two identical channel columns, the exact pivot d_1 is
+close to 2 N0~, which is below the threshold from about 39.1 dB (T_kk / N0)
+up. The computed d_1 can exceed the exact value by up to about 64 LSB,
+because the error of the reciprocal r_0 passes into l_10. The pair is
+flagged for every T~_11 from 40.5 dB up, where no computed d_1 exceeds 252.
+Between these levels a pair can stay unflagged and is then processed as an
+ordinary segment. For example, T~_00 = T~_01 = T~_11 = 8,388,032 with N0~ =
+838 (40.004 dB) gives d_1 = 273 against an exact 210, and the segment is not
+flagged.
+
+A flagged segment stops using its intermediate values and outputs the
+values of the table below.
 
 .. table:: Output of a flagged segment
 
@@ -369,20 +380,29 @@ the table below.
 The squared-magnitude mode forms a_re^2 + a_im^2 as the real part of a
 conj(a), one entry of q a beat. Two entries a beat, as the pair mode of the
 four-multiplier lane formed them, take four real products. The real-part
-mode leaves the second multiplier idle. Together with the two multipliers of
-the reciprocal, the unit has eight multipliers, where it had ten with four
-32 by 32 multipliers a lane.
+mode leaves the second multiplier idle.
+
+A multiplier is counted once however many partial products form it, as
+each 30 by 30 product of a lane is. The reciprocal has two, M C (as two 18
+by 9 partial products) and C E (18 by 19 bits), and both work once for each
+request. With the six of the lanes the unit has eight multipliers, where it
+had ten with four 32 by 32 multipliers a lane. ``m_perf_mul`` adds two in
+the cycle a request enters the reciprocal.
 
 4.3 Reciprocal
 --------------
 
 One ``thm_recip`` with a 52-bit input serves the variances, the pivots, beta
 and den_k. It forms M C as two products of 18 by 9 bits beside its table
-read, and sums them with the subtraction of its next stage. A pivot goes to it in the cycle after it is formed, ahead of any
-waiting request, and its result is back seven cycles after the pivot was
-written. The other requests wait in pending bits per layer. The eight
-variance reciprocals of a feedback task are formed as soon as its variance
-beat arrives.
+read, and sums them with the subtraction of its next stage. A pivot goes to
+it in the cycle after it is formed, ahead of any waiting request, and its
+result is back seven cycles after the pivot was written. Every pivot is
+sent, and a pivot below 256 is sent as 256 (section 2.4). A variance of zero
+is sent as 1 (section 2.2). A den_k of zero and a beta at or below zero are
+also sent as 1, and their results are not used, because they belong to a
+clamped layer or a flagged segment. The other requests wait in pending bits
+per layer. The eight variance reciprocals of a feedback task are formed as
+soon as its variance beat arrives.
 
 4.4 Programs and hand-off
 -------------------------

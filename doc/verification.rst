@@ -309,12 +309,15 @@ named.
    mfg     faded                   every segment faded, block exponent set by N0
    ldl     random                  both passes, variances of 0 (taken as 1 LSB) and 1 LSB, prior term
                                    limit, SINR and dB terms
-   ldl     identical_columns       pivot threshold, flagged all-zero sets
+   ldl     identical_columns       pivot threshold, flagged all-zero sets, and first a pair at
+                                   40.004 dB whose pivot stays at 273, unflagged
    ldl     floor_variance          feedback tasks with every variance at 1/64
    ldl     single_layer            NL = 1
    ldl     faded                   N0~ near 1 against a small T~, layers clamped on beta
    ldl     pivot_edge              one pivot at 255, 256 and 257 (one LSB below, at and above
                                    the threshold of 2^-11), both passes
+   ldl     pivot_low               two identical columns and N0~ = 0 at NL = 2 and 3, whose
+                                   second pivot is -1, 0 and 1, both passes
    sub     random                  LDL sets of both passes and one task in ten with an arbitrary
                                    set (saturation of every step, bias shifts up to 63)
    sub     identical_columns       flagged sets (x = mu)
@@ -370,6 +373,9 @@ the 600-cycle latency of the reference slot and random response order.
    identical_columns       four layers (QPSK to 256-QAM) on two PRB ranges at 40 dB, with two
                            equal channel columns in every segment, so segments are flagged
                            and their LLRs are zero
+   identical_columns_n0    the same channels with N0 = 0 on 16 PRBs. The generator stops
+                           unless the model flags every segment with zero LLRs and some
+                           segment has a pivot at or below zero
    rnd_mix_1 to rnd_mix_4  random job mixes on both rings with a random abort and random
                            memory timing, drawn from seeds 1 to 4 (section 3.9)
    job_mix                 eight first-pass jobs on both rings: 5 to 8 layers, every modulation
@@ -405,7 +411,8 @@ listed in the table below.
    ================================================  ===================================================
    a single layer                                    unit ``single_layer`` sets, top ``single_qpsk``
    two identical channel columns at high SNR         unit ``identical_columns`` sets (mfg, ldl, sub, dmp),
-                                                     top ``identical_columns``
+                                                     ``ldl.pivot_low``, top ``identical_columns`` and
+                                                     ``identical_columns_n0``
    all priors saturated                              ``map`` and ``dmp`` ``saturated_priors``, top
                                                      ``feedback_saturated``
    QPSK and 256-QAM on non-contiguous PRBs           top ``mixed_noncontig``
@@ -423,7 +430,9 @@ simulation, and the models check them as follows:
 * the pivot threshold: the LDL model flags a segment whenever a pivot is
   below 2^-11 (256 in the LDL word), and ``ldl_out.txt`` holds FLAG and the
   set of every task, which the ``ldl`` testbench compares, the
-  ``identical_columns`` and ``pivot_edge`` sets included;
+  ``identical_columns``, ``pivot_edge`` and ``pivot_low`` sets included.
+  The testbench also fails a task whose Solve token has not left 1,000
+  cycles after its last Gram entry;
 * retirement: the top testbench matches every completion entry with its
   job in ring order and checks the statistics records, which carry PRB and
   occasion in issue order;
