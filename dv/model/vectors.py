@@ -295,8 +295,8 @@ def pivot_low_gram(rng, task, index):
     tt_im = np.zeros((nl, nl), dtype=np.int64)
     for k in range(nl):
         tt_re[k, k] = int(rng.integers(1 << 21, 3 << 21))
-    # Above about 2^19.5 the second pivot takes every other value only, so
-    # the scan starts below that.
+    # Near 2^20 the second pivot steps by two and can miss the target, so
+    # the scan starts below 700,000.
     start = int(rng.integers(1 << 19, 700000))
     for common in range(start, start + 65536):
         r_0, e_0 = ldl.recip(common)
