@@ -32,11 +32,15 @@ FEEDBACK_BUFFERS = ("chan", "mf", "prior", "llr", "stat")
 
 class Memory:
     """Sparse byte memory of 64-byte beats. Reads of beats listed in
-    read_faults return zero and report the failure."""
+    read_faults return zero and report the failure. A beat in counted fails
+    on its first read only ("first") or on every read after the first
+    ("later")."""
 
-    def __init__(self, read_faults=()):
+    def __init__(self, read_faults=(), counted=None):
         self.beats = {}
         self.read_faults = set(read_faults)
+        self.counted = dict(counted or {})
+        self.reads = {}
 
     def _beat(self, address):
         return self.beats.setdefault(address, bytearray(64))
@@ -59,12 +63,20 @@ class Memory:
             offset = where % 64
             count = min(64 - offset, length - position)
             beat = where - offset
-            if beat in self.read_faults:
+            if beat in self.counted:
+                self.reads[beat] = self.reads.get(beat, 0) + 1
+            if beat in self.read_faults or self.counted_fails(beat):
                 failed = True
             elif beat in self.beats:
                 data[position:position + count] = self.beats[beat][offset:offset + count]
             position += count
         return bytes(data), failed
+
+    def counted_fails(self, beat):
+        if beat not in self.counted:
+            return False
+        first = self.reads[beat] == 1
+        return first if self.counted[beat] == "first" else not first
 
     def write_beats(self, beats):
         for address, value, mask in beats:
@@ -473,6 +485,8 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
         # were already issued depends on timing, so every task is modelled
         # and the testbench takes the count from the completion entry.
         if failed:
+            if status != ST_READ_ERR:
+                job["first_failed"] = len(job["tasks"])
             status = ST_READ_ERR
         sums.add(solve, nl, llr_sat, front["fsat"])
         job["tasks"].append({"task": task, "solve": solve, "writes": writes, "llr": llr,

@@ -500,8 +500,13 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     if args.unit == "top":
+        import random_errors
         import random_jobs
         import top_cases
+        errors = random_errors.register(args.case)
+        if errors:
+            errors(args, rng)
+            return
         random_jobs.register(top_cases.CASES, args.case)
         top_cases.generate(args, rng)
         return
