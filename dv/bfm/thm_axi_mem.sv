@@ -69,6 +69,7 @@ module thm_axi_mem #(
     logic [7:0]  len;
     logic [7:0]  beat;
     logic [63:0] due;
+    logic [15:0] err;
   } read_burst_t;
 
   typedef struct packed {
@@ -107,6 +108,8 @@ module thm_axi_mem #(
   write_record_t   wr_log  [$];
   range_t          rd_err  [$];
   range_t          wr_err  [$];
+  bit              counted_later [logic [33:0]];
+  int              counted_reads [logic [33:0]];
 
   // Run-time settings, loaded from the parameters
   int              rd_latency  = RD_LATENCY;
@@ -213,6 +216,29 @@ module thm_axi_mem #(
     wr_err.push_back(r);
   endtask
 
+  // A counted fault fails the first read of a beat only, or every read
+  // after the first. Reads are counted when their AR is accepted.
+  task automatic add_counted_error(input logic [39:0] addr, input bit later);
+    counted_later[addr[39:6]] = later;
+    counted_reads[addr[39:6]] = 0;
+  endtask
+
+  task automatic remove_read_error(input logic [39:0] lo, input logic [39:0] hi);
+    for (int i = rd_err.size() - 1; i >= 0; i--)
+      if (rd_err[i].lo >= lo && rd_err[i].hi <= hi) rd_err.delete(i);
+  endtask
+
+  function automatic logic [15:0] counted_mask(input logic [39:0] addr, input logic [7:0] len);
+    logic [33:0] b;
+    counted_mask = '0;
+    for (int k = 0; k <= int'(len) && k < 16; k++) begin
+      b = addr[39:6] + 34'(k);
+      if (!counted_later.exists(b)) continue;
+      counted_reads[b]++;
+      counted_mask[k] = counted_later[b] ? (counted_reads[b] > 1) : (counted_reads[b] == 1);
+    end
+  endfunction
+
   // Failed read beats carry random data by default, or zero.
   task automatic set_error_data(input bit random);
     err_random = random;
@@ -221,6 +247,8 @@ module thm_axi_mem #(
   task automatic clear_errors();
     rd_err.delete();
     wr_err.delete();
+    counted_later.delete();
+    counted_reads.delete();
   endtask
 
   function automatic bit in_ranges(input logic [39:0] lo, input logic [39:0] hi, input bit is_read);
@@ -507,6 +535,7 @@ module thm_axi_mem #(
       rb.len  = s_axi_arlen;
       rb.beat = '0;
       rb.due  = cycle + longint'(rd_latency + rand_range(0, rd_jitter));
+      rb.err  = counted_mask(s_axi_araddr, s_axi_arlen);
       read_q[s_axi_arid].push_back(rb);
       reads_open++;
       if (s_axi_arlen < 16) rd_bursts[s_axi_arlen + 1]++;
@@ -550,7 +579,7 @@ module thm_axi_mem #(
           s_axi_rvalid <= 1'b1;
           s_axi_rid    <= 5'(pick);
           s_axi_rlast  <= (rb.beat == rb.len);
-          if (in_ranges(a, a + 64, 1)) begin
+          if (in_ranges(a, a + 64, 1) || rb.err[rb.beat[3:0]]) begin
             s_axi_rresp <= SLVERR;
             s_axi_rdata <= err_random ? rand_beat() : '0;
           end else begin

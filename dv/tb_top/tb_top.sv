@@ -290,6 +290,7 @@ module tb_top;
   end
 
   `include "tb_top_random.svh"
+  `include "tb_top_errors.svh"
 
   // ==========================================================================
   // Register program
@@ -382,12 +383,14 @@ module tb_top;
   task automatic run_program(input bit stop_at_first_wait);
     logic [31:0] v;
     u_axil.write(REG_IRQ_ENABLE, 32'h3, 4'hF);
+    irq_watch = (err_mix > 0);
     for (int i = 0; i < prog.size(); i++) begin
       case (prog[i].op)
         0: program_write(prog[i].addr, prog[i].data);
         1: begin
           if (stop_at_first_wait) return;
-          wait_completions(int'(prog[i].data));
+          if (err_mix > 0) wait_entries(int'(prog[i].data));
+          else             wait_completions(int'(prog[i].data));
           $display("wait: %0d completions at %0d cycles after the first doorbell", prog[i].data,
                    last_completion - first_doorbell);
           report_counters(0);
@@ -397,7 +400,8 @@ module tb_top;
           u_axil.read(prog[i].addr, v);
           expect_true(v == prog[i].data, $sformatf("register %h read %h, expected %h", prog[i].addr, v, prog[i].data));
         end
-        4: begin
+        4: if (err_mix > 0) errors_reset(int'(prog[i].data));
+        else begin
           u_axil.abandon();
           rst_n <= 1'b0;
           repeat (prog[i].data) @(posedge clk);
@@ -407,6 +411,9 @@ module tb_top;
           $display("reset for %0d cycles at cycle %0d", prog[i].data, cycle);
           u_axil.write(REG_IRQ_ENABLE, 32'h3, 4'hF);
         end
+        5: write_descriptor(int'(prog[i].data));
+        6: wait_room(prog[i].addr, int'(prog[i].data));
+        7: reset_mark = int'(prog[i].data);
         default: fail($sformatf("register program operation %0d unknown", prog[i].op));
       endcase
     end
@@ -676,6 +683,7 @@ module tb_top;
     load_program({vec_dir, "/top_regs.txt"});
     load_expected({vec_dir, "/top_exp.txt"});
     load_faults(1);
+    errors_setup();
     if (wr_fault_test) add_write_fault();
     $display("vectors: %0d memory beats, %0d register operations, %0d jobs, %0d tasks, %0d write beats",
              beats, prog.size(), jobs.size(), tasks.size(), beats_exp.size());
@@ -691,6 +699,7 @@ module tb_top;
     repeat (200) @(posedge clk);
     check_all_matched();
     random_final();
+    errors_final();
     if (cpl_fail_test) expect_true(cpl_failures >= 1, "no completion write failed");
     if (cpl_written > 0) begin
       u_axil.read(REG_IRQ_STATUS, v);

@@ -120,7 +120,8 @@
   endtask
 
   // Kind 1 fails the read beat at the address, kind 2 the write burst that
-  // covers it.
+  // covers it. Kind 3 fails the first read of the beat only, and kind 4
+  // every read after the first.
   task automatic load_faults(input bit report);
     int          fd, count;
     logic [31:0] kind;
@@ -131,6 +132,8 @@
       void'($fscanf(fd, "%h %h", kind, addr));
       if (kind == 1) begin
         u_mem.add_read_error({addr[39:6], 6'd0}, {addr[39:6], 6'd0} + 40'd64);
+      end else if (kind == 3 || kind == 4) begin
+        u_mem.add_counted_error({addr[39:6], 6'd0}, kind == 4);
       end else begin
         u_mem.add_write_error({addr[39:6], 6'd0}, {addr[39:6], 6'd0} + 40'd64);
       end
@@ -239,6 +242,7 @@
       return;
     end
     check_abort_outcome(job, status, n);
+    check_error_outcome(job, status, n);
     if (job == fault_job)
       expect_true(status == `THM_ST_WRITE_ERR || status == `THM_ST_ABORTED,
                   $sformatf("%s: status %0d after a failed write, expected WRITE_ERR", what, status));
@@ -252,7 +256,7 @@
       return;
     end
     if (n > jobs[job].ntasks || (n < jobs[job].ntasks && status != `THM_ST_ABORTED &&
-                                 status != `THM_ST_READ_ERR && job != fault_job)) begin
+                                 status != `THM_ST_READ_ERR && !write_fault_job(job))) begin
       fail($sformatf("%s: %0d tasks completed of %0d, status %0d", what, n, jobs[job].ntasks, status));
       return;
     end
@@ -269,7 +273,7 @@
     end else begin
       want = tasks[jobs[job].first_task + n - 1].part;
     end
-    if (status == `THM_ST_ABORTED || (job == fault_job && status == `THM_ST_WRITE_ERR))
+    if (status == `THM_ST_ABORTED || (write_fault_job(job) && status == `THM_ST_WRITE_ERR))
       want[58:56] = 3'(status);
     compare_entry(entry, want, what);
     check_task_memory(job, n);
