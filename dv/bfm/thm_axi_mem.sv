@@ -228,6 +228,11 @@ module thm_axi_mem #(
       if (rd_err[i].lo >= lo && rd_err[i].hi <= hi) rd_err.delete(i);
   endtask
 
+  task automatic remove_write_error(input logic [39:0] lo, input logic [39:0] hi);
+    for (int i = wr_err.size() - 1; i >= 0; i--)
+      if (wr_err[i].lo >= lo && wr_err[i].hi <= hi) wr_err.delete(i);
+  endtask
+
   function automatic logic [15:0] counted_mask(input logic [39:0] addr, input logic [7:0] len);
     logic [33:0] b;
     counted_mask = '0;

@@ -266,9 +266,11 @@ module tb_top;
                                   cpl_written, cpl_acked, cpl_size));
             cpl_written++;
             last_completion = cycle;
+            check_cpl_retry(b_addr_q[0], b_data_q[0]);
             match_completion(b_data_q[0]);
           end else begin
             cpl_failures++;
+            note_cpl_failure(b_addr_q[0], b_data_q[0]);
           end
         end else if (m_axi_bresp != 2'b00) begin
           failed_lo.push_back(b_addr_q[0]);

@@ -52,6 +52,16 @@
   int           cpl_disabled = 0;
   longint       desc_ar_at   = -1;
 
+  // Completion write failures
+  bit           cpl_armed    = 0;
+  logic [39:0]  cpl_armed_at;
+  bit           cpl_held     = 0;
+  bit           retry_due    = 0;
+  logic [39:0]  held_addr;
+  logic [511:0] held_entry;
+  longint       err_clear_at = -1;
+  int           cpl_hits     = 0;
+
   logic [11:0]  err_aw_q     [$];
   logic [35:0]  err_w_q      [$];
 
@@ -189,17 +199,74 @@
   task automatic serve_once();
     logic [31:0] v;
     if (cpl_written > cpl_acked && $urandom % 3 == 0) free_entries();
+    if (!cpl_armed && !cpl_held && cpl_size != 0 && $urandom % 10 == 0) arm_cpl_fault();
     for (int n = 0; n < 256 && !irq; n++) @(posedge clk);
     if (irq) begin
       irq_events++;
       u_axil.read(REG_IRQ_STATUS, v);
       expect_true(v[1:0] != 2'b00, $sformatf("irq high with IRQ_STATUS %h", v));
-      expect_true(v[1] == 1'b0, $sformatf("IRQ_STATUS.ERR set during an error mix, IRQ_STATUS %h", v));
+      if (v[1]) recover_cpl_fault();
       if (v[0]) begin
         u_axil.write(REG_IRQ_STATUS, 32'h1, 4'hF);
         if ($urandom % 2) free_entries();
       end
     end
+  endtask
+
+  // The next completion slot answers its write with SLVERR until software
+  // has seen the failure. An entry already on its way there is not
+  // failed, and the fault then waits for the ring to come round.
+  task automatic arm_cpl_fault();
+    cpl_armed_at = cpl_base + 40'(64 * (cpl_written % cpl_size));
+    u_mem.add_write_error(cpl_armed_at, cpl_armed_at + 40'd64);
+    cpl_armed = 1;
+  endtask
+
+  task automatic disarm_cpl_fault();
+    if (cpl_armed) u_mem.remove_write_error(cpl_armed_at, cpl_armed_at + 40'd64);
+    cpl_armed = 0;
+  endtask
+
+  task automatic note_cpl_failure(input logic [39:0] addr, input logic [511:0] entry);
+    if (err_mix == 0) return;
+    expect_true(cpl_armed && addr == cpl_armed_at,
+                $sformatf("completion write at %h failed without a fault armed there", addr));
+    expect_true(!cpl_held, $sformatf("second completion write at %h failed before ERR.CPL_WRITE was cleared", addr));
+    cpl_held   = 1;
+    retry_due  = 1;
+    held_addr  = addr;
+    held_entry = entry;
+    cpl_hits++;
+  endtask
+
+  // The failed entry is written again, unchanged, at the same slot.
+  task automatic check_cpl_retry(input logic [39:0] addr, input logic [511:0] entry);
+    if (err_mix == 0 || !retry_due) return;
+    expect_true(addr == held_addr && entry === held_entry,
+                $sformatf("entry written at %h after the failed write at %h, expected the same entry again", addr,
+                          held_addr));
+    retry_due = 0;
+  endtask
+
+  // Software sees ERR.CPL_WRITE, checks the hold, lifts the fault and
+  // clears the bit.
+  task automatic recover_cpl_fault();
+    logic [31:0] v, tail_before, tail_after;
+    u_axil.read(REG_ERR, v);
+    expect_true(v == 32'h1 && cpl_held, $sformatf("ERR reads %h, %0d completion writes failed", v, cpl_hits));
+    if (!cpl_held) return;
+    u_axil.read(REG_STATUS, v);
+    expect_true(v[3], $sformatf("STATUS reads %h after a failed completion write, CPL_HOLD clear", v));
+    u_axil.read(REG_C_TAIL, tail_before);
+    repeat (100 + $urandom % 400) @(posedge clk);
+    u_axil.read(REG_C_TAIL, tail_after);
+    expect_true(tail_before == tail_after && 40'(tail_after[15:0]) == (held_addr - cpl_base) >> 6,
+                $sformatf("C_TAIL reads %0d then %0d while the entry at %h is held", tail_before, tail_after, held_addr));
+    disarm_cpl_fault();
+    err_clear_at = -1;
+    u_axil.write(REG_ERR, 32'h1, 4'hF);
+    u_axil.read(REG_STATUS, v);
+    expect_true(!v[3], $sformatf("STATUS reads %h after ERR.CPL_WRITE was cleared", v));
   endtask
 
   // Reset in the middle of the run. Jobs listed before the mark that have
@@ -212,6 +279,9 @@
     logic [11:0] addr [$];
     logic [31:0] want [$];
     irq_watch = 0;
+    disarm_cpl_fault();
+    cpl_held  = 0;
+    retry_due = 0;
     u_axil.abandon();
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -320,6 +390,10 @@
             timer_start  = cycle;
             timer_dirty  = 0;
           end
+          REG_ERR: if (data[0] && cpl_held) begin
+            cpl_held     = 0;
+            err_clear_at = cycle;
+          end
           REG_CTRL: begin
             if (enabled && !data[0]) begin
               disabled_at = cycle;
@@ -341,6 +415,9 @@
                                   r, m_axi_araddr, desc_ar_at, disabled_at));
         desc_ar_at = -1;
       end
+      if (m_axi_awvalid && m_axi_awready && in_cpl_ring(m_axi_awaddr))
+        expect_true(!cpl_held, $sformatf("completion entry at %h presented while ERR.CPL_WRITE is set",
+                                         m_axi_awaddr));
       if (!enabled && m_axi_bvalid && m_axi_bready && b_cpl_q.size() != 0 && b_cpl_q[0]) cpl_disabled++;
     end
   end
@@ -394,7 +471,9 @@
       end
       prev_unacked = unacked;
 
-      if (irq && !irq_prev) begin
+      if (irq && !irq_prev && (cpl_held || (err_clear_at >= 0 && cycle - err_clear_at <= EFFECT_SLACK))) begin
+        irq_rises++;
+      end else if (irq && !irq_prev) begin
         irq_rises++;
         expect_true(cause_at >= 0 && cycle - cause_at <= EFFECT_SLACK,
                     $sformatf("irq rose at cycle %0d with %0d unacknowledged, IRQ_COUNT %0d, IRQ_TIMER %0d, last cause at %0d",
@@ -417,6 +496,8 @@
   task automatic errors_final();
     if (err_mix == 0) return;
     irq_watch = 0;
+    disarm_cpl_fault();
+    expect_true(!cpl_held, "a failed completion write is still held at the end");
     expect_true(resets_done == 1, $sformatf("%0d resets in the run, expected 1", resets_done));
     expect_true(full_spells > 0, "the completion ring never filled");
     $display("error mix %0d: outcomes none %0d, READ_ERR %0d, WRITE_ERR %0d, FETCH_ERR %0d, %0d jobs dropped at reset",
@@ -425,4 +506,5 @@
              err_mix, full_spells, full_cycles, needs_met, irq_rises);
     $display("error mix %0d: CTRL.ENABLE cleared %0d times, %0d entries written while clear",
              err_mix, disabled_n, cpl_disabled);
+    $display("error mix %0d: %0d completion writes failed and written again", err_mix, cpl_hits);
   endtask
