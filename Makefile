@@ -29,7 +29,7 @@ VEC_COUNT  ?= 40
 TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasions_1 \
               occasions_2 occasions_4 desc_errors feedback_small feedback_window \
               feedback_saturated feedback_only read_err reset_rerun abort_feedback identical_columns \
-              rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4
+              rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4 rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4
 
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
@@ -210,7 +210,7 @@ COV_TARGET  ?= 90
 
 # Top-level cases and variants measured
 COV_TOP_CASES    := single_qpsk mixed_noncontig desc_errors feedback_small abort_feedback \
-                    read_err reset_rerun
+                    read_err reset_rerun rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4
 COV_TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault
 
 # Builds other than one per testbench: testbench and defines
