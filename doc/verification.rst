@@ -368,6 +368,10 @@ the 600-cycle latency of the reference slot and random response order.
                            and their LLRs are zero
    rnd_mix_1 to rnd_mix_4  random job mixes on both rings with a random abort and random
                            memory timing, drawn from seeds 1 to 4 (section 3.9)
+   rnd_err_1 to rnd_err_4  random job mixes on small job and completion rings that wrap, with
+                           failed reads and writes on every stream, failed completion writes, a
+                           reset in the middle of the run, and changes of interrupt coalescing
+                           and of ``CTRL.ENABLE`` (section 3.9)
    ======================  ======================================================================
 
 Every register program ends by reading each used ring's ``HEAD`` and the
@@ -689,6 +693,148 @@ cut short is an aborted job that completed fewer tasks than it has.
 
 Seeds 1 and 4 also abort a ring that is idle, which has no effect. The
 aborts count only those that found the ring busy.
+
+The cases ``rnd_err_1`` to ``rnd_err_4`` are a second family of random
+mixes. They draw jobs as above, with 1 to 12 tasks each and at most three
+PRB ranges, but run them on job rings of 3 to 6 entries and a completion
+ring of 3 to 5 entries, so every ring wraps several times. The model draws
+``rnd_err_N`` from seed 1000 + N. The memory and register port timing
+depend on N and the testbench seed, with a read latency of 40 to 600
+cycles and the other settings of the ``rnd_mix`` cases. These mixes abort
+no ring.
+
+Software waits for room before it writes each descriptor, by reading
+``Rn_HEAD`` until ``TAIL + 1`` differs from it, and writes the descriptor
+into its slot just before the doorbell. A doorbell covers 1 to 3
+descriptors and never more than ``SIZE - 1``. Software frees a random
+number of completion entries after 0 to 800 cycles, and one time in four
+after up to 4,000 cycles, so the completion ring fills and retirement
+stalls until entries are freed. After about a quarter of the doorbells it
+writes ``IRQ_COUNT`` (0 to ``C_SIZE``), after another quarter
+``IRQ_TIMER`` (0, or 20 to 1,999 cycles), and after about one in seven it
+clears ``CTRL.ENABLE`` for 100 to 2,999 cycles.
+
+About 40% of the jobs carry one fault, placed on one task of the job as
+listed in the table below.
+
+.. table:: Faults of the error mixes
+
+   ============================  ===================================================  =========================================
+   Stream                        Fault                                                Expected outcome
+   ============================  ===================================================  =========================================
+   descriptor                    either beat of the slot, armed when the descriptor   FETCH_ERR, no task, TAG zero
+                                 is written, lifted when the slot is written again
+   channel record (first pass)   one beat of the task's record, every read            READ_ERR, record READ_ERR set
+   y (first pass)                one RE of the task, every read                       READ_ERR, record READ_ERR set
+   priors, prescan (feedback)    first read of a beat inside the task's priors        READ_ERR, record READ_ERR set
+   priors, Solve (feedback)      every read after the first of such a beat            READ_ERR, record READ_ERR clear
+   priors, both reads            any beat of the task's priors, every read            READ_ERR, record READ_ERR set
+   H^H y (feedback)              one beat of the task's matched-filter rows           READ_ERR, record READ_ERR clear
+   writes                        one beat that the task writes (MF, LLR or record)    WRITE_ERR, bytes of the burst not compared
+   ============================  ===================================================  =========================================
+
+A beat of the priors shared with a neighbouring task has no defined order
+of reads, so only a fault on every read is placed there. The expected
+outcome of each job comes from the model, not from the draw, because a
+job can meet a fault placed for another one, such as a matched-filter beat
+that two feedback jobs read. A first pass that carries a fault never feeds
+a later feedback job. Failed read beats carry random data, which the block
+must replace with zero. Whether the zeroed priors change the LLRs depends
+on the draw, because a high variance floor or saturated LLRs often hide
+them, so the READ_ERR bit of the statistics record is what tells the
+prescan read from the Solve read in every seed.
+
+One phase, drawn per seed, holds a reset. It comes 200 to 2,499 cycles
+after the phase's last doorbell and holds ``rst_n`` low for 2 to 16 cycles.
+A doorbell to ring 1 is written in the first cycle after reset and must be
+accepted at once and refused with ``ERR.DOORBELL``, because the ring size
+is zero again. The registers must then read as in the table below, after
+which ``ERR`` is cleared, the rings are programmed again and every job of
+the phase is rung again from slot 0.
+
+.. table:: Registers after the reset and the refused doorbell
+
+   ===================================================  ===========
+   Register                                             Value
+   ===================================================  ===========
+   ``ERR``, ``IRQ_STATUS``                              0x2
+   ``IRQ_COUNT``                                        1
+   ``CTRL``, ``STATUS``, ``IRQ_TIMER``, ``TASKS``       0
+   ``R0_HEAD``, ``R1_HEAD``, ``R1_TAIL``                0
+   ``C_TAIL``, ``C_HEAD``                               0
+   ===================================================  ===========
+
+Reset pulses of one cycle are not drawn. The bound checkers disable their
+assertions on the present value of ``rst_n``, which a one-cycle pulse has
+already raised when they sample, so they report false failures on it.
+
+Now and then software arms a write fault on the next completion slot. The
+entry written there is answered with SLVERR, and an entry already on its
+way is not failed, so the fault may wait for the ring to come round. The
+testbench then reads ``ERR`` as 1 and ``STATUS.CPL_HOLD`` as set, reads
+``C_TAIL`` twice 100 to 499 cycles apart and expects it unchanged at the
+failed slot, lifts the fault and clears ``ERR.CPL_WRITE``.
+
+Each entry is matched as for the other top-level cases, and in addition
+the testbench checks the following:
+
+* a job with no fault completes in full with the model's entry.
+* a job with a failed read completes with READ_ERR, and one with a failed
+  write with WRITE_ERR, after at least the tasks up to and including the
+  task that met the fault, and with the model's entry for the count it
+  reports.
+* no byte of a task beyond the reported count is written.
+* jobs listed before the reset that had not completed are dropped, and no
+  entry of theirs appears after it.
+* no completion entry is presented while ``ERR.CPL_WRITE`` is set, and the
+  entry written next is the failed one, unchanged, at the same slot.
+* the unacknowledged count never exceeds ``C_SIZE - 1``, and the ring must
+  fill at least once in the run.
+* no descriptor read is presented more than 4 cycles after the write that
+  clears ``CTRL.ENABLE`` until it is set again.
+* ``TASKS`` equals the sum of the task counts of the entries since the
+  reset.
+
+The interrupt is checked against the interface chapter, section 4.5, from
+the writes and entries seen at the ports, with 4 cycles of tolerance each
+way. ``irq`` may rise only after an entry or an ``IRQ_COUNT`` write that
+leaves the unacknowledged count at or above the threshold, or when the
+timer reaches ``IRQ_TIMER``. It must be high after the count crosses the
+threshold and after a timer expiry. A timer whose ``IRQ_TIMER`` was
+written since its last restart may expire at any time, and a threshold
+lowered below the count may set the interrupt or not, because the chapter
+leaves both open. Rises while ``ERR.CPL_WRITE`` is set are not checked.
+
+The register program and files of these cases extend those of section 2.7.
+Operation 5 writes descriptor ``data`` of ``top_desc.txt`` into memory,
+operation 6 waits for room in the ring whose ``HEAD`` is at ``addr`` before
+slot ``data`` is written, and operation 7 marks the jobs listed before job
+``data`` as those that the next reset may drop. ``top_desc.txt`` holds one
+line of ``addr fail beat0 beat1`` per descriptor written, where ``fail`` is
+0 or the failing beat plus one. ``top_err.txt`` holds one line of ``kind
+first`` per job, with kind 0 for none, 1 for READ_ERR, 2 for WRITE_ERR and
+3 for FETCH_ERR, and ``first`` the first task that meets the fault. Fault
+kind 3 of ``top_faults.txt`` fails the first read of a beat only, and kind
+4 every read after the first. ``readback.py`` does not replay these cases,
+because it knows none of the three operations.
+
+The seeds of ``make test`` give the mixes of the table below, measured
+under the simulator with the testbench seed 1 and two tests side by side.
+
+.. table:: Error mixes of make test
+
+   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
+   Seed  Jobs  Tasks  READ_ERR  WRITE_ERR  FETCH_ERR  Dropped  Full  Entry fails  Run cycles  Run time
+   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
+   1     25    69     7         1          7          2        5     3            34,559      12 s
+   2     29    107    8         2          3          2        2     5            37,297      15 s
+   3     26    108    7         2          4          4        4     5            45,918      11 s
+   4     31    143    3         2          2          6        11    5            64,772      16 s
+   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
+
+Jobs count the reruns after the reset. Dropped jobs are those the reset
+cut off, full counts the times the completion ring filled, and entry fails
+the failed completion writes. No run of these seeds has failed.
 
 4 Accuracy
 ==========
