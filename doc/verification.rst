@@ -790,8 +790,10 @@ the testbench checks the following:
   entry written next is the failed one, unchanged, at the same slot.
 * the unacknowledged count never exceeds ``C_SIZE - 1``, and the ring must
   fill at least once in the run.
-* no descriptor read is presented more than 4 cycles after the write that
-  clears ``CTRL.ENABLE`` until it is set again.
+* while ``CTRL.ENABLE`` is clear, at most one descriptor read is presented
+  more than 4 cycles after the write that cleared it. That one is a fetch
+  started before the write and still waiting in the read queue, which the
+  ports cannot tell from a fetch started after it.
 * ``TASKS`` equals the sum of the task counts of the entries since the
   reset.
 
@@ -819,22 +821,24 @@ kind 3 of ``top_faults.txt`` fails the first read of a beat only, and kind
 because it knows none of the three operations.
 
 The seeds of ``make test`` give the mixes of the table below, measured
-under the simulator with the testbench seed 1 and two tests side by side.
+twice under the simulator with the testbench seed 1 and two tests side by
+side.
 
 .. table:: Error mixes of make test
 
-   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
+   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ==========
    Seed  Jobs  Tasks  READ_ERR  WRITE_ERR  FETCH_ERR  Dropped  Full  Entry fails  Run cycles  Run time
-   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
-   1     25    69     7         1          7          2        5     3            34,559      12 s
-   2     29    107    8         2          3          2        2     5            37,297      15 s
-   3     26    108    7         2          4          4        4     5            45,918      11 s
-   4     31    143    3         2          2          6        11    5            64,772      16 s
-   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
+   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ==========
+   1     25    69     7         1          7          2        5     3            34,559      11 to 12 s
+   2     29    107    8         2          3          2        2     5            37,297      13 to 15 s
+   3     26    108    7         2          4          4        4     5            45,918      10 to 11 s
+   4     31    143    3         2          2          6        11    5            64,772      16 to 20 s
+   ====  ====  =====  ========  =========  =========  =======  ====  ===========  ==========  ==========
 
 Jobs count the reruns after the reset. Dropped jobs are those the reset
 cut off, full counts the times the completion ring filled, and entry fails
-the failed completion writes. No run of these seeds has failed.
+the failed completion writes. No run of these seeds has failed, under the
+simulator with testbench seeds 1 to 3 or under Verilator with seed 1.
 
 4 Accuracy
 ==========
