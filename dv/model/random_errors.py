@@ -364,7 +364,7 @@ def write_files(args, case, mix, results, out):
             handle.write(hexfield(job["cpl"], 512) + "\n")
 
 
-def generate(args, rng, number):
+def generate(args, number):
     rng = np.random.default_rng(SEED_BASE + number)
     case = tc.Case(rng)
     mix = ErrorMix(case, rng, number)
@@ -392,8 +392,9 @@ def generate(args, rng, number):
 
 
 def register(name):
-    """Returns the generator of rnd_err_N for any positive N, or None."""
+    """Returns the generator of rnd_err_N for any positive N, or None. The
+    mix depends on N alone, whatever the seed of the command line."""
     prefix, _, number = name.rpartition("_")
     if prefix == "rnd_err" and number.isdigit() and int(number) > 0:
-        return lambda args, rng: generate(args, rng, int(number))
+        return lambda args, rng: generate(args, int(number))
     return None
