@@ -219,6 +219,10 @@ module tb_dma;
   burst_t       aw_seen      [$];
   burst_t       b_wait       [$];
   int           w_beat;
+  longint       w_first;
+  int           w_span;
+  int           w_span_beats;
+  int           w_ready_low;
   int           pending      [NCTX];
   int           idle_for     [NCTX];
   bit           busy_prev    [NCTX];
@@ -645,6 +649,16 @@ module tb_dma;
     if (m_axi_arvalid && m_axi_arready)
       expect_true(m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000, "ARCACHE or ARPROT wrong");
 
+    // Span of the last burst on W
+    if (!m_axi_wready && w_beat != 0) w_ready_low++;
+    if (m_axi_wvalid && m_axi_wready) begin
+      if (w_beat == 0) w_first = cycle;
+      if (m_axi_wlast) begin
+        w_span       = int'(cycle - w_first) + 1;
+        w_span_beats = w_beat + 1;
+      end
+    end
+
     if (m_axi_wvalid && m_axi_wready && aw_seen.size() != 0) begin
       bu = aw_seen[0];
       if (wr_exp[bu.src].size() == 0) begin
@@ -892,6 +906,33 @@ module tb_dma;
     finish_phase("full_rate", 400000);
   endtask
 
+  // One 16-beat MF burst must leave in 16 consecutive cycles while WREADY
+  // stays high. The burst starts on a 1 KB boundary, so no 4 KB page cuts it.
+  task automatic test_w_rate();
+    logic [39:0] lo;
+    int          s;
+    default_knobs();
+    clear_counts();
+    load_bounds(0);
+    s            = `THM_WS_MF;
+    lo           = buf_lo[0][`THM_WB_MF];
+    w_span       = 0;
+    w_span_beats = 0;
+    w_ready_low = 0;
+    wr_tctx[s]   = 2'd0;
+    wr_next[s]   = {lo[39:10] + 30'd1, 10'd0};
+    wr_end[s]    = wr_next[s] + 40'd1024;
+    wr_left[s]   = 16;
+    finish_phase("w_rate", 4000);
+    $display("w_rate: %0d beats in %0d cycles, %0d.%02d beats per cycle", w_span_beats, w_span,
+             100 * w_span_beats / (w_span > 0 ? w_span : 1) / 100,
+             100 * w_span_beats / (w_span > 0 ? w_span : 1) % 100);
+    expect_true(w_ready_low == 0, $sformatf("w_rate: WREADY low in %0d cycles of the burst", w_ready_low));
+    expect_true(w_span_beats == 16 && w_span == 16,
+                $sformatf("w_rate: %0d-beat burst took %0d cycles on W, expected 16 beats in 16 cycles",
+                          w_span_beats, w_span));
+  endtask
+
   // Random reader backpressure, memory stalls and writes out of bounds
   task automatic test_backpressure();
     default_knobs();
@@ -1042,6 +1083,7 @@ module tb_dma;
     repeat (3) @(posedge clk);
 
     if (test_case == "all" || test_case == "full_rate")    test_full_rate();
+    if (test_case == "all" || test_case == "w_rate")       test_w_rate();
     if (test_case == "all" || test_case == "backpressure") test_backpressure();
     if (test_case == "all" || test_case == "errors")       test_errors();
     if (test_case == "all" || test_case == "re144")        test_re144();
