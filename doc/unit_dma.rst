@@ -198,8 +198,11 @@ waits for a cycle in which its bank is not written, so a run of writes into
 consecutive positions still leaves the reader every other cycle. The
 reader's FIFO of ``RFIFO_DEPTH`` beats behind the registered RAM output
 carries the reader through the cycles lost to writes. A read is started
-only when the FIFO has room for it, counting the read in flight. Three
-beats is the least depth that lets a reader take a beat in every cycle.
+only when the FIFO has room for it, counting the read in flight. A beat
+that the reader takes in the same cycle is not counted as room, which keeps
+``m_rdat_ready`` off the bank's read enable. Three beats is therefore the
+least depth that lets a reader take a beat in every cycle. The W FIFO of
+section 4.3 counts its pop and needs only two.
 
 A bank's read data is valid only in the cycle after the read (Thyme-MMSE
 microarchitecture, section 1.3), and the reader's FIFO takes it in that
@@ -292,7 +295,12 @@ responses return in the order of the response queue.
 A beat read from a gather buffer is valid only in the cycle after the read,
 and the W FIFO takes it in that cycle. A read is started only when the W
 FIFO has room for it, counting the beat in flight, so the gather buffers
-keep no copy of a word either.
+keep no copy of a word either. A beat that leaves on W in the same cycle is
+counted as room, because it frees its entry before the beat read in that
+cycle arrives. A burst therefore leaves at one beat per cycle while
+``m_axi_wready`` is high, once its first beat is in the FIFO. Note that
+this puts ``m_axi_wready`` on the path to the read enables of the gather
+buffers.
 
 4.4 Responses and reports
 -------------------------

@@ -330,6 +330,10 @@ named.
    map     read_err                a failed PRI1 beat, ERR and the variance from zeroed bytes
    ======  ======================  ===============================================================
 
+The DMA testbench makes its own traffic and needs no vector set. Its case
+``w_rate`` writes one 16-beat MF burst while ``m_axi_wready`` is held high,
+and it passes only if the burst leaves on W in 16 consecutive cycles.
+
 3.2 Top-level tests
 -------------------
 
