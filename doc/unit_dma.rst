@@ -298,9 +298,11 @@ FIFO has room for it, counting the beat in flight, so the gather buffers
 keep no copy of a word either. A beat that leaves on W in the same cycle is
 counted as room, because it frees its entry before the beat read in that
 cycle arrives. A burst therefore leaves at one beat per cycle while
-``m_axi_wready`` is high, once its first beat is in the FIFO. Note that
-this puts ``m_axi_wready`` on the path to the read enables of the gather
-buffers.
+``m_axi_wready`` is high, once its first beat is in the FIFO. A burst is
+chosen only in the cycle after the last gather read of the burst before it,
+so one cycle on W is lost between bursts, and back-to-back bursts of 16
+beats take 17 cycles each. Note that the room count puts ``m_axi_wready`` on
+the path to the read enables of the gather buffers.
 
 4.4 Responses and reports
 -------------------------
