@@ -1083,13 +1083,13 @@ module tb_dma;
     repeat (3) @(posedge clk);
 
     if (test_case == "all" || test_case == "full_rate")    test_full_rate();
-    if (test_case == "all" || test_case == "w_rate")       test_w_rate();
     if (test_case == "all" || test_case == "backpressure") test_backpressure();
     if (test_case == "all" || test_case == "errors")       test_errors();
     if (test_case == "all" || test_case == "re144")        test_re144();
     if (test_case == "all" || test_case == "re144_min")    test_re144_min();
     if (test_case == "all" || test_case == "reset")        test_reset();
     if (test_case == "all" || test_case == "mix")          test_mix();
+    if (test_case == "all" || test_case == "w_rate")       test_w_rate();
 
     failed += u_mem.errors;
     $display("%0d passed, %0d failed", passed, failed);
