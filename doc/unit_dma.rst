@@ -302,7 +302,9 @@ cycle arrives. A burst therefore leaves at one beat per cycle while
 chosen only in the cycle after the last gather read of the burst before it,
 so one cycle on W is lost between bursts, and back-to-back bursts of 16
 beats take 17 cycles each. Note that the room count puts ``m_axi_wready`` on
-the path to the read enables of the gather buffers.
+the path to the read enables of the gather buffers. A W FIFO of three beats
+that does not count the pop keeps the same rate without that path, at the
+cost of one more 577-bit entry.
 
 4.4 Responses and reports
 -------------------------
