@@ -1,0 +1,572 @@
+// ============================================================================
+// thm_ldl_factor_store.v : LDL factor storage, operands and write-back
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_ldl_factor_store #(
+    parameter TAGW = 10,
+    parameter WB   = 29,
+    parameter IW   = 30,
+    parameter ACCW = 61,
+    parameter TAW  = 21,
+    parameter PW   = 27,
+    parameter QW   = 28
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_gram_fire,
+    input  wire        [     47:0] s_gram_data,
+    input  wire        [      2:0] s_in_row,
+    input  wire        [      2:0] s_in_col,
+    input  wire                    s_first_start,
+    input  wire        [     23:0] s_gram_n0,
+    input  wire                    s_var_fire,
+    input  wire        [    127:0] s_var_data,
+    input  wire                    s_prior_done,
+    input  wire                    s_handoff,
+    input  wire        [      3:0] s_f_nl,
+    input  wire        [     23:0] s_f_n0,
+    input  wire        [      7:0] s_lane_kind,
+    input  wire        [      5:0] s_lane_row,
+    input  wire        [      5:0] s_lane_cidx,
+    input  wire        [      5:0] s_lane_beat,
+    output wire        [ 2*WB-1:0] m_a_re,
+    output wire        [ 2*WB-1:0] m_a_im,
+    output wire        [ 2*WB-1:0] m_b_re,
+    output wire        [ 2*WB-1:0] m_b_im,
+    output wire        [ 2*IW-1:0] m_init_re,
+    output wire        [ 2*IW-1:0] m_init_im,
+    output wire        [      3:0] m_init_scale,
+    output wire        [      9:0] m_shift,
+    output wire        [      3:0] m_mode,
+    output wire        [      1:0] m_conj,
+    output wire        [      1:0] m_re_only,
+    output wire        [      1:0] m_neg,
+    input  wire        [      1:0] s_done,
+    input  wire                    s_f_flag,
+    input  wire        [      7:0] s_p_set,
+    input  wire        [     31:0] s_t_set,
+    input  wire        [     31:0] s_l_set,
+    input  wire        [     31:0] s_v_set,
+    input  wire        [     31:0] s_q_set,
+    input  wire        [ TAGW-1:0] s_tag0,
+    input  wire        [ TAGW-1:0] s_tag1,
+    input  wire signed [ ACCW-1:0] s_re0,
+    input  wire signed [ ACCW-1:0] s_im0,
+    input  wire signed [ ACCW-1:0] s_re1,
+    input  wire signed [ ACCW-1:0] s_im1,
+    input  wire                    s_recip_valid,
+    input  wire        [      1:0] s_recip_kind,
+    input  wire        [      2:0] s_recip_layer,
+    input  wire        [     17:0] s_recip_r,
+    input  wire        [      5:0] s_recip_e,
+    input  wire        [      2:0] s_pick_layer,
+    output wire        [     15:0] m_var_pick,
+    input  wire        [      4:0] s_fw_low,
+    input  wire        [      5:0] s_fw_up,
+    output wire        [   WB-1:0] m_fw_l_re,
+    output wire        [   WB-1:0] m_fw_l_im,
+    output wire        [  TAW-1:0] m_fw_ta_re,
+    output wire        [  TAW-1:0] m_fw_ta_im,
+    output wire        [ 8*PW-1:0] m_p,
+    output wire        [ 8*18-1:0] m_r,
+    output wire        [  8*6-1:0] m_e,
+    output wire        [      5:0] m_emin,
+    output wire        [32*QW-1:0] m_q,
+    output wire        [     31:0] m_q_valid,
+    output wire                    m_f_flag,
+    output wire        [     63:0] m_ta_valid,
+    output wire        [      7:0] m_rs_valid,
+    output wire        [      7:0] m_p_valid,
+    output wire        [      7:0] m_r_valid,
+    output wire        [     31:0] m_t_valid,
+    output wire        [     31:0] m_l_valid,
+    output wire        [     31:0] m_v_valid,
+    output wire                    m_f_results
+);
+
+  `include "thm_ldl_ops.vh"
+
+  localparam NLMAX = 8;
+  localparam LOWS = 32;
+  localparam UPS = 64;
+
+  localparam [1:0] MODE_CPLX = 2'd0;
+  localparam [1:0] MODE_SCALE = 2'd1;
+  localparam [1:0] MODE_REAL = 2'd2;
+
+  localparam [1:0] INIT_PLAIN = 2'd0;
+  localparam [1:0] INIT_W = 2'd1;
+
+  localparam [1:0] RQ_D = 2'd0;
+  localparam [1:0] RQ_SIG = 2'd1;
+
+  // ==========================================================================
+  // Factor context
+  // ==========================================================================
+  // Every entry is written once per task, and its valid bit orders the reads.
+  // Pivots are not kept, they go straight to the reciprocal.
+  reg signed [  TAW-1:0] ta_re                                   [  0:UPS-1];
+  reg signed [  TAW-1:0] ta_im                                   [  0:UPS-1];
+  reg        [  UPS-1:0] ta_valid_reg;
+
+  reg        [     15:0] var_val                                 [0:NLMAX-1];
+  reg        [     17:0] rs_val                                  [0:NLMAX-1];
+  reg        [      5:0] es_val                                  [0:NLMAX-1];
+  reg        [NLMAX-1:0] rs_valid_reg;
+
+  reg        [   PW-1:0] p_val                                   [0:NLMAX-1];
+  reg        [NLMAX-1:0] p_valid_reg;
+
+  reg        [     17:0] r_val                                   [0:NLMAX-1];
+  reg        [      5:0] e_val                                   [0:NLMAX-1];
+  reg        [NLMAX-1:0] r_valid_reg;
+  reg        [      5:0] emin_reg;
+
+  reg signed [   WB-1:0] t_re                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] t_im                                    [ 0:LOWS-1];
+  reg        [ LOWS-1:0] t_valid_reg;
+  reg signed [   WB-1:0] l_re                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] l_im                                    [ 0:LOWS-1];
+  reg        [ LOWS-1:0] l_valid_reg;
+  reg signed [   WB-1:0] v_re                                    [ 0:LOWS-1];
+  reg signed [   WB-1:0] v_im                                    [ 0:LOWS-1];
+  reg        [ LOWS-1:0] v_valid_reg;
+  reg        [   QW-1:0] q_val                                   [ 0:LOWS-1];
+  reg        [ LOWS-1:0] q_valid_reg;
+  reg                    f_flag_reg;
+
+  wire       [      5:0] in_index = up_index(s_in_row, s_in_col);
+  integer                layer;
+
+  // T~ enters W rounded once. The conjugate of row 0 goes straight to column
+  // 0 of t, negated within the same add as -rnd(x, 3) = (3 - x) >> 3.
+  // sat_21 of rnd(x, 3) reaches 2^20 - 1 at most, so its negation reaches
+  // -2^20 + 1 at least
+  function signed [TAW:0] sat_in;
+    input signed [21:0] value;
+    input neg;
+    begin
+      if (!neg && value > 22'sd1048575) begin
+        sat_in = 22'sd1048575;
+      end else if (neg && value < -22'sd1048575) begin
+        sat_in = -22'sd1048575;
+      end else begin
+        sat_in = value;
+      end
+    end
+  endfunction
+
+  wire signed [24:0] in_re_sum = {s_gram_data[23], s_gram_data[23:0]} + 25'sd4;
+  wire signed [24:0] in_im_sum = {s_gram_data[47], s_gram_data[47:24]} + 25'sd4;
+  wire signed [24:0] in_neg_sum = ~{s_gram_data[47], s_gram_data[47:24]} + 25'sd4;
+  wire signed [TAW:0] in_re_wide = sat_in(in_re_sum[24:3], 1'b0);
+  wire signed [TAW:0] in_im_wide = sat_in(in_im_sum[24:3], 1'b0);
+  wire signed [TAW-1:0] in_re = in_re_wide[TAW-1:0];
+  wire signed [TAW-1:0] in_im = in_im_wide[TAW-1:0];
+  wire signed [TAW:0] in_im_neg = sat_in(in_neg_sum[24:3], 1'b1);
+  wire unused_in = ^{in_re_sum[2:0], in_im_sum[2:0], in_neg_sum[2:0], in_re_wide[TAW],
+                     in_im_wide[TAW]};
+
+  always @(posedge clk) begin
+    if (s_gram_fire) begin
+      ta_re[in_index] <= in_re;
+      ta_im[in_index] <= in_im;
+    end
+    if (s_var_fire) begin
+      for (layer = 0; layer < NLMAX; layer = layer + 1) begin
+        var_val[layer] <= s_var_data[16*layer+:16];
+      end
+    end
+  end
+
+
+  // ==========================================================================
+  // Operands
+  // ==========================================================================
+  // Kinds of the tail program leave the defaults, and the store above picks
+  // the tail's operands for them.
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_operand
+      wire       [   3:0] kind = s_lane_kind[4*lane+:4];
+      wire       [   2:0] row = s_lane_row[3*lane+:3];
+      wire       [   2:0] cidx = s_lane_cidx[3*lane+:3];
+      wire       [   2:0] beat = s_lane_beat[3*lane+:3];
+
+      reg signed [WB-1:0] a_re;
+      reg signed [WB-1:0] a_im;
+      reg signed [WB-1:0] b_re;
+      reg signed [WB-1:0] b_im;
+      reg signed [IW-1:0] init_re;
+      reg signed [IW-1:0] init_im;
+      reg        [   1:0] init_scale;
+      reg        [   4:0] shift;
+      reg        [   1:0] mode;
+      reg                 conj;
+      reg                 re_only;
+      reg                 neg;
+
+      reg        [   4:0] ia;
+      reg        [   4:0] ib;
+      reg        [   4:0] ic;
+      reg        [   5:0] iu;
+      reg        [   2:0] term;
+
+      always @(*) begin
+        a_re       = {WB{1'b0}};
+        a_im       = {WB{1'b0}};
+        b_re       = {WB{1'b0}};
+        b_im       = {WB{1'b0}};
+        init_re    = {IW{1'b0}};
+        init_im    = {IW{1'b0}};
+        init_scale = INIT_PLAIN;
+        shift      = 5'd0;
+        mode       = MODE_REAL;
+        conj       = 1'b1;
+        re_only    = 1'b0;
+        neg        = 1'b0;
+        ia         = 5'd0;
+        ib         = 5'd0;
+        ic         = 5'd0;
+        iu         = 6'd0;
+        term       = 3'd0;
+        case (kind)
+          OP_P: begin
+            a_re  = {{(WB - 24) {1'b0}}, s_f_n0};
+            b_re  = {{(WB - 18) {1'b0}}, rs_val[row]};
+            shift = 5'd7 + {1'b0, es_val[row][3:0]};
+          end
+          OP_D: begin
+            ia = low_index(row, beat);
+            iu = up_index(row, row);
+            a_re = t_re[ia];
+            a_im = t_im[ia];
+            b_re = l_re[ia];
+            b_im = l_im[ia];
+            mode = MODE_CPLX;
+            re_only = 1'b1;
+            neg = 1'b1;
+            init_re    = {{(IW - TAW) {ta_re[iu][TAW-1]}}, ta_re[iu]} + {{(IW - PW) {1'b0}}, p_val[row]};
+            init_scale = INIT_W;
+          end
+          OP_T: begin
+            ia         = low_index(row, beat);
+            ib         = low_index(cidx, beat);
+            iu         = up_index(cidx, row);
+            a_re       = t_re[ia];
+            a_im       = t_im[ia];
+            b_re       = l_re[ib];
+            b_im       = l_im[ib];
+            mode       = MODE_CPLX;
+            neg        = 1'b1;
+            init_re    = {{(IW - TAW) {ta_re[iu][TAW-1]}}, ta_re[iu]};
+            init_im    = -{{(IW - TAW) {ta_im[iu][TAW-1]}}, ta_im[iu]};
+            init_scale = INIT_W;
+          end
+          OP_V: begin
+            term       = cidx + beat + 3'd1;
+            ia         = low_index(row, term);
+            ib         = low_index(term, cidx);
+            ic         = low_index(row, cidx);
+            a_re       = l_re[ia];
+            a_im       = l_im[ia];
+            b_re       = v_re[ib];
+            b_im       = v_im[ib];
+            mode       = MODE_CPLX;
+            conj       = 1'b0;
+            neg        = 1'b1;
+            init_re    = -{{(IW - WB) {l_re[ic][WB-1]}}, l_re[ic]};
+            init_im    = -{{(IW - WB) {l_im[ic][WB-1]}}, l_im[ic]};
+            init_scale = INIT_W;
+          end
+          OP_Q: begin
+            ia         = low_index(row, cidx);
+            a_re       = v_re[ia];
+            a_im       = v_im[ia];
+            b_re       = v_re[ia];
+            b_im       = v_im[ia];
+            mode       = MODE_CPLX;
+            re_only    = 1'b1;
+            init_scale = INIT_W;
+          end
+          OP_L: begin
+            ia    = low_index(row, cidx);
+            a_re  = t_re[ia];
+            a_im  = t_im[ia];
+            b_re  = {{(WB - 18) {1'b0}}, r_val[cidx]};
+            mode  = MODE_SCALE;
+            shift = (e_val[cidx] != 6'd0) ? (e_val[cidx][4:0] - 5'd1) : 5'd0;
+          end
+          default: ;
+        endcase
+      end
+
+      assign m_a_re[WB*lane+:WB]     = a_re;
+      assign m_a_im[WB*lane+:WB]     = a_im;
+      assign m_b_re[WB*lane+:WB]     = b_re;
+      assign m_b_im[WB*lane+:WB]     = b_im;
+      assign m_init_re[IW*lane+:IW]  = init_re;
+      assign m_init_im[IW*lane+:IW]  = init_im;
+      assign m_init_scale[2*lane+:2] = init_scale;
+      assign m_shift[5*lane+:5]      = shift;
+      assign m_mode[2*lane+:2]       = mode;
+      assign m_conj[lane]            = conj;
+      assign m_re_only[lane]         = re_only;
+      assign m_neg[lane]             = neg;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+  // Results arrive shifted to their binary point.
+  function signed [WB-1:0] sat_w;
+    input signed [ACCW-1:0] value;
+    begin
+      if (value > $signed({{(ACCW - WB + 1) {1'b0}}, {(WB - 1) {1'b1}}})) begin
+        sat_w = {1'b0, {(WB - 1) {1'b1}}};
+      end else if (value < -$signed({{(ACCW - WB) {1'b0}}, 1'b1, {(WB - 1) {1'b0}}})) begin
+        sat_w = {1'b1, {(WB - 1) {1'b0}}};
+      end else begin
+        sat_w = value[WB-1:0];
+      end
+    end
+  endfunction
+
+  function [PW-1:0] usat_p;
+    input signed [ACCW-1:0] value;
+    begin
+      if (value > $signed({{(ACCW - PW) {1'b0}}, {PW{1'b1}}})) begin
+        usat_p = {PW{1'b1}};
+      end else begin
+        usat_p = value[PW-1:0];
+      end
+    end
+  endfunction
+
+  // Column 0 of t is conj(T~) of row 0, and v(r, r-1) is -l(r, r-1). Both
+  // are written directly rather than through a lane. v(r, r-1) is negated
+  // from the stored l in the cycle after l, so that its add does not follow
+  // the accumulator's in one cycle.
+  wire       in_first_row = s_gram_fire & (s_in_row == 3'd0) & (s_in_col != 3'd0);
+  wire [4:0] in_low = low_index(s_in_col, 3'd0);
+
+  function signed [WB-1:0] neg_w;
+    input signed [WB-1:0] value;
+    begin
+      if (value == {1'b1, {(WB - 1) {1'b0}}}) begin
+        neg_w = {1'b0, {(WB - 1) {1'b1}}};
+      end else begin
+        neg_w = -value;
+      end
+    end
+  endfunction
+
+  wire [1:0] l_next = {
+    s_done[1] && (s_tag1[9:6] == OP_L) && (s_tag1[5:3] == s_tag1[2:0] + 3'd1),
+    s_done[0] && (s_tag0[9:6] == OP_L) && (s_tag0[5:3] == s_tag0[2:0] + 3'd1)
+  };
+
+  reg [1:0] vneg_reg;
+  reg [4:0] vneg0_index_reg;
+  reg [4:0] vneg1_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      vneg_reg <= 2'b00;
+    end else begin
+      vneg_reg <= l_next;
+    end
+    vneg0_index_reg <= low_index(s_tag0[5:3], s_tag0[2:0]);
+    vneg1_index_reg <= low_index(s_tag1[5:3], s_tag1[2:0]);
+  end
+
+  wire [LOWS-1:0] vneg_set = (vneg_reg[0] ? (32'd1 << vneg0_index_reg) : 32'd0) |
+      (vneg_reg[1] ? (32'd1 << vneg1_index_reg) : 32'd0);
+  task store_result;
+    input [TAGW-1:0] tag;
+    input signed [ACCW-1:0] re;
+    input signed [ACCW-1:0] im;
+    begin
+      case (tag[9:6])
+        OP_P:    p_val[tag[5:3]] <= usat_p(re);
+        OP_T: begin
+          t_re[low_index(tag[5:3], tag[2:0])] <= sat_w(re);
+          t_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
+        end
+        OP_V: begin
+          v_re[low_index(tag[5:3], tag[2:0])] <= sat_w(re);
+          v_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
+        end
+        OP_L: begin
+          l_re[low_index(tag[5:3], tag[2:0])] <= sat_w(re);
+          l_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
+        end
+        OP_Q:    q_val[low_index(tag[5:3], tag[2:0])] <= re[QW-1:0];
+        default: ;
+      endcase
+    end
+  endtask
+
+  integer u;
+
+  // N0~ in W for the first pass
+  wire [24:0] n0_sum = {1'b0, s_gram_n0} + 25'd4;
+  wire [21:0] n0_w = n0_sum[24:3];
+  wire unused_n0 = ^n0_sum[2:0];
+
+  always @(posedge clk) begin
+    if (s_first_start) begin
+      for (u = 0; u < NLMAX; u = u + 1) begin
+        p_val[u] <= {{(PW - 22) {1'b0}}, n0_w};
+      end
+    end
+    if (in_first_row) begin
+      t_re[in_low] <= {{(WB - TAW) {in_re[TAW-1]}}, in_re};
+      t_im[in_low] <= {{(WB - TAW - 1) {in_im_neg[TAW]}}, in_im_neg};
+    end
+    if (vneg_reg[0]) begin
+      v_re[vneg0_index_reg] <= neg_w(l_re[vneg0_index_reg]);
+      v_im[vneg0_index_reg] <= neg_w(l_im[vneg0_index_reg]);
+    end
+    if (vneg_reg[1]) begin
+      v_re[vneg1_index_reg] <= neg_w(l_re[vneg1_index_reg]);
+      v_im[vneg1_index_reg] <= neg_w(l_im[vneg1_index_reg]);
+    end
+    if (s_done[0]) begin
+      store_result(s_tag0, s_re0, s_im0);
+    end
+    if (s_done[1]) begin
+      store_result(s_tag1, s_re1, s_im1);
+    end
+  end
+
+  // ==========================================================================
+  // Reciprocal results
+  // ==========================================================================
+  wire [NLMAX-1:0] recip_mask = s_recip_valid ? (8'd1 << s_recip_layer) : 8'd0;
+
+  always @(posedge clk) begin
+    if (s_recip_valid) begin
+      case (s_recip_kind)
+        RQ_D: begin
+          r_val[s_recip_layer] <= s_recip_r;
+          e_val[s_recip_layer] <= s_recip_e;
+        end
+        RQ_SIG: begin
+          rs_val[s_recip_layer] <= s_recip_r;
+          es_val[s_recip_layer] <= s_recip_e;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Factor valid bits and flag
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      ta_valid_reg <= {UPS{1'b0}};
+      p_valid_reg  <= {NLMAX{1'b0}};
+      r_valid_reg  <= {NLMAX{1'b0}};
+      t_valid_reg  <= {LOWS{1'b0}};
+      l_valid_reg  <= {LOWS{1'b0}};
+      v_valid_reg  <= {LOWS{1'b0}};
+      q_valid_reg  <= {LOWS{1'b0}};
+      emin_reg     <= 6'h3f;
+      f_flag_reg   <= 1'b0;
+    end else begin
+      if (s_gram_fire) begin
+        ta_valid_reg[in_index] <= 1'b1;
+      end
+      if (s_first_start) begin
+        p_valid_reg <= {NLMAX{1'b1}};
+      end else begin
+        p_valid_reg <= p_valid_reg | s_p_set;
+      end
+      t_valid_reg <= t_valid_reg | s_t_set | (in_first_row ? (32'd1 << in_low) : 32'd0);
+      l_valid_reg <= l_valid_reg | s_l_set;
+      v_valid_reg <= v_valid_reg | s_v_set | vneg_set;
+      q_valid_reg <= q_valid_reg | s_q_set;
+      if (s_recip_valid && s_recip_kind == RQ_D) begin
+        r_valid_reg <= r_valid_reg | recip_mask;
+        if (s_recip_e < emin_reg) begin
+          emin_reg <= s_recip_e;
+        end
+      end
+      if (s_f_flag) begin
+        f_flag_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || s_prior_done) begin
+      rs_valid_reg <= {NLMAX{1'b0}};
+    end else if (s_recip_valid && s_recip_kind == RQ_SIG) begin
+      rs_valid_reg <= rs_valid_reg | recip_mask;
+    end
+  end
+
+  // entries of the lower triangle below row nl
+  function [LOWS-1:0] low_mask;
+    input [3:0] nl;
+    begin
+      case (nl)
+        4'd1: low_mask = 32'h0000000;
+        4'd2: low_mask = 32'h0000001;
+        4'd3: low_mask = 32'h0000007;
+        4'd4: low_mask = 32'h000003f;
+        4'd5: low_mask = 32'h00003ff;
+        4'd6: low_mask = 32'h0007fff;
+        4'd7: low_mask = 32'h01fffff;
+        default: low_mask = 32'hfffffff;
+      endcase
+    end
+  endfunction
+
+  wire [ LOWS-1:0] f_low_mask = low_mask(s_f_nl);
+  wire [NLMAX-1:0] f_layer_mask = ~(8'hff << s_f_nl);
+
+  assign m_f_results = ((l_valid_reg & f_low_mask) == f_low_mask) &&
+      ((r_valid_reg & f_layer_mask) == f_layer_mask);
+
+  // ==========================================================================
+  // Read ports
+  // ==========================================================================
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < NLMAX; entry = entry + 1) begin : g_layer_out
+      assign m_p[PW*entry+:PW] = p_val[entry];
+      assign m_r[18*entry+:18] = r_val[entry];
+      assign m_e[6*entry+:6]   = e_val[entry];
+    end
+    for (entry = 0; entry < LOWS; entry = entry + 1) begin : g_low_out
+      assign m_q[QW*entry+:QW] = q_val[entry];
+    end
+  endgenerate
+
+  assign m_var_pick = var_val[s_pick_layer];
+
+  assign m_fw_l_re  = l_re[s_fw_low];
+  assign m_fw_l_im  = l_im[s_fw_low];
+  assign m_fw_ta_re = ta_re[s_fw_up];
+  assign m_fw_ta_im = ta_im[s_fw_up];
+
+  assign m_emin     = emin_reg;
+  assign m_q_valid  = q_valid_reg;
+  assign m_f_flag   = f_flag_reg;
+
+  assign m_ta_valid = ta_valid_reg;
+  assign m_rs_valid = rs_valid_reg;
+  assign m_p_valid  = p_valid_reg;
+  assign m_r_valid  = r_valid_reg;
+  assign m_t_valid  = t_valid_reg;
+  assign m_l_valid  = l_valid_reg;
+  assign m_v_valid  = v_valid_reg;
+
+endmodule

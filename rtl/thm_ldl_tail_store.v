@@ -1,0 +1,365 @@
+// ============================================================================
+// thm_ldl_tail_store.v : LDL tail storage, operands and write-back
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_ldl_tail_store #(
+    parameter TAGW = 10,
+    parameter WB   = 29,
+    parameter IW   = 30,
+    parameter ACCW = 61,
+    parameter BW   = 23,
+    parameter DENW = 52,
+    parameter PPW  = 41,
+    parameter PW   = 27,
+    parameter QW   = 28
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_handoff,
+    input  wire                    s_late,
+    input  wire        [      3:0] s_f_nl,
+    input  wire        [     23:0] s_t_n0,
+    input  wire        [ 8*PW-1:0] s_p,
+    input  wire        [ 8*18-1:0] s_r,
+    input  wire        [  8*6-1:0] s_e,
+    input  wire        [      5:0] s_emin,
+    input  wire        [32*QW-1:0] s_q,
+    input  wire        [     31:0] s_q_valid,
+    input  wire                    s_f_flag_held,
+    input  wire        [      7:0] s_lane_kind,
+    input  wire        [      5:0] s_lane_row,
+    input  wire        [      5:0] s_lane_beat,
+    output wire        [ 2*WB-1:0] m_a_re,
+    output wire        [ 2*WB-1:0] m_b_re,
+    output wire        [ 2*IW-1:0] m_init_re,
+    output wire        [      3:0] m_init_scale,
+    output wire        [      9:0] m_shift,
+    output wire        [      1:0] m_neg,
+    input  wire        [      1:0] s_done,
+    input  wire                    s_f_flag,
+    input  wire                    s_t_flag,
+    input  wire        [     31:0] s_q_set,
+    input  wire        [     31:0] s_tq_set,
+    input  wire        [      7:0] s_s_set,
+    input  wire        [      7:0] s_beta_set,
+    input  wire        [      7:0] s_pp_set,
+    input  wire        [ TAGW-1:0] s_tag0,
+    input  wire        [ TAGW-1:0] s_tag1,
+    input  wire signed [ ACCW-1:0] s_re0,
+    input  wire signed [ ACCW-1:0] s_re1,
+    input  wire                    s_recip_valid,
+    input  wire        [      1:0] s_recip_kind,
+    input  wire        [      2:0] s_recip_layer,
+    input  wire        [     17:0] s_recip_r,
+    input  wire        [      5:0] s_recip_e,
+    input  wire        [      2:0] s_pick_layer,
+    output wire        [ DENW-1:0] m_den_pick,
+    output wire        [   BW-1:0] m_beta_pick,
+    input  wire        [      2:0] s_tw_layer,
+    output wire        [     17:0] m_tw_dm,
+    output wire        [   BW-1:0] m_tw_beta,
+    output wire        [     17:0] m_tw_rb,
+    output wire        [      5:0] m_tw_eb,
+    input  wire        [      2:0] s_sinr_layer,
+    output wire        [  PPW-1:0] m_sinr_prod,
+    output wire        [      5:0] m_sinr_eden,
+    output wire                    m_sinr_den_zero,
+    output wire        [   BW-1:0] m_sinr_beta,
+    output wire                    m_tdm_valid,
+    output wire        [     31:0] m_tq_valid,
+    output wire        [      7:0] m_s_valid,
+    output wire        [      7:0] m_beta_valid,
+    output wire        [      7:0] m_rd_valid,
+    output wire        [      7:0] m_rb_valid,
+    output wire        [      7:0] m_pp_valid,
+    output wire                    m_t_flag,
+    output wire                    m_t_flag_now,
+    output wire        [      5:0] m_t_emin
+);
+
+  `include "thm_ldl_ops.vh"
+
+  localparam NLMAX = 8;
+  localparam LOWS = 32;
+
+  localparam signed [IW-1:0] BETA_ONE = 2097152;
+
+  localparam [1:0] INIT_PLAIN = 2'd0;
+  localparam [1:0] INIT_S = 2'd2;
+
+  localparam [1:0] RQ_DEN = 2'd2;
+  localparam [1:0] RQ_BETA = 2'd3;
+
+  // ==========================================================================
+  // Tail context
+  // ==========================================================================
+  // Once a task is factored its tail (diagonal of A^-1, bias, SINR and the
+  // rest of its parameter set) moves here, and the next task is factored
+  // meanwhile.
+  reg        [   QW-1:0] tq_val         [ 0:LOWS-1];
+  reg        [ LOWS-1:0] tq_valid_reg;
+  reg        [   PW-1:0] tp_val         [0:NLMAX-1];
+  reg        [     17:0] tdm_val        [0:NLMAX-1];
+  reg        [      5:0] t_emin_reg;
+  reg                    tdm_valid_reg;
+
+  reg        [   QW-1:0] s_val          [0:NLMAX-1];
+  reg        [NLMAX-1:0] s_valid_reg;
+  reg signed [   BW-1:0] beta_val       [0:NLMAX-1];
+  reg        [NLMAX-1:0] beta_valid_reg;
+  reg        [ DENW-1:0] den_val        [0:NLMAX-1];
+  reg        [     17:0] rb_val         [0:NLMAX-1];
+  reg        [      5:0] eb_val         [0:NLMAX-1];
+  reg        [NLMAX-1:0] rb_valid_reg;
+  reg        [     17:0] rd_val         [0:NLMAX-1];
+  reg        [      5:0] ed_val         [0:NLMAX-1];
+  reg        [NLMAX-1:0] rd_valid_reg;
+  reg        [  PPW-1:0] pp_val         [0:NLMAX-1];
+  reg        [NLMAX-1:0] pp_valid_reg;
+  reg                    t_flag_reg;
+
+  function [17:0] round_down;
+    input [17:0] value;
+    input [5:0] shift;
+    reg [17:0] kept;
+    reg [31:0] wide;
+    reg [4:0] below;
+    reg half;
+    begin
+      wide  = {14'd0, value};
+      kept  = 18'd0;
+      below = 5'd0;
+      half  = 1'b0;
+      if (shift == 6'd0) begin
+        round_down = value;
+      end else if (shift > 6'd18) begin
+        round_down = 18'd0;
+      end else begin
+        kept       = value >> shift;
+        below      = shift[4:0] - 5'd1;
+        half       = wide[below];
+        round_down = kept + {17'd0, half};
+      end
+    end
+  endfunction
+
+  integer h;
+
+  always @(posedge clk) begin
+    if (s_handoff) begin
+      t_emin_reg <= s_emin;
+      for (h = 0; h < NLMAX; h = h + 1) begin
+        tp_val[h]  <= s_p[PW*h+:PW];
+        tdm_val[h] <= (h < s_f_nl) ? round_down(s_r[18*h+:18], s_e[6*h+:6] - s_emin) : 18'd0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Operands
+  // ==========================================================================
+  // Only the fields that the tail program uses are driven here. The others
+  // keep the defaults of a real product.
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_operand
+      wire       [   3:0] kind = s_lane_kind[4*lane+:4];
+      wire       [   2:0] row = s_lane_row[3*lane+:3];
+      wire       [   2:0] beat = s_lane_beat[3*lane+:3];
+
+      reg signed [WB-1:0] a_re;
+      reg signed [WB-1:0] b_re;
+      reg signed [IW-1:0] init_re;
+      reg        [   1:0] init_scale;
+      reg        [   4:0] shift;
+      reg                 neg;
+
+      reg        [   4:0] ia;
+      reg        [   2:0] term;
+
+      always @(*) begin
+        a_re       = {WB{1'b0}};
+        b_re       = {WB{1'b0}};
+        init_re    = {IW{1'b0}};
+        init_scale = INIT_PLAIN;
+        shift      = 5'd0;
+        neg        = 1'b0;
+        ia         = 5'd0;
+        term       = 3'd0;
+        case (kind)
+          OP_S: begin
+            term       = row + beat + 3'd1;
+            ia         = low_index(term, row);
+            a_re       = {1'b0, tq_val[ia]};
+            b_re       = {{(WB - 18) {1'b0}}, tdm_val[term]};
+            init_re    = {{(IW - 18) {1'b0}}, tdm_val[row]};
+            init_scale = INIT_S;
+          end
+          OP_B: begin
+            a_re    = {{(WB - PW) {1'b0}}, tp_val[row]};
+            b_re    = {1'b0, s_val[row]};
+            shift   = t_emin_reg[4:0] - 5'd2;
+            neg     = 1'b1;
+            init_re = BETA_ONE;
+          end
+          OP_N: begin
+            a_re = {{(WB - 24) {1'b0}}, s_t_n0};
+            b_re = {1'b0, s_val[row]};
+          end
+          default: begin
+            a_re = {{(WB - BW) {beta_val[row][BW-1]}}, beta_val[row]};
+            b_re = {{(WB - 18) {1'b0}}, rd_val[row]};
+          end
+        endcase
+      end
+
+      assign m_a_re[WB*lane+:WB]     = a_re;
+      assign m_b_re[WB*lane+:WB]     = b_re;
+      assign m_init_re[IW*lane+:IW]  = init_re;
+      assign m_init_scale[2*lane+:2] = init_scale;
+      assign m_shift[5*lane+:5]      = shift;
+      assign m_neg[lane]             = neg;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+  function signed [BW-1:0] sat_beta;
+    input signed [ACCW-1:0] value;
+    begin
+      if (value < -$signed({{(ACCW - BW) {1'b0}}, 1'b1, {(BW - 1) {1'b0}}})) begin
+        sat_beta = {1'b1, {(BW - 1) {1'b0}}};
+      end else begin
+        sat_beta = value[BW-1:0];
+      end
+    end
+  endfunction
+
+  task store_result;
+    input [TAGW-1:0] tag;
+    input signed [ACCW-1:0] re;
+    begin
+      case (tag[9:6])
+        OP_Q: begin
+          if (s_handoff || s_late) begin
+            tq_val[low_index(tag[5:3], tag[2:0])] <= re[QW-1:0];
+          end
+        end
+        OP_S:    s_val[tag[5:3]] <= re[QW-1:0];
+        OP_B:    beta_val[tag[5:3]] <= sat_beta(re);
+        OP_N:    den_val[tag[5:3]] <= re[DENW-1:0];
+        OP_M:    pp_val[tag[5:3]] <= re[PPW-1:0];
+        default: ;
+      endcase
+    end
+  endtask
+
+  integer u;
+
+  always @(posedge clk) begin
+    // q moves to the tail at the hand-off, and the entries still in the
+    // lanes follow within four cycles
+    if (s_handoff) begin
+      for (u = 0; u < LOWS; u = u + 1) begin
+        tq_val[u] <= s_q[QW*u+:QW];
+      end
+    end
+    if (s_done[0]) begin
+      store_result(s_tag0, s_re0);
+    end
+    if (s_done[1]) begin
+      store_result(s_tag1, s_re1);
+    end
+  end
+
+  // ==========================================================================
+  // Reciprocal results
+  // ==========================================================================
+  wire [NLMAX-1:0] recip_mask = s_recip_valid ? (8'd1 << s_recip_layer) : 8'd0;
+
+  always @(posedge clk) begin
+    if (s_recip_valid) begin
+      case (s_recip_kind)
+        RQ_DEN: begin
+          rd_val[s_recip_layer] <= s_recip_r;
+          ed_val[s_recip_layer] <= s_recip_e;
+        end
+        RQ_BETA: begin
+          rb_val[s_recip_layer] <= s_recip_r;
+          eb_val[s_recip_layer] <= s_recip_e;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Tail valid bits and flag
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tdm_valid_reg  <= 1'b0;
+      tq_valid_reg   <= {LOWS{1'b0}};
+      s_valid_reg    <= {NLMAX{1'b0}};
+      beta_valid_reg <= {NLMAX{1'b0}};
+      rb_valid_reg   <= {NLMAX{1'b0}};
+      rd_valid_reg   <= {NLMAX{1'b0}};
+      pp_valid_reg   <= {NLMAX{1'b0}};
+      t_flag_reg     <= 1'b0;
+    end else if (s_handoff) begin
+      tdm_valid_reg  <= 1'b1;
+      tq_valid_reg   <= s_q_valid | s_q_set;
+      s_valid_reg    <= {NLMAX{1'b0}};
+      beta_valid_reg <= {NLMAX{1'b0}};
+      rb_valid_reg   <= {NLMAX{1'b0}};
+      rd_valid_reg   <= {NLMAX{1'b0}};
+      pp_valid_reg   <= {NLMAX{1'b0}};
+      t_flag_reg     <= s_f_flag_held | s_f_flag;
+    end else begin
+      tq_valid_reg   <= tq_valid_reg | s_tq_set;
+      s_valid_reg    <= s_valid_reg | s_s_set;
+      beta_valid_reg <= beta_valid_reg | s_beta_set;
+      pp_valid_reg   <= pp_valid_reg | s_pp_set;
+      if (s_recip_valid && s_recip_kind == RQ_DEN) begin
+        rd_valid_reg <= rd_valid_reg | recip_mask;
+      end
+      if (s_recip_valid && s_recip_kind == RQ_BETA) begin
+        rb_valid_reg <= rb_valid_reg | recip_mask;
+      end
+      if (s_t_flag) begin
+        t_flag_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read ports
+  // ==========================================================================
+  assign m_den_pick      = den_val[s_pick_layer];
+  assign m_beta_pick     = beta_val[s_pick_layer];
+
+  assign m_tw_dm         = tdm_val[s_tw_layer];
+  assign m_tw_beta       = beta_val[s_tw_layer];
+  assign m_tw_rb         = rb_val[s_tw_layer];
+  assign m_tw_eb         = eb_val[s_tw_layer];
+
+  assign m_sinr_prod     = pp_val[s_sinr_layer];
+  assign m_sinr_eden     = ed_val[s_sinr_layer];
+  assign m_sinr_den_zero = den_val[s_sinr_layer] == {DENW{1'b0}};
+  assign m_sinr_beta     = beta_val[s_sinr_layer];
+
+  assign m_tdm_valid     = tdm_valid_reg;
+  assign m_tq_valid      = tq_valid_reg;
+  assign m_s_valid       = s_valid_reg;
+  assign m_beta_valid    = beta_valid_reg;
+  assign m_rd_valid      = rd_valid_reg;
+  assign m_rb_valid      = rb_valid_reg;
+  assign m_pp_valid      = pp_valid_reg;
+  assign m_t_flag        = t_flag_reg;
+  assign m_t_flag_now    = t_flag_reg | s_t_flag;
+  assign m_t_emin        = t_emin_reg;
+
+endmodule
