@@ -128,21 +128,27 @@ module thm_ldl_sinr (
       .value(fraction_db)
   );
 
-  reg signed [28:0] db_sum_reg;
+  // The table value joins the octave product in the next stage, with the
+  // rounding constant, so that the multiply has a stage of its own and the
+  // latency stays five cycles.
+  reg signed [28:0] db_octave_reg;
+  reg        [17:0] fraction_reg;
   reg        [15:0] mant4_reg;
   reg        [ 7:0] exp4_reg;
   reg        [ 2:0] layer4_reg;
   reg               dead4_reg;
 
   always @(posedge clk) begin
-    db_sum_reg <= exp3_reg * DB_PER_OCTAVE + $signed({11'd0, fraction_db});
-    mant4_reg  <= mant3_reg;
-    exp4_reg   <= exp3_reg[7:0];
-    layer4_reg <= layer3_reg;
-    dead4_reg  <= dead3_reg;
+    db_octave_reg <= exp3_reg * DB_PER_OCTAVE;
+    fraction_reg  <= fraction_db;
+    mant4_reg     <= mant3_reg;
+    exp4_reg      <= exp3_reg[7:0];
+    layer4_reg    <= layer3_reg;
+    dead4_reg     <= dead3_reg;
   end
 
-  wire signed [28:0] db_round = (db_sum_reg + 29'sd128) >>> 8;
+  wire signed [28:0] db_sum = db_octave_reg + $signed({11'd0, fraction_reg}) + 29'sd128;
+  wire signed [28:0] db_round = db_sum >>> 8;
 
   always @(posedge clk) begin
     if (dead4_reg) begin
