@@ -13,6 +13,7 @@ rtl/thm_ldl.v
 rtl/thm_ldl_db_table.v
 rtl/thm_ldl_factor_store.v
 rtl/thm_ldl_fprog.v
+rtl/thm_ldl_input.v
 rtl/thm_ldl_iprog.v
 rtl/thm_ldl_issue.v
 rtl/thm_ldl_lane.v
@@ -22,6 +23,7 @@ rtl/thm_ldl_rq.v
 rtl/thm_ldl_sinr.v
 rtl/thm_ldl_store.v
 rtl/thm_ldl_tail_store.v
+rtl/thm_ldl_token.v
 rtl/thm_ldl_tprog.v
 rtl/thm_ldl_writer.v
 rtl/thm_map.v

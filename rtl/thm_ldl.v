@@ -29,7 +29,6 @@ module thm_ldl #(
     output reg  [           3:0] m_perf_mul
 );
 
-  localparam NLMAX = 8;
   localparam TAGW = 10;
 
   // W word, lane initial value, accumulator and stored word widths, sized
@@ -42,108 +41,66 @@ module thm_ldl #(
   localparam DENW = 52;
   localparam PPW = 41;
 
-  localparam signed [BW-1:0] BETA_MIN = 32;
-
   // ==========================================================================
-  // Factor context: task registers and input
+  // Factor context
   // ==========================================================================
-  reg                   f_active_reg;
-  reg  [ `THM_TK_W-1:0] f_tok_reg;
-  reg  [          23:0] f_n0_reg;
-  reg  [`THM_BEXPW-1:0] f_bexp_reg;
-  reg  [           3:0] f_nl_reg;
-  reg                   f_pass_reg;
-
-  reg  [           2:0] in_row_reg;
-  reg  [           2:0] in_col_reg;
-  reg                   in_done_reg;
-  reg                   var_full_reg;
-  reg                   var_used_reg;
+  wire                  f_active;
+  wire [ `THM_TK_W-1:0] f_tok;
+  wire [          23:0] f_n0;
+  wire [`THM_BEXPW-1:0] f_bexp;
+  wire [           3:0] f_nl;
+  wire                  f_pass;
+  wire [           2:0] in_row;
+  wire [           2:0] in_col;
 
   wire                  handoff;
   wire                  token_fire;
-  wire                  gram_fire = s_gram_valid & s_gram_ready;
-  wire                  var_fire = s_var_valid & s_var_ready;
-  wire                  task_start = gram_fire & ~f_active_reg;
-  wire                  first_start = task_start & ~s_gram_tok[`THM_TK_PASS];
-
-  wire [           3:0] gram_nl = s_gram_tok[`THM_TK_NL];
-  wire [           3:0] nl_now = f_active_reg ? f_nl_reg : gram_nl;
-  wire [           3:0] nl_last = nl_now - 4'd1;
-
-  // A variance beat is taken as soon as the buffer is free, which is once
-  // the feedback task before has formed its prior terms, so that its
-  // reciprocals are ready when its task starts.
+  wire                  gram_fire;
+  wire                  var_fire;
+  wire                  first_start;
   wire                  prior_done;
+  wire [           7:0] rs_valid;
+  wire [           7:0] p_valid;
 
-  assign s_gram_ready = ~in_done_reg;
-  assign s_var_ready  = ~var_full_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      var_full_reg <= 1'b0;
-      var_used_reg <= 1'b0;
-    end else begin
-      if (var_fire) begin
-        var_full_reg <= 1'b1;
-      end else if (prior_done) begin
-        var_full_reg <= 1'b0;
-      end
-      if (handoff) begin
-        var_used_reg <= 1'b0;
-      end else if (prior_done) begin
-        var_used_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || handoff) begin
-      f_active_reg <= 1'b0;
-      in_row_reg   <= 3'd0;
-      in_col_reg   <= 3'd0;
-      in_done_reg  <= 1'b0;
-    end else begin
-      if (gram_fire) begin
-        f_active_reg <= 1'b1;
-        if ({1'b0, in_col_reg} == nl_last) begin
-          in_row_reg <= in_row_reg + 3'd1;
-          in_col_reg <= in_row_reg + 3'd1;
-        end else begin
-          in_col_reg <= in_col_reg + 3'd1;
-        end
-        if (s_gram_last) begin
-          in_done_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (task_start) begin
-      f_tok_reg  <= s_gram_tok;
-      f_n0_reg   <= s_gram_n0;
-      f_bexp_reg <= s_gram_bexp;
-      f_nl_reg   <= gram_nl;
-      f_pass_reg <= s_gram_tok[`THM_TK_PASS];
-    end
-  end
+  thm_ldl_input u_input (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_gram_valid (s_gram_valid),
+      .s_gram_ready (s_gram_ready),
+      .s_gram_last  (s_gram_last),
+      .s_gram_tok   (s_gram_tok),
+      .s_gram_n0    (s_gram_n0),
+      .s_gram_bexp  (s_gram_bexp),
+      .s_var_valid  (s_var_valid),
+      .s_var_ready  (s_var_ready),
+      .s_handoff    (handoff),
+      .s_rs_valid   (rs_valid),
+      .s_p_valid    (p_valid),
+      .m_gram_fire  (gram_fire),
+      .m_var_fire   (var_fire),
+      .m_first_start(first_start),
+      .m_prior_done (prior_done),
+      .m_active     (f_active),
+      .m_tok        (f_tok),
+      .m_n0         (f_n0),
+      .m_bexp       (f_bexp),
+      .m_nl         (f_nl),
+      .m_pass       (f_pass),
+      .m_in_row     (in_row),
+      .m_in_col     (in_col)
+  );
 
   // ==========================================================================
   // Tail context
   // ==========================================================================
-  reg                  t_active_reg;
-  reg [ `THM_TK_W-1:0] t_tok_reg;
-  reg [          23:0] t_n0_reg;
-  reg [`THM_BEXPW-1:0] t_bexp_reg;
-  reg [           3:0] t_nl_reg;
+  reg        t_active_reg;
+  reg [23:0] t_n0_reg;
+  reg [ 3:0] t_nl_reg;
 
   always @(posedge clk) begin
     if (handoff) begin
-      t_tok_reg  <= f_tok_reg;
-      t_n0_reg   <= f_n0_reg;
-      t_bexp_reg <= f_bexp_reg;
-      t_nl_reg   <= f_nl_reg;
+      t_n0_reg <= f_n0;
+      t_nl_reg <= f_nl;
     end
   end
 
@@ -186,9 +143,9 @@ module thm_ldl #(
       .clk      (clk),
       .rst_n    (rst_n),
       .s_restart(handoff),
-      .s_active (f_active_reg),
-      .s_pass   (f_pass_reg),
-      .s_nl     (f_nl_reg),
+      .s_active (f_active),
+      .s_pass   (f_pass),
+      .s_nl     (f_nl),
       .s_take   (f_take),
       .m_kind   (f_kind),
       .m_row    (f_row),
@@ -204,9 +161,9 @@ module thm_ldl #(
       .clk      (clk),
       .rst_n    (rst_n),
       .s_restart(handoff),
-      .s_active (f_active_reg),
+      .s_active (f_active),
       .s_start  (f_start),
-      .s_nl     (f_nl_reg),
+      .s_nl     (f_nl),
       .s_take   (v_take),
       .m_kind   (v_kind),
       .m_row    (v_row),
@@ -231,8 +188,6 @@ module thm_ldl #(
   // Issue
   // ==========================================================================
   wire [63:0] ta_valid;
-  wire [ 7:0] rs_valid;
-  wire [ 7:0] p_valid;
   wire [ 7:0] r_valid;
   wire [31:0] t_valid;
   wire [31:0] l_valid;
@@ -259,7 +214,7 @@ module thm_ldl #(
   thm_ldl_issue u_issue (
       .clk         (clk),
       .rst_n       (rst_n),
-      .s_f_nl      (f_nl_reg),
+      .s_f_nl      (f_nl),
       .s_t_nl      (t_nl_reg),
       .s_f_kind    (f_kind),
       .s_f_row     (f_row),
@@ -367,7 +322,7 @@ module thm_ldl #(
   wire [    17:0] tw_rb;
   wire [     5:0] tw_eb;
 
-  reg  [     3:0] sinr_feed_reg;
+  wire [     2:0] sinr_layer;
   wire [ PPW-1:0] sinr_prod;
   wire [     5:0] sinr_eden;
   wire            sinr_den_zero;
@@ -392,8 +347,8 @@ module thm_ldl #(
       .rst_n          (rst_n),
       .s_gram_fire    (gram_fire),
       .s_gram_data    (s_gram_data),
-      .s_in_row       (in_row_reg),
-      .s_in_col       (in_col_reg),
+      .s_in_row       (in_row),
+      .s_in_col       (in_col),
       .s_first_start  (first_start),
       .s_gram_n0      (s_gram_n0),
       .s_var_fire     (var_fire),
@@ -401,8 +356,8 @@ module thm_ldl #(
       .s_prior_done   (prior_done),
       .s_handoff      (handoff),
       .s_late         (late),
-      .s_f_nl         (f_nl_reg),
-      .s_f_n0         (f_n0_reg),
+      .s_f_nl         (f_nl),
+      .s_f_n0         (f_n0),
       .s_t_n0         (t_n0_reg),
       .s_lane_kind    (lane_kind),
       .s_lane_row     (lane_row),
@@ -459,7 +414,7 @@ module thm_ldl #(
       .m_tw_beta      (tw_beta),
       .m_tw_rb        (tw_rb),
       .m_tw_eb        (tw_eb),
-      .s_sinr_layer   (sinr_feed_reg[2:0]),
+      .s_sinr_layer   (sinr_layer),
       .m_sinr_prod    (sinr_prod),
       .m_sinr_eden    (sinr_eden),
       .m_sinr_den_zero(sinr_den_zero),
@@ -599,12 +554,11 @@ module thm_ldl #(
   // ==========================================================================
   // Hand-off
   // ==========================================================================
-  wire [NLMAX-1:0] f_layer_mask = ~(8'hff << f_nl_reg);
-  wire             fw_done;
+  wire       fw_done;
 
   // q entries still in the lanes at the hand-off land in the tail context
   // within four cycles
-  reg  [      3:0] late_reg;
+  reg  [3:0] late_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -615,12 +569,7 @@ module thm_ldl #(
   end
 
   assign late = |late_reg;
-  assign handoff = f_active_reg & f_done & v_done & ~q_waiting & f_results & fw_done & ~t_active_reg;
-
-  // The buffer is released only after all eight reciprocals have returned,
-  // so that no result of an old variance beat lands after the release.
-  assign prior_done = f_active_reg & f_pass_reg & ~var_used_reg & (&rs_valid) &
-      ((p_valid & f_layer_mask) == f_layer_mask);
+  assign handoff = f_active & f_done & v_done & ~q_waiting & f_results & fw_done & ~t_active_reg;
 
   // ==========================================================================
   // Parameter sets
@@ -636,7 +585,7 @@ module thm_ldl #(
   ) u_pset (
       .clk         (clk),
       .rst_n       (rst_n),
-      .s_active    (f_active_reg),
+      .s_active    (f_active),
       .s_handoff   (handoff),
       .s_pfree     (s_pfree),
       .m_acquire   (acquire),
@@ -650,7 +599,7 @@ module thm_ldl #(
       .s_handoff    (handoff),
       .s_acquire    (acquire),
       .s_token_fire (token_fire),
-      .s_f_nl       (f_nl_reg),
+      .s_f_nl       (f_nl),
       .s_t_nl       (t_nl_reg),
       .s_f_set      (f_set),
       .s_t_set      (t_set),
@@ -681,92 +630,35 @@ module thm_ldl #(
   );
 
   // ==========================================================================
-  // SINR
+  // SINR and Solve token
   // ==========================================================================
-  reg [3:0] sinr_count_reg;
-  reg [15:0] sinr_mant[0:NLMAX-1];
-  reg [7:0] sinr_exp[0:NLMAX-1];
-  reg [15:0] sinr_db[0:NLMAX-1];
-
-  wire sinr_feed = t_active_reg && (sinr_feed_reg < t_nl_reg) && pp_valid[sinr_feed_reg[2:0]];
-  wire sinr_valid;
-  wire [2:0] sinr_layer;
-  wire [15:0] sinr_mant_out;
-  wire [7:0] sinr_exp_out;
-  wire [15:0] sinr_db_out;
-
-  always @(posedge clk) begin
-    if (!rst_n || handoff) begin
-      sinr_feed_reg  <= 4'd0;
-      sinr_count_reg <= 4'd0;
-    end else begin
-      if (sinr_feed) begin
-        sinr_feed_reg <= sinr_feed_reg + 4'd1;
-      end
-      if (sinr_valid) begin
-        sinr_count_reg <= sinr_count_reg + 4'd1;
-      end
-    end
-  end
-
-  thm_ldl_sinr u_sinr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .s_valid   (sinr_feed),
-      .s_layer   (sinr_feed_reg[2:0]),
-      .s_prod    (sinr_prod),
-      .s_emin    (t_emin),
-      .s_eden    (sinr_eden),
-      .s_den_zero(sinr_den_zero),
-      .s_dead    ($signed(sinr_beta) < BETA_MIN),
-      .m_valid   (sinr_valid),
-      .m_layer   (sinr_layer),
-      .m_mant    (sinr_mant_out),
-      .m_exp     (sinr_exp_out),
-      .m_db      (sinr_db_out)
+  thm_ldl_token #(
+      .BW (BW),
+      .PPW(PPW)
+  ) u_token (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_handoff      (handoff),
+      .s_f_tok        (f_tok),
+      .s_f_bexp       (f_bexp),
+      .s_t_active     (t_active_reg),
+      .s_t_nl         (t_nl_reg),
+      .s_t_set        (t_set),
+      .s_t_flag       (t_flag),
+      .s_t_emin       (t_emin),
+      .s_tail_done    (tw_done),
+      .s_tail_go      (tw_go),
+      .s_pp_valid     (pp_valid),
+      .m_sinr_layer   (sinr_layer),
+      .s_sinr_prod    (sinr_prod),
+      .s_sinr_eden    (sinr_eden),
+      .s_sinr_den_zero(sinr_den_zero),
+      .s_sinr_beta    (sinr_beta),
+      .m_tok_valid    (m_tok_valid),
+      .m_tok_ready    (m_tok_ready),
+      .m_tok_data     (m_tok_data),
+      .m_fire         (token_fire)
   );
-
-  always @(posedge clk) begin
-    if (sinr_valid) begin
-      sinr_mant[sinr_layer] <= sinr_mant_out;
-      sinr_exp[sinr_layer]  <= sinr_exp_out;
-      sinr_db[sinr_layer]   <= sinr_db_out;
-    end
-  end
-
-  // ==========================================================================
-  // Solve token
-  // ==========================================================================
-  reg     [`THM_SK_W-1:0] stok;
-  reg                     t_write_last_reg;
-  integer                 k;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      t_write_last_reg <= 1'b0;
-    end else begin
-      t_write_last_reg <= tw_go;
-    end
-  end
-
-  always @(*) begin
-    stok               = {`THM_SK_W{1'b0}};
-    stok[`THM_SK_TASK] = t_tok_reg;
-    stok[`THM_SK_PSET] = t_set;
-    stok[`THM_SK_FLAG] = t_flag;
-    stok[`THM_SK_BEXP] = t_bexp_reg;
-    for (k = 0; k < NLMAX; k = k + 1) begin
-      if (!t_flag && k < t_nl_reg) begin
-        stok[194+16*k+:16] = sinr_mant[k];
-        stok[322+8*k+:8]   = sinr_exp[k];
-        stok[386+16*k+:16] = sinr_db[k];
-      end
-    end
-  end
-
-  assign m_tok_valid = t_active_reg & tw_done & (sinr_count_reg == t_nl_reg) & ~t_write_last_reg;
-  assign m_tok_data  = stok;
-  assign token_fire  = m_tok_valid & m_tok_ready;
 
   // ==========================================================================
   // Multiplier activity

@@ -230,7 +230,7 @@ module thm_pset_fv (
       i_next_set : assert (u_ldl.u_pset.set_next_reg == next_slot);
       i_fw : assert (fw_state == 2'd0 || f_held);
       i_tw : assert (tw_state <= 3'd4 && (tw_state == 3'd0 || t_held));
-      i_write_last : assert (!u_ldl.t_write_last_reg || t_held || in_use_reg[t_set]);
+      i_write_last : assert (!u_ldl.u_token.write_last_reg || t_held || in_use_reg[t_set]);
     end
   end
 

@@ -1,0 +1,137 @@
+// ============================================================================
+// thm_ldl_token.v : LDL SINR results and Solve token
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_ldl_token #(
+    parameter BW  = 23,
+    parameter PPW = 41
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  s_handoff,
+    input  wire [ `THM_TK_W-1:0] s_f_tok,
+    input  wire [`THM_BEXPW-1:0] s_f_bexp,
+    input  wire                  s_t_active,
+    input  wire [           3:0] s_t_nl,
+    input  wire [           1:0] s_t_set,
+    input  wire                  s_t_flag,
+    input  wire [           5:0] s_t_emin,
+    input  wire                  s_tail_done,
+    input  wire                  s_tail_go,
+    input  wire [           7:0] s_pp_valid,
+    output wire [           2:0] m_sinr_layer,
+    input  wire [       PPW-1:0] s_sinr_prod,
+    input  wire [           5:0] s_sinr_eden,
+    input  wire                  s_sinr_den_zero,
+    input  wire [        BW-1:0] s_sinr_beta,
+    output wire                  m_tok_valid,
+    input  wire                  m_tok_ready,
+    output reg  [ `THM_SK_W-1:0] m_tok_data,
+    output wire                  m_fire
+);
+
+  localparam NLMAX = 8;
+
+  localparam signed [BW-1:0] BETA_MIN = 32;
+
+  // ==========================================================================
+  // SINR
+  // ==========================================================================
+  reg [3:0] sinr_feed_reg;
+  reg [3:0] sinr_count_reg;
+  reg [15:0] sinr_mant[0:NLMAX-1];
+  reg [7:0] sinr_exp[0:NLMAX-1];
+  reg [15:0] sinr_db[0:NLMAX-1];
+
+  wire sinr_feed = s_t_active && (sinr_feed_reg < s_t_nl) && s_pp_valid[sinr_feed_reg[2:0]];
+  wire sinr_valid;
+  wire [2:0] sinr_layer;
+  wire [15:0] sinr_mant_out;
+  wire [7:0] sinr_exp_out;
+  wire [15:0] sinr_db_out;
+
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      sinr_feed_reg  <= 4'd0;
+      sinr_count_reg <= 4'd0;
+    end else begin
+      if (sinr_feed) begin
+        sinr_feed_reg <= sinr_feed_reg + 4'd1;
+      end
+      if (sinr_valid) begin
+        sinr_count_reg <= sinr_count_reg + 4'd1;
+      end
+    end
+  end
+
+  thm_ldl_sinr u_sinr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_valid   (sinr_feed),
+      .s_layer   (sinr_feed_reg[2:0]),
+      .s_prod    (s_sinr_prod),
+      .s_emin    (s_t_emin),
+      .s_eden    (s_sinr_eden),
+      .s_den_zero(s_sinr_den_zero),
+      .s_dead    ($signed(s_sinr_beta) < BETA_MIN),
+      .m_valid   (sinr_valid),
+      .m_layer   (sinr_layer),
+      .m_mant    (sinr_mant_out),
+      .m_exp     (sinr_exp_out),
+      .m_db      (sinr_db_out)
+  );
+
+  always @(posedge clk) begin
+    if (sinr_valid) begin
+      sinr_mant[sinr_layer] <= sinr_mant_out;
+      sinr_exp[sinr_layer]  <= sinr_exp_out;
+      sinr_db[sinr_layer]   <= sinr_db_out;
+    end
+  end
+
+  assign m_sinr_layer = sinr_feed_reg[2:0];
+
+  // ==========================================================================
+  // Solve token
+  // ==========================================================================
+  reg [ `THM_TK_W-1:0] tok_reg;
+  reg [`THM_BEXPW-1:0] bexp_reg;
+  reg                  write_last_reg;
+
+  always @(posedge clk) begin
+    if (s_handoff) begin
+      tok_reg  <= s_f_tok;
+      bexp_reg <= s_f_bexp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_last_reg <= 1'b0;
+    end else begin
+      write_last_reg <= s_tail_go;
+    end
+  end
+
+  assign m_tok_valid = s_t_active & s_tail_done & (sinr_count_reg == s_t_nl) & ~write_last_reg;
+  assign m_fire      = m_tok_valid & m_tok_ready;
+
+  integer k;
+
+  always @(*) begin
+    m_tok_data               = {`THM_SK_W{1'b0}};
+    m_tok_data[`THM_SK_TASK] = tok_reg;
+    m_tok_data[`THM_SK_PSET] = s_t_set;
+    m_tok_data[`THM_SK_FLAG] = s_t_flag;
+    m_tok_data[`THM_SK_BEXP] = bexp_reg;
+    for (k = 0; k < NLMAX; k = k + 1) begin
+      if (!s_t_flag && k < s_t_nl) begin
+        m_tok_data[194+16*k+:16] = sinr_mant[k];
+        m_tok_data[322+8*k+:8]   = sinr_exp[k];
+        m_tok_data[386+16*k+:16] = sinr_db[k];
+      end
+    end
+  end
+
+endmodule
