@@ -184,8 +184,8 @@ module thm_ldl_factor_store #(
   // ==========================================================================
   // Operands
   // ==========================================================================
-  // Kinds of the tail program leave the defaults, and the store above picks
-  // the tail's operands for them.
+  // Operations of the tail program keep the defaults here, because the
+  // operand choice takes theirs from the tail store.
   genvar lane;
 
   generate

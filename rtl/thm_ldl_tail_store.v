@@ -159,8 +159,8 @@ module thm_ldl_tail_store #(
   // ==========================================================================
   // Operands
   // ==========================================================================
-  // Only the fields that the tail program uses are driven here. The others
-  // keep the defaults of a real product.
+  // Only the fields that the tail program sets are driven. The operand
+  // choice gives the others the values of a real product.
   genvar lane;
 
   generate
