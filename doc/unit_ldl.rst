@@ -286,25 +286,31 @@ The module files are listed in the table below.
 
 .. table:: Modules
 
-   ====================  =============================================================
-   Module                Contents
-   ====================  =============================================================
-   ``thm_ldl``           task contexts, hand-off, SINR results, Solve token
-   ``thm_ldl_fprog``     factor program
-   ``thm_ldl_iprog``     inverse program (V and q)
-   ``thm_ldl_tprog``     tail program (S, beta, den and P)
-   ``thm_ldl_issue``     operand readiness, lane choice and lane state
-   ``thm_ldl_store``     factor and tail storage, operands, write-back
-   ``thm_ldl_retire``    lane results decoded into valid bits and flag terms
-   ``thm_ldl_lane``      complex multiply-accumulate lane, three real multipliers
-   ``thm_ldl_rq``        reciprocal requests and result routing
-   ``thm_ldl_pset``      parameter-set credits and hand-off to the tail
-   ``thm_ldl_writer``    factor and tail writers of the parameter words
-   ``thm_ldl_sinr``      SINR mantissa, exponent and dB of one layer
-   ``thm_ldl_db_table``  dB table G, generated
-   ``thm_recip``         reciprocal (arithmetic chapter, section 6)
-   ``thm_recip_table``   reciprocal seed table, generated
-   ====================  =============================================================
+   ========================  =============================================================
+   Module                    Contents
+   ========================  =============================================================
+   ``thm_ldl``               tail context, hand-off, lanes and multiplier activity
+   ``thm_ldl_input``         Gram and variance input, factor task registers
+   ``thm_ldl_fprog``         factor program
+   ``thm_ldl_iprog``         inverse program (V and q)
+   ``thm_ldl_tprog``         tail program (S, beta, den and P)
+   ``thm_ldl_issue``         operand readiness, lane choice and lane state
+   ``thm_ldl_store``         factor and tail stores, operand choice between them
+   ``thm_ldl_factor_store``  T~, variances, p, pivot and variance reciprocals, t, l, V
+                             and q, their valid bits, operands and write-back
+   ``thm_ldl_tail_store``    copies of p and q, dm, S, beta, den and P, the beta and den
+                             reciprocals, valid bits, operands and write-back
+   ``thm_ldl_retire``        lane results decoded into valid bits and flag terms
+   ``thm_ldl_lane``          complex multiply-accumulate lane, three real multipliers
+   ``thm_ldl_rq``            reciprocal requests and result routing
+   ``thm_ldl_pset``          parameter-set credits and hand-off to the tail
+   ``thm_ldl_writer``        factor and tail writers of the parameter words
+   ``thm_ldl_token``         SINR results of the tail task and the Solve token
+   ``thm_ldl_sinr``          SINR mantissa, exponent and dB of one layer
+   ``thm_ldl_db_table``      dB table G, generated
+   ``thm_recip``             reciprocal (arithmetic chapter, section 6)
+   ``thm_recip_table``       reciprocal seed table, generated
+   ========================  =============================================================
 
 The operation codes and the triangle index maps are shared through
 ``thm_ldl_ops.vh``. ``thm_ldl_pset`` holds the whole bookkeeping by which
@@ -312,6 +318,11 @@ a set passes from the factor context to the tail and back with
 ``s_pfree``, so a proof can take it with array B and no datapath.
 
 Both tables are written by ``scripts/gen_recip_table.py``.
+
+The operand of a lane comes from the factor store for the operations P to
+L and from the tail store for S to M. At the hand-off the factor store
+passes p, the pivot reciprocals, emin and q to the tail store, which forms
+dm and its copy of q from them in the same cycle.
 
 4.2 Lanes
 ---------
@@ -436,6 +447,35 @@ at NL = 8, and array B holds the set of a feedback task for 272 cycles after
 its last dispatch. With three sets, the two first-pass tasks (2 x 162
 cycles) that follow a feedback task in the reference mix do not cover that
 time, and array B waits for the third token.
+
+4.6 SINR pipeline
+-----------------
+
+``thm_ldl_token`` feeds one layer a cycle into ``thm_ldl_sinr``, in layer
+order and as soon as the layer's P is written. The pipeline has five
+stages, listed in the table below, and the Solve token waits for the
+result of the last layer.
+
+.. table:: SINR stages
+
+   =====  ==============  ======================================================
+   Stage  Name            Work
+   =====  ==============  ======================================================
+   1      leading one     n = msb(P) over 41 bits
+   2      mantissa        m' = rnd(P, n - 15), one add and a shift
+   3      exponent        e of section 2.7 with the carry of m', clamps of step
+                          2 and step 6
+   4      octave          product 197283 e (10 by 19 bits) and the table read
+                          of G(i)
+   5      dB              sum of the product, G(i) and the rounding constant
+                          128 with one carry-propagate add, shift by 8 and
+                          saturation to 16 bits
+   =====  ==============  ======================================================
+
+The multiply of stage 4 has the stage to itself. The rounding constant of
+section 2.8 enters the sum of stage 5 as a third operand rather than in a
+stage of its own, which keeps the latency at five cycles and the intervals
+of section 5 unchanged.
 
 5 Timing
 ========
