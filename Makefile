@@ -167,7 +167,7 @@ run-slot:
 # read latencies; each run leaves its log, and the summary lists the slot line
 # of each (a run that misses a target fails, and the sweep goes on)
 SLOT_SEEDS     := 1 2 3
-SLOT_LATENCIES := 600 650 700 750 800 850 900
+SLOT_LATENCIES := 600 610 620 630 640 650 700 800
 SLOT_DIR       := $(BUILD)/slot
 
 $(SLOT_DIR)/seed-%.log: $(BUILD)/top/reference_slot/.done

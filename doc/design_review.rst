@@ -11,90 +11,178 @@ Thyme-MMSE review
 
 The plan was reviewed before design by reviewers who had no part in it and
 had only the requirements and the plan. Each finding below names a failing
-case that was worked through the plan, its severity, the fix, and the test or
-run that covers it, by its name in ``make test``. A covering test whose
-target is missed is carried in the README's known-issues list.
+case that was worked through the plan, its severity and the fix.
 
 .. table:: Review findings
 
-   ======  ========  ==============================================  ==============================================  ==========================================
-   Entry   Severity  Failing case                                    Fix                                             Covering test or run
-   ======  ========  ==============================================  ==============================================  ==========================================
-   R-1     serious   Feedback pass, one layer, all priors            SINR_k = beta_k / (N0 (A^-1)_kk), with guards   ``sim-ldl.floor_variance``, ``make accuracy``
+   ======  ========  ==============================================  ==============================================
+   Entry   Severity  Failing case                                    Fix
+   ======  ========  ==============================================  ==============================================
+   R-1     serious   Feedback pass, one layer, all priors            SINR_k = beta_k / (N0 (A^-1)_kk), with guards
                      saturated (sigma^2 at the floor 1/64). SINR =   on beta near 0 and on N0 (A^-1)_kk near 0
                      beta/(1 - beta) reports 1.56 where the true
                      SINR of x = mu + z/beta is 100, so LLRs and
                      reports are scaled down by sigma^2
-   R-2     serious   Feedback job with 144-RE tasks: Fetch held the  Fetch queues each stream's commands and         ``sim-dma`` (144-RE case at the minimum ring depth)
-                     token until every stream had space, and Fetch   passes the token on; each stream has its own
+   R-2     serious   Feedback job with 144-RE tasks: Fetch held the  Fetch queues each stream's commands and
+                     token until every stream had space, and Fetch   passes the token on. Each stream has its own
                      and Prescan waited on each other                queue and never waits on another's space
-   R-3     serious   A completion write answered SLVERR after its    Completion writes carry no job context. The     ``var-completion_write_fail``
+   R-3     serious   A completion write answered SLVERR after its    Completion writes carry no job context. The
                      context was reused marked the next job, and     tail and the coalescing count move only on
-                     software read a stale entry                     OKAY; a failure sets ERR.CPL_WRITE and holds
+                     software read a stale entry                     OKAY. A failure sets ERR.CPL_WRITE and holds
                                                                      completion writing
-   R-4     serious   Reset of the block alone leaves owed W beats    Not adopted as proposed (a second reset).       ``sim-dma`` reset case, ``var-reset_in_traffic``, ``sim-top-reset_rerun``
+   R-4     serious   Reset of the block alone leaves owed W beats    Not adopted as proposed (a second reset).
                      and stale responses on the interconnect         ``rst_n`` is ARESETn of both AXI ports, so the
                                                                      memory side resets with the block
                                                                      (interface section 3)
-   R-5     serious   Two identical columns at 40 dB: N0 below an     Flag when any d_j is below a positive           ``sim-ldl.identical_columns``, ``sim-mfg.identical_columns``
+   R-5     serious   Two identical columns at 40 dB: N0 below an     Flag when any d_j is below a positive
                      LSB of A, a rounding residue passed as a        threshold (LDL chapter). Flagged segments
                      pivot and gave saturated LLRs of random sign    write zero LLRs
-   R-6     serious   Order first, feedback, feedback, first with     Three parameter sets. SINR and bias terms       ``slot`` (target missed, README)
-                     two parameter sets: array B idled about 40      travel with the token
+   R-6     serious   Order first, feedback, feedback, first with     Three parameter sets (four after C-3). SINR
+                     two parameter sets: array B idled about 40      and bias terms travel with the token
                      cycles at most task boundaries
-   R-7     serious   One receive RAM for the R write and seven       A receive RAM per stream, each consumer with    ``sim-dma`` full-rate case
+   R-7     serious   One receive RAM for the R write and seven       A receive RAM per stream, each consumer with
                      readers needed 1.7 reads a cycle                its own read port
-   R-8     serious   Reserving all of a task's streams at Fetch      Each stream leads its own consumer by the       ``slot`` (target missed, README)
+   R-8     serious   Reserving all of a task's streams at Fetch      Each stream leads its own consumer by the
                      needed about 33 KB of receive buffer            latency, buffers sized per stream
-   R-9     serious   Short bursts held the 32 read IDs 88% of the    Matched-filter store holds each segment         ``sim-dma`` mix case, ID occupancy
+   R-9     serious   Short bursts held the 32 read IDs 88% of the    Matched-filter store holds each segment
                      slot and missed at 673 cycles of latency        contiguously and moves in 1 KB bursts
-   R-10    serious   A mapper of one RE a cycle (64 multipliers,     Utilization counts every multiplier. The        ``slot`` (target missed, README)
+   R-10    serious   A mapper of one RE a cycle (64 multipliers,     Utilization counts every multiplier. The
                      18% busy) pulled utilization to 67%             mapper serves one RE every four cycles
-   R-11    minor     Three users of the segment buffer banks in one  The ring carries first-pass H^H y only (R-13);  ``sim-segbuf``
-                     cycle and no rule                               array A's write wins over array B's read, each
+   R-11    minor     Three users of the segment buffer banks in one  The ring carries first-pass H^H y only (R-13).
+                     cycle and no rule                               Array A's write wins over array B's read, each
                                                                      side with a FIFO
-   R-12    minor     Prescan and Solve asked for the mapper in the   Solve first, Prescan takes the rest             ``sim-map``, ``sim-top-feedback_small``
+   R-12    minor     Prescan and Solve asked for the mapper in the   Solve first, Prescan takes the rest
                      same cycles
-   R-13    serious   Reference slot in the order F, F, B: a          Feedback tasks take H^H y from a receive        ``slot`` (target missed, README)
+   R-13    serious   Reference slot in the order F, F, B: a          Feedback tasks take H^H y from a receive
                      feedback task reserved ring entries at its      buffer of the DMA's own and Solve reads it
                      Filter, then waited 600 cycles for its read,    there. The ring carries first-pass tasks only
                      so the loop took 1,518 cycles per six tasks
                      and the slot about 207,000 cycles
-   R-14    serious   F, F, B with Prescan two tasks ahead: Factor    Prescan runs at least six tasks ahead of        ``slot`` (target missed, README)
+   R-14    serious   F, F, B with Prescan two tasks ahead: Factor    Prescan runs at least six tasks ahead of
                      of the next feedback task could not start in    Solve, with queues for the waiting tokens and
                      time and array B idled 124 cycles per group     variances
-   R-15    serious   A feedback job with a shorter window read the   The store places each RE by the rank of its     ``sim-top-occasions_1``, ``_2``, ``_4``, ``sim-top-feedback_window``
+   R-15    serious   A feedback job with a shorter window read the   The store places each RE by the rank of its
                      wrong REs from the matched-filter store, and    symbol among all non-DMRS symbols of the slot
                      two first-pass jobs overwrote each other        served by the occasion. Segment stride 4,992
                                                                      bytes (13 symbols)
-   R-16    serious   A faded PRB with T = 2^8 and N0 = 2^14: the     The block exponent comes from the larger of N0  ``sim-mfg.faded``
+   R-16    serious   A faded PRB with T = 2^8 and N0 = 2^14: the     The block exponent comes from the larger of N0
                      exponent from T alone saturated N0 and          and the largest diagonal entry of T
                      reported -3 dB for a -18 dB layer
-   ======  ========  ==============================================  ==============================================  ==========================================
+   ======  ========  ==============================================  ==============================================
 
 2 Changes after design
 ======================
 
 The changes below were found by measuring the reference slot on the RTL,
 not by an independent review of the plan. They are listed with the case
-that showed them and the test that covers them.
+that showed them.
 
 .. table:: Changes after design
 
-   ======  ==============================================  ==============================================  ==========================
-   Entry   Failing case                                    Change                                          Covering test or run
-   ======  ==============================================  ==============================================  ==========================
-   C-1     Reference slot: a first-pass task has 12 Y      The Y stream's command queue holds 12 commands  ``slot``
+   ======  ==============================================  ==============================================
+   Entry   Failing case                                    Change
+   ======  ==============================================  ==============================================
+   C-1     Reference slot: a first-pass task has 12 Y      The Y stream's command queue holds 12 commands
            commands and a queue of 4 blocked the
            sequencer, so feedback priors were read late
            and array A waited on the mapper 20% of the
            slot
-   C-2     Array A frees a task entry only after the       The packer queues two counts and takes them     ``slot``, ``sim-pack``
+   C-2     Array A frees a task entry only after the       The packer queues two counts and takes them
            packer takes its saturation count, which it     as array A sends them
            took at the end of the pipeline
-   C-3     Three parameter sets: a feedback task holds     Four parameter sets, and a two-entry token      ``slot``, ``sim-top-*``
+   C-3     Three parameter sets: a feedback task holds     Four parameter sets, and a two-entry token
            its set 272 cycles after its last dispatch and  queue from array B to the demapper
            the LDL unit 180 cycles before its token, so
            array B idled behind two first-pass tasks
            (review entry R-6 chose three)
-   ======  ==============================================  ==============================================  ==========================
+   C-4     The mean SINR of a job needs S / C per layer    A bit-serial restoring division, one quotient
+           with the rounding of the arithmetic chapter,    bit a cycle for all eight layers with a
+           which a table reciprocal would not give         17-bit subtractor each (packer chapter,
+           exactly                                         section 4.2), where the plan asked for no
+                                                           divider
+   ======  ==============================================  ==============================================
+
+3 Review of later changes
+=========================
+
+Three later changes to the plan were reviewed in the same way, by a
+reviewer who had no part in them and had only the requirements and the
+plan: the LDL unit on three-multiply lanes with widths from the error
+budget (s9.19 words, eight multipliers), RAM read data valid only in the
+cycle after the read, and array B's operand registers kept per lane. The
+reviewer also recomputed the reference slot's budget with the LDL unit's
+new multiplier count and found it held (82% utilization at 196,608
+cycles). The findings are listed below. No fault was found in the per-lane
+operand registers.
+
+.. table:: Findings on the later changes
+
+   ======  ========  ==============================================  ==============================================
+   Entry   Severity  Failing case                                    Fix
+   ======  ========  ==============================================  ==============================================
+   L-1     serious   Two identical columns with N0 = 0 at NL = 2     A pivot below the threshold is raised to 256
+                     give d_1 = -1 or 0. The LDL chapter formed a    before its reciprocal, in the model and the
+                     reciprocal only for d_j > 0 and handed a task   RTL, so every shift stays in range. The RTL
+                     off only once every pivot reciprocal was        had replaced such a pivot by 1 and did not
+                     written, so as written the task never left.     hang, but the model followed another rule
+                     A pivot of 1 to 7 gave shifts of -1
+   L-2     minor     Identical columns at 40.004 dB with T~ near 2   The LDL chapter states that such a pair is
+                     give d_1 = 273 by the reciprocal's error        always flagged from 40.5 dB, and that a pair
+                     against an exact 210, so the pair is not        below it may pass as an ordinary segment
+                     flagged, where the chapter claimed it was
+   L-3     minor     The reciprocal's product C E appeared           The count was right: the reciprocal has two
+                     uncounted among the LDL unit's multipliers      multipliers (M C and C E). The chapters now
+                                                                     say so and the interface chapter gives MULTS
+   L-4     minor     The DMA's W FIFO of two beats counts no         No change to the RTL, which already counts a
+                     same-cycle pop as room, so a 16-beat burst      W beat that leaves in the same cycle as room,
+                     takes 24 cycles and W peaks at 0.67 beats a     so a burst takes 16 cycles. The DMA chapter
+                     cycle, against 0.40 to 0.46 needed              now states the rule of each FIFO
+   ======  ========  ==============================================  ==============================================
+
+4 Covering tests and results
+============================
+
+Every entry above is covered by the tests or runs of the table below, each
+of which runs in ``make test`` or under the make target named. The results
+are those of the runs listed in the README.
+
+.. table:: Covering tests and results
+
+   ======  =================================================================  ==============================
+   Entry   Tests or runs                                                      Result
+   ======  =================================================================  ==============================
+   R-1     ``sim-ldl.floor_variance``, ``sim-top-feedback_saturated``,        pass, accuracy within target
+           ``make accuracy`` (feedback pass)
+   R-2     ``sim-dma`` phases ``re144`` and ``re144_min`` (every receive      pass
+           ring at its minimum depth)
+   R-3     ``var-completion_write_fail``                                      pass
+   R-4     ``sim-dma`` phase ``reset_first_cycle``, ``var-reset_in_traffic``  pass
+           (a doorbell in the first cycle after reset),
+           ``sim-top-reset_rerun``
+   R-5     ``sim-ldl.identical_columns``, ``sim-mfg.identical_columns``,      pass
+           ``sim-sub.identical_columns``, ``sim-dmp.identical_columns``,
+           ``sim-top-identical_columns``
+   R-6     ``slot``, ``make slot-seeds``                                      met, 188,011 to 188,351 cycles
+   R-7     ``sim-dma`` phase ``full_rate``                                    pass
+   R-8     ``slot`` with the receive buffers that ship                        met, 188,011 to 188,351 cycles
+   R-9     ``sim-dma`` slot mix (ID occupancy), ``make slot-latency``         met to a mean latency of 662
+   R-10    ``slot`` (every multiplier counted)                                met, 85.5% to 85.7%
+   R-11    ``sim-segbuf``, ``sim-top-rnd_mix_1`` to ``_4``                    pass
+   R-12    ``sim-map``, ``sim-top-feedback_small``,                           pass, 9.3 cycles per RE
+           ``sim-top-feedback_only`` (feedback-only rate)
+   R-13    ``slot``                                                           met, 188,011 to 188,351 cycles
+   R-14    ``slot``                                                           met, 188,011 to 188,351 cycles
+   R-15    ``sim-top-occasions_1``, ``_2``, ``_4``,                           pass
+           ``sim-top-feedback_window``
+   R-16    ``sim-mfg.faded``                                                  pass
+   C-1     ``slot``                                                           met, 188,011 to 188,351 cycles
+   C-2     ``slot``, ``sim-pack``                                             pass
+   C-3     ``slot``, every ``sim-top-*`` case                                 pass
+   C-4     ``sim-pack``, every ``sim-top-*`` case (mean SINR in each          pass
+           completion entry), ``formal-thm_pack_ret``
+   L-1     ``sim-ldl.pivot_low`` (pivots of -1, 0 and 1 with a bound on       pass
+           the wait for each token), ``sim-top-identical_columns_n0``
+   L-2     ``sim-ldl.identical_columns`` (the 40.004 dB pair, not flagged)    pass
+   L-3     ``slot`` (MULTS read as 224)                                       pass
+   L-4     ``sim-dma`` case ``w_rate`` (16 beats in 16 cycles)                pass
+   ======  =================================================================  ==============================
