@@ -1,8 +1,9 @@
 # ============================================================================
 # synth.tcl : synthesis of one module at the ASAP7 slow corner
 # ============================================================================
-# Words: file list, top module, output folder.
+# Words: file list, top module, output folder, then parameters as NAME=VALUE
 lassign $argv file_list top out_dir
+set parameters [lrange $argv 3 end]
 file mkdir $out_dir
 
 # ----------------------------------------------------------------------------
@@ -41,11 +42,18 @@ foreach word [split [read $fh]] {
     }
 }
 close $fh
+set parameter_args {}
+foreach parameter $parameters {
+    lappend parameter_args -parameter $parameter
+}
 set_design_rules -same_polarity
-read_rtl -top $top -include rtl -define THM_RAM_MACROS=1 $sources
+read_rtl -top $top -include rtl -define THM_RAM_MACROS=1 {*}$parameter_args $sources
 read_sdc syn/thm.sdc
-set_thread_count 8
-synthesize -effort medium -goal speed
+set_thread_count 4
+
+# The stages and the reference feed the equivalence check of the layout
+synthesize -effort medium -goal speed -stages $out_dir/stages
+write_reference -findings $out_dir/$top.ref.findings $out_dir/$top.ref.v
 
 # ----------------------------------------------------------------------------
 # Reports

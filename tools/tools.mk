@@ -11,5 +11,16 @@ sim_run_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3
 # Elaboration check: no latch, loop, undriven or multiply driven net
 elab_run = gatesyn lint --top $(2) --rules chip --no-latches -f $(1)
 
-# Synthesis at the slow corner: $(call synth_run,FILELIST,TOP,OUTDIR)
-synth_run = gatesyn tools/synth.tcl $(1) $(2) $(3)
+# Synthesis at the slow corner: $(call synth_run,FILELIST,TOP,OUTDIR,PARAMETERS)
+synth_run = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# Layout under the stock flow: $(call pnr_run,CONFIG,UNIT,NETLIST,RUNDIR)
+pnr_run = $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  DESIGN_NAME=$(2) THM_NETLIST=$(abspath $(3)) WORK_HOME=$(abspath $(4)) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=4
+
+# Equivalence of a routed netlist: $(call eq_run,SYNTHDIR,NETLIST,TOP,RUNDIR)
+eq_run = tools/equiv.sh $(1) $(2) $(3) $(4)
+
+# Netlist simulation without timing: $(call gates_run,FILELIST,FILES,TOP,SEED,PLUSARGS)
+gates_run = poppy sim -nospecify -f $(1) $(2) --top $(3) --seed $(4) $(5)
