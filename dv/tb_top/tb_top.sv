@@ -600,6 +600,7 @@ module tb_top;
   // of its own counter. A high half moves only after 2^32 counts, so the
   // test deposits a distinct value in each before reading. A carry that
   // lands between the deposit and the read may add one.
+`ifndef THM_GATES
   task automatic check_counter_halves();
     logic [11:0] lo_addr [5];
     logic [31:0] lo, hi, base;
@@ -619,6 +620,7 @@ module tb_top;
                             lo_addr[i], base + 32'(i)));
     end
   endtask
+`endif
 
   // ==========================================================================
   // Main
@@ -697,15 +699,23 @@ module tb_top;
                   $sformatf("no interrupt for any completion (IRQ_STATUS %h, IRQ_COUNT %0d, C_HEAD %0d, C_TAIL %0d)",
                             v, count, head, tail));
     end
+`ifndef THM_GATES
     u_top.u_thm_top_chk.check_done();
+`endif
     check_irq_timer();
     if (first_doorbell >= 0)
       $display("run: %0d cycles from the first doorbell to the last completion write",
                last_completion - first_doorbell);
     report_counters(1);
-    check_counter_halves();
 
+    // A netlist has neither the bound checkers nor the counter registers by
+    // their RTL names
+`ifdef THM_GATES
+    failed += u_mem.errors + u_axil.errors;
+`else
+    check_counter_halves();
     failed += u_mem.errors + u_axil.errors + u_top.u_thm_top_chk.errors;
+`endif
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_top: %0d checks failed", failed);
     $finish;
@@ -719,8 +729,10 @@ module tb_top;
     wait (cycle >= limit);
     $display("watchdog: %0d completions written, %0d failed, ring 0 at job %0d of %0d, ring 1 at job %0d of %0d",
              cpl_written, cpl_failures, ring_next[0], ring_jobs[0].size(), ring_next[1], ring_jobs[1].size());
+`ifndef THM_GATES
     $display("watchdog: checker saw %0d descriptors read and %0d jobs completed", u_top.u_thm_top_chk.fetched,
              u_top.u_thm_top_chk.completed);
+`endif
     u_axil.read(REG_STATUS, status);
     u_axil.read(REG_TASKS, tasks);
     u_axil.read(REG_R0_HEAD, head);

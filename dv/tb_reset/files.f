@@ -1,0 +1,2 @@
++incdir+rtl
+dv/tb_reset/tb_reset.sv
