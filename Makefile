@@ -279,5 +279,71 @@ synth-top:
 	  { echo "synthesis of $(TOP) failed, see $(SYNTH_DIR)/$(TOP)/synth.log"; exit 1; }
 	@cat $(SYNTH_DIR)/$(TOP)/summary.txt
 
+# ----------------------------------------------------------------------------
+# Layout and sign-off
+# ----------------------------------------------------------------------------
+# Each unit is laid out on its own from one configuration and one set of
+# constraints. The whole design does not fit a shared machine in one run.
+PNR_UNITS ?= thm_map thm_dmp thm_ldl thm_mfg thm_sub thm_regs thm_seq thm_segbuf thm_pack thm_dma
+PNR_DIR   := $(BUILD)/pnr
+PNR_CHECK  = $(PYTHON) scripts/pnr_check.py
+
+# Parameters that thm_top gives its units
+PNR_PARAMS_thm_ldl  := SETS=4
+PNR_PARAMS_thm_sub  := SETS=4
+PNR_PARAMS_thm_regs := MULTS=226
+
+# Every unit runs, and the target fails if any of them fails
+.PHONY: pnr
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit eq-$$unit || status=1; \
+	done; \
+	$(PNR_CHECK) table $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+# Synthesis, layout, then the check of the flow's reports
+pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow
+	@echo "synthesis of $*"
+	@$(call synth_run,$(RTL_F),$*,$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1 || \
+	  { echo "synthesis of $* failed, see $(PNR_DIR)/$*/synth.log"; exit 1; }
+	@echo "layout of $*"
+	@status=0; \
+	/usr/bin/time -f '%e %M' -o $(PNR_DIR)/$*/time.txt \
+	  $(call pnr_run,syn/config.mk,$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*/flow) > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { echo "layout of $* failed, see $(PNR_DIR)/$*/flow.log"; status=1; }; \
+	$(PNR_CHECK) unit $(PNR_DIR)/$* || status=1; \
+	exit $$status
+
+# Routed netlist against the RTL, the macros compared at their pins
+eq-%:
+	@echo "equivalence of $*"
+	@$(call eq_run,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$*,$(PNR_DIR)/$*/eq) \
+	  > $(PNR_DIR)/$*/eq.log 2>&1; echo $$? > $(PNR_DIR)/$*/eq.status; \
+	  $(PNR_CHECK) eq $(PNR_DIR)/$*
+
+
+# ----------------------------------------------------------------------------
+# Netlist runs
+# ----------------------------------------------------------------------------
+# The synthesized whole design on the kit's cell models, from unknown state.
+# Macros without a model of their own in dv/macros come from the kit.
+GATE_NETLIST := $(SYNTH_DIR)/$(TOP)/$(TOP).v
+GATE_MODELS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) $(wildcard dv/macros/*.v) \
+                -y $(FLOW_HOME)/platforms/asap7/verilog +libext+.v+.sv
+
+$(GATE_NETLIST): $(wildcard rtl/*.v rtl/*.vh) syn/thm.sdc syn/macros.txt
+	$(MAKE) synth-top
+
+.PHONY: gates-single_qpsk gates-reset
+gates-single_qpsk: $(GATE_NETLIST) $(BUILD)/top/single_qpsk/.done
+	$(call gates_run,dv/tb_top/gates.f,$(GATE_NETLIST) $(GATE_MODELS),tb_top,$(SEED),+SEED=$(SEED) \
+	  +CASE=single_qpsk +VEC=$(BUILD)/top/single_qpsk)
+
+gates-reset: $(GATE_NETLIST)
+	$(call gates_run,dv/tb_reset/files.f,$(GATE_NETLIST) $(GATE_MODELS),tb_reset,$(SEED))
+
 clean:
 	rm -rf $(BUILD)
