@@ -41,7 +41,9 @@ lib_words=$(IFS=,; echo "${libs[*]}")
 
 # Job
 cat > "$run_dir/job.yaml" <<JOB
-input_paths: [['in/$top.ref.v', 'in/$top.ref.v.boxes'], ['in/$top.route.v', 'in/$top.ref.v.boxes']]
+input_paths:
+  - ['in/$top.ref.v', 'in/$top.ref.v.boxes']
+  - ['in/$top.route.v', 'in/$top.ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_words]

@@ -49,7 +49,11 @@ foreach parameter $parameters {
 set_design_rules -same_polarity
 read_rtl -top $top -include rtl -define THM_RAM_MACROS=1 {*}$parameter_args $sources
 read_sdc syn/thm.sdc
-set_thread_count 4
+if {[info exists ::env(NUM_CORES)]} {
+    set_thread_count $::env(NUM_CORES)
+} else {
+    set_thread_count 4
+}
 
 # The stages and the reference feed the equivalence check of the layout
 synthesize -effort medium -goal speed -stages $out_dir/stages

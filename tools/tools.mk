@@ -17,7 +17,7 @@ synth_run = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 # Layout under the stock flow: $(call pnr_run,CONFIG,UNIT,NETLIST,RUNDIR)
 pnr_run = $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   DESIGN_NAME=$(2) THM_NETLIST=$(abspath $(3)) WORK_HOME=$(abspath $(4)) \
-  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=4
+  OPENROAD_EXE=$(shell command -v laypnr)
 
 # Equivalence of a routed netlist: $(call eq_run,SYNTHDIR,NETLIST,TOP,RUNDIR)
 eq_run = tools/equiv.sh $(1) $(2) $(3) $(4)
