@@ -13,6 +13,7 @@ set fh [open $report_file w]
 set dbu [$block getDbUnitsPerMicron]
 set cell_count 0
 set macro_count 0
+set macro_masters {}
 set area 0.0
 foreach inst [$block getInsts] {
     set master [$inst getMaster]
@@ -29,6 +30,7 @@ foreach inst [$block getInsts] {
     incr cell_count
     if {[$master isBlock]} {
         incr macro_count
+        lappend macro_masters [$master getName]
     }
     set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
@@ -38,8 +40,7 @@ puts $fh [format "area %.1f" $area]
 # The RAM macros have clock-to-output arcs too, so they are taken out
 set register_count 0
 foreach cell [all_registers -cells] {
-    set inst [$block findInst [get_full_name $cell]]
-    if {$inst ne "NULL" && ![[$inst getMaster] isBlock]} {
+    if {[get_property $cell ref_name] ni $macro_masters} {
         incr register_count
     }
 }
