@@ -78,6 +78,8 @@ def read_worst_path(lines, where):
             path["slack"] = float(slack.group(1))
         elif re.fullmatch(r"\s*-+\s*", line) or PATH_TEXT.fullmatch(line):
             continue
+        elif re.fullmatch(r"\s+\((rising|falling) edge-triggered .*\)|\s+\((input|output) port.*\)", line):
+            continue
         elif PATH_ROW.fullmatch(line):
             cells = re.findall(r"\(([A-Za-z0-9_]+)\)\s*$", line)
             if cells:
