@@ -1,0 +1,117 @@
+.. ===========================================================================
+.. signoff.rst : layout, equivalence and netlist runs of Thyme-MMSE
+.. ===========================================================================
+
+=================
+Physical sign-off
+=================
+
+1. Layout
+=========
+
+Each unit is synthesized on its own at the slow corner and then placed and
+routed on ASAP7 by the stock OpenROAD flow scripts, from one configuration
+(``syn/config.mk``) and one set of constraints (``syn/thm.sdc``). The RAM
+wrappers are mapped to the PDK's macros of ``syn/macros.txt``. The layout is
+timed at two corners, WC (slow) and BC (fast).
+
+The whole design has about 990,000 cells, which is too large for one run on
+a shared machine in the time and memory a run may take. The units are
+therefore laid out one by one. The units below are laid out, with the
+parameters that ``thm_top`` gives them.
+
+.. table:: Units laid out
+
+   ==============  ==================  =========================================
+   Unit            Parameters          Contents
+   ==============  ==================  =========================================
+   ``thm_map``                         prior mapper
+   ``thm_mfg``                         array A, Gram matrix and matched filter
+   ``thm_ldl``     ``SETS = 4``        LDL factorization
+   ``thm_sub``     ``SETS = 4``        array B, substitutions and cancellation
+   ``thm_dmp``                         demapper
+   ``thm_regs``    ``MULTS = 226``     registers and rings
+   ``thm_seq``                         task sequencer
+   ``thm_segbuf``                      segment buffer
+   ``thm_pack``                        LLR packer
+   ``thm_dma``                         AXI4 manager
+   ==============  ==================  =========================================
+
+Note that the glue logic of ``thm_top`` (the performance sums) and the wires
+between units are not laid out. Each unit's ports take the budgets of
+section 2 in place of its neighbours.
+
+2. Constraints
+==============
+
+The constraints below hold for every unit and for synthesis.
+
+.. table:: Timing constraints
+
+   ============================  ===================  ==========================================
+   Item                          Value                Reason
+   ============================  ===================  ==========================================
+   Clock ``clk``                 2,543 ps             393.216 MHz
+   Setup uncertainty             50 ps                jitter and tree variation
+   Hold uncertainty              20 ps                same edge, so no cycle jitter
+   Input delay, max and min      40% and 2% of clock  budget of the driving unit
+   Output delay, max and min     40% and 2% of clock  budget of the receiving unit
+   Reset ``rst_n``               untimed, then as an  unbuffered until placement builds its
+                                 input                fan-out, timed from the clock tree on
+   ============================  ===================  ==========================================
+
+There are no false paths or multicycle paths.
+
+3. Pass criteria
+================
+
+A unit passes sign-off when all of the following hold on its routed layout.
+
+.. table:: Pass criteria
+
+   ==================================  ==============================================
+   Check                               Passes when
+   ==================================  ==============================================
+   Routing                             every signal net with two or more pins is routed
+   Design rules                        no violation after routing and none after fill
+   Setup, WC and BC                    worst slack at least 0
+   Hold, WC and BC                     worst slack at least 0
+   Equivalence with the RTL            proved equal, the macros compared at their pins
+   ==================================  ==============================================
+
+A missing report, a missing section or a line that the check cannot parse
+fails the unit. An equivalence run that ends without an answer fails too.
+
+4. Netlist runs
+===============
+
+The synthesized netlist of ``thm_top`` runs on the PDK's cell models without
+delays, starting from unknown values. The bound checkers refer to RTL
+internals and are left out by the define ``THM_GATES`` of the netlist file
+list (``dv/tb_top/gates.f``), so the top-level test then relies on its own
+comparison of the written LLRs and completions.
+
+The reset test (``dv/tb_reset``) holds reset for 16 cycles with idle inputs
+and then checks for 64 cycles that ``irq`` and every valid and ready output
+of both AXI ports are known. It also requires the valid outputs to be low in
+the last reset cycle, and fails if no control output starts unknown.
+
+5. Make targets
+===============
+
+The targets below run outside the checks of every landing.
+
+.. table:: Sign-off targets
+
+   ============================  =====================================================
+   Target                        Runs
+   ============================  =====================================================
+   ``make pnr``                  synthesis, layout, report check and equivalence of
+                                 every unit, then the sign-off table
+   ``make pnr-UNIT``             synthesis, layout and report check of one unit
+   ``make eq-UNIT``              equivalence of one routed unit with its RTL
+   ``make gates-single_qpsk``    top-level test ``single_qpsk`` on the netlist
+   ``make gates-reset``          reset test on the netlist
+   ============================  =====================================================
+
+Each layout uses ``NUM_CORES`` threads, 4 unless the environment sets it.
