@@ -52,7 +52,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-threads: 4
+threads: ${NUM_CORES:-4}
 budget_wall_s: 2400
 report_json: 'report.json'
 log_file: 'eqcheck.log'
