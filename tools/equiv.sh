@@ -40,6 +40,9 @@ done < "$macro_list"
 lib_words=$(IFS=,; echo "${libs[*]}")
 
 # Job
+# The netlist is claimed to act as the RTL from a reset of two cycles. A
+# claim from power-up alone finds no relation, because data registers are
+# not reset.
 cat > "$run_dir/job.yaml" <<JOB
 input_paths:
   - ['in/$top.ref.v', 'in/$top.ref.v.boxes']
@@ -47,7 +50,9 @@ input_paths:
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_words]
-mode: settled
+mode: replace
+reset: {rst_n: 0}
+reset_cycles: 2
 golden_x: free
 coarse_cells: true
 clock: ['clk']
