@@ -173,6 +173,7 @@ def check_unit(run_dir):
             ends = read_failing_ends(sections[f"failing {corner} {side}"], f"{report} failing {corner} {side}")
             if worst is None:
                 raise ReportError(f"{report}: no {SIDE_NAME[side]} path at {corner}")
+            result[f"{name}_slack"] = worst["slack"]
             result[f"{name}_wns"] = min(worst["slack"], 0.0)
             result[f"{name}_worst"] = worst
             result[f"{name}_tns"] = sum(slack for slack in ends if slack < 0)
@@ -227,8 +228,9 @@ def load(path):
 
 
 def table(run_dirs):
-    columns = ("unit", "cells", "area", "regs", "macros", "setup WC", "TNS", "hold WC", "TNS",
-               "setup BC", "TNS", "hold BC", "TNS", "DRC", "routed", "equivalence", "min", "GB")
+    """Worst slack (ps, negative when failing), TNS (ps) and DRC after routing and after fill."""
+    columns = ("unit", "cells", "area um2", "registers", "macros", "setup WC", "TNS", "hold WC", "TNS",
+               "setup BC", "TNS", "hold BC", "TNS", "DRC", "routed", "equivalence", "minutes", "peak GB")
     rows = []
     ok = True
     for run_dir in run_dirs:
@@ -245,7 +247,7 @@ def table(run_dirs):
         for corner in CORNERS:
             for side in SIDES:
                 name = f"{SIDE_NAME[side]}_{corner}"
-                row += [f"{unit[name + '_wns']:.1f}", f"{unit[name + '_tns']:.1f}"]
+                row += [f"{unit[name + '_slack']:.1f}", f"{unit[name + '_tns']:.1f}"]
         row += [f"{unit['drc_route']:.0f}/{unit['drc_final']:.0f}", "yes" if unit["unrouted"] == 0 else "no",
                 eq["result"] if eq else "not run", f"{unit['minutes']:.1f}", f"{unit['peak_gb']:.1f}"]
         rows.append(row)
