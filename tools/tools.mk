@@ -22,5 +22,6 @@ pnr_run = $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile DESIGN_C
 # Equivalence of a routed netlist: $(call eq_run,SYNTHDIR,NETLIST,TOP,RUNDIR)
 eq_run = tools/equiv.sh $(1) $(2) $(3) $(4)
 
-# Netlist simulation without timing: $(call gates_run,FILELIST,FILES,TOP,SEED,PLUSARGS)
-gates_run = poppy sim -nospecify -f $(1) $(2) --top $(3) --seed $(4) $(5)
+# Netlist simulation without timing, missing modules from a library folder:
+# $(call gates_run,FILELIST,FILES,LIBRARY,TOP,SEED,PLUSARGS)
+gates_run = poppy sim -nospecify -f $(1) $(2) -y $(3) +libext+.v+.sv --top $(4) --seed $(5) $(6)
