@@ -324,26 +324,26 @@ eq-%:
 	  > $(PNR_DIR)/$*/eq.log 2>&1; echo $$? > $(PNR_DIR)/$*/eq.status; \
 	  $(PNR_CHECK) eq $(PNR_DIR)/$*
 
-
 # ----------------------------------------------------------------------------
 # Netlist runs
 # ----------------------------------------------------------------------------
 # The synthesized whole design on the kit's cell models, from unknown state.
-# Macros without a model of their own in dv/macros come from the kit.
+# Macros without a model of their own in dv/macros come from the kit's
+# folder of macro models.
 GATE_NETLIST := $(SYNTH_DIR)/$(TOP)/$(TOP).v
-GATE_MODELS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) $(wildcard dv/macros/*.v) \
-                -y $(FLOW_HOME)/platforms/asap7/verilog +libext+.v+.sv
+GATE_MODELS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) $(wildcard dv/macros/*.v)
+GATE_LIBRARY := $(FLOW_HOME)/platforms/asap7/verilog
 
 $(GATE_NETLIST): $(wildcard rtl/*.v rtl/*.vh) syn/thm.sdc syn/macros.txt
 	$(MAKE) synth-top
 
 .PHONY: gates-single_qpsk gates-reset
 gates-single_qpsk: $(GATE_NETLIST) $(BUILD)/top/single_qpsk/.done
-	$(call gates_run,dv/tb_top/gates.f,$(GATE_NETLIST) $(GATE_MODELS),tb_top,$(SEED),+SEED=$(SEED) \
-	  +CASE=single_qpsk +VEC=$(BUILD)/top/single_qpsk)
+	$(call gates_run,dv/tb_top/gates.f,$(GATE_NETLIST) $(GATE_MODELS),$(GATE_LIBRARY),tb_top,$(SEED), \
+	  +SEED=$(SEED) +CASE=single_qpsk +VEC=$(BUILD)/top/single_qpsk)
 
 gates-reset: $(GATE_NETLIST)
-	$(call gates_run,dv/tb_reset/files.f,$(GATE_NETLIST) $(GATE_MODELS),tb_reset,$(SEED))
+	$(call gates_run,dv/tb_reset/files.f,$(GATE_NETLIST) $(GATE_MODELS),$(GATE_LIBRARY),tb_reset,$(SEED))
 
 clean:
 	rm -rf $(BUILD)
