@@ -102,7 +102,7 @@ def read_failing_ends(lines, where):
         text = line.strip()
         if not text or text == "No paths found." or re.fullmatch(r"-+", text):
             continue
-        if re.fullmatch(r"Endpoint\s+Required\s+(Path\s+)?Arrival\s+(Path\s+)?Slack", text):
+        if re.fullmatch(r"Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack", text):
             continue
         if re.fullmatch(r"(\w+ )?(max_delay/setup|min_delay/hold)( group \S+)?|Group: \S+|Corner: \S+|Scene: \S+", text):
             continue
