@@ -1,8 +1,10 @@
 # ============================================================================
-# reset_timing.tcl : reset timing once placement has buffered it
+# reset_timing.tcl : port timing on the clock tree, reset included
 # ============================================================================
 
-# Read the constraints again with the reset timed, before the clock tree and
-# its timing repair
-set ::thm_time_reset 1
+# The port delays of the first reading are taken off first, so that none of
+# them stays beside the new ones, which have another reference
+unset_input_delay [all_inputs]
+unset_output_delay [all_outputs]
+set ::thm_clock_tree 1
 read_sdc [file join [file dirname [info script]] thm.sdc]

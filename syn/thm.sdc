@@ -25,17 +25,27 @@ foreach port [get_ports *] {
         lappend data_inputs $port
     }
 }
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
 
-# Reset
-# The reset stays untimed until placement has buffered its fan-out, because
-# a single unbuffered net to every register would misguide synthesis and
-# placement. The layout sets thm_time_reset and reads this file again
-# before the clock tree, so the routed design times the reset in full.
-if {[info exists ::thm_time_reset] && $::thm_time_reset} {
-    set_input_delay -max $input_max -clock clk [get_ports rst_n]
-    set_input_delay -min $input_min -clock clk [get_ports rst_n]
+# Reset and clock reference
+# Until placement the reset stays untimed, because a single unbuffered net
+# to every register would misguide synthesis and placement, and the port
+# delays refer to the ideal clock edge. The layout sets thm_clock_tree and
+# reads this file again before it builds the tree. The reset is then timed
+# as an input. The port delays then refer to the clock pin of one flip-flop
+# of the unit, because the neighbouring units' registers share its tree
+# latency. Against the ideal edge every input would need the whole tree
+# latency as hold padding, and every output would lose it from setup.
+set reference {}
+if {[info exists ::thm_clock_tree] && $::thm_clock_tree} {
+    lappend data_inputs [get_ports rst_n]
+    foreach pin [all_registers -edge_triggered -clock_pins] {
+        if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+            set reference [list -reference_pin $pin]
+            break
+        }
+    }
 }
+set_input_delay  -max $input_max  -clock clk {*}$reference $data_inputs
+set_input_delay  -min $input_min  -clock clk {*}$reference $data_inputs
+set_output_delay -max $output_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
