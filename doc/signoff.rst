@@ -60,6 +60,12 @@ The constraints below hold for every unit and for synthesis.
                                  input                fan-out, timed from the clock tree on
    ============================  ===================  ==========================================
 
+Before the clock tree is built, the port delays refer to the ideal clock
+edge. From the clock tree on, they refer to the clock pin of one flip-flop
+of the unit, because the registers of the neighbouring units share the
+latency of the tree. Against the ideal edge, every input would need the
+whole tree latency (over 500 ps at WC in the AXI4 manager) as hold padding.
+
 There are no false paths or multicycle paths.
 
 3. Pass criteria
