@@ -18,6 +18,7 @@ VL_WAIV := rtl/lint.vlt
 # Unit vector sets are unit.case; a bare unit name is the random set
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
+              ldl.pivot_edge \
               sub sub.single_layer sub.identical_columns sub.floor_variance \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
@@ -28,7 +29,8 @@ VEC_COUNT  ?= 40
 # Top-level cases
 TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasions_1 \
               occasions_2 occasions_4 desc_errors feedback_small feedback_window \
-              feedback_saturated read_err reset_rerun abort_feedback
+              feedback_saturated feedback_only read_err reset_rerun abort_feedback identical_columns \
+              rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4 job_mix read_err_streams abort_modes irq_coalesce
 
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
@@ -40,10 +42,15 @@ VAR_write_fault           := mixed_noncontig +WR_FAULT
 VAR_stalls_desc           := desc_errors +STALL=30
 VAR_stalls_abort          := abort_feedback +STALL=20
 
+# Units and top-level cases run again on the RAM macro models, whose read
+# data is unknown after a cycle without a read
+MACRO_UNITS := ram dma segbuf
+MACRO_CASES := single_qpsk mixed_noncontig feedback_small
+
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
-              sign-dmp sign-dmp.saturated_priors macros-ram interval-ldl
+              sign-dmp sign-dmp.saturated_priors $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
-              vl-top-single_qpsk rnd-top-single_qpsk slot
+              $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
 .PHONY: all ci lint elab test unit top vectors mutants synth accuracy formal clean
 
@@ -108,9 +115,9 @@ run-interval-ldl:
 	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
 	  +PERFTAIL=24 +II_MAX=160)
 
-# RAM wrappers on the macro models
-run-macros-ram:
-	$(call sim_run,dv/tb_ram/files.f,tb_ram,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED))
+# Unit test on the RAM macro models
+run-macros-%:
+	$(call sim_run,dv/tb_$*/files.f,tb_$*,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED) $(call VEC_ARG,$*))
 
 # Demapper signs against an independent soft demapper
 run-sign-%:
@@ -129,13 +136,17 @@ run-vl-%:
 	$(BUILD)/vl/$*/sim_$* +SEED=$(SEED) $(call VEC_ARG,$*)
 
 # Top-level case under the simulator
-$(BUILD)/top/%/.done:
+$(BUILD)/top/%/.done: $(wildcard dv/model/*.py)
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/model/vectors.py top --case $* --seed $(SEED) --out $(dir $@)
 	@touch $@
 
 run-sim-top-%:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
+
+# Top-level case on the RAM macro models
+run-macros-top-%:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
 
 # Top-level variant: a case with plusargs of its own
 run-var-%:
@@ -144,10 +155,38 @@ run-var-%:
 
 # Reference slot against its targets: 196,608 cycles and 75.0% of the
 # multipliers busy, at 600 cycles of memory latency with random stalls
+SLOT_LATENCY ?= 600
+
 run-slot:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=reference_slot \
-	  +VEC=$(BUILD)/top/reference_slot +LATENCY=600 +STALL=5 +TIMEOUT=2000000 \
+	  +VEC=$(BUILD)/top/reference_slot +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=2000000 \
 	  +SLOT_CYCLES=196608 +SLOT_UTIL=750)
+
+# The reference slot on three fixed seeds of the memory model, and at longer
+# read latencies; each run leaves its log, and the summary lists the slot line
+# of each (a run that misses a target fails, and the sweep goes on)
+SLOT_SEEDS     := 1 2 3
+SLOT_LATENCIES := 600 650 700 750 800 850 900
+SLOT_DIR       := $(BUILD)/slot
+
+$(SLOT_DIR)/seed-%.log: $(BUILD)/top/reference_slot/.done
+	@mkdir -p $(@D)
+	-$(MAKE) -s run-slot SEED=$* > $@ 2>&1; echo "exit $$?" >> $@
+
+$(SLOT_DIR)/latency-%.log: $(BUILD)/top/reference_slot/.done
+	@mkdir -p $(@D)
+	-$(MAKE) -s run-slot SLOT_LATENCY=$* > $@ 2>&1; echo "exit $$?" >> $@
+
+.PHONY: slot-seeds slot-latency
+slot-seeds:
+	@rm -f $(SLOT_SEEDS:%=$(SLOT_DIR)/seed-%.log)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(SLOT_SEEDS:%=$(SLOT_DIR)/seed-%.log)
+	@$(PYTHON) scripts/slot_summary.py $(SLOT_SEEDS:%=$(SLOT_DIR)/seed-%.log)
+
+slot-latency:
+	@rm -f $(SLOT_LATENCIES:%=$(SLOT_DIR)/latency-%.log)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(SLOT_LATENCIES:%=$(SLOT_DIR)/latency-%.log)
+	@$(PYTHON) scripts/slot_summary.py --sweep $(SLOT_LATENCIES:%=$(SLOT_DIR)/latency-%.log)
 
 run-rnd-top-%:
 	$(call sim_run_random,dv/tb_top/files.f,tb_top,$(SEED),thm_top,+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
@@ -170,10 +209,14 @@ COV_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --cove
 COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh dv/*/*.sv dv/*/*.svh dv/*/files.f)
 COV_TARGET  ?= 90
 
+# Cover points of the test plan, counted over the top-level runs
+COV_POINT_SOURCES := dv/tb_top/tb_top_cov.sv dv/checkers/thm_dma_chk.sv
+
 # Top-level cases and variants measured
 COV_TOP_CASES    := single_qpsk mixed_noncontig desc_errors feedback_small abort_feedback \
-                    read_err reset_rerun
-COV_TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault
+                    read_err reset_rerun feedback_saturated job_mix read_err_streams abort_modes irq_coalesce
+COV_TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
+                    stalls_abort
 
 # Builds other than one per testbench: testbench and defines
 COV_TB_ram_macros  := ram
@@ -215,6 +258,9 @@ coverage: vectors
 	$(PYTHON) scripts/coverage_check.py $(COV_DIR)/merged.dat --target $(COV_TARGET) \
 	  --exclusions dv/coverage_exclusions.txt --write $(COV_DIR)/rtl.dat \
 	  --summary $(COV_DIR)/summary.txt --uncovered $(COV_DIR)/uncovered.txt || status=1; \
+	$(PYTHON) scripts/cover_check.py $(COV_DIR)/merged.dat --sources $(COV_POINT_SOURCES) \
+	  --exclusions dv/cover_points_excluded.txt --report $(COV_DIR)/cover_points.txt \
+	  --runs $$(ls $(filter $(COV_DIR)/data/top-% $(COV_DIR)/data/var-%,$(COV_DATA)) 2>/dev/null) || status=1; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/rtl.dat || status=1; \
 	exit $$status

@@ -267,7 +267,9 @@ of the job's first n tasks and that the entry equals ``part`` of the n-th
 task. n must equal ``ntasks``, except for a job of a ring that the register
 program aborts and for a job that meets an injected read error, because how
 many of their tasks are issued depends on timing. For the aborted ring the
-entry's STATUS may also read ABORTED. Where n is 0 the entry expected holds
+entry's STATUS may also read ABORTED. The abort checks of section 3.9, which
+run in every top-level case, then fix which descriptors may complete as
+ABORTED and which bytes an aborted job may write. Where n is 0 the entry expected holds
 the job's TAG, or 0 for a descriptor that was never read, its index and
 ring, the STATUS and zero in every other field. Entries of one ring are
 matched in order, and the two rings are matched independently. A write of
@@ -311,6 +313,8 @@ named.
    ldl     floor_variance          feedback tasks with every variance at 1/64
    ldl     single_layer            NL = 1
    ldl     faded                   N0~ near 1 against a small T~, layers clamped on beta
+   ldl     pivot_edge              one pivot at 255, 256 and 257 (one LSB below, at and above
+                                   the threshold of 2^-11), both passes
    sub     random                  LDL sets of both passes and one task in ten with an arbitrary
                                    set (saturation of every step, bias shifts up to 63)
    sub     identical_columns       flagged sets (x = mu)
@@ -363,6 +367,25 @@ the 600-cycle latency of the reference slot and random response order.
    read_err                a failed channel beat in the third task of a job
    reset_rerun             reset 3,000 cycles into an eight-layer job, then the rings are
                            programmed again and the job runs to completion
+   identical_columns       four layers (QPSK to 256-QAM) on two PRB ranges at 40 dB, with two
+                           equal channel columns in every segment, so segments are flagged
+                           and their LLRs are zero
+   rnd_mix_1 to rnd_mix_4  random job mixes on both rings with a random abort and random
+                           memory timing, drawn from seeds 1 to 4 (section 3.9)
+   job_mix                 eight first-pass jobs on both rings: 5 to 8 layers, every modulation
+                           on every layer index, 1 to 8 single-PRB ranges, 1 to 4 occasions, and
+                           a PRB with two equal channel columns at 40 dB, which is flagged. Then
+                           a feedback job of two 256-QAM layers over symbols 0 to 5, whose prior
+                           reads are 15-beat bursts
+   read_err_streams        a failed descriptor beat (FETCH_ERR) and a failed sample beat on ring
+                           1, and on ring 0 a failed prior beat in one feedback job and a
+                           failed matched-filter beat in another
+   abort_modes             an abort of the idle ring 1, an abort of ring 0 20 cycles after its
+                           doorbell with three descriptors queued behind the one being read,
+                           and an abort 2,500 cycles into two more jobs
+   irq_coalesce            IRQ_COUNT of 2 and IRQ_TIMER stepped from 8 to 21 cycles, each step
+                           aborting four queued descriptors whose entries follow one another
+                           closely
    ======================  ======================================================================
 
 Every register program ends by reading each used ring's ``HEAD`` and the
@@ -381,7 +404,8 @@ listed in the table below.
    Corner case                                       Tests
    ================================================  ===================================================
    a single layer                                    unit ``single_layer`` sets, top ``single_qpsk``
-   two identical channel columns at high SNR         unit ``identical_columns`` sets (mfg, ldl, sub, dmp)
+   two identical channel columns at high SNR         unit ``identical_columns`` sets (mfg, ldl, sub, dmp),
+                                                     top ``identical_columns``
    all priors saturated                              ``map`` and ``dmp`` ``saturated_priors``, top
                                                      ``feedback_saturated``
    QPSK and 256-QAM on non-contiguous PRBs           top ``mixed_noncontig``
@@ -397,9 +421,9 @@ checked twice. The bound checkers in ``dv/checkers`` assert them in every
 simulation, and the models check them as follows:
 
 * the pivot threshold: the LDL model flags a segment whenever a pivot is
-  below 2,048, and ``ldl_out.txt`` holds FLAG and the set of every task,
-  which the ``ldl`` testbench compares, the ``identical_columns`` set
-  included;
+  below 2^-11 (256 in the LDL word), and ``ldl_out.txt`` holds FLAG and the
+  set of every task, which the ``ldl`` testbench compares, the
+  ``identical_columns`` and ``pivot_edge`` sets included;
 * retirement: the top testbench matches every completion entry with its
   job in ring order and checks the statistics records, which carry PRB and
   occasion in issue order;
@@ -435,6 +459,346 @@ exit non-zero on any failure:
   alone and compares them with the expected file. For ``top`` it finds the
   jobs from the doorbells of the register program and runs them on the
   memory image.
+
+3.7 RAM read data
+-----------------
+
+The read data of a RAM wrapper is valid only in the cycle after the read
+(microarchitecture chapter, section 1.3). Under the four-state simulator
+the macro models and the flop arrays both give unknown read data in any
+cycle that does not follow a read, so a reader that takes a word late
+passes unknown data on and fails its test. The RAM wrapper test checks the
+valid cycle against a scoreboard and the unknown cycles with
+``$isunknown``, for the arrays of the design and for one array on each of
+the twelve macro types. Verilator has no unknown value, so its runs check
+the valid cycles only.
+
+The runs on the macro models are listed in the table below.
+
+.. table:: Runs on the RAM macro models
+
+   ==============================  ===========================================================
+   Test                            Covers
+   ==============================  ===========================================================
+   ``macros-ram``                  both wrappers on every macro type
+   ``macros-dma``                  receive rings and gather buffers under the DMA unit test
+   ``macros-segbuf``               segment buffer banks under its unit test
+   ``macros-top-single_qpsk``      top-level case ``single_qpsk``
+   ``macros-top-mixed_noncontig``  top-level case ``mixed_noncontig``
+   ``macros-top-feedback_small``   top-level case ``feedback_small``
+   ==============================  ===========================================================
+
+3.8 Formal proofs
+-----------------
+
+``make formal`` runs every ``dv/formal/thm_*.sby`` with SymbiYosys, two at a
+time, and fails unless each one ends in PASS. A proof that fails, stops
+undecided or runs out of time fails the target. Each harness
+``dv/formal/thm_*_fv.sv`` states its properties as clocked immediate
+assertions, because the proof flow takes no sequences. Assertions named
+``i_*`` are the invariants an induction needs and are proved like the
+others. The same properties are written as concurrent assertions in the
+bound checkers of ``dv/checkers`` and run in every simulation.
+
+The proofs, their mode, engine and depth are listed in the table below. A
+proof in prove mode holds in every reachable state. A proof in bmc mode
+holds only for the stated number of cycles after reset. Run times were
+measured by ``make formal JOBS=1`` on a shared machine, where the whole
+target took 5 min 17 s.
+
+.. table:: Formal proofs
+
+   ================  ===========================  ====================  =====  ========
+   Proof             Design                       Mode, engine          Depth  Run time
+   ================  ===========================  ====================  =====  ========
+   thm_fifo          thm_fifo at depths 2, 3, 4   prove, smtbmc yices   6      4 to 6 s
+   thm_skid          thm_skid                     prove, smtbmc yices   8      3 s
+   thm_segbuf        thm_segbuf                   prove, smtbmc         6      57 s
+                                                  bitwuzla
+   thm_seq_cpl       thm_seq_cpl                  prove, smtbmc yices   8      7 s
+   thm_dma_rd        thm_dma_rd                   prove, smtbmc yices   3      10 s
+   thm_dma_wr        thm_dma_wr, thm_dma_wsrc,    bmc, abc bmc3         7      99 s
+                     thm_fifo
+   thm_dma_wr_beats  the same                     prove, smtbmc yices   1      49 s
+   thm_pack_ret      thm_pack_ret                 prove, smtbmc yices   4      8 s
+   thm_seq           thm_seq, thm_seq_ring,       bmc, abc bmc3         14     45 s
+                     thm_seq_cpl
+   thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      18 s
+                     submodules, four sets
+   ================  ===========================  ====================  =====  ========
+
+What each proof shows is listed in the table below, with the checker that
+asserts the same properties in simulation.
+
+.. table:: Properties of the proofs
+
+   ================  =========================================================  ======================
+   Proof             Shows                                                      Bound checker
+   ================  =========================================================  ======================
+   thm_fifo          words leave in order, none lost or made, count and ready   thm_fifo_chk
+                     flags exact
+   thm_skid          the same for the register slice, with ready from a flop    thm_skid_chk
+   thm_segbuf        segment words leave in order, none lost or made, the ring  thm_segbuf_chk
+                     never overruns, a waiting reader is served within four
+                     cycles
+   thm_seq_cpl       one completion write at a time, a failed write is retried  thm_seq_cpl_chk
+                     at the same address, the tail moves by one on OKAY only
+   thm_dma_rd        an ID is never issued while outstanding, every beat is     thm_dma_rd_id_chk
+                     written to the stream and ring position that issued its
+                     burst, with its error, data and last flag, the AR carries
+                     the granted request and holds while stalled
+   thm_dma_wr        every AW starts at or above its buffer's lower bound, its  thm_dma_chk
+                     last beat starts below the upper bound, no burst crosses
+                     4 KB, and no write queue overflows
+   thm_dma_wr_beats  a beat is kept only if it lies inside the bounds           thm_dma_wr_chk
+                     registered for its context and buffer, any other is
+                     dropped, and its context stays busy until its write
+                     error is reported
+   thm_pack_ret      every task taken gives exactly one retire report, with     thm_pack_ret_chk
+                     its context and flags, and the report's task count,
+                     flagged count and LLR saturation sum are those of its job
+   thm_seq           completion entries of a ring carry consecutive ring        thm_seq_ring_chk
+                     positions, jobs complete in fetch order, a job completes
+                     only once every issued task has retired, with TASKS equal
+                     to the retired count, and a skipped descriptor completes
+                     as ABORTED with no tasks
+   thm_pset          Factor and the tail never write a set that array B holds,  thm_ldl_chk,
+                     from its Solve token to its release, sets are handed over  thm_sub_chk
+                     and released round robin, each release frees a set that
+                     was handed over, and credits, Factor, the tail and array
+                     B hold exactly four sets between them
+   ================  =========================================================  ======================
+
+Each proof replaces or frees what lies outside its logic, as listed in the
+table below. Free inputs cover any behaviour of the units they stand for.
+
+.. table:: What each proof cuts away
+
+   ================  ==============================================================================
+   Proof             Cut away or free
+   ================  ==============================================================================
+   thm_segbuf        the two RAMs are one-word abstract RAMs at free addresses
+   thm_dma_rd        the six read streams are free request sources, with ring depths of 2 to 4 so
+                     that every wrap is reached. One ID chosen freely is followed from its grant to
+                     its last beat, so the properties hold for every ID. The slave answers the
+                     watched ID within its open burst and any other ID only while the table holds
+                     it past the AR and short of its last beat. Data is one byte wide
+   thm_dma_wr        in both write proofs the gather RAMs return zero. Gather depths are 4, 4, 2
+                     and 2, with 4 bursts outstanding. Addresses lie in the lowest 64 KB. Bounds
+                     are written only while their context has no write in flight and offers no
+                     beat, as the sequencer does, and the completion ring's bounds are held
+                     constant
+   thm_pack_ret      the mean SINR and H^H y saturation inputs are tied off. The packer holds a
+                     task's fields for the cycle after it is taken
+   thm_seq           the descriptor decoder, task generators and issue stage are free models
+                     (``thm_seq_stub_fv.sv``) that keep their handshakes. Rings hold one to three
+                     descriptors, the completion ring two to four entries, and each doorbell is
+                     rung once at the start. At most three tasks are in the pipeline, which
+                     retires them in issue order. Ring resets are not driven
+   thm_pset          every arithmetic and progress submodule of the LDL unit (thm_ldl_fprog,
+                     iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store
+                     and groups are cut, so their outputs are free. thm_ldl_pset, thm_ldl_writer,
+                     the control of both units and array B's set release run as built
+   ================  ==============================================================================
+
+At most 32 reads are outstanding because an ID is never reissued while
+outstanding and IDs are 5 bits wide. That the ID count register equals the
+number of busy IDs is checked in simulation only (``thm_dma_rd_id_chk``).
+
+The bounded proofs reach these states in their depth: thm_seq completes a
+second job on a ring, and thm_dma_wr issues bursts of more than one beat.
+Neither covers longer histories, which the checkers cover in simulation. In
+thm_pset, array B holds a set from its Solve token to its release by
+definition, because its groups are cut, so the proof does not show that the
+groups finish reading a set before its release. thm_sub_chk checks that in
+simulation.
+
+3.9 Random job mixes
+--------------------
+
+The cases ``rnd_mix_1`` to ``rnd_mix_4`` run random job mixes at the top
+level, one seed each. The jobs and the register program of ``rnd_mix_N``
+depend on N alone, and the timing of the memory and register port on N and
+the testbench seed (``SEED`` of the Makefile, 1 by default), so a failure is
+reproduced from its name and seed. ``make test`` runs seeds 1 to 4, and any
+other seed is made with ``vectors.py top --case rnd_mix_N``.
+
+Each job draws the fields of the table below. A draw that fails a check
+of the interface chapter, section 5.1, is drawn again, so every job runs.
+
+.. table:: Drawn job fields
+
+   ===================  ================================================================
+   Field                Drawn
+   ===================  ================================================================
+   layers               1 to 8, each QPSK, 16-QAM, 64-QAM or 256-QAM
+   PRB ranges           1 to 8 ranges of 1 to 3 PRBs at random places, some adjacent,
+                        PRB 0 and PRB 272 now and then
+   DMRS mask            1 to 4 runs of 1 or 2 symbols
+   window               the whole slot, or any window with 1 to 12 data symbols
+   tasks                1 to 60 per job
+   channel              SNR of 0 to 40 dB per segment, gain spread of 0 to 20 dB, N0 with
+                        a random exponent, 6% of segments with two equal columns at
+                        40 dB and 6% faded by 30 to 80 dB
+   feedback             PRBs and window inside those of the first pass, priors of sigma
+                        0.5 to 4 or (one job in ten) saturated, VAR_FLOOR from 1 to 4,096
+   ===================  ================================================================
+
+The register program runs four phases, and each phase waits for every
+entry of the earlier ones. A phase holds 4 to 8 jobs on random rings. About
+a third are feedback jobs, either of a first pass of an earlier phase or of
+an earlier slot whose matched-filter store the model writes into the memory
+image. The others are first passes. Every job has LLR, PRIOR and STAT
+buffers of its own. Doorbells advance each ring by 1 to 3 descriptors, with
+up to 4,000 idle cycles between writes. In 35% of the phases no ring is
+aborted, in 50% one ring and in 15% both. An abort is written 100 cycles to
+200 cycles per task of the ring's jobs in the phase after its last
+doorbell, sometimes while the other ring is still being rung, and one abort
+in five is written twice. Zero to two descriptors of each aborted ring are
+rung right behind the abort. A first pass that an abort may cut short is
+never read by a later feedback job. Neither the job rings nor the
+completion ring wrap.
+
+The memory model draws a read latency of 40 to 800 cycles with 0 to 128
+cycles of jitter, a write response latency of 2 to 64 cycles, and a stall
+chance of 0 to 25% on each of AR, R, AW, W and B, with stalls of up to 2 to
+16 cycles. The register port draws a valid and ready delay of up to 0 to 6
+cycles.
+
+Every entry, written byte and unexpected write is checked as for the other
+top-level cases (section 2.7). The testbench also follows the doorbell and
+abort writes at the register port, and checks the outcome of an abort by
+the interface chapter, section 4.6, in every top-level case:
+
+* ABORTED is accepted only for a descriptor between the first job of the
+  ring not yet completed and the tail captured by the abort;
+* such a job may report its full run, but only if its entry's AW was
+  presented within 8 cycles of the abort;
+* the first n tasks of an aborted job, n being its task count, must have
+  written exactly the model's bytes, and no byte of its other tasks may be
+  written, checked at the entry and again at the end of the run, on every
+  beat that no other job writes;
+* a captured descriptor is not read after the abort, one beyond the
+  captured tail is not read before the last captured entry is written, and
+  the abort must finish;
+* every job of the other ring, and every descriptor beyond the captured
+  tail, must match the model's full run.
+
+In a random mix the testbench also reads ``Rn_ABORT`` every 64 to 191
+cycles during an abort. It must read one until the last captured entry is
+written and zero after it, except within 8 cycles of the abort write or of
+that entry.
+
+The seeds of ``make test`` draw the mixes of the table below. Run times
+were measured under the simulator with two tests side by side, and run
+cycles count from the first doorbell to the last completion entry. A job
+cut short is an aborted job that completed fewer tasks than it has.
+
+.. table:: Seeds of make test
+
+   ====  ====  =====  ======  =========  ==========  ========
+   Seed  Jobs  Tasks  Aborts  Cut short  Run cycles  Run time
+   ====  ====  =====  ======  =========  ==========  ========
+   1     20    222    1       1          54,437      28 s
+   2     29    356    3       4          75,525      33 s
+   3     28    547    3       3          106,559     58 s
+   4     30    393    3       2          73,847      35 s
+   ====  ====  =====  ======  =========  ==========  ========
+
+Seeds 1 and 4 also abort a ring that is idle, which has no effect. The
+aborts count only those that found the ring busy.
+
+3.10 Cover points
+-----------------
+
+The cover points of the test plan are collected in every top-level run. The
+covergroups of ``dv/tb_top/tb_top_cov.sv``, which ``tb_top`` instantiates,
+sample the ports alone: register writes on the AXI4-Lite port, AXI4 bursts
+and their responses, descriptors as the block reads them, completion entries
+as it writes them, and ``irq``. The read errors of each reader are cover
+properties of the DMA checker on the DMA's reader ports, because the two
+prior reads use one buffer and cannot be told apart at the memory port.
+
+Two facts of a job are not visible at the ports, so the model writes them
+into ``top_cover.txt`` beside the other top-level files. Its header is the
+job count, and each job has a line ``ring index saturated floored``: 1 where
+every prior byte of the job is 127 in magnitude, and the number of the job's
+tasks with a layer variance at VAR_FLOOR.
+
+The register checks at the start of every case include two reads back to
+back, with RREADY held low for eight cycles, so that the block holds off the
+second read address.
+
+Some points need a definition at the ports. They are listed below.
+
+* A burst is cut at a 4 KB boundary when it has fewer than 16 beats, ends on
+  the boundary, and a later burst of the same direction starts on it.
+* An abort is classified when ``Rn_ABORT`` is written. The ring is idle when
+  every descriptor rung has its entry and none is being read, fetching when
+  a read of one of its descriptors is outstanding, and has tasks in flight
+  when a descriptor has been read whose job has no entry yet. A queued job
+  retired unfetched is an entry with status ABORTED and no tasks for a
+  descriptor that was never read.
+* The completion ring is full when an entry leaves ``C_TAIL`` one behind
+  ``C_HEAD``.
+* At each rise of ``irq`` the cause is taken from the block's delays as the
+  ports show them. The rise is put down to the count when the entry that
+  reached ``IRQ_COUNT`` had its write response 2 to 4 cycles earlier, and to
+  the timer when it comes 4 to 6 cycles after the timer's start plus
+  ``IRQ_TIMER``. Both means both hold, so the two causes fell within a
+  cycle of each other.
+
+``make coverage`` runs ``scripts/cover_check.py`` on the merged data of the
+top-level runs. It fails on any bin or cover property that is not hit unless
+``dv/cover_points_excluded.txt`` lists it with its reason. It also fails on a
+covergroup or cover property of the sources that has no point in the data,
+on a line of the data that it cannot read, and on an exclusion that matches
+no point or whose point is hit. ``build/cov/cover_points.txt`` lists every
+point with its count and the runs that hit it.
+
+The points and the runs of ``make coverage`` that hit them are listed in the
+table below. A variant is named by its own name, a case by the case.
+
+.. table:: Cover points
+
+   ===============================================  ==============================  ========================================
+   Point                                            Collected by                    Hit by
+   ===============================================  ==============================  ========================================
+   each modulation on each layer index              ``cg_layer``, cross             job_mix
+   1 to 8 layers                                    ``cg_job``                      single_qpsk, mixed_noncontig, job_mix
+   1 to 8 PRB ranges                                ``cg_job``                      job_mix, mixed_noncontig
+   1 to 4 DMRS occasions per job                    ``cg_job``                      job_mix
+   first pass and feedback                          ``cg_job``                      feedback_small, job_mix and others
+   each completion status                           ``cg_outcome``                  desc_errors, read_err_streams,
+                                                                                    abort_modes, write_fault
+   a flagged segment                                ``cg_outcome``                  job_mix, read_err
+   all priors saturated                             ``cg_outcome``, model facts     feedback_saturated
+   the variance floor active                        ``cg_outcome``, model facts     feedback_saturated
+   abort of an idle ring                            ``cg_abort``                    abort_modes
+   abort while fetching                             ``cg_abort``                    abort_modes, irq_coalesce
+   abort with tasks in flight                       ``cg_abort``                    abort_modes, abort_feedback
+   queued jobs retired unfetched                    ``cg_abort``                    abort_modes, irq_coalesce
+   the completion ring full                         ``cg_cpl_ring``                 completion_ring_full
+   a failed completion write                        ``cg_write_resp``, cross        completion_write_fail
+   a write error                                    ``cg_write_resp``, cross        write_fault
+   read error on descriptors                        ``c_rdat_err_desc``             read_err_streams
+   read error on channel records                    ``c_rdat_err_chan``             read_err
+   read error on y                                  ``c_rdat_err_y``                read_err_streams
+   read error on priors for the prescan             ``c_rdat_err_pri1``             read_err_streams
+   read error on priors for Solve and Demap         ``c_rdat_err_pri2_mu``,         read_err_streams
+                                                    ``c_rdat_err_pri2_dmp``
+   read error on H^H y                              ``c_rdat_err_hhy``              read_err_streams
+   all 32 read IDs in use                           ``cg_ids``                      feedback_small, abort_feedback
+   a burst cut at a 4 KB boundary, read and write   ``cg_boundary``                 every case but irq_coalesce
+   each burst length, 1 to 16 beats, read and       ``cg_burst``, cross             job_mix, abort_feedback
+   write
+   backpressure on AW, W and AR                     ``cg_stall``                    stalls_abort
+   backpressure on B                                ``cg_stall``                    excluded, not reached
+   backpressure on R                                ``cg_stall``                    excluded, never applied
+   backpressure on every AXI4-Lite channel          ``cg_stall``                    every case
+   the interrupt by count and by timer              ``cg_irq``                      every case
+   the interrupt by both                            ``cg_irq``                      irq_coalesce
+   ===============================================  ==============================  ========================================
 
 4 Accuracy
 ==========

@@ -7,11 +7,21 @@ rtl/thm_dma_wr.v
 rtl/thm_dma_wsrc.v
 rtl/thm_dmp.v
 rtl/thm_dmp_slot.v
+rtl/thm_dmp_term.v
 rtl/thm_fifo.v
 rtl/thm_ldl.v
 rtl/thm_ldl_db_table.v
+rtl/thm_ldl_fprog.v
+rtl/thm_ldl_iprog.v
+rtl/thm_ldl_issue.v
 rtl/thm_ldl_lane.v
+rtl/thm_ldl_pset.v
+rtl/thm_ldl_retire.v
+rtl/thm_ldl_rq.v
 rtl/thm_ldl_sinr.v
+rtl/thm_ldl_store.v
+rtl/thm_ldl_tprog.v
+rtl/thm_ldl_writer.v
 rtl/thm_map.v
 rtl/thm_map_engine.v
 rtl/thm_map_scale_table.v
@@ -21,7 +31,9 @@ rtl/thm_map_unpack.v
 rtl/thm_mfg.v
 rtl/thm_mfg_array.v
 rtl/thm_mfg_norm.v
+rtl/thm_mfg_rebuf.v
 rtl/thm_mfg_sched.v
+rtl/thm_mfg_tstore.v
 rtl/thm_pack.v
 rtl/thm_pack_ret.v
 rtl/thm_ram_1r1w.v
@@ -35,6 +47,7 @@ rtl/thm_seq_cpl.v
 rtl/thm_seq_dec.v
 rtl/thm_seq_gen.v
 rtl/thm_seq_iss.v
+rtl/thm_seq_ring.v
 rtl/thm_skid.v
 rtl/thm_sub.v
 rtl/thm_sub_group.v

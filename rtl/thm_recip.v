@@ -33,12 +33,11 @@ module thm_recip #(
     end
   end
 
-  // Only the low 18 bits of the shifted words are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low 18 bits of the shifted words are kept
   wire [XW+17:0] x_wide = {18'd0, s_x};
   wire [XW+17:0] x_up = x_wide << (17 - lead);
   wire [XW+17:0] x_down = x_wide >> (lead - 17);
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire           unused_x = ^{x_up[XW+17:18], x_down[XW+17:18]};
 
   reg  [   17:0] mant_reg;
   reg  [ EW-1:0] e1_reg;
@@ -51,8 +50,11 @@ module thm_recip #(
   // ------------------------------------------------------------------------
   // Seed and P = M C
   // ------------------------------------------------------------------------
+  // The table read leaves too little of the cycle for an 18 by 18 product,
+  // so P is formed as two products of 18 by 9 bits and summed with E.
   wire [  17:0] seed;
-  reg  [  35:0] prod_reg;
+  reg  [  26:0] prod_hi_reg;
+  reg  [  26:0] prod_lo_reg;
   reg  [  17:0] seed2_reg;
   reg  [EW-1:0] e2_reg;
 
@@ -62,20 +64,23 @@ module thm_recip #(
   );
 
   always @(posedge clk) begin
-    prod_reg  <= mant_reg * seed;
-    seed2_reg <= seed;
-    e2_reg    <= e1_reg;
+    prod_hi_reg <= mant_reg * seed[17:9];
+    prod_lo_reg <= mant_reg * seed[8:0];
+    seed2_reg   <= seed;
+    e2_reg      <= e1_reg;
   end
 
   // ------------------------------------------------------------------------
   // E = rnd(2^36 - P, 17)
   // ------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  37:0] err_full = 38'h10_0000_0000 - {2'b00, prod_reg} + 38'h1_0000;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [  18:0] err_reg;
-  reg  [  17:0] seed3_reg;
-  reg  [EW-1:0] e3_reg;
+  // E is close to 2^18, so bits 37 and 36 are zero, and the bits below 17
+  // are rounded off
+  wire [  37:0] err_full = 38'h10_0000_0000 - {2'b00, prod_hi_reg, 9'd0} - {11'd0, prod_lo_reg} +
+      38'h1_0000;
+  wire unused_err = ^{err_full[37:36], err_full[16:0]};
+  reg [18:0] err_reg;
+  reg [17:0] seed3_reg;
+  reg [EW-1:0] e3_reg;
 
   always @(posedge clk) begin
     err_reg   <= err_full[35:17];
@@ -94,9 +99,9 @@ module thm_recip #(
     e4_reg     <= e3_reg;
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
+  // the bits below 18 are rounded off
   wire [37:0] refine_rnd = {1'b0, refine_reg} + 38'h2_0000;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire        unused_refine = ^refine_rnd[17:0];
 
   always @(posedge clk) begin
     m_r <= (refine_rnd[37:18] > 20'h3_ffff) ? 18'h3_ffff : refine_rnd[35:18];

@@ -69,6 +69,8 @@ module tb_top;
 
   thm_top u_top (.*);
 
+  tb_top_cov u_cov (.*);
+
   thm_axi_mem u_mem (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -289,6 +291,8 @@ module tb_top;
     end
   end
 
+  `include "tb_top_random.svh"
+
   // ==========================================================================
   // Register program
   // ==========================================================================
@@ -468,6 +472,10 @@ module tb_top;
       u_axil.read(addr[i], v);
       expect_true(v == want[i], $sformatf("register %h reads %h after reset, expected %h", addr[i], v, want[i]));
     end
+
+    u_axil.read_pair(REG_ID, REG_IRQ_COUNT, 8, v, want[0]);
+    expect_true(v == 32'h544D_0100 && want[0] == 32'h1,
+                $sformatf("ID and IRQ_COUNT read back to back return %h and %h", v, want[0]));
 
     u_axil.write(REG_IRQ_TIMER, 32'hA5C3_9610, 4'hF);
     u_axil.write(REG_IRQ_TIMER, 32'h0000_7700, 4'b0010);
@@ -651,6 +659,7 @@ module tb_top;
     u_mem.set_read_latency(latency, 64);
     u_mem.set_stalls(stall_pct, (latency >= 600) ? 4 : 8);
     u_axil.set_delay(stall_pct > 0 ? 4 : 1);
+    random_setup();
     $display("case %s seed %0d: latency %0d, stalls %0d%%, reset at %0d, completion ring %0d, failed completion %0d, write fault %0d",
              test_case, seed, latency, stall_pct, reset_at, cpl_ring, cpl_fail_test, wr_fault_test);
 
@@ -689,6 +698,7 @@ module tb_top;
 
     repeat (200) @(posedge clk);
     check_all_matched();
+    random_final();
     if (cpl_fail_test) expect_true(cpl_failures >= 1, "no completion write failed");
     if (cpl_written > 0) begin
       u_axil.read(REG_IRQ_STATUS, v);
