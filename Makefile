@@ -337,7 +337,7 @@ PNR_CHECK  = $(PYTHON) scripts/pnr_check.py
 # Parameters that thm_top gives its units
 PNR_PARAMS_thm_ldl  := SETS=4
 PNR_PARAMS_thm_sub  := SETS=4
-PNR_PARAMS_thm_regs := MULTS=226
+PNR_PARAMS_thm_regs := MULTS=224
 
 # Every unit runs, and the target fails if any of them fails
 .PHONY: pnr

@@ -30,7 +30,7 @@ parameters that ``thm_top`` gives them.
    ``thm_ldl``     ``SETS = 4``        LDL factorization
    ``thm_sub``     ``SETS = 4``        array B, substitutions and cancellation
    ``thm_dmp``                         demapper
-   ``thm_regs``    ``MULTS = 226``     registers and rings
+   ``thm_regs``    ``MULTS = 224``     registers and rings
    ``thm_seq``                         task sequencer
    ``thm_segbuf``                      segment buffer
    ``thm_pack``                        LLR packer
