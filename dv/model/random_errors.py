@@ -362,6 +362,11 @@ def write_files(args, case, mix, results, out):
                 for address, value, mask in entry["writes"]:
                     handle.write("%s %s %s\n" % (hexfield(address, 40), hexfield(value, 512), hexfield(mask, 64)))
             handle.write(hexfield(job["cpl"], 512) + "\n")
+    with open(os.path.join(args.out, "top_cover.txt"), "w") as handle:
+        handle.write("%x\n" % len(results))
+        for job in results:
+            saturated, floored = tc.cover_facts(job)
+            handle.write("%x %s %x %s\n" % (job["ring"], hexfield(job["index"], 16), saturated, hexfield(floored, 16)))
 
 
 def generate(args, number):
