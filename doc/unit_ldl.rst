@@ -512,21 +512,19 @@ multipliers a lane in the table below.
    ==========================  ===============  ===============
    Figure                      Three-multiply   Four-multiply
    ==========================  ===============  ===============
-   cells                       97,304           110,597
+   cells                       99,716           110,597
    registers                   15,150           16,450
-   area (um^2)                 13,696           15,504
-   slack, ideal wires          +508 ps          +632 ps
-   slack, layout estimate      +820 ps          +892 ps
+   area (um^2)                 14,038           15,504
+   slack, ideal wires          +597 ps          +632 ps
+   slack, layout estimate      +930 ps          +892 ps
    ==========================  ===============  ===============
 
-The worst path by ideal wires runs from the Gram input through its rounding
-into column 0 of t. By the layout estimate the worst path of the unit is
-the multiply stage of a lane, where each operand bit drives about 31
-partial-product inputs. In the synthesis of the whole design (``make
+The worst path by ideal wires runs from the N0 input of the Gram port into
+the prior terms p. By the layout estimate the worst path of the unit is the
+pre-add stage of a lane, whose operand bits each drive several adders. In the synthesis of the whole design (``make
 synth-top``), the worst path by ideal wires lies outside the unit, with
-252 ps to spare. By the layout estimate the whole design meets the clock
-with 979 ps to spare, and its latest path runs from the factor program's
-state into the multiplier activity count of this unit.
+306 ps to spare, and by the layout estimate the whole design meets the
+clock with 987 ps to spare.
 
 The intervals between tasks are measured with the Gram entries and the
 variance beats always available, no backpressure and first-pass and

@@ -32,7 +32,7 @@ one 393.216 MHz clock on ASAP7.
 ## Features
 
 - Two job rings, one completion ring, interrupt coalescing by count and
-  timer, performance counters (doc/interface.rst).
+  timer, abort per ring, performance counters (doc/interface.rst).
 - Per-segment T = H^H H, block exponent from the larger of N0 and the
   largest diagonal entry of T, LDL factorization (Algorithm 1 of "Efficient
   VLSI Architectures for Matrix Inversion in Soft-Input Soft-Output MMSE
@@ -40,7 +40,8 @@ one 393.216 MHz clock on ASAP7.
   post-equalization SINR and a pivot-threshold flag.
 - Two arrays of 32 complex MAC lanes of three multipliers each: array A
   for the Gram matrix and the matched filter, array B for the
-  substitutions and the cancellation of the mean.
+  substitutions and the cancellation of the mean. The LDL unit's lanes use
+  the same three-multiply, five-add complex product.
 - Max-log demapping per layer for QPSK to 256-QAM with extrinsic
   subtraction and 8-bit saturation.
 - AXI4 manager with 32 outstanding reads, ID reordering, 4 KB-safe bursts,
@@ -48,9 +49,9 @@ one 393.216 MHz clock on ASAP7.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, memory
 formats), `microarchitecture.rst`, `arithmetic.rst`, one chapter per unit,
-`verification.rst` (test plan) and `design_review.rst`. Software sees the
-block through `include/thm_regs.h`. The tools of the flow and the steps
-they run are listed in `tools/README.rst`.
+`verification.rst` (test plan), `design_review.rst` and `signoff.rst`.
+Software sees the block through `include/thm_regs.h`. The tools of the flow
+and the steps they run are listed in `tools/README.rst`.
 
 ## Build and test
 
@@ -62,108 +63,196 @@ Python 3 with NumPy, SciPy and py3gpp, and the tools of `tools/README.rst`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang over the whole design |
-| `make elab` | elaboration with no latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level tests under the simulator and Verilator, and the reference slot against its targets |
-| `make mutants` | the planted faults of the joined units against their tests |
-| `make coverage` | line and branch coverage of the RTL, at least 90% each |
+| `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
+| `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, and the reference slot against its targets |
+| `make mutants` | the planted faults of the mutant table against their tests |
+| `make coverage` | line and branch coverage of the RTL, at least 90% each, and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make accuracy` | the bit-accurate model against the double-precision model |
+| `make slot-seeds`, `make slot-latency` | the reference slot on three seeds, and over a sweep of read latency |
 | `make synth`, `make synth-top` | synthesis of the arithmetic units and of the whole design at the ASAP7 slow corner |
+| `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
+| `make gates-single_qpsk`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test and from unknown state (outside `make ci`) |
 
 ## Measured results
 
 Every figure below was measured by the make target beside it. Figures of
 the reference slot come from the simulator at 600 cycles of memory latency
-with 5% random stalls on every channel.
+(plus a jitter of 0 to 64 cycles) with 5% random stalls on every channel.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference slot, last completion | 196,608 cycles | 188,073 cycles | `make run-slot` |
-| Combined multiplier utilization over the slot | 75% | 85.1% of 226 multipliers | `make run-slot` |
-| Lane utilization of arrays A and B (counters) | | 91.1% and 91.2% | `make run-slot` |
+| Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 188,202, 188,011 and 188,351 cycles | `make slot-seeds` |
+| Combined multiplier utilization over the slot | 75% | 85.6%, 85.7% and 85.5% of 224 multipliers | `make slot-seeds` |
+| Lane utilization of arrays A and B (counters) | | 91.4% and 91.6% (seed 1) | `make run-slot` |
 | Read IDs in use over the slot | 32 | 28.7 on average | `make run-slot` |
-| First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,364 cycles | `make run-sim-top-full_256qam` |
+| Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,570 cycles | `make slot-latency` |
+| First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,430 cycles | `make run-sim-top-full_256qam` |
+| Feedback-only job, 20 PRBs (2,880 REs), 8 layers of 256-QAM | | 26,831 cycles, 9.3 per RE | `make run-sim-top-feedback_only` |
 | SINR of x against double precision, first pass | 0.1 dB | 0.0050 dB (worst layer) | `make accuracy` |
-| SINR of x against double precision, feedback pass | 0.1 dB | 0.0031 dB | `make accuracy` |
-| Reported SINR against double precision | 0.1 dB | below 0.0001 dB | `make accuracy` |
+| SINR of x against double precision, feedback pass | 0.1 dB | 0.0032 dB | `make accuracy` |
+| Reported SINR against double precision | 0.1 dB | 0.0001 dB at most | `make accuracy` |
 | LLR sign changes where the float LLR exceeds 2 | 0.1% | 0 of 46 million, both passes | `make accuracy` |
 | Array A, 72-RE first-pass task at 8 layers | 306 cycles | 306 cycles | `make run-sim-mfg` |
 | Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
-| LDL initiation interval at 8 layers | 160 cycles | mean 154, largest 188 | `make run-interval-ldl` |
+| LDL initiation interval at 8 layers | 160 cycles | mean 158, largest 166 | `make run-interval-ldl` |
+| LDL multipliers busy at 8 layers | | 3.92 of 8 | `make run-interval-ldl` |
 | Read IDs in use, DMA stream mix | 32 | 23.7 on average | `make run-sim-dma` |
 
 The accuracy run covers 10,000 Rayleigh channels of 16 streams by 8 layers
 of 256-QAM at 25 dB SNR, 72 REs each, with Gaussian priors of sigma 2 on
 the feedback pass.
 
+### Synthesis
+
 Synthesis at the ASAP7 slow corner (RVT, 2,543 ps) is run by `make synth`
 for the arithmetic units and `make synth-top` for the whole design, with
 the RAMs mapped to the PDK's macros. The tool reports two slacks: one by
 ideal wires before any repair, and one by its estimate of the layout with
-buffering. Both are listed below.
+buffering (given here as the margin to the clock). `make synth` builds each
+unit at its default parameters, with three parameter sets in the LDL unit
+and array B where the top builds four. Both slacks are listed below.
 
-| Module | Cells | Registers | Area (um^2) | Slack, ideal wires | Slack, layout estimate |
-|---|---|---|---|---|---|
-| `thm_mfg` | 159,618 | 31,590 | 23,456 | +10 ps | +25 ps |
-| `thm_ldl` | 110,597 | 16,450 | 15,504 | +632 ps | +892 ps |
-| `thm_sub` | 431,844 | 90,290 | 63,624 | -199 ps | +11 ps |
-| `thm_dmp` | 109,299 | 25,116 | 16,121 | +93 ps | +77 ps |
-| `thm_map` | 48,302 | 8,695 | 6,787 | +648 ps | +1,302 ps |
-| `thm_top` | 992,823 | 214,347 | 210,470 | -200 ps | +20 ps |
+| Module | Cells | Registers | Area (um^2) | Slack, ideal wires | Slack, layout estimate | Make target |
+|---|---|---|---|---|---|---|
+| `thm_ldl` | 99,716 | 15,150 | 14,038 | +597 ps | +930 ps | `make synth` |
+| `thm_sub` | 474,460 | 91,425 | 68,893 | +798 ps | +1,287 ps | `make synth` |
+| `thm_top` | 1,080,374 | 205,242 | 217,738 | +306 ps | +987 ps | `make synth-top` |
 
-The negative figures by ideal wires are on multiplier operand registers
-that lock-step lanes share (array B) and on a partial-product stage of the
-LDL unit in the whole design. Both meet the clock once the layout buffers
-their fan-out, by the estimate.
+Each change below was measured before and after it was made.
+
+| Change | Before | After | Make target |
+|---|---|---|---|
+| LDL unit on three-multiply lanes with widths from the error budget: cells, registers, area | 110,597, 16,450, 15,504 um^2 | 99,716, 15,150, 14,038 um^2 | `make synth` |
+| LDL unit multipliers | 10 | 8 | `make run-interval-ldl` |
+| RAM wrappers without read holds: registers of the whole design | 214,347 | 206,607 | `make synth-top` |
+| Array B operand registers kept per lane: slack by ideal wires of `thm_sub` | -199 ps | +798 ps | `make synth` |
+| Whole design: slack by ideal wires | -200 ps | +306 ps | `make synth-top` |
+
+The register count of the whole design after all of these changes
+is 205,242. Array B's fix keeps the lanes' operand registers apart, which
+synthesis had merged across lock-step lanes, and adds 1,135 registers. Its
+area grows by 8%, because synthesis at the speed goal spends area once the
+clock no longer limits it.
+
+### Sign-off
+
+The units are laid out one by one by `make pnr`, from one configuration
+(`syn/config.mk`) and one set of constraints (`syn/thm.sdc`), because the
+whole design (about 1.08 million cells) needs more memory and time than a
+run on a machine of 24 GB can take. The largest unit, array B, peaked
+at 8.0 GB. Each unit passed with every net routed, no router DRC violation,
+no negative setup or hold slack at the WC and BC corners, and its routed
+netlist proved equal to its RTL with the macros compared at their pins. The
+figures are listed below (slack in ps, TNS zero everywhere). The glue logic
+of `thm_top` and the wires between units are not laid out, and each unit's
+ports take 40% of the cycle as their budget (`doc/signoff.rst`).
+
+| Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `thm_map` | 51,474 | 7,042 | 8,695 | 0 | +733 | +31 | +1,112 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
+| `thm_dmp` | 117,474 | 16,854 | 25,116 | 0 | +263 | +31 | +351 | +7 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
+| `thm_ldl` | 104,430 | 14,303 | 15,140 | 0 | +606 | +34 | +1,049 | +6 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
+| `thm_mfg` | 189,294 | 26,394 | 31,522 | 0 | +581 | +42 | +1,040 | +8 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
+| `thm_sub` | 543,607 | 75,734 | 94,313 | 0 | +734 | +27 | +1,093 | +5 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
+| `thm_regs` | 4,857 | 605 | 728 | 0 | +334 | +41 | +394 | +16 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
+| `thm_seq` | 29,983 | 4,075 | 6,558 | 0 | +257 | +20 | +359 | +14 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
+| `thm_segbuf` | 8,006 | 6,637 | 1,575 | 2 | +1,108 | +37 | +1,291 | +19 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
+| `thm_pack` | 22,224 | 2,837 | 3,665 | 0 | +360 | +28 | +410 | +14 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
+| `thm_dma` | 111,492 | 73,466 | 22,268 | 54 | +91 | +9 | +255 | +11 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
+
+The netlist runs use the synthesized netlist of `thm_top` on the kit's cell
+models without delays, started from unknown values. Their results are
+listed below.
+
+| Run | Result | Make target |
+|---|---|---|
+| Top-level test `single_qpsk` on the netlist | passes, 60 checks (the 5 counter checks that need RTL names are left out) | `make gates-single_qpsk` |
+| Reset from unknown state, every control output known after reset | passes, 715 checks; 3 of the 11 control outputs start unknown and all are known after reset | `make gates-reset` |
+
+Two constraints were chosen for the layout and carry their reasons in the
+SDC: the hold uncertainty is 20 ps (setup keeps 50 ps), and from the clock
+tree on the port delays are taken from a register's clock pin, as the
+neighbouring units share the tree. The equivalence proofs hold from a reset
+of two cycles, because the datapath registers have no reset.
+
+### Verification
 
 Line and branch coverage of the RTL over the unit and top-level tests is
-measured by `make coverage`, which fails below 90%: 98.0% of 1,378 line
-points and 97.6% of 1,448 branch points, counted once per source location
-(the sequencer is lowest, at 92.3% and 91.5%).
-The formal proofs of `make formal` (FIFO, register slice, segment buffer
-order, completion writer, read-ID allocation, parameter-set hand-off) all
-pass. The mutant table `dv/mutants.tsv` holds 30 deliberate test bugs,
-each applied to a copy of the RTL by `make mutants`: 24 are killed by their
-tests, 5 are proved equivalent and 1 is waived with its reason.
+measured by `make coverage`, which fails below 90% or on a cover point of
+the test plan that is not hit and not excluded with its reason:
+98.7% of 1,417 line points and 98.5% of 1,484 branch points, counted once
+per source location (lowest: the LDL unit at 96.9% of lines, the sequencer at
+96.8% of branches), and 159
+of the 161 cover points of the test plan hit, with 2 excluded with their
+reasons. The formal proofs of `make formal` (FIFO, register slice,
+segment buffer order, completion writer, DMA read IDs, DMA write bounds,
+packer retire, sequencer ring order, parameter-set hand-off on the RTL of
+the LDL unit and array B) all pass. Eight are unbounded and two are bounded
+(the sequencer at 14 cycles, the DMA write bursts at 7), as
+`doc/verification.rst` section 3.8 states. The mutant table
+`dv/mutants.tsv` holds 30 deliberate test bugs, each applied to a copy of
+the RTL by `make mutants`: 23 are killed by their tests, 6 are proved
+equivalent (`dv/mutants_proved.txt`) and 1 survivor is waived with its
+reason (`dv/mutants_waived.txt`).
 
 ## Known issues
 
 The list below holds every missed target, failing check and feature not
 yet built, one line each with its reason.
 
-- Synthesis before layout: the slack by ideal wires is negative in array B
-  (-199 ps) and in the whole design (-200 ps), on paths with a large
-  fan-out. The layout estimate meets the clock by 11 and 20 ps, a thin
-  margin. Layout (`make pnr`) is not built yet, so the routed slack at the
-  slow and fast corners is not known.
-- The LDL unit has 10 multipliers, 4.7 of them busy on average at 8 layers,
-  which lowers combined utilization (`make run-interval-ldl`).
-- A feedback-only job runs at about 8 cycles per RE, the rate of the shared
-  mapper, as the architecture states.
+- The layout is signed off unit by unit (`make pnr`). The glue logic of
+  `thm_top`, the wires between units and the ready chains that pass through
+  several units are not laid out, and each unit's port budget of 40% of the
+  cycle stands in for its neighbours. The RAM macros have one timing corner,
+  so WC and BC use the same macro models.
+- `make synth` builds the LDL unit and array B at their default of three
+  parameter sets, where the top builds four (`make synth-top` and
+  `make pnr` use four).
+- The reference slot meets its targets up to a mean read latency of 662
+  cycles, below the architecture's estimate of about 740, because the 32
+  read IDs bind sooner (`make slot-latency`). The requirement's 600 cycles
+  are met on three seeds (`make slot-seeds`).
+- A feedback-only job runs at about 9.3 cycles per RE including its fill,
+  the rate of the shared mapper, as the architecture states
+  (`make run-sim-top-feedback_only`).
 - Array B reaches 95.9% of its lane bound, not 100%, when 36-RE tasks follow
-  feedback tasks (`make run-sim-sub`, measured with three parameter sets).
-- The packer forms the job's mean SINR by a sequential restoring division,
-  where the architecture asks for no divider.
+  feedback tasks (`make run-sim-sub`).
+- The packer forms the job's mean SINR by a bit-serial restoring division,
+  where the architecture asks for no divider (review table entry C-4).
 - The LDL chapter documents SINR errors of up to 3 dB for a layer whose beta
   is near 0.002 at the prior-term limit. The accuracy targets are met.
-- Elaboration warns (SV-276) about reads that could pass the end of arrays
-  whose depth is not a power of two (sequencer decoder, array A banks, LDL
-  storage, array B sets, RAM wrappers). The indices never get there.
-- Some inline lint waivers in the demapper and mapper carry no written
-  reason beside them.
-- The RAM wrappers hold the last word read in flops for macro-backed arrays
-  (about 7,800 flops in all), because the macro models do not hold read data.
-- The sequencer and the register file have no testbench of their own. They
-  are tested through the top-level testbench only.
-- The test plan's cover points are not collected. Line and branch coverage
-  counts a point once per source location.
-- The LDL threshold-edge cases (a pivot of exactly 2047 and 2048 LSB) are not
-  among the model's vector sets.
-- Five mutant rows are proved equivalent by proofs that run outside CI
+- Two identical channel columns are always flagged from 40.5 dB per stream.
+  Below that a pair can pass the pivot threshold and is then processed as an
+  ordinary segment (LDL chapter, section 2.6).
+- The LDL unit's mean initiation interval at 8 layers is 158 cycles against
+  its limit of 160, a thin margin (`make run-interval-ldl`).
+- Array B's operand registers kept per lane cost 1,135 registers, and
+  synthesis then spends about 8% more area on the array at the speed goal.
+- The bound checkers misreport a reset pulse of one cycle, because their
+  `disable iff` sees the reset already released. The random error mixes
+  therefore hold reset for 2 to 16 cycles.
+- Two proofs of `make formal` are bounded: the sequencer's ring order at 14
+  cycles and the DMA's write bursts at 7. The parameter-set proof cuts array
+  B's groups, so the groups' last read of a set before its release is
+  checked in simulation only.
+- The DMA's drop of a write outside its buffer is proved (`make formal`)
+  but never happens in simulation, because no test makes the block write
+  outside a buffer.
+- Two cover points are excluded with their reasons: the block never lowers
+  RREADY, and no run saw BREADY low (`dv/cover_points_excluded.txt`).
+- Six mutant rows are proved equivalent by proofs that run outside CI
   (`dv/mutants_proved.txt`), and one row is waived with its reason
   (`dv/mutants_waived.txt`).
-- The DMA read-ID proof is bounded to 16 cycles, and the parameter-set
-  proof runs on a model of the two units' bookkeeping (`make formal`).
-- Not built yet: the layout flow (`make pnr`), equivalence of the routed
-  netlist with the RTL, a gate-level test and the start from unknown state
-  of the netlist. The reference slot was measured with one seed.
+- Verilator runs have no unknown value, so a reader that takes a RAM word
+  late is caught only by the simulator's runs, which give unknown read data
+  outside the valid cycle.
+- The sequencer and the register file have no testbench of their own. They
+  are tested through the top-level testbench and by formal proofs.
+- The top-level testbench checks that MULTS is not zero, not that it equals
+  224.
+- The random error mixes abort no ring, so the rule that ABORTED wins over
+  READ_ERR and WRITE_ERR is not exercised by them.
+- The cover points of the interrupt's cause judge count and timer from the
+  delays measured at the ports, so a change of the interrupt pipeline will
+  fail them until the delays are measured again.
