@@ -16,6 +16,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*_new'*"
 // The wrapped pending count is modulo the ring size, its carry is dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/thm_regs.v" -match "*pending_wrap*"
 
-// The LDL operation codes come from one include, and each module names only
-// the operations it handles
+// The LDL operation codes, lane modes, initial-value scales and reciprocal
+// request kinds come from one include, and each module names only the ones
+// it handles
 lint_off -rule UNUSEDPARAM -file "*" -match "*not used: 'OP_*"
+lint_off -rule UNUSEDPARAM -file "*" -match "*not used: 'MODE_*"
+lint_off -rule UNUSEDPARAM -file "*" -match "*not used: 'INIT_*"
+lint_off -rule UNUSEDPARAM -file "*" -match "*not used: 'RQ_*"

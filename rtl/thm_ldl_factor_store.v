@@ -91,16 +91,6 @@ module thm_ldl_factor_store #(
   localparam LOWS = 32;
   localparam UPS = 64;
 
-  localparam [1:0] MODE_CPLX = 2'd0;
-  localparam [1:0] MODE_SCALE = 2'd1;
-  localparam [1:0] MODE_REAL = 2'd2;
-
-  localparam [1:0] INIT_PLAIN = 2'd0;
-  localparam [1:0] INIT_W = 2'd1;
-
-  localparam [1:0] RQ_D = 2'd0;
-  localparam [1:0] RQ_SIG = 2'd1;
-
   // ==========================================================================
   // Factor context
   // ==========================================================================

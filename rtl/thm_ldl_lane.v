@@ -33,20 +33,15 @@ module thm_ldl_lane #(
     output wire signed [ACCW-1:0] m_im
 );
 
+  `include "thm_ldl_ops.vh"
+
   // ==========================================================================
-  // Widths and modes
+  // Widths
   // ==========================================================================
   localparam PW = OW + 1;
   localparam LOW = 15;
   localparam HW = PW - LOW;
   localparam SUMW = 2 * PW;
-
-  localparam [1:0] MODE_CPLX = 2'd0;
-  localparam [1:0] MODE_SCALE = 2'd1;
-  // any other mode is a real product
-
-  localparam [1:0] INIT_PLAIN = 2'd0;
-  localparam [1:0] INIT_W = 2'd1;
 
   // ==========================================================================
   // Operand stage

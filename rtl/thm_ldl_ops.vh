@@ -1,5 +1,5 @@
 // ============================================================================
-// thm_ldl_ops.vh : LDL operation codes and triangle index maps
+// thm_ldl_ops.vh : LDL operation codes, encodings and index maps
 // ============================================================================
 // Included inside the LDL modules that name operations or triangle entries.
 
@@ -18,6 +18,25 @@
   localparam [3:0] OP_B = 4'd7;
   localparam [3:0] OP_N = 4'd8;
   localparam [3:0] OP_M = 4'd9;
+
+  // --------------------------------------------------------------------------
+  // Lane modes and initial-value scales
+  // --------------------------------------------------------------------------
+  localparam [1:0] MODE_CPLX = 2'd0;
+  localparam [1:0] MODE_SCALE = 2'd1;
+  localparam [1:0] MODE_REAL = 2'd2;
+
+  localparam [1:0] INIT_PLAIN = 2'd0;
+  localparam [1:0] INIT_W = 2'd1;
+  localparam [1:0] INIT_S = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Reciprocal request kinds
+  // --------------------------------------------------------------------------
+  localparam [1:0] RQ_D = 2'd0;
+  localparam [1:0] RQ_SIG = 2'd1;
+  localparam [1:0] RQ_DEN = 2'd2;
+  localparam [1:0] RQ_BETA = 2'd3;
 
   // --------------------------------------------------------------------------
   // Index maps

@@ -26,10 +26,7 @@ module thm_ldl_rq (
   localparam XW = 52;
   localparam signed [28:0] PIVOT_MIN = 29'sd256;
 
-  localparam [1:0] RQ_D = 2'd0;
-  localparam [1:0] RQ_SIG = 2'd1;
-  localparam [1:0] RQ_DEN = 2'd2;
-  localparam [1:0] RQ_BETA = 2'd3;
+  `include "thm_ldl_ops.vh"
 
   // ==========================================================================
   // Requests

@@ -85,12 +85,6 @@ module thm_ldl_tail_store #(
 
   localparam signed [IW-1:0] BETA_ONE = 2097152;
 
-  localparam [1:0] INIT_PLAIN = 2'd0;
-  localparam [1:0] INIT_S = 2'd2;
-
-  localparam [1:0] RQ_DEN = 2'd2;
-  localparam [1:0] RQ_BETA = 2'd3;
-
   // ==========================================================================
   // Tail context
   // ==========================================================================
