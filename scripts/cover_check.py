@@ -8,24 +8,18 @@ import os
 import re
 import sys
 
+import coverage_data
+
 COVERGROUP = re.compile(r"^\s*covergroup\s+(\w+)", re.M)
 COVER_PROPERTY = re.compile(r"(\w+)\s*:\s*cover\s+property")
-RECORD = re.compile(r"C '(.*)' (\d+)$")
 
 
 def read_data(path, scope):
     """Covergroup bins and the cover properties under scope, with counts.
     Every line must be the header or a point."""
     points = collections.OrderedDict()
-    with open(path, encoding="latin-1") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.rstrip("\n")
-            if number == 1 and text.startswith("# SystemC::Coverage"):
-                continue
-            match = RECORD.match(text)
-            if not match:
-                sys.exit("%s:%d: line not understood" % (path, number))
-            fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if part)
+    try:
+        for number, fields, count, _ in coverage_data.records(path):
             if "t" not in fields or "h" not in fields:
                 sys.exit("%s:%d: point without type or name" % (path, number))
             if fields["t"] == "covergroup":
@@ -34,7 +28,9 @@ def read_data(path, scope):
                 name = fields["h"]
             else:
                 continue
-            points[name] = points.get(name, 0) + int(match.group(2))
+            points[name] = points.get(name, 0) + count
+    except ValueError as error:
+        sys.exit(str(error))
     return points
 
 

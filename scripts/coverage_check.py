@@ -7,6 +7,8 @@ import collections
 import re
 import sys
 
+import coverage_data
+
 # Instances and parameter sets of one module share their points: a point is
 # hit when any instance of it is hit, as in the annotated sources.
 POINT_KEYS = ("f", "l", "n", "t", "o", "S")
@@ -17,17 +19,16 @@ UNIT_OWNER = {"recip": "ldl"}
 
 def read_points(path):
     points = collections.OrderedDict()
-    for text in open(path, encoding="latin-1"):
-        match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
-        if not match:
-            continue
-        fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if part)
-        if fields.get("t") not in ("line", "branch") or not fields["f"].startswith("rtl/"):
-            continue
-        key = tuple(fields.get(name, "") for name in POINT_KEYS)
-        point = points.setdefault(key, [0, []])
-        point[0] += int(match.group(2))
-        point[1].append(text)
+    try:
+        for _, fields, count, text in coverage_data.records(path):
+            if fields.get("t") not in ("line", "branch") or not fields["f"].startswith("rtl/"):
+                continue
+            key = tuple(fields.get(name, "") for name in POINT_KEYS)
+            point = points.setdefault(key, [0, []])
+            point[0] += count
+            point[1].append(text)
+    except ValueError as error:
+        sys.exit(str(error))
     return points
 
 
