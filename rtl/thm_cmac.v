@@ -1,8 +1,6 @@
 // ============================================================================
 // thm_cmac.v : complex multiply lane, three multipliers and five adders
 // ============================================================================
-// p = a * b, or conj(a) * b when conj_a is set, exact. Three register
-// stages: pre-add, multiply, post-add. The caller accumulates.
 module thm_cmac #(
     parameter AW = 16,
     parameter BW = 16,
@@ -21,26 +19,31 @@ module thm_cmac #(
     output reg signed  [PW-1:0] m_p_im
 );
 
-  // (ar + j ai)(br + j bi):
+  // Three-multiply product
   //   k1 = br (ar + ai), k2 = ar (bi - br), k3 = ai (br + bi)
   //   re = k1 - k3, im = k1 + k2
-  // conj(a) negates ai before the pre-add.
   localparam SAW = AW + 1;
   localparam SBW = BW + 1;
   localparam KW = SAW + SBW;
 
-  // Pre-add stage
-  // The a operand registers are kept apart. Lanes that run in lock-step load
-  // them with equal values, and one shared copy would drive every lane's
-  // multipliers, which misses the clock.
-  reg  [        2:0] valid_reg;
-  (* keep *) reg signed [SAW-1:0] asum_reg;
-  (* keep *) reg signed [ AW-1:0] ar_reg;
-  (* keep *) reg signed [SAW-1:0] ai_reg;
-  reg signed [ BW-1:0] br_reg;
-  reg signed [SBW-1:0] bdif_reg;
-  reg signed [SBW-1:0] bsum_reg;
+  // --------------------------------------------------------------------------
+  // Pre-add
+  // --------------------------------------------------------------------------
+  // The keep attribute stops synthesis from merging the a registers of lanes
+  // that run in lock-step. One shared copy would drive every lane's
+  // multipliers and miss the clock.
+  reg         [    2:0] valid_reg;
+  (* keep *)
+  reg signed  [SAW-1:0] asum_reg;
+  (* keep *)
+  reg signed  [ AW-1:0] ar_reg;
+  (* keep *)
+  reg signed  [SAW-1:0] ai_reg;
+  reg signed  [ BW-1:0] br_reg;
+  reg signed  [SBW-1:0] bdif_reg;
+  reg signed  [SBW-1:0] bsum_reg;
 
+  // Conjugate a by negating ai
   wire signed [SAW-1:0] ai_eff = s_conj ? -{s_a_im[AW-1], s_a_im} : {s_a_im[AW-1], s_a_im};
 
   always @(posedge clk) begin
@@ -52,7 +55,9 @@ module thm_cmac #(
     bsum_reg <= {s_b_re[BW-1], s_b_re} + {s_b_im[BW-1], s_b_im};
   end
 
-  // Multiply stage
+  // --------------------------------------------------------------------------
+  // Multiply
+  // --------------------------------------------------------------------------
   // Each product is split on its second operand into a signed high part and
   // an unsigned low part of LOW bits, because one full multiply misses the
   // clock at the slow corner. The post-add joins the halves.
@@ -83,13 +88,17 @@ module thm_cmac #(
     k3_lo_reg <= ai_reg * bsum_lo;
   end
 
-  // Post-add stage
+  // --------------------------------------------------------------------------
+  // Post-add
+  // --------------------------------------------------------------------------
+  // verilog_format: off
   wire signed [KW-1:0] k1 = ($signed({{(KW - BW - HW1) {k1_hi_reg[BW+HW1-1]}}, k1_hi_reg}) <<< LOW) +
                             {{(KW - BW - LOW - 1) {k1_lo_reg[BW+LOW]}}, k1_lo_reg};
   wire signed [KW-1:0] k2 = ($signed({{(KW - AW - HW2) {k2_hi_reg[AW+HW2-1]}}, k2_hi_reg}) <<< LOW) +
                             {{(KW - AW - LOW - 1) {k2_lo_reg[AW+LOW]}}, k2_lo_reg};
   wire signed [KW-1:0] k3 = ($signed({{(KW - SAW - HW2) {k3_hi_reg[SAW+HW2-1]}}, k3_hi_reg}) <<< LOW) +
                             {{(KW - SAW - LOW - 1) {k3_lo_reg[SAW+LOW]}}, k3_lo_reg};
+  // verilog_format: on
 
   always @(posedge clk) begin
     m_p_re <= k1 - k3;

@@ -1,8 +1,6 @@
 // ============================================================================
 // thm_recip.v : reciprocal by table and one Newton-Raphson step
 // ============================================================================
-// s_x must be nonzero. Drive it from a register, because the first stage
-// normalizes it without one.
 module thm_recip #(
     parameter XW = 32,
     parameter EW = 6
@@ -18,9 +16,11 @@ module thm_recip #(
 
   localparam STAGES = 5;
 
-  // ------------------------------------------------------------------------
+  // --------------------------------------------------------------------------
   // Normalize to u1.17
-  // ------------------------------------------------------------------------
+  // --------------------------------------------------------------------------
+  // s_x must be nonzero and must come straight from a register, because the
+  // leading-one search and the shift take this whole stage.
   reg     [EW-1:0] lead;
   integer          bit_index;
 
@@ -47,11 +47,11 @@ module thm_recip #(
     e1_reg   <= lead;
   end
 
-  // ------------------------------------------------------------------------
+  // --------------------------------------------------------------------------
   // Seed and P = M C
-  // ------------------------------------------------------------------------
+  // --------------------------------------------------------------------------
   // The table read leaves too little of the cycle for an 18 by 18 product,
-  // so P is formed as two products of 18 by 9 bits and summed with E.
+  // so P is formed as two products of 18 by 9 bits, summed in the next stage.
   wire [  17:0] seed;
   reg  [  26:0] prod_hi_reg;
   reg  [  26:0] prod_lo_reg;
@@ -70,11 +70,10 @@ module thm_recip #(
     e2_reg      <= e1_reg;
   end
 
-  // ------------------------------------------------------------------------
+  // --------------------------------------------------------------------------
   // E = rnd(2^36 - P, 17)
-  // ------------------------------------------------------------------------
-  // E is close to 2^18, so bits 37 and 36 are zero, and the bits below 17
-  // are rounded off
+  // --------------------------------------------------------------------------
+  // E is close to 2^18, so bits 37 and 36 are always zero.
   wire [  37:0] err_full = 38'h10_0000_0000 - {2'b00, prod_hi_reg, 9'd0} - {11'd0, prod_lo_reg} +
       38'h1_0000;
   wire unused_err = ^{err_full[37:36], err_full[16:0]};
@@ -88,9 +87,9 @@ module thm_recip #(
     e3_reg    <= e2_reg;
   end
 
-  // ------------------------------------------------------------------------
+  // --------------------------------------------------------------------------
   // r = usat_18(rnd(C E, 18))
-  // ------------------------------------------------------------------------
+  // --------------------------------------------------------------------------
   reg [  36:0] refine_reg;
   reg [EW-1:0] e4_reg;
 
@@ -99,7 +98,7 @@ module thm_recip #(
     e4_reg     <= e3_reg;
   end
 
-  // the bits below 18 are rounded off
+  // Round and saturate
   wire [37:0] refine_rnd = {1'b0, refine_reg} + 38'h2_0000;
   wire        unused_refine = ^refine_rnd[17:0];
 
@@ -108,7 +107,9 @@ module thm_recip #(
     m_e <= e4_reg;
   end
 
+  // --------------------------------------------------------------------------
   // Valid pipe
+  // --------------------------------------------------------------------------
   reg [STAGES-1:0] valid_reg;
 
   always @(posedge clk) begin
