@@ -1,8 +1,6 @@
 // ============================================================================
 // thm_fifo.v : flop FIFO with valid/ready on both sides
 // ============================================================================
-// Fall-through: a word written into an empty FIFO is offered on the next
-// cycle. DEPTH need not be a power of two.
 module thm_fifo #(
     parameter WIDTH = 32,
     parameter DEPTH = 4,
@@ -22,7 +20,7 @@ module thm_fifo #(
 
   localparam [PTRW-1:0] LAST = DEPTH[PTRW-1:0] - 1'b1;
 
-  // Storage and pointers
+  // Storage, pointers and count
   reg  [WIDTH-1:0] mem      [0:DEPTH-1];
   reg  [ PTRW-1:0] wptr_reg;
   reg  [ PTRW-1:0] rptr_reg;
@@ -31,6 +29,7 @@ module thm_fifo #(
   wire             push;
   wire             pop;
 
+  // Flags
   assign s_ready = (cnt_reg != DEPTH[CNTW-1:0]);
   assign m_valid = (cnt_reg != {CNTW{1'b0}});
   assign count   = cnt_reg;
@@ -54,12 +53,14 @@ module thm_fifo #(
     end
   endgenerate
 
+  // Write port
   always @(posedge clk) begin
     if (push) begin
       mem[wptr_reg] <= s_data;
     end
   end
 
+  // Pointer and count update
   always @(posedge clk) begin
     if (!rst_n) begin
       wptr_reg <= {PTRW{1'b0}};

@@ -1,8 +1,6 @@
 // ============================================================================
 // thm_skid.v : two-entry register slice with registered ready
 // ============================================================================
-// Cuts every combinational path through a valid/ready boundary at full
-// rate. The second entry catches the word sent in the cycle ready falls.
 module thm_skid #(
     parameter WIDTH = 32
 ) (
@@ -17,18 +15,20 @@ module thm_skid #(
 );
 
   // Output and spare entries
-  reg             out_valid_reg;
-  reg [WIDTH-1:0] out_data_reg;
-  reg             spare_valid_reg;
-  reg [WIDTH-1:0] spare_data_reg;
+  reg              out_valid_reg;
+  reg  [WIDTH-1:0] out_data_reg;
+  reg              spare_valid_reg;
+  reg  [WIDTH-1:0] spare_data_reg;
 
-  wire            s_fire = s_valid && s_ready;
-  wire            m_fire = out_valid_reg && m_ready;
+  wire             s_fire = s_valid && s_ready;
+  wire             m_fire = out_valid_reg && m_ready;
 
+  // Ready from the spare entry
   assign s_ready = !spare_valid_reg;
   assign m_valid = out_valid_reg;
   assign m_data  = out_data_reg;
 
+  // Entry flags
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg   <= 1'b0;
@@ -43,6 +43,7 @@ module thm_skid #(
     end
   end
 
+  // Entry data
   always @(posedge clk) begin
     if (!out_valid_reg || m_fire) begin
       out_data_reg <= spare_valid_reg ? spare_data_reg : s_data;
