@@ -59,6 +59,7 @@ module thm_ram_1r1w #(
   `include "thm_ram_pick.vh"
 `endif
 
+  // Arrays of up to 4,096 bits stay in flops
   generate
     if (MACROS && DEPTH * WIDTH > 4096) begin : g_macro
 `ifdef THM_RAM_MACROS
@@ -100,8 +101,8 @@ module thm_ram_1r1w #(
         wire [ROWS*BITS-1:0] row_rdata;
         reg [ADDRW-1:0] select_reg;
 
-        // Loaded in every cycle. The output is defined only in the cycle
-        // after a read, so the select needs no enable.
+        // The select is loaded in every cycle without an enable, because the
+        // output is defined only in the cycle after a read.
         always @(posedge clk) begin
           select_reg <= read_select;
         end

@@ -3,6 +3,8 @@
 // ============================================================================
 // Included inside a wrapper after its macro tables (MACRO_TYPES,
 // macro_words, macro_bits and macro_area).
+
+  // Rows of one macro type
   function integer macro_rows;
     input integer depth;
     input integer id;
@@ -12,9 +14,9 @@
   // --------------------------------------------------------------------------
   // Tiling choice
   // --------------------------------------------------------------------------
-  // Full columns of one macro type and at most one narrower tail column of
-  // another. The fewest macros win, then the smaller footprint. The result
-  // is main * 16 + tail.
+  // The choice is full columns of one macro type and at most one narrower tail
+  // column of another. The fewest macros win, then the smaller footprint. The
+  // result is packed as main * 16 + tail.
   function integer macro_pick;
     input integer depth;
     input integer width;

@@ -76,6 +76,7 @@ module thm_ram_sp #(
   `include "thm_ram_pick.vh"
 `endif
 
+  // Arrays of up to 4,096 bits stay in flops
   generate
     if (MACROS && DEPTH * WIDTH > 4096) begin : g_macro
 `ifdef THM_RAM_MACROS
@@ -114,8 +115,8 @@ module thm_ram_sp #(
         wire [  ROWS*BITS-1:0] row_rdata;
         reg  [      ADDRW-1:0] select_reg;
 
-        // Loaded in every cycle. The output is defined only in the cycle
-        // after a read, so the select needs no enable.
+        // The select is loaded in every cycle without an enable, because the
+        // output is defined only in the cycle after a read.
         always @(posedge clk) begin
           select_reg <= select;
         end
@@ -252,11 +253,11 @@ module thm_ram_sp #(
         end
       end
 
-      // Simulation makes the output unknown in every cycle that follows no
-      // read, as the macros do, so that a reader which counts on a held word
-      // fails in the flop build too. An address past the end is never read.
-      // The compare stands alone in its own if, where elaboration can see
-      // that the index stays inside a depth that is not a power of two.
+      // Simulation makes the output unknown after a cycle without a read, as
+      // the macros do, so that a reader which counts on a held word fails in
+      // the flop build too. The address guard has an if of its own, where
+      // elaboration can see the index stay inside a depth that is no power of
+      // two.
       always @(posedge clk) begin
 `ifndef SYNTHESIS
         rdata <= {WIDTH{1'bx}};
