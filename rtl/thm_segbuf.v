@@ -12,6 +12,7 @@ module thm_segbuf (
     output wire [255:0] m_rd_data
 );
 
+  // Sizes
   localparam WIDTH = 256;
   localparam ENTRIES = 288;
   localparam BANK_DEPTH = ENTRIES / 2;
@@ -26,7 +27,6 @@ module thm_segbuf (
   wire [WIDTH-1:0] wq_data;
   wire             do_write;
 
-  // Only the write FIFO's flags are needed, so its fill level is left open.
   // verilator lint_off PINCONNECTEMPTY
   thm_fifo #(
       .WIDTH(WIDTH),
@@ -49,8 +49,8 @@ module thm_segbuf (
   // --------------------------------------------------------------------------
   // Ring control
   // --------------------------------------------------------------------------
-  // Entry e sits in bank e mod 2 at address e / 2. The write wins a bank
-  // that both sides want.
+  // Entry e sits in bank e mod 2 at address e / 2. A write and a read of the
+  // same bank in one cycle cannot both run, so the read waits.
   reg  [PTRW-1:0] wptr_reg;
   reg  [PTRW-1:0] rptr_reg;
   reg  [PTRW-1:0] count_reg;
@@ -66,6 +66,7 @@ module thm_segbuf (
   assign do_write = wq_valid && not_full;
   assign do_read  = not_empty && (rd_claim < RD_DEPTH[2:0]) && !(do_write && (wptr_reg[0] == rptr_reg[0]));
 
+  // Ring pointer step
   function [PTRW-1:0] advance;
     input [PTRW-1:0] ptr;
     begin
@@ -73,6 +74,7 @@ module thm_segbuf (
     end
   endfunction
 
+  // Pointers, count and pending read
   always @(posedge clk) begin
     if (!rst_n) begin
       wptr_reg    <= {PTRW{1'b0}};
@@ -97,6 +99,7 @@ module thm_segbuf (
     end
   end
 
+  // Bank of the read in flight
   always @(posedge clk) begin
     rd_bank_reg <= rptr_reg[0];
   end
@@ -128,10 +131,11 @@ module thm_segbuf (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Read FIFO, written from the RAM output in the cycle after the read
+  // Read FIFO
   // --------------------------------------------------------------------------
-  // A read is issued only while the read FIFO has room for it (rd_claim), so
-  // its ready flag is left open.
+  // The RAM word is written here in the cycle after its read. A read is
+  // issued only while this FIFO has room for it (rd_claim), so its ready is
+  // left open.
   // verilator lint_off PINCONNECTEMPTY
   thm_fifo #(
       .WIDTH(WIDTH),
