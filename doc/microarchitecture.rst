@@ -45,17 +45,20 @@ The token path is ``thm_seq``, ``thm_map``, ``thm_mfg``, ``thm_ldl``,
 Fetch (``thm_seq``) pushes the task's read commands into the DMA's command
 queues and passes the token on. It never waits for read data.
 
-Prescan (``thm_map``) forwards a first-pass token at once. For a feedback
-token it reads the task's first priors stream, forms the per-layer segment
-variance, sends it to the LDL unit and then forwards the token. Prescan may
-run as far ahead of Solve as its token and variance queues allow, at least
-six tasks.
+Prescan (``thm_map``) forwards a first-pass token as soon as the token
+reaches it. For a feedback token it reads the task's first priors stream,
+forms the per-layer segment variance, sends it to the LDL unit and then
+forwards the token. Every feedback token also enters the mapper's Solve
+queue of eight tasks, so Prescan can run up to eight feedback tasks ahead
+of Solve. The LDL unit takes a variance beat once the feedback task before
+it has formed its prior terms.
 
 Gram (``thm_mfg``) reads the channel record, forms T, the block exponent and
 the normalized T and N0, and sends them to the LDL unit. Filter
 (``thm_mfg``) then forms H^H y for every RE of a first-pass task, writes it
 to the segment buffer and to the matched-filter store. A feedback task has no
-Filter. Array A runs Gram and Filter of consecutive tasks back to back.
+Filter. Array A runs Gram and Filter of consecutive tasks back to back, with
+up to four tasks in its task ring.
 
 Factor (``thm_ldl``) forms and factors A, writes one of four parameter sets
 in array B and passes the Solve token, which carries the per-layer SINR
@@ -82,8 +85,8 @@ DMA reports no write of its context queued or outstanding.
 The segment buffer carries H^H y of first-pass tasks from Filter to Solve. It
 is a FIFO of 288 entries of 256 bits built from two single-port banks
 selected by entry parity, so it double-buffers a 144-RE task and holds four
-72-RE tasks. Array A's write has priority over array B's read in a bank.
-Each side has a small FIFO that rides out the conflicts.
+72-RE tasks. Array A's write has priority over array B's read in a bank. A
+write FIFO of two entries and a read FIFO of four ride out the conflicts.
 
 Feedback tasks take H^H y from a receive buffer of the DMA's own, so the
 memory latency of the matched-filter read never holds ring entries. This
@@ -105,16 +108,17 @@ Contents are not reset.
 Read data appears in the cycle after an enabled read and is valid in that
 cycle only, in both builds. The macros give undefined data after a write or
 an idle cycle, and the wrappers keep no copy of the last word read, because
-such copies cost about 7,700 flops. A flop array gives unknown read data in
-those cycles too, in simulation only, so that a test sees a reader that
-counts on a held word. A consumer that needs the word longer must keep it in
-a register of its own pipeline or read again. Every consumer in the block
-takes the word into a FIFO in the cycle after the read, so no read data is
-held anywhere. A single-port flop array never reads an address at or past
-its depth.
+such copies cost 7,740 registers of the whole design (``make synth-top``). A
+flop array gives unknown read data in those cycles too, in simulation only,
+so that a test sees a reader that counts on a held word. A consumer that
+needs the word longer must keep it in a register of its own pipeline or read
+again. Every consumer in the block takes the word into a FIFO in the cycle
+after the read, so no read data is held anywhere. A single-port flop array
+never reads an address at or past its depth.
 
 The instances are listed in the table below, with the macros that the
-wrapper picks for each.
+wrapper picks for each. The block holds 56 macros, 2 in the segment buffer
+and 54 in the DMA (``make pnr``).
 
 .. table:: RAM instances
 
@@ -130,6 +134,62 @@ wrapper picks for each.
    MF and LLR gather buffers     1r1w     32 x 576      nine 64x64 register files
    STAT and CPL gather buffers   1r1w     2 x 576       none (flops)
    ============================  =======  ============  ===================================
+
+1.4 Queues
+----------
+
+The queues that decouple the stages are listed in the table below. Depths
+are in entries of the queue's own item. The DMA's depths are parameters of
+``thm_dma`` and the others are fixed in their units.
+
+.. table:: Queue depths
+
+   ==========================================  ==============  =====  =======
+   Queue                                       Unit            Depth  Item
+   ==========================================  ==============  =====  =======
+   Task tokens toward the mapper               ``thm_seq``     4      token
+   Read commands of each stream but Y          ``thm_dma``     4      command
+   Read commands of Y                          ``thm_dma``     12     command
+   Receive ring of DESC                        ``thm_dma``     16     beat
+   Receive ring of CHAN                        ``thm_dma``     40     beat
+   Receive ring of Y                           ``thm_dma``     152    beat
+   Receive rings of PRI1 and PRI2              ``thm_dma``     196    beat
+   Receive ring of HHY                         ``thm_dma``     106    beat
+   Reader FIFO, each of seven readers          ``thm_dma``     3      beat
+   Solve queue of feedback tasks               ``thm_map``     8      task
+   mu toward array B                           ``thm_map``     8      RE
+   Task ring of array A                        ``thm_mfg``     4      task
+   RE buffer of array A                        ``thm_mfg``     8      RE
+   Segment buffer                              ``thm_segbuf``  288    RE
+   Variance buffer                             ``thm_ldl``     1      task
+   Parameter sets in array B                   ``thm_sub``     4      task
+   Task queue of array B                       ``thm_sub``     2      task
+   Solve tokens toward the demapper            ``thm_sub``     2      token
+   LLR beats toward the packer                 ``thm_dmp``     12     beat
+   H^H y saturation counts                     ``thm_pack``    2      count
+   Gather buffers of MF and LLR                ``thm_dma``     32     beat
+   Gather buffers of STAT and CPL              ``thm_dma``     2      beat
+   Closed bursts, each write source            ``thm_dma``     4      burst
+   W beats                                     ``thm_dma``     2      beat
+   Write responses                             ``thm_dma``     16     burst
+   ==========================================  ==============  =====  =======
+
+Each receive ring lets its stream lead its reader by the 600 cycles of
+memory latency at the rate of the slot target, plus one burst (Thyme-MMSE
+DMA, section 3.2).
+
+Four depths were chosen for the reference slot. The Y command queue holds
+the 12 commands of a first-pass task, so that the sequencer is not blocked
+behind Y and the feedback priors are requested in time. Array B holds a
+feedback task's parameter set for about 272 cycles after its last
+dispatch, and the LDL unit holds the next set for about 180 cycles before
+that task's token leaves. With three sets, the two first-pass tasks that
+follow a feedback task in the reference mix do not cover that time and
+array B waits, so four sets are built. The two-entry token queue of array
+B lets it take the next task while the previous token still waits for the
+last x of the task before it. The packer queues two H^H y saturation
+counts and takes them as array A sends them, because array A frees a task
+entry only after the count has left.
 
 2 Interfaces between units
 ==========================
@@ -160,18 +220,18 @@ The task token is ``THM_TK_W`` bits, with the fields of the table below
    FIRST     1       first task of its job
    LAST      1       last task of its job
    ERR       1       a channel, sample or first priors beat of the task failed
-   OCC       2       occasion
-   PRB       9       PRB
+   OCC       2       DMRS occasion
+   PRB       9       PRB index
    NL        4       layers, 1 to 8
    NSYM      4       data symbols of the task, 1 to 12
-   NRE       8       REs, 12 NSYM
-   QM        16      modulation code per layer
+   NRE       8       REs, 12 x NSYM
+   QM        16      modulation code per layer, 2 bits at bit 2l
    BPR       6       LLR bytes per RE, the sum of Qm over the layers,
                      modulo 64 (8 layers of 256-QAM give 0)
    SEQ       16      task index within its job
    MFA       40      matched-filter store address of the task's first RE
-   LLRA      40      output LLR address of the task's first byte; the priors
-                     of a feedback task use the same offset in PRIOR
+   LLRA      40      output LLR address of the task's first byte. A feedback
+                     task's priors lie at the same offset in PRIOR.
    STA       40      statistics record address
    ========  ======  ================================================================
 
@@ -239,9 +299,10 @@ The DMA has four write sources, each a stream of beats: ``s_wr_valid``,
 ``s_wr_ready``, ``s_wr_addr`` (64-byte aligned), ``s_wr_data``,
 ``s_wr_strb``, ``s_wr_last`` and ``s_wr_ctx``, flattened with source i in
 slice i. The DMA gathers consecutive beats of one source into INCR bursts of
-up to 16 beats, closing a burst at a 4 KB boundary, at an address that does
-not follow, at 16 beats, and after a beat with ``last`` set. A source sets
-``last`` on the final beat of each task's output.
+up to 16 beats. A burst is closed after its 16th beat, after a beat with
+``last`` set, at a 4 KB boundary, and before a beat whose address does not
+follow or whose context differs. A source sets ``last`` on the final beat
+of each task's output.
 
 .. table:: Write sources
 
@@ -265,18 +326,23 @@ rounded down to 64 bytes, and every byte with its strobe set lies in
 ``[lo, hi)``. A completion beat outside ``s_cbnd`` is dropped and reported
 as a failed completion write.
 
-The DMA reports to the sequencer:
+The DMA's reports to the sequencer are listed in the table below.
 
-* ``m_ctx_wbusy[3:0]``, high from the cycle after a beat of a context is
-  accepted until none of its beats is queued, dropped beats included, and
-  every burst of it has its response;
-* ``m_wev_valid``, ``m_wev_ctx``, pulses for write responses other than OKAY
-  and for dropped beats of a context, at least one per failed burst or
-  dropped beat and never one without such an event;
-* ``m_rev_valid``, ``m_rev_ctx``, pulses for read responses other than OKAY,
-  at least one per command with a failed beat and never one without;
-* ``m_cpl_done`` and ``m_cpl_fail``, a pulse when a completion write's
-  response is OKAY or not.
+.. table:: DMA reports
+
+   =================================  ================================================================
+   Signal                             Meaning
+   =================================  ================================================================
+   ``m_ctx_wbusy[3:0]``               High from the cycle after a beat of the context is accepted
+                                      until none of its beats is queued (dropped beats included)
+                                      and every burst of it has its response.
+   ``m_wev_valid``, ``m_wev_ctx``     Pulses for write responses other than OKAY and for dropped
+                                      beats of the context. At least one pulse is given per failed
+                                      burst or dropped beat, and none without such an event.
+   ``m_rev_valid``, ``m_rev_ctx``     Pulses for read responses other than OKAY. At least one pulse
+                                      is given per command with a failed beat, and none without.
+   ``m_cpl_done``, ``m_cpl_fail``     A pulse when a completion write's response is OKAY, or not.
+   =================================  ================================================================
 
 2.6 Unit ports
 --------------
@@ -290,9 +356,9 @@ table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
    =============  ================================================================================
    Unit           Ports
    =============  ================================================================================
-   thm_regs       ``s_axil_*``, ``irq``, configuration outputs ``cfg_*`` and status inputs
-                  ``st_*`` to and from ``thm_seq``, performance inputs ``perf_*``
-   thm_seq        ``cfg_*``, ``st_*``, ``m_rcmd_*`` (all six streams), ``s_desc_*`` (reader 0),
+   thm_regs       ``s_axil_*``, ``irq``, configuration outputs ``cfg_*``, status inputs ``st_*``
+                  and event inputs ``ev_*`` to and from ``thm_seq``, performance inputs ``perf_*``
+   thm_seq        ``cfg_*``, ``st_*``, ``ev_*``, ``m_rcmd_*`` (all six streams), ``s_desc_*`` (reader 0),
                   ``m_bnd_*``, ``m_cbnd_*``, ``m_cw_*`` (write source 3), DMA reports
                   ``s_ctx_wbusy``, ``s_wev_*``, ``s_rev_*``, ``s_cpl_done``, ``s_cpl_fail``,
                   ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from ``thm_pack``, ``m_floor``
@@ -333,14 +399,12 @@ The payloads of the streams between arithmetic units are given below.
 
 ``m_par`` (``thm_ldl`` to ``thm_sub``)
    Write port ``we``, ``set[1:0]``, ``addr[6:0]``, ``data[35:0]``. The words
-   of a set are listed in the arithmetic chapter. The top level builds four
-   sets (the parameter ``SETS`` of both units), used in the order 0, 1, 2,
-   3, 0 and so on. ``thm_sub`` pulses ``m_pfree`` once for each set it
-   releases, in the same order, and ``thm_ldl`` writes a set only while it
-   holds a free one. All sets are free after reset. Array B holds a
-   feedback task's set for about 272 cycles after its last dispatch and the
-   LDL unit holds a set for about 180 cycles before its token leaves, so
-   three sets idle array B behind two first-pass tasks in the reference mix.
+   of a set are listed in the arithmetic chapter, section 7. The top level
+   builds four sets (the parameter ``SETS`` of both units, 3 or 4, default
+   3), used in the order 0, 1, 2, 3, 0 and so on. ``thm_sub`` pulses
+   ``m_pfree`` once for each set it releases, in the same order, and
+   ``thm_ldl`` writes a set only while it holds a free one. All sets are
+   free after reset. Section 1.4 gives the reason for four sets.
 
 ``m_tok`` and ``m_x`` (``thm_sub`` to ``thm_dmp``)
    The Solve token of a task, then its NRE vectors of x in RE order, one RE
@@ -352,21 +416,22 @@ The payloads of the streams between arithmetic units are given below.
 
 ``m_llr`` (``thm_dmp`` to ``thm_pack``)
    The Solve token of a task on ``m_tok``, then the task's LLR bytes in output
-   order on ``m_llr``: ``data[255:0]`` holds ``cnt`` bytes (1 to 32) from byte
-   0, whole layer symbols only, ``last`` on the task's final beat, and
-   ``sat[15:0]`` the task's LLR saturation count with ``last``.
+   order on ``m_llr``. Each beat holds ``cnt`` bytes (1 to 32) of whole
+   layer symbols in ``data[255:0]`` from byte 0. ``last`` marks the task's
+   final beat, which also carries the task's LLR saturation count in
+   ``sat[15:0]``.
 
 ``m_fsat`` (``thm_mfg`` to ``thm_pack``)
    One beat per task in order, 16 bits, the task's H^H y saturation count (0
    for a feedback task).
 
 ``m_ret`` (``thm_pack`` to ``thm_seq``)
-   One beat per task in order: ``ctx``, ``last``, ``err`` and the job's
-   running sums up to and including the task, ``tasks[15:0]``,
+   One beat per task in order, with ``ctx``, ``last``, ``err`` and the job's
+   running sums up to and including the task (``tasks[15:0]``,
    ``flagged[15:0]``, ``llr_sat[31:0]``, ``hhy_sat[31:0]`` and
-   ``sinr[127:0]`` (mean SINR per layer, s7.8). The sums are valid on every
-   beat, because a job stopped by an error completes after a task that is
-   not its last.
+   ``sinr[127:0]``, the mean SINR per layer in s7.8). The sums are valid on
+   every beat, because a job stopped by an error completes after a task
+   that is not its last.
 
 ``m_perf_mul`` and ``m_perf_lanes``
    The number of real multipliers, and of complex MAC lanes, that did useful
@@ -409,9 +474,9 @@ table below. Ring r uses slice r of each two-ring vector.
 ============
 
 The block holds three invariants, each a concurrent assertion in a bound
-checker and a check of the top-level scoreboard:
+checker and a check of the top-level scoreboard.
 
-* every factored matrix has every d_j above the pivot threshold, or its
-  segment is flagged;
-* every issued task retires exactly once, in issue order;
-* no write leaves its job's buffer.
+* Every factored matrix has every d_j above the pivot threshold, or its
+  segment is flagged.
+* Every issued task retires once, in issue order.
+* No write leaves its job's buffer.
