@@ -21,33 +21,36 @@ feedback pass mu and Cx come from the prior LLRs.
 Every value is a two's complement or unsigned integer with an implied binary
 point. The bit-accurate model in ``dv/model`` fixes every operation and the
 RTL matches it bit for bit. This chapter gives the formats and the
-operations shared between units. The unit chapters give the rest, one
-section each:
-
-* ``unit_mfg.rst``, array A (schedule only, its arithmetic is here);
-* ``unit_ldl.rst``, the LDL unit, including the pivot threshold, the
-  guards and the parameter set values (its widths follow from section 9);
-* ``unit_sub.rst``, array B (schedule only, its arithmetic is here);
-* ``unit_dmp.rst``, the demapper;
-* ``unit_map.rst``, the soft-symbol mapper.
+operations shared between units. The arithmetic of arrays A and B is given
+here in full, and their chapters give only the schedule. The LDL unit's
+chapter gives its pivot threshold, guards and parameter set values, with
+widths that follow from section 9. The demapper and the soft-symbol mapper
+have their arithmetic in their own chapters.
 
 2 Notation
 ==========
 
 sI.F is a signed value of 1 + I + F bits with F fraction bits, and uI.F an
-unsigned value of I + F bits. The operations on integers are:
+unsigned value of I + F bits. The operations on integers are defined in the
+table below.
 
-* rnd(v, n) = floor((v + 2^(n-1)) / 2^n) for n > 0, and v for n = 0, which
-  rounds half up;
-* shl(v, n) = v 2^n for n >= 0, and rnd(v, -n) for n < 0;
-* sat_w(v) limits v to -2^(w-1) to 2^(w-1) - 1, and usat_w(v) to 0 to
-  2^w - 1;
-* msb(v) for v > 0 is floor(log2 v).
+.. table:: Integer operations
+
+   =============  ==============================================================
+   Operation      Definition
+   =============  ==============================================================
+   rnd(v, n)      floor((v + 2^(n-1)) / 2^n) for n > 0 (half up), and v for n = 0
+   shl(v, n)      v 2^n for n >= 0, and rnd(v, -n) for n < 0
+   sat_w(v)       v limited to -2^(w-1) to 2^(w-1) - 1
+   usat_w(v)      v limited to 0 to 2^w - 1
+   msb(v)         floor(log2 v), for v > 0
+   =============  ==============================================================
 
 A complex product is exact. Three real multiplies and five adds give the
-same integer as four multiplies and two adds, so the model uses either. The
-LDL unit forms its products in the three-multiply form (unit chapter,
-section 4.2).
+same integer as four multiplies and two adds, so the model uses either.
+Arrays A and B form their products in the three-multiply lane
+``thm_cmac``, and the LDL unit in a lane of its own of the same form (LDL
+chapter, section 4.2).
 
 3 Formats
 =========
@@ -66,7 +69,7 @@ table below.
    H^H y (exact)       s36.0
    block exponent s    u6           0 to 46
    T~, to LDL          s1.22        24 bits, T 2^-s
-   N0~, to LDL         u1.22        24 bits, N0 2^-s
+   N0~, to LDL         u1.22        24 bits, N0 2^-s (section 4.2)
    H^H y~ (b~)         s3.12        16 bits, to the ring and the store
    sigma^2             u2.14        16 bits, floored segment variance
    L, to array B       s5.12        18 bits
@@ -90,10 +93,8 @@ table below.
 
 T_ij = sum over n of conj(H_ni) H_nj, exact, for the upper triangle i <= j <
 NL. The block exponent comes from the larger of N0 and the largest diagonal
-entry of T:
-
-* g = max(max over k of T_kk, N0), with N0 = mantissa 2^exponent exact;
-* s = msb(g) for g > 0, and s = 0 for g = 0.
+entry of T. With N0 = mantissa 2^exponent formed exactly, g = max(max over
+k of T_kk, N0), and s = msb(g) for g > 0 or s = 0 for g = 0.
 
 Both terms come from the channel record alone, so the feedback pass derives
 the same exponent as the first pass. Taking N0 into g keeps N0 inside its
@@ -104,7 +105,8 @@ format in a faded segment, where T is small and N0 is not.
 
 T~_ij = sat_24(shl(T_ij, 22 - s)) per component, and N0~ =
 usat_24(shl(N0, 22 - s)). By construction every T~ component and N0~ is
-below 2 in magnitude. The saturation guards the rounding carry alone.
+below 2 in magnitude before rounding. A rounding carry can reach 2, which
+sat_24 limits for T~ and which the 24 bits of N0~ hold.
 
 4.3 Matched filter
 ------------------
@@ -138,7 +140,8 @@ above NL is zero.
 ============
 
 ``thm_recip`` takes a positive integer X and returns a mantissa r and the
-exponent e = msb(X), with 1 / X close to r 2^(-18-e):
+exponent e = msb(X), with 1 / X close to r 2^(-18-e). It runs in three
+steps.
 
 1. Normalize: M = X shifted so that its leading one is bit 17, truncating
    the bits shifted out (M in [2^17, 2^18), u1.17).
@@ -147,31 +150,35 @@ exponent e = msb(X), with 1 / X close to r 2^(-18-e):
 3. Newton-Raphson: P = M C, E = rnd(2^36 - P, 17), and r = usat_18(rnd(C E,
    18)).
 
-X is always positive, because the caller replaces the other inputs first.
-The LDL unit raises a pivot below 256 (2^-11 in W) to 256, so e is at least
-8 for every pivot. It sends a zero variance or den, and a beta at or below
-zero, as 1 (LDL chapter, sections 2.4 and 4.3). The table is generated by
+The RTL takes five cycles from X to r and e, and forms P as two products
+of 18 by 9 bits that the next stage sums. X is always positive, because the
+caller replaces the other inputs first. The LDL unit raises a pivot below
+256 (2^-11 in W) to 256, so e is at least 8 for every pivot. It sends a
+zero variance or den, and a beta at or below zero, as 1 (LDL chapter,
+sections 2.2, 2.4 and 4.3). The table is generated by
 ``scripts/gen_recip_table.py`` and committed with it.
 
 7 Parameter set
 ===============
 
 A parameter set holds 80 words of 36 bits, written by the LDL unit into
-array B. The words are listed in the table below. The values are fixed by
-the LDL chapter.
+array B. The words are listed in the table below, and their values are
+fixed by the LDL chapter. A complex word holds the in-phase part in bits 17
+to 0 and the quadrature part in bits 35 to 18.
 
 .. table:: Parameter set words
 
-   =========  ===============================================================
-   Address    Contents
-   =========  ===============================================================
-   0 to 27    L_ij for i > j at i (i - 1) / 2 + j: [17:0] in-phase, [35:18]
-              quadrature, s5.12
-   28 to 35   dm_j at 28 + j: [17:0] u0.18
-   36 to 43   bias of layer k at 36 + k: [17:0] gm_k u0.18, [23:18] sh_k
-   44 to 79   T_ij for i <= j, row-major over the upper triangle of an 8 by 8
-              matrix: [17:0] in-phase, [35:18] quadrature, s1.16
-   =========  ===============================================================
+   =========  ==================================  ==========================================
+   Address    Contents                            Bits and format
+   =========  ==================================  ==========================================
+   0 to 27    L_ij for i > j, at                  complex, s5.12
+              i (i - 1) / 2 + j
+   28 to 35   dm_j, at 28 + j                     [17:0] u0.18
+   36 to 43   bias of layer k, at 36 + k          [17:0] gm_k in u0.18, [23:18] sh_k
+   44 to 79   T_ij for i <= j, row-major over     complex, s1.16
+              the upper triangle of an 8 by 8
+              matrix
+   =========  ==================================  ==========================================
 
 Words of layers at or above NL are written as zero.
 
@@ -179,7 +186,7 @@ Words of layers at or above NL are written as zero.
 =====
 
 An LLR is ln(P(b = 0) / P(b = 1)) in units of 1/4, so the integer written is
-4 lambda, rounded and saturated to -127 to 127 as the demapper chapter
+4 lambda, rounded and saturated to -127 to 127 as the demapper's chapter
 states. Priors use the same format.
 
 9 Error budget of the LDL unit
@@ -187,20 +194,22 @@ states. Priors use the same format.
 
 The accuracy targets of the requirements (the SINR of x within 0.1 dB of
 double precision per layer, and at most 0.1% of the bits whose float LLR
-magnitude exceeds 2 changing sign) hold for the whole detector. The LDL
-unit's own terms are held tighter, by the model's check
-(``dv/model/selfcheck.py``) against double precision with the same prior
-terms: the reported SINR within 0.01 dB and beta within 10^-4. Each width
-is the smallest that meets every limit with a factor of two to spare.
+magnitude exceeds 2 changing sign) hold for the whole detector. The
+model's check (``dv/model/selfcheck.py``) holds the LDL unit's own terms
+tighter, with the reported SINR within 0.01 dB and beta within 10^-4 of
+double precision with the same prior terms. Each width is the smallest
+that meets every limit with a factor of two to spare.
 
 The binding limit is beta = 1 - p_k (A^-1)_kk. The prior term is N0~ rounded
 into W, and its absolute error, multiplied by (A^-1)_kk, goes straight into
 beta, so the fraction bits F of the working word are set by beta. The
-results of the model for a few F are listed in the table below. The SINR
-of x is the worst layer of 1,000 channels of the accuracy run (seed 1),
-first pass and feedback pass, and the other two columns come from the
-model's check. The SINR of x hardly moves with F, because the parameter
-set's own formats and array B set it.
+results of the model for a few F are listed in the table below. Each row
+was measured with the model's working word set to F fraction bits and
+F + 10 bits in all. The beta error and the reported SINR come from the
+model's check, and the SINR of x is the worst layer of the first and the
+feedback pass over 1,000 channels of the accuracy run
+(``dv/model/accuracy.py --channels 1000 --seed 1``). The SINR of x hardly
+moves with F, because the parameter set's own formats and array B set it.
 
 .. table:: LDL word against its error budget
 
@@ -217,7 +226,8 @@ set's own formats and array B set it.
 F = 19 is the smallest with beta inside half its limit, so W is s9.19. The
 integer part of W is kept at 9 bits, because a_kk = Tw_kk + p_k reaches 258
 and the flag on the range of t and V relies on it. beta takes 21 fraction
-bits, which give the same error as 24 at F = 19 (4.6 and 4.7 10^-5) and
+bits, which give the same error as 24 at F = 19 (4.6 and 4.7 10^-5 by the
+model's check) and
 keep the shift of its product (emin - 2) positive for every unflagged
 segment.
 
