@@ -2,47 +2,49 @@
 .. signoff.rst : layout, equivalence and netlist runs of Thyme-MMSE
 .. ===========================================================================
 
-=================
-Physical sign-off
-=================
+========================
+Thyme-MMSE sign-off
+========================
 
-1. Layout
-=========
+1 Layout
+========
 
 Each unit is synthesized on its own at the slow corner and then placed and
 routed on ASAP7 by the stock OpenROAD flow scripts, from one configuration
 (``syn/config.mk``) and one set of constraints (``syn/thm.sdc``). The RAM
 wrappers are mapped to the PDK's macros of ``syn/macros.txt``. The layout is
-timed at two corners, WC (slow) and BC (fast).
+timed at two corners, WC (slow) and BC (fast). The macros have one timing
+corner, so both corners read the same macro models.
 
-The whole design has about 990,000 cells, which is too large for one run on
-a shared machine in the time and memory a run may take. The units are
-therefore laid out one by one. The units below are laid out, with the
-parameters that ``thm_top`` gives them.
+The whole design has about 1.08 million cells (``make synth-top``), which
+needs more memory and time than one run on a machine of 24 GB can take. The
+units are therefore laid out one by one. The largest of them, array B,
+peaked at 8.0 GB (``make pnr-thm_sub``). The units are listed in the table
+below with the parameters that ``thm_top`` gives them.
 
 .. table:: Units laid out
 
-   ==============  ==================  =========================================
+   ==============  ==================  =============================================
    Unit            Parameters          Contents
-   ==============  ==================  =========================================
-   ``thm_map``                         prior mapper
+   ==============  ==================  =============================================
+   ``thm_map``                         soft-symbol mapper
    ``thm_mfg``                         array A, Gram matrix and matched filter
-   ``thm_ldl``     ``SETS = 4``        LDL factorization
-   ``thm_sub``     ``SETS = 4``        array B, substitutions and cancellation
-   ``thm_dmp``                         demapper
+   ``thm_ldl``     ``SETS = 4``        LDL unit
+   ``thm_sub``     ``SETS = 4``        array B, substitutions and bias correction
+   ``thm_dmp``                         max-log demapper
    ``thm_regs``    ``MULTS = 224``     registers and rings
    ``thm_seq``                         task sequencer
    ``thm_segbuf``                      segment buffer
-   ``thm_pack``                        LLR packer
+   ``thm_pack``                        statistics and output packer
    ``thm_dma``                         AXI4 manager
-   ==============  ==================  =========================================
+   ==============  ==================  =============================================
 
-Note that the glue logic of ``thm_top`` (the performance sums) and the wires
-between units are not laid out. Each unit's ports take the budgets of
-section 2 in place of its neighbours.
+The glue logic of ``thm_top`` (the performance sums) and the wires between
+units are not laid out. Each unit's ports take the budgets of section 2 in
+place of its neighbours.
 
-2. Constraints
-==============
+2 Constraints
+=============
 
 The constraints below hold for every unit and for synthesis.
 
@@ -64,14 +66,16 @@ Before the clock tree is built, the port delays refer to the ideal clock
 edge. From the clock tree on, they refer to the clock pin of one flip-flop
 of the unit, because the registers of the neighbouring units share the
 latency of the tree. Against the ideal edge, every input would need the
-whole tree latency (over 500 ps at WC in the AXI4 manager) as hold padding.
+whole tree latency as hold padding, and every output would lose it from
+setup.
 
 There are no false paths or multicycle paths.
 
-3. Pass criteria
-================
+3 Pass criteria
+===============
 
-A unit passes sign-off when all of the following hold on its routed layout.
+A unit passes sign-off when every check of the table below holds on its
+routed layout.
 
 .. table:: Pass criteria
 
@@ -87,25 +91,28 @@ A unit passes sign-off when all of the following hold on its routed layout.
 
 A missing report, a missing section or a line that the check cannot parse
 fails the unit. An equivalence run that ends without an answer fails too.
+Equivalence is proved from a reset held for two cycles, because the
+datapath registers are not reset.
 
-4. Netlist runs
-===============
+4 Netlist runs
+==============
 
 The synthesized netlist of ``thm_top`` runs on the PDK's cell models without
-delays, starting from unknown values. The bound checkers refer to RTL
-internals and are left out by the define ``THM_GATES`` of the netlist file
-list (``dv/tb_top/gates.f``), so the top-level test then relies on its own
-comparison of the written LLRs and completions.
+delays, starting from unknown values. The bound checkers and the five
+counter checks refer to RTL names, so the define ``THM_GATES`` of the
+netlist file list (``dv/tb_top/gates.f``) leaves them out. The top-level
+test then relies on its own comparison of the written LLRs and completions.
 
 The reset test (``dv/tb_reset``) holds reset for 16 cycles with idle inputs
-and then checks for 64 cycles that ``irq`` and every valid and ready output
-of both AXI ports are known. It also requires the valid outputs to be low in
-the last reset cycle, and fails if no control output starts unknown.
+and checks that ``irq`` and every valid and ready output of both AXI ports
+are known in the last reset cycle and in the 64 cycles after it. It also
+requires the valid outputs to be low in the last reset cycle, and fails if
+no control output starts unknown.
 
-5. Make targets
-===============
+5 Make targets
+==============
 
-The targets below run outside the checks of every landing.
+The targets below run outside ``make ci``.
 
 .. table:: Sign-off targets
 
@@ -120,4 +127,5 @@ The targets below run outside the checks of every landing.
    ``make gates-reset``          reset test on the netlist
    ============================  =====================================================
 
-Each layout uses ``NUM_CORES`` threads, 4 unless the environment sets it.
+Each layout and each equivalence run uses ``NUM_CORES`` threads, 4 unless
+the environment sets it.
