@@ -139,8 +139,11 @@ and 54 in the DMA (``make pnr``).
 ----------
 
 The queues that decouple the stages are listed in the table below. Depths
-are in entries of the queue's own item. The DMA's depths are parameters of
-``thm_dma`` and the others are fixed in their units.
+are in entries of the queue's own item. The DMA's command queues, receive
+rings, reader FIFOs, gather buffers and write response queue take their
+depths from parameters of ``thm_dma`` (Thyme-MMSE DMA, section 2), with
+the defaults that the top level uses. The other depths are fixed in their
+units.
 
 .. table:: Queue depths
 
