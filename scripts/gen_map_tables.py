@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
-# =============================================================================
+# ============================================================================
 # gen_map_tables.py : constant tables of the soft-symbol mapper
-# =============================================================================
-"""Write rtl/thm_map_tanh_table.v and rtl/thm_map_scale_table.v."""
+# ============================================================================
 
 import math
 import os
 import sys
 
+# Mean energy of each constellation on the odd-integer grid
 NORM = (2, 10, 42, 170)
 
 
@@ -82,6 +82,7 @@ def write_scale(path):
         out.write("\n".join(lines) + "\n")
 
 
+# Output folder from the command line, rtl/ beside this folder by default
 def main():
     root = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..")
     rtl = sys.argv[1] if len(sys.argv) > 1 else os.path.join(root, "rtl")

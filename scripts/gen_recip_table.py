@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-# =============================================================================
-# gen_recip_table.py : writes the reciprocal and dB tables
-# =============================================================================
+# ============================================================================
+# gen_recip_table.py : reciprocal seed and SINR dB tables
+# ============================================================================
 
 import argparse
 import math
@@ -11,6 +11,7 @@ ENTRIES = 64
 WIDTH = 18
 
 
+# Each entry is taken at the middle of its mantissa interval
 def recip_entry(index):
     return round(2**18 / (1 + (index + 0.5) / ENTRIES))
 

@@ -139,8 +139,9 @@ def run_row(row, timeout):
         lines = open(target).read().splitlines(True) if os.path.exists(target) else []
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            # Edits above the line move it, and a module split moves it to
-            # another file of its unit; a text found once is the same line
+            # Edits above a row's line move it, and a split of the module
+            # moves it to another file of its unit. Its stripped text, found
+            # exactly once, still names the line.
             matches = []
             others = [path for path in unit_files(row["unit"]) if path != row["file"]]
             for group in ([row["file"]], others):
@@ -185,7 +186,7 @@ def run(args):
         print("no mutant rows of joined units to run")
         sys.exit(1)
     waived = read_names(args.waived)
-    # Rows proved equivalent are not run; their proofs run outside CI
+    # Rows proved equivalent are not run, because their proofs run outside CI
     proved = read_names(args.proved)
     for row in active:
         if row["id"] in proved:

@@ -47,7 +47,7 @@ def main():
     passed = failed = known_failed = 0
     unexpected = []
 
-    # Each target runs alone; output goes to its log
+    # Targets side by side, one log each
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_one, t, args.logdir, args.timeout) for t in args.targets]
         for job in jobs:
