@@ -2,8 +2,8 @@
 # reset_timing.tcl : port timing on the clock tree, reset included
 # ============================================================================
 
-# The port delays of the first reading are taken off first, so that none of
-# them stays beside the new ones, which have another reference
+# The port delays of the first reading are removed first, so that none of
+# them stays beside the new ones, which have another reference.
 unset_input_delay [all_inputs]
 unset_output_delay [all_outputs]
 set ::thm_clock_tree 1

@@ -38,6 +38,7 @@ foreach port [get_ports *] {
 set reference {}
 if {[info exists ::thm_clock_tree] && $::thm_clock_tree} {
     lappend data_inputs [get_ports rst_n]
+    # First flip-flop clock pin that is not on a RAM macro
     foreach pin [all_registers -edge_triggered -clock_pins] {
         if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
             set reference [list -reference_pin $pin]
