@@ -32,8 +32,8 @@ The units and their top modules are listed in the table below.
    LDL unit                       ``thm_ldl``      A, LDL, diagonal of A^-1, bias and SINR terms
    Substitution array             ``thm_sub``      array B: T mu, substitutions, bias correction
    Max-log demapper               ``thm_dmp``      LLRs, extrinsic subtraction, saturation
-   Segment buffers                ``thm_segbuf``   H^H y ring between array A and array B
-   Statistics and packer          ``thm_pack``     LLR beats, statistics records, job sums
+   Segment buffer                 ``thm_segbuf``   H^H y ring between array A and array B
+   Statistics and output packer   ``thm_pack``     LLR beats, statistics records, job sums
    =============================  ===============  ==========================================================
 
 The token path is ``thm_seq``, ``thm_map``, ``thm_mfg``, ``thm_ldl``,
@@ -264,7 +264,8 @@ formats are those of the arithmetic chapter.
 --------------------
 
 The DMA has six read streams, each with its own command queue and receive
-buffer. The sequencer fills every command queue.
+buffer. The sequencer fills every command queue. The streams and their
+readers are listed in the table below.
 
 .. table:: Read streams
 
@@ -305,7 +306,7 @@ slice i. The DMA gathers consecutive beats of one source into INCR bursts of
 up to 16 beats. A burst is closed after its 16th beat, after a beat with
 ``last`` set, at a 4 KB boundary, and before a beat whose address does not
 follow or whose context differs. A source sets ``last`` on the final beat
-of each task's output.
+of each task's output. The sources are listed in the table below.
 
 .. table:: Write sources
 
