@@ -5,6 +5,13 @@
 `define THM_DEFS_VH
 
 // ----------------------------------------------------------------------------
+// Identification
+// ----------------------------------------------------------------------------
+`define THM_ID_CODE         16'h544D // block code, ASCII "TM"
+`define THM_ID_MAJOR        8'd1     // release 1.0
+`define THM_ID_MINOR        8'd0
+
+// ----------------------------------------------------------------------------
 // Sizes of the build
 // ----------------------------------------------------------------------------
 `define THM_NR              16      // receive streams
@@ -56,7 +63,7 @@
 `define THM_NWB             3
 
 // ----------------------------------------------------------------------------
-// Sample and layer-domain formats (see the arithmetic chapter)
+// Sample and layer-domain formats
 // ----------------------------------------------------------------------------
 `define THM_IQW             16      // y, H, H^H y, x, mu: one component
 `define THM_CW              32      // one complex value, I in the low half

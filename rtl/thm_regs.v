@@ -1,14 +1,16 @@
 // ============================================================================
 // thm_regs.v : AXI4-Lite registers, ring pointers, interrupt
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_regs #(
     parameter        MULTS = 0,
-    parameter [31:0] ID    = 32'h544D_0100
+    parameter [31:0] ID    = {`THM_ID_CODE, `THM_ID_MAJOR, `THM_ID_MINOR}
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    // AXI4-Lite subordinate
+    // AXI4-Lite subordinate and interrupt
     input  wire [11:0] s_axil_awaddr,
     input  wire        s_axil_awvalid,
     output wire        s_axil_awready,
@@ -42,68 +44,68 @@ module thm_regs #(
     output wire        cfg_cpl_hold,
 
     // Status from the sequencer
-    input  wire [31:0] st_rhead,
-    input  wire [15:0] st_ctail,
-    input  wire [ 1:0] st_ring_active,
-    input  wire [ 1:0] st_abort_busy,
-    input  wire        st_busy,
-    input  wire        ev_cpl_ok,
-    input  wire        ev_cpl_fail,
-    input  wire        ev_task,
+    input wire [31:0] st_rhead,
+    input wire [15:0] st_ctail,
+    input wire [ 1:0] st_ring_active,
+    input wire [ 1:0] st_abort_busy,
+    input wire        st_busy,
+    input wire        ev_cpl_ok,
+    input wire        ev_cpl_fail,
+    input wire        ev_task,
 
     // Performance inputs
-    input  wire [ 5:0] perf_alanes,
-    input  wire [ 5:0] perf_blanes,
-    input  wire [ 9:0] perf_mul,
-    input  wire [ 5:0] perf_ids
+    input wire [5:0] perf_alanes,
+    input wire [5:0] perf_blanes,
+    input wire [9:0] perf_mul,
+    input wire [5:0] perf_ids
 );
 
   // --------------------------------------------------------------------------
   // Register offsets
   // --------------------------------------------------------------------------
-  localparam [11:0] A_ID          = 12'h000;
-  localparam [11:0] A_CTRL        = 12'h004;
-  localparam [11:0] A_STATUS      = 12'h008;
-  localparam [11:0] A_ERR         = 12'h00C;
-  localparam [11:0] A_IRQ_STATUS  = 12'h010;
-  localparam [11:0] A_IRQ_ENABLE  = 12'h014;
-  localparam [11:0] A_IRQ_COUNT   = 12'h018;
-  localparam [11:0] A_IRQ_TIMER   = 12'h01C;
-  localparam [11:0] A_R0          = 12'h040;
-  localparam [11:0] A_R1          = 12'h060;
-  localparam [ 4:0] R_BASE_LO     = 5'h00;
-  localparam [ 4:0] R_BASE_HI     = 5'h04;
-  localparam [ 4:0] R_SIZE        = 5'h08;
-  localparam [ 4:0] R_HEAD        = 5'h0C;
-  localparam [ 4:0] R_TAIL        = 5'h10;
-  localparam [ 4:0] R_ABORT       = 5'h14;
-  localparam [11:0] A_C_BASE_LO   = 12'h080;
-  localparam [11:0] A_C_BASE_HI   = 12'h084;
-  localparam [11:0] A_C_SIZE      = 12'h088;
-  localparam [11:0] A_C_TAIL      = 12'h08C;
-  localparam [11:0] A_C_HEAD      = 12'h090;
-  localparam [11:0] A_CYCLES_LO   = 12'h100;
-  localparam [11:0] A_CYCLES_HI   = 12'h104;
-  localparam [11:0] A_ABUSY_LO    = 12'h108;
-  localparam [11:0] A_ABUSY_HI    = 12'h10C;
-  localparam [11:0] A_BBUSY_LO    = 12'h110;
-  localparam [11:0] A_BBUSY_HI    = 12'h114;
-  localparam [11:0] A_MBUSY_LO    = 12'h118;
-  localparam [11:0] A_MBUSY_HI    = 12'h11C;
-  localparam [11:0] A_TASKS       = 12'h120;
-  localparam [11:0] A_IDBUSY_LO   = 12'h124;
-  localparam [11:0] A_IDBUSY_HI   = 12'h128;
-  localparam [11:0] A_MULTS       = 12'h12C;
+  localparam [11:0] A_ID = 12'h000;
+  localparam [11:0] A_CTRL = 12'h004;
+  localparam [11:0] A_STATUS = 12'h008;
+  localparam [11:0] A_ERR = 12'h00C;
+  localparam [11:0] A_IRQ_STATUS = 12'h010;
+  localparam [11:0] A_IRQ_ENABLE = 12'h014;
+  localparam [11:0] A_IRQ_COUNT = 12'h018;
+  localparam [11:0] A_IRQ_TIMER = 12'h01C;
+  localparam [11:0] A_R0 = 12'h040;
+  localparam [11:0] A_R1 = 12'h060;
+  localparam [4:0] R_BASE_LO = 5'h00;
+  localparam [4:0] R_BASE_HI = 5'h04;
+  localparam [4:0] R_SIZE = 5'h08;
+  localparam [4:0] R_HEAD = 5'h0C;
+  localparam [4:0] R_TAIL = 5'h10;
+  localparam [4:0] R_ABORT = 5'h14;
+  localparam [11:0] A_C_BASE_LO = 12'h080;
+  localparam [11:0] A_C_BASE_HI = 12'h084;
+  localparam [11:0] A_C_SIZE = 12'h088;
+  localparam [11:0] A_C_TAIL = 12'h08C;
+  localparam [11:0] A_C_HEAD = 12'h090;
+  localparam [11:0] A_CYCLES_LO = 12'h100;
+  localparam [11:0] A_CYCLES_HI = 12'h104;
+  localparam [11:0] A_ABUSY_LO = 12'h108;
+  localparam [11:0] A_ABUSY_HI = 12'h10C;
+  localparam [11:0] A_BBUSY_LO = 12'h110;
+  localparam [11:0] A_BBUSY_HI = 12'h114;
+  localparam [11:0] A_MBUSY_LO = 12'h118;
+  localparam [11:0] A_MBUSY_HI = 12'h11C;
+  localparam [11:0] A_TASKS = 12'h120;
+  localparam [11:0] A_IDBUSY_LO = 12'h124;
+  localparam [11:0] A_IDBUSY_HI = 12'h128;
+  localparam [11:0] A_MULTS = 12'h12C;
 
-  localparam        ERR_CPL_WRITE = 0;
-  localparam        ERR_DOORBELL  = 1;
-  localparam        ERR_CONFIG    = 2;
-  localparam        NCNT          = 5;
-  localparam        CNT_CYCLES    = 0;
-  localparam        CNT_ABUSY     = 1;
-  localparam        CNT_BBUSY     = 2;
-  localparam        CNT_MBUSY     = 3;
-  localparam        CNT_IDBUSY    = 4;
+  localparam ERR_CPL_WRITE = 0;
+  localparam ERR_DOORBELL = 1;
+  localparam ERR_CONFIG = 2;
+  localparam NCNT = 5;
+  localparam CNT_CYCLES = 0;
+  localparam CNT_ABUSY = 1;
+  localparam CNT_BBUSY = 2;
+  localparam CNT_MBUSY = 3;
+  localparam CNT_IDBUSY = 4;
 
   // --------------------------------------------------------------------------
   // Write channel
@@ -134,7 +136,6 @@ module thm_regs #(
     end
   end
 
-  // Byte-lane merge of a write into an old value
   function [31:0] merge;
     input [31:0] old_value;
     input [31:0] new_value;
@@ -195,26 +196,26 @@ module thm_regs #(
                          (wr_addr == A_C_BASE_HI) ? {24'd0, cbase_reg[39:32]} :
                          (wr_addr == A_C_SIZE)    ? {16'd0, csize_reg} :
                          (wr_addr == A_C_HEAD)    ? {16'd0, chead_reg} : 32'd0;
-  assign cpl_word_new  = merge(cpl_word_old, wr_data, wr_strb);
+  assign cpl_word_new = merge(cpl_word_old, wr_data, wr_strb);
 
   // Write decode
-  wire [31:0] ctrl_new      = merge({29'd0, ctrl_reg}, wr_data, wr_strb);
-  wire [31:0] irq_en_new    = merge({30'd0, irq_en_reg}, wr_data, wr_strb);
+  wire [31:0] ctrl_new = merge({29'd0, ctrl_reg}, wr_data, wr_strb);
+  wire [31:0] irq_en_new = merge({30'd0, irq_en_reg}, wr_data, wr_strb);
   wire [31:0] irq_count_new = merge({16'd0, irq_count_reg}, wr_data, wr_strb);
   wire [31:0] irq_timer_new = merge({8'd0, irq_timer_reg}, wr_data, wr_strb);
   wire [31:0] w1c_word   = wr_data & {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
-  wire        wr_ring    = wr_take && ring_hit;
+  wire wr_ring = wr_take && ring_hit;
   wire        wr_rconfig = wr_ring && ((ring_offset == R_BASE_LO) || (ring_offset == R_BASE_HI) ||
                                        (ring_offset == R_SIZE));
-  wire        wr_rtail   = wr_ring && (ring_offset == R_TAIL);
-  wire        wr_rabort  = wr_ring && (ring_offset == R_ABORT) && wr_strb[0] && wr_data[0];
+  wire wr_rtail = wr_ring && (ring_offset == R_TAIL);
+  wire wr_rabort = wr_ring && (ring_offset == R_ABORT) && wr_strb[0] && wr_data[0];
   wire        wr_cconfig = wr_take && ((wr_addr == A_C_BASE_LO) || (wr_addr == A_C_BASE_HI) ||
                                        (wr_addr == A_C_SIZE));
-  wire        wr_chead   = wr_take && (wr_addr == A_C_HEAD);
-  wire        rcfg_bad   = wr_rconfig && ring_busy[ring_sel];
-  wire        rtail_bad  = wr_rtail && (ring_word_new[15:0] >= rsize_reg[ring_sel]);
-  wire        ccfg_bad   = wr_cconfig && any_ring_busy;
-  wire        chead_bad  = wr_chead && (cpl_word_new[15:0] >= csize_reg);
+  wire wr_chead = wr_take && (wr_addr == A_C_HEAD);
+  wire rcfg_bad = wr_rconfig && ring_busy[ring_sel];
+  wire rtail_bad = wr_rtail && (ring_word_new[15:0] >= rsize_reg[ring_sel]);
+  wire ccfg_bad = wr_cconfig && any_ring_busy;
+  wire chead_bad = wr_chead && (cpl_word_new[15:0] >= csize_reg);
 
   integer ring;
 
@@ -318,20 +319,20 @@ module thm_regs #(
   // --------------------------------------------------------------------------
   // The threshold is tested one cycle after the tail moves, so the test sees
   // the new tail whichever edge the sequencer updates it on.
-  reg  [15:0] pending_reg;
-  reg         cpl_ev_reg;
-  reg  [23:0] timer_reg;
-  reg         timer_fired_reg;
-  reg         pending_zero_reg;
+  reg [15:0] pending_reg;
+  reg cpl_ev_reg;
+  reg [23:0] timer_reg;
+  reg timer_fired_reg;
+  reg pending_zero_reg;
 
   wire [16:0] pending_wrap = {1'b0, st_ctail} + {1'b0, csize_reg} - {1'b0, chead_reg};
   wire [15:0] pending_next = (st_ctail >= chead_reg) ? (st_ctail - chead_reg) : pending_wrap[15:0];
-  wire [15:0] threshold    = (irq_count_reg == 16'd0) ? 16'd1 : irq_count_reg;
-  wire        count_hit    = cpl_ev_reg && (pending_next >= threshold);
+  wire [15:0] threshold = (irq_count_reg == 16'd0) ? 16'd1 : irq_count_reg;
+  wire count_hit = cpl_ev_reg && (pending_next >= threshold);
   wire        timer_hit    = (irq_timer_reg != 24'd0) && !pending_zero_reg && !timer_fired_reg &&
                              (timer_reg == irq_timer_reg);
-  wire        timer_restart = chead_wr_reg || (pending_zero_reg && (pending_reg != 16'd0));
-  wire        wr_irq_status = wr_take && (wr_addr == A_IRQ_STATUS);
+  wire timer_restart = chead_wr_reg || (pending_zero_reg && (pending_reg != 16'd0));
+  wire wr_irq_status = wr_take && (wr_addr == A_IRQ_STATUS);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -374,11 +375,11 @@ module thm_regs #(
   // --------------------------------------------------------------------------
   // Each 64-bit counter adds into its low word and carries into the high
   // word one cycle later, so no stage holds a 64-bit add.
-  reg  [31:0] cnt_lo_reg    [0:NCNT-1];
-  reg  [31:0] cnt_hi_reg    [0:NCNT-1];
-  reg         cnt_carry_reg [0:NCNT-1];
+  reg  [31:0] cnt_lo_reg             [0:NCNT-1];
+  reg  [31:0] cnt_hi_reg             [0:NCNT-1];
+  reg         cnt_carry_reg          [0:NCNT-1];
   reg  [31:0] tasks_reg;
-  wire [31:0] cnt_inc       [0:NCNT-1];
+  wire [31:0] cnt_inc                [0:NCNT-1];
   wire        perf_run = ctrl_reg[1];
   wire        perf_clr = ctrl_reg[2];
 
@@ -419,8 +420,7 @@ module thm_regs #(
   // --------------------------------------------------------------------------
   // Read channel
   // --------------------------------------------------------------------------
-  // A read is sampled in the cycle after it is taken, so a write taken in
-  // the same cycle is already visible, and returned one cycle later.
+  // A read is sampled a cycle after it is taken, so a write of that cycle is seen.
   reg         ar_pend_reg;
   reg  [11:0] ar_addr_reg;
   reg         rvalid_reg;
@@ -437,9 +437,9 @@ module thm_regs #(
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = 2'b00;
 
-  wire [ 4:0] rd_ring_offset = ar_addr_reg[4:0];
-  wire        rd_ring_sel    = (ar_addr_reg[11:5] == A_R1[11:5]);
-  wire        rd_ring_hit    = (ar_addr_reg[11:5] == A_R0[11:5]) || rd_ring_sel;
+  wire [4:0] rd_ring_offset = ar_addr_reg[4:0];
+  wire       rd_ring_sel = (ar_addr_reg[11:5] == A_R1[11:5]);
+  wire       rd_ring_hit = (ar_addr_reg[11:5] == A_R0[11:5]) || rd_ring_sel;
 
   always @(*) begin
     read_word = 32'd0;
@@ -457,19 +457,19 @@ module thm_regs #(
       endcase
     end else begin
       case (ar_addr_reg)
-        A_ID:         read_word = ID;
-        A_CTRL:       read_word = {29'd0, 1'b0, ctrl_reg[1:0]};
-        A_STATUS:     read_word = {28'd0, err_reg[ERR_CPL_WRITE], st_ring_active, st_busy};
-        A_ERR:        read_word = {29'd0, err_reg};
+        A_ID: read_word = ID;
+        A_CTRL: read_word = {29'd0, 1'b0, ctrl_reg[1:0]};
+        A_STATUS: read_word = {28'd0, err_reg[ERR_CPL_WRITE], st_ring_active, st_busy};
+        A_ERR: read_word = {29'd0, err_reg};
         A_IRQ_STATUS: read_word = {30'd0, irq_err, irq_cpl_reg};
         A_IRQ_ENABLE: read_word = {30'd0, irq_en_reg};
-        A_IRQ_COUNT:  read_word = {16'd0, irq_count_reg};
-        A_IRQ_TIMER:  read_word = {8'd0, irq_timer_reg};
-        A_C_BASE_LO:  read_word = {cbase_reg[31:6], 6'd0};
-        A_C_BASE_HI:  read_word = {24'd0, cbase_reg[39:32]};
-        A_C_SIZE:     read_word = {16'd0, csize_reg};
-        A_C_TAIL:     read_word = {16'd0, st_ctail};
-        A_C_HEAD:     read_word = {16'd0, chead_reg};
+        A_IRQ_COUNT: read_word = {16'd0, irq_count_reg};
+        A_IRQ_TIMER: read_word = {8'd0, irq_timer_reg};
+        A_C_BASE_LO: read_word = {cbase_reg[31:6], 6'd0};
+        A_C_BASE_HI: read_word = {24'd0, cbase_reg[39:32]};
+        A_C_SIZE: read_word = {16'd0, csize_reg};
+        A_C_TAIL: read_word = {16'd0, st_ctail};
+        A_C_HEAD: read_word = {16'd0, chead_reg};
         A_CYCLES_LO: begin
           read_word = cnt_lo_reg[CNT_CYCLES];
           read_snap = 1'b1;
@@ -496,9 +496,9 @@ module thm_regs #(
           read_hold = cnt_hi_reg[CNT_IDBUSY] + {31'd0, cnt_carry_reg[CNT_IDBUSY]};
         end
         A_CYCLES_HI, A_ABUSY_HI, A_BBUSY_HI, A_MBUSY_HI, A_IDBUSY_HI: read_word = hold_hi_reg;
-        A_TASKS:      read_word = tasks_reg;
-        A_MULTS:      read_word = MULTS;
-        default:      read_word = 32'd0;
+        A_TASKS: read_word = tasks_reg;
+        A_MULTS: read_word = MULTS;
+        default: read_word = 32'd0;
       endcase
     end
   end
