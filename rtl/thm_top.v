@@ -4,98 +4,99 @@
 `include "thm_defs.vh"
 
 module thm_top (
-    input  wire                   clk,
-    input  wire                   rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Register port
-    input  wire [           11:0] s_axil_awaddr,
-    input  wire [            2:0] s_axil_awprot,
-    input  wire                   s_axil_awvalid,
-    output wire                   s_axil_awready,
-    input  wire [           31:0] s_axil_wdata,
-    input  wire [            3:0] s_axil_wstrb,
-    input  wire                   s_axil_wvalid,
-    output wire                   s_axil_wready,
-    output wire [            1:0] s_axil_bresp,
-    output wire                   s_axil_bvalid,
-    input  wire                   s_axil_bready,
-    input  wire [           11:0] s_axil_araddr,
-    input  wire [            2:0] s_axil_arprot,
-    input  wire                   s_axil_arvalid,
-    output wire                   s_axil_arready,
-    output wire [           31:0] s_axil_rdata,
-    output wire [            1:0] s_axil_rresp,
-    output wire                   s_axil_rvalid,
-    input  wire                   s_axil_rready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
 
     // Memory port
-    output wire [ `THM_IDW-1:0]   m_axi_awid,
-    output wire [  `THM_AW-1:0]   m_axi_awaddr,
-    output wire [            7:0] m_axi_awlen,
-    output wire [            2:0] m_axi_awsize,
-    output wire [            1:0] m_axi_awburst,
-    output wire [            3:0] m_axi_awcache,
-    output wire [            2:0] m_axi_awprot,
-    output wire                   m_axi_awvalid,
-    input  wire                   m_axi_awready,
-    output wire [  `THM_DW-1:0]   m_axi_wdata,
-    output wire [  `THM_SW-1:0]   m_axi_wstrb,
-    output wire                   m_axi_wlast,
-    output wire                   m_axi_wvalid,
-    input  wire                   m_axi_wready,
-    input  wire [ `THM_IDW-1:0]   m_axi_bid,
-    input  wire [            1:0] m_axi_bresp,
-    input  wire                   m_axi_bvalid,
-    output wire                   m_axi_bready,
-    output wire [ `THM_IDW-1:0]   m_axi_arid,
-    output wire [  `THM_AW-1:0]   m_axi_araddr,
-    output wire [            7:0] m_axi_arlen,
-    output wire [            2:0] m_axi_arsize,
-    output wire [            1:0] m_axi_arburst,
-    output wire [            3:0] m_axi_arcache,
-    output wire [            2:0] m_axi_arprot,
-    output wire                   m_axi_arvalid,
-    input  wire                   m_axi_arready,
-    input  wire [ `THM_IDW-1:0]   m_axi_rid,
-    input  wire [  `THM_DW-1:0]   m_axi_rdata,
-    input  wire [            1:0] m_axi_rresp,
-    input  wire                   m_axi_rlast,
-    input  wire                   m_axi_rvalid,
-    output wire                   m_axi_rready,
+    output wire [`THM_IDW-1:0] m_axi_awid,
+    output wire [ `THM_AW-1:0] m_axi_awaddr,
+    output wire [         7:0] m_axi_awlen,
+    output wire [         2:0] m_axi_awsize,
+    output wire [         1:0] m_axi_awburst,
+    output wire [         3:0] m_axi_awcache,
+    output wire [         2:0] m_axi_awprot,
+    output wire                m_axi_awvalid,
+    input  wire                m_axi_awready,
+    output wire [ `THM_DW-1:0] m_axi_wdata,
+    output wire [ `THM_SW-1:0] m_axi_wstrb,
+    output wire                m_axi_wlast,
+    output wire                m_axi_wvalid,
+    input  wire                m_axi_wready,
+    input  wire [`THM_IDW-1:0] m_axi_bid,
+    input  wire [         1:0] m_axi_bresp,
+    input  wire                m_axi_bvalid,
+    output wire                m_axi_bready,
+    output wire [`THM_IDW-1:0] m_axi_arid,
+    output wire [ `THM_AW-1:0] m_axi_araddr,
+    output wire [         7:0] m_axi_arlen,
+    output wire [         2:0] m_axi_arsize,
+    output wire [         1:0] m_axi_arburst,
+    output wire [         3:0] m_axi_arcache,
+    output wire [         2:0] m_axi_arprot,
+    output wire                m_axi_arvalid,
+    input  wire                m_axi_arready,
+    input  wire [`THM_IDW-1:0] m_axi_rid,
+    input  wire [ `THM_DW-1:0] m_axi_rdata,
+    input  wire [         1:0] m_axi_rresp,
+    input  wire                m_axi_rlast,
+    input  wire                m_axi_rvalid,
+    output wire                m_axi_rready,
 
     // Interrupt
-    output wire                   irq
+    output wire irq
 );
 
   // --------------------------------------------------------------------------
   // Widths
   // --------------------------------------------------------------------------
-  localparam NRS  = `THM_NRS;
-  localparam NRD  = `THM_NRD;
-  localparam NWS  = `THM_NWS;
-  localparam AW   = `THM_AW;
-  localparam DW   = `THM_DW;
-  localparam SW   = `THM_SW;
+  localparam NRS = `THM_NRS;
+  localparam NRD = `THM_NRD;
+  localparam NWS = `THM_NWS;
+  localparam AW = `THM_AW;
+  localparam DW = `THM_DW;
+  localparam SW = `THM_SW;
   localparam LENW = `THM_LENW;
-  localparam TKW  = `THM_TK_W;
-  localparam SKW  = `THM_SK_W;
-  localparam REW  = `THM_REW;
+  localparam TKW = `THM_TK_W;
+  localparam SKW = `THM_SK_W;
+  localparam REW = `THM_REW;
 
   // Parameter sets in array B
   localparam PSETS = 4;
 
-  // Real multipliers counted in MBUSY, per unit
-  localparam MULTS_MFG  = 96;
-  localparam MULTS_SUB  = 96;
-  localparam MULTS_LDL  = 8;
-  localparam MULTS_MAP  = 16;
-  localparam MULTS_DMP  = 8;
+  // Multipliers counted in MBUSY
+  localparam MULTS_MFG = 96;
+  localparam MULTS_SUB = 96;
+  localparam MULTS_LDL = 8;
+  localparam MULTS_MAP = 16;
+  localparam MULTS_DMP = 8;
   localparam MULTS_PACK = 0;
-  localparam MULTS      = MULTS_MFG + MULTS_SUB + MULTS_LDL + MULTS_MAP + MULTS_DMP + MULTS_PACK;
+  localparam MULTS = MULTS_MFG + MULTS_SUB + MULTS_LDL + MULTS_MAP + MULTS_DMP + MULTS_PACK;
 
   // --------------------------------------------------------------------------
-  // Registers and sequencer
+  // Nets between units
   // --------------------------------------------------------------------------
+  // Registers and sequencer
   wire                cfg_enable;
   wire [        79:0] cfg_rbase;
   wire [        31:0] cfg_rsize;
@@ -672,7 +673,7 @@ module thm_top (
                          {5'd0, mul_map} + {6'd0, mul_dmp} + {2'b00, mul_pack};
       perf_alanes_reg <= lanes_mfg;
       perf_blanes_reg <= lanes_sub;
-      perf_ids_reg    <= perf_ids;
+      perf_ids_reg <= perf_ids;
     end
   end
 
