@@ -48,16 +48,28 @@
 /* --------------------------------------------------------------------------
  * Register fields
  * -------------------------------------------------------------------------- */
-#define THM_ID_VALUE           0x544D0100u
+#define THM_ID_CODE_SHIFT      16
+#define THM_ID_CODE_MASK       (0xFFFFu << THM_ID_CODE_SHIFT)
+#define THM_ID_MAJOR_SHIFT     8
+#define THM_ID_MAJOR_MASK      (0xFFu << THM_ID_MAJOR_SHIFT)
+#define THM_ID_MINOR_SHIFT     0
+#define THM_ID_MINOR_MASK      (0xFFu << THM_ID_MINOR_SHIFT)
+
+#define THM_BLOCK_CODE         0x544Du
+#define THM_RELEASE_MAJOR      1u
+#define THM_RELEASE_MINOR      0u
+#define THM_ID_VALUE           ((THM_BLOCK_CODE << THM_ID_CODE_SHIFT) | \
+                                (THM_RELEASE_MAJOR << THM_ID_MAJOR_SHIFT) | \
+                                (THM_RELEASE_MINOR << THM_ID_MINOR_SHIFT))
 
 #define THM_CTRL_ENABLE        (1u << 0)
 #define THM_CTRL_PERF_EN       (1u << 1)
 #define THM_CTRL_PERF_CLEAR    (1u << 2)
 
-#define THM_STATUS_BUSY        (1u << 0)
-#define THM_STATUS_RING0       (1u << 1)
-#define THM_STATUS_RING1       (1u << 2)
-#define THM_STATUS_CPL_HOLD    (1u << 3)
+#define THM_STATUS_BUSY         (1u << 0)
+#define THM_STATUS_RING0_ACTIVE (1u << 1)
+#define THM_STATUS_RING1_ACTIVE (1u << 2)
+#define THM_STATUS_CPL_HOLD     (1u << 3)
 
 #define THM_ERR_CPL_WRITE      (1u << 0)
 #define THM_ERR_DOORBELL       (1u << 1)
@@ -65,6 +77,18 @@
 
 #define THM_IRQ_CPL            (1u << 0)
 #define THM_IRQ_ERR            (1u << 1)
+
+#define THM_IRQ_COUNT_MASK     0x0000FFFFu
+#define THM_IRQ_TIMER_MASK     0x00FFFFFFu
+
+#define THM_R_BASE_LO_MASK     0xFFFFFF80u     /* base bits 31:7 */
+#define THM_R_BASE_HI_MASK     0x000000FFu     /* base bits 39:32 */
+#define THM_R_INDEX_MASK       0x0000FFFFu     /* SIZE, HEAD and TAIL */
+#define THM_R_ABORT_ABORT      (1u << 0)
+
+#define THM_C_BASE_LO_MASK     0xFFFFFFC0u     /* base bits 31:6 */
+#define THM_C_BASE_HI_MASK     0x000000FFu     /* base bits 39:32 */
+#define THM_C_INDEX_MASK       0x0000FFFFu     /* SIZE, TAIL and HEAD */
 
 /* --------------------------------------------------------------------------
  * Descriptor, 128 bytes
@@ -109,6 +133,8 @@ struct thm_descriptor {
 #define THM_DESC_SYMBOLS(mask, first, last) \
     (((uint32_t)(mask) & 0x3FFFu) | (((uint32_t)(first) & 0xFu) << 16) | \
      (((uint32_t)(last) & 0xFu) << 20))
+#define THM_DESC_QM(layer, code) \
+    (((uint32_t)(code) & 3u) << (2u * (uint32_t)(layer)))
 #define THM_DESC_RANGE(first, last) \
     (((uint32_t)(first) & 0x1FFu) | (((uint32_t)(last) & 0x1FFu) << 16))
 
@@ -135,6 +161,22 @@ struct thm_completion {
 #define THM_CPL_INDEX(e)       ((e)->source & 0xFFFFu)
 #define THM_CPL_RING(e)        (((e)->source >> 16) & 1u)
 #define THM_CPL_STATUS(e)      (((e)->source >> 24) & 7u)
+#define THM_CPL_TASKS(e)       ((e)->tasks & 0xFFFFu)
+#define THM_CPL_FLAGGED(e)     (((e)->tasks >> 16) & 0xFFFFu)
+
+/* --------------------------------------------------------------------------
+ * Buffer layouts
+ * -------------------------------------------------------------------------- */
+#define THM_Y_OFFSET(s, k) \
+    ((3276u * (uint32_t)(s) + (uint32_t)(k)) * 64u)
+#define THM_CHAN_OFFSET(o, r) \
+    ((273u * (uint32_t)(o) + (uint32_t)(r)) * 576u)
+#define THM_CHAN_COLUMN(l) \
+    (64u * ((uint32_t)(l) + 1u))
+#define THM_CHAN_N0(mantissa, exponent) \
+    (((uint32_t)(mantissa) & 0xFFFFu) | (((uint32_t)(exponent) & 0x1Fu) << 16))
+#define THM_MF_OFFSET(o, r, q, c) \
+    ((273u * (uint32_t)(o) + (uint32_t)(r)) * 4992u + (12u * (uint32_t)(q) + (uint32_t)(c)) * 32u)
 
 /* --------------------------------------------------------------------------
  * Statistics record, 32 bytes
@@ -146,5 +188,14 @@ struct thm_statistics {
     int16_t  sinr_db[8];        /* s7.8 dB */
     uint32_t reserved[2];
 };
+
+#define THM_STAT_PRB(s)        ((s)->segment & 0x1FFu)
+#define THM_STAT_OCCASION(s)   (((s)->segment >> 9) & 3u)
+#define THM_STAT_FLAGGED(s)    (((s)->segment >> 11) & 1u)
+#define THM_STAT_READ_ERR(s)   (((s)->segment >> 12) & 1u)
+#define THM_STAT_RE_COUNT(s)   (((s)->segment >> 16) & 0xFFu)
+#define THM_STAT_BLOCK_EXP(s)  (((s)->segment >> 24) & 0x3Fu)
+#define THM_STAT_LLR_SAT(s)    ((s)->saturations & 0xFFFFu)
+#define THM_STAT_HHY_SAT(s)    (((s)->saturations >> 16) & 0xFFFFu)
 
 #endif
