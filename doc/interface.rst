@@ -15,7 +15,7 @@ two job rings in system memory and rings a doorbell. The block reads the
 descriptor, the samples and the channel estimates through its AXI4 manager
 port, writes LLRs, statistics records and one completion entry per job, and
 raises its interrupt. This chapter specifies everything that can be seen at
-the ports, fully enough to verify the block from it.
+the ports.
 
 The block has one clock domain (``clk``, 393.216 MHz) and one synchronous,
 active-low reset (``rst_n``).
@@ -82,7 +82,7 @@ listed is absent and takes its default value at the interconnect.
    ``m_axi_rid``           in     5
    ``m_axi_rdata``         in     512
    ``m_axi_rresp``         in     2
-   ``m_axi_rlast``         in     1
+   ``m_axi_rlast``         in     1       ignored, the burst length ends each read
    ``m_axi_rvalid``        in     1
    ``m_axi_rready``        out    1
    ``irq``                 out    1       level, active high
@@ -91,23 +91,26 @@ listed is absent and takes its default value at the interconnect.
 2.1 Memory port rules
 ---------------------
 
-Every read and write is an INCR burst of full 64-byte beats (AxSIZE = 6) of
-1 to 16 beats that does not cross a 4 KB boundary. Read responses may return
-in any order across IDs and may interleave beats of different IDs. The block
-issues at most 32 reads at once, each with its own ARID. Every write uses
-AWID 0, so write responses return in order. A write's W beats follow its AW
-in order, and the block never presents W data before the AW of that burst.
-Write strobes are all ones except on the first and last beat of an LLR run
-and on statistics records.
+Every read and write is an INCR burst of full 64-byte beats (AxSIZE = 6) of 1
+to 16 beats that does not cross a 4 KB boundary. Read responses may return in
+any order across IDs and may interleave beats of different IDs. The block
+issues at most 32 reads at once, each with its own ARID. Every write uses AWID
+0, so write responses return in order, and at most 16 write bursts wait for
+their responses at once. A write's W beats follow its AW in order, and the
+block never presents W data before the AW of that burst. Write strobes are all
+ones except on the first and last beat of an LLR run and on statistics
+records.
 
 3 Reset
 =======
 
-``rst_n`` is sampled on the rising edge of ``clk``. While it is low, every
-register and every control state takes its reset value, ``s_axil_awready``,
-``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
+``rst_n`` is sampled on the rising edge of ``clk``. At the first edge at
+which it is low, every register and every control state takes its reset
+value, and ``s_axil_bvalid`` and ``s_axil_rvalid`` fall. The outputs
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and
-``m_axi_rready`` are low, and no port accepts a transfer. In the first cycle
+``m_axi_rready`` are gated by ``rst_n`` itself, so they are low in every
+cycle in which it is low, and no port accepts a transfer. In the first cycle
 after ``rst_n`` rises, the register port accepts an access, and a doorbell
 written then is acted on.
 
@@ -122,35 +125,55 @@ again after a reset.
 ===========
 
 The register file occupies 4 KB of the AXI4-Lite space. Every register is 32
-bits wide. A read of an address that is not listed returns zero, and a write
-to it has no effect. Both responses are OKAY.
+bits wide, and the two low address bits are ignored. A read of an address
+that is not listed returns zero, and a write to it has no effect. Both
+responses are OKAY.
 
 4.1 Access rules
 ----------------
 
-A write takes effect only on the bytes whose strobe is set. Reads have no
-side effects, except the low half of a 64-bit counter, whose read copies the
-high half into a holding register that the next read of the high half
-returns. Write and read addresses are served in the order the block accepts
-them. When a write and a read are accepted in the same cycle, the write takes
-effect first.
+The register port takes a write when AW and W are both valid, and takes no
+further write until the response of the last one has been accepted. It
+takes a read when no earlier read waits for its data or for
+``s_axil_rready``, and raises ``s_axil_rvalid`` two cycles after the read is
+accepted.
+
+A write changes only the bytes whose strobe is set. Its other effects (the
+checks, errors and resets of section 4.8 and the timer restart of section
+4.5) take place whatever its strobes, on the value merged from the old and
+the written bytes. W1C bits and ``Rn_ABORT`` act only on a one in a strobed
+byte.
+
+Reads have no side effects, except a read of the low half of a 64-bit
+counter, which copies the counter's high half into a holding register. The
+five counters share this register, and a read of any high half returns it,
+so software reads the low half and then the high half of one counter with
+no other counter read between them.
+
+Write and read addresses are served in the order the block accepts them.
+When a write and a read are accepted in the same cycle, the read returns the
+register as written. The sequencer's state (``Rn_HEAD``, ``Rn_ABORT``,
+``C_TAIL`` and the BUSY and RINGn_ACTIVE bits of ``STATUS``) can follow a
+write one cycle later, so for these a read accepted in the same cycle as the
+write may return the value from before it.
 
 4.2 Register map
 ----------------
 
-The register map is given in the table below. RW registers read back what was
-written. RO registers ignore writes. W1C bits clear where a one is written.
+The register map is given in the table below. RW registers read back what
+was written, except the fields whose reads are given with them. RO registers
+ignore writes. W1C bits clear where a one is written.
 
 .. table:: Register map
 
    ========  ===============  ======  ===========  ==================================================
    Offset    Name             Access  Reset        Fields
    ========  ===============  ======  ===========  ==================================================
-   0x000     ``ID``           RO      0x544D0100   block identification and version
+   0x000     ``ID``           RO      0x544D0100   [31:16] CODE, [15:8] MAJOR, [7:0] MINOR
    0x004     ``CTRL``         RW      0            [0] ENABLE, [1] PERF_EN, [2] PERF_CLEAR (reads 0)
    0x008     ``STATUS``       RO      0            [0] BUSY, [1] RING0_ACTIVE, [2] RING1_ACTIVE, [3] CPL_HOLD
    0x00C     ``ERR``          W1C     0            [0] CPL_WRITE, [1] DOORBELL, [2] CONFIG
-   0x010     ``IRQ_STATUS``   W1C     0            [0] CPL, [1] ERR
+   0x010     ``IRQ_STATUS``   W1C     0            [0] CPL, [1] ERR (read only)
    0x014     ``IRQ_ENABLE``   RW      0            [0] CPL, [1] ERR
    0x018     ``IRQ_COUNT``    RW      1            [15:0] coalescing threshold
    0x01C     ``IRQ_TIMER``    RW      0            [23:0] coalescing timeout in cycles, 0 disables
@@ -159,7 +182,7 @@ written. RO registers ignore writes. W1C bits clear where a one is written.
    0x048     ``R0_SIZE``      RW      0            [15:0] entries, 0 disables the ring
    0x04C     ``R0_HEAD``      RO      0            [15:0] next descriptor the block reads
    0x050     ``R0_TAIL``      RW      0            [15:0] doorbell, one past the last valid descriptor
-   0x054     ``R0_ABORT``     RW      0            [0] write 1 to abort, reads 1 until the abort is done
+   0x054     ``R0_ABORT``     RW      0            [0] ABORT, write 1 to abort, reads 1 until the abort is done
    0x060     ``R1_*``                              ring 1, same layout at 0x060 to 0x074
    0x080     ``C_BASE_LO``    RW      0            [31:6] completion ring base bits 31:6
    0x084     ``C_BASE_HI``    RW      0            [7:0] completion ring base bits 39:32
@@ -174,11 +197,29 @@ written. RO registers ignore writes. W1C bits clear where a one is written.
    0x114     ``BBUSY_HI``     RO      0
    0x118     ``MBUSY_LO``     RO      0            busy multiplier-cycles of every unit
    0x11C     ``MBUSY_HI``     RO      0
-   0x120     ``TASKS``        RO      0            tasks retired
+   0x120     ``TASKS``        RO      0            tasks retired while PERF_EN
    0x124     ``IDBUSY_LO``    RO      0            outstanding-read IDs in use, summed per cycle
    0x128     ``IDBUSY_HI``    RO      0
-   0x12C     ``MULTS``        RO      const        number of real multipliers counted in MBUSY
+   0x12C     ``MULTS``        RO      224          number of real multipliers counted in MBUSY
    ========  ===============  ======  ===========  ==================================================
+
+The fields of ``ID`` are listed in the table below. Release 1.0 reads
+0x544D0100.
+
+.. table:: Fields of ID
+
+   =======  ==========  =======  =============================
+   Bits     Field       Value    Meaning
+   =======  ==========  =======  =============================
+   [31:16]  CODE        0x544D   block code of Thyme-MMSE
+   [15:8]   MAJOR       1        major release
+   [7:0]    MINOR       0        minor release
+   =======  ==========  =======  =============================
+
+``STATUS.BUSY`` is set while a descriptor is being read or any job context
+holds a job. ``STATUS.CPL_HOLD`` is a copy of ``ERR.CPL_WRITE`` (section
+4.4). ``IRQ_STATUS.ERR`` is the OR of the bits of ``ERR``, and writes to it
+have no effect.
 
 4.3 Job rings
 -------------
@@ -186,28 +227,33 @@ written. RO registers ignore writes. W1C bits clear where a one is written.
 A job ring is a circular array of ``SIZE`` descriptors of 128 bytes at
 ``BASE``, which must be 128-byte aligned. Software writes descriptors at
 ``TAIL`` and then writes the new ``TAIL``. The block reads descriptors at
-``HEAD`` while ``HEAD`` differs from ``TAIL``, ``CTRL.ENABLE`` is set and the
-ring has a free job context. Each ring has two job contexts, so two jobs of a
-ring can be in the pipeline at once. ``HEAD`` advances by one, wrapping to 0
-at ``SIZE``, when the descriptor's read data has been received, so software
-may then reuse the slot. The ring is full for software when ``TAIL + 1``
-equals ``HEAD`` modulo ``SIZE``.
+``HEAD`` while ``HEAD`` differs from ``TAIL``, ``CTRL.ENABLE`` is set,
+``SIZE`` is not zero, no abort of the ring is in progress and the ring has a
+free job context. Each ring has two job contexts, so two jobs of a ring can be
+in the pipeline at once. One descriptor is read at a time. ``HEAD`` advances
+by one, wrapping to 0 at ``SIZE``, when the descriptor's read data has been
+received, so software may then reuse the slot. The ring is full for software
+when ``TAIL + 1`` equals ``HEAD`` modulo ``SIZE``.
 
 A ring is active from the first doorbell that leaves ``HEAD`` and ``TAIL``
 different until ``HEAD`` equals ``TAIL`` and all of its jobs have their
-completion entries written.
+completion entries written. It is also active while its abort is in
+progress.
 
 4.4 Completion ring
 -------------------
 
 The completion ring is a circular array of ``C_SIZE`` entries of 64 bytes at
 ``C_BASE``, which must be 64-byte aligned. The block writes one entry per job
-at ``C_TAIL`` and advances ``C_TAIL`` when the entry's write response is
-OKAY. Software reads entries at ``C_HEAD`` and writes the new ``C_HEAD``. The
-ring is full for the block when ``C_TAIL + 1`` equals ``C_HEAD`` modulo
-``C_SIZE``. A full ring stalls retirement, and the pipeline backs up behind
-it. The number of unacknowledged completions is ``C_TAIL - C_HEAD`` modulo
-``C_SIZE``.
+at ``C_TAIL`` and advances ``C_TAIL`` when the entry's write response is OKAY.
+An entry is written only after every write of its job has received its
+response, so the job's LLRs, statistics records and matched-filter store are
+in memory before its entry. While ``C_SIZE`` is 0 no entry is written, so it
+must be programmed before the first doorbell. Software reads entries at
+``C_HEAD`` and writes the new ``C_HEAD``. The ring is full for the block when
+``C_TAIL + 1`` equals ``C_HEAD`` modulo ``C_SIZE``. A full ring stalls
+retirement, and the pipeline backs up behind it. The number of unacknowledged
+completions is ``C_TAIL - C_HEAD`` modulo ``C_SIZE``.
 
 Entries of one job ring are written in that ring's descriptor order. Entries
 of the two rings interleave in the completion ring in the order their jobs
@@ -224,30 +270,33 @@ marks a job.
 -------------
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
-set. ``IRQ_STATUS.ERR`` is set while any bit of ``ERR`` is set, and a
-write of one to it has no effect while that holds.
+set. ``IRQ_STATUS.ERR`` follows ``ERR`` (section 4.2).
 
-``IRQ_STATUS.CPL`` is set when the number of unacknowledged completions
-reaches ``IRQ_COUNT`` (a value of 0 acts as 1), or when the coalescing timer
-expires with at least one unacknowledged completion. The timer counts cycles
-while the number of unacknowledged completions is not zero. It restarts from
-zero when that number leaves zero and on every write to ``C_HEAD``, and it
-expires when it reaches ``IRQ_TIMER``. A write of one to ``IRQ_STATUS.CPL``
-clears it, and it is set again in a later cycle only by a new completion
-reaching the threshold or by a new timer expiry.
+``IRQ_STATUS.CPL`` is set when a completion leaves the number of
+unacknowledged completions at or above ``IRQ_COUNT`` (a value of 0 acts as 1),
+or when the coalescing timer expires with at least one unacknowledged
+completion. The timer counts cycles while the number of unacknowledged
+completions is not zero. It restarts from zero when that number leaves zero
+and on every write to ``C_HEAD`` that is not refused, and it expires when it
+reaches ``IRQ_TIMER``. A write of one to ``IRQ_STATUS.CPL`` clears it, and it
+is set again in a later cycle only by a new completion reaching the threshold
+or by a new timer expiry.
 
 4.6 Abort
 ---------
 
-A write of one to ``Rn_ABORT`` aborts ring n. The block captures ``Rn_TAIL``
-at that write and stops issuing the ring's tasks. Tasks already issued run to
-completion, so their writes stay inside their buffers, and the ring's reads
-drain. The ring's active jobs then complete with status ABORTED and the
-number of tasks that completed. The descriptors from ``HEAD`` up to the
-captured tail complete with status ABORTED and a task count of zero without
-being read, and ``HEAD`` advances over them. ``Rn_ABORT`` reads one until the
-last of these completion entries has been written. Descriptors written
-beyond the captured tail then run normally. The other ring is not affected.
+A write of one to ``Rn_ABORT`` aborts ring n while the ring is active and
+no abort of it is in progress. The block captures ``Rn_TAIL`` at that write
+and stops issuing the ring's tasks. Tasks already issued run to completion,
+so their writes stay inside their buffers, and the ring's reads drain. The
+ring's active jobs then complete with status ABORTED and the number of tasks
+that completed. A job whose completion entry the block has begun to write by
+the cycle after the abort write keeps its own status and task count. The
+descriptors from ``HEAD`` up to the captured tail complete with status
+ABORTED and a task count of zero without being read, and ``HEAD`` advances
+over them. ``Rn_ABORT`` reads one until the last of these completion entries
+has been written. Descriptors written beyond the captured tail then run
+normally. The other ring is not affected.
 
 4.7 Performance counters
 ------------------------
@@ -255,8 +304,8 @@ beyond the captured tail then run normally. The other ring is not affected.
 The counters count while ``CTRL.PERF_EN`` is set, and a write of one to
 ``CTRL.PERF_CLEAR`` zeroes them. ``MBUSY`` adds, each cycle, the number of
 real multipliers of the whole block that did useful work in that cycle.
-``MULTS`` gives the number of real multipliers that it counts, 224: 96 in
-each array, 16 in the mapper, 8 in the LDL unit and 8 in the demapper. A
+``MULTS`` gives the number of real multipliers that it counts, 96 in each
+array, 16 in the mapper, 8 in the LDL unit and 8 in the demapper. A
 product formed from several partial products counts as one multiplier.
 Combined multiplier utilization is ``MBUSY / (MULTS x CYCLES)``. ``ABUSY``
 and ``BBUSY`` add the number of busy complex MAC lanes of each array, so
@@ -270,32 +319,36 @@ resource is listed in the table below.
 
 .. table:: Outcome of meeting accesses
 
-   ===============================================  ================================================================
-   Case                                             Outcome
-   ===============================================  ================================================================
-   ``Rn_TAIL`` written with a value not below       ignored, ``ERR.DOORBELL`` set
-   ``Rn_SIZE``
-   ``Rn_BASE_*`` or ``Rn_SIZE`` written while the   ignored, ``ERR.CONFIG`` set
-   ring is active or its abort is in progress
-   ``Rn_SIZE`` written while the ring is idle       ``Rn_HEAD`` and ``Rn_TAIL`` reset to 0
-   ``C_BASE_*`` or ``C_SIZE`` written while either  ignored, ``ERR.CONFIG`` set
-   ring is active
-   ``C_SIZE`` written while both rings are idle     ``C_HEAD`` and ``C_TAIL`` reset to 0
-   ``C_HEAD`` written in the cycle ``C_TAIL``       both take effect. The full and threshold tests of that cycle use
-   advances                                         the old ``C_HEAD``
-   ``C_HEAD`` written with a value not below        ignored, ``ERR.CONFIG`` set
-   ``C_SIZE``
-   doorbell during an abort of the same ring        ``Rn_TAIL`` updated. Descriptors beyond the captured tail wait
-                                                    for the abort to finish and then run normally
-   ``Rn_ABORT`` written while the ring is idle      no effect
-   ``Rn_ABORT`` written during that ring's abort    no effect
-   ``CTRL.ENABLE`` cleared while jobs run           no new descriptor is read. Issued jobs run to completion
-   ``ERR.CPL_WRITE`` cleared while the entry write  not possible, the bit is set only after the response
-   is outstanding
-   ``IRQ_STATUS.CPL`` cleared in the cycle it is    the set wins
-   set again
-   reset in the middle of any of the above          section 3
-   ===============================================  ================================================================
+   ===============================================================  ==============================================================
+   Case                                                             Outcome
+   ===============================================================  ==============================================================
+   ``Rn_TAIL`` written with a value not below ``Rn_SIZE``           ignored, ``ERR.DOORBELL`` set
+   ``Rn_BASE_*`` or ``Rn_SIZE`` written while the ring is active    ignored, ``ERR.CONFIG`` set
+   ``Rn_SIZE`` written while the ring is idle                       ``Rn_HEAD`` and ``Rn_TAIL`` reset to 0
+   ``C_BASE_*`` or ``C_SIZE`` written while either ring is active   ignored, ``ERR.CONFIG`` set
+   ``C_SIZE`` written while both rings are idle                     ``C_HEAD`` and ``C_TAIL`` reset to 0
+   ``C_HEAD`` written with a value not below ``C_SIZE``             ignored, ``ERR.CONFIG`` set, and the timer does not restart
+   ``C_HEAD`` written in the first cycle of a new ``C_TAIL``        both take effect. The full and threshold tests of that cycle
+                                                                    use the old ``C_HEAD``
+   doorbell during an abort of the same ring                        ``Rn_TAIL`` updated. Descriptors beyond the captured tail wait
+                                                                    for the abort to finish and then run normally
+   ``Rn_ABORT`` written while the ring is idle                      no effect
+   ``Rn_ABORT`` written during that ring's abort                    no effect
+   ``Rn_ABORT`` written while an entry of the ring is written       that job keeps its own status (section 4.6)
+   ``CTRL.ENABLE`` cleared while jobs run                           no new descriptor read starts. A read already started
+                                                                    completes, and every job read runs to completion
+   ``CTRL.ENABLE`` cleared during an abort                          the abort completes
+   both rings ready to read a descriptor                            the ring that did not read the last descriptor goes first
+   entries of both rings ready to be written                        the ring that did not write the last entry goes first
+   ``ERR.CPL_WRITE`` cleared in the cycle a completion write fails  the set wins
+   ``IRQ_STATUS.CPL`` cleared in the cycle it is set again          the set wins
+   ``IRQ_COUNT`` written below the unacknowledged count             whether ``IRQ_STATUS.CPL`` is set before the next completion
+                                                                    is not defined
+   ``IRQ_TIMER`` written while the timer runs                       the next expiry is not defined. From the next restart the
+                                                                    timer expires at the new value
+   a write and a read accepted in the same cycle                    section 4.1
+   reset in the middle of any of the above                          section 3
+   ===============================================================  ==============================================================
 
 5 Descriptor
 ============
@@ -444,13 +497,15 @@ Each job writes one 64-byte entry, laid out as in the table below.
    3        [31:0] LLR saturations
    4        [31:0] H^H y saturations
    5 to 8   mean SINR of layer l over the job's unflagged segments in dB as
-            s7.8, 16 bits at byte 2l from word 5
+            s7.8, 16 bits at byte 2l from word 5, rounded half up as the
+            packer chapter gives in section 4.2, and zero when every
+            segment is flagged
    9 to 15  zero
    =======  ==================================================================
 
 STATUS is 0 DONE, 1 ABORTED, 2 DESC_ERR, 3 FETCH_ERR (descriptor read
 failed), 4 READ_ERR, 5 WRITE_ERR. When several apply, the lowest code above
-DONE wins, except that ABORTED wins over READ_ERR and WRITE_ERR.
+DONE wins.
 
 7 Errors
 ========
@@ -468,7 +523,9 @@ that completed.
 
 Every write address is checked against its job's buffer before issue. A
 write that would leave its buffer is dropped and its job completes with
-WRITE_ERR. The checks of section 5.1 make this impossible for a well-formed
+WRITE_ERR. A completion entry outside the completion ring is dropped too,
+and counts as a failed completion write (section 4.4). The checks of section
+5.1 and the ring registers make both impossible for a well-formed
 descriptor, so the drop is a last guard.
 
 A failed descriptor read completes the job with FETCH_ERR, a task count of
@@ -484,3 +541,10 @@ wrote, so software rings its doorbell only after the completion entries of
 those jobs have been written. Jobs of one ring run in ring order, but a job
 may start reading while its predecessor still writes, so the same rule holds
 within a ring for a job that reads what its predecessor writes.
+
+Within the block, reads are not ordered against writes, and writes of
+different kinds (matched-filter store, LLRs, statistics records and
+completion entries) are not ordered against each other. The one exception
+is that a job's completion entry follows every write of the job (section
+4.4). Buffers are not checked for overlap, and buffers in use at the same
+time that overlap give undefined results.
