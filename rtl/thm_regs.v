@@ -420,7 +420,7 @@ module thm_regs #(
   // --------------------------------------------------------------------------
   // Read channel
   // --------------------------------------------------------------------------
-  // A read is sampled a cycle after it is taken, so a write of that cycle is seen.
+  // A read is sampled a cycle after it is taken and sees a write of that cycle.
   reg         ar_pend_reg;
   reg  [11:0] ar_addr_reg;
   reg         rvalid_reg;

@@ -661,7 +661,7 @@ module thm_top (
   // --------------------------------------------------------------------------
   // Performance sums
   // --------------------------------------------------------------------------
-  // Registered once, so the counters add in the cycle after the work.
+  // The counters add these sums one cycle after the work.
   always @(posedge clk) begin
     if (!rst_n) begin
       perf_mul_reg    <= 10'd0;
