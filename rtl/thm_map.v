@@ -4,32 +4,32 @@
 `include "thm_defs.vh"
 
 module thm_map (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         s_tok_valid,
-    output wire         s_tok_ready,
-    input  wire [190:0] s_tok_data,
-    input  wire [ 63:0] s_floor,
-    output wire         m_tok_valid,
-    input  wire         m_tok_ready,
-    output wire [190:0] m_tok_data,
-    input  wire         s_pri1_valid,
-    output wire         s_pri1_ready,
-    input  wire [511:0] s_pri1_data,
-    input  wire         s_pri1_err,
-    input  wire         s_pri1_last,
-    output wire         m_var_valid,
-    input  wire         m_var_ready,
-    output wire [127:0] m_var_data,
-    input  wire         s_pri2_valid,
-    output wire         s_pri2_ready,
-    input  wire [511:0] s_pri2_data,
-    input  wire         s_pri2_err,
-    input  wire         s_pri2_last,
-    output wire         m_mu_valid,
-    input  wire         m_mu_ready,
-    output wire [255:0] m_mu_data,
-    output reg  [  4:0] m_perf_mul
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 s_tok_valid,
+    output wire                 s_tok_ready,
+    input  wire [`THM_TK_W-1:0] s_tok_data,
+    input  wire [         63:0] s_floor,
+    output wire                 m_tok_valid,
+    input  wire                 m_tok_ready,
+    output wire [`THM_TK_W-1:0] m_tok_data,
+    input  wire                 s_pri1_valid,
+    output wire                 s_pri1_ready,
+    input  wire [  `THM_DW-1:0] s_pri1_data,
+    input  wire                 s_pri1_err,
+    input  wire                 s_pri1_last,
+    output wire                 m_var_valid,
+    input  wire                 m_var_ready,
+    output wire [        127:0] m_var_data,
+    input  wire                 s_pri2_valid,
+    output wire                 s_pri2_ready,
+    input  wire [  `THM_DW-1:0] s_pri2_data,
+    input  wire                 s_pri2_err,
+    input  wire                 s_pri2_last,
+    output wire                 m_mu_valid,
+    input  wire                 m_mu_ready,
+    output wire [ `THM_REW-1:0] m_mu_data,
+    output reg  [          4:0] m_perf_mul
 );
 
   localparam KIND_SOLVE = 2'd0;
@@ -45,9 +45,10 @@ module thm_map (
   localparam PS_TOK = 3'd6;
 
   localparam QW = 34;
+  localparam QUEUE_DEPTH = 8;
   localparam MDEPTH = 8;
 
-  // Bytes of the two layers of an operation
+  // Bytes of one operation
   function [4:0] op_bytes;
     input [15:0] qm;
     input [3:0] nl;
@@ -61,7 +62,7 @@ module thm_map (
     end
   endfunction
 
-  // Index of the last operation of an RE
+  // Last operation of an RE
   function [1:0] last_op;
     input [3:0] nl;
     begin
@@ -74,7 +75,7 @@ module thm_map (
     end
   endfunction
 
-  // Multipliers used by one layer, both axes
+  // Multipliers per layer
   function [4:0] layer_mults;
     input [1:0] qm;
     begin
@@ -89,40 +90,41 @@ module thm_map (
   // --------------------------------------------------------------------------
   // Token stage
   // --------------------------------------------------------------------------
-  reg           tok_v_reg;
-  reg  [ 190:0] tok_reg;
-  reg  [   2:0] ps_state_reg;
-  reg  [   2:0] ps_state_next;
-  reg           err_reg;
+  reg                  tok_v_reg;
+  reg  [`THM_TK_W-1:0] tok_reg;
+  reg  [          2:0] ps_state_reg;
+  reg  [          2:0] ps_state_next;
+  reg                  err_reg;
 
-  wire          tok_pass = tok_reg[`THM_TK_PASS];
-  wire [   1:0] tok_ctx = tok_reg[`THM_TK_CTX];
-  wire [   3:0] tok_nl = tok_reg[`THM_TK_NL];
-  wire [   3:0] tok_nsym = tok_reg[`THM_TK_NSYM];
-  wire [   7:0] tok_nre = tok_reg[`THM_TK_NRE];
-  wire [  15:0] tok_qm = tok_reg[`THM_TK_QM];
-  wire [   5:0] tok_llra_ofs = tok_reg[`THM_TK_LLRA_OFS];
+  wire                 tok_pass = tok_reg[`THM_TK_PASS];
+  wire [          1:0] tok_ctx = tok_reg[`THM_TK_CTX];
+  wire [          3:0] tok_nl = tok_reg[`THM_TK_NL];
+  wire [          3:0] tok_nsym = tok_reg[`THM_TK_NSYM];
+  wire [          7:0] tok_nre = tok_reg[`THM_TK_NRE];
+  wire [         15:0] tok_qm = tok_reg[`THM_TK_QM];
+  wire [          5:0] tok_llra_ofs = tok_reg[`THM_TK_LLRA_OFS];
 
-  wire          grant_solve;
-  wire          grant_pre;
-  wire          grant_fin;
-  wire          sv_done;
-  wire          q_ready;
-  wire          q_valid;
-  wire [QW-1:0] q_data;
-  // The queue's ready flag paces the prescan, so its fill level is not used.
+  wire                 grant_solve;
+  wire                 grant_pre;
+  wire                 grant_fin;
+  wire                 sv_done;
+  wire                 q_ready;
+  wire                 q_valid;
+  wire [       QW-1:0] q_data;
+  // The prescan is paced by the queue's ready flag, and the fill level is
+  // not read.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   3:0] q_count;
+  wire [          3:0] q_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire          first_pass_out = tok_v_reg && !tok_pass && (ps_state_reg == PS_IDLE);
-  wire          start_pre = tok_v_reg && tok_pass && (ps_state_reg == PS_IDLE) && q_ready;
-  wire          tok_out_fire = m_tok_valid && m_tok_ready;
+  wire                 first_pass_out = tok_v_reg && !tok_pass && (ps_state_reg == PS_IDLE);
+  wire                 start_pre = tok_v_reg && tok_pass && (ps_state_reg == PS_IDLE) && q_ready;
+  wire                 tok_out_fire = m_tok_valid && m_tok_ready;
 
   assign s_tok_ready = !tok_v_reg;
   assign m_tok_valid = first_pass_out || (ps_state_reg == PS_TOK);
   assign m_tok_data = {
-    tok_reg[190:`THM_TK_ERR+1],
+    tok_reg[`THM_TK_W-1:`THM_TK_ERR+1],
     tok_reg[`THM_TK_ERR] | (tok_pass && err_reg),
     tok_reg[`THM_TK_ERR-1:0]
   };
@@ -148,7 +150,7 @@ module thm_map (
   // --------------------------------------------------------------------------
   thm_fifo #(
       .WIDTH(QW),
-      .DEPTH(8),
+      .DEPTH(QUEUE_DEPTH),
       .PTRW (3),
       .CNTW (4)
   ) u_queue (
@@ -180,9 +182,9 @@ module thm_map (
   wire         up1_avail;
   wire [127:0] up1_win;
   wire         up1_err;
-  // The last flags of both windows are read by the bound checker only. PRI2
-  // reads the bytes of PRI1, whose errors already mark the token (mapper
-  // chapter, section 3.5).
+  // Both last flags are read by the bound checker only. The PRI2 error flag
+  // is not needed because PRI2 carries the bytes of PRI1, whose errors
+  // already mark the token.
   /* verilator lint_off UNUSEDSIGNAL */
   wire         up1_last;
   wire         up2_err;
@@ -211,16 +213,20 @@ module thm_map (
   );
 
   // Solve position
-  wire [  3:0] sv_nl = q_data[3:0];
-  wire [ 15:0] sv_qm = q_data[19:4];
-  wire [  7:0] sv_nre = q_data[27:20];
-  wire [  5:0] sv_skip = q_data[33:28];
+  wire [ 3:0] sv_nl;
+  wire [15:0] sv_qm;
+  wire [ 7:0] sv_nre;
+  wire [ 5:0] sv_skip;
+
+  assign {sv_skip, sv_nre, sv_qm, sv_nl} = q_data;
+
   reg  [  7:0] sv_re_reg;
   reg  [  1:0] sv_op_reg;
   wire [  1:0] sv_last_op = last_op(sv_nl);
   wire         sv_op_last = (sv_op_reg == sv_last_op);
   wire         sv_task_last = sv_op_last && (sv_re_reg == sv_nre - 8'd1);
   wire [  4:0] sv_cnt = op_bytes(sv_qm, sv_nl, sv_op_reg);
+
   reg  [  4:0] sv_inflight_reg;
   wire [  3:0] mu_count;
   wire         up2_avail;
@@ -257,13 +263,13 @@ module thm_map (
   // --------------------------------------------------------------------------
   // Prescan control
   // --------------------------------------------------------------------------
-  wire eng_valid;
-  wire [1:0] eng_kind;
-  wire [1:0] eng_used;
-  wire [2:0] eng_tag;
+  wire        eng_valid;
+  wire [ 1:0] eng_kind;
+  wire [ 1:0] eng_used;
+  wire [ 2:0] eng_tag;
   wire [95:0] eng_value;
-  wire pre_result = eng_valid && (eng_kind == KIND_PRE);
-  wire fin_result = eng_valid && (eng_kind == KIND_FIN);
+  wire        pre_result = eng_valid && (eng_kind == KIND_PRE);
+  wire        fin_result = eng_valid && (eng_kind == KIND_FIN);
 
   always @(*) begin
     ps_state_next = ps_state_reg;
@@ -317,7 +323,7 @@ module thm_map (
     end
   end
 
-  // Variance sums
+  // Variance sums and scaling
   reg [30:0] acc_reg[0:7];
   reg [23:0] sr_reg[0:7];
   reg [17:0] cm_reg[0:7];
@@ -370,14 +376,14 @@ module thm_map (
   // --------------------------------------------------------------------------
   // Solve control
   // --------------------------------------------------------------------------
-  wire solve_result = eng_valid && (eng_kind == KIND_SOLVE);
-  wire mu_push = solve_result && eng_tag[2];
-  reg [255:0] mu_asm_reg;
-  reg [255:0] mu_full;
-  // Solve is granted only with a mu credit, so the FIFO always has room. The
-  // bound checker reads its ready flag.
+  wire         solve_result = eng_valid && (eng_kind == KIND_SOLVE);
+  wire         mu_push = solve_result && eng_tag[2];
+  reg  [255:0] mu_asm_reg;
+  reg  [255:0] mu_full;
+  // A Solve operation is granted only with a mu credit, which keeps the FIFO
+  // from filling. Its ready flag is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire mu_ready;
+  wire         mu_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -440,6 +446,7 @@ module thm_map (
   wire [1:0] issue_used = {({1'b0, issue_op, 1'b1} < issue_nl), 1'b1};
   wire [2:0] issue_tag = grant_fin ? {2'b00, ps_fin_reg} : {grant_solve && sv_op_last, issue_op};
   wire issue = grant_solve || grant_pre || grant_fin;
+
   reg [191:0] fin_sr;
   reg [143:0] fin_cm;
   reg [47:0] fin_shift;
@@ -475,9 +482,9 @@ module thm_map (
   // --------------------------------------------------------------------------
   // Multiplier activity
   // --------------------------------------------------------------------------
-  wire [2:0] fin_layers = {ps_fin_reg, 2'b00};
-  reg [4:0] perf_next;
-  integer kq;
+  wire    [2:0] fin_layers = {ps_fin_reg, 2'b00};
+  reg     [4:0] perf_next;
+  integer       kq;
 
   always @(*) begin
     perf_next = 5'd0;

@@ -24,6 +24,7 @@ module thm_map_engine (
   localparam KIND_FIN = 2'd2;
   localparam LAT = 14;
 
+  // Amplitude constant Aq
   function [16:0] amp_const;
     input [1:0] qm;
     begin
@@ -72,7 +73,7 @@ module thm_map_engine (
   assign m_used  = used_reg[LAT-1];
   assign m_tag   = tag_reg[LAT-1];
 
-  // Stage 0: prior bytes
+  // Stage 0, prior bytes
   reg [127:0] win_reg;
 
   always @(posedge clk) begin
@@ -80,7 +81,7 @@ module thm_map_engine (
   end
 
   // --------------------------------------------------------------------------
-  // Axis lanes: lane 2s + a is axis a of layer slot s
+  // Axis lanes, lane 2s + a for axis a of slot s
   // --------------------------------------------------------------------------
   genvar ln;
   generate
@@ -92,7 +93,7 @@ module thm_map_engine (
       wire [1:0] qm0 = qm_reg[0][2*SLOT+:2];
       wire [3:0] base = (SLOT == 0) ? 4'd0 : {1'b0, qm_reg[0][1:0], 1'b0} + 4'd2;
 
-      // Stage 1: prior bytes of the lane, soft value of the last bit
+      // Stage 1, lane priors and soft value of bit K - 1
       wire [7:0] prior[0:3];
 
       genvar bt;
@@ -109,7 +110,7 @@ module thm_map_engine (
           .tau  (tau_init)
       );
 
-      // The other soft values are looked up one stage ahead of their product
+      // Soft values one stage ahead of their product
       reg signed [15:0] t_init_reg;
       reg [7:0] p_a1_reg;
       reg [7:0] p_b1_reg;
@@ -122,7 +123,7 @@ module thm_map_engine (
         p_c1_reg   <= prior[0];
       end
 
-      // Stage 2: last bit
+      // Stage 2, last bit
       wire [1:0] qm2 = qm_reg[1][2*SLOT+:2];
       reg signed [19:0] r2_reg;
       reg signed [23:0] w2_reg;
@@ -149,7 +150,7 @@ module thm_map_engine (
         p_c2_reg <= p_c1_reg;
       end
 
-      // Stage 3: product of bit 2
+      // Stage 3, product of bit 2
       reg signed [35:0] pa3_reg;
       reg signed [19:0] r3_reg;
       reg signed [23:0] w3_reg;
@@ -164,14 +165,14 @@ module thm_map_engine (
         p_c3_reg <= p_c2_reg;
       end
 
-      // Stage 4: rounding
+      // Stage 4, rounding
       reg signed  [20:0] qa4_reg;
       reg signed  [19:0] r4_reg;
       reg signed  [23:0] w4_reg;
       reg         [ 7:0] p_b4_reg;
       reg         [ 7:0] p_c4_reg;
-      // r stays within 15 times 2^15 (mapper chapter, section 3.2), so q fits
-      // the 21 bits kept and the bits above are sign copies.
+      // q fits the 21 bits kept because r stays below 15 times 2^15. The bits
+      // above are sign copies.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [35:0] qa_full = (pa3_reg + 36'sd16384) >>> 15;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -184,7 +185,7 @@ module thm_map_engine (
         p_c4_reg <= p_c3_reg;
       end
 
-      // Stage 5: step of bit 2 (256-QAM only)
+      // Stage 5, step of bit 2 (256-QAM only)
       wire [1:0] qm5 = qm_reg[4][2*SLOT+:2];
       wire signed [23:0] qa_wide = {{3{qa4_reg[20]}}, qa4_reg};
       reg signed [19:0] r5_reg;
@@ -210,7 +211,7 @@ module thm_map_engine (
         p_c5_reg <= p_c4_reg;
       end
 
-      // Stage 6: product of bit 1
+      // Stage 6, product of bit 1
       reg signed [35:0] pb6_reg;
       reg signed [19:0] r6_reg;
       reg signed [23:0] w6_reg;
@@ -223,7 +224,7 @@ module thm_map_engine (
         p_c6_reg <= p_c5_reg;
       end
 
-      // Stage 7: rounding
+      // Stage 7, rounding
       reg signed  [20:0] qb7_reg;
       reg signed  [19:0] r7_reg;
       reg signed  [23:0] w7_reg;
@@ -240,7 +241,7 @@ module thm_map_engine (
         p_c7_reg <= p_c6_reg;
       end
 
-      // Stage 8: step of bit 1 (64- and 256-QAM)
+      // Stage 8, step of bit 1 (64- and 256-QAM)
       wire [1:0] qm8 = qm_reg[7][2*SLOT+:2];
       wire signed [23:0] qb_wide = {{3{qb7_reg[20]}}, qb7_reg};
       reg signed [19:0] r8_reg;
@@ -267,7 +268,7 @@ module thm_map_engine (
         t_c8_reg <= tau_c;
       end
 
-      // Stage 9: product of bit 0
+      // Stage 9, product of bit 0
       reg signed [35:0] pc9_reg;
       reg signed [23:0] w9_reg;
 
@@ -276,11 +277,11 @@ module thm_map_engine (
         w9_reg  <= w8_reg;
       end
 
-      // Stage 10: mean level
+      // Stage 10, mean level
       reg signed  [19:0] m10_reg;
       reg signed  [23:0] w10_reg;
-      // The mean level is s4.15 (mapper chapter, section 3.2), so the 20 bits
-      // kept hold it.
+      // The mean level is s4.15 and fits the 20 bits kept. The bits above are
+      // sign copies.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [35:0] m_full = (pc9_reg + 36'sd16384) >>> 15;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -290,7 +291,7 @@ module thm_map_engine (
         w10_reg <= w9_reg;
       end
 
-      // Stage 11: final product
+      // Stage 11, final product
       wire [1:0] kind10 = kind_reg[10];
       wire [1:0] qm10 = qm_reg[10][2*SLOT+:2];
       wire [2:0] fin_layer = {tag_reg[10][0], LANE[1:0]};
@@ -321,9 +322,9 @@ module thm_map_engine (
                        (kind10 == KIND_PRE) ? 6'd15 : 6'd18;
       end
 
-      // Stage 12: rounding
-      // The mean symbol, m m and V all stay below 2^23 (mapper chapter,
-      // sections 3.2 to 3.4), so the 26 bits kept hold every kind.
+      // Stage 12, rounding
+      // The mean symbol, m m and V all stay below 2^23, and the 26 bits kept
+      // hold every kind.
       /* verilator lint_off UNUSEDSIGNAL */
       reg signed [44:0] rounded12;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -339,10 +340,10 @@ module thm_map_engine (
         w12_reg <= w11_reg;
       end
 
-      // Stage 13: variance, mean or scaled sum
+      // Stage 13, result by kind
       wire [1:0] kind12 = kind_reg[12];
-      // w and m m are both below 2^23, so bit 24 of the difference is a copy
-      // of its sign.
+      // Bit 24 of the difference is a copy of its sign because w and m m are
+      // both below 2^23.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [25:0] var_diff = {{2{w12_reg[23]}}, w12_reg} - e12_reg;
       /* verilator lint_on UNUSEDSIGNAL */
