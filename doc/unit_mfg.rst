@@ -40,7 +40,7 @@ microarchitecture chapter, section 2.1.
    ``s_y_valid``         in     1       sample beats, DMA reader 2
    ``s_y_ready``         out    1
    ``s_y_data``          in     512     one RE, stream n in bits 32n + 31 to 32n
-   ``s_y_err``           in     1
+   ``s_y_err``           in     1       read response not OKAY
    ``s_y_last``          in     1       final beat of a command, not used
    ``m_gram_valid``      out    1       T~ entries to ``thm_ldl``
    ``m_gram_ready``      in     1
@@ -214,7 +214,8 @@ read pointer. An RE leaves the buffer when both have taken it. ``m_wr``
 sends the REs of a task in pairs at MFA + 64 m for pair m, with every
 strobe set. A task with an odd RE count ends with a beat whose strobes
 cover the low 32 bytes only. ``m_wr_last`` is set on the final beat of each
-task.
+task. A register slice sits between the store side and ``m_wr``, because the
+DMA's ready depends on the address.
 
 3.7 Throughput
 --------------
@@ -223,13 +224,16 @@ With every output ready, a first-pass task of NRE REs occupies array A for
 the Gram cycles of its NL plus 4 NRE cycles, which is 306 cycles for 72 REs
 at NL = 8. A feedback task occupies it for its Gram cycles. Gram of one task
 follows Filter of the one before without a gap. The unit testbench measures
-306 cycles per first-pass task of 72 REs at NL = 8, with all 32 lanes busy.
+306 cycles per first-pass task of 72 REs at NL = 8, against a limit of 306,
+with a lane utilization of 100% (``make run-sim-mfg``).
 
 The third T~ bank covers a first-pass task whose transfer waits for the end
-of its Filter, followed by one or two feedback tasks. The unit testbench
-runs repeated mixes of two first-pass tasks and one feedback task, and of
-one first-pass task and two feedback tasks, without an idle cycle of array
-A. Array A waits only where the LDL unit holds ``m_gram``.
+of its Filter, followed by one or two feedback tasks. Array A then waits
+only where the LDL unit holds ``m_gram``. The unit testbench runs a repeated
+mix of two first-pass tasks and one feedback task with every output ready,
+in which array A issued in 3,150 of the 3,150 cycles from its first to its
+last issue (``make run-sim-mfg``). That count is printed and not checked,
+and the mix of one first-pass task and two feedback tasks is not run.
 
 ``m_perf_lanes`` is the number of lanes whose product leaves the post-add
 stage of ``thm_cmac`` in the cycle, and ``m_perf_mul`` is three times that,
@@ -290,8 +294,9 @@ values. The sets that it runs are listed in the table below.
    Extreme values      full-scale H and y, and a small H with full-scale y that
                        saturates every H^H y component, with results in closed form
    Odd RE counts       zero samples, so every RE is zero, to check the half beat
-   Rate                twelve first-pass tasks of 72 REs at NL = 8, and mixes with
-                       feedback tasks, every input valid and every output ready
+   Rate                twelve first-pass tasks of 72 REs at NL = 8, then a repeated
+                       mix of two first-pass tasks and one feedback task, every
+                       input valid and every output ready
    ==================  ==============================================================
 
 ``dv/tb_segbuf`` checks ``thm_segbuf`` against a queue with random gaps on

@@ -6,11 +6,11 @@
 module thm_mfg (
     input  wire                  clk,
     input  wire                  rst_n,
-    // task tokens
+    // Task tokens
     input  wire                  s_tok_valid,
     output wire                  s_tok_ready,
     input  wire [ `THM_TK_W-1:0] s_tok_data,
-    // channel records, reader 1
+    // Channel records, reader 1
     input  wire                  s_ch_valid,
     output wire                  s_ch_ready,
     input  wire [   `THM_DW-1:0] s_ch_data,
@@ -20,7 +20,7 @@ module thm_mfg (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                  s_ch_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    // samples, reader 2
+    // Samples, reader 2
     input  wire                  s_y_valid,
     output wire                  s_y_ready,
     input  wire [   `THM_DW-1:0] s_y_data,
@@ -42,7 +42,7 @@ module thm_mfg (
     output wire                  m_seg_valid,
     input  wire                  m_seg_ready,
     output wire [  `THM_REW-1:0] m_seg_data,
-    // matched-filter store, write source 0
+    // Matched-filter store, write source 0
     output wire                  m_wr_valid,
     input  wire                  m_wr_ready,
     output wire [   `THM_AW-1:0] m_wr_addr,
@@ -50,11 +50,11 @@ module thm_mfg (
     output wire [   `THM_SW-1:0] m_wr_strb,
     output wire                  m_wr_last,
     output wire [           1:0] m_wr_ctx,
-    // saturation count to the packer
+    // Saturation count to the packer
     output wire                  m_fsat_valid,
     input  wire                  m_fsat_ready,
     output wire [          15:0] m_fsat_data,
-    // performance
+    // Performance
     output wire [           7:0] m_perf_mul,
     output wire [           5:0] m_perf_lanes
 );
@@ -71,7 +71,7 @@ module thm_mfg (
   localparam [2:0] ROUND_R3 = 3'd4;
   localparam [2:0] ROUND_END = 3'd7;
 
-  // tag fields
+  // Tag fields
   localparam T_VALID = 0;
   localparam T_FILT = 1;
   localparam T_FINAL = 7;
@@ -110,17 +110,17 @@ module thm_mfg (
   wire    [1:0] alloc_idx = alloc_ptr_reg[1:0];
   wire          tok_fire = s_tok_valid && s_tok_ready;
 
-  // NL is 1 to 8, so NL - 1 fits the three bits kept.
+  // NL - 1 fits the three bits kept because NL is 1 to 8.
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [3:0] tok_last = s_tok_data[`THM_TK_NL] - 4'd1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_tok_ready = (ring_used < 3'd4);
 
-  reg [TKW-1:0] tok_mem[0:3];
-  reg [2:0] last_mem[0:3];
-  reg [20:0] n0_mem[0:3];
-  reg [15:0] fsat_mem[0:3];
+  reg [TKW-1:0] tok_mem [0:3];
+  reg [    2:0] last_mem[0:3];
+  reg [   20:0] n0_mem  [0:3];
+  reg [   15:0] fsat_mem[0:3];
 
   always @(posedge clk) begin
     if (tok_fire) begin
@@ -173,7 +173,7 @@ module thm_mfg (
   wire [2:0] arr_lead = arr_ptr_reg - gram_ptr_reg;
   wire       gram_ok = (arr_ptr_reg != load_ptr_reg) && (arr_lead < 3'd3);
 
-  // RE buffer room for this RE and every RE in the pipeline
+  // RE buffer room, pipeline included
   wire [3:0] re_occ;
   wire [3:0] re_inflight;
   wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, re_inflight};
@@ -306,9 +306,9 @@ module thm_mfg (
   // ==========================================================================
   // Lanes
   // ==========================================================================
-  wire [4095:0] h_bank;
-  wire [31:0] lane_busy;
-  wire [7:0] comb_rev;
+  wire [  4095:0] h_bank;
+  wire [    31:0] lane_busy;
+  wire [     7:0] comb_rev;
   wire [8*AW-1:0] acc_re;
   wire [8*AW-1:0] comb_re;
   wire [8*AW-1:0] comb_im;
@@ -329,7 +329,7 @@ module thm_mfg (
       .m_slot_index()
   );
 
-  // Accumulate and combine controls, registered a cycle ahead of their stage
+  // Accumulate and combine controls, one cycle ahead
   reg       acc_first_reg;
   reg       comb_en_reg;
   reg       comb_half_reg;

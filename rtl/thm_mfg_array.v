@@ -6,7 +6,7 @@ module thm_mfg_array #(
 ) (
     input  wire            clk,
     input  wire            rst_n,
-    // issue
+    // Issue
     input  wire [  4095:0] s_h,
     input  wire [   511:0] s_y,
     input  wire [     7:0] s_valid,
@@ -14,9 +14,9 @@ module thm_mfg_array #(
     input  wire [     1:0] s_quarter_even,
     input  wire [     1:0] s_quarter_odd,
     input  wire [    23:0] s_colb,
-    // accumulate, five cycles after issue
+    // Accumulate, five cycles after issue
     input  wire            acc_first,
-    // combine, after the last accumulation
+    // Combine, after the last accumulation
     input  wire            comb_en,
     input  wire            comb_half,
     input  wire [     7:0] comb_rev,
@@ -133,8 +133,8 @@ module thm_mfg_array #(
   // --------------------------------------------------------------------------
   // Combine
   // --------------------------------------------------------------------------
-  // Full round: conjugate where the group owns the larger index. Half round:
-  // slot p takes group 2p plus the conjugate of group 2p + 1.
+  // A full round conjugates where the group owns the larger index. In the
+  // half round slot p takes group 2p plus the conjugate of group 2p + 1.
   reg signed [AW-1:0] comb_re_reg[0:7];
   reg signed [AW-1:0] comb_im_reg[0:7];
 

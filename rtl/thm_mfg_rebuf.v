@@ -16,7 +16,7 @@ module thm_mfg_rebuf #(
     input  wire                re_last,
     output wire [         3:0] re_occ,
     output wire [         3:0] re_inflight,
-    // task of the store head
+    // Task of the store head
     output wire [         1:0] head_task,
     input  wire [         1:0] head_ctx,
     input  wire [ `THM_AW-1:0] head_mfa,
@@ -25,7 +25,7 @@ module thm_mfg_rebuf #(
     output wire                m_seg_valid,
     input  wire                m_seg_ready,
     output wire [`THM_REW-1:0] m_seg_data,
-    // matched-filter store
+    // Matched-filter store
     output wire                m_wr_valid,
     input  wire                m_wr_ready,
     output wire [ `THM_AW-1:0] m_wr_addr,

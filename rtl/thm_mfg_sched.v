@@ -65,7 +65,7 @@ module thm_mfg_sched (
     end
   endfunction
 
-  // Row-major index in an 8 by 8 upper triangle: 7i - i(i-1)/2 + j
+  // Upper-triangle index 7i - i(i-1)/2 + j
   function [5:0] tri_index;
     input [2:0] row;
     input [2:0] col;
@@ -88,10 +88,10 @@ module thm_mfg_sched (
   // --------------------------------------------------------------------------
   // Per group and per combine slot
   // --------------------------------------------------------------------------
-  integer g;
-  reg [5:0] pair;
-  reg [2:0] row;
-  reg [2:0] col;
+  integer       g;
+  reg     [5:0] pair;
+  reg     [2:0] row;
+  reg     [2:0] col;
 
   always @(*) begin
     m_colb       = 24'd0;
@@ -104,7 +104,7 @@ module thm_mfg_sched (
       row  = pair[5:3];
       col  = pair[2:0];
 
-      // a group owning the larger index forms the conjugate
+      // Conjugate where the group owns the larger index
       if (row == g[2:0]) begin
         m_colb[3*g+:3] = col;
       end else begin
@@ -113,7 +113,7 @@ module thm_mfg_sched (
       end
       m_active[g] = (col <= s_last_layer);
 
-      // the half round leaves its four sums in slots 0 to 3
+      // Half round sums in slots 0 to 3
       if (s_round == ROUND_HALF) begin
         if (g < 4) begin
           m_slot_valid[g]      = ({g[1:0], 1'b1} <= s_last_layer);

@@ -8,20 +8,20 @@ module thm_mfg_tstore #(
     parameter TAGW = 12
 ) (
     input  wire                  clk,
-    // stage tags
+    // Stage tags
     input  wire [      TAGW-1:0] tag6,
     input  wire [      TAGW-1:0] tag7,
     input  wire [      TAGW-1:0] tag8,
     input  wire [      TAGW-1:0] tag10,
     input  wire [      TAGW-1:0] tag11,
     input  wire [      TAGW-1:0] tag13,
-    // task fields at stages 6, 8 and 13
+    // Task fields at stages 6, 8 and 13
     input  wire [           2:0] last6,
     input  wire [          20:0] n0_word6,
     input  wire [          20:0] n0_word8,
     input  wire [           2:0] last13,
     input  wire [           1:0] bank13,
-    // lane results
+    // Lane results
     input  wire [      8*AW-1:0] acc_re,
     input  wire [      8*AW-1:0] comb_re,
     input  wire [      8*AW-1:0] comb_im,
@@ -40,7 +40,7 @@ module thm_mfg_tstore #(
 
   localparam [5:0] T_LAST = 6'd35;
 
-  // tag fields
+  // Tag fields
   localparam T_VALID = 0;
   localparam T_FILT = 1;
   localparam T_FINAL = 7;
@@ -203,7 +203,7 @@ module thm_mfg_tstore #(
   endgenerate
 
   // ==========================================================================
-  // Write: T~ banks, RE words and saturation counts
+  // T~ banks, RE words and saturation counts
   // ==========================================================================
   reg  [191:0] re_word_reg;
 
