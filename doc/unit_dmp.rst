@@ -19,9 +19,11 @@ LLRs of the axis's bits added to each level's metric on the feedback pass.
 The same datapath serves both passes. On the first pass every prior is zero.
 
 Eight multipliers (one per axis of the four layer symbols in flight) form
-the product of x and the layer's amplitude term. At the start of each task
-the same multipliers form the per-layer terms in two cycles. The rest of
-the datapath is adders, comparators and multiplexers.
+the product of x and the layer's amplitude term. Each is built as two
+partial products, one per byte of its second operand, which are summed in
+the next stage. At the start of each task the same multipliers form the
+per-layer terms in two cycles. The rest of the datapath is adders,
+comparators and multiplexers.
 
 The Solve token is forwarded to ``thm_pack`` ahead of the task's LLRs, and
 the LLRs leave in output order, one group of up to four layer symbols of one
@@ -72,7 +74,7 @@ The ports besides ``clk`` and ``rst_n`` are listed in the table below.
    ``m_llr_cnt``       out    6      1 to 32
    ``m_llr_last``      out    1      final beat of the task
    ``m_llr_sat``       out    16     the task's saturation count, valid with ``last``
-   ``m_perf_mul``      out    4      multipliers that did useful work this cycle
+   ``m_perf_mul``      out    4      multipliers busy in the previous cycle
    ==================  =====  =====  ==================================================
 
 3 Arithmetic
@@ -93,10 +95,10 @@ same way. With s_j = 1 - 2 c_j, the level of an axis in units of the
 constellation's minimum half-distance is that of 3GPP TS 38.211, section
 5.1:
 
-* K = 1: l = s_0
-* K = 2: l = s_0 (2 - s_1)
-* K = 3: l = s_0 (4 - s_1 (2 - s_2))
-* K = 4: l = s_0 (8 - s_1 (4 - s_2 (2 - s_3)))
+* l = s_0 for K = 1
+* l = s_0 (2 - s_1) for K = 2
+* l = s_0 (4 - s_1 (2 - s_2)) for K = 3
+* l = s_0 (8 - s_1 (4 - s_2 (2 - s_3))) for K = 4
 
 The axis value is l / sqrt(N), with N = 2, 10, 42 and 170 for QPSK, 16-QAM,
 64-QAM and 256-QAM. Two constants per modulation stand in for 1 / sqrt(N)
@@ -157,21 +159,23 @@ Every magnitude of mu(c) is below 2^29, so 30 signed bits hold it exactly.
 
 For each axis bit j:
 
-1. Posterior: Lp_j = max of mu(c) over the c with c_j = 0, minus the max of
-   mu(c) over the c with c_j = 1. Every max is exact.
-2. Extrinsic: E_j = Lp_j - 1024 P_j. This removes the bit's own prior and
-   leaves the max-log LLR with the priors of the other bits of the axis.
-3. Rounding to the output LSB of 1/4: o_j = rnd(E_j, 10).
-4. Saturation: LLR_j = o_j limited to -127 to 127. Each LLR with o_j outside
-   that range adds one to the task's saturation count.
+1. The posterior Lp_j is the max of mu(c) over the c with c_j = 0, minus
+   the max of mu(c) over the c with c_j = 1. Every max is exact.
+2. The extrinsic value is E_j = Lp_j - 1024 P_j. This removes the bit's own
+   prior and leaves the max-log LLR with the priors of the other bits of
+   the axis.
+3. E_j is rounded to the output LSB of 1/4, o_j = rnd(E_j, 10).
+4. LLR_j is o_j limited to -127 to 127. Each LLR with o_j outside that
+   range adds one to the task's saturation count.
 
 The byte written for b(2j) is the in-phase LLR_j, and for b(2j + 1) the
 quadrature LLR_j.
 
-Without priors the result is the exact max-log LLR, SINR (min over levels
-of the bit at one of the squared distance from x to s, minus the min at zero), which for Gray PAM
-is piecewise linear in x. The search form is the definition for both passes,
-so the model needs no separate closed form. The resolution of 2^-12 nat
+Without priors the result is the exact max-log LLR. It is SINR times the
+smallest squared distance from x to a level whose bit is one, minus the
+smallest squared distance to a level whose bit is zero, and for Gray PAM it
+is piecewise linear in x. The search form is the definition for both
+passes, and the model needs no separate closed form. The resolution of 2^-12 nat
 keeps the rounding of p and g below a tenth of the output LSB for every
 level, even for 256-QAM at low SINR.
 
@@ -226,23 +230,28 @@ strict alternation of one token and that task's beats.
 5 Throughput and latency
 ========================
 
-The datapath takes one group each cycle, so four layer symbols a cycle on
-both passes. An RE of eight layers takes two cycles and an RE of up to four
-layers one cycle. Each task adds five cycles in which its per-layer terms
-are formed and one cycle for its token on ``m_tok``. A 72-RE task of eight
-layers thus takes about 150 cycles, against 162 at array B's first-pass
-rate of one RE every 2.25 cycles, and 306 at its feedback rate.
+The datapath takes one group each cycle, which is four layer symbols a
+cycle on both passes. An RE of eight layers takes two cycles and an RE of
+up to four layers one cycle. Between the last group of one task and the
+first group of the next, five cycles form the per-layer terms of the next
+task. The cycle in which a token leaves on ``m_tok`` costs nothing, because
+it falls before the first group of its task reaches the output FIFO. A
+72-RE task of eight layers thus takes 149 cycles when its inputs wait and
+its outputs are ready, against 162 at array B's first-pass rate of one RE
+every 2.25 cycles and 306 at its feedback rate. No test measures this rate.
 
 A group reaches the output FIFO 11 cycles after it enters the datapath. The
 FIFO holds 12 beats, and a group enters the datapath only while the FIFO
-has room for every group in flight, so back-pressure on ``m_llr`` never
-stalls the pipeline itself.
+has room for every group in flight. Back-pressure on ``m_llr`` therefore
+stops the issue of groups and never stalls the pipeline itself.
 
 6 Performance count
 ===================
 
 ``m_perf_mul`` is the number of the eight multipliers that formed a product
-for a valid layer in the previous cycle: two per layer of the group in the
-multiply stage, or two per layer while the per-layer terms are formed.
-Products for layers at or above NL, idle cycles and the groups of flagged
-tasks count zero. The output is registered.
+for a valid layer in the previous cycle. Each layer of the group in the
+multiply stage counts two, and so does each layer below NL while the
+per-layer terms are formed. Products for layers at or above NL, idle cycles
+and the groups of flagged tasks count zero. The output is registered. The
+unit testbench checks the sum of ``m_perf_mul`` over its full run against
+this rule.

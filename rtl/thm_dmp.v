@@ -72,9 +72,9 @@ module thm_dmp (
 
   wire            up_avail;
   wire    [255:0] up_win;
-  // A failed prior read arrives as zeros and the DMA reports it to the
-  // sequencer, so the window's error flag is not used. The bound checker reads
-  // its last flag.
+  // The window's error flag is not used because a failed prior read arrives
+  // as zeros and the DMA reports it to the sequencer. Its last flag is read by
+  // the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire            up_err;
   wire            up_last;
@@ -282,13 +282,13 @@ module thm_dmp (
   // --------------------------------------------------------------------------
   // Packing
   // --------------------------------------------------------------------------
-  wire [3:0] pk_used = dl_used_reg[SLOT_LAT-1];
-  wire [19:0] pk_pre = dl_pre_reg[SLOT_LAT-1];
-  wire pk_flag = dl_flag_reg[SLOT_LAT-1];
-  reg [255:0] pk_data;
-  reg [5:0] pk_sat;
-  integer kk;
-  integer kb;
+  wire    [  3:0] pk_used = dl_used_reg[SLOT_LAT-1];
+  wire    [ 19:0] pk_pre = dl_pre_reg[SLOT_LAT-1];
+  wire            pk_flag = dl_flag_reg[SLOT_LAT-1];
+  reg     [255:0] pk_data;
+  reg     [  5:0] pk_sat;
+  integer         kk;
+  integer         kb;
 
   always @(*) begin
     pk_data = 256'd0;
@@ -332,8 +332,8 @@ module thm_dmp (
   // --------------------------------------------------------------------------
   reg           out_tok_reg;
   // Credits keep the LLR FIFO from filling, and only the bound checker reads
-  // its ready flag. The saturation FIFO is written with the last beat of a
-  // task and read with it, so its own flags and fill level are not needed.
+  // its ready flag. The saturation FIFO needs no flags or fill level of its
+  // own because it is written and read with the last beat of a task.
   /* verilator lint_off UNUSEDSIGNAL */
   wire          lf_ready;
   wire          sf_ready;
@@ -362,8 +362,8 @@ module thm_dmp (
       .count  (lf_count)
   );
 
-  // Saturation counts beside the FIFO. Every task has at least 12 beats, so
-  // the 12 entries hold the final beats of two tasks at most.
+  // Saturation counts beside the LLR FIFO. Two entries suffice because every
+  // task has at least 12 beats and the LLR FIFO holds 12.
   thm_fifo #(
       .WIDTH(16),
       .DEPTH(2),

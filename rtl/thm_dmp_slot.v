@@ -76,7 +76,7 @@ module thm_dmp_slot (
     reg signed [EW-1:0] b;
     reg signed [EW-1:0] c;
     /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [EW-1:0] e;  // the ten bits below the output LSB are dropped
+    reg signed [EW-1:0] e;  // ten bits below the output LSB dropped
     /* verilator lint_on UNUSEDSIGNAL */
     begin
       a = {best0[MW-1], best0};
@@ -143,7 +143,7 @@ module thm_dmp_slot (
       wire signed [   7:0] pri3 = (s_qm == 2'd3) ? s_pri[8*ax+55:8*ax+48] : 8'sd0;
       wire signed [MW-1:0] pw = {{(MW - 28) {p[27]}}, p};
 
-      // Stage 1: level multiples of p and prior pair sums
+      // Stage 1, level multiples of p and prior pair sums
       wire signed [MW-1:0] mp                                                     [0:7];
       reg signed  [MW-1:0] lin_reg                                                [0:7];
       reg signed  [   8:0] sum01_reg;
@@ -176,7 +176,7 @@ module thm_dmp_slot (
         pri1_reg[3] <= pri3;
       end
 
-      // Stage 2: metric of every code (c0 c1 c2 c3), code index 8 c0 + 4 c1 + 2 c2 + c3
+      // Stage 2, metric of every code, index 8 c0 + 4 c1 + 2 c2 + c3
       reg signed [MW-1:0] leaf_reg[0:15];
       reg signed [   7:0] pri2_reg[0:3];
       wire signed [9:0] sum01 = {sum01_reg[8], sum01_reg};
@@ -192,7 +192,7 @@ module thm_dmp_slot (
         wire signed [MW-1:0] prior = {{(MW - 10) {pair01[9]}}, pair01} + {{(MW - 10) {pair23[9]}}, pair23};
 
         always @(posedge clk) begin
-          // The sign of the level is fixed per code, so no negation sits ahead of the sum
+          // No negation sits ahead of the sum, as the level's sign is fixed per code
           if (!used_reg[CODE[2:0]]) begin
             leaf_reg[cd] <= NEG;
           end else if (CODE[3]) begin
@@ -210,7 +210,7 @@ module thm_dmp_slot (
         pri2_reg[3] <= pri1_reg[3];
       end
 
-      // Stage 3: pairs over c3 and over c2
+      // Stage 3, pairs over c3 and over c2
       reg signed [MW-1:0] n3_reg  [0:7];
       reg signed [MW-1:0] r3_reg  [0:7];
       reg signed [   7:0] pri3_reg[0:3];
@@ -230,7 +230,7 @@ module thm_dmp_slot (
         end
       end
 
-      // Stage 4: over c2 (n2), over c1 for bits 2 and 3
+      // Stage 4, over c2 (n2), over c1 for bits 2 and 3
       reg signed [MW-1:0] n2_reg  [0:3];
       reg signed [MW-1:0] t2_reg  [0:3];
       reg signed [MW-1:0] t3_reg  [0:3];
@@ -253,7 +253,7 @@ module thm_dmp_slot (
         end
       end
 
-      // Stage 5: best metric with each bit at 0 and at 1
+      // Stage 5, best metric with each bit at 0 and at 1
       reg signed [MW-1:0] best0_reg[0:3];
       reg signed [MW-1:0] best1_reg[0:3];
       reg signed [   7:0] pri5_reg [0:3];
@@ -273,7 +273,7 @@ module thm_dmp_slot (
         end
       end
 
-      // Stage 6: extrinsic value rounded to the 1/4 LSB, saturated, bits above K cleared
+      // Stage 6, extrinsic LLR rounded, saturated and masked above K
       reg signed [EW-11:0] rounded6[0:3];
       integer k6;
 

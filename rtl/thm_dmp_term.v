@@ -6,7 +6,7 @@
 module thm_dmp_term (
     input  wire         clk,
     input  wire         rst_n,
-    // issue
+    // Issue
     input  wire         prep_issue,
     input  wire         prep_upper,
     input  wire         run_issue,
@@ -18,14 +18,14 @@ module thm_dmp_term (
     input  wire [  3:0] slot_used,
     input  wire [  7:0] slot_qm,
     input  wire [ 19:0] slot_pre,
-    // token fields and operands
+    // Token fields and operands
     input  wire [  3:0] tok_nl,
     input  wire [ 15:0] tok_qm,
     input  wire [127:0] tok_sinrm,
     input  wire [ 63:0] tok_sinre,
     input  wire [255:0] s_x_data,
     input  wire [255:0] up_win,
-    // stage 4
+    // Stage 4
     output wire         s4_valid,
     output wire         s4_prep,
     output wire [  3:0] s4_used,
@@ -96,7 +96,7 @@ module thm_dmp_term (
   reg        [ 23:0] pow_reg     [0:7];
 
   // --------------------------------------------------------------------------
-  // Stage 1: operands (per-layer terms or x)
+  // Stage 1, operands (per-layer terms or x)
   // --------------------------------------------------------------------------
   reg                s1_v_reg;
   reg                s1_prep_reg;
@@ -202,7 +202,7 @@ module thm_dmp_term (
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: products
+  // Stage 2, products
   // --------------------------------------------------------------------------
   reg               s2_v_reg;
   reg               s2_prep_reg;
@@ -252,7 +252,7 @@ module thm_dmp_term (
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: product sum
+  // Stage 3, product sum
   // --------------------------------------------------------------------------
   reg               s3_v_reg;
   reg               s3_prep_reg;
@@ -298,7 +298,7 @@ module thm_dmp_term (
   end
 
   // --------------------------------------------------------------------------
-  // Stage 4: rounding shift
+  // Stage 4, rounding shift
   // --------------------------------------------------------------------------
   reg               s4_v_reg;
   reg               s4_prep_reg;
@@ -314,8 +314,8 @@ module thm_dmp_term (
   reg               s4_flag_reg;
   integer           k4;
   reg signed [39:0] shifted4;
-  // p has at most 28 bits (max-log demapper chapter, section 3.3), and a and
-  // g fewer, so the bits above the 28 kept are not used.
+  // The bits above the 28 kept are not used because p has at most 28 bits
+  // and a and g fewer.
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [39:0] rounded4    [0:7];
   /* verilator lint_on UNUSEDSIGNAL */
