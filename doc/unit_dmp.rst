@@ -123,11 +123,11 @@ integer of 0 or 32,768 to 65,535) and the signed exponent e, SINR = M
 2^(e - 15). The demapper forms, once per task:
 
 * ec = min(e, 12), which caps the SINR used for demapping below 2^13
-  (39 dB);
-* a = rnd(M Aq, 14), an 18-bit unsigned value, the SINR mantissa times the
-  amplitude;
-* g = rnd(M A2q, 23 - ec), at most 24 bits, SINR / N in units of 2^-12
-  nat.
+  (39 dB).
+* a = rnd(M Aq, 14), the SINR mantissa times the amplitude, an 18-bit
+  unsigned value.
+* g = rnd(M A2q, 23 - ec), SINR / N in units of 2^-12 nat, at most 24
+  bits.
 
 Since ec is at most 12, both roundings shift right. A large negative ec
 gives g = 0, as the definition of rnd implies.
@@ -171,13 +171,13 @@ For each axis bit j:
 The byte written for b(2j) is the in-phase LLR_j, and for b(2j + 1) the
 quadrature LLR_j.
 
-Without priors the result is the exact max-log LLR. It is SINR times the
-smallest squared distance from x to a level whose bit is one, minus the
-smallest squared distance to a level whose bit is zero, and for Gray PAM it
-is piecewise linear in x. The search form is the definition for both
-passes, and the model needs no separate closed form. The resolution of 2^-12 nat
-keeps the rounding of p and g below a tenth of the output LSB for every
-level, even for 256-QAM at low SINR.
+Without priors the result is the exact max-log LLR. It is SINR times a
+difference of two squared distances, the smallest from x to a level whose
+bit is one minus the smallest from x to a level whose bit is zero, and for
+Gray PAM it is piecewise linear in x. The search form is the definition for
+both passes, and the model needs no separate closed form. The resolution of
+2^-12 nat keeps the rounding of p and g below a tenth of the output LSB for
+every level, even for 256-QAM at low SINR.
 
 The saturation count of a task is the number of saturated LLRs over all its
 REs and layers. At most 144 x 64 = 9,216 LLRs exist in a task, so the 16-bit
@@ -198,8 +198,11 @@ on the feedback pass, all of its prior beats.
 
 The demapper accepts a Solve token only after the last x of the previous
 task has entered its datapath and the previous token has left on
-``m_tok``. It then takes the task's NRE x beats in RE order. Layers at or
-above NL are ignored.
+``m_tok``. The per-layer terms of layers 0 to 3 are formed from the token
+while it is offered, one cycle before it is taken, which the handshake rule
+of the microarchitecture chapter, section 2.1, allows. The demapper then
+takes the task's NRE x beats in RE order. Layers at or above NL are
+ignored.
 
 On a feedback task (PASS = 1) it also reads the task's prior bytes from
 ``s_pri``. The bytes follow the LLR buffer layout (per RE, per layer in

@@ -6,8 +6,8 @@
 Thyme-MMSE array A and segment buffer
 =====================================
 
-1 Function
-==========
+1 Design
+========
 
 ``thm_mfg`` holds array A, 32 ``thm_cmac`` lanes shared by two operations.
 Gram forms the upper triangle of T = H^H H from a channel record, the block

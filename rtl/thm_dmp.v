@@ -104,6 +104,8 @@ module thm_dmp (
 
   wire credit_ok = ({1'b0, inflight_reg} + {1'b0, lf_count}) < LDEPTH;
   wire run_issue = (state_reg == ST_RUN) && s_x_valid && (!pass_reg || up_avail) && credit_ok;
+  // The lower per-layer terms are formed from the offered token a cycle
+  // before it is taken. The handshake rule holds the data until the transfer.
   wire prep_issue = ((state_reg == ST_IDLE) && s_tok_valid && !tok_full_reg) || (state_reg == ST_PREP);
   wire tok_take = (state_reg == ST_PREP);
 
