@@ -62,8 +62,8 @@ microarchitecture chapter, section 2.1.
    ``m_fsat_valid``      out    1       H^H y saturation count to ``thm_pack``
    ``m_fsat_ready``      in     1
    ``m_fsat_data``       out    16      0 for a feedback task
-   ``m_perf_mul``        out    8       real multipliers busy in the cycle
-   ``m_perf_lanes``      out    6       lanes busy in the cycle
+   ``m_perf_mul``        out    8       real multipliers busy, three per lane
+   ``m_perf_lanes``      out    6       lanes busy (section 3.7)
    ====================  =====  ======  ===============================================
 
 The token, N0~ and block exponent on ``m_gram`` are stable for the whole
@@ -235,10 +235,10 @@ in which array A issued in 3,150 of the 3,150 cycles from its first to its
 last issue (``make run-sim-mfg``). That count is printed and not checked,
 and the mix of one first-pass task and two feedback tasks is not run.
 
-``m_perf_lanes`` is the number of lanes whose product leaves the post-add
-stage of ``thm_cmac`` in the cycle, and ``m_perf_mul`` is three times that,
-both registered. Idle lanes of entries or layers at or above NL are not
-counted.
+``m_perf_lanes`` is the number of lanes whose product left the post-add
+stage of ``thm_cmac`` in the previous cycle, and ``m_perf_mul`` is three
+times that. Both outputs are registered. Idle lanes of entries or layers at
+or above NL are not counted.
 
 4 Segment buffer
 ================
