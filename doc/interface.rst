@@ -106,7 +106,7 @@ records.
 
 ``rst_n`` is sampled on the rising edge of ``clk``. At the first edge at
 which it is low, every register and every control state takes its reset
-value, and ``s_axil_bvalid`` and ``s_axil_rvalid`` fall. The outputs
+value. The outputs ``s_axil_bvalid``, ``s_axil_rvalid``,
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and
 ``m_axi_rready`` are gated by ``rst_n`` itself, so they are low in every
@@ -324,7 +324,7 @@ resource is listed in the table below.
    ===============================================================  ==============================================================
    ``Rn_TAIL`` written with a value not below ``Rn_SIZE``           ignored, ``ERR.DOORBELL`` set
    ``Rn_BASE_*`` or ``Rn_SIZE`` written while the ring is active    ignored, ``ERR.CONFIG`` set
-   ``Rn_SIZE`` written while the ring is idle                       ``Rn_HEAD`` and ``Rn_TAIL`` reset to 0
+   ``Rn_SIZE`` written while the ring is idle                       ``Rn_HEAD`` and ``Rn_TAIL`` reset to 0, nothing is fetched
    ``C_BASE_*`` or ``C_SIZE`` written while either ring is active   ignored, ``ERR.CONFIG`` set
    ``C_SIZE`` written while both rings are idle                     ``C_HEAD`` and ``C_TAIL`` reset to 0
    ``C_HEAD`` written with a value not below ``C_SIZE``             ignored, ``ERR.CONFIG`` set, and the timer does not restart

@@ -121,7 +121,7 @@ module thm_regs #(
   assign s_axil_awready = wr_take;
   assign s_axil_wready  = wr_take;
   assign s_axil_bresp   = 2'b00;
-  assign s_axil_bvalid  = bvalid_reg;
+  assign s_axil_bvalid  = rst_n && bvalid_reg;
   assign wr_addr        = {s_axil_awaddr[11:2], 2'b00};
   assign wr_data        = s_axil_wdata;
   assign wr_strb        = s_axil_wstrb;
@@ -433,7 +433,7 @@ module thm_regs #(
   wire        rd_take = rst_n && s_axil_arvalid && !ar_pend_reg && !rvalid_reg;
 
   assign s_axil_arready = rd_take;
-  assign s_axil_rvalid  = rvalid_reg;
+  assign s_axil_rvalid  = rst_n && rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = 2'b00;
 

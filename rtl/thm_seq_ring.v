@@ -60,8 +60,10 @@ module thm_seq_ring (
       assign abort_busy[ring] = (abort_state_reg[ring] != A_IDLE);
       assign skip_pending[ring] = (abort_state_reg[ring] == A_SKIP) &&
                                   (head_reg[ring] != abort_tail_reg[ring]);
+      // A resize clears TAIL one cycle ahead of HEAD, so no fetch starts
+      // while HEAD still holds its old value.
       assign fetch_ok[ring] = cfg_enable && (size != 16'd0) && (head_reg[ring] != tail) &&
-                              !abort_busy[ring] && !cfg_abort[ring] &&
+                              !cfg_rreset[ring] && !abort_busy[ring] && !cfg_abort[ring] &&
                               !busy[{ring[0], fetch_slot_reg[ring]}];
       assign st_ring_active[ring] = (head_reg[ring] != tail) || ring_busy || abort_busy[ring];
       assign st_rhead[16*ring+:16] = head_reg[ring];
