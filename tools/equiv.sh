@@ -64,4 +64,14 @@ log_file: 'eqcheck.log'
 JOB
 
 cd "$run_dir"
-exec eqcheck --config job.yaml
+status=0
+eqcheck --config job.yaml || status=$?
+
+# Result in the words of the report check
+case $status in
+    0) echo equal > result.txt ;;
+    1) echo different > result.txt ;;
+    2) echo undecided > result.txt ;;
+    *) echo "not run, exit $status" > result.txt ;;
+esac
+exit $status
