@@ -203,19 +203,23 @@ def check_unit(run_dir):
 # ----------------------------------------------------------------------------
 # Equivalence
 # ----------------------------------------------------------------------------
-EQ_WORDS = {0: "equivalent", 1: "not equivalent", 2: "no answer", 3: "netlist refused",
-            4: "job refused", 5: "could not run"}
-
-
 def check_eq(run_dir):
+    """Exit status of the equivalence run and the result word that its script writes."""
     status_file = run_dir / "eq.status"
-    if not status_file.exists():
-        raise ReportError(f"{status_file}: missing")
+    result_file = run_dir / "eq" / "result.txt"
+    for path in (status_file, result_file):
+        if not path.exists():
+            raise ReportError(f"{path}: missing")
     text = status_file.read_text().strip()
     if not re.fullmatch(r"\d+", text):
         raise ReportError(f"{status_file}: unparsed {text!r}")
     code = int(text)
-    return {"unit": run_dir.name, "code": code, "result": EQ_WORDS.get(code, f"exit {code}")}
+    word = result_file.read_text().strip()
+    if not word:
+        raise ReportError(f"{result_file}: empty")
+    if (code == 0) != (word == "equal"):
+        raise ReportError(f"{run_dir.name}: exit {code} disagrees with result {word!r}")
+    return {"unit": run_dir.name, "code": code, "result": word}
 
 
 # ----------------------------------------------------------------------------
