@@ -29,10 +29,8 @@ module thm_ldl #(
     output reg  [           3:0] m_perf_mul
 );
 
+  // tag and word widths
   localparam TAGW = 10;
-
-  // W word, lane initial value, accumulator and stored word widths, sized
-  // by the error budget of the arithmetic chapter
   localparam WB = 29;
   localparam IW = 30;
   localparam ACCW = 61;
@@ -556,8 +554,8 @@ module thm_ldl #(
   // ==========================================================================
   wire       fw_done;
 
-  // q entries still in the lanes at the hand-off land in the tail context
-  // within four cycles
+  // The q entries still in the lanes at the hand-off land in the tail
+  // context within four cycles, and are steered there meanwhile.
   reg  [3:0] late_reg;
 
   always @(posedge clk) begin

@@ -95,7 +95,7 @@ module thm_ldl_factor_store #(
   // Factor context
   // ==========================================================================
   // Every entry is written once per task, and its valid bit orders the reads.
-  // Pivots are not kept, they go straight to the reciprocal.
+  // Pivots are not kept here. Each goes straight to the reciprocal.
   reg signed [  TAW-1:0] ta_re                                   [  0:UPS-1];
   reg signed [  TAW-1:0] ta_im                                   [  0:UPS-1];
   reg        [  UPS-1:0] ta_valid_reg;
@@ -129,10 +129,9 @@ module thm_ldl_factor_store #(
   wire       [      5:0] in_index = up_index(s_in_row, s_in_col);
   integer                layer;
 
-  // T~ enters W rounded once. The conjugate of row 0 goes straight to column
-  // 0 of t, negated within the same add as -rnd(x, 3) = (3 - x) >> 3.
-  // sat_21 of rnd(x, 3) reaches 2^20 - 1 at most, so its negation reaches
-  // -2^20 + 1 at least
+  // The conjugate of row 0 goes straight to column 0 of t, negated within
+  // the rounding add as -rnd(x, 3) = (3 - x) >> 3. The negated value lies
+  // in -2^20 + 1 to 2^20, so it is kept one bit wider than Tw.
   function signed [TAW:0] sat_in;
     input signed [21:0] value;
     input neg;
@@ -147,6 +146,7 @@ module thm_ldl_factor_store #(
     end
   endfunction
 
+  // T~ into W
   wire signed [24:0] in_re_sum = {s_gram_data[23], s_gram_data[23:0]} + 25'sd4;
   wire signed [24:0] in_im_sum = {s_gram_data[47], s_gram_data[47:24]} + 25'sd4;
   wire signed [24:0] in_neg_sum = ~{s_gram_data[47], s_gram_data[47:24]} + 25'sd4;
@@ -169,7 +169,6 @@ module thm_ldl_factor_store #(
       end
     end
   end
-
 
   // ==========================================================================
   // Operands

@@ -24,10 +24,9 @@ module thm_ldl_fprog (
   // ==========================================================================
   // Stages
   // ==========================================================================
-  // DN to T repeat per column. The prior term of layer 0 is formed ahead of
-  // D(0) and the others after it. Column j issues D(j + 1), the L entries of
-  // column j and T of column j + 1. D(j + 1) goes first and waits in its
-  // lane for l(j+1, j) with its other terms summed.
+  // DN to T repeat per column j: D(j + 1), the L entries of column j and T
+  // of column j + 1. D(j + 1) goes first and waits in its lane for
+  // l(j + 1, j) with its other terms summed.
   localparam [3:0] FS_PRI = 4'd0;
   localparam [3:0] FS_D0 = 4'd1;
   localparam [3:0] FS_PRI2 = 4'd2;

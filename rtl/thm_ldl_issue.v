@@ -205,11 +205,9 @@ module thm_ldl_issue (
   // ==========================================================================
   // Lane choice
   // ==========================================================================
-  // A free lane takes a ready operation and issues its first beat in the
-  // same cycle. The factor program goes first, except that its T operations,
-  // which have slack until the next pivot, yield to the inverse program. The
-  // tail of the task before comes last. Each program gives one operation a
-  // cycle at most.
+  // The factor program goes first, except that its T operations, which have
+  // slack until the next pivot, yield to the inverse program. The tail of
+  // the task before comes last.
   wire [1:0] lane_busy;
   wire [1:0] lane_q;
 

@@ -1,8 +1,6 @@
 // ============================================================================
 // thm_ldl_lane.v : three-multiply complex MAC lane of the LDL unit
 // ============================================================================
-// The accumulator sum leaves on m_re and m_im in the cycle it is formed,
-// before its register.
 module thm_ldl_lane #(
     parameter TAGW = 10,
     parameter OW   = 29,
@@ -135,7 +133,7 @@ module thm_ldl_lane #(
   // Multiply
   // ==========================================================================
   // Each 30 by 30 product is formed as four partial products of at most 16
-  // by 16 bits, split at bit 15 of x and of y, and summed in the post-add.
+  // by 16 bits, split at bit 15 of x and of y, to fit the cycle.
   reg signed [ 2*HW-1:0] hh1_reg;
   reg signed [   2*HW:0] hl1_reg;
   reg signed [   2*HW:0] lh1_reg;
@@ -183,8 +181,7 @@ module thm_ldl_lane #(
   // ==========================================================================
   // Post-add
   // ==========================================================================
-  // One rounding constant for the shifted single-beat operations; sums that
-  // are rounded once at the end carry theirs in the initial value.
+  // rounding constant of a shifted single beat
   wire signed [SUMW-1:0] k1_hh = {hh1_reg, {(2 * LOW) {1'b0}}};
   wire signed [SUMW-1:0] k1_hl = {
     {(SUMW - 2 * HW - 1 - LOW) {hl1_reg[2*HW]}}, hl1_reg, {LOW{1'b0}}
@@ -272,7 +269,7 @@ module thm_ldl_lane #(
   wire signed [ACCW-1:0] acc_re_next = base_re + (term_re ^ flip) + carry;
   wire signed [ACCW-1:0] acc_im_next = base_im + (term_im ^ flip) + carry;
 
-  // Valid pipe
+  // valid pipe
   reg [3:0] valid_reg;
 
   always @(posedge clk) begin
@@ -290,6 +287,8 @@ module thm_ldl_lane #(
     end
   end
 
+  // The sum leaves before its register, so a dependent operation can issue
+  // five cycles after the beat it waits for.
   assign m_valid = valid_reg[3] & last4_reg;
   assign m_tag   = tag4_reg;
   assign m_re    = acc_re_next;

@@ -6,8 +6,8 @@
   // --------------------------------------------------------------------------
   // Operations
   // --------------------------------------------------------------------------
-  // P to L belong to the factor and inverse programs, S to M to the tail
-  // program
+  // The operand choice takes every code from OP_S up from the tail store,
+  // so the tail operations must keep the highest codes.
   localparam [3:0] OP_P = 4'd0;
   localparam [3:0] OP_D = 4'd1;
   localparam [3:0] OP_T = 4'd2;
@@ -22,20 +22,20 @@
   // --------------------------------------------------------------------------
   // Lane modes and initial-value scales
   // --------------------------------------------------------------------------
-  localparam [1:0] MODE_CPLX = 2'd0;
+  localparam [1:0] MODE_CPLX  = 2'd0;
   localparam [1:0] MODE_SCALE = 2'd1;
-  localparam [1:0] MODE_REAL = 2'd2;
+  localparam [1:0] MODE_REAL  = 2'd2;
 
   localparam [1:0] INIT_PLAIN = 2'd0;
-  localparam [1:0] INIT_W = 2'd1;
-  localparam [1:0] INIT_S = 2'd2;
+  localparam [1:0] INIT_W     = 2'd1;
+  localparam [1:0] INIT_S     = 2'd2;
 
   // --------------------------------------------------------------------------
   // Reciprocal request kinds
   // --------------------------------------------------------------------------
-  localparam [1:0] RQ_D = 2'd0;
-  localparam [1:0] RQ_SIG = 2'd1;
-  localparam [1:0] RQ_DEN = 2'd2;
+  localparam [1:0] RQ_D    = 2'd0;
+  localparam [1:0] RQ_SIG  = 2'd1;
+  localparam [1:0] RQ_DEN  = 2'd2;
   localparam [1:0] RQ_BETA = 2'd3;
 
   // --------------------------------------------------------------------------

@@ -76,8 +76,8 @@ module thm_ldl_rq (
     pick_mask = (pick && !bypass) ? (8'd1 << m_pick_layer) : 8'd0;
   end
 
-  // zero and negative inputs belong to flagged or clamped cases and are
-  // replaced by 1 so that the result stays defined
+  // Zero and negative inputs belong to flagged or clamped cases. They are
+  // replaced by 1 so that the result stays defined.
   reg [XW-1:0] pick_x;
 
   always @(*) begin

@@ -83,14 +83,12 @@ module thm_ldl_tail_store #(
   localparam NLMAX = 8;
   localparam LOWS = 32;
 
+  // one in s1.21
   localparam signed [IW-1:0] BETA_ONE = 2097152;
 
   // ==========================================================================
   // Tail context
   // ==========================================================================
-  // Once a task is factored its tail (diagonal of A^-1, bias, SINR and the
-  // rest of its parameter set) moves here, and the next task is factored
-  // meanwhile.
   reg        [   QW-1:0] tq_val         [ 0:LOWS-1];
   reg        [ LOWS-1:0] tq_valid_reg;
   reg        [   PW-1:0] tp_val         [0:NLMAX-1];
@@ -254,8 +252,7 @@ module thm_ldl_tail_store #(
   integer u;
 
   always @(posedge clk) begin
-    // q moves to the tail at the hand-off, and the entries still in the
-    // lanes follow within four cycles
+    // q copy, late entries included
     if (s_handoff) begin
       for (u = 0; u < LOWS; u = u + 1) begin
         tq_val[u] <= s_q[QW*u+:QW];

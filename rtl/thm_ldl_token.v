@@ -33,6 +33,12 @@ module thm_ldl_token #(
 
   localparam NLMAX = 8;
 
+  // lowest bits of the per-layer SINR fields
+  localparam SINRM_LOW = 194;
+  localparam SINRE_LOW = 322;
+  localparam DB_LOW = 386;
+
+  // beta clamp, 2^-16 in s1.21
   localparam signed [BW-1:0] BETA_MIN = 32;
 
   // ==========================================================================
@@ -127,9 +133,9 @@ module thm_ldl_token #(
     m_tok_data[`THM_SK_BEXP] = bexp_reg;
     for (k = 0; k < NLMAX; k = k + 1) begin
       if (!s_t_flag && k < s_t_nl) begin
-        m_tok_data[194+16*k+:16] = sinr_mant[k];
-        m_tok_data[322+8*k+:8]   = sinr_exp[k];
-        m_tok_data[386+16*k+:16] = sinr_db[k];
+        m_tok_data[SINRM_LOW+`THM_SINRW*k+:`THM_SINRW] = sinr_mant[k];
+        m_tok_data[SINRE_LOW+`THM_SINREW*k+:`THM_SINREW] = sinr_exp[k];
+        m_tok_data[DB_LOW+`THM_DBW*k+:`THM_DBW] = sinr_db[k];
       end
     end
   end

@@ -41,6 +41,12 @@ module thm_ldl_writer (
 
   localparam signed [22:0] BETA_MIN = 23'sd32;
 
+  // parameter word addresses
+  localparam [6:0] ADDR_DM = 7'd28;
+  localparam [6:0] ADDR_BIAS = 7'd36;
+  localparam [6:0] ADDR_T = 7'd44;
+  localparam [6:0] ADDR_LAST = 7'd79;
+
   localparam [1:0] FW_IDLE = 2'd0;
   localparam [1:0] FW_L = 2'd1;
   localparam [1:0] FW_T = 2'd2;
@@ -131,7 +137,7 @@ module thm_ldl_writer (
         end
       end
       FW_T: begin
-        fw_addr = 7'd44 + {1'b0, m_fw_up};
+        fw_addr = ADDR_T + {1'b0, m_fw_up};
         if ({1'b0, fw_col_reg} >= s_f_nl) begin
           fw_word = 1'b1;
         end else begin
@@ -208,14 +214,14 @@ module thm_ldl_writer (
     tw_data = 36'd0;
     case (tw_state_reg)
       TW_DM: begin
-        tw_addr = 7'd28 + {4'd0, m_tw_layer};
+        tw_addr = ADDR_DM + {4'd0, m_tw_layer};
         tw_word = 1'b1;
         if ({1'b0, m_tw_layer} < s_t_nl) begin
           tw_data = {18'd0, s_tw_dm};
         end
       end
       TW_BIAS: begin
-        tw_addr = 7'd36 + {4'd0, m_tw_layer};
+        tw_addr = ADDR_BIAS + {4'd0, m_tw_layer};
         if ({1'b0, m_tw_layer} >= s_t_nl) begin
           tw_word = 1'b1;
         end else begin
@@ -257,7 +263,7 @@ module thm_ldl_writer (
         end
         TW_ZERO: begin
           tw_index_reg <= tw_index_reg + 7'd1;
-          if (tw_index_reg == 7'd79) begin
+          if (tw_index_reg == ADDR_LAST) begin
             tw_state_reg <= TW_DONE;
           end
         end
