@@ -22,10 +22,10 @@ the task's parameter set into array B and sends the Solve token.
 2.1 Conventions
 ---------------
 
-The notation is that of the arithmetic chapter (rnd, shl, sat_w, usat_w,
-msb). Every quantity below is an integer. Its format gives the implied
-binary point, and the text gives the operations on the integers. Indices run
-over 0 to NL - 1, and j < i for an entry of L.
+The notation (rnd, shl, sat_w, usat_w, msb) is that of the arithmetic
+chapter, section 2. Every quantity below is an integer. Its format gives
+the implied binary point, and the text gives the operations on the
+integers. Indices run over 0 to NL - 1, and j < i for an entry of L.
 
 The working word W is s9.19 in 29 bits, sized by the error budget of the
 arithmetic chapter, section 9. Unless stated otherwise, an entry of A, t, d,
@@ -33,8 +33,8 @@ L or V is a W word per component.
 
 A product of two complex W words is exact:
 
-* cmul(a, b) = (a_re b_re - a_im b_im) + j (a_re b_im + a_im b_re);
-* cmulc(a, b) = cmul(a, conj(b)).
+* cmul(a, b) = (a_re b_re - a_im b_im) + j (a_re b_im + a_im b_re)
+* cmulc(a, b) = cmul(a, conj(b))
 
 Every sum of products below is formed exactly, with its initial term
 scaled to the products' binary point, and rounded once. The order of the
@@ -57,9 +57,9 @@ X_k of each layer in u2.14. A variance of zero is replaced by the integer 1
 
 The prior term p_k of layer k is u8.19 in 27 bits:
 
-* first pass: p_k = rnd(N0~, 3);
-* feedback pass: (r_k, e_k) = recip(X_k) and p_k = min(rnd(N0~ r_k, 7 +
-  e_k), 2^27 - 1).
+* on the first pass, p_k = rnd(N0~, 3)
+* on the feedback pass, (r_k, e_k) = recip(X_k) and p_k = min(rnd(N0~ r_k,
+  7 + e_k), 2^27 - 1)
 
 p_k is N0~ / sigma_k^2 limited to just below 256. A layer whose prior term
 reaches the limit is equalized as if its variance were N0~ / 256. Because
@@ -67,8 +67,8 @@ beta and the SINR below use the same p_k, x stays unbiased.
 
 The entries of A are:
 
-* a_kk = Tw_kk + p_k (real);
-* a_ij = conj(Tw_ji) for i > j.
+* a_kk = Tw_kk + p_k (real)
+* a_ij = conj(Tw_ji) for i > j
 
 2.4 Factorization
 -----------------
@@ -102,13 +102,13 @@ NL - 1, in order of i:
 
 The D^-1 mantissas share the task exponent emin = min over j of e_j:
 
-* dm_j = rnd(r_j, e_j - emin), u0.18;
-* eD = 19 - emin, so 1 / d_j is close to dm_j 2^(-18) 2^eD.
+* dm_j = rnd(r_j, e_j - emin), u0.18
+* eD = 19 - emin, and 1 / d_j is close to dm_j 2^(-18) 2^eD
 
 The diagonal of A^-1 = V^H D^-1 V is formed without A^-1:
 
-* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 19) for i > k;
-* S_k = rnd(shl(dm_k, 19) + sum over i > k of q_ik dm_i, 18).
+* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 19) for i > k
+* S_k = rnd(shl(dm_k, 19) + sum over i > k of q_ik dm_i, 18)
 
 S_k is u9.19 in 28 bits and (A^-1)_kk = S_k 2^(-19) 2^eD.
 
@@ -118,13 +118,13 @@ S_k is u9.19 in 28 bits and (A^-1)_kk = S_k 2^(-19) 2^eD.
 The pivot threshold is 2^-11, the integer 256 in W. A segment is flagged
 when any of these holds:
 
-* d_j < 256 for some j (a rounding residue of either sign is caught
-  together with a negative or zero pivot);
-* rnd(l_ij, 7) lies outside -2^17 to 2^17 - 1 in either component, so L
-  would saturate its s5.12 output;
+* d_j < 256 for some j, which catches a rounding residue of either sign
+  together with a negative or zero pivot
+* rnd(l_ij, 7) lies outside -2^17 to 2^17 - 1 in either component, where L
+  would saturate its s5.12 output
 * the rounded sum of step 3 of section 2.4 or of section 2.5 lies outside
-  the 29-bit range in either component;
-* q_ik >= 2^28 or S_k >= 2^28.
+  the 29-bit range in either component
+* q_ik >= 2^28 or S_k >= 2^28
 
 On the first pass with two identical channel columns, the exact pivot d_1 is
 close to 2 N0~, which is below the threshold from about 39.1 dB (T_kk / N0)
@@ -233,20 +233,19 @@ below.
 2.11 Precision
 --------------
 
-The model's own check (``dv/model/selfcheck.py``) compares 300 random
-unflagged tasks of 1 to 8 layers, at 0 to 40 dB and with both passes,
-against double precision with the same p_k. The largest errors it reports
-are listed in the table below, beside those of the 32-bit word that W
-replaced.
+The model's own check (``python3 dv/model/selfcheck.py``, which no make
+target runs) compares 300 random unflagged tasks of 1 to 8 layers, at 0 to
+40 dB and with both passes, against double precision with the same p_k. The
+largest errors it reports are listed in the table below.
 
 .. table:: LDL terms against double precision
 
-   ==========================  ==============  ==============
-   Term                        W = s9.19       s9.22 (before)
-   ==========================  ==============  ==============
-   reported SINR               0.0008 dB       0.0005 dB
-   beta                        4.6 10^-5       1.8 10^-5
-   ==========================  ==============  ==============
+   ==========================  ==============
+   Term                        Largest error
+   ==========================  ==============
+   reported SINR               0.0008 dB
+   beta                        4.6 10^-5
+   ==========================  ==============
 
 The error comes mostly from the cancellation in beta = 1 - p_k (A^-1)_kk,
 whose absolute error grows with p_k (A^-1)_kk, so it is largest for a
@@ -259,7 +258,7 @@ section 9, covers the whole detector.
 The unit has one parameter, ``SETS``, the number of parameter sets in array
 B (3 or 4, default 3). The ports of ``thm_ldl`` besides ``clk`` and
 ``rst_n`` are listed in the table below. The streams follow the handshake
-rule of the microarchitecture chapter.
+rule of the microarchitecture chapter, section 2.1.
 
 .. table:: Ports
 
@@ -284,7 +283,7 @@ rule of the microarchitecture chapter.
    ``m_tok_valid``     1      out  Solve token valid
    ``m_tok_ready``     1      in   Solve token accepted
    ``m_tok_data``      520    out  Solve token
-   ``m_perf_mul``      4      out  multipliers busy in the cycle, 0 to 8
+   ``m_perf_mul``      4      out  multipliers busy in the cycle before, 0 to 8
    ==================  =====  ===  ==========================================================
 
 4 Structure
@@ -323,17 +322,19 @@ The module files are listed in the table below.
    ``thm_recip_table``       reciprocal seed table, generated
    ========================  =============================================================
 
-The operation codes and the triangle index maps are shared through
-``thm_ldl_ops.vh``. ``thm_ldl_pset`` holds the whole bookkeeping by which
-a set passes from the factor context to the tail and back with
-``s_pfree``, so a proof can take it with array B and no datapath.
+The operation codes, lane modes, reciprocal request kinds and triangle
+index maps are shared through ``thm_ldl_ops.vh``. ``thm_ldl_pset`` holds
+the whole bookkeeping by which a set passes from the factor context to the
+tail and back with ``s_pfree``, so a proof can take it with array B and no
+datapath.
 
 Both tables are written by ``scripts/gen_recip_table.py``.
 
-The operand of a lane comes from the factor store for the operations P to
-L and from the tail store for S to M. At the hand-off the factor store
-passes p, the pivot reciprocals, emin and q to the tail store, which forms
-dm and its copy of q from them in the same cycle.
+The operands of a lane come from the factor store for the operations of
+the factor and inverse programs, and from the tail store for those of the
+tail program. At the hand-off the factor store passes p, the pivot
+reciprocals, emin and q to the tail store, which forms dm and its copy of q
+from them in the same cycle.
 
 4.2 Lanes
 ---------
@@ -343,8 +344,8 @@ real multiplies and five adds, the form that the requirements take from
 "Efficient VLSI Architectures for Matrix Inversion in Soft-Input
 Soft-Output MMSE MIMO Detectors" (section IV.B):
 
-* k1 = b_re (a_re + a_im), k2 = a_re (b_im - b_re), k3 = a_im (b_re + b_im);
-* re = k1 - k3 and im = k1 + k2.
+* k1 = b_re (a_re + a_im), k2 = a_re (b_im - b_re), k3 = a_im (b_re + b_im)
+* re = k1 - k3 and im = k1 + k2
 
 For a conj(b), b_im enters negated. A lane has five stages, listed in the
 table below. The pre-add, the multiply and the post-add sit in stages of
@@ -366,8 +367,8 @@ their own.
    5      accumulator     61-bit sum, negated term for a subtraction
    =====  ==============  ======================================================
 
-An operation is one sum of section 2 (one entry of d, t, l, V, q, S, beta,
-den or P), issued as one beat per product. Its initial term enters the
+An operation is one sum of section 2 (one entry of p, d, t, l, V, q, S,
+beta, den or P), issued as one beat per product. Its initial term enters the
 accumulator on the first beat, scaled to the products' binary point with
 the rounding constant of the final shift. The result leaves in the cycle of
 the last accumulation. A write-back shift by 19 (d, t, V, q) or 18 (S) is
@@ -385,20 +386,17 @@ the table below.
    complex         3            t (a conj(b)), V (a b)
    real part       2            d (Re(a conj(b))), q (squared magnitude, a conj(a))
    scale           2            l (a complex entry times a real reciprocal)
-   real            1            P, S, beta, den and SINR products
+   real            1            p, S, beta, den and P
    ==============  ===========  =================================================
 
-The squared-magnitude mode forms a_re^2 + a_im^2 as the real part of a
-conj(a), one entry of q a beat. Two entries a beat, as the pair mode of the
-four-multiplier lane formed them, take four real products. The real-part
-mode leaves the second multiplier idle.
+The real-part mode forms a_re^2 + a_im^2 of q as the real part of a
+conj(a), one entry of q a beat, and leaves the second multiplier idle.
 
 A multiplier is counted once however many partial products form it, as
 each 30 by 30 product of a lane is. The reciprocal has two, M C (as two 18
 by 9 partial products) and C E (18 by 19 bits), and both work once for each
-request. With the six of the lanes the unit has eight multipliers, where it
-had ten with four 32 by 32 multipliers a lane. ``m_perf_mul`` adds two in
-the cycle a request enters the reciprocal.
+request. With the six of the lanes the unit has eight multipliers.
+``m_perf_mul`` adds two in the cycle a request enters the reciprocal.
 
 4.3 Reciprocal
 --------------
@@ -411,9 +409,14 @@ result is back seven cycles after the pivot was written. Every pivot is
 sent, and a pivot below 256 is sent as 256 (section 2.4). A variance of zero
 is sent as 1 (section 2.2). A den_k of zero and a beta at or below zero are
 also sent as 1, and their results are not used, because they belong to a
-clamped layer or a flagged segment. The other requests wait in pending bits
-per layer. The eight variance reciprocals of a feedback task are formed as
-soon as its variance beat arrives.
+clamped layer or a flagged segment.
+
+The other requests wait in pending bits per layer and enter one a cycle.
+Variances go first, then den_k, then beta, and within a kind the lowest
+layer goes first. The eight variance reciprocals of a feedback task are
+requested as soon as its variance beat arrives. The beat is held until the
+task's prior terms are formed, and the next beat is accepted from then on,
+so a feedback task's reciprocals are ready when its Gram entries start.
 
 4.4 Programs and hand-off
 -------------------------
@@ -423,11 +426,13 @@ written and cleared at the end of the task. An operation issues a beat only
 when its operands are valid, so the order of results never has to be
 planned. Three programs issue operations in their own order:
 
-* the factor program: P of layer 0, d_0, the other P, then for each column
-  j, d_(j+1), the l of column j and the t of column j + 1;
-* the inverse program: V of row r and q of row r - 1 for r from 2, then q of
-  the last row, one q entry an operation;
-* the tail program of the task before: S, beta and den, and P_k = beta_k rd.
+* the factor program, with p of layer 0, d_0 and the other p, then for each
+  column j, d_(j+1), the l of column j and the t of column j + 1 (the p
+  operations on a feedback task only)
+* the inverse program, with V of row r and q of row r - 1 for r from 2, then
+  q of the last row, one q entry an operation
+* the tail program of the task before, with S, beta and den, and P_k =
+  beta_k rd
 
 A free lane takes the first ready operation of the factor program, except
 that the t operations, which have slack until the next pivot, yield to the
@@ -439,9 +444,10 @@ written directly, without a lane, v_(r,r-1) in the cycle after l_(r,r-1)
 from the stored value.
 
 A task is handed from the factor context to the tail context once every l
-and pivot reciprocal is written, every q operation has issued its beat, and
-the tail of the task before has sent its token. The hand-off copies q, the
-prior terms, N0~ and the token, and forms dm and emin. The q entries still
+and pivot reciprocal is written, every q operation has issued its beat, the
+factor writer has written the task's T and L words, and the tail of the task
+before has sent its token. The hand-off copies q, the prior terms, emin,
+N0~, the token and the block exponent, and forms dm. The q entries still
 in the lanes land in the tail's copy within four cycles of the hand-off,
 and their range checks flag the tail's segment. S waits for its q entries
 through valid bits of the copy. The next task's Gram entries are accepted
@@ -463,10 +469,10 @@ second set meanwhile.
 
 SETS is a parameter of 3 or 4 and must equal that of array B. The top uses
 four. From taking a set to sending the token the unit needs about 180 cycles
-at NL = 8, and array B holds the set of a feedback task for 272 cycles after
-its last dispatch. With three sets, the two first-pass tasks (2 x 162
-cycles) that follow a feedback task in the reference mix do not cover that
-time, and array B waits for the third token.
+at NL = 8, and array B holds the set of a feedback task for about 272 cycles
+after its last dispatch. With three sets, array B waits behind the two
+first-pass tasks that follow a feedback task in the reference mix
+(microarchitecture chapter, section 2.6).
 
 4.6 SINR pipeline
 -----------------
@@ -493,38 +499,71 @@ result of the last layer.
    =====  ==============  ======================================================
 
 The multiply of stage 4 has the stage to itself. The rounding constant of
-section 2.8 enters the sum of stage 5 as a third operand rather than in a
-stage of its own, which keeps the latency at five cycles and the intervals
-of section 5 unchanged.
+section 2.8 enters the sum of stage 5 as a third operand, so the latency is
+five cycles.
 
-5 Timing
-========
+5 Timing and results
+====================
+
+5.1 Timing
+----------
 
 Every multiply sits in a stage of its own, and each 30 by 30 product is
-formed as four partial products of at most 16 by 16 bits. No stage
-holds more than one carry-propagate add of 24 bits or more. The storage is
-in flops. The unit synthesized alone at the slow corner (``make synth
-SYNTH_UNITS=thm_ldl``) is compared with the design of four 32 by 32
-multipliers a lane in the table below.
+formed as four partial products of at most 16 by 16 bits. A stage holds at
+most one carry-propagate add of 24 bits or more. Range checks and
+saturations may follow that add in its stage, as the pivot check and the
+saturation of section 2.6 follow the accumulator and the rounding of the
+parameter words is followed by its saturation in the writer. The storage is
+in flops.
+
+5.2 Synthesis and layout
+------------------------
+
+The results of the unit synthesized alone at the slow corner (``make synth
+SYNTH_UNITS=thm_ldl``, three parameter sets) are listed in the table below.
 
 .. table:: Synthesis of the unit alone
 
-   ==========================  ===============  ===============
-   Figure                      Three-multiply   Four-multiply
-   ==========================  ===============  ===============
-   cells                       99,716           110,597
-   registers                   15,150           16,450
-   area (um^2)                 14,038           15,504
-   slack, ideal wires          +597 ps          +632 ps
-   slack, layout estimate      +930 ps          +892 ps
-   ==========================  ===============  ===============
+   ==========================  ===============
+   Figure                      Result
+   ==========================  ===============
+   cells                       99,716
+   registers                   15,150
+   area (um^2)                 14,038
+   slack, ideal wires          +597 ps
+   slack, layout estimate      +930 ps
+   ==========================  ===============
 
 The worst path by ideal wires runs from the N0 input of the Gram port into
 the prior terms p. By the layout estimate the worst path of the unit is the
-pre-add stage of a lane, whose operand bits each drive several adders. In the synthesis of the whole design (``make
-synth-top``), the worst path by ideal wires lies outside the unit, with
-306 ps to spare, and by the layout estimate the whole design meets the
-clock with 987 ps to spare.
+pre-add stage of a lane, whose operand bits each drive several adders. In
+the synthesis of the whole design (``make synth-top``), the worst path by
+ideal wires lies outside the unit, with 306 ps to spare, and by the layout
+estimate the whole design meets the clock with 987 ps to spare.
+
+The unit is laid out alone with four parameter sets, as the top builds it
+(``make pnr-thm_ldl eq-thm_ldl``). The results are listed in the table
+below. Slacks are in ps, and the total negative slack is zero at both
+corners.
+
+.. table:: Layout of the unit alone
+
+   ==========================  ===============
+   Figure                      Result
+   ==========================  ===============
+   cells                       104,430
+   registers                   15,140
+   area (um^2)                 14,303
+   setup slack, WC             +606
+   hold slack, WC              +34
+   setup slack, BC             +1,049
+   hold slack, BC              +6
+   router DRC violations       0
+   routed netlist against RTL  equal
+   ==========================  ===============
+
+5.3 Task interval
+-----------------
 
 The intervals between tasks are measured with the Gram entries and the
 variance beats always available, no backpressure and first-pass and
@@ -533,24 +572,43 @@ NL = 8 the mean is 158 cycles and the largest 166, against a limit of 160
 on the mean. A first-pass task takes 159 cycles and a feedback task 158,
 with single intervals of 151 and 166 where the pass changes. The interval
 at NL = 8 is bound by the pivot chain and the V and q entries of the last
-row. The intervals at smaller NL were not measured again after the lane
-change. Before it they were bound by the 80 parameter words that every task
-writes through one port (about 80 cycles from NL = 1 to 4). A flagged
-segment adds 80 cycles for the zero words. At NL = 8 the eight multipliers
-are busy 3.92 of 8 on average (49%, ``m_perf_mul``).
+row. At NL = 8 the eight multipliers are busy 3.92 of 8 on average (49%,
+``m_perf_mul``).
+
+The intervals at smaller NL are not measured. Every task writes its 80
+parameter words through one port, so no interval is shorter than 80
+cycles. A flagged segment adds 80 cycles for the zero words.
 
 6 Verification
 ==============
 
 ``dv/tb_ldl/tb_ldl.sv`` drives the Gram and variance streams from the vector
-files of the verification chapter, keeps a copy of the three parameter sets
-from ``m_par``, and compares each Solve token and its set with the expected
-values bit for bit. It releases every set after a random delay, stalls the
-token at random, pauses the input streams, resets the unit in the middle of a
-task and discards that task, and measures the intervals between NL = 8
-tasks at the end of the vectors (plusarg ``+PERFTAIL``). PSET is checked
-against the set order alone, because the set numbering starts again after a
-reset.
+files of the verification chapter (section 2.3), keeps a copy of the three
+parameter sets from ``m_par``, and compares each Solve token and its set
+with the expected values bit for bit. It releases every set after a random
+delay, stalls the token at random, pauses the input streams, resets the unit
+in the middle of a task and discards that task, and measures the intervals
+between NL = 8 tasks at the end of the vectors (plusarg ``+PERFTAIL``). PSET
+is checked against the set order alone, because the set numbering starts
+again after a reset. A run fails when a token comes more than 1,000 cycles
+after its task's last Gram entry, or when the vectors are not done within
+200,000 cycles.
+
+The runs of the unit are listed in the table below. The vector sets are
+described in the verification chapter, section 3.1.
+
+.. table:: Runs
+
+   ==============================  ==========================================================
+   Make target                     Run
+   ==============================  ==========================================================
+   ``make run-sim-ldl``            random set under the simulator
+   ``make run-sim-ldl.<set>``      one named set of ``VEC_SETS`` under the simulator
+   ``make run-vl-ldl``             random set under Verilator
+   ``make run-rnd-ldl``            random set from a random two-state start of the unit
+   ``make run-interval-ldl``       ``full_layers`` set, intervals of its last 24 tasks, mean
+                                   at most 160 cycles
+   ==============================  ==========================================================
 
 The vectors come from the bit-accurate model (``dv/model/vectors.py``). The
 ``pivot_edge`` set holds tasks in which one layer has no off-diagonal terms,
@@ -558,25 +616,37 @@ so its pivot is its own entry of A, set one LSB below (255), at (256) or one
 LSB above (257) the threshold, on both passes. The generator stops unless
 the model forms exactly that pivot and flags the task exactly when the
 pivot is 255, and the testbench compares FLAG and the whole set of every
-task.
+task. The ``pivot_low`` set forms a second pivot of -1, 0 or 1 from two
+identical columns with N0~ = 0, and its generator stops unless the model
+forms that pivot and flags the task.
 
-The bound checker ``dv/checkers/thm_ldl_chk.sv`` holds the assertions listed
-in the table below.
+The bound checkers of ``dv/checkers/thm_ldl_chk.sv`` hold the assertions
+listed in the table below. The last three are bound to ``thm_ldl_pset``.
 
 .. table:: Assertions
 
-   ==================  ===============================================================
-   Assertion           Property
-   ==================  ===============================================================
-   ``gram_stable``     a stalled Gram entry and its sideband do not change
-   ``var_stable``      a stalled variance beat does not change
-   ``tok_stable``      a stalled Solve token does not change
-   ``set_free``        no parameter word is written to a set that array B holds
-   ``set_index``       the set index is below SETS
-   ``token_order``     tokens name the sets round robin
-   ``pfree_bound``     array B never releases more sets than it holds
-   ``pivot_flagged``   a task with a pivot below 2^-11 leaves with FLAG set
-   ``flagged_silent``  a flagged token carries zero SINR terms
-   ``late_q_lane0/1``  a q entry landing after the hand-off fills a missing entry of
-                       the tail
-   ==================  ===============================================================
+   ========================  ===============================================================
+   Assertion                 Property
+   ========================  ===============================================================
+   ``gram_stable``           a stalled Gram entry and its sideband do not change
+   ``var_stable``            a stalled variance beat does not change
+   ``tok_stable``            a stalled Solve token does not change
+   ``set_free``              no parameter word is written to a set that array B holds
+   ``set_index``             the set index is below SETS
+   ``token_order``           tokens name the sets round robin
+   ``pfree_bound``           array B never releases more sets than it holds
+   ``sets_kept``             the free sets, the set held by the factor context, the tail
+                             and the sets that array B holds add up to SETS
+   ``pivot_flagged``         a task with a pivot below 2^-11 leaves with FLAG set
+   ``flagged_silent``        a flagged token carries zero SINR terms
+   ``late_q_lane0/1``        a q entry landing after the hand-off fills a missing entry of
+                             the tail
+   ``a_set_credit_range``    the free sets never exceed SETS
+   ``a_set_acquire_credit``  a set is taken only when one is free
+   ``a_set_pfree_room``      a release never raises the free sets above SETS
+   ========================  ===============================================================
+
+The proof ``thm_pset`` of ``make formal`` takes the LDL unit with array B,
+four sets and the datapath cut away, and shows that no set is written while
+array B holds it and that the sets pass round robin (verification chapter,
+section 3.8).
