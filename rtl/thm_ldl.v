@@ -554,8 +554,8 @@ module thm_ldl #(
   // ==========================================================================
   wire       fw_done;
 
-  // The q entries still in the lanes at the hand-off land in the tail
-  // context within four cycles, and are steered there meanwhile.
+  // For four cycles after the hand-off, q results go to the tail context,
+  // because the entries still in the lanes land within that time.
   reg  [3:0] late_reg;
 
   always @(posedge clk) begin

@@ -181,7 +181,7 @@ module thm_ldl_lane #(
   // ==========================================================================
   // Post-add
   // ==========================================================================
-  // rounding constant of a shifted single beat
+  // partial products at their weights
   wire signed [SUMW-1:0] k1_hh = {hh1_reg, {(2 * LOW) {1'b0}}};
   wire signed [SUMW-1:0] k1_hl = {
     {(SUMW - 2 * HW - 1 - LOW) {hl1_reg[2*HW]}}, hl1_reg, {LOW{1'b0}}
@@ -206,6 +206,8 @@ module thm_ldl_lane #(
     {(SUMW - 2 * HW - 1 - LOW) {lh3_reg[2*HW]}}, lh3_reg, {LOW{1'b0}}
   };
   wire signed [SUMW-1:0] k3_ll = {{(SUMW - 2 * LOW) {1'b0}}, ll3_reg};
+
+  // rounding constant of a shifted single beat
   wire signed [SUMW-1:0] half = (shift3_reg == 5'd0) ? {SUMW{1'b0}} : $signed(
       {{(SUMW - 1) {1'b0}}, 1'b1} << (shift3_reg - 5'd1)
   );

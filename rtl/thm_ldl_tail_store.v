@@ -252,7 +252,7 @@ module thm_ldl_tail_store #(
   integer u;
 
   always @(posedge clk) begin
-    // q copy, late entries included
+    // q copy at the hand-off
     if (s_handoff) begin
       for (u = 0; u < LOWS; u = u + 1) begin
         tq_val[u] <= s_q[QW*u+:QW];
