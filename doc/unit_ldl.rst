@@ -283,7 +283,8 @@ rule of the microarchitecture chapter, section 2.1.
    ``m_tok_valid``     1      out  Solve token valid
    ``m_tok_ready``     1      in   Solve token accepted
    ``m_tok_data``      520    out  Solve token
-   ``m_perf_mul``      4      out  multipliers busy in the cycle before, 0 to 8
+   ``m_perf_mul``      4      out  multipliers taken by the beats and the reciprocal request
+                                   of the cycle before, 0 to 8
    ==================  =====  ===  ==========================================================
 
 4 Structure
