@@ -19,10 +19,10 @@ task has a multiple of 12 REs, so a batch never spans two tasks.
 Each group holds two batch slots and serves them in turn, one slot a
 cycle. A slot issues at most one lane operation per turn, so one RE in a
 lane sees a turn every other cycle, and the two slots together keep the
-lane busy every cycle. The slots are independent: each carries its own
-parameter set index, pass, layer count and position in the program, so a
-group moves from one task to the next slot by slot, and a task of 36, 72 or
-144 REs leaves no slot idle at its end.
+lane busy every cycle. The slots are independent. Each carries its own
+parameter set index, pass, layer count and position in the program. A
+group therefore moves from one task to the next slot by slot, and a task of
+36, 72 or 144 REs leaves no slot idle at its end.
 
 The module files are listed in the table below.
 
@@ -75,14 +75,14 @@ operation that writes it.
 2.2 Rounding
 ------------
 
-The rounding constant of every step is placed in the initial term, so the
+The rounding constant of every step is placed in the initial term, and the
 result is the accumulator shifted right and saturated, with no further add.
 In the first four steps the constant is a single bit that the rest of the
-initial term leaves clear, so it costs no add. The bias step adds mu_k after the shift, in the rounding
-stage, as sat_16(mu_k + sat_18(r)), which equals sat_16(mu_k + r) for a
-16-bit mu_k. Its shift is limited to 36, because a product below 2^35 in
-magnitude rounds to zero at any shift of 36 or more. Every sum then fits in
-40 bits.
+initial term leaves clear, and it costs no add. The bias step adds mu_k in
+the stage after the shift, as sat_16(mu_k + sat_18(r)), which equals
+sat_16(mu_k + r) for a 16-bit mu_k. Its shift is limited to 36, because a
+product below 2^35 in magnitude rounds to zero at any shift of 36 or more.
+Every sum then fits in 40 bits.
 
 dm and gm are unsigned 18-bit values, and the lane multiplies signed 18-bit
 operands. Where bit 17 of dm or gm is set, the lane multiplies by the
@@ -106,16 +106,17 @@ in which the group reads the parameter word.
    2        multiply, initial term formed beside it (one 40-bit add for bias)
    3        MAC post-add, accumulator base chosen (initial term or sum)
    4        accumulate, one 40-bit add
-   5        shift and saturate (bias: add mu_k, 19 bits), result written to the
-            slot's registers
+   5        shift and saturate, result written to the slot's registers (bias
+            results are only shifted and saturated)
+   6        bias only, add mu_k (19 bits), saturate and write x
    =======  ===================================================================
 
 The four lanes of a group receive the same parameter word, so their a
 operand registers in the pre-add stage of cycle 1 hold equal values. Each
 lane keeps its own copy of them, and synthesis is told not to merge the
 copies, because a single shared copy would drive the multipliers of all
-four lanes and miss the clock at the slow corner. The copies cost about
-1,100 registers.
+four lanes and miss the clock at the slow corner. The copies add 1,135
+registers to the unit (``make synth``).
 
 A result is written to the slot's registers at the end of cycle 5, so an
 operation that reads it can issue five cycles after the one that wrote it,
@@ -177,7 +178,7 @@ unit counts the REs of a task from NRE.
 3.2 Parameter sets
 ------------------
 
-The unit holds ``SETS`` sets, a parameter of 3 or 4 (the top uses 4). The
+The unit holds ``SETS`` parameter sets (section 5), and the top uses 4. The
 sets are flops, 80 words of 36 bits each, written through ``s_par``. Each
 group reads one word a cycle for the slot in turn, so the store has eight
 read ports.
@@ -213,7 +214,7 @@ bound is (72 n1 + 136 n2) / 32 cycles per RE.
 The unit testbench sends 96 tasks of 8 layers back to back, without input
 gaps or output backpressure, with the parameter sets written one word a
 cycle ahead of each token, and measures over the middle half of the output.
-Its figures are listed in the table below.
+The figures measured by ``make run-sim-sub`` are listed in the table below.
 
 .. table:: Throughput at NL = 8
 
@@ -231,10 +232,10 @@ Task boundaries cost no turns. In a mix of passes, batches finish out of
 order, and the 0.6% lost with 72-RE tasks is spent where a slot waits for
 the single staging buffer, or where its next batch reaches the bias step
 while its x words still wait behind an older feedback batch. The loss of
-the last row comes from the parameter sets: a feedback batch takes 272
-cycles, so a set is released that long after its task's last dispatch, and
-two 36-RE tasks behind it do not cover that time and the 80-cycle write of
-the next set. Smaller layer counts also lose the turns of section 2.3.
+the last row comes from the parameter sets. A feedback batch takes 272
+cycles, and a set is released that long after its task's last dispatch. Two
+36-RE tasks behind it do not cover that time and the 80-cycle write of the
+next set. Smaller layer counts also lose the turns of section 2.3.
 
 5 Ports
 =======

@@ -12,7 +12,7 @@ module thm_sub #(
     input  wire                 s_tok_valid,
     output wire                 s_tok_ready,
     input  wire [`THM_SK_W-1:0] s_tok_data,
-    // parameter sets
+    // Parameter sets
     input  wire                 s_par_we,
     input  wire [          1:0] s_par_set,
     input  wire [          6:0] s_par_addr,
@@ -43,7 +43,7 @@ module thm_sub #(
     output reg                  m_x_valid,
     input  wire                 m_x_ready,
     output reg  [ `THM_REW-1:0] m_x_data,
-    // activity
+    // Activity
     output reg  [          6:0] m_perf_mul,
     output reg  [          5:0] m_perf_lanes
 );
@@ -67,8 +67,8 @@ module thm_sub #(
   wire [     1:0] tq_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Two tokens wait for thm_dmp, so the next task is taken while the
-  // previous token waits for the last x of the task before it.
+  // The token queue holds two entries to take the next task while thm_dmp
+  // still waits for the last x of the task before.
   wire            otq_ready;
   // Read by the bound checker alone
   // verilator lint_off UNUSEDSIGNAL
@@ -193,8 +193,9 @@ module thm_sub #(
     end
   end
 
-  // Lanes read the staging registers in the cycle after the grant, when a
-  // new beat may already be written: the write lands one edge later.
+  // Lanes read the staging registers in the cycle after the grant, while a
+  // new beat may already be taken. Its write lands one edge later and never
+  // reaches the lanes.
   wire [1023:0] load_hhy = {stage_hhy[3], stage_hhy[2], stage_hhy[1], stage_hhy[0]};
   wire [1023:0] load_mu = stage_pass ? {stage_mu[3], stage_mu[2], stage_mu[1], stage_mu[0]} :
                                        1024'd0;
@@ -308,12 +309,12 @@ module thm_sub #(
   // --------------------------------------------------------------------------
   // Set release, in set order
   // --------------------------------------------------------------------------
-  reg [5:0] set_count[0:SETS-1];
-  reg [SETS-1:0] set_done;
-  reg [1:0] free_ptr;
-  reg [3:0] set_fin[0:SETS-1];
-  reg release_set;
-  integer si;
+  reg     [     5:0] set_count   [0:SETS-1];
+  reg     [SETS-1:0] set_done;
+  reg     [     1:0] free_ptr;
+  reg     [     3:0] set_fin     [0:SETS-1];
+  reg                release_set;
+  integer            si;
 
   always @(*) begin
     release_set = 1'b0;

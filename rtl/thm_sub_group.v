@@ -81,7 +81,7 @@ module thm_sub_group (
   // --------------------------------------------------------------------------
   // Operation of the slot in turn
   // --------------------------------------------------------------------------
-  // first word of row n of the L triangle
+  // First word of L row n
   function [6:0] lrow;
     input [2:0] n;
     case (n)
@@ -95,7 +95,7 @@ module thm_sub_group (
     endcase
   endfunction
 
-  // first word of row n of the T triangle
+  // T row n, indexed by column
   function [6:0] trow;
     input [2:0] n;
     case (n)
@@ -244,9 +244,9 @@ module thm_sub_group (
   // --------------------------------------------------------------------------
   // Issue decision
   // --------------------------------------------------------------------------
-  // Results land five cycles after the parameter read and a slot's turns are
-  // two cycles apart. A result of the slot's previous turn is not ready, and
-  // one of the turn before is taken from the lane's rounding stage.
+  // Results land five cycles after the parameter read, and a slot's turns are
+  // two cycles apart. An operation that reads the result of the slot's
+  // previous turn waits, and one that reads the turn before takes the bypass.
   wire src_is_val = !op_src_mu;
   wire hazard = pend_reg[turn] && ((src_is_val && op_src == pend_idx_reg[turn]) ||
                                    (op_reads_init && op_init == pend_idx_reg[turn]));
@@ -312,7 +312,7 @@ module thm_sub_group (
   // --------------------------------------------------------------------------
   // x words of each slot
   // --------------------------------------------------------------------------
-  // The last x word lands six cycles after the parameter read.
+  // The last x word lands six cycles after its parameter read
   reg     [5:0] done_valid_reg;
   reg           done_slot_reg  [0:5];
   integer       d;
@@ -424,12 +424,12 @@ module thm_sub_group (
     end else begin
       iss_shift <= op_shift;
     end
-    iss_dest_x <= op_dest_x;
-    iss_dest <= op_dest;
-    iss_byp_src <= byp_src;
+    iss_dest_x   <= op_dest_x;
+    iss_dest     <= op_dest;
+    iss_byp_src  <= byp_src;
     iss_byp_init <= byp_init;
-    load_slot <= turn;
-    perf_real <= op_real;
+    load_slot    <= turn;
+    perf_real    <= op_real;
   end
 
   // --------------------------------------------------------------------------

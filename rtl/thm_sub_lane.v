@@ -44,7 +44,7 @@ module thm_sub_lane (
   localparam [ACCW-1:0] ONE = 1;
 
   // --------------------------------------------------------------------------
-  // Slot registers: c/w/v/z, mu and x of two REs
+  // Slot registers of two REs
   // --------------------------------------------------------------------------
   reg [35:0] val_reg[0:15];
   reg [31:0] mu_reg[0:15];
@@ -97,15 +97,15 @@ module thm_sub_lane (
   // --------------------------------------------------------------------------
   // Initial term, beside the MAC
   // --------------------------------------------------------------------------
-  reg s1_slot;
-  reg [2:0] s1_kind;
-  reg s1_first;
-  reg s1_last;
-  reg s1_sub;
-  reg s1_high;
-  reg [5:0] s1_shift;
-  reg s1_dest_x;
-  reg [2:0] s1_dest;
+  reg        s1_slot;
+  reg [ 2:0] s1_kind;
+  reg        s1_first;
+  reg        s1_last;
+  reg        s1_sub;
+  reg        s1_high;
+  reg [ 5:0] s1_shift;
+  reg        s1_dest_x;
+  reg [ 2:0] s1_dest;
   reg [35:0] s1_b;
   reg [35:0] s1_init;
   reg [31:0] s1_mu;
@@ -141,22 +141,22 @@ module thm_sub_lane (
       sign_term = high ? (b_ext << 18) : {ACCW{1'b0}};
       half      = (shift == 6'd0) ? {ACCW{1'b0}} : (ONE << (shift - 6'd1));
       case (kind)
-        KIND_TMU: init_term = ~((init_ext << 15) | (ONE << 14));
+        KIND_TMU:           init_term = ~((init_ext << 15) | (ONE << 14));
         KIND_FWD, KIND_BCK: init_term = ~((init_ext << 12) | (ONE << 11));
-        KIND_SCL: init_term = sign_term | (ONE << 17);
-        default: init_term = sign_term + half;  // bias
+        KIND_SCL:           init_term = sign_term | (ONE << 17);
+        default:            init_term = sign_term + half;  // bias
       endcase
     end
   endfunction
 
-  reg s2_slot;
-  reg s2_first;
-  reg s2_last;
-  reg s2_sub;
-  reg [31:0] s2_mu;
-  reg [5:0] s2_shift;
-  reg s2_dest_x;
-  reg [2:0] s2_dest;
+  reg            s2_slot;
+  reg            s2_first;
+  reg            s2_last;
+  reg            s2_sub;
+  reg [    31:0] s2_mu;
+  reg [     5:0] s2_shift;
+  reg            s2_dest_x;
+  reg [     2:0] s2_dest;
   reg [ACCW-1:0] s2_init_re;
   reg [ACCW-1:0] s2_init_im;
 
@@ -173,13 +173,13 @@ module thm_sub_lane (
     s2_init_im <= init_term(s1_kind, s1_high, s1_shift, s1_b[35:18], s1_init[35:18]);
   end
 
-  reg s3_slot;
-  reg s3_last;
-  reg s3_sub;
+  reg        s3_slot;
+  reg        s3_last;
+  reg        s3_sub;
   reg [31:0] s3_mu;
-  reg [5:0] s3_shift;
-  reg s3_dest_x;
-  reg [2:0] s3_dest;
+  reg [ 5:0] s3_shift;
+  reg        s3_dest_x;
+  reg [ 2:0] s3_dest;
 
   always @(posedge clk) begin
     s3_slot   <= s2_slot;
@@ -194,21 +194,17 @@ module thm_sub_lane (
   // --------------------------------------------------------------------------
   // Accumulate
   // --------------------------------------------------------------------------
-  // The two slots reach this stage on alternate cycles, so the accumulators
-  // rotate instead of being indexed. acc_new holds the sum of the cycle
-  // before, and base is chosen one cycle ahead, from the initial term or from
-  // the sum that the same slot left two cycles ago. A sum that subtracts its
-  // products is kept inverted (~(s - p) = ~s + p), so every cycle adds. A
-  // skipped turn multiplies by a zero coefficient and carries the slot's sum
-  // on; where the skipped operation starts a sum, its next issue loads the
-  // initial term again.
+  // The two slots reach this stage on alternate cycles, and their sums rotate
+  // through base and acc_new instead of being indexed. A sum that subtracts
+  // its products is kept inverted, because ~(s - p) = ~s + p lets every cycle
+  // add. A skipped turn multiplies by a zero word and carries the sum on.
   reg [ACCW-1:0] acc_new_re;
   reg [ACCW-1:0] acc_new_im;
   reg [ACCW-1:0] base_re;
   reg [ACCW-1:0] base_im;
 
-  // The add is split into two halves with the upper one formed for both
-  // carries, so that no synthesis effort builds it as one ripple chain.
+  // The upper half is formed for both carries to keep the add off one ripple
+  // chain at any synthesis effort.
   localparam LOW = ACCW / 2;
 
   function [ACCW-1:0] split_add;
@@ -218,9 +214,9 @@ module thm_sub_lane (
     reg [ACCW-LOW-1:0] high0;
     reg [ACCW-LOW-1:0] high1;
     begin
-      low = {1'b0, a[LOW-1:0]} + {1'b0, b[LOW-1:0]};
-      high0 = a[ACCW-1:LOW] + b[ACCW-1:LOW];
-      high1 = a[ACCW-1:LOW] + b[ACCW-1:LOW] + 1'b1;
+      low       = {1'b0, a[LOW-1:0]} + {1'b0, b[LOW-1:0]};
+      high0     = a[ACCW-1:LOW] + b[ACCW-1:LOW];
+      high1     = a[ACCW-1:LOW] + b[ACCW-1:LOW] + 1'b1;
       split_add = {low[LOW] ? high1 : high0, low[LOW-1:0]};
     end
   endfunction
@@ -232,14 +228,14 @@ module thm_sub_lane (
     acc_new_im <= split_add(base_im, {{(ACCW - PW) {p_im[PW-1]}}, p_im});
   end
 
-  reg s4_valid;
-  reg s4_slot;
-  reg s4_inv;
-  reg [1:0] s4_fixed;
+  reg        s4_valid;
+  reg        s4_slot;
+  reg        s4_inv;
+  reg [ 1:0] s4_fixed;
   reg [31:0] s4_mu;
-  reg [5:0] s4_shift;
-  reg s4_dest_x;
-  reg [2:0] s4_dest;
+  reg [ 5:0] s4_shift;
+  reg        s4_dest_x;
+  reg [ 2:0] s4_dest;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -262,9 +258,9 @@ module thm_sub_lane (
   // --------------------------------------------------------------------------
   // Shift and saturate
   // --------------------------------------------------------------------------
-  // Bias results add mu one stage after the shift: sat_16(mu + r) equals
-  // sat_16(mu + sat_18(r)) for a 16-bit mu. The split keeps the variable
-  // shift and the add in separate stages.
+  // Bias results add mu one stage after the shift, which keeps the variable
+  // shift and the add apart. For a 16-bit mu, sat_16(mu + sat_18(r)) equals
+  // sat_16(mu + r).
   function [17:0] shift_sat;
     input [ACCW-1:0] acc;
     input [5:0] shift;
@@ -293,10 +289,9 @@ module thm_sub_lane (
     end
   endfunction
 
-  // Results for the slot registers and the bypass take the fixed shifts (12,
-  // 15, else 18). The saturation tests run side by side on the stored sum,
-  // which inversion does not change, to keep the path into the MAC pre-add
-  // short.
+  // The saturation tests of the fixed shifts (12, 15 and 18) run on the
+  // stored sum, before it is inverted back, to keep the bypass into the MAC
+  // pre-add short. Inversion does not change the outcome of the test.
   function [17:0] bypass_sat;
     input [ACCW-1:0] acc;
     input [1:0] fixed;
@@ -358,8 +353,8 @@ module thm_sub_lane (
   // --------------------------------------------------------------------------
   integer i;
 
-  // A load and the last result of the batch before can meet in one slot, and
-  // the load wins: that result was already passed on by the bypass.
+  // A load and the last result of the batch before can meet in one slot. The
+  // load wins, because the bypass has already passed that result on.
   always @(posedge clk) begin
     if (s4_valid && !s4_dest_x) begin
       val_reg[{s4_slot, s4_dest}] <= {byp_im, byp_re};
