@@ -133,14 +133,14 @@ The decoder's states are listed in the table below. A descriptor takes about
 Decode scans the DMRS mask twice, one symbol a cycle. The backward scan
 records for each symbol its distance to the nearest DMRS symbol above it. The
 forward scan counts runs, tracks the nearest DMRS symbol below and gives each
-non-DMRS symbol its occasion by the rule of interface section 6.1: the run
-below when its distance is not larger than that of the run above, else the
-run above. The forward scan also counts a rank per occasion and records, for
-each occasion o, the following:
+non-DMRS symbol its occasion by the rule of interface section 6.1. A symbol
+takes the run below when its distance to it is not larger than that to the
+run above, and the run above otherwise. The forward scan also counts a rank
+per occasion and records the following for each occasion o:
 
-* ``symmask[o]``, the data symbols of the window that o serves (14 bits);
-* ``nsym[o]``, their number;
-* ``q0[o]``, the rank of the first of them.
+* ``symmask[o]``, the data symbols of the window that o serves (14 bits)
+* ``nsym[o]``, their number
+* ``q0[o]``, the rank of the first of them
 
 Because the symbols served by one occasion form one interval, the ranks of an
 occasion's data symbols in the window are consecutive, and a task's REs sit
@@ -246,11 +246,12 @@ queue of four tokens that drives ``m_tok``. The issue stage waits only for
 command queue space and for room in the token queue, never for read data, so
 the commands of later tasks run up to four tasks ahead of the token that
 ``thm_map`` takes. This lead lets the prescan of a feedback task find its
-priors already requested. The address, length and context registers are shared by
-the five streams, and only the valid of the stream in turn is high. The token
-carries ERR as 0 and the QM codes of layers at or above NL as 0. BPR reaches
-64 for eight layers of 256-QAM, so the unit keeps it in 7 bits and the
-token's 6-bit BPR field carries BPR modulo 64. No unit reads that field.
+priors already requested. The address, length and context registers are
+shared by the five streams, and only the valid of the stream in turn is
+high. The token carries ERR as 0 and the QM codes of layers at or above NL
+as 0. BPR reaches 64 for eight layers of 256-QAM. The unit keeps it in 7
+bits, and the token's 6-bit BPR field carries BPR modulo 64. No unit reads
+that field.
 
 .. table:: Read commands of a task
 
@@ -310,10 +311,10 @@ next. With only one ring offering, that ring issues.
 ========
 
 A read error report (``s_rev``) or a retire report with ``err`` marks its
-context READ_ERR, and a write report (``s_wev``) marks it WRITE_ERR. A marked
-context offers no further task. The task being offered in the cycle of the
-mark is withdrawn. Its issued tasks drain and retire as usual. Reports for a
-context that holds no job are ignored.
+context READ_ERR, and a write report (``s_wev``) marks it WRITE_ERR. From
+the cycle after the report, the context offers no further task, and a task
+on offer is withdrawn. Its issued tasks drain and retire as usual. Reports
+for a context that holds no job are ignored.
 
 7 Retire and completion
 =======================

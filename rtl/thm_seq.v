@@ -107,7 +107,7 @@ module thm_seq (
   reg     [       31:0] rec_tag                                [0:3];
   reg     [       15:0] rec_index                              [0:3];
 
-  // running job sums from the retire reports
+  // Running job sums
   reg     [       15:0] sum_flagged                            [0:3];
   reg     [       31:0] sum_llr_sat                            [0:3];
   reg     [       31:0] sum_hhy_sat                            [0:3];
@@ -130,6 +130,7 @@ module thm_seq (
   // falls, so that cycle does not count as drained.
   wire    [        3:0] stop = rerr_reg | werr_reg | abort_reg;
   reg     [        3:0] drained;
+
   always @(*) begin
     for (c = 0; c < 4; c = c + 1) begin
       drained[c] = busy_reg[c] && decoded_reg[c] && issue_done_reg[c] &&

@@ -57,7 +57,7 @@ module thm_seq_cpl (
   reg                last_ring_reg;
   reg                ring_reg;
 
-  // entry fields
+  // Entry fields
   reg  [        1:0] ctx_reg;
   reg  [       31:0] tag_reg;
   reg  [       15:0] index_reg;

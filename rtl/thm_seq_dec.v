@@ -158,7 +158,7 @@ module thm_seq_dec (
 
   reg [8:0] check_reg;
 
-  // current symbol and its neighbours
+  // Current symbol and its neighbours
   wire [3:0] sym = count_reg;
   wire [15:0] dmrs_wide = {2'b00, dmrs_reg};
   wire sym_dmrs = dmrs_wide[sym];
@@ -173,7 +173,7 @@ module thm_seq_dec (
   wire [3:0] occ_rank = rank_reg[4*occ+:4];
   wire [3:0] occ_nsym = nsym_reg[4*occ+:4];
 
-  // occasions in use
+  // Occasions in use
   wire [3:0] occ_used = {
     nsym_reg[15:12] != 4'd0, nsym_reg[11:8] != 4'd0, nsym_reg[7:4] != 4'd0, nsym_reg[3:0] != 4'd0
   };
@@ -181,7 +181,7 @@ module thm_seq_dec (
   wire [ 2:0] nocc = {2'b00, occ_used[0]} + {2'b00, occ_used[1]} +
                      {2'b00, occ_used[2]} + {2'b00, occ_used[3]};
 
-  // range under scan
+  // Range under scan
   wire [2:0] rix = count_reg[2:0];
   wire [8:0] rng_first = rfirst_reg[9*rix+:9];
   wire [8:0] rng_last = rlast_reg[9*rix+:9];
@@ -220,6 +220,7 @@ module thm_seq_dec (
 
   reg  [23:0] acc_term;
   reg         acc_clear;
+
   always @(*) begin
     acc_clear = 1'b0;
     acc_term  = 24'd0;
@@ -248,6 +249,7 @@ module thm_seq_dec (
       default: acc_term = 24'd768;
     endcase
   end
+
   wire [23:0] acc_next = (acc_clear ? 24'd0 : acc_reg) + acc_term;
 
   // --------------------------------------------------------------------------
@@ -300,7 +302,7 @@ module thm_seq_dec (
     end
   end
 
-  // step counter
+  // Step counter
   always @(posedge clk) begin
     if (state_next != state_reg) begin
       count_reg <= (state_next == D_SCANB) ? 4'd13 : 4'd0;

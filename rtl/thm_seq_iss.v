@@ -79,6 +79,7 @@ module thm_seq_iss (
   wire signed [15:0] change1 = task_change[31:16];
 
   reg                pick;
+
   always @(*) begin
     if (offer == 2'b01) begin
       pick = 1'b0;
@@ -175,9 +176,10 @@ module thm_seq_iss (
     end
   end
 
-  // lowest data symbol still to read
-  reg [3:0] ylow;
-  integer bit_index;
+  // Lowest data symbol still to read
+  reg     [3:0] ylow;
+  integer       bit_index;
+
   always @(*) begin
     ylow = 4'd0;
     for (bit_index = 13; bit_index >= 0; bit_index = bit_index - 1) begin
@@ -284,6 +286,7 @@ module thm_seq_iss (
   // Token
   // --------------------------------------------------------------------------
   reg [`THM_TK_W-1:0] token;
+
   always @(*) begin
     token                = {`THM_TK_W{1'b0}};
     token[`THM_TK_CTX]   = ctx_reg;
@@ -304,9 +307,9 @@ module thm_seq_iss (
     token[`THM_TK_STA]   = sta_reg;
   end
 
-  // Tokens wait in a queue so that the commands of the next tasks go out
-  // ahead of them. The prescan of a feedback task then finds its priors
-  // already requested instead of waiting a full memory latency.
+  // Tokens wait in a queue to let the commands of the next tasks go out ahead
+  // of them. The prescan of a feedback task then finds its priors already
+  // requested instead of waiting a full memory latency.
   thm_fifo #(
       .WIDTH(`THM_TK_W),
       .DEPTH(TOK_DEPTH),

@@ -66,7 +66,7 @@ module thm_seq_ring (
       assign st_ring_active[ring] = (head_reg[ring] != tail) || ring_busy || abort_busy[ring];
       assign st_rhead[16*ring+:16] = head_reg[ring];
 
-      // head pointer
+      // Head pointer
       always @(posedge clk) begin
         if (!rst_n) begin
           head_reg[ring] <= 16'd0;
@@ -78,7 +78,7 @@ module thm_seq_ring (
         end
       end
 
-      // abort control
+      // Abort control
       always @(posedge clk) begin
         if (!rst_n) begin
           abort_state_reg[ring] <= A_IDLE;
