@@ -160,13 +160,14 @@ half up, as the rnd of the arithmetic chapter:
    mean = floor((2 S + C) / (2 C)), and 0 when C is 0.
 
 The result is limited to -32,768 to 32,767, which it cannot leave for
-16-bit terms. No divider is used. A restoring division takes the magnitude M
-of S one quotient bit a cycle for all eight layers at once, with a 17-bit
-subtractor per layer. Because every term is a 16-bit value, M is below C times 2^16,
-so the quotient fits 16 bits and the division starts from the upper bits of
-M as the remainder. With quotient q and remainder R, the magnitude is
-q + 1 when 2R is at least C for a positive S, or above C for a negative S,
-and q otherwise, and the sign of S is then applied.
+16-bit terms. The unit has no divide operator. A bit-serial restoring
+division takes the magnitude M of S one quotient bit a cycle for all eight
+layers at once, with a 17-bit subtractor per layer. Because every term is a
+16-bit value, M is below C times 2^16. The quotient then fits 16 bits, and
+the division starts from the upper bits of M as the remainder. With
+quotient q and remainder R, the magnitude is q + 1 when 2R is at least C
+for a positive S, or above C for a negative S, and q otherwise. The sign of
+S is then applied.
 
 4.3 Report stage
 ----------------

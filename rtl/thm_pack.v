@@ -84,8 +84,10 @@ module thm_pack (
   wire    [        3:0] tok_nl = s_tok_data[`THM_TK_NL];
   wire                  tok_flag = s_tok_data[`THM_SK_FLAG];
   wire    [      127:0] tok_db = s_tok_data[`THM_SK_DB];
+  wire    [`THM_AW-1:0] tok_llra = s_tok_data[`THM_TK_LLRA];
   reg     [      127:0] tok_db_used;
   integer               layer;
+
   always @(*) begin
     for (layer = 0; layer < 8; layer = layer + 1) begin
       tok_db_used[16*layer+:16] = (!tok_flag && layer < tok_nl) ? tok_db[16*layer+:16] : 16'd0;
@@ -103,10 +105,11 @@ module thm_pack (
   wire    [        6:0] end_pos = {1'b0, pos_reg} + {1'b0, s_llr_cnt};
   wire    [       63:0] cnt_mask = ~({64{1'b1}} << s_llr_cnt);
 
-  // rotate the bytes up by pos_reg within one beat
+  // Rotate up by pos_reg within one beat
   reg     [`THM_DW-1:0] rot_data;
   reg     [`THM_SW-1:0] rot_mask;
   integer               stage;
+
   always @(*) begin
     rot_data = {256'd0, s_llr_data};
     rot_mask = cnt_mask;
@@ -122,12 +125,14 @@ module thm_pack (
   wire    [`THM_SW-1:0] spill_mask = rot_mask & ~({64{1'b1}} << pos_reg);
   reg     [`THM_DW-1:0] merged_data;
   integer               byte_index;
+
   always @(*) begin
     for (byte_index = 0; byte_index < 64; byte_index = byte_index + 1) begin
       merged_data[8*byte_index+:8] = low_mask[byte_index] ? rot_data[8*byte_index+:8] :
                                      cur_data_reg[8*byte_index+:8];
     end
   end
+
   wire [`THM_SW-1:0] merged_strb = cur_strb_reg | low_mask;
 
   // --------------------------------------------------------------------------
@@ -222,7 +227,7 @@ module thm_pack (
     end
   end
 
-  // token capture
+  // Token capture
   always @(posedge clk) begin
     if (tok_take) begin
       ctx_reg       <= s_tok_data[`THM_TK_CTX];
@@ -236,8 +241,8 @@ module thm_pack (
       bexp_reg      <= s_tok_data[`THM_SK_BEXP];
       db_reg        <= tok_db_used;
       sta_reg       <= s_tok_data[`THM_TK_STA];
-      pos_reg       <= s_tok_data[111+:6];
-      beat_addr_reg <= {s_tok_data[117+:34], 6'd0};
+      pos_reg       <= s_tok_data[`THM_TK_LLRA_OFS];
+      beat_addr_reg <= {tok_llra[`THM_AW-1:6], 6'd0};
       cur_strb_reg  <= {`THM_SW{1'b0}};
     end else if (llr_take) begin
       pos_reg <= end_pos[5:0];
@@ -341,10 +346,10 @@ module thm_pack (
   assign m_ws_ctx   = ctx_reg;
   assign m_perf_mul = 8'd0;
 
-  // Token fields used upstream only
+  // Token fields used upstream, and address bits below a beat
   wire unused_ok = &{1'b0, s_tok_data[`THM_SK_SINRE], s_tok_data[`THM_SK_SINRM],
                      s_tok_data[`THM_SK_PSET], s_tok_data[`THM_TK_MFA], s_tok_data[`THM_TK_SEQ],
                      s_tok_data[`THM_TK_BPR], s_tok_data[`THM_TK_QM], s_tok_data[`THM_TK_NSYM],
-                     s_tok_data[`THM_TK_PASS], sta_reg[4:0]};
+                     s_tok_data[`THM_TK_PASS], sta_reg[4:0], tok_llra[5:0]};
 
 endmodule

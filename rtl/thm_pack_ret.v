@@ -116,6 +116,7 @@ module thm_pack_ret (
   // copy. The packer changes them only when it takes its next token, at the
   // end of that cycle at the earliest.
   integer layer;
+
   always @(posedge clk) begin
     if (state_reg == R_SUM) begin
       tasks_reg   <= tasks_base + 16'd1;

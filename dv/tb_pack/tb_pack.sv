@@ -13,7 +13,7 @@ module tb_pack;
   always #5 clk = !clk;
 
   // --------------------------------------------------------------------------
-  // DUT
+  // Clock, reset and the unit
   // --------------------------------------------------------------------------
   logic                 s_tok_valid;
   logic                 s_tok_ready;
@@ -106,7 +106,7 @@ module tb_pack;
   logic [         15:0] fsat_of  [NTASK];
   logic [          7:0] salt_of  [NTASK];
 
-  // expected retire reports
+  // Expected retire reports
   logic [          1:0] ectx     [NTASK];
   logic                 elast    [NTASK];
   logic                 eerr     [NTASK];
@@ -124,7 +124,7 @@ module tb_pack;
     return 8'(salt_of[task_index] + offset * 37 + (offset >> 8) * 11);
   endfunction
 
-  // Mean of a sum over a count, rounded half up: floor((2 sum + count) / (2 count))
+  // Mean rounded half up, floor((2 sum + count) / (2 count))
   function automatic logic [15:0] mean_of(longint sum, longint count);
     longint num;
     longint q;
@@ -162,12 +162,12 @@ module tb_pack;
       logic flag;
       logic err;
       logic [127:0] db;
-      // pick a context, starting a new job when its last one ended
+      // Context, and a new job when its last one ended
       c = $urandom_range(0, 3);
       if (job_left[c] == 0) begin
         job_left[c] = $urandom_range(1, 9);
         job_seq[c]  = 0;
-        // each job gets its own 64 KB window, so jobs never share a byte
+        // Each job writes its own 64 KB window to keep jobs from sharing a byte
         region      = region + 40'h10000 + 40'($urandom_range(0, 15) * 40'h10000);
         next_llr[c] = region + 40'($urandom_range(0, 63));
         next_sta[c] = {8'h1, region[31:0]} + 40'(32 * $urandom_range(0, 1));
@@ -213,7 +213,7 @@ module tb_pack;
       fsat_of[t]  = 16'($urandom);
       salt_of[t]  = 8'($urandom);
 
-      // running sums of the job
+      // Running sums of the job
       tasks[c]++;
       flagged[c] += flag;
       lsum[c]    += lsat_of[t];
@@ -298,7 +298,7 @@ module tb_pack;
     end
   endtask
 
-  // backpressure in bursts
+  // Backpressure in bursts
   int wl_stall = 0;
   int ws_stall = 0;
   always @(posedge clk) begin
@@ -481,7 +481,7 @@ module tb_pack;
     repeat (20) @(posedge clk);
     if (cycles >= WATCHDOG) fail($sformatf("watchdog: %0d of %0d tasks retired", ret_task, NTASK));
 
-    // every byte of every task written once with its value
+    // Every byte of every task written once with its value
     other_errors = errors;
     for (int t = 0; t < NTASK; t++) begin
       int bad;
