@@ -196,7 +196,7 @@ module tb_sub;
     return 0;
   endfunction
 
-  // LDL side: one set written ahead of each token
+  // Parameter set and token of each task
   task automatic drive_ldl();
     for (int pos = 0; pos < seq.size() && !stop; pos++) begin
       int t = seq[pos];
@@ -268,7 +268,7 @@ module tb_sub;
     end
   endtask
 
-  // Outputs: token and x in order, with backpressure
+  // Output checks, with backpressure
   task automatic watch_outputs();
     int pos = 0;
     int r = 0;
@@ -333,7 +333,7 @@ module tb_sub;
     m_x_ready   = 1'b0;
   endtask
 
-  // One run of the sequence; a nonzero cut stops it after that many cycles
+  // One run of the sequence, stopped after cut cycles unless cut is zero
   task automatic run(int cut, longint limit);
     longint start;
     stop      = 0;
@@ -384,9 +384,10 @@ module tb_sub;
   endtask
 
   // --------------------------------------------------------------------------
-  // Throughput of tasks of 8 layers sent back to back, over the middle half
-  // of the output. The tasks are made here, so every run measures. A zero RE
-  // count takes 36, 72 and 144 in turn.
+  // Throughput
+  // --------------------------------------------------------------------------
+  // Tasks of 8 layers go back to back and are measured over the middle half
+  // of the output. A zero RE count takes 36, 72 and 144 in turn.
   task automatic measure(string name, int first_pass, int feedback, int res);
     int base = ntask + nstress;
     int made = first_pass + feedback;
@@ -539,7 +540,7 @@ module tb_sub;
     return x;
   endfunction
 
-  // Tasks of full-range random sets and inputs, which drive every saturation
+  // Full-range random sets and inputs drive every saturation
 
   function automatic logic [35:0] random_word(bit complex_word);
     logic [17:0] re = 18'($signed(18'($urandom)) >>> ($urandom % 14));
