@@ -64,9 +64,16 @@ ci: lint elab vectors mutants coverage formal test
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
+# Include fragments are left out of the format check, because the formatter
+# takes only whole modules
 lint:
 	verilator --lint-only -Wall -Irtl --top-module $(TOP) $(VL_WAIV) -f $(RTL_F)
 	slang --top $(TOP) -Irtl -f $(RTL_F) --error-limit 50
+	@status=0; \
+	for file in $(wildcard rtl/*.v); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "$$file: not in the format"; status=1; }; \
+	done; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Elaboration
