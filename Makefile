@@ -303,22 +303,32 @@ SYNTH_UNITS ?= thm_mfg thm_ldl thm_sub thm_dmp thm_map
 
 SYNTH_DIR   := $(BUILD)/synth
 
-# A unit that fails is marked in the summary and the next one goes on,
-# because some units are still being written
+# Parameters that thm_top gives its units
+UNIT_PARAMS_thm_ldl  := SETS=4
+UNIT_PARAMS_thm_sub  := SETS=4
+UNIT_PARAMS_thm_regs := MULTS=224
+
+# Every unit runs, and the target fails if any of them fails
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	@printf '%-10s %8s %12s %10s\n' unit cells area slack > $(SYNTH_DIR)/summary.txt
-	@for unit in $(SYNTH_UNITS); do \
-	  echo "synthesis of $$unit"; \
-	  mkdir -p $(SYNTH_DIR)/$$unit; \
-	  rm -f $(SYNTH_DIR)/$$unit/summary.txt; \
-	  if $(call synth_run,$(RTL_F),$$unit,$(SYNTH_DIR)/$$unit) > $(SYNTH_DIR)/$$unit/synth.log 2>&1; then \
-	    cat $(SYNTH_DIR)/$$unit/summary.txt >> $(SYNTH_DIR)/summary.txt; \
-	  else \
-	    printf '%-10s failed, see %s\n' $$unit $(SYNTH_DIR)/$$unit/synth.log >> $(SYNTH_DIR)/summary.txt; \
-	  fi; \
-	done
-	@cat $(SYNTH_DIR)/summary.txt
+	@status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit-$$unit || status=1; \
+	done; \
+	printf '%-10s %8s %12s %10s\n' unit cells area slack > $(SYNTH_DIR)/summary.txt; \
+	for unit in $(SYNTH_UNITS); do \
+	  cat $(SYNTH_DIR)/$$unit/summary.txt >> $(SYNTH_DIR)/summary.txt 2>/dev/null || \
+	    printf '%-10s failed\n' $$unit >> $(SYNTH_DIR)/summary.txt; \
+	done; \
+	cat $(SYNTH_DIR)/summary.txt; \
+	exit $$status
+
+synth-unit-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	@rm -f $(SYNTH_DIR)/$*/summary.txt
+	@echo "synthesis of $*"
+	@$(call synth_run,$(RTL_F),$*,$(SYNTH_DIR)/$*,$(UNIT_PARAMS_$*)) > $(SYNTH_DIR)/$*/synth.log 2>&1 || \
+	  { echo "synthesis of $* failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
 
 .PHONY: synth-top
 synth-top:
@@ -336,11 +346,6 @@ PNR_UNITS ?= thm_map thm_dmp thm_ldl thm_mfg thm_sub thm_regs thm_seq thm_segbuf
 PNR_DIR   := $(BUILD)/pnr
 PNR_CHECK  = $(PYTHON) scripts/pnr_check.py
 
-# Parameters that thm_top gives its units
-PNR_PARAMS_thm_ldl  := SETS=4
-PNR_PARAMS_thm_sub  := SETS=4
-PNR_PARAMS_thm_regs := MULTS=224
-
 # Every unit runs, and the target fails if any of them fails
 .PHONY: pnr
 pnr:
@@ -355,7 +360,7 @@ pnr:
 pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow
 	@echo "synthesis of $*"
-	@$(call synth_run,$(RTL_F),$*,$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1 || \
+	@$(call synth_run,$(RTL_F),$*,$(PNR_DIR)/$*/synth,$(UNIT_PARAMS_$*)) > $(PNR_DIR)/$*/synth.log 2>&1 || \
 	  { echo "synthesis of $* failed, see $(PNR_DIR)/$*/synth.log"; exit 1; }
 	@echo "layout of $*"
 	@status=0; \
