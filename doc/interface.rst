@@ -248,8 +248,9 @@ The completion ring is a circular array of ``C_SIZE`` entries of 64 bytes at
 at ``C_TAIL`` and advances ``C_TAIL`` when the entry's write response is OKAY.
 An entry is written only after every write of its job has received its
 response, so the job's LLRs, statistics records and matched-filter store are
-in memory before its entry. While ``C_SIZE`` is 0 no entry is written, so it
-must be programmed before the first doorbell. Software reads entries at
+in memory before its entry. ``C_SIZE`` must be at least 2, and a doorbell
+is refused while it is below 2, so it must be programmed before the first
+doorbell. Software reads entries at
 ``C_HEAD`` and writes the new ``C_HEAD``. The ring is full for the block when
 ``C_TAIL + 1`` equals ``C_HEAD`` modulo ``C_SIZE``. A full ring stalls
 retirement, and the pipeline backs up behind it. The number of unacknowledged
@@ -323,6 +324,8 @@ resource is listed in the table below.
    Case                                                             Outcome
    ===============================================================  ==============================================================
    ``Rn_TAIL`` written with a value not below ``Rn_SIZE``           ignored, ``ERR.DOORBELL`` set
+   ``Rn_TAIL`` written while ``C_SIZE`` is below 2                  ignored, ``ERR.DOORBELL`` set
+   ``C_SIZE`` written with a value below 2                          ignored, ``ERR.CONFIG`` set
    ``Rn_BASE_*`` or ``Rn_SIZE`` written while the ring is active    ignored, ``ERR.CONFIG`` set
    ``Rn_SIZE`` written while the ring is idle                       ``Rn_HEAD`` and ``Rn_TAIL`` reset to 0, nothing is fetched
    ``C_BASE_*`` or ``C_SIZE`` written while either ring is active   ignored, ``ERR.CONFIG`` set

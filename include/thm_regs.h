@@ -89,6 +89,7 @@
 #define THM_C_BASE_LO_MASK     0xFFFFFFC0u     /* base bits 31:6 */
 #define THM_C_BASE_HI_MASK     0x000000FFu     /* base bits 39:32 */
 #define THM_C_INDEX_MASK       0x0000FFFFu     /* SIZE, TAIL and HEAD */
+#define THM_C_SIZE_MIN         2u              /* smallest C_SIZE taken */
 
 /* --------------------------------------------------------------------------
  * Descriptor, 128 bytes

@@ -100,6 +100,7 @@ module thm_regs #(
   localparam ERR_CPL_WRITE = 0;
   localparam ERR_DOORBELL = 1;
   localparam ERR_CONFIG = 2;
+  localparam [15:0] CPL_SIZE_MIN = 16'd2;
   localparam NCNT = 5;
   localparam CNT_CYCLES = 0;
   localparam CNT_ABUSY = 1;
@@ -213,8 +214,12 @@ module thm_regs #(
                                        (wr_addr == A_C_SIZE));
   wire wr_chead = wr_take && (wr_addr == A_C_HEAD);
   wire rcfg_bad = wr_rconfig && ring_busy[ring_sel];
-  wire rtail_bad = wr_rtail && (ring_word_new[15:0] >= rsize_reg[ring_sel]);
-  wire ccfg_bad = wr_cconfig && any_ring_busy;
+  // A completion ring below two entries is always full, so doorbells wait
+  // for one and no such size is taken.
+  wire cpl_small = (csize_reg < CPL_SIZE_MIN);
+  wire rtail_bad = wr_rtail && ((ring_word_new[15:0] >= rsize_reg[ring_sel]) || cpl_small);
+  wire ccfg_bad = wr_cconfig && (any_ring_busy ||
+                                 ((wr_addr == A_C_SIZE) && (cpl_word_new[15:0] < CPL_SIZE_MIN)));
   wire chead_bad = wr_chead && (cpl_word_new[15:0] >= csize_reg);
 
   integer ring;
