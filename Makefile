@@ -57,7 +57,7 @@ TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS)
 
 all: lint elab test
 
-# The checks of every landing; the tests run last, so their summary closes
+# The checks of every change; the tests run last, so their summary closes
 # the output
 ci: lint elab vectors mutants coverage formal test
 
@@ -348,7 +348,7 @@ synth-top:
 # Layout and sign-off
 # ----------------------------------------------------------------------------
 # Each unit is laid out on its own from one configuration and one set of
-# constraints. The whole design does not fit a shared machine in one run.
+# constraints. The whole design does not fit a machine of 24 GB in one run.
 PNR_UNITS ?= thm_map thm_dmp thm_ldl thm_mfg thm_sub thm_regs thm_seq thm_segbuf thm_pack thm_dma
 PNR_DIR   := $(BUILD)/pnr
 PNR_CHECK  = $(PYTHON) scripts/pnr_check.py
@@ -371,7 +371,7 @@ pnr-%:
 	  { echo "synthesis of $* failed, see $(PNR_DIR)/$*/synth.log"; exit 1; }
 	@echo "layout of $*"
 	@status=0; \
-	/usr/bin/time -f '%e %M' -o $(PNR_DIR)/$*/time.txt \
+	env time -f '%e %M' -o $(PNR_DIR)/$*/time.txt \
 	  $(call pnr_run,syn/config.mk,$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*/flow) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { echo "layout of $* failed, see $(PNR_DIR)/$*/flow.log"; status=1; }; \
 	$(PNR_CHECK) unit $(PNR_DIR)/$* || status=1; \

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# mutants.py : draw one-line RTL faults and run each against its test
+# mutants.py : draws one-line RTL faults and runs their tests
 # ============================================================================
 import argparse
 import csv
