@@ -59,7 +59,7 @@ all: lint elab test
 
 # The checks of every change; the tests run last, so their summary closes
 # the output
-ci: lint elab vectors mutants coverage formal test
+ci: lint elab vectors model-check accuracy mutants coverage formal test
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -279,6 +279,15 @@ coverage: vectors
 # ----------------------------------------------------------------------------
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1
+
+# The models against independent references, and vector files read back
+.PHONY: model-check
+model-check: vectors
+	$(PYTHON) dv/model/selfcheck.py
+	@for set in mfg ldl sub dmp map; do \
+	  $(PYTHON) dv/model/readback.py $$set $(BUILD)/vec/$$set || exit 1; \
+	done
+	$(PYTHON) dv/model/readback.py top $(BUILD)/top/single_qpsk
 
 # ----------------------------------------------------------------------------
 # Mutants
