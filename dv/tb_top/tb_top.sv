@@ -519,7 +519,6 @@ module tb_top;
     u_axil.read(REG_IRQ_STATUS, v);
     expect_true(v == 32'h0, $sformatf("IRQ_STATUS reads %h after ERR was cleared", v));
     u_axil.write(12'h048, 32'd0, 4'hF);
-    u_axil.write(REG_C_SIZE, 32'd0, 4'hF);
 
     // Write and read accepted together, the write first
     u_axil.write_and_read(REG_IRQ_TIMER, 32'h0012_3456, REG_IRQ_TIMER, v, aw_at, ar_at);
