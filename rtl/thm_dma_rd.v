@@ -270,7 +270,7 @@ module thm_dma_rd #(
   assign m_axi_arlen   = {4'd0, ar_len_reg};
 
   // --------------------------------------------------------------------------
-  // R stage 1: register the beat
+  // R stage 1, beat register
   // --------------------------------------------------------------------------
   reg                rready_reg;
   reg                r1_valid_reg;
@@ -360,7 +360,7 @@ module thm_dma_rd #(
   assign m_perf_ids = ids_reg;
 
   // --------------------------------------------------------------------------
-  // R stage 2: ring write
+  // R stage 2, ring write
   // --------------------------------------------------------------------------
   generate
     for (g = 0; g < NRS; g = g + 1) begin : g_ring_we

@@ -89,13 +89,14 @@ module thm_dma_rstream #(
   // --------------------------------------------------------------------------
   // Burst split
   // --------------------------------------------------------------------------
-  // Beats still to be cut from the active command, 1 to 1,025.
+  // Active command. rem_reg holds the beats still to be cut, 1 to 1,025.
   reg                  act_reg;
   reg  [    BEATW-7:0] page_reg;
   reg  [          5:0] idx_reg;
   reg  [         10:0] rem_reg;
   reg  [          1:0] ctx_reg;
 
+  // Burst offered for issue
   reg                  bv_reg;
   reg  [    BEATW-1:0] bbeat_reg;
   reg  [          4:0] bbeats_reg;
@@ -223,7 +224,7 @@ module thm_dma_rstream #(
     end
   end
 
-  // Padded to a power of two so that a pointer read never leaves the vector
+  // Padded to a power of two so that a pointer read never leaves the vector.
   always @* begin
     arr_pad            = {(2 ** PTRW) {1'b0}};
     arr_pad[DEPTH-1:0] = arr_reg;
@@ -317,6 +318,7 @@ module thm_dma_rstream #(
 
   generate
     if (READERS == 1) begin : g_one
+      // One reader
       reg [PTRW-1:0] ptr_reg;
 
       assign take[0] = arr_pad[ptr_reg] && room[0] && !(s_wr_en && (wr_slot[0] == ptr_reg[0]));

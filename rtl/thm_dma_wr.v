@@ -264,7 +264,6 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   // W queue
   // --------------------------------------------------------------------------
-  // A beat is shown only once the AW of its burst has been accepted.
   thm_fifo #(
       .WIDTH(WORDW + 1),
       .DEPTH(2),
@@ -296,6 +295,7 @@ module thm_dma_wr #(
     end
   end
 
+  // A beat is shown only once the AW of its burst has been accepted.
   assign m_axi_wvalid = wq_valid && (aw_pend_reg != {PENDW{1'b0}}) && rst_n;
   assign m_axi_wdata  = wq_word[`THM_DW-1:0];
   assign m_axi_wstrb  = wq_word[WORDW-1:`THM_DW];
@@ -329,7 +329,7 @@ module thm_dma_wr #(
       .m_valid(oq_valid),
       .m_ready(b_fire),
       .m_data (oq_word),
-      .count  ()                             // its ready flag alone limits the writes in flight
+      .count  ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
