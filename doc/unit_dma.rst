@@ -13,11 +13,12 @@ Thyme-MMSE DMA
 streams from command queues filled by the sequencer. Each stream splits its
 commands into bursts, reserves room for every burst in a receive ring of its
 own before the burst is issued, and hands the beats to its reader in command
-order. The R channel is therefore never refused, and a stream that is short
-of room never holds up another. Its write side gathers the beats of four
-sources into bursts, checks every beat against the bounds of its buffer,
-issues the bursts one whole burst at a time and attributes each write
-response to its source and job context.
+order. The R channel is therefore never refused, and ``m_axi_rready`` is
+high in every cycle after the first cycle out of reset. A stream that is
+short of room never holds up another. The write side gathers the beats of
+four sources into bursts, checks every beat against the bounds of its
+buffer, issues the bursts one whole burst at a time and attributes each
+write response to its source and job context.
 
 The unit is split into the modules listed in the table below.
 
@@ -64,10 +65,10 @@ reader and source indices are those of ``rtl/thm_defs.vh``.
    ``s_wr_data``           in     2048   beat data, 512 bits per source
    ``s_wr_strb``           in     256    byte strobes, 64 bits per source
    ``s_wr_last``           in     4      final beat of a task's output
-   ``s_wr_ctx``            in     8      job context, 2 bits per source, ignored for CPL
+   ``s_wr_ctx``            in     8      job context, 2 bits per source (no report for CPL)
    ``s_bnd_valid``         in     1      pulse, load one buffer's bounds
    ``s_bnd_ctx``           in     2      context of the bounds
-   ``s_bnd_buf``           in     2      buffer, 0 MF, 1 LLR, 2 STAT
+   ``s_bnd_buf``           in     2      buffer, 0 MF, 1 LLR, 2 STAT (3 is ignored)
    ``s_bnd_lo``            in     40     first byte of the buffer
    ``s_bnd_hi``            in     40     one past the last byte of the buffer
    ``s_cbnd_lo``           in     40     first byte of the completion ring, level
@@ -81,7 +82,7 @@ reader and source indices are those of ``rtl/thm_defs.vh``.
    ``m_cpl_fail``          out    1      pulse, completion write failed or dropped
    ``m_perf_ids``          out    6      outstanding-read IDs in use, 0 to 32
    ``m_axi_awid``          out    5      always 0
-   ``m_axi_awaddr``        out    40
+   ``m_axi_awaddr``        out    40     64-byte aligned
    ``m_axi_awlen``         out    8      0 to 15
    ``m_axi_awsize``        out    3      always 6
    ``m_axi_awburst``       out    2      always INCR
@@ -94,7 +95,7 @@ reader and source indices are those of ``rtl/thm_defs.vh``.
    ``m_axi_wlast``         out    1
    ``m_axi_wvalid``        out    1
    ``m_axi_wready``        in     1
-   ``m_axi_bid``           in     5      ignored
+   ``m_axi_bid``           in     5      not used
    ``m_axi_bresp``         in     2
    ``m_axi_bvalid``        in     1
    ``m_axi_bready``        out    1
@@ -110,13 +111,13 @@ reader and source indices are those of ``rtl/thm_defs.vh``.
    ``m_axi_rid``           in     5
    ``m_axi_rdata``         in     512
    ``m_axi_rresp``         in     2
-   ``m_axi_rlast``         in     1      checked by the bound checker, not used
+   ``m_axi_rlast``         in     1      not used, checked by the bound checker
    ``m_axi_rvalid``        in     1
    ``m_axi_rready``        out    1
    ======================  =====  =====  ==================================================
 
-The parameters of ``thm_dma`` are listed in the table below. The ring
-depths are in 64-byte beats.
+The parameters of ``thm_dma`` are listed in the table below. Ring depths are
+in 64-byte beats.
 
 .. table:: Parameters of thm_dma
 
@@ -139,7 +140,8 @@ depths are in 64-byte beats.
    ``WR_OUTSTANDING``  16       write bursts issued and not yet answered
    ==================  =======  ====================================================
 
-Every ring depth must be 16 to 256 and every gather depth 2 to 32.
+Every ring depth must be 16 to 256 and every gather depth 2 to 32. The burst
+queue of each write source holds four closed bursts and is not a parameter.
 
 3 Read streams
 ==============
@@ -147,19 +149,21 @@ Every ring depth must be 16 to 256 and every gather depth 2 to 32.
 3.1 Burst split
 ---------------
 
-A command is taken from its stream's queue when the previous command's
-last burst has been formed. The stream reads every 64-byte beat that holds
-a byte of the range, so a command of L bytes at address A covers
-floor((A mod 64 + L + 63) / 64) beats from A rounded down to 64 bytes. The
-beats are cut into INCR bursts of at most 16 beats, and a burst ends early
-at a 4 KB boundary or at the command's final beat. The next burst of the
-stream is formed while the current one waits for issue.
+A stream takes a command from its queue in the cycle after the last burst
+of the previous command has been formed. The stream reads every 64-byte
+beat that holds a byte of the range. A command of L bytes at address A
+therefore covers floor((A mod 64 + L + 63) / 64) beats, 1 to 1,025, from A
+rounded down to 64 bytes. The beats are cut into INCR bursts of at most 16 beats,
+and a burst ends early at a 4 KB boundary or at the command's final beat.
+Each burst is held in a register until it is issued, and the next burst is
+formed in the cycle of that issue, so a stream can offer one burst in every
+cycle.
 
 The sequencer pushes the commands of a task in order and stalls on a full
 queue. Y has one command per data symbol, 12 for a first-pass task, and
 its ring holds about one task, so Y's queue is the one that fills. Its 12
-entries hold the commands of a whole task, so that the PRI1 command of the
-feedback task behind it is issued early enough to cover the memory latency
+entries hold the commands of a whole task. The PRI1 command of the feedback
+task behind it is then issued early enough to cover the memory latency
 before the prescan needs the priors.
 
 3.2 Receive rings
@@ -167,39 +171,45 @@ before the prescan needs the priors.
 
 Each stream owns a receive ring of 514-bit words (data, ``err`` and
 ``last``), built from two single-port RAM banks that hold the even and the
-odd ring positions. A burst is offered for issue only when the
-ring has as many free words as the burst has beats, and issue reserves
-them. A word is freed when its reader has read it. For PRI2 a word is freed
-when both readers have read it, and the faster reader never passes the
-slower by a whole ring.
+odd ring positions. A burst is offered for issue only when the ring has as
+many free words as the burst has beats, and issue reserves them. A word is
+freed when its reader has read it. For PRI2 a word is freed when both
+readers have read it, and the faster reader never passes the slower by a
+whole ring.
 
 A ring must let its stream lead its consumer by the 600-cycle memory
-latency. Its depth is the stream's rate at the slot target times 600 cycles,
-plus one full burst of 16 beats, rounded up, and never less than 16. The
-rates and the resulting depths are given in the table below. The slot target
-is 196,608 cycles for 820 tasks, so array B handles one RE in about 3.3
-cycles, and a first-pass task takes one RE in about 4.4 cycles.
+latency, with one burst of 16 beats to spare, and is never less than 16
+beats deep. The slot target is 196,608 cycles for 820 tasks, so array B
+handles one RE in about 3.3 cycles, and a first-pass task takes one RE in
+about 4.4 cycles. The rates, the beats that each rate asks for in 600
+cycles and the shipped depths are given in the table below. The last column
+gives the lead that each depth allows at its rate once 16 beats are set
+aside.
 
 .. table:: Receive ring depths
 
-   ======  ============================================  ===============  =======
-   Stream  Rate                                          Beats in 600 cy  Depth
-   ======  ============================================  ===============  =======
-   DESC    2 beats per job                               0                16
-   CHAN    9 beats per task, one task in 240 cycles      23               40
-   Y       1 beat per RE, one RE in 4.4 cycles           137              152
-   PRI1    up to 1 beat per RE, one RE in 3.3 cycles     180              196
-   PRI2    up to 1 beat per RE, one RE in 3.3 cycles     180              196
-   HHY     1/2 beat per RE, one RE in 3.3 cycles         90               106
-   ======  ============================================  ===============  =======
+   ======  =========================================  ===================  =====  =============
+   Stream  Rate                                       Beats in 600 cycles  Depth  Lead (cycles)
+   ======  =========================================  ===================  =====  =============
+   DESC    2 beats per job                            below 1              16     not limiting
+   CHAN    9 beats per task, one task in 240 cycles   22.5                 40     640
+   Y       1 beat per RE, one RE in 4.4 cycles        136.4                152    598
+   PRI1    up to 1 beat per RE, one RE in 3.3 cycles  180                  196    600
+   PRI2    up to 1 beat per RE, one RE in 3.3 cycles  180                  196    600
+   HHY     1/2 beat per RE, one RE in 3.3 cycles      90                   106    600
+   ======  =========================================  ===================  =====  =============
+
+Y's depth falls short of the 600-cycle lead by two cycles at the estimated
+rate. The reference slot meets its targets at 600 cycles of latency with
+these depths (``make slot-seeds``).
 
 The R channel's write into a ring always takes the port of its bank. A read
 waits for a cycle in which its bank is not written, so a run of writes into
 consecutive positions still leaves the reader every other cycle. The
-reader's FIFO of ``RFIFO_DEPTH`` beats behind the registered RAM output
-carries the reader through the cycles lost to writes. A read is started
-only when the FIFO has room for it, counting the read in flight. A beat
-that the reader takes in the same cycle is not counted as room, which keeps
+reader's FIFO of ``RFIFO_DEPTH`` beats behind the RAM output carries the
+reader through the cycles lost to writes. A read is started only when the
+FIFO has room for it, counting the read in flight. A beat that the reader
+takes in the same cycle is not counted as room, which keeps
 ``m_rdat_ready`` off the bank's read enable. Three beats is therefore the
 least depth that lets a reader take a beat in every cycle. The W FIFO of
 section 4.3 counts its pop and needs only two.
@@ -216,18 +226,20 @@ position of the burst's next beat, the context, the number of beats still
 due and whether the burst ends its command. Bursts that have room in their
 ring are offered to a round-robin arbiter over the six streams. The winner
 takes the lowest free ID (a priority encoder) and is loaded into the AR
-register. Since there are 32 IDs, no more than 32 reads are outstanding.
-Against a 600-cycle memory this caps the read side at 32 bursts of 16 beats
-per 600 cycles, about 0.85 beats per cycle, which is above the sum of the
-feedback-pass rates in the table of section 3.2 (about 0.79).
+register, which takes a new burst when it is empty or its AR is accepted.
+Since there are 32 IDs, no more than 32 reads are outstanding. Against a
+600-cycle memory this caps the read side at 32 bursts of 16 beats per 600
+cycles, about 0.85 beats per cycle. The feedback-pass streams of the table
+in section 3.2 (CHAN, PRI1, PRI2 and HHY) need about 0.79.
 
 Each R beat is registered, then looks up its entry by RID, is written at
 the entry's ring position and sets that word's arrival flag. The entry's
 position then advances by one. The entry is released on the beat that ends
-the burst by its own count. ``m_axi_rlast`` is not used but is checked
-against that count by the bound checker. An ID released in a cycle can be
-issued again from the next cycle. ``m_perf_ids`` is a counter of the IDs in
-use, so it rises in the cycle after an AR is loaded.
+the burst by its own count. ``m_axi_rlast`` is not used, but the bound
+checker compares it with that count. An ID released in a cycle can be
+issued again from the next cycle. ``m_perf_ids`` counts the IDs in use. An
+ID is counted from the first cycle its AR is presented up to the cycle in
+which its last beat is held in the R register.
 
 3.4 Order at the reader ports
 -----------------------------
@@ -253,15 +265,20 @@ the context of the beat's command. Every failed beat gives one pulse.
 
 Each source writes its beats into a gather buffer run as a ring. The
 gather buffers of MF and LLR are RAMs of 32 beats of 576 bits (data and
-strobes), those of STAT and CPL hold two beats. Consecutive beats of a
-source form one open burst. The open burst is closed and queued for issue
-after a beat with ``last``, after its 16th beat, after a beat in the last 64
-bytes of a 4 KB page, and after a beat that fills the gather buffer. The
-last case can only occur with STAT or CPL and only if a source sends
-several beats without ``last``, which neither does. A beat whose address
-does not follow the open burst, or whose context differs from it, is held
-for one cycle with ``s_wr_ready`` low while the open burst is closed, and
-is then taken as the first beat of a new burst. A source can queue four closed bursts.
+strobes), and those of STAT and CPL hold two beats. A beat is accepted
+while its gather buffer and its burst queue both have room. Consecutive
+beats of a source form one open burst. The open burst is closed and queued
+for issue after a beat with ``last``, after its 16th beat, after a beat in
+the last 64 bytes of a 4 KB page, and after as many beats as the gather
+buffer holds when that is fewer than 16. The last case can only occur with
+STAT or CPL, and only if a source sends two beats without ``last``, which
+neither does.
+
+A beat whose address does not follow the open burst, or whose context
+differs from it, is held with ``s_wr_ready`` low while the open burst is
+closed. This takes one cycle when the burst queue has room. The beat is
+then taken as the first beat of a new burst. A source can queue four closed
+bursts.
 
 4.2 Bounds
 ----------
@@ -271,14 +288,14 @@ checked against the bounds of the buffer of its context, loaded through
 ``s_bnd_*``, and a beat of CPL against ``s_cbnd_lo`` and ``s_cbnd_hi``. A
 beat is inside when it starts below ``hi``, does not start below ``lo``
 rounded down to 64 bytes, and every byte it strobes lies from ``lo`` up to
-but not including ``hi``. Bounds reset to zero, so every beat of a context
+but not including ``hi``. Bounds reset to zero, and every beat of a context
 whose bounds were never loaded is dropped.
 
 A beat outside its bounds is accepted and dropped. It closes the open
 burst of its source, and it never reaches the AXI port. A dropped beat of
 MF, LLR or STAT reports its context on ``m_wev_valid``. A dropped beat of
 CPL pulses ``m_cpl_fail`` in place of the write response it will never
-get, so the sequencer treats it as a failed completion write.
+get, and the sequencer treats it as a failed completion write.
 
 4.3 Issue and order
 -------------------
@@ -286,40 +303,48 @@ get, so the sequencer treats it as a failed completion write.
 Closed bursts are chosen among the sources round robin, one whole burst at
 a time. A chosen burst is loaded into the AW register and pushed into the
 response queue of ``WR_OUTSTANDING`` entries, and its beats are read from
-the gather buffer into a W FIFO of two beats. W beats go out in the order of
-their AW, and a beat is presented only after the AW of its burst has been
-accepted. A burst is not chosen while the response queue is full or the AW
-register is occupied and not being accepted. Every AW uses ID 0, so the
+the gather buffer into a W FIFO of two beats. W beats go out in the order
+of their AW, and a beat is presented only after the AW of its burst has
+been accepted. A burst is not chosen while the response queue is full,
+while the AW register is occupied and not being accepted, or before the
+last gather read of the previous burst. Every AW uses ID 0, so the
 responses return in the order of the response queue.
 
 A beat read from a gather buffer is valid only in the cycle after the read,
 and the W FIFO takes it in that cycle. A read is started only when the W
-FIFO has room for it, counting the beat in flight, so the gather buffers
+FIFO has room for it, counting the beat in flight, and the gather buffers
 keep no copy of a word either. A beat that leaves on W in the same cycle is
 counted as room, because it frees its entry before the beat read in that
 cycle arrives. A burst therefore leaves at one beat per cycle while
-``m_axi_wready`` is high, once its first beat is in the FIFO. A burst is
-chosen only in the cycle after the last gather read of the burst before it,
-so one cycle on W is lost between bursts, and back-to-back bursts of 16
-beats take 17 cycles each. Note that the room count puts ``m_axi_wready`` on
-the path to the read enables of the gather buffers. A W FIFO of three beats
-that does not count the pop keeps the same rate without that path, at the
-cost of one more 577-bit entry.
+``m_axi_wready`` is high, once its first beat is in the FIFO. The wait for
+the last gather read of the previous burst costs one cycle on W between
+bursts, and back-to-back bursts of 16 beats take 17 cycles each.
+
+Note that the room count puts ``m_axi_wready`` on the path to the read
+enables of the gather buffers. A W FIFO of three beats that does not count
+the pop would keep the same rate without that path, at the cost of one more
+577-bit entry.
 
 4.4 Responses and reports
 -------------------------
 
-Each B response pops the response queue. A response of a CPL burst pulses
-``m_cpl_done`` when it is OKAY and ``m_cpl_fail`` otherwise. A response
-other than OKAY of any other source marks its context for ``m_wev_valid``.
-Events of one context that meet are merged into one pulse, and pending
-contexts are reported one per cycle, lowest first.
+``m_axi_bready`` is high in every cycle after the first cycle out of reset,
+and each B response pops the response queue. In the cycle after the
+response of a CPL burst, ``m_cpl_done`` pulses when it is OKAY and
+``m_cpl_fail`` otherwise. A dropped CPL beat is counted and pulses
+``m_cpl_fail`` in the first cycle without a CPL response. Because the
+sequencer waits for the report of each completion write before it sends the
+next, the two-bit count never overflows.
+
+A response other than OKAY of any other source marks its context for
+``m_wev_valid``. Events of one context that meet are merged into one pulse,
+and pending contexts are reported one per cycle, lowest first.
 
 ``m_ctx_wbusy[c]`` is high while context c has beats of MF, LLR or STAT in a
 gather buffer, bursts without a response, or a write error not yet reported.
-A beat accepted in one cycle is counted from the next. The pulse of a write
-error is given no later than the cycle in which ``m_ctx_wbusy`` falls. CPL
-beats carry no context and never count.
+A beat accepted in one cycle is counted from the next. The write error
+pulse of a context comes no later than the last cycle in which its
+``m_ctx_wbusy`` bit is high. CPL beats carry no context and never count.
 
 5 Reset
 =======
@@ -327,31 +352,129 @@ beats carry no context and never count.
 While ``rst_n`` is low every ready and valid output of the unit is low,
 including ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
 ``m_axi_rready`` and ``m_axi_bready``, and no transfer is accepted. Reset
-empties every queue, ring, table entry, gather buffer and counter, and
-clears the bounds. Transactions outstanding at reset are abandoned, since
-the memory side is reset with the block. RAM contents are not reset, and
-no RAM word is read before it has been written after reset.
+empties every queue, ring, ID table, gather buffer and counter, and clears
+the bounds. Transactions outstanding at reset are abandoned, because the
+memory side is reset with the block. RAM contents are not reset, and no RAM
+word is read before it has been written after reset.
 
-6 Bound checker
-===============
+6 Verification
+==============
 
-``dv/checkers/thm_dma_chk.sv`` is bound to every instance of ``thm_dma``.
-It asserts the following properties:
+6.1 Unit tests
+--------------
 
-* every valid of the five AXI channels, of the command, reader and write
-  source ports holds with a stable payload until its transfer;
-* every AR and AW is 1 to 16 beats of 64 bytes, INCR, and stays inside one
-  4 KB page;
-* ``m_axi_wlast`` is set on exactly the last beat of each burst, and no W
-  beat is presented before its AW has been accepted;
-* an AR uses only a free ID, every R beat belongs to an ID in use, and the
-  ID is released by the beat with ``m_axi_rlast``, exactly once;
-* no B response arrives without a burst awaiting one;
-* every AW of MF, LLR or STAT lies within the bounds loaded for its
-  context, and every AW of CPL within the completion ring bounds;
-* no receive ring, reader FIFO, gather buffer, burst queue or response queue
-  overflows or underflows;
-* every read command has a length of at least one byte and every write beat
-  is 64-byte aligned;
-* while ``rst_n`` is low, no valid of an AXI channel, no ready of the unit
-  and no reader valid is high.
+``dv/tb_dma/tb_dma.sv`` makes its own traffic and needs no vector set. It
+drives the command, reader and write source ports, answers on AXI4 from the
+memory model ``dv/bfm/thm_axi_mem.sv`` with random read latency and
+interleaved R beats of different IDs, and checks every reader beat and every
+memory write against scoreboards. A second instance has every receive ring
+at its minimum depth of 16 beats. The phases of the test run in the order of
+the table below. The plusarg ``CASE`` selects one of them by name, and the
+case ``reset`` runs the two phases ``reset_first_cycle`` and
+``after_reset``.
+
+.. table:: Phases of the DMA testbench
+
+   =====================  ==================================================================
+   Phase                  Covers
+   =====================  ==================================================================
+   ``full_rate``          random traffic on every stream at full rate, readers always ready
+   ``backpressure``       random reader backpressure, memory stalls and write beats outside
+                          their bounds, at least one of which must be dropped
+   ``errors``             failed read beats, failed LLR writes of one context and failed
+                          completion writes, with at least one of each
+   ``re144``              144-RE tasks with the demapper reader of PRI2 a whole command
+                          behind the mapper reader
+   ``re144_min``          the same on the instance with minimum rings, the demapper reader
+                          at most eight beats behind
+   ``reset_first_cycle``  reset in the middle of traffic, then a CHAN command and a
+                          completion write in the first cycle out of reset
+   ``after_reset``        random traffic after that reset
+   ``mix``                the stream mix of the reference slot at 600 cycles of latency,
+                          with the read IDs in use and the burst lengths reported
+   ``w_rate``             one 16-beat MF burst, which must leave on W in 16 consecutive
+                          cycles while ``m_axi_wready`` is high
+   =====================  ==================================================================
+
+The testbench runs under the simulator (``make run-sim-dma``), from a random
+two-state start of the unit (``make run-rnd-dma``), on the RAM macro models
+(``make run-macros-dma``) and under Verilator (``make run-vl-dma``). The
+read ID table and the write bounds are also proved by ``make formal``
+(verification chapter, section 3.8).
+
+6.2 Bound checkers
+------------------
+
+``dv/checkers/thm_dma_chk.sv`` binds one checker to every instance of
+``thm_dma``, one to ``thm_dma_rd`` and one to ``thm_dma_wr``. Their
+assertions are listed in the table below.
+
+.. table:: Assertions of the DMA checkers
+
+   ========================================  ==============================================================
+   Assertion                                 Property
+   ========================================  ==============================================================
+   ``a_ar_stable`` to ``a_b_stable``         a valid of the five AXI channels holds with a stable payload
+                                             until its transfer
+   ``a_rcmd_stable``, ``a_rdat_stable``,     the same for the command, reader and write source ports
+   ``a_wr_stable``
+   ``a_rcmd_len``                            a read command has a length of at least one byte
+   ``a_wr_aligned``                          a write beat is 64-byte aligned
+   ``a_ar_shape``, ``a_aw_shape``            an AR or AW is 1 to 16 beats of 64 bytes, INCR, inside one 4 KB
+                                             page, and every AW uses ID 0
+   ``a_arid_free``, ``a_rid_busy``           an AR uses a free ID, and an R beat belongs to an ID in use
+   ``a_rlast``                               ``m_axi_rlast`` is set on the last beat of the burst's length
+   ``a_w_after_aw``, ``a_wlast``             no W beat before its AW is accepted, ``m_axi_wlast`` on the last
+                                             beat of each burst
+   ``a_b_due``                               no B response without a burst awaiting one
+   ``a_aw_bounds``                           an AW of MF, LLR or STAT lies within the bounds of its context,
+                                             an AW of CPL within the completion ring
+   ``a_ring_overrun``                        no receive ring word is written before its reader has freed it
+   ``a_reader_fifo``                         no reader FIFO overflows
+   ``a_write_queues``                        no gather buffer, burst queue or W FIFO overflows, and no empty
+                                             gather buffer or response queue is read
+   ``a_reset_quiet``                         while ``rst_n`` is low, no AXI valid, no ready of the unit and
+                                             no reader valid is high
+   ``a_rd_issue_free``, ``a_rd_issue_held``  an ID is issued only while free and is busy after its issue
+   ``a_rd_release_busy``                     only a busy ID is released
+   ``a_rd_ids_count``, ``a_rd_ids_limit``    ``m_perf_ids`` equals the number of busy IDs and is at most 32
+   ``a_rd_grant_one``, ``a_rd_ring_one``     one stream is granted per issue, and a beat is written into
+                                             at most one ring
+   ``a_rd_ar_request``                       the AR carries the address and length of the granted burst
+   ``a_rd_beat_stream``, ``a_rd_beat_slot``  a beat is written into the ring of the stream that issued its ID,
+                                             at the position that follows the ID's previous beat
+   ``a_rd_beat_word``, ``a_rd_beat_last``    the word holds the beat's data, or zero with ``err`` on a failed
+                                             beat, and ``last`` only on the final beat of the command
+   ``a_wr_keep_inside``                      a beat is kept only when it lies inside its bounds
+   ``a_wr_drop_outside``                     every accepted beat outside its bounds is dropped
+   ``a_wr_drop_marked``                      a context stays busy until its dropped beat has been reported
+   ========================================  ==============================================================
+
+The checker of ``thm_dma`` also holds one cover property per reader for a
+beat with ``err`` set (``c_rdat_err_*``), which the cover points of the test
+plan count.
+
+7 Results
+=========
+
+The figures of the unit are listed in the table below with the make target
+that measured each.
+
+.. table:: Results of the DMA
+
+   =====================================================  =====================================  ===============================
+   Figure                                                 Result                                 Make target
+   =====================================================  =====================================  ===============================
+   Read IDs in use, stream mix of the testbench           23.7 on average, 32 at most            ``make run-sim-dma``
+   One 16-beat MF burst on W with ``m_axi_wready`` high   16 beats in 16 cycles                  ``make run-sim-dma``
+   Read IDs in use over the reference slot                28.7 on average                        ``make run-slot``
+   Cells, area, registers                                 111,492, 73,466 um^2, 22,268           ``make pnr-thm_dma``
+   RAM macros                                             54 (36 in the rings, 18 in the MF and  ``make pnr-thm_dma``
+                                                          LLR gather buffers)
+   Setup slack, WC and BC corners                         +91 ps and +255 ps                     ``make pnr-thm_dma``
+   Hold slack, WC and BC corners                          +9 ps and +11 ps                       ``make pnr-thm_dma``
+   Router DRC violations                                  0                                      ``make pnr-thm_dma``
+   Routed netlist against the RTL                         equal                                  ``make eq-thm_dma``
+   =====================================================  =====================================  ===============================
+
+The DMA has the smallest setup slack of the laid-out units.
