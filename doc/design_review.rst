@@ -9,9 +9,9 @@ Thyme-MMSE review
 1 Findings
 ==========
 
-The plan was reviewed before design by reviewers who had no part in it and
-had only the requirements and the plan. Each finding below names a failing
-case that was worked through the plan, its severity and the fix.
+The plan was reviewed before design, with the requirements and the plan as
+the only inputs. Each finding below names a failing case that was worked
+through the plan, its severity and the fix.
 
 .. table:: Review findings
 
@@ -33,10 +33,10 @@ case that was worked through the plan, its severity and the fix.
    R-4     serious   Reset of the block alone leaves owed W beats    Not adopted as proposed (a second reset).
                      and stale responses on the interconnect         ``rst_n`` is ARESETn of both AXI ports, so the
                                                                      memory side resets with the block
-                                                                     (interface section 3)
+                                                                     (interface chapter, section 3)
    R-5     serious   Two identical columns at 40 dB: N0 below an     Flag when any d_j is below a positive
-                     LSB of A, a rounding residue passed as a        threshold (LDL chapter). Flagged segments
-                     pivot and gave saturated LLRs of random sign    write zero LLRs
+                     LSB of A, a rounding residue passed as a        threshold (LDL chapter, section 2.6).
+                     pivot and gave saturated LLRs of random sign    Flagged segments write zero LLRs
    R-6     serious   Order first, feedback, feedback, first with     Three parameter sets (four after C-3). SINR
                      two parameter sets: array B idled about 40      and bias terms travel with the token
                      cycles at most task boundaries
@@ -73,47 +73,51 @@ case that was worked through the plan, its severity and the fix.
 2 Changes after design
 ======================
 
-The changes below were found by measuring the reference slot on the RTL,
-not by an independent review of the plan. They are listed with the case
-that showed them.
+The changes below were made after design and were not part of a review of
+the plan. C-1 to C-3 were found by measuring the reference slot on the RTL,
+which missed its targets of 196,608 cycles and 75% multiplier utilization
+before them. They are serious. C-4 departs from the plan,
+which asked for no divider. It is minor, because the case it avoids is an
+error in the rounding of a reported mean. The changes are listed with the
+case that showed them.
 
 .. table:: Changes after design
 
-   ======  ==============================================  ==============================================
-   Entry   Failing case                                    Change
-   ======  ==============================================  ==============================================
-   C-1     Reference slot: a first-pass task has 12 Y      The Y stream's command queue holds 12 commands
-           commands and a queue of 4 blocked the
-           sequencer, so feedback priors were read late
-           and array A waited on the mapper 20% of the
-           slot
-   C-2     Array A frees a task entry only after the       The packer queues two counts and takes them
-           packer takes its saturation count, which it     as array A sends them
-           took at the end of the pipeline
-   C-3     Three parameter sets: a feedback task holds     Four parameter sets, and a two-entry token
-           its set 272 cycles after its last dispatch and  queue from array B to the demapper
-           the LDL unit 180 cycles before its token, so
-           array B idled behind two first-pass tasks
-           (review entry R-6 chose three)
-   C-4     The mean SINR of a job needs S / C per layer    A bit-serial restoring division, one quotient
-           with the rounding of the arithmetic chapter,    bit a cycle for all eight layers with a
-           which a table reciprocal would not give         17-bit subtractor each (packer chapter,
-           exactly                                         section 4.2), where the plan asked for no
-                                                           divider
-   ======  ==============================================  ==============================================
+   ======  ========  ==============================================  ==============================================
+   Entry   Severity  Failing case                                    Change
+   ======  ========  ==============================================  ==============================================
+   C-1     serious   Reference slot: a first-pass task has 12 Y      The Y stream's command queue holds 12 commands
+                     commands and a queue of 4 blocked the
+                     sequencer, so feedback priors were read late
+                     and array A waited on the mapper 20% of the
+                     slot
+   C-2     serious   Array A frees a task entry only after the       The packer queues two counts and takes them
+                     packer takes its saturation count, which it     as array A sends them
+                     took at the end of the pipeline
+   C-3     serious   Three parameter sets: a feedback task holds     Four parameter sets, and a two-entry token
+                     its set 272 cycles after its last dispatch and  queue from array B to the demapper
+                     the LDL unit 180 cycles before its token, so
+                     array B idled behind two first-pass tasks
+                     (review entry R-6 chose three)
+   C-4     minor     The mean SINR of a job needs S / C per layer    A bit-serial restoring division, one quotient
+                     with the rounding of the arithmetic chapter,    bit a cycle for all eight layers with a
+                     which a table reciprocal would not give         17-bit subtractor each (packer chapter,
+                     exactly                                         section 4.2), where the plan asked for no
+                                                                     divider
+   ======  ========  ==============================================  ==============================================
 
 3 Review of later changes
 =========================
 
-Three later changes to the plan were reviewed in the same way, by a
-reviewer who had no part in them and had only the requirements and the
-plan: the LDL unit on three-multiply lanes with widths from the error
-budget (s9.19 words, eight multipliers), RAM read data valid only in the
-cycle after the read, and array B's operand registers kept per lane. The
-reviewer also recomputed the reference slot's budget with the LDL unit's
-new multiplier count and found it held (82% utilization at 196,608
-cycles). The findings are listed below. No fault was found in the per-lane
-operand registers.
+Three later changes to the plan were reviewed in the same way, with the
+requirements and the plan as the only inputs. They are the LDL unit on
+three-multiply lanes with widths from the error budget (s9.19 words, eight
+multipliers), RAM read data valid only in the cycle after the read, and
+array B's operand registers kept per lane. The budget of the reference slot
+was recomputed with the LDL unit's new multiplier count and still met the
+slot target, at an estimated 82% utilization in 196,608 cycles. No
+fault was found in the per-lane operand registers. The findings are listed
+in the table below.
 
 .. table:: Findings on the later changes
 
@@ -136,53 +140,59 @@ operand registers.
    L-4     minor     The DMA's W FIFO of two beats counts no         No change to the RTL, which already counts a
                      same-cycle pop as room, so a 16-beat burst      W beat that leaves in the same cycle as room,
                      takes 24 cycles and W peaks at 0.67 beats a     so a burst takes 16 cycles. The DMA chapter
-                     cycle, against 0.40 to 0.46 needed              now states the rule of each FIFO
+                     cycle, against 0.40 to 0.46 needed              (sections 3.2 and 4.3) now states the rule of
+                                                                     each FIFO
    ======  ========  ==============================================  ==============================================
 
 4 Covering tests and results
 ============================
 
-Every entry above is covered by the tests or runs of the table below, each
-of which runs in ``make test`` or under the make target named. The results
-are those of the runs listed in the README.
+The tests and runs that cover each entry are listed in the table below. A
+test is named as in the test lists of ``make test`` and runs with
+``make run-<name>``, and a run is named by its make target. The results
+were measured on the RTL of this release. L-3 has no covering test.
 
 .. table:: Covering tests and results
 
-   ======  =================================================================  ==============================
-   Entry   Tests or runs                                                      Result
-   ======  =================================================================  ==============================
-   R-1     ``sim-ldl.floor_variance``, ``sim-top-feedback_saturated``,        pass, accuracy within target
-           ``make accuracy`` (feedback pass)
-   R-2     ``sim-dma`` phases ``re144`` and ``re144_min`` (every receive      pass
+   ======  ===============================================================  ==========================================
+   Entry   Tests or runs                                                    Result
+   ======  ===============================================================  ==========================================
+   R-1     ``sim-ldl.floor_variance``, ``sim-top-feedback_saturated``,      pass, SINR of x on the feedback pass
+           ``make accuracy`` (feedback pass)                                within 0.0032 dB of double precision
+                                                                            (target 0.1 dB)
+   R-2     ``sim-dma`` phases ``re144`` and ``re144_min`` (every receive    pass
            ring at its minimum depth)
-   R-3     ``var-completion_write_fail``                                      pass
-   R-4     ``sim-dma`` phase ``reset_first_cycle``, ``var-reset_in_traffic``  pass
-           (a doorbell in the first cycle after reset),
-           ``sim-top-reset_rerun``
-   R-5     ``sim-ldl.identical_columns``, ``sim-mfg.identical_columns``,      pass
+   R-3     ``var-completion_write_fail``                                    pass
+   R-4     ``sim-dma`` phase ``reset_first_cycle``,                         pass
+           ``var-reset_in_traffic`` (a doorbell in the first cycle after
+           reset), ``sim-top-reset_rerun``
+   R-5     ``sim-ldl.identical_columns``, ``sim-mfg.identical_columns``,    pass
            ``sim-sub.identical_columns``, ``sim-dmp.identical_columns``,
            ``sim-top-identical_columns``
-   R-6     ``slot``, ``make slot-seeds``                                      met, 188,011 to 188,351 cycles
-   R-7     ``sim-dma`` phase ``full_rate``                                    pass
-   R-8     ``slot`` with the receive buffers that ship                        met, 188,011 to 188,351 cycles
-   R-9     ``sim-dma`` slot mix (ID occupancy), ``make slot-latency``         met to a mean latency of 662
-   R-10    ``slot`` (every multiplier counted)                                met, 85.5% to 85.7%
-   R-11    ``sim-segbuf``, ``sim-top-rnd_mix_1`` to ``_4``                    pass
-   R-12    ``sim-map``, ``sim-top-feedback_small``,                           pass, 9.3 cycles per RE
+   R-6     ``make slot-seeds`` (the ``slot`` test on seeds 1, 2 and 3)      met, 188,011 to 188,351 cycles
+   R-7     ``sim-dma`` phase ``full_rate``                                  pass
+   R-8     ``make slot-seeds`` with the receive rings that ship             met, 188,011 to 188,351 cycles
+   R-9     ``sim-dma`` phase ``mix`` (read IDs in use), ``make              23.7 IDs in use on average, slot met up
+           slot-latency``                                                   to a mean latency of 662 cycles
+   R-10    ``make slot-seeds`` (every multiplier counted)                   met, 85.5% to 85.7% utilization
+   R-11    ``sim-segbuf``, ``sim-top-rnd_mix_1`` to ``_4``                  pass
+   R-12    ``sim-map``, ``sim-top-feedback_small``,                         pass, 9.3 cycles per RE
            ``sim-top-feedback_only`` (feedback-only rate)
-   R-13    ``slot``                                                           met, 188,011 to 188,351 cycles
-   R-14    ``slot``                                                           met, 188,011 to 188,351 cycles
-   R-15    ``sim-top-occasions_1``, ``_2``, ``_4``,                           pass
+   R-13    ``make slot-seeds``                                              met, 188,011 to 188,351 cycles
+   R-14    ``make slot-seeds``                                              met, 188,011 to 188,351 cycles
+   R-15    ``sim-top-occasions_1``, ``_2``, ``_4``,                         pass
            ``sim-top-feedback_window``
-   R-16    ``sim-mfg.faded``                                                  pass
-   C-1     ``slot``                                                           met, 188,011 to 188,351 cycles
-   C-2     ``slot``, ``sim-pack``                                             pass
-   C-3     ``slot``, every ``sim-top-*`` case                                 pass
-   C-4     ``sim-pack``, every ``sim-top-*`` case (mean SINR in each          pass
-           completion entry), ``formal-thm_pack_ret``
-   L-1     ``sim-ldl.pivot_low`` (pivots of -1, 0 and 1 with a bound on       pass
+   R-16    ``sim-mfg.faded``                                                pass
+   C-1     ``make slot-seeds``                                              met, 188,011 to 188,351 cycles
+   C-2     ``make slot-seeds``, ``sim-pack``                                met, pass
+   C-3     ``make slot-seeds``, every ``sim-top-*`` case                    met, pass
+   C-4     ``sim-pack``, every ``sim-top-*`` case (mean SINR in each        pass
+           completion entry), ``make formal-thm_pack_ret``
+   L-1     ``sim-ldl.pivot_low`` (pivots of -1, 0 and 1 with a bound on     pass
            the wait for each token), ``sim-top-identical_columns_n0``
-   L-2     ``sim-ldl.identical_columns`` (the 40.004 dB pair, not flagged)    pass
-   L-3     ``slot`` (MULTS read as 224)                                       pass
-   L-4     ``sim-dma`` case ``w_rate`` (16 beats in 16 cycles)                pass
-   ======  =================================================================  ==============================
+   L-2     ``sim-ldl.identical_columns`` (the 40.004 dB pair, not flagged)  pass
+   L-3     None. ``MULTS`` is a sum of constants in ``thm_top``, and the    not tested
+           top-level testbench checks only that it is not zero (it reads
+           224)
+   L-4     ``sim-dma`` phase ``w_rate``                                     pass, 16 beats in 16 cycles
+   ======  ===============================================================  ==========================================
