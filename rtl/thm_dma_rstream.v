@@ -60,7 +60,6 @@ module thm_dma_rstream #(
   wire [CMDW-1:0] cmd_word;
   wire            cmd_in_ready;
 
-  // The queue's ready flag paces the commands, so its fill level is left open.
   // verilator lint_off PINCONNECTEMPTY
   thm_fifo #(
       .WIDTH(CMDW),
