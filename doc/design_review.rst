@@ -86,11 +86,11 @@ case that showed them.
    ======  ========  ==============================================  ==============================================
    Entry   Severity  Failing case                                    Change
    ======  ========  ==============================================  ==============================================
-   C-1     serious   Reference slot: a first-pass task has 12 Y      The Y stream's command queue holds 12 commands
-                     commands and a queue of 4 blocked the
-                     sequencer, so feedback priors were read late
-                     and array A waited on the mapper 20% of the
-                     slot
+   C-1     serious   Reference slot: a queue of 4 Y commands (one    The Y stream's command queue holds 12 commands,
+                     per data symbol, 6 for a reference task)        two reference tasks
+                     blocked the sequencer, so feedback priors were
+                     read late and array A waited on the mapper 20%
+                     of the slot
    C-2     serious   Array A frees a task entry only after the       The packer queues two counts and takes them
                      packer takes its saturation count, which it     as array A sends them
                      took at the end of the pipeline
@@ -116,8 +116,11 @@ multipliers), RAM read data valid only in the cycle after the read, and
 array B's operand registers kept per lane. The budget of the reference slot
 was recomputed with the LDL unit's new multiplier count and still met the
 slot target, at an estimated 82% utilization in 196,608 cycles. No
-fault was found in the per-lane operand registers. The findings are listed
-in the table below.
+fault was found in the per-lane operand registers. The four changes of
+section 2 were then reviewed in the same way. No fault was found in C-2 and
+C-4, and the cases worked on C-4 (rounding of a negative mean, a count of
+zero, the sum width of a job of 1,092 tasks) are answered by the packer
+chapter, section 4.2. The findings are listed in the table below.
 
 .. table:: Findings on the later changes
 
@@ -142,6 +145,18 @@ in the table below.
                      takes 24 cycles and W peaks at 0.67 beats a     so a burst takes 16 cycles. The DMA chapter
                      cycle, against 0.40 to 0.46 needed              (sections 3.2 and 4.3) now states the rule of
                                                                      each FIFO
+   L-5     minor     C-1 gave 12 Y commands per first-pass task,     The entry of C-1 is corrected. A copy of the
+                     where a reference task has 6. A queue of 6      RTL with 24 Y commands gave 200,421 cycles at
+                     would miss the slot by about 174 cycles of      a latency of 650 against 200,128 with 12, so
+                     array A per group, and 12 leaves about 150      the 32 read IDs bind before the queue. The
+                     cycles of read latency above 600 by the         slot meets its targets up to a mean latency
+                     review's count                                  of 662 cycles
+   L-6     minor     The LDL unit and array B default to three       The unit testbenches run both units at four
+                     parameter sets where the top builds four, so    sets, the build that ships
+                     their unit tests cover a build that does not
+                     ship
+   L-7     minor     The storage of the fourth parameter set is      The microarchitecture chapter lists where the
+                     counted nowhere                                 sets are stored and their register count
    ======  ========  ==============================================  ==============================================
 
 4 Covering tests and results

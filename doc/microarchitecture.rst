@@ -135,6 +135,12 @@ and 54 in the DMA (``make pnr``).
    STAT and CPL gather buffers   1r1w     2 x 576       none (flops)
    ============================  =======  ============  ===================================
 
+Array B's parameter sets are not in this table. They are held in flops
+(``thm_sub_par``), four sets of 80 words of 36 bits or 11,520 registers,
+because each of the array's eight groups of lanes has a read port of its
+own and all eight can read in one cycle, which no macro of the PDK offers. The storage of all four sets is
+built for either value of ``SETS``.
+
 1.4 Queues
 ----------
 
