@@ -595,8 +595,9 @@ def main():
     if args.unit == "top":
         import random_errors
         import random_jobs
+        import reg_rules
         import top_cases
-        errors = random_errors.register(args.case)
+        errors = random_errors.register(args.case) or reg_rules.register(args.case)
         if errors:
             errors(args, rng)
             return
