@@ -295,6 +295,7 @@ module tb_top;
 
   `include "tb_top_random.svh"
   `include "tb_top_errors.svh"
+  `include "tb_top_regs.svh"
 
   // ==========================================================================
   // Register program
@@ -703,6 +704,7 @@ module tb_top;
     repeat (2) @(posedge clk);
 
     check_registers();
+    if (test_case == "reg_rules") reg_rules();
     if (reset_at > 0) reset_in_traffic();
     run_program(0);
 
