@@ -189,48 +189,31 @@
   endtask
 
   // ==========================================================================
-  // Doorbell while C_SIZE is 0
+  // Doorbell while C_SIZE is below 2
   // ==========================================================================
-  // The descriptor is read and the job may run, but no entry is written,
-  // so the ring stays active and a later C_SIZE write is refused. Only a
-  // reset recovers. Whether the job's data is written, and whether the
-  // lost entry counts as a failed completion write, is not given by the
-  // chapter and is only reported.
+  // A size below 2 is refused, and so is a doorbell while C_SIZE is below 2,
+  // so no job can wait for an entry that a ring of fewer than two entries
+  // never takes.
   task automatic rules_cpl_size_zero();
-    logic [31:0] v;
-    int          entries, written;
     program_rings(0);
     read_expect(REG_C_SIZE, 0, '1, "C_SIZE before the doorbell");
     u_axil.write(REG_C_HEAD, 32'h0, 4'hF);
     read_expect(REG_ERR, ERR_CONFIG, '1, "C_HEAD of 0 while C_SIZE is 0");
     u_axil.write(REG_ERR, ERR_CONFIG, 4'hF);
 
-    entries = entry_writes;
+    u_axil.write(REG_C_SIZE, 32'd1, 4'hF);
+    read_expect(REG_C_SIZE, 0, '1, "C_SIZE written with 1");
+    read_expect(REG_ERR, ERR_CONFIG, '1, "C_SIZE written with 1");
+    u_axil.write(REG_ERR, ERR_CONFIG, 4'hF);
+
     program_write(RING_REGS[0] + OFFSET_TAIL, 32'd1);
-    read_expect(RING_REGS[0] + OFFSET_TAIL, 32'd1, 32'hFFFF, "doorbell while C_SIZE is 0");
-    read_expect(REG_ERR, 0, ERR_DOORBELL, "doorbell while C_SIZE is 0");
-    repeat (SETTLE_CYCLES) @(posedge clk);
-
-    read_expect(RING_REGS[0] + OFFSET_HEAD, 32'd1, 32'hFFFF, "descriptor read while C_SIZE is 0");
-    expect_true(entry_writes == entries, $sformatf("%0d completion entries written while C_SIZE is 0",
-                                                   entry_writes - entries));
-    read_expect(REG_C_TAIL, 0, '1, "C_TAIL while C_SIZE is 0");
-    read_expect(REG_STATUS, STATUS_RING0, STATUS_RING0, "ring 0 active while its entry is not written");
-    read_expect(REG_IRQ_STATUS, 0, 32'h1, "IRQ_STATUS.CPL while C_SIZE is 0");
-    u_axil.read(REG_ERR, v);
-
-    written = 0;
-    for (int k = 0; k < jobs[0].ntasks; k++)
-      for (int m = 0; m < tasks[jobs[0].first_task + k].nbeats; m++)
-        for (int y = 0; y < 64; y++)
-          if (beats_exp[tasks[jobs[0].first_task + k].first_beat + m].mask[y] &&
-              u_mem.written(beats_exp[tasks[jobs[0].first_task + k].first_beat + m].addr + 40'(y)))
-            written++;
-    $display("C_SIZE 0: ERR reads %h, %0d bytes of the job written, neither is checked", v, written);
-
-    u_axil.write(REG_C_SIZE, RULES_CPL_SIZE, 4'hF);
-    read_expect(REG_C_SIZE, 0, '1, "C_SIZE written while ring 0 waits for its entry");
-    read_expect(REG_ERR, ERR_CONFIG, ERR_CONFIG, "C_SIZE written while ring 0 waits for its entry");
+    read_expect(RING_REGS[0] + OFFSET_TAIL, 0, 32'hFFFF, "doorbell while C_SIZE is 0");
+    read_expect(REG_ERR, ERR_DOORBELL, '1, "doorbell while C_SIZE is 0");
+    expect_quiet(0, SETTLE_CYCLES, "doorbell while C_SIZE is 0");
+    read_expect(RING_REGS[0] + OFFSET_HEAD, 0, 32'hFFFF, "R0_HEAD after a refused doorbell");
+    read_expect(REG_STATUS, 0, STATUS_RING0, "ring 0 idle after a refused doorbell");
+    u_axil.write(REG_ERR, ERR_DOORBELL, 4'hF);
+    read_expect(REG_ERR, 0, '1, "ERR after it was cleared");
   endtask
 
   // ==========================================================================
@@ -532,10 +515,10 @@
   // ==========================================================================
   task automatic reg_rules();
     load_posts({vec_dir, "/top_post.txt"});
-    $display("reg_rules: doorbell while C_SIZE is 0 at cycle %0d", cycle);
-    rules_cpl_size_zero();
     $display("reg_rules: reset with responses pending at cycle %0d", cycle);
     rules_reset();
+    $display("reg_rules: doorbell while C_SIZE is below 2 at cycle %0d", cycle);
+    rules_cpl_size_zero();
     $display("reg_rules: normal run after C_SIZE is set at cycle %0d", cycle);
     program_rings(1);
     program_write(RING_REGS[0] + OFFSET_TAIL, 32'd1);
