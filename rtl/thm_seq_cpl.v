@@ -119,9 +119,17 @@ module thm_seq_cpl (
   // Entry capture
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_reg <= 1'b0;
+      ctx_reg  <= 2'd0;
+    end else if (start) begin
+      ring_reg <= pick;
+      ctx_reg  <= cand_ctx[2*pick+:2];
+    end
+  end
+
+  always @(posedge clk) begin
     if (start) begin
-      ring_reg    <= pick;
-      ctx_reg     <= cand_ctx[2*pick+:2];
       tag_reg     <= cand_tag[32*pick+:32];
       index_reg   <= cand_index[16*pick+:16];
       status_reg  <= cand_status[3*pick+:3];

@@ -304,7 +304,10 @@ module thm_seq_dec (
 
   // Step counter
   always @(posedge clk) begin
-    if (state_next != state_reg) begin
+    if (!rst_n) begin
+      count_reg <= 4'd0;
+      phase_reg <= 2'd0;
+    end else if (state_next != state_reg) begin
       count_reg <= (state_next == D_SCANB) ? 4'd13 : 4'd0;
       phase_reg <= 2'd0;
     end else if (state_reg == D_SCANB) begin
@@ -321,20 +324,31 @@ module thm_seq_dec (
   // Fetch and capture
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_reg <= 1'b0;
+      slot_reg <= 1'b0;
+      beat_reg <= 1'b0;
+      ferr_reg <= 1'b0;
+    end else if (state_reg == D_IDLE && start) begin
+      ring_reg <= start_ring;
+      slot_reg <= start_slot;
+      beat_reg <= 1'b0;
+      ferr_reg <= 1'b0;
+    end else if (state_reg == D_BEAT && beat_take) begin
+      beat_reg <= 1'b1;
+      ferr_reg <= ferr_reg || s_desc_err;
+    end
+  end
+
+  always @(posedge clk) begin
     if (state_reg == D_IDLE && start) begin
-      ring_reg     <= start_ring;
-      slot_reg     <= start_slot;
       index_reg    <= start_index;
       cmd_addr_reg <= start_base;
-      beat_reg     <= 1'b0;
-      ferr_reg     <= 1'b0;
     end
     if (state_reg == D_ADDR) begin
       cmd_addr_reg <= cmd_addr_reg + {17'd0, index_reg, 7'd0};
     end
     if (state_reg == D_BEAT && beat_take) begin
-      beat_reg <= 1'b1;
-      ferr_reg <= ferr_reg || s_desc_err;
       if (!beat_reg) begin
         tag_reg <= word0(s_desc_data, 0);
         pass_reg <= s_desc_data[32];
@@ -392,42 +406,56 @@ module thm_seq_dec (
   // The backward scan leaves the distance to the nearest DMRS symbol above in
   // dist_reg. The forward scan then resolves each data symbol's occasion.
   always @(posedge clk) begin
-    if (state_reg == D_BEAT) begin
+    if (!rst_n || (state_reg == D_BEAT)) begin
       near_valid_reg <= 1'b0;
       runs_reg       <= 3'd0;
-      runs_err_reg   <= 1'b0;
       rank_reg       <= 16'd0;
-      symmask_reg    <= 56'd0;
-      q0_reg         <= 16'd0;
-      nsym_reg       <= 16'd0;
       nd_reg         <= 4'd0;
-      smax_reg       <= 4'd0;
     end else if (state_reg == D_SCANB) begin
       if (sym_dmrs) begin
-        near_reg       <= sym;
         near_valid_reg <= 1'b1;
-      end else begin
-        dist_reg[4*sym+:4] <= near_valid_reg ? near_reg - sym : NOSYM;
       end
       if (count_end) begin
         near_valid_reg <= 1'b0;
       end
     end else if (state_reg == D_SCANF) begin
       if (sym_dmrs) begin
-        near_reg       <= sym;
         near_valid_reg <= 1'b1;
         if (!prev_dmrs) begin
           runs_reg <= runs_reg + 3'd1;
-          if (runs_reg == 3'd4) begin
-            runs_err_reg <= 1'b1;
-          end
         end
       end else if (occ_ok) begin
         rank_reg[4*occ+:4] <= occ_rank + 4'd1;
         if (in_window) begin
+          nd_reg <= nd_reg + 4'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == D_BEAT) begin
+      runs_err_reg <= 1'b0;
+      symmask_reg  <= 56'd0;
+      q0_reg       <= 16'd0;
+      nsym_reg     <= 16'd0;
+      smax_reg     <= 4'd0;
+    end else if (state_reg == D_SCANB) begin
+      if (sym_dmrs) begin
+        near_reg <= sym;
+      end else begin
+        dist_reg[4*sym+:4] <= near_valid_reg ? near_reg - sym : NOSYM;
+      end
+    end else if (state_reg == D_SCANF) begin
+      if (sym_dmrs) begin
+        near_reg <= sym;
+        if (!prev_dmrs && (runs_reg == 3'd4)) begin
+          runs_err_reg <= 1'b1;
+        end
+      end else if (occ_ok) begin
+        if (in_window) begin
           symmask_reg[14*occ+sym] <= 1'b1;
           nsym_reg[4*occ+:4]      <= occ_nsym + 4'd1;
-          nd_reg                  <= nd_reg + 4'd1;
           smax_reg                <= sym;
           if (occ_nsym == 4'd0) begin
             q0_reg[4*occ+:4] <= occ_rank;

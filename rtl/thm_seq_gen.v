@@ -96,6 +96,7 @@ module thm_seq_gen #(
   wire               is_last = (occ_reg == job_omax) && rng_end && prb_end;
   wire [       10:0] bpr12 = {1'b0, job_bpr, 3'd0} + {2'b00, job_bpr, 2'd0};
   wire               start_ok = (job_status == `THM_ST_DONE) && !job_stop;
+  wire [        7:0] nre = {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
 
   // --------------------------------------------------------------------------
   // Control
@@ -128,19 +129,13 @@ module thm_seq_gen #(
     if (!rst_n) begin
       state_reg <= G_IDLE;
       slot_reg  <= 1'b0;
+      step_reg  <= 3'd0;
     end else begin
       state_reg <= state_next;
+      step_reg  <= (state_next != state_reg) ? 3'd0 : step_reg + 3'd1;
       if (state_reg == G_END) begin
         slot_reg <= !slot_reg;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_next != state_reg) begin
-      step_reg <= 3'd0;
-    end else begin
-      step_reg <= step_reg + 3'd1;
     end
   end
 
@@ -148,55 +143,60 @@ module thm_seq_gen #(
   // Walk over occasions, ranges and PRBs
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
-    case (state_reg)
-      G_IDLE: begin
-        occ_reg  <= 2'd0;
-        seq_reg  <= 16'd0;
-        llra_reg <= job_llr;
-        pria_reg <= job_aux;
-        sta_reg  <= job_stat;
-      end
-      G_OCC: begin
-        rng_reg     <= 3'd0;
-        prb_reg     <= job_first[8:0];
-        seg_occ_reg <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
-        bytes_reg   <= 14'd0;
-        if (nsym == 4'd0) begin
-          occ_reg <= occ_reg + 2'd1;
+    if (!rst_n) begin
+      occ_reg <= 2'd0;
+      rng_reg <= 3'd0;
+      prb_reg <= 9'd0;
+      seq_reg <= 16'd0;
+    end else begin
+      case (state_reg)
+        G_IDLE: begin
+          occ_reg  <= 2'd0;
+          seq_reg  <= 16'd0;
+          llra_reg <= job_llr;
+          pria_reg <= job_aux;
+          sta_reg  <= job_stat;
         end
-      end
-      G_MUL: begin
-        if (nsym[step_reg[1:0]]) begin
-          bytes_reg <= bytes_reg + ({3'd0, bpr12} << step_reg[1:0]);
-        end
-      end
-      G_OFFER: begin
-        if (grant && !job_stop) begin
-          seq_reg  <= seq_reg + 16'd1;
-          llra_reg <= llra_reg + {26'd0, bytes_reg};
-          pria_reg <= pria_reg + {26'd0, bytes_reg};
-          sta_reg  <= sta_reg + 40'd32;
-          if (prb_end) begin
-            if (rng_end) begin
-              occ_reg <= occ_reg + 2'd1;
-            end else begin
-              rng_reg <= rng_reg + 3'd1;
-              prb_reg <= next_first;
-            end
-          end else begin
-            prb_reg <= prb_reg + 9'd1;
+        G_OCC: begin
+          rng_reg     <= 3'd0;
+          prb_reg     <= job_first[8:0];
+          seg_occ_reg <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
+          bytes_reg   <= 14'd0;
+          if (nsym == 4'd0) begin
+            occ_reg <= occ_reg + 2'd1;
           end
         end
-      end
-      default: ;
-    endcase
+        G_MUL: begin
+          if (nsym[step_reg[1:0]]) begin
+            bytes_reg <= bytes_reg + ({3'd0, bpr12} << step_reg[1:0]);
+          end
+        end
+        G_OFFER: begin
+          if (grant && !job_stop) begin
+            seq_reg  <= seq_reg + 16'd1;
+            llra_reg <= llra_reg + {26'd0, bytes_reg};
+            pria_reg <= pria_reg + {26'd0, bytes_reg};
+            sta_reg  <= sta_reg + 40'd32;
+            if (prb_end) begin
+              if (rng_end) begin
+                occ_reg <= occ_reg + 2'd1;
+              end else begin
+                rng_reg <= rng_reg + 3'd1;
+                prb_reg <= next_first;
+              end
+            end else begin
+              prb_reg <= prb_reg + 9'd1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
   end
 
   // --------------------------------------------------------------------------
   // Balance change in quarter cycles, array A less array B
   // --------------------------------------------------------------------------
-  wire [7:0] nre = {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
-
   always @(posedge clk) begin
     if (state_reg == G_ADDR) begin
       if (job_pass) begin

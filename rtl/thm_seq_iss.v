@@ -151,11 +151,25 @@ module thm_seq_iss (
   reg [        3:0] ysym_reg;
 
   always @(posedge clk) begin
-    if (take) begin
+    if (!rst_n) begin
+      ctx_reg   <= 2'd0;
+      pass_reg  <= 1'b0;
+      first_reg <= 1'b0;
+      last_reg  <= 1'b0;
+      ymask_reg <= 14'd0;
+    end else if (take) begin
       ctx_reg   <= task_ctx[2*pick+:2];
       pass_reg  <= task_pass[pick];
       first_reg <= task_first[pick];
       last_reg  <= task_last[pick];
+      ymask_reg <= task_symmask[14*pick+:14];
+    end else if (state_reg == I_YPICK) begin
+      ymask_reg <= ymask_reg & (ymask_reg - 14'd1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
       occ_reg   <= task_occ[2*pick+:2];
       prb_reg   <= task_prb[9*pick+:9];
       nl_reg    <= task_nl[4*pick+:4];
@@ -164,15 +178,12 @@ module thm_seq_iss (
       qm_reg    <= task_qm[16*pick+:16];
       bpr_reg   <= task_bpr[6*pick+:6];
       seq_reg   <= task_seq[16*pick+:16];
-      ymask_reg <= task_symmask[14*pick+:14];
       bytes_reg <= task_bytes[14*pick+:14];
       ya_reg    <= task_ya[`THM_AW*pick+:`THM_AW];
       pria_reg  <= task_pria[`THM_AW*pick+:`THM_AW];
       mfa_reg   <= task_mfa[`THM_AW*pick+:`THM_AW];
       llra_reg  <= task_llra[`THM_AW*pick+:`THM_AW];
       sta_reg   <= task_sta[`THM_AW*pick+:`THM_AW];
-    end else if (state_reg == I_YPICK) begin
-      ymask_reg <= ymask_reg & (ymask_reg - 14'd1);
     end
   end
 

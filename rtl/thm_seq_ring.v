@@ -84,6 +84,7 @@ module thm_seq_ring (
       always @(posedge clk) begin
         if (!rst_n) begin
           abort_state_reg[ring] <= A_IDLE;
+          abort_tail_reg[ring]  <= 16'd0;
         end else begin
           case (abort_state_reg[ring])
             A_IDLE: begin
