@@ -229,10 +229,23 @@ module thm_pack (
 
   // Token capture
   always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_reg   <= 2'd0;
+      first_reg <= 1'b0;
+      last_reg  <= 1'b0;
+      pos_reg   <= 6'd0;
+    end else if (tok_take) begin
+      ctx_reg   <= s_tok_data[`THM_TK_CTX];
+      first_reg <= s_tok_data[`THM_TK_FIRST];
+      last_reg  <= s_tok_data[`THM_TK_LAST];
+      pos_reg   <= s_tok_data[`THM_TK_LLRA_OFS];
+    end else if (llr_take) begin
+      pos_reg <= end_pos[5:0];
+    end
+  end
+
+  always @(posedge clk) begin
     if (tok_take) begin
-      ctx_reg       <= s_tok_data[`THM_TK_CTX];
-      first_reg     <= s_tok_data[`THM_TK_FIRST];
-      last_reg      <= s_tok_data[`THM_TK_LAST];
       err_reg       <= s_tok_data[`THM_TK_ERR];
       flag_reg      <= tok_flag;
       occ_reg       <= s_tok_data[`THM_TK_OCC];
@@ -241,11 +254,9 @@ module thm_pack (
       bexp_reg      <= s_tok_data[`THM_SK_BEXP];
       db_reg        <= tok_db_used;
       sta_reg       <= s_tok_data[`THM_TK_STA];
-      pos_reg       <= s_tok_data[`THM_TK_LLRA_OFS];
       beat_addr_reg <= {tok_llra[`THM_AW-1:6], 6'd0};
       cur_strb_reg  <= {`THM_SW{1'b0}};
     end else if (llr_take) begin
-      pos_reg <= end_pos[5:0];
       if (crosses) begin
         beat_addr_reg <= beat_addr_reg + 40'd64;
         cur_data_reg  <= rot_data;

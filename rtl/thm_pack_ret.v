@@ -94,7 +94,9 @@ module thm_pack_ret (
   end
 
   always @(posedge clk) begin
-    if (state_reg == R_DIV) begin
+    if (!rst_n) begin
+      step_reg <= 4'd0;
+    end else if (state_reg == R_DIV) begin
       step_reg <= step_reg + 4'd1;
     end else begin
       step_reg <= 4'd0;
@@ -102,7 +104,11 @@ module thm_pack_ret (
   end
 
   always @(posedge clk) begin
-    if (state_reg == R_IDLE && s_valid) begin
+    if (!rst_n) begin
+      ctx_reg  <= 2'd0;
+      last_reg <= 1'b0;
+      err_reg  <= 1'b0;
+    end else if (state_reg == R_IDLE && s_valid) begin
       ctx_reg  <= s_ctx;
       last_reg <= s_last;
       err_reg  <= s_err;
