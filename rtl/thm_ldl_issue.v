@@ -315,17 +315,26 @@ module thm_ldl_issue (
       end
 
       always @(posedge clk) begin
-        if (load) begin
-          kind_reg <= kind;
-          row_reg  <= row;
-          cidx_reg <= cidx;
-          last_reg <= last;
-          zero_reg <= zero;
-        end
-        if (issue) begin
-          beat_reg <= beat + 3'd1;
-        end else if (load) begin
+        if (!rst_n) begin
+          kind_reg <= OP_P;
+          row_reg  <= 3'd0;
+          cidx_reg <= 3'd0;
+          last_reg <= 3'd0;
+          zero_reg <= 1'b0;
           beat_reg <= 3'd0;
+        end else begin
+          if (load) begin
+            kind_reg <= kind;
+            row_reg  <= row;
+            cidx_reg <= cidx;
+            last_reg <= last;
+            zero_reg <= zero;
+          end
+          if (issue) begin
+            beat_reg <= beat + 3'd1;
+          end else if (load) begin
+            beat_reg <= 3'd0;
+          end
         end
       end
 

@@ -49,11 +49,16 @@ module thm_ldl_pset #(
   // Set numbers
   // ==========================================================================
   always @(posedge clk) begin
-    if (m_acquire) begin
-      m_factor_set <= set_next_reg;
-    end
-    if (s_handoff) begin
-      m_tail_set <= m_factor_set;
+    if (!rst_n) begin
+      m_factor_set <= 2'd0;
+      m_tail_set   <= 2'd0;
+    end else begin
+      if (m_acquire) begin
+        m_factor_set <= set_next_reg;
+      end
+      if (s_handoff) begin
+        m_tail_set <= m_factor_set;
+      end
     end
   end
 

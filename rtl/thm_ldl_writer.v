@@ -151,7 +151,11 @@ module thm_ldl_writer (
   end
 
   always @(posedge clk) begin
-    if (!rst_n || s_handoff) begin
+    if (!rst_n) begin
+      fw_state_reg <= FW_IDLE;
+      fw_row_reg   <= 3'd0;
+      fw_col_reg   <= 3'd0;
+    end else if (s_handoff) begin
       fw_state_reg <= FW_IDLE;
     end else begin
       case (fw_state_reg)
@@ -240,6 +244,7 @@ module thm_ldl_writer (
   always @(posedge clk) begin
     if (!rst_n) begin
       tw_state_reg <= TW_IDLE;
+      tw_index_reg <= 7'd0;
     end else if (s_handoff) begin
       tw_state_reg <= TW_DM;
       tw_index_reg <= 7'd0;
@@ -286,14 +291,15 @@ module thm_ldl_writer (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_par_we <= 1'b0;
+      m_par_we  <= 1'b0;
+      m_par_set <= 2'd0;
     end else begin
-      m_par_we <= tw_go | fw_go;
+      m_par_we  <= tw_go | fw_go;
+      m_par_set <= tw_go ? s_t_set : s_f_set;
     end
   end
 
   always @(posedge clk) begin
-    m_par_set  <= tw_go ? s_t_set : s_f_set;
     m_par_addr <= tw_go ? tw_addr : fw_addr;
     m_par_data <= tw_go ? tw_data : fw_data;
   end
