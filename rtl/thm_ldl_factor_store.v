@@ -368,8 +368,16 @@ module thm_ldl_factor_store #(
     end else begin
       vneg_reg <= l_next;
     end
-    vneg0_index_reg <= low_index(s_tag0[5:3], s_tag0[2:0]);
-    vneg1_index_reg <= low_index(s_tag1[5:3], s_tag1[2:0]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vneg0_index_reg <= 5'd0;
+      vneg1_index_reg <= 5'd0;
+    end else begin
+      vneg0_index_reg <= low_index(s_tag0[5:3], s_tag0[2:0]);
+      vneg1_index_reg <= low_index(s_tag1[5:3], s_tag1[2:0]);
+    end
   end
 
   wire [LOWS-1:0] vneg_set = (vneg_reg[0] ? (32'd1 << vneg0_index_reg) : 32'd0) |

@@ -74,8 +74,6 @@ module thm_ldl_lane #(
     init_im1_reg    <= s_init_im;
     init_scale1_reg <= s_init_scale;
     first1_reg      <= s_first;
-    last1_reg       <= s_last;
-    tag1_reg        <= s_tag;
   end
 
   // ==========================================================================
@@ -125,8 +123,6 @@ module thm_ldl_lane #(
     init_im2_reg    <= init_im1_reg;
     init_scale2_reg <= init_scale1_reg;
     first2_reg      <= first1_reg;
-    last2_reg       <= last1_reg;
-    tag2_reg        <= tag1_reg;
   end
 
   // ==========================================================================
@@ -174,8 +170,6 @@ module thm_ldl_lane #(
     init_im3_reg    <= init_im2_reg;
     init_scale3_reg <= init_scale2_reg;
     first3_reg      <= first2_reg;
-    last3_reg       <= last2_reg;
-    tag3_reg        <= tag2_reg;
   end
 
   // ==========================================================================
@@ -234,8 +228,29 @@ module thm_ldl_lane #(
     init_im4_reg    <= init_im3_reg;
     init_scale4_reg <= init_scale3_reg;
     first4_reg      <= first3_reg;
-    last4_reg       <= last3_reg;
-    tag4_reg        <= tag3_reg;
+  end
+
+  // Last flags and tags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last1_reg <= 1'b0;
+      last2_reg <= 1'b0;
+      last3_reg <= 1'b0;
+      last4_reg <= 1'b0;
+      tag1_reg  <= {TAGW{1'b0}};
+      tag2_reg  <= {TAGW{1'b0}};
+      tag3_reg  <= {TAGW{1'b0}};
+      tag4_reg  <= {TAGW{1'b0}};
+    end else begin
+      last1_reg <= s_last;
+      last2_reg <= last1_reg;
+      last3_reg <= last2_reg;
+      last4_reg <= last3_reg;
+      tag1_reg  <= s_tag;
+      tag2_reg  <= tag1_reg;
+      tag3_reg  <= tag2_reg;
+      tag4_reg  <= tag3_reg;
+    end
   end
 
   // ==========================================================================

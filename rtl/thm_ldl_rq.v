@@ -122,9 +122,17 @@ module thm_ldl_rq (
   always @(posedge clk) begin
     if (bypass) begin
       rq_x_reg <= pivot_low ? {{(XW - 29) {1'b0}}, PIVOT_MIN} : {{(XW - 29) {1'b0}}, s_pivot_value};
+    end else begin
+      rq_x_reg <= pick_x;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_tag_reg <= 5'd0;
+    end else if (bypass) begin
       rq_tag_reg <= {RQ_D, bypass_layer};
     end else begin
-      rq_x_reg   <= pick_x;
       rq_tag_reg <= {pick_kind, m_pick_layer};
     end
   end
@@ -149,9 +157,15 @@ module thm_ldl_rq (
   integer stage;
 
   always @(posedge clk) begin
-    tag_reg[0] <= rq_tag_reg;
-    for (stage = 1; stage < RECIP_STAGES; stage = stage + 1) begin
-      tag_reg[stage] <= tag_reg[stage-1];
+    if (!rst_n) begin
+      for (stage = 0; stage < RECIP_STAGES; stage = stage + 1) begin
+        tag_reg[stage] <= 5'd0;
+      end
+    end else begin
+      tag_reg[0] <= rq_tag_reg;
+      for (stage = 1; stage < RECIP_STAGES; stage = stage + 1) begin
+        tag_reg[stage] <= tag_reg[stage-1];
+      end
     end
   end
 

@@ -47,7 +47,6 @@ module thm_ldl_sinr (
   always @(posedge clk) begin
     prod1_reg     <= s_prod;
     lead1_reg     <= lead;
-    layer1_reg    <= s_layer;
     emin1_reg     <= s_emin;
     eden1_reg     <= s_eden;
     den_zero1_reg <= s_den_zero;
@@ -76,7 +75,6 @@ module thm_ldl_sinr (
   always @(posedge clk) begin
     mant2_reg     <= rounded_mant;
     lead2_reg     <= lead1_reg;
-    layer2_reg    <= layer1_reg;
     emin2_reg     <= emin1_reg;
     eden2_reg     <= eden1_reg;
     den_zero2_reg <= den_zero1_reg;
@@ -114,8 +112,7 @@ module thm_ldl_sinr (
       mant3_reg <= mant_raw;
       exp3_reg  <= exp_raw;
     end
-    layer3_reg <= layer2_reg;
-    dead3_reg  <= dead2_reg;
+    dead3_reg <= dead2_reg;
   end
 
   // ==========================================================================
@@ -143,7 +140,6 @@ module thm_ldl_sinr (
     fraction_reg  <= fraction_db;
     mant4_reg     <= mant3_reg;
     exp4_reg      <= exp3_reg[7:0];
-    layer4_reg    <= layer3_reg;
     dead4_reg     <= dead3_reg;
   end
 
@@ -160,9 +156,25 @@ module thm_ldl_sinr (
     end else begin
       m_db <= db_round[15:0];
     end
-    m_mant  <= mant4_reg;
-    m_exp   <= exp4_reg;
-    m_layer <= layer4_reg;
+    m_mant <= mant4_reg;
+    m_exp  <= exp4_reg;
+  end
+
+  // Layer numbers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      layer1_reg <= 3'd0;
+      layer2_reg <= 3'd0;
+      layer3_reg <= 3'd0;
+      layer4_reg <= 3'd0;
+      m_layer    <= 3'd0;
+    end else begin
+      layer1_reg <= s_layer;
+      layer2_reg <= layer1_reg;
+      layer3_reg <= layer2_reg;
+      layer4_reg <= layer3_reg;
+      m_layer    <= layer4_reg;
+    end
   end
 
   // valid pipe
