@@ -56,15 +56,28 @@ module thm_map_engine (
   end
 
   always @(posedge clk) begin
-    kind_reg[0] <= s_kind;
-    used_reg[0] <= s_used;
-    qm_reg[0]   <= s_qm;
-    tag_reg[0]  <= s_tag;
+    if (!rst_n) begin
+      for (kc = 0; kc < LAT; kc = kc + 1) begin
+        kind_reg[kc] <= 2'd0;
+        used_reg[kc] <= 2'd0;
+        tag_reg[kc]  <= 3'd0;
+      end
+    end else begin
+      kind_reg[0] <= s_kind;
+      used_reg[0] <= s_used;
+      tag_reg[0]  <= s_tag;
+      for (kc = 1; kc < LAT; kc = kc + 1) begin
+        kind_reg[kc] <= kind_reg[kc-1];
+        used_reg[kc] <= used_reg[kc-1];
+        tag_reg[kc]  <= tag_reg[kc-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    qm_reg[0] <= s_qm;
     for (kc = 1; kc < LAT; kc = kc + 1) begin
-      kind_reg[kc] <= kind_reg[kc-1];
-      used_reg[kc] <= used_reg[kc-1];
-      qm_reg[kc]   <= qm_reg[kc-1];
-      tag_reg[kc]  <= tag_reg[kc-1];
+      qm_reg[kc] <= qm_reg[kc-1];
     end
   end
 
