@@ -101,7 +101,11 @@ module thm_segbuf (
 
   // Bank of the read in flight
   always @(posedge clk) begin
-    rd_bank_reg <= rptr_reg[0];
+    if (!rst_n) begin
+      rd_bank_reg <= 1'b0;
+    end else begin
+      rd_bank_reg <= rptr_reg[0];
+    end
   end
 
   // --------------------------------------------------------------------------
