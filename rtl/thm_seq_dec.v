@@ -584,10 +584,17 @@ module thm_seq_dec (
                          (count_reg == 4'd1) ? size_reg[B_LLR] : size_reg[B_STAT];
 
   always @(posedge clk) begin
-    if (state_reg == D_BND) begin
+    if (!rst_n) begin
+      m_bnd_buf <= 2'd0;
+    end else if (state_reg == D_BND) begin
       m_bnd_buf <= count_reg[1:0];
-      m_bnd_lo  <= bnd_base;
-      m_bnd_hi  <= bnd_base + {8'd0, bnd_size};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == D_BND) begin
+      m_bnd_lo <= bnd_base;
+      m_bnd_hi <= bnd_base + {8'd0, bnd_size};
     end
   end
 
