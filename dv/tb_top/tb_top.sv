@@ -157,6 +157,9 @@ module tb_top;
   localparam logic [11:0] REG_IDBUSY_LO  = 12'h124;
   localparam logic [11:0] REG_MULTS      = 12'h12C;
 
+  // Real multipliers counted in MBUSY
+  localparam int          MULTIPLIERS    = 224;
+
   // ==========================================================================
   // Test state
   // ==========================================================================
@@ -498,7 +501,7 @@ module tb_top;
     u_axil.read(REG_ID, v);
     expect_true(v == 32'h544D_0100, $sformatf("ID reads %h after a write", v));
     u_axil.read(REG_MULTS, v);
-    expect_true(v != 0, "MULTS reads zero");
+    expect_true(v == 32'(MULTIPLIERS), $sformatf("MULTS reads %0d, expected %0d", v, MULTIPLIERS));
 
     // Refused doorbell and completion head
     u_axil.write(12'h048, 32'd4, 4'hF);
