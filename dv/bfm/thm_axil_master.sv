@@ -172,7 +172,9 @@ module thm_axil_master #(
     aw_at = -1;
     ar_at = -1;
     rdata = '0;
-    while (m_axil_awvalid || m_axil_wvalid || m_axil_arvalid || m_axil_bready || m_axil_rready) begin
+    // The valids set above take effect at the edge, so the loop tests them
+    // only after it.
+    do begin
       @(posedge clk);
       n++;
       if (m_axil_awvalid && m_axil_awready) begin
@@ -195,7 +197,7 @@ module thm_axil_master #(
         abandon();
         break;
       end
-    end
+    end while (m_axil_awvalid || m_axil_wvalid || m_axil_arvalid || m_axil_bready || m_axil_rready);
     busy = 0;
   endtask
 
