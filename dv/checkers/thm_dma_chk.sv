@@ -69,6 +69,13 @@ module thm_dma_chk (
     input logic [                   1:0] chk_aw_ctx
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   localparam int NID = 32;
 
   wire ar_fire = m_axi_arvalid && m_axi_arready;
@@ -81,31 +88,31 @@ module thm_dma_chk (
   // Handshake stability
   // --------------------------------------------------------------------------
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
       $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
   ));
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
       $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
       $stable(
       {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
   ));
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
       m_axi_bresp
   ));
@@ -114,18 +121,18 @@ module thm_dma_chk (
   generate
     for (g = 0; g < `THM_NRS; g = g + 1) begin : g_cmd
       a_rcmd_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
         s_rcmd_valid[g] && !s_rcmd_ready[g] |=> s_rcmd_valid[g] &&
           $stable(
           {s_rcmd_addr[g*`THM_AW+:`THM_AW], s_rcmd_len[g*`THM_LENW+:`THM_LENW], s_rcmd_ctx[g*2+:2]}
       ));
       a_rcmd_len :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
         s_rcmd_valid[g] |-> s_rcmd_len[g*`THM_LENW+:`THM_LENW] != 0);
     end
     for (g = 0; g < `THM_NRD; g = g + 1) begin : g_rdat
       a_rdat_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
         m_rdat_valid[g] && !m_rdat_ready[g] |=> m_rdat_valid[g] &&
           $stable(
           {m_rdat_data[g*`THM_DW+:`THM_DW], m_rdat_err[g], m_rdat_last[g]}
@@ -133,14 +140,14 @@ module thm_dma_chk (
     end
     for (g = 0; g < `THM_NWS; g = g + 1) begin : g_wr
       a_wr_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
         s_wr_valid[g] && !s_wr_ready[g] |=> s_wr_valid[g] &&
           $stable(
           {s_wr_addr[g*`THM_AW+:`THM_AW], s_wr_data[g*`THM_DW+:`THM_DW],
                    s_wr_strb[g*`THM_SW+:`THM_SW], s_wr_last[g], s_wr_ctx[g*2+:2]}
       ));
       a_wr_aligned :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
         s_wr_valid[g] |-> s_wr_addr[g*`THM_AW+:6] == 6'd0);
     end
   endgenerate
@@ -150,23 +157,23 @@ module thm_dma_chk (
   // --------------------------------------------------------------------------
   wire [`THM_NRD-1:0] rdat_err = m_rdat_valid & m_rdat_ready & m_rdat_err;
 
-  c_rdat_err_desc     : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_DESC]);
-  c_rdat_err_chan     : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_CHAN]);
-  c_rdat_err_y        : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_Y]);
-  c_rdat_err_pri1     : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_PRI1]);
-  c_rdat_err_pri2_mu  : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_PRI2_MU]);
-  c_rdat_err_pri2_dmp : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_PRI2_DMP]);
-  c_rdat_err_hhy      : cover property (@(posedge clk) disable iff (!rst_n) rdat_err[`THM_RD_HHY]);
+  c_rdat_err_desc     : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_DESC]);
+  c_rdat_err_chan     : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_CHAN]);
+  c_rdat_err_y        : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_Y]);
+  c_rdat_err_pri1     : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_PRI1]);
+  c_rdat_err_pri2_mu  : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_PRI2_MU]);
+  c_rdat_err_pri2_dmp : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_PRI2_DMP]);
+  c_rdat_err_hhy      : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_HHY]);
 
   // --------------------------------------------------------------------------
   // Burst shape
   // --------------------------------------------------------------------------
   a_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axi_arvalid |-> m_axi_arlen < 8'd16 && m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 &&
       m_axi_araddr[5:0] == 6'd0 && {1'b0, m_axi_araddr[11:6]} + m_axi_arlen[6:0] < 7'd64);
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axi_awvalid |-> m_axi_awlen < 8'd16 && m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01 &&
       m_axi_awaddr[5:0] == 6'd0 && {1'b0, m_axi_awaddr[11:6]} + m_axi_awlen[6:0] < 7'd64 &&
       m_axi_awid == '0);
@@ -195,11 +202,11 @@ module thm_dma_chk (
   end
 
   a_arid_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !id_busy[m_axi_arid]);
+  assert property (@(posedge clk) disable iff (in_reset) ar_fire |-> !id_busy[m_axi_arid]);
   a_rid_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> id_busy[m_axi_rid]);
+  assert property (@(posedge clk) disable iff (in_reset) r_fire |-> id_busy[m_axi_rid]);
   a_rlast :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     r_fire |-> m_axi_rlast == (id_left[m_axi_rid] == 8'd0))
   else $error("RLAST of ID %0d with %0d beats left", m_axi_rid, id_left[m_axi_rid]);
 
@@ -241,11 +248,11 @@ module thm_dma_chk (
   end
 
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_ahead > 0);
+  assert property (@(posedge clk) disable iff (in_reset) m_axi_wvalid |-> aw_ahead > 0);
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> m_axi_wlast == (w_beat == w_len));
+  assert property (@(posedge clk) disable iff (in_reset) w_fire |-> m_axi_wlast == (w_beat == w_len));
   a_b_due :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_due > 0);
+  assert property (@(posedge clk) disable iff (in_reset) b_fire |-> b_due > 0);
 
   // --------------------------------------------------------------------------
   // Write bounds at AW
@@ -274,18 +281,18 @@ module thm_dma_chk (
   wire [`THM_AW-1:0] aw_end = m_axi_awaddr + {26'd0, m_axi_awlen, 6'd0};
 
   a_aw_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     aw_fire |-> m_axi_awaddr[`THM_AW-1:6] >= aw_lo[`THM_AW-1:6] && aw_end < aw_hi);
 
   // --------------------------------------------------------------------------
   // Queues and rings
   // --------------------------------------------------------------------------
   a_ring_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) !chk_overrun);
+  assert property (@(posedge clk) disable iff (in_reset) !chk_overrun);
   a_reader_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) !chk_rfifo_ovf);
+  assert property (@(posedge clk) disable iff (in_reset) !chk_rfifo_ovf);
   a_write_queues :
-  assert property (@(posedge clk) disable iff (!rst_n) !chk_wflow);
+  assert property (@(posedge clk) disable iff (in_reset) !chk_wflow);
 
   // --------------------------------------------------------------------------
   // Reset
@@ -399,18 +406,25 @@ module thm_dma_rd_id_chk #(
     input logic [   `THM_DW+1:0] ring_word
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   wire ring_last = ring_word[`THM_DW+1];
 
   a_rd_issue_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !busy[free_id]);
+  assert property (@(posedge clk) disable iff (in_reset) issue |-> !busy[free_id]);
   a_rd_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) release_id |-> busy[release_slot]);
+  assert property (@(posedge clk) disable iff (in_reset) release_id |-> busy[release_slot]);
   a_rd_issue_held :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |=> busy[$past(free_id)]);
+  assert property (@(posedge clk) disable iff (in_reset) issue |=> busy[$past(free_id)]);
   a_rd_ids_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ids) == $countones(busy));
+  assert property (@(posedge clk) disable iff (in_reset) 32'(ids) == $countones(busy));
   a_rd_ids_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) ids <= 6'(NID));
+  assert property (@(posedge clk) disable iff (in_reset) ids <= 6'(NID));
 
   // Stream, position and beats left of every ID, taken at issue
   function automatic logic [7:0] ring_end(input int stream);
@@ -451,37 +465,37 @@ module thm_dma_rd_id_chk #(
   end
 
   a_rd_grant_one :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> $onehot(grant))
+  assert property (@(posedge clk) disable iff (in_reset) issue |-> $onehot(grant))
   else $error("read ID %0d issued without one granted stream", free_id);
 
   a_rd_beat_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> ring_we == NRS'(1) << owner[beat_id])
+  assert property (@(posedge clk) disable iff (in_reset) beat_valid |-> ring_we == NRS'(1) << owner[beat_id])
   else $error("beat of read ID %0d written to streams %b, stream %0d issued it", beat_id, ring_we,
               owner[beat_id]);
 
   a_rd_beat_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> ring_slot == slot[beat_id])
+  assert property (@(posedge clk) disable iff (in_reset) beat_valid |-> ring_slot == slot[beat_id])
   else $error("beat of read ID %0d written at position %0d, %0d expected", beat_id, ring_slot,
               slot[beat_id]);
 
   a_rd_ar_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       issue |=> ar_valid && ar_len == {4'd0, $past(req_len[granted*4+:4])} &&
       ar_addr == {$past(req_beat[granted*BEATW+:BEATW]), 6'd0})
   else $error("AR does not carry the granted request");
 
   a_rd_ring_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ring_we))
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(ring_we))
   else $error("beat written to streams %b", ring_we);
 
   a_rd_beat_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       r_fire |=> ring_word[`THM_DW] == ($past(r_resp) != 2'b00) &&
       ring_word[`THM_DW-1:0] == (($past(r_resp) != 2'b00) ? '0 : $past(r_data)))
   else $error("beat written with the wrong data or error flag");
 
   a_rd_beat_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       beat_valid |-> ring_last == (final_burst[beat_id] && left[beat_id] == 4'd0))
   else $error("last flag of read ID %0d wrong", beat_id);
 
@@ -546,6 +560,13 @@ module thm_dma_wr_chk (
     input logic [                 1:0] m_wev_ctx
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   logic [`THM_AW-1:0] lo_q[4][`THM_NWB];
   logic [`THM_AW-1:0] hi_q[4][`THM_NWB];
 
@@ -604,15 +625,15 @@ module thm_dma_wr_chk (
   end
 
   a_wr_keep_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) (keep & ~beat_ok) == '0)
+  assert property (@(posedge clk) disable iff (in_reset) (keep & ~beat_ok) == '0)
   else $error("write beat kept outside its buffer, sources %b", keep & ~beat_ok);
 
   a_wr_drop_outside :
-  assert property (@(posedge clk) disable iff (!rst_n) drop == (s_wr_valid & s_wr_ready & ~beat_ok))
+  assert property (@(posedge clk) disable iff (in_reset) drop == (s_wr_valid & s_wr_ready & ~beat_ok))
   else $error("write beats dropped %b, %b expected", drop, s_wr_valid & s_wr_ready & ~beat_ok);
 
   a_wr_drop_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) (marked & ~m_ctx_wbusy) == '0)
+  assert property (@(posedge clk) disable iff (in_reset) (marked & ~m_ctx_wbusy) == '0)
   else $error("context %b idle before its dropped write was reported", marked & ~m_ctx_wbusy);
 
 endmodule

@@ -38,35 +38,42 @@ module thm_dmp_chk (
     input logic                 pri_win_last
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   localparam int LDEPTH = 12;
 
   // --------------------------------------------------------------------------
   // Handshake stability
   // --------------------------------------------------------------------------
   a_s_tok_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_tok_valid && !s_tok_ready |=> s_tok_valid && $stable(
       s_tok_data
   ));
   a_s_x_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_x_valid && !s_x_ready |=> s_x_valid && $stable(
       s_x_data
   ));
   a_s_pri_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_pri_valid && !s_pri_ready |=> s_pri_valid && $stable(
       s_pri_data
   ) && $stable(
       s_pri_last
   ));
   a_m_tok_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_tok_valid && !m_tok_ready |=> m_tok_valid && $stable(
       m_tok_data
   ));
   a_m_llr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_llr_valid && !m_llr_ready |=> m_llr_valid && $stable(
       m_llr_data
   ) && $stable(
@@ -81,27 +88,27 @@ module thm_dmp_chk (
   // Queues
   // --------------------------------------------------------------------------
   a_llr_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_push |-> llr_push_ready);
+  assert property (@(posedge clk) disable iff (in_reset) llr_push |-> llr_push_ready);
   a_llr_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) (32'(inflight) + 32'(llr_count)) <= LDEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) (32'(inflight) + 32'(llr_count)) <= LDEPTH);
   a_tok_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_push |-> tok_push_ready);
+  assert property (@(posedge clk) disable iff (in_reset) tok_push |-> tok_push_ready);
 
   // The final take of a task's priors ends on the beat marked last
   a_pri_last :
-  assert property (@(posedge clk) disable iff (!rst_n) pri_take && pri_end |-> pri_win_last);
+  assert property (@(posedge clk) disable iff (in_reset) pri_take && pri_end |-> pri_win_last);
 
   // --------------------------------------------------------------------------
   // Output beats
   // --------------------------------------------------------------------------
   a_llr_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_llr_valid |-> (m_llr_cnt != 6'd0) && (m_llr_cnt <= 6'd32));
   a_llr_sat_only_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_llr_valid && !m_llr_last |-> (m_llr_sat == 16'd0));
   a_perf_range :
-  assert property (@(posedge clk) disable iff (!rst_n) m_perf_mul <= 4'd8);
+  assert property (@(posedge clk) disable iff (in_reset) m_perf_mul <= 4'd8);
 
   // A token, then that task's beats
   logic tok_open;
@@ -117,9 +124,9 @@ module thm_dmp_chk (
   end
 
   a_tok_before_llr :
-  assert property (@(posedge clk) disable iff (!rst_n) m_llr_valid && m_llr_ready |-> tok_open);
+  assert property (@(posedge clk) disable iff (in_reset) m_llr_valid && m_llr_ready |-> tok_open);
   a_one_tok_per_task :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid && m_tok_ready |-> !tok_open);
+  assert property (@(posedge clk) disable iff (in_reset) m_tok_valid && m_tok_ready |-> !tok_open);
 
 endmodule
 

@@ -39,6 +39,13 @@ module thm_ldl_chk #(
     input logic [          60:0] lane1_re
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   localparam logic [3:0] OP_D = 4'd1;
   localparam logic [3:0] OP_Q = 4'd4;
   // a pivot below 2^-11 in s9.19, on the accumulator before its 19-bit shift
@@ -48,7 +55,7 @@ module thm_ldl_chk #(
   // Handshake stability
   // --------------------------------------------------------------------------
   gram_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_gram_valid && !s_gram_ready |=> s_gram_valid && $stable(
       s_gram_data
   ) && $stable(
@@ -62,13 +69,13 @@ module thm_ldl_chk #(
   ));
 
   var_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_var_valid && !s_var_ready |=> s_var_valid && $stable(
       s_var_data
   ));
 
   tok_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_tok_valid && !m_tok_ready |=> m_tok_valid && $stable(
       m_tok_data
   ));
@@ -106,21 +113,21 @@ module thm_ldl_chk #(
   end
 
   set_free :
-  assert property (@(posedge clk) disable iff (!rst_n) m_par_we |-> !in_use[m_par_set]);
+  assert property (@(posedge clk) disable iff (in_reset) m_par_we |-> !in_use[m_par_set]);
 
   set_index :
-  assert property (@(posedge clk) disable iff (!rst_n) m_par_we |-> 32'(m_par_set) < SETS);
+  assert property (@(posedge clk) disable iff (in_reset) m_par_we |-> 32'(m_par_set) < SETS);
 
   token_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_tok_valid |-> m_tok_data[`THM_SK_PSET] == token_set);
 
   pfree_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) s_pfree |-> held != 3'd0);
+  assert property (@(posedge clk) disable iff (in_reset) s_pfree |-> held != 3'd0);
 
   // Every set is a credit, Factor's, the tail's or array B's
   sets_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       32'(set_credit) + 32'(set_held) + 32'(tail_active) + $countones(in_use) == SETS)
   else $error("%0d credits, %0d held, %0d in the tail, %0d in array B", set_credit, set_held,
               tail_active, $countones(in_use));
@@ -153,7 +160,7 @@ module thm_ldl_chk #(
   end
 
   pivot_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_tok_valid && tail_low |-> m_tok_data[`THM_SK_FLAG]);
 
   // --------------------------------------------------------------------------
@@ -166,19 +173,19 @@ module thm_ldl_chk #(
   endfunction
 
   late_q_lane0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       late && lane_done[0] && lane0_kind == OP_Q |-> !tq_valid[low_index(
       lane0_entry[5:3], lane0_entry[2:0]
   )]);
 
   late_q_lane1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       late && lane_done[1] && lane1_kind == OP_Q |-> !tq_valid[low_index(
       lane1_entry[5:3], lane1_entry[2:0]
   )]);
 
   flagged_silent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_tok_valid && m_tok_data[`THM_SK_FLAG] |-> m_tok_data[`THM_SK_DB] == '0
       && m_tok_data[`THM_SK_SINRM] == '0 && m_tok_data[`THM_SK_SINRE] == '0);
 
@@ -233,12 +240,19 @@ module thm_ldl_set_chk #(
     input logic       s_pfree
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   a_set_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(credit) <= SETS);
+  assert property (@(posedge clk) disable iff (in_reset) 32'(credit) <= SETS);
   a_set_acquire_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) acquire |-> credit != 3'd0);
+  assert property (@(posedge clk) disable iff (in_reset) acquire |-> credit != 3'd0);
   a_set_pfree_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_pfree |-> 32'(credit) < SETS);
+  assert property (@(posedge clk) disable iff (in_reset) s_pfree |-> 32'(credit) < SETS);
 
 endmodule
 

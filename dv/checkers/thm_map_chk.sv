@@ -45,6 +45,13 @@ module thm_map_chk (
     input logic                 pri2_win_last
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   localparam int MDEPTH = 8;
   localparam int NQ = 16;
 
@@ -52,12 +59,12 @@ module thm_map_chk (
   // Handshake stability
   // --------------------------------------------------------------------------
   a_s_tok_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_tok_valid && !s_tok_ready |=> s_tok_valid && $stable(
       s_tok_data
   ));
   a_s_pri1_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_pri1_valid && !s_pri1_ready |=> s_pri1_valid && $stable(
       s_pri1_data
   ) && $stable(
@@ -66,24 +73,24 @@ module thm_map_chk (
       s_pri1_last
   ));
   a_s_pri2_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_pri2_valid && !s_pri2_ready |=> s_pri2_valid && $stable(
       s_pri2_data
   ) && $stable(
       s_pri2_last
   ));
   a_m_tok_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_tok_valid && !m_tok_ready |=> m_tok_valid && $stable(
       m_tok_data
   ));
   a_m_var_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_var_valid && !m_var_ready |=> m_var_valid && $stable(
       m_var_data
   ));
   a_m_mu_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_mu_valid && !m_mu_ready |=> m_mu_valid && $stable(
       m_mu_data
   ));
@@ -92,19 +99,19 @@ module thm_map_chk (
   // Queues
   // --------------------------------------------------------------------------
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready);
+  assert property (@(posedge clk) disable iff (in_reset) queue_push |-> queue_push_ready);
   a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_valid);
+  assert property (@(posedge clk) disable iff (in_reset) queue_pop |-> queue_valid);
   a_mu_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) mu_push |-> mu_push_ready);
+  assert property (@(posedge clk) disable iff (in_reset) mu_push |-> mu_push_ready);
   a_mu_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) (32'(mu_inflight) + 32'(mu_count)) <= MDEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) (32'(mu_inflight) + 32'(mu_count)) <= MDEPTH);
   a_pri1_last :
-  assert property (@(posedge clk) disable iff (!rst_n) pri1_take && pri1_end |-> pri1_win_last);
+  assert property (@(posedge clk) disable iff (in_reset) pri1_take && pri1_end |-> pri1_win_last);
   a_pri2_last :
-  assert property (@(posedge clk) disable iff (!rst_n) pri2_take && pri2_end |-> pri2_win_last);
+  assert property (@(posedge clk) disable iff (in_reset) pri2_take && pri2_end |-> pri2_win_last);
   a_perf_range :
-  assert property (@(posedge clk) disable iff (!rst_n) m_perf_mul <= 5'd16);
+  assert property (@(posedge clk) disable iff (in_reset) m_perf_mul <= 5'd16);
 
   // --------------------------------------------------------------------------
   // One variance beat per feedback token, sent ahead of the token
@@ -124,10 +131,10 @@ module thm_map_chk (
   end
 
   a_var_before_tok :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     tok_out_fire && m_tok_data[`THM_TK_PASS] |-> (var_ahead == 2'd1));
   a_var_once :
-  assert property (@(posedge clk) disable iff (!rst_n) var_fire |-> (var_ahead == 2'd0));
+  assert property (@(posedge clk) disable iff (in_reset) var_fire |-> (var_ahead == 2'd0));
 
   // First-pass tokens leave unchanged
   logic [`THM_TK_W-1:0] s_tok_data_seen;
@@ -139,7 +146,7 @@ module thm_map_chk (
   end
 
   a_first_pass_unchanged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     tok_out_fire && !m_tok_data[`THM_TK_PASS] |-> (m_tok_data == s_tok_data_seen));
 
   // --------------------------------------------------------------------------
@@ -174,9 +181,9 @@ module thm_map_chk (
   end
 
   a_mu_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) mu_fire |-> !q_empty);
+  assert property (@(posedge clk) disable iff (in_reset) mu_fire |-> !q_empty);
   a_nre_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) !q_full);
+  assert property (@(posedge clk) disable iff (in_reset) !q_full);
 
 endmodule
 

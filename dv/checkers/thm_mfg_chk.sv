@@ -53,6 +53,13 @@ module thm_mfg_chk (
     input logic [           2:0] chk_free_ptr
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   localparam int TKW = `THM_TK_W;
   localparam logic [TKW-1:0] ERR_MASK = TKW'(1) << `THM_TK_ERR;
 
@@ -65,39 +72,39 @@ module thm_mfg_chk (
   // Handshake stability
   // --------------------------------------------------------------------------
   a_tok_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_tok_valid && !s_tok_ready |=> s_tok_valid && $stable(
       s_tok_data
   ));
   a_ch_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_ch_valid && !s_ch_ready |=> s_ch_valid && $stable(
       {s_ch_data, s_ch_err, s_ch_last}
   ));
   a_y_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_y_valid && !s_y_ready |=> s_y_valid && $stable(
       {s_y_data, s_y_err, s_y_last}
   ));
   a_gram_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_gram_valid && !m_gram_ready |=> m_gram_valid &&
       $stable(
       {m_gram_data, m_gram_last, m_gram_tok, m_gram_n0, m_gram_bexp}
   ));
   a_seg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_seg_valid && !m_seg_ready |=> m_seg_valid && $stable(
       m_seg_data
   ));
   a_wr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_wr_valid && !m_wr_ready |=> m_wr_valid &&
       $stable(
       {m_wr_addr, m_wr_data, m_wr_strb, m_wr_last, m_wr_ctx}
   ));
   a_fsat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_fsat_valid && !m_fsat_ready |=> m_fsat_valid && $stable(
       m_fsat_data
   ));
@@ -106,23 +113,23 @@ module thm_mfg_chk (
   // Beat shapes
   // --------------------------------------------------------------------------
   a_ch_last :
-  assert property (@(posedge clk) disable iff (!rst_n) ch_fire |-> s_ch_last == chk_ch_end);
+  assert property (@(posedge clk) disable iff (in_reset) ch_fire |-> s_ch_last == chk_ch_end);
   a_wr_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) m_wr_valid |-> m_wr_addr[5:0] == 6'd0);
+  assert property (@(posedge clk) disable iff (in_reset) m_wr_valid |-> m_wr_addr[5:0] == 6'd0);
   a_wr_strb :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_wr_valid |-> m_wr_strb == '1 || (m_wr_strb == {32'd0, {32{1'b1}}} && m_wr_last));
   a_perf :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_perf_mul == 8'(3 * m_perf_lanes) && m_perf_lanes <= 6'd32);
 
   // --------------------------------------------------------------------------
   // RE buffer
   // --------------------------------------------------------------------------
   a_re_room :
-  assert property (@(posedge clk) disable iff (!rst_n) 5'(chk_re_occ) + 5'(chk_inflight) <= 5'd8);
+  assert property (@(posedge clk) disable iff (in_reset) 5'(chk_re_occ) + 5'(chk_inflight) <= 5'd8);
   a_re_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     chk_re_push |-> chk_re_occ < 4'd8 && chk_inflight != 4'd0);
 
   // --------------------------------------------------------------------------
@@ -134,12 +141,12 @@ module thm_mfg_chk (
   wire [2:0] sent = chk_gram_ptr - chk_free_ptr;
 
   a_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     used <= 3'd4 && loaded <= used && issued <= loaded && sent <= issued);
   a_channel_banks :
-  assert property (@(posedge clk) disable iff (!rst_n) 3'(chk_load_ptr - chk_arr_ptr) <= 3'd2);
+  assert property (@(posedge clk) disable iff (in_reset) 3'(chk_load_ptr - chk_arr_ptr) <= 3'd2);
   a_gram_banks :
-  assert property (@(posedge clk) disable iff (!rst_n) 3'(chk_arr_ptr - chk_gram_ptr) <= 3'd3);
+  assert property (@(posedge clk) disable iff (in_reset) 3'(chk_arr_ptr - chk_gram_ptr) <= 3'd3);
 
   // --------------------------------------------------------------------------
   // One Gram transfer and one saturation beat per token, in order
@@ -178,19 +185,19 @@ module thm_mfg_chk (
   end
 
   a_gram_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_gram_valid |-> gram_count != tok_count &&
       (m_gram_tok & ~ERR_MASK) == (tok_q[gram_count[2:0]] & ~ERR_MASK));
   a_gram_err :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_gram_valid && tok_q[gram_count[2:0]][`THM_TK_ERR] |-> m_gram_tok[`THM_TK_ERR]);
   a_gram_side :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_gram_valid && in_gram |-> m_gram_tok == held_tok && {m_gram_n0, m_gram_bexp} == held_side);
   a_fsat_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_fsat_valid |-> fsat_count != tok_count);
+  assert property (@(posedge clk) disable iff (in_reset) m_fsat_valid |-> fsat_count != tok_count);
   a_tok_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     4'(tok_count - gram_count) <= 4'd4 && 4'(tok_count - fsat_count) <= 4'd4);
 
 endmodule
@@ -260,6 +267,13 @@ module thm_skid_chk #(
     input logic [WIDTH-1:0] m_data
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   // Reference copy of the two entries
   logic [WIDTH-1:0] expect_q[2];
   logic [      1:0] in_count;
@@ -283,13 +297,13 @@ module thm_skid_chk #(
   end
 
   a_skid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held <= 2'd2);
+  assert property (@(posedge clk) disable iff (in_reset) held <= 2'd2);
   a_skid_ready_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (held != 2'd2));
+  assert property (@(posedge clk) disable iff (in_reset) s_ready == (held != 2'd2));
   a_skid_no_bubble :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (held != 2'd0));
+  assert property (@(posedge clk) disable iff (in_reset) m_valid == (held != 2'd0));
   a_skid_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data == expect_q[out_count[0]]);
+  assert property (@(posedge clk) disable iff (in_reset) m_valid |-> m_data == expect_q[out_count[0]]);
 
 endmodule
 

@@ -29,36 +29,43 @@ module thm_pack_chk (
     input logic [127:0] m_ret_sinr
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   // --------------------------------------------------------------------------
   // Handshake stability
   // --------------------------------------------------------------------------
   a_wl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_wl_valid && !m_wl_ready |=> m_wl_valid)
   else $error("m_wl_valid dropped before the transfer");
 
   a_wl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_wl_valid && !m_wl_ready |=> $stable({m_wl_addr, m_wl_data, m_wl_strb, m_wl_last, m_wl_ctx}))
   else $error("m_wl payload changed before the transfer");
 
   a_ws_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_ws_valid && !m_ws_ready |=> m_ws_valid)
   else $error("m_ws_valid dropped before the transfer");
 
   a_ws_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_ws_valid && !m_ws_ready |=> $stable({m_ws_addr, m_ws_data, m_ws_strb}))
   else $error("m_ws payload changed before the transfer");
 
   a_ret_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_ret_valid && !m_ret_ready |=> m_ret_valid)
   else $error("m_ret_valid dropped before the transfer");
 
   a_ret_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_ret_valid && !m_ret_ready |=> $stable({m_ret_ctx, m_ret_last, m_ret_tasks, m_ret_sinr}))
   else $error("m_ret payload changed before the transfer");
 
@@ -66,30 +73,30 @@ module thm_pack_chk (
   // Beat rules
   // --------------------------------------------------------------------------
   a_wl_strb :
-  assert property (@(posedge clk) disable iff (!rst_n) m_wl_valid |-> m_wl_strb != 64'd0)
+  assert property (@(posedge clk) disable iff (in_reset) m_wl_valid |-> m_wl_strb != 64'd0)
   else $error("LLR beat without strobes");
 
   a_wl_align :
-  assert property (@(posedge clk) disable iff (!rst_n) m_wl_valid |-> m_wl_addr[5:0] == 6'd0)
+  assert property (@(posedge clk) disable iff (in_reset) m_wl_valid |-> m_wl_addr[5:0] == 6'd0)
   else $error("LLR beat address not aligned");
 
   a_ws_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_ws_valid |-> (m_ws_strb == {{32{1'b1}}, 32'd0}) || (m_ws_strb == {32'd0, {32{1'b1}}}))
   else $error("statistics beat strobes are not one half");
 
   a_llr_cnt :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_llr_valid && s_llr_ready |-> (s_llr_cnt != 6'd0) && (s_llr_cnt <= 6'd32))
   else $error("LLR beat count outside 1 to 32");
 
   a_ret_tasks :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ret_valid |-> m_ret_tasks != 16'd0)
+  assert property (@(posedge clk) disable iff (in_reset) m_ret_valid |-> m_ret_tasks != 16'd0)
   else $error("retire report with a task count of zero");
 
   // token accepted only when ready
   a_tok_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_tok_valid && s_tok_ready |-> !s_llr_ready)
   else $error("LLR beat taken while waiting for a token");
 
@@ -147,6 +154,13 @@ module thm_pack_ret_chk (
     input logic [31:0] m_ret_llr_sat
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   // Sums are not reset, so a context's sums are checked from its first task on
   logic        pending;
   logic [ 1:0] ctx;
@@ -197,20 +211,20 @@ module thm_pack_ret_chk (
   end
 
   a_ret_once :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ret_valid |-> pending)
+  assert property (@(posedge clk) disable iff (in_reset) m_ret_valid |-> pending)
   else $error("retire report without a task");
 
   a_ret_one_task :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready |-> !pending)
+  assert property (@(posedge clk) disable iff (in_reset) s_ready |-> !pending)
   else $error("task taken before the last one was reported");
 
   a_ret_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_ret_valid |-> m_ret_ctx == ctx && m_ret_last == last && m_ret_err == err)
   else $error("retire report of context %0d for a task of context %0d", m_ret_ctx, ctx);
 
   a_ret_sums :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_ret_valid && sums_known |-> m_ret_tasks == tasks_exp && m_ret_flagged == flagged_exp &&
       m_ret_llr_sat == llr_exp)
   else $error("retire report of context %0d with %0d tasks, %0d expected", ctx, m_ret_tasks, tasks_exp);

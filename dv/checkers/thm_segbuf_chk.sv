@@ -20,16 +20,23 @@ module thm_segbuf_chk (
     input logic [  2:0] chk_rq_count
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   // --------------------------------------------------------------------------
   // Handshake stability
   // --------------------------------------------------------------------------
   a_wr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     s_wr_valid && !s_wr_ready |=> s_wr_valid && $stable(
       s_wr_data
   ));
   a_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
       m_rd_data
   ));
@@ -38,20 +45,20 @@ module thm_segbuf_chk (
   // Ring and read FIFO
   // --------------------------------------------------------------------------
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_count <= 9'd288);
+  assert property (@(posedge clk) disable iff (in_reset) chk_count <= 9'd288);
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_write |-> chk_count < 9'd288);
+  assert property (@(posedge clk) disable iff (in_reset) chk_write |-> chk_count < 9'd288);
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_read |-> chk_count != 9'd0);
+  assert property (@(posedge clk) disable iff (in_reset) chk_read |-> chk_count != 9'd0);
   a_bank_conflict :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     chk_write && chk_read |-> chk_wptr[0] != chk_rptr[0]);
   a_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     chk_wptr < 9'd288 && chk_rptr < 9'd288 &&
       (chk_wptr == (chk_rptr + chk_count) || chk_wptr == (chk_rptr + chk_count - 9'd288)));
   a_rd_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_rd_pend |-> chk_rq_count < 3'd4);
+  assert property (@(posedge clk) disable iff (in_reset) chk_rd_pend |-> chk_rq_count < 3'd4);
 
 endmodule
 
@@ -92,6 +99,13 @@ module thm_fifo_chk #(
     input logic [ CNTW-1:0] count
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   // Reference copy of the contents
   logic [WIDTH-1:0] expect_q[DEPTH];
   int unsigned      in_count;
@@ -117,13 +131,13 @@ module thm_fifo_chk #(
   end
 
   a_fifo_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == held && held <= DEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) 32'(count) == held && held <= DEPTH);
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (held != DEPTH));
+  assert property (@(posedge clk) disable iff (in_reset) s_ready == (held != DEPTH));
   a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (held != 0));
+  assert property (@(posedge clk) disable iff (in_reset) m_valid == (held != 0));
   a_fifo_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data == expect_q[out_count%DEPTH]);
+  assert property (@(posedge clk) disable iff (in_reset) m_valid |-> m_data == expect_q[out_count%DEPTH]);
 
 endmodule
 
@@ -159,6 +173,13 @@ module thm_segbuf_order_chk (
     input logic [255:0] m_rd_data
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   logic [255:0] expect_q[512];
   logic [  8:0] in_count;
   logic [  8:0] out_count;
@@ -184,11 +205,11 @@ module thm_segbuf_order_chk (
   end
 
   a_segbuf_no_creation :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> held != 9'd0);
+  assert property (@(posedge clk) disable iff (in_reset) m_rd_valid |-> held != 9'd0);
   a_segbuf_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> m_rd_data == expect_q[out_count]);
+  assert property (@(posedge clk) disable iff (in_reset) m_rd_valid |-> m_rd_data == expect_q[out_count]);
   a_segbuf_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) starve < 3'd4);
+  assert property (@(posedge clk) disable iff (in_reset) starve < 3'd4);
 
 endmodule
 

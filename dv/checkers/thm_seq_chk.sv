@@ -30,16 +30,23 @@ module thm_seq_chk (
     input logic                 cfg_creset
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   // --------------------------------------------------------------------------
   // Handshake stability
   // --------------------------------------------------------------------------
   a_tok_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_tok_valid && !m_tok_ready |=> m_tok_valid && $stable(m_tok_data))
   else $error("task token dropped or changed before the transfer");
 
   a_cw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_cw_valid && !m_cw_ready |=> m_cw_valid && $stable({m_cw_addr, m_cw_data}))
   else $error("completion entry dropped or changed before the transfer");
 
@@ -47,13 +54,13 @@ module thm_seq_chk (
   generate
     for (stream = 0; stream < 6; stream = stream + 1) begin : g_cmd
       a_cmd_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           m_rcmd_valid[stream] && !m_rcmd_ready[stream] |=> m_rcmd_valid[stream] &&
           $stable({m_rcmd_addr[40*stream+:40], m_rcmd_len[16*stream+:16], m_rcmd_ctx[2*stream+:2]}))
       else $error("read command of stream %0d dropped or changed", stream);
 
       a_cmd_len :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           m_rcmd_valid[stream] |-> m_rcmd_len[16*stream+:16] != 16'd0)
       else $error("read command of stream %0d with zero length", stream);
     end
@@ -107,19 +114,19 @@ module thm_seq_chk (
   end
 
   a_seq :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_take |-> seq_ok)
+  assert property (@(posedge clk) disable iff (in_reset) tok_take |-> seq_ok)
   else $error("task token SEQ out of order in its context");
 
   a_ret_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_take |-> ret_known)
+  assert property (@(posedge clk) disable iff (in_reset) ret_take |-> ret_known)
   else $error("retire report without an issued task");
 
   a_ret_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_take |-> ret_ok)
+  assert property (@(posedge clk) disable iff (in_reset) ret_take |-> ret_ok)
   else $error("retire report out of issue order");
 
   a_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight < DEPTH)
+  assert property (@(posedge clk) disable iff (in_reset) in_flight < DEPTH)
   else $error("checker queue overflow");
 
   // --------------------------------------------------------------------------
@@ -129,16 +136,16 @@ module thm_seq_chk (
   wire [15:0] ctail_next = (ctail_inc == cfg_csize) ? 16'd0 : ctail_inc;
 
   a_cpl_room :
-  assert property (@(posedge clk) disable iff (!rst_n || cfg_creset)
+  assert property (@(posedge clk) disable iff (in_reset || cfg_creset)
       m_cw_valid && m_cw_ready |-> (cfg_csize != 16'd0) && (ctail_next != cfg_chead))
   else $error("completion entry written into a full ring");
 
   a_cpl_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cw_valid |-> m_cw_addr[5:0] == 6'd0)
+  assert property (@(posedge clk) disable iff (in_reset) m_cw_valid |-> m_cw_addr[5:0] == 6'd0)
   else $error("completion entry address not aligned");
 
   a_desc_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) s_desc_valid |-> s_desc_ready)
+  assert property (@(posedge clk) disable iff (in_reset) s_desc_valid |-> s_desc_ready)
   else $error("descriptor beat while no fetch waits");
 
 endmodule
@@ -188,6 +195,13 @@ module thm_seq_cpl_chk (
     input logic [ 15:0] st_ctail
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   logic        outstanding;
   logic        retry;
   logic [39:0] retry_addr;
@@ -211,16 +225,16 @@ module thm_seq_cpl_chk (
   end
 
   a_cpl_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cw_valid |-> !outstanding);
+  assert property (@(posedge clk) disable iff (in_reset) m_cw_valid |-> !outstanding);
   a_cpl_event_matched :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_cpl_ok || ev_cpl_fail |-> outstanding);
+  assert property (@(posedge clk) disable iff (in_reset) ev_cpl_ok || ev_cpl_fail |-> outstanding);
   a_cpl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_cw_valid && !m_cw_ready |=> m_cw_valid && $stable(m_cw_addr) && $stable(m_cw_data));
   a_cpl_tail_on_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) !ev_cpl_ok && !cfg_creset |=> $stable(st_ctail));
+  assert property (@(posedge clk) disable iff (in_reset) !ev_cpl_ok && !cfg_creset |=> $stable(st_ctail));
   a_cpl_retry_same :
-  assert property (@(posedge clk) disable iff (!rst_n) retry && m_cw_valid |-> m_cw_addr == retry_addr);
+  assert property (@(posedge clk) disable iff (in_reset) retry && m_cw_valid |-> m_cw_addr == retry_addr);
 
 endmodule
 
@@ -258,6 +272,13 @@ module thm_seq_ring_chk (
     input logic [  1:0] m_cw_ctx,
     input logic         ev_cpl_ok
 );
+
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
 
   logic [15:0] next_index[2];
   logic [ 1:0] jobs      [2];
@@ -323,22 +344,22 @@ module thm_seq_ring_chk (
   end
 
   a_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cw_valid |-> index == next_index[ring])
+  assert property (@(posedge clk) disable iff (in_reset) m_cw_valid |-> index == next_index[ring])
   else $error("completion entry of ring %0d at position %0d, %0d expected", ring, index, next_index[ring]);
 
   a_job_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cw_valid && !skipped |-> m_cw_ctx == oldest)
+  assert property (@(posedge clk) disable iff (in_reset) m_cw_valid && !skipped |-> m_cw_ctx == oldest)
   else $error("completion entry of context %0d ahead of context %0d", m_cw_ctx, oldest);
 
   a_all_retired :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_cw_valid && !skipped |-> issued_count[oldest] == retired_count[oldest] &&
       tasks == retired_count[oldest])
   else $error("completion entry of context %0d with %0d of %0d tasks retired", oldest,
               retired_count[oldest], issued_count[oldest]);
 
   a_skip :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_cw_valid && skipped |-> status == `THM_ST_ABORTED && tasks == 16'd0)
   else $error("completion entry of ring %0d with no fetched job", ring);
 

@@ -43,11 +43,18 @@ module thm_sub_chk #(
     input logic                 hhy_task_end
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   // --------------------------------------------------------------------------
   // Handshake stability
   // --------------------------------------------------------------------------
   property p_hold(valid, ready, data);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (in_reset) valid && !ready |=> valid && $stable(
         data
     );
   endproperty
@@ -69,19 +76,19 @@ module thm_sub_chk #(
   // Task queue and token credit
   // --------------------------------------------------------------------------
   a_task_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_tok_valid && s_tok_ready |-> tq_count != 2'd2);
   a_token_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_tok_valid && s_tok_ready |-> otq_count != 2'd2);
   a_hhy_err_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_hhy_valid && s_hhy_err |-> s_hhy_data == '0);
   a_hhy_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_hhy_valid && s_hhy_ready |-> s_hhy_last == hhy_task_end);
   a_x_after_token :
-  assert property (@(posedge clk) disable iff (!rst_n) x_beat |-> credit != 5'd0);
+  assert property (@(posedge clk) disable iff (in_reset) x_beat |-> credit != 5'd0);
 
   // --------------------------------------------------------------------------
   // Parameter sets: held from the token to the release, released in order
@@ -110,19 +117,19 @@ module thm_sub_chk #(
   end
 
   a_token_set_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_tok_valid && s_tok_ready |-> 32'(tok_set) < SETS && !held[tok_set]);
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n) m_pfree |-> held[free_ptr]);
+  assert property (@(posedge clk) disable iff (in_reset) m_pfree |-> held[free_ptr]);
   a_write_free_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s_par_we |-> 32'(s_par_set) < SETS && !(held[s_par_set] && !(m_pfree && free_ptr == s_par_set)));
 
   genvar g;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_read
       a_read_held_set :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[g] |-> held[rd_set[2*g+:2]]);
+      assert property (@(posedge clk) disable iff (in_reset) rd_valid[g] |-> held[rd_set[2*g+:2]]);
     end
   endgenerate
 
@@ -144,6 +151,13 @@ module thm_sub_group_chk (
     input logic       x_slot
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   localparam logic [1:0] XS_FREE = 2'd0;
   localparam logic [1:0] XS_FILL = 2'd1;
   localparam logic [1:0] XS_FULL = 2'd2;
@@ -157,11 +171,11 @@ module thm_sub_group_chk (
   assign xs_out   = x_slot ? xs1 : xs0;
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) x_start |-> xs_turn == XS_FREE);
+  assert property (@(posedge clk) disable iff (in_reset) x_start |-> xs_turn == XS_FREE);
   a_write_own_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) x_write |-> xs_write == XS_FILL);
+  assert property (@(posedge clk) disable iff (in_reset) x_write |-> xs_write == XS_FILL);
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) x_free |-> xs_out == XS_FULL);
+  assert property (@(posedge clk) disable iff (in_reset) x_free |-> xs_out == XS_FULL);
 
 endmodule
 

@@ -47,6 +47,13 @@ module thm_top_chk (
   input  logic         m_axi_rready
 );
 
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -382,19 +389,19 @@ module thm_top_chk (
     else violation("manager valid or ready high during reset");
 
   property p_aw_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (in_reset)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable({m_axi_awaddr, m_axi_awlen});
   endproperty
   a_aw_held: assert property (p_aw_held) else violation("AW dropped or changed before AWREADY");
 
   property p_w_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (in_reset)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast});
   endproperty
   a_w_held: assert property (p_w_held) else violation("W dropped or changed before WREADY");
 
   property p_ar_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (in_reset)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable({m_axi_arid, m_axi_araddr, m_axi_arlen});
   endproperty
   a_ar_held: assert property (p_ar_held) else violation("AR dropped or changed before ARREADY");
