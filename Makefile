@@ -34,9 +34,10 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
               identical_columns_n0 rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4
 
 # Top-level variants: name, case and plusargs
-TOP_VARIANTS := reset_in_traffic completion_ring_full completion_write_fail write_fault \
+TOP_VARIANTS := reset_in_traffic reset_pulse completion_ring_full completion_write_fail write_fault \
                 stalls_desc stalls_abort
 VAR_reset_in_traffic      := occasions_2 +RESET_AT=1500
+VAR_reset_pulse           := occasions_2 +RESET_AT=1500 +RESET_LEN=1
 VAR_completion_ring_full  := mixed_noncontig +CPL_RING=2
 VAR_completion_write_fail := occasions_4 +CPL_FAIL
 VAR_write_fault           := mixed_noncontig +WR_FAULT

@@ -175,6 +175,7 @@ module tb_top;
   int           latency;
   int           stall_pct;
   int           reset_at;
+  int           reset_len;
   int           slot_cycles = 0;
   int           slot_util = 0;
   int           cpl_ring;
@@ -431,21 +432,29 @@ module tb_top;
   // ==========================================================================
   // After the reset a doorbell is written in the first cycle the block is
   // out of reset. The ring size is zero then, so the doorbell must be
-  // refused with ERR.DOORBELL. The whole program then runs again.
+  // refused with ERR.DOORBELL. The whole program then runs again. After a
+  // reset of one cycle an ID read is presented with the doorbell.
   task automatic reset_in_traffic();
     logic [31:0] v;
-    int          beats;
+    int          beats, aw_at, ar_at;
     run_program(1);
     repeat (reset_at) @(posedge clk);
-    $display("reset at cycle %0d", cycle);
+    $display("reset for %0d cycles at cycle %0d", reset_len, cycle);
     u_axil.abandon();
     rst_n <= 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (reset_len) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    u_axil.write_now(REG_R0_TAIL, 32'h1);
-    expect_true(u_axil.aw_cycles == 1,
-                $sformatf("doorbell after reset accepted after %0d cycles, expected 1", u_axil.aw_cycles));
+    if (reset_len == 1) begin
+      u_axil.write_and_read(REG_R0_TAIL, 32'h1, REG_ID, v, aw_at, ar_at);
+      expect_true(aw_at == 1, $sformatf("doorbell after reset accepted after %0d cycles, expected 1", aw_at));
+      expect_true(v == 32'h544D_0100, $sformatf("ID read with the doorbell after reset returns %h", v));
+      $display("doorbell and ID read after reset accepted after %0d and %0d cycles", aw_at, ar_at);
+    end else begin
+      u_axil.write_now(REG_R0_TAIL, 32'h1);
+      expect_true(u_axil.aw_cycles == 1,
+                  $sformatf("doorbell after reset accepted after %0d cycles, expected 1", u_axil.aw_cycles));
+    end
     u_axil.read(REG_ERR, v);
     expect_true(v == 32'h2, $sformatf("ERR reads %h after a doorbell on an empty ring, expected 2", v));
     u_axil.read(REG_ID, v);
@@ -659,12 +668,14 @@ module tb_top;
     latency   = 600;
     stall_pct = (test_case == "reference_slot") ? 2 : 0;
     reset_at  = 0;
+    reset_len = 4;
     cpl_ring  = 0;
     void'($value$plusargs("LATENCY=%d", latency));
     void'($value$plusargs("SLOT_CYCLES=%d", slot_cycles));
     void'($value$plusargs("SLOT_UTIL=%d", slot_util));
     void'($value$plusargs("STALL=%d", stall_pct));
     void'($value$plusargs("RESET_AT=%d", reset_at));
+    void'($value$plusargs("RESET_LEN=%d", reset_len));
     void'($value$plusargs("CPL_RING=%d", cpl_ring));
     cpl_fail_test = $test$plusargs("CPL_FAIL");
     wr_fault_test = $test$plusargs("WR_FAULT");
