@@ -46,6 +46,7 @@
   logic [11:0]  axil_aw_q   [$];
   logic [35:0]  axil_w_q    [$];
   int           tail_seen   [2] = '{0, 0};
+  int           rung_total  [2] = '{0, 0};
 
   // Abort state per ring
   longint       abort_at    [2] = '{-1, -1};
@@ -65,13 +66,15 @@
   longint       aw_start    = -1;
   longint       ar_start    = -1;
 
+  // Jobs are counted by doorbell, because HEAD moves when a descriptor is
+  // read, so a small ring can hold more jobs that have not completed than
+  // the distance from the first of them to the tail.
   function automatic bit ring_busy(input int ring);
-    return ring_next[ring] < ring_jobs[ring].size() &&
-           int'(jobs[ring_jobs[ring][ring_next[ring]]].index) != tail_seen[ring];
+    return ring_next[ring] < rung_total[ring] && ring_next[ring] < ring_jobs[ring].size();
   endfunction
 
-  // Descriptors from the first one not yet completed up to the tail may be
-  // aborted. The last of them closes the abort.
+  // Every job rung and not yet completed may be aborted. The last of them
+  // closes the abort.
   task automatic note_abort(input int ring);
     int job;
     if (abort_at[ring] >= 0 && abort_done[ring] < 0) return;
@@ -86,9 +89,8 @@
     abort_last[ring] = -1;
     abort_seen0[ring] = 0;
     aborts_seen++;
-    for (int k = ring_next[ring]; k < ring_jobs[ring].size(); k++) begin
+    for (int k = ring_next[ring]; k < rung_total[ring] && k < ring_jobs[ring].size(); k++) begin
       job = ring_jobs[ring][k];
-      if (!in_captured(ring, int'(jobs[job].index))) break;
       abortable[job]   = 1;
       abort_last[ring] = job;
     end
@@ -119,9 +121,15 @@
         data = axil_w_q.pop_front();
         ring = int'(addr[5]);
         if ((addr == 12'h050 || addr == 12'h070) && data[33:32] == 2'b11 &&
-            (ring_size[ring] == 0 || int'(data[15:0]) < ring_size[ring]))
+            (ring_size[ring] == 0 || int'(data[15:0]) < ring_size[ring])) begin
+          rung_total[ring] += ring_size[ring] == 0 ? int'(data[15:0]) - tail_seen[ring] :
+                              (int'(data[15:0]) - tail_seen[ring] + ring_size[ring]) % ring_size[ring];
           tail_seen[ring] = int'(data[15:0]);
-        if ((addr == 12'h048 || addr == 12'h068) && abort_at[ring] < 0) tail_seen[ring] = 0;
+        end
+        if ((addr == 12'h048 || addr == 12'h068) && abort_at[ring] < 0) begin
+          tail_seen[ring]  = 0;
+          rung_total[ring] = ring_next[ring];
+        end
         if ((addr == 12'h054 || addr == 12'h074) && data[32] && data[0]) note_abort(ring);
       end
 
@@ -282,6 +290,7 @@
     abort_last  = '{-1, -1};
     abort_seen0 = '{0, 0};
     tail_seen   = '{0, 0};
+    rung_total  = '{ring_next[0], ring_next[1]};
     abortable.delete();
     partial_n.delete();
     cpl_aw_at.delete();
