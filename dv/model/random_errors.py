@@ -14,6 +14,8 @@ from fixedpoint import hexfield
 MAX_TASKS = 12
 PHASES = 4
 SEED_BASE = 1000
+ABORT_SEED_BASE = 2000
+ABORT_CYCLES_PER_TASK = 100
 
 # Register program operations beyond those of the other cases
 OP_DESCRIPTOR = 5
@@ -22,6 +24,7 @@ OP_RESET_MARK = 7
 
 REG_IRQ_COUNT = 0x018
 REG_IRQ_TIMER = 0x01C
+REG_ABORT = 0x14
 
 # Injected faults
 FAULT_READ = 1
@@ -69,9 +72,11 @@ class ErrorMix:
     three wrap several times. Software waits for room before it writes a
     descriptor, and writes each descriptor just ahead of its doorbell."""
 
-    def __init__(self, case, rng, number):
+    def __init__(self, case, rng, number, aborts=False):
         self.case = case
         self.rng = rng
+        self.aborts = aborts
+        self.fault_share = 0.6 if aborts else 0.4
         self.tag = 0x7E000000 | number << 16
         self.sources = []
         self.jobs = []
@@ -80,7 +85,7 @@ class ErrorMix:
         self.cpl_size = int(rng.integers(3, 6))
         self.tail = [0, 0]
         self.since_reset = 0
-        self.stats = {"wraps": 0, "faults": 0}
+        self.stats = {"wraps": 0, "faults": 0, "aborts": 0}
 
     def next_tag(self):
         self.tag += 1
@@ -144,7 +149,7 @@ class ErrorMix:
         rng = self.rng
         feedback = rng.random() < 0.35
         fault = None
-        if rng.random() < 0.4:
+        if rng.random() < self.fault_share:
             kinds = FEEDBACK_FAULTS if feedback else FIRST_PASS_FAULTS
             if in_reset_phase:
                 kinds = [kind for kind in kinds if kind not in ("prior_first", "prior_second")]
@@ -250,10 +255,7 @@ class ErrorMix:
             # on rings programmed afresh.
             case.idle(int(rng.integers(200, 2500)))
             case.program.append((OP_RESET_MARK, 0, len(self.jobs)))
-            # At least two cycles: the bound checkers disable on the
-            # present value of rst_n, which a one-cycle pulse has already
-            # raised when they sample.
-            case.reset(int(rng.integers(2, 17)))
+            case.reset(int(rng.integers(1, 17)))
             self.setup()
             again = []
             for job in made:
@@ -262,8 +264,35 @@ class ErrorMix:
                 copy.rerun = True
                 again.append(copy)
             self.ring(again, 1000)
+        aborted = self.abort(made) if self.aborts and not reset else []
         case.wait_completions(self.since_reset)
-        self.sources += [job.source for job in made if job.source is not None and not reset]
+        for ring in aborted:
+            case.read(tc.REG_RING[ring] + REG_ABORT, 0)
+        self.sources += [job.source for job in made
+                         if job.source is not None and not reset and job.ring not in aborted]
+
+    def abort(self, made):
+        """Aborts none, one or both rings after the phase's last doorbell, and
+        rings up to two more jobs behind each abort. The abort comes up to
+        ABORT_CYCLES_PER_TASK cycles per task of the ring's jobs in the phase
+        after that doorbell, so it often meets jobs that have met a fault."""
+        case = self.case
+        rng = self.rng
+        draw = rng.random()
+        aborted = [] if draw < 0.2 else [int(rng.integers(0, 2))] if draw < 0.75 else [0, 1]
+        aborted = [ring for ring in aborted if any(job.ring == ring for job in made)]
+        for ring in aborted:
+            tasks = sum(len(thm_model.plan_job(job.desc)["tasks"]) for job in made if job.ring == ring)
+            case.idle(int(rng.integers(0, max(100, ABORT_CYCLES_PER_TASK * tasks))))
+            case.write(tc.REG_RING[ring] + REG_ABORT, 1)
+            if rng.random() < 0.2:
+                case.idle(int(rng.integers(0, 50)))
+                case.write(tc.REG_RING[ring] + REG_ABORT, 1)
+        for ring in aborted:
+            behind = [self.draw_job(ring, False) for _ in range(int(rng.integers(0, 3)))]
+            self.ring(behind, 400)
+            self.stats["aborts"] += 1
+        return aborted
 
 
 # -----------------------------------------------------------------------------
@@ -369,10 +398,10 @@ def write_files(args, case, mix, results, out):
             handle.write("%x %s %x %s\n" % (job["ring"], hexfield(job["index"], 16), saturated, hexfield(floored, 16)))
 
 
-def generate(args, number):
-    rng = np.random.default_rng(SEED_BASE + number)
+def generate(args, number, aborts=False):
+    rng = np.random.default_rng((ABORT_SEED_BASE if aborts else SEED_BASE) + number)
     case = tc.Case(rng)
-    mix = ErrorMix(case, rng, number)
+    mix = ErrorMix(case, rng, number, aborts)
     mix.setup()
     reset_phase = int(rng.integers(1, PHASES))
     for phase in range(PHASES):
@@ -391,15 +420,17 @@ def generate(args, number):
         print("ring %d slot %d %-9s tasks %2d fault %-12s outcome %s from task %d" % (
             ring, slot, tc.STATUS_NAMES[result["status"]], len(result["tasks"]), job.fault or "-",
             names[kind], first))
-    print("rnd_err_%d: ring sizes %d and %d, completion ring %d, %d jobs, %d tasks, %d faults, %d wraps" % (
-        number, mix.ring_size[0], mix.ring_size[1], mix.cpl_size, len(mix.jobs),
-        sum(len(result["tasks"]) for result in results), len(case.faults), mix.stats["wraps"]))
+    print("%s: ring sizes %d and %d, completion ring %d, %d jobs, %d tasks, %d faults, %d wraps, %d aborts" % (
+        args.case, mix.ring_size[0], mix.ring_size[1], mix.cpl_size, len(mix.jobs),
+        sum(len(result["tasks"]) for result in results), len(case.faults), mix.stats["wraps"],
+        mix.stats["aborts"]))
 
 
 def register(name):
-    """Returns the generator of rnd_err_N for any positive N, or None. The
-    mix depends on N alone, whatever the seed of the command line."""
+    """Returns the generator of rnd_err_N or rnd_err_abort_N for any positive
+    N, or None. The mix depends on the name alone, whatever the seed of the
+    command line."""
     prefix, _, number = name.rpartition("_")
-    if prefix == "rnd_err" and number.isdigit() and int(number) > 0:
-        return lambda args, rng: generate(args, int(number))
+    if prefix in ("rnd_err", "rnd_err_abort") and number.isdigit() and int(number) > 0:
+        return lambda args, rng: generate(args, int(number), prefix == "rnd_err_abort")
     return None

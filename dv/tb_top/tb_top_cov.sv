@@ -199,17 +199,31 @@ module tb_top_cov (
     }
   endgroup
 
-  cg_job        job_cov        = new();
-  cg_layer      layer_cov      = new();
-  cg_outcome    outcome_cov    = new();
-  cg_abort      abort_cov      = new();
-  cg_write_resp write_resp_cov = new();
-  cg_cpl_ring   cpl_ring_cov   = new();
-  cg_burst      burst_cov      = new();
-  cg_boundary   boundary_cov   = new();
-  cg_ids        ids_cov        = new();
-  cg_stall      stall_cov      = new();
-  cg_irq        irq_cov        = new();
+  covergroup cg_abort_error with function sample (int error);
+    cp_error : coverpoint error {
+      bins read_err  = {1};
+      bins write_err = {2};
+    }
+  endgroup
+
+  cg_job         job_cov         = new();
+  cg_layer       layer_cov       = new();
+  cg_outcome     outcome_cov     = new();
+  cg_abort       abort_cov       = new();
+  cg_write_resp  write_resp_cov  = new();
+  cg_cpl_ring    cpl_ring_cov    = new();
+  cg_burst       burst_cov       = new();
+  cg_boundary    boundary_cov    = new();
+  cg_ids         ids_cov         = new();
+  cg_stall       stall_cov       = new();
+  cg_irq         irq_cov         = new();
+  cg_abort_error abort_error_cov = new();
+
+  // An ABORTED job that met a read (1) or write (2) error, as the
+  // testbench judges it from the outcome file of the error mixes
+  task automatic abort_met_error(input int error);
+    abort_error_cov.sample(error);
+  endtask
 
   // ==========================================================================
   // Facts of the model

@@ -17,6 +17,7 @@
   } desc_entry_t;
 
   int           err_mix      = 0;
+  bit           err_aborts   = 0;
   desc_entry_t  desc_entries [$];
   int           err_kind     [$];
   int           err_first    [$];
@@ -24,6 +25,8 @@
   int           reset_mark   = -1;
   int           dropped      = 0;
   int           resets_done  = 0;
+  int           aborted_n    = 0;
+  int           aborted_err  [3] = '{0, 0, 0};
 
   // Interrupt and ring follower
   bit           irq_watch    = 0;
@@ -74,24 +77,26 @@
   // ==========================================================================
   // Setup and files
   // ==========================================================================
-  // The bus timing of rnd_err_N depends on N and the testbench seed.
-  // Failed read beats carry random data, which the block must replace
-  // with zero.
+  // The bus timing of rnd_err_N and rnd_err_abort_N depends on the name
+  // and the testbench seed. Failed read beats carry random data, which the
+  // block must replace with zero.
   task automatic errors_setup();
     int rd_lat, rd_jit, wr_lat, stall_len, axil_delay;
     int pct [5];
-    if ($sscanf(test_case, "rnd_err_%d", err_mix) != 1) begin
+    if ($sscanf(test_case, "rnd_err_abort_%d", err_mix) == 1) begin
+      err_aborts = 1;
+    end else if ($sscanf(test_case, "rnd_err_%d", err_mix) != 1) begin
       err_mix = 0;
       return;
     end
-    void'($urandom(32'(err_mix) * 32'h85EB_CA6B + 32'(seed)));
+    void'($urandom((32'(err_mix) + (err_aborts ? 32'd100 : 32'd0)) * 32'h85EB_CA6B + 32'(seed)));
     rd_lat     = int'($urandom_range(600, 40));
     rd_jit     = int'($urandom_range(128, 0));
     wr_lat     = int'($urandom_range(64, 2));
     stall_len  = int'($urandom_range(16, 2));
     axil_delay = int'($urandom_range(6, 0));
     foreach (pct[c]) pct[c] = int'($urandom_range(25, 0));
-    u_mem.set_seed(64'(err_mix) << 12 | 64'(seed));
+    u_mem.set_seed((64'(err_mix) + (err_aborts ? 64'd100 : 64'd0)) << 12 | 64'(seed));
     u_mem.set_read_latency(rd_lat, rd_jit);
     u_mem.set_write_latency(wr_lat);
     u_mem.set_stalls(0, stall_len);
@@ -323,7 +328,9 @@
   // Outcome of one completion entry
   // ==========================================================================
   // The failing task always completes, so the count covers it. A job with
-  // no fault must run in full.
+  // no fault must run in full. ABORTED wins over READ_ERR and WRITE_ERR, and
+  // the abort checks have already limited it to captured jobs, so an
+  // aborted job is checked here only for the fault it met.
   task automatic check_error_outcome(input int job, input int status, input int n);
     string what;
     if (err_mix == 0) return;
@@ -333,6 +340,18 @@
     end
     what = $sformatf("ring %0d descriptor %0d", jobs[job].ring, jobs[job].index);
     err_seen[err_kind[job]]++;
+    if (status == `THM_ST_ABORTED && abortable.exists(job)) begin
+      aborted_n++;
+      if (err_kind[job] == 3)
+        expect_true(n == 0, $sformatf("%s: ABORTED with %0d tasks after a failed descriptor read", what, n));
+      if ((err_kind[job] == 1 || err_kind[job] == 2) && n > err_first[job]) begin
+        aborted_err[err_kind[job]]++;
+        u_cov.abort_met_error(err_kind[job]);
+        $display("%s: ABORTED with %0d of %0d tasks after a %s error in task %0d", what, n, jobs[job].ntasks,
+                 err_kind[job] == 1 ? "read" : "write", err_first[job]);
+      end
+      return;
+    end
     case (err_kind[job])
       0: expect_true(status == int'(jobs[job].cpl[58:56]) && n == jobs[job].ntasks,
                      $sformatf("%s: status %0d with %0d of %0d tasks, no fault on its reads or writes", what, status,
@@ -516,4 +535,7 @@
     $display("error mix %0d: CTRL.ENABLE cleared %0d times, %0d entries written and %0d descriptors read while clear",
              err_mix, disabled_n, cpl_disabled, late_total);
     $display("error mix %0d: %0d completion writes failed and written again", err_mix, cpl_hits);
+    if (err_aborts)
+      $display("error mix %0d: %0d jobs ABORTED, %0d of them after a read error and %0d after a write error",
+               err_mix, aborted_n, aborted_err[1], aborted_err[2]);
   endtask
