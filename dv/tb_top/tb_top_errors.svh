@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_top_errors.svh : random mixes with errors, ring wraps and a reset
+// tb_top_errors.svh : random mixes with errors, aborts, wrapping rings and resets
 // ============================================================================
 
   // ==========================================================================

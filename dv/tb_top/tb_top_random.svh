@@ -12,7 +12,7 @@
   int           mix_seed = 0;
 
   // A case named rnd_mix_N draws its memory and register port timing from
-  // N, so that the vectors and the bus of one seed go together.
+  // N and the testbench seed.
   task automatic random_setup();
     int rd_lat, rd_jit, wr_lat, stall_len, axil_delay;
     int pct [5];
@@ -171,7 +171,7 @@
   // ==========================================================================
   // Abort register
   // ==========================================================================
-  // In a random mix Rn_ABORT is read now and then during an abort. It must
+  // In an rnd_mix case Rn_ABORT is read now and then during an abort. It must
   // read one until the last captured entry is written and zero after it,
   // except within ABORT_SLACK cycles of the abort write or of that entry.
   initial begin
@@ -202,9 +202,9 @@
   // ==========================================================================
   // Abort outcome of one completion entry
   // ==========================================================================
-  // ABORTED is allowed only for a descriptor that the abort captured. Such
-  // a job may still report its full run if its entry was presented before
-  // the abort could reach it.
+  // ABORTED is allowed only for a job rung before the abort and not yet
+  // completed. Such a job may still report its full run if its entry was
+  // presented before the abort could reach it.
   task automatic check_abort_outcome(input int job, input int status, input int n);
     int          ring;
     logic [39:0] slot;
