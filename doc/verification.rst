@@ -1,5 +1,5 @@
 .. ===========================================================================
-.. verification.rst : models, vector files, test plan and open points
+.. verification.rst : models, vector files, test plan and accuracy
 .. ===========================================================================
 
 ==========================
@@ -103,7 +103,7 @@ derived from the token's NL, NRE and PASS fields. Tokens carry every field, incl
 drives the token field unchanged and compares a token it receives as a whole.
 
 The read streams of the DMA deliver memory beats. A unit testbench forms them
-from the vector files as the DMA would: a command covers its byte range with
+from the vector files as the DMA would. A command covers its byte range with
 whole beats, ``last`` is set on the command's final beat, and the bytes ahead
 of an unaligned start are filled with random data, which the unit must skip.
 
@@ -715,8 +715,8 @@ At most 32 reads are outstanding because an ID is never reissued while
 outstanding and IDs are 5 bits wide. That the ID count register equals the
 number of busy IDs is checked in simulation only (``thm_dma_rd_id_chk``).
 
-The bounded proofs reach these states in their depth: thm_seq completes a
-second job on a ring, and thm_dma_wr issues bursts of more than one beat.
+Within their depth, thm_seq completes a second job on a ring and
+thm_dma_wr issues bursts of more than one beat.
 Neither covers longer histories, which the checkers cover in simulation. In
 thm_pset, array B holds a set from its Solve token to its release by
 definition, because its groups are cut, so the proof does not show that the
@@ -895,6 +895,14 @@ the phase is rung again from slot 0.
 
 Of the seeds of ``make test``, ``rnd_err_1`` draws a reset of one cycle.
 
+In the abort mixes every phase but the one with the reset may abort rings,
+none in 20% of the phases, one in 55% and both in 25%. An abort comes 0 to
+N cycles after the phase's last doorbell, N being 100 cycles per task of the
+ring's jobs in the phase and at least 100. One abort in five is written
+twice, and zero to two jobs are rung behind each abort. ``Rn_ABORT`` is read
+back as zero once the phase's entries are written. A first pass of an
+aborted ring is never read by a later feedback job.
+
 Now and then software arms a write fault on the next completion slot. The
 entry written there is answered with SLVERR, and an entry already on its
 way is not failed, so the fault may wait for the ring to come round. The
@@ -1007,9 +1015,10 @@ presents differs from the word pushed into that place.
 
 The cover points of the test plan are collected in every top-level run. The
 covergroups of ``dv/tb_top/tb_top_cov.sv``, which ``tb_top`` instantiates,
-sample the ports alone: register writes on the AXI4-Lite port, AXI4 bursts
-and their responses, descriptors as the block reads them, completion entries
-as it writes them, and ``irq``. The read errors of each reader are cover
+sample the ports, except for the points of the next two paragraphs. They
+sample register writes on the AXI4-Lite port, AXI4 bursts and their
+responses, descriptors as the block reads them, completion entries as it
+writes them, and ``irq``. The read errors of each reader are cover
 properties of the DMA checker on the DMA's reader ports, because the two
 prior reads use one buffer and cannot be told apart at the memory port.
 
@@ -1017,7 +1026,9 @@ Two facts of a job are not visible at the ports, so the model writes them
 into ``top_cover.txt`` beside the other top-level files. Its header is the
 job count, and each job has a line ``ring index saturated floored``: 1 where
 every prior byte of the job is 127 in magnitude, and the number of the job's
-tasks with a layer variance at VAR_FLOOR.
+tasks with a layer variance at VAR_FLOOR. In the error mixes the job rings
+wrap, so a slot holds several jobs and the facts of its last job stand for
+all of them.
 
 Whether an aborted job met a failed read or write is not visible at the
 ports either. ``tb_top`` samples ``cg_abort_error`` in an error mix when an
@@ -1100,6 +1111,49 @@ table below. A variant is named by its own name, a case by the case.
    an ABORTED job after a read error, and after a   ``cg_abort_error``              rnd_err_abort_2
    write error
    ===============================================  ==============================  ========================================
+
+3.11 Line and branch coverage
+-----------------------------
+
+``make coverage`` builds every unit testbench and ``tb_top`` under
+Verilator with line and branch coverage and runs every vector set, the four
+units that make their own traffic, ``interval-ldl``, ``macros-ram``, and
+the top-level cases and variants of the table below. It fails when a run
+fails, when the lines or the branches of the RTL fall below 90%, or when a
+cover point of section 3.10 is missed. A point is counted once per source
+location, whichever instance hits it. ``dv/coverage_exclusions.txt`` holds
+18 points that cannot be reached, each with its reason, such as functions
+that run only at elaboration. ``rnd_err_abort_1`` is left out because it
+fails (section 3.9), and a failing run leaves no data.
+
+.. table:: Top-level runs of make coverage
+
+   ==========  ====================================================================
+   Kind        Runs
+   ==========  ====================================================================
+   cases       single_qpsk, mixed_noncontig, desc_errors, feedback_small,
+               abort_feedback, read_err, reset_rerun, feedback_saturated, job_mix,
+               read_err_streams, abort_modes, irq_coalesce, rnd_err_1 to rnd_err_4,
+               rnd_err_abort_2
+   variants    reset_in_traffic, reset_pulse, completion_ring_full,
+               completion_write_fail, write_fault, stalls_abort
+   ==========  ====================================================================
+
+The last run of ``make coverage JOBS=2`` gave the figures of the table
+below and passed. It took 10 min 37 s on a shared machine. The file
+``build/cov/summary.txt`` lists the figures of every RTL file and unit.
+
+.. table:: Coverage of make coverage
+
+   ==================================  ====================================
+   Figure                              Result
+   ==================================  ====================================
+   lines of the RTL                    98.7% of 1,417
+   branches of the RTL                 98.5% of 1,484
+   lowest unit, lines                  LDL unit, 96.9%
+   lowest unit, branches               sequencer, 96.8%
+   cover points                        161 of 163 hit, 2 excluded
+   ==================================  ====================================
 
 4 Accuracy
 ==========
