@@ -302,8 +302,9 @@ module thm_skid_chk #(
   assert property (@(posedge clk) disable iff (in_reset) s_ready == (held != 2'd2));
   a_skid_no_bubble :
   assert property (@(posedge clk) disable iff (in_reset) m_valid == (held != 2'd0));
+  // Case equality, because a word may carry unknown bits
   a_skid_order :
-  assert property (@(posedge clk) disable iff (in_reset) m_valid |-> m_data == expect_q[out_count[0]]);
+  assert property (@(posedge clk) disable iff (in_reset) m_valid |-> m_data === expect_q[out_count[0]]);
 
 endmodule
 

@@ -136,8 +136,10 @@ module thm_fifo_chk #(
   assert property (@(posedge clk) disable iff (in_reset) s_ready == (held != DEPTH));
   a_fifo_no_underflow :
   assert property (@(posedge clk) disable iff (in_reset) m_valid == (held != 0));
+  // Case equality, because a word may carry unknown bits, such as the bytes
+  // of a write beat whose strobes are clear
   a_fifo_order :
-  assert property (@(posedge clk) disable iff (in_reset) m_valid |-> m_data == expect_q[out_count%DEPTH]);
+  assert property (@(posedge clk) disable iff (in_reset) m_valid |-> m_data === expect_q[out_count%DEPTH]);
 
 endmodule
 
