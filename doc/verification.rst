@@ -21,24 +21,26 @@ The modules are listed in the table below.
 
 .. table:: Model modules
 
-   ===================  ================================================================
-   Module               Contents
-   ===================  ================================================================
-   ``fixedpoint.py``    rnd, shl, sat, usat and msb on NumPy integers
-   ``arrays.py``        array A (Gram, block exponent, matched filter) and array B
-   ``ldl.py``           reciprocal, LDL unit, SINR and its dB value, on exact integers
-   ``softbits.py``      demapper and soft-symbol mapper
-   ``thm_model.py``     per-task chain, descriptor decode and checks, occasions and
-                        tasks, buffers, statistics records, job sums, completion entries
-   ``double_model.py``  the same detector in double precision (SciPy solves)
-   ``stimulus.py``      constellations, Rayleigh channels, samples and N0
-   ``formats.py``       packing of tokens, parameter sets and vectors
-   ``vectors.py``       unit vector generator and command line
-   ``top_cases.py``     top-level cases and their files
-   ``readback.py``      re-reads unit vector files by the rules of section 2
-   ``selfcheck.py``     independent checks of the models, py3gpp included
-   ``accuracy.py``      fixed-point against double-precision accuracy
-   ===================  ================================================================
+   ====================  ================================================================
+   Module                Contents
+   ====================  ================================================================
+   ``fixedpoint.py``     rnd, shl, sat, usat and msb on NumPy integers
+   ``arrays.py``         array A (Gram, block exponent, matched filter) and array B
+   ``ldl.py``            reciprocal, LDL unit, SINR and its dB value, on exact integers
+   ``softbits.py``       demapper and soft-symbol mapper
+   ``thm_model.py``      per-task chain, descriptor decode and checks, occasions and
+                         tasks, buffers, statistics records, job sums, completion entries
+   ``double_model.py``   the same detector in double precision (SciPy solves)
+   ``stimulus.py``       constellations, Rayleigh channels, samples and N0
+   ``formats.py``        packing of tokens, parameter sets and vectors
+   ``vectors.py``        unit vector generator and command line
+   ``top_cases.py``      top-level cases and their files
+   ``random_jobs.py``    random job mixes (``rnd_mix_N``) and the identical-column cases
+   ``random_errors.py``  error mixes (``rnd_err_N``) and abort mixes (``rnd_err_abort_N``)
+   ``readback.py``       re-reads unit vector files by the rules of section 2
+   ``selfcheck.py``      independent checks of the models, py3gpp included
+   ``accuracy.py``       fixed-point against double-precision accuracy
+   ====================  ================================================================
 
 ``dv/model/vectors.py`` writes the stimulus and expected files of a unit or
 of the top level. A seed fixes every random choice, so a failing run is
@@ -57,8 +59,9 @@ H entries of about 2^11 rms, a per-layer gain spread of 0 to 20 dB, an SNR
 of 0 to 40 dB per stream and layer, 1 to 8 layers of QPSK to 256-QAM and
 1 to 12 data symbols. One segment in ten is faded by 30 to 80 dB with N0
 left at the level of the unfaded channel, so N0 sets the block exponent. N0
-is encoded with a random, not always minimal, exponent. Tasks are grouped into jobs of one to five tasks with consistent
-FIRST, LAST, SEQ and addresses.
+is encoded with a random, not always minimal, exponent. Tasks are grouped
+into jobs of one to five tasks with consistent FIRST, LAST, SEQ and
+addresses.
 
 2 Vector files
 ==============
@@ -278,8 +281,9 @@ the test, and so does a completion entry written before the last expected
 byte of its job.
 
 Each case programs a completion ring of 64 entries at 0x2_0000 and job rings
-of 32 entries at 0x1_0000 and 0x1_8000. Data buffers lie above 4 GB, so
-every base uses its high word.
+of 32 entries at 0x1_0000 and 0x1_8000. The error mixes and the variant
+``completion_ring_full`` use smaller rings at the same places. Data buffers
+lie above 4 GB, so every base uses its high word.
 
 3 Test plan
 ===========
@@ -1006,9 +1010,7 @@ of its descriptor 1 is outstanding, and a fault is armed on that
 descriptor. The read then fails, and the job completes with FETCH_ERR at
 cycle 6,235. The sequencer chapter, section 8, marks a context whose
 descriptor is being fetched as ABORTED, and the lowest status code wins,
-so ABORTED is expected. At cycle 6,306 the order check of the flop FIFO
-``u_dma.u_wr.u_wq`` (``thm_fifo_chk``) also fails, because the word it
-presents differs from the word pushed into that place.
+so ABORTED is expected.
 
 3.10 Cover points
 -----------------
