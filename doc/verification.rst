@@ -574,6 +574,9 @@ test``.
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
+Both passed when last run, ``selfcheck.py`` with its 22 checks and
+``readback.py`` on the random ``ldl`` set.
+
 3.7 RAM read data
 -----------------
 
@@ -847,8 +850,8 @@ writes ``IRQ_COUNT`` (0 to ``C_SIZE``), after another quarter
 ``IRQ_TIMER`` (0, or 20 to 1,999 cycles), and after about one in seven it
 clears ``CTRL.ENABLE`` for 100 to 2,999 cycles.
 
-About 40% of the jobs carry one fault (60% in the abort mixes), placed on one task of the job as
-listed in the table below.
+About 40% of the jobs carry one fault (60% in the abort mixes), placed on
+one task of the job as listed in the table below.
 
 .. table:: Faults of the error mixes
 
@@ -1002,7 +1005,10 @@ the task that met a failed read or write.
 
 With the testbench seeds 2 and 3, ``rnd_err_abort_2`` gave 10 and 8
 ABORTED jobs, 3 and 5 of them after an error, and ``rnd_err_abort_1`` gave
-2 ABORTED jobs and none after an error. Both passed with these seeds.
+2 ABORTED jobs and none after an error. Both passed with these seeds. The
+abort mixes 3 to 8, which ``make test`` does not run, were run once with the
+testbench seeds 1 and 2. All passed, with 5 to 16 ABORTED jobs each and up to
+5 of them after an error.
 
 ``rnd_err_abort_1`` fails with the testbench seed 1 and is listed in
 ``dv/known_failures.txt``. Ring 0 is aborted at cycle 5,976 while the read
