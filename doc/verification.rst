@@ -621,26 +621,26 @@ The proofs, their mode, engine and depth are listed in the table below. A
 proof in prove mode holds in every reachable state. A proof in bmc mode
 holds only for the stated number of cycles after reset. Run times were
 measured by ``make formal JOBS=1`` on a shared machine, where the whole
-target took 5 min 17 s.
+target took 1 min 46 s in its last run.
 
 .. table:: Formal proofs
 
    ================  ===========================  ====================  =====  ========
    Proof             Design                       Mode, engine          Depth  Run time
    ================  ===========================  ====================  =====  ========
-   thm_fifo          thm_fifo at depths 2, 3, 4   prove, smtbmc yices   6      4 to 6 s
-   thm_skid          thm_skid                     prove, smtbmc yices   8      3 s
-   thm_segbuf        thm_segbuf                   prove, smtbmc         6      57 s
+   thm_fifo          thm_fifo at depths 2, 3, 4   prove, smtbmc yices   6      1 to 2 s
+   thm_skid          thm_skid                     prove, smtbmc yices   8      below 1 s
+   thm_segbuf        thm_segbuf                   prove, smtbmc         6      24 s
                                                   bitwuzla
-   thm_seq_cpl       thm_seq_cpl                  prove, smtbmc yices   8      7 s
-   thm_dma_rd        thm_dma_rd                   prove, smtbmc yices   3      10 s
-   thm_dma_wr        thm_dma_wr, thm_dma_wsrc,    bmc, abc bmc3         7      99 s
+   thm_seq_cpl       thm_seq_cpl                  prove, smtbmc yices   8      1 s
+   thm_dma_rd        thm_dma_rd                   prove, smtbmc yices   3      2 s
+   thm_dma_wr        thm_dma_wr, thm_dma_wsrc,    bmc, abc bmc3         7      29 s
                      thm_fifo
-   thm_dma_wr_beats  the same                     prove, smtbmc yices   1      49 s
-   thm_pack_ret      thm_pack_ret                 prove, smtbmc yices   4      8 s
-   thm_seq           thm_seq, thm_seq_ring,       bmc, abc bmc3         14     45 s
+   thm_dma_wr_beats  the same                     prove, smtbmc yices   1      17 s
+   thm_pack_ret      thm_pack_ret                 prove, smtbmc yices   4      4 s
+   thm_seq           thm_seq, thm_seq_ring,       bmc, abc bmc3         14     9 s
                      thm_seq_cpl
-   thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      18 s
+   thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      11 s
                      submodules, four sets
    ================  ===========================  ====================  =====  ========
 
