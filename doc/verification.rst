@@ -1190,8 +1190,8 @@ and exits non-zero on any miss or error.
    =======================================================  ===========
 
 The default run gives the figures of the table below, with every figure
-within its target. It takes 85 to 105 s on eight processes of a shared
-machine.
+within its target. Its last run, with ``--jobs 2`` on a shared machine,
+took 61 s.
 
 .. table:: Accuracy of the default run (seed 1)
 
@@ -1199,10 +1199,10 @@ machine.
    Pass      Figure                  Worst layer         Double mean
    ========  ======================  ==================  =============
    first     SINR of x               -0.0050 dB          34.32 dB
-   first     reported SINR           below 0.0001 dB     34.30 dB
+   first     reported SINR           +0.0001 dB          34.30 dB
    first     sign changes            0 of 46,079,571
-   feedback  SINR of x               -0.0031 dB          34.32 dB
-   feedback  reported SINR           below 0.0001 dB     34.30 dB
+   feedback  SINR of x               -0.0032 dB          34.32 dB
+   feedback  reported SINR           +0.0001 dB          34.30 dB
    feedback  sign changes            0 of 46,079,582
    ========  ======================  ==================  =============
 
@@ -1215,24 +1215,24 @@ channel, so the same figures can be taken at other operating points.
 5 Run times
 ===========
 
-The run times of the model commands, measured on a shared machine, are
-listed in the table below. The files of ``full_256qam`` take 15 MB and
-those of ``reference_slot`` 21 MB.
+The run times of the model commands, measured once on a shared machine,
+are listed in the table below. The files of ``full_256qam`` take 15 MB and
+those of ``reference_slot`` 35 MB.
 
 .. table:: Run times
 
-   ===============================================  ==========
+   ===============================================  ======================
    Command                                          Time
-   ===============================================  ==========
+   ===============================================  ======================
    ``vectors.py <unit> --count 40``, any unit       1 to 2 s
-   ``vectors.py <unit> --count 100``, any unit      1 to 5 s
-   ``vectors.py top``, small cases                  1 to 2 s
-   ``vectors.py top --case abort_feedback``         10 s
-   ``vectors.py top --case full_256qam``            20 to 40 s
-   ``vectors.py top --case reference_slot``         40 to 60 s
-   ``selfcheck.py``                                 6 s
-   ``accuracy.py --channels 10000 --seed 1``        85 to 105 s
-   ===============================================  ==========
+   ``vectors.py <unit> --count 100``, any unit      1 to 3 s
+   ``vectors.py top``, small cases                  1 s
+   ``vectors.py top --case abort_feedback``         7 s
+   ``vectors.py top --case full_256qam``            17 s
+   ``vectors.py top --case reference_slot``         46 s
+   ``selfcheck.py``                                 2 s
+   ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
+   ===============================================  ======================
 
 6 Settled points
 ================
