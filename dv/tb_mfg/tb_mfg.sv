@@ -111,6 +111,7 @@ module tb_mfg;
   logic [   63:0] exp_wstrb  [$];
   logic           exp_wlast  [$];
   logic [    1:0] exp_wctx   [$];
+  longint         exp_lanes;
   bit             check_gram;
   bit             check_hhy;
 
@@ -137,7 +138,14 @@ module tb_mfg;
     exp_wstrb.delete();
     exp_wlast.delete();
     exp_wctx.delete();
+    exp_lanes = 0;
   endtask
+
+  // Lane products of one task: 16 streams for every Gram entry of the upper
+  // triangle, and 16 streams for every layer of every RE in Filter
+  function automatic longint task_lanes(input int nl, input int nre, input bit feedback);
+    return 64'(16 * nl * (nl + 1) / 2) + (feedback ? 64'd0 : 64'(16 * nl * nre));
+  endfunction
 
   // Store beats of a first-pass task, two REs a beat
   task automatic add_store(input logic [TKW-1:0] tok, input logic [255:0] vecs[$]);
@@ -161,6 +169,10 @@ module tb_mfg;
   // --------------------------------------------------------------------------
   // Model vectors
   // --------------------------------------------------------------------------
+  task automatic expect_fields(input int code, input int fields, input string what);
+    if (code != fields) $fatal(1, "vector read of %s: %0d of %0d fields", what, code, fields);
+  endtask
+
   // inject_pct is the share of tasks given a failed read on one of their
   // beats. The beat keeps its data, so only the token's ERR bit changes.
   task automatic load_vectors(input string dir, input int inject_pct);
@@ -190,14 +202,19 @@ module tb_mfg;
       $fatal(1, "cannot open the vector files in %s", dir);
     end
     code = $fscanf(fin, "%h", ntask);
+    expect_fields(code, 1, "the task count of mfg_in.txt");
     code = $fscanf(fgram, "%h", n2);
+    expect_fields(code, 1, "the task count of mfg_gram.txt");
     code = $fscanf(fhhy, "%h", n3);
+    expect_fields(code, 1, "the task count of mfg_hhy.txt");
     if (n2 != ntask || n3 != ntask) begin
       $fatal(1, "vector files disagree on the task count");
     end
+    if (ntask == 0) $fatal(1, "no task in %s", dir);
 
     for (int i = 0; i < ntask; i++) begin
       code  = $fscanf(fin, "%h", tok);
+      expect_fields(code, 1, "a token");
       nl    = int'(tok[`THM_TK_NL]);
       nre   = int'(tok[`THM_TK_NRE]);
       ch_at = in_ch.size();
@@ -205,17 +222,20 @@ module tb_mfg;
       in_tok.push_back(tok);
       for (int b = 0; b <= nl; b++) begin
         code = $fscanf(fin, "%h %h", err, beat);
+        expect_fields(code, 2, "a channel beat");
         in_ch.push_back({b == nl, err, beat});
       end
       if (!tok[`THM_TK_PASS]) begin
         y_first.push_back(in_y.size());
         for (int r = 0; r < nre; r++) begin
           code = $fscanf(fin, "%h %h", err, beat);
+          expect_fields(code, 2, "a sample beat");
           in_y.push_back({r % 12 == 11, err, beat});
         end
       end
 
       code = $fscanf(fgram, "%h %h %h", gtok, bexp, n0);
+      expect_fields(code, 3, "a Gram token");
       if (chance(inject_pct)) begin
         hit = $urandom_range(0, in_ch.size() + in_y.size() - ch_at - y_at - 1);
         if (hit < in_ch.size() - ch_at) begin
@@ -228,16 +248,20 @@ module tb_mfg;
       exp_gtok.push_back(gtok);
       exp_side.push_back({n0, bexp});
       exp_gcount.push_back(nl * (nl + 1) / 2);
+      exp_lanes += task_lanes(nl, nre, tok[`THM_TK_PASS]);
       for (int e = 0; e < nl * (nl + 1) / 2; e++) begin
         code = $fscanf(fgram, "%h", t);
+        expect_fields(code, 1, "a Gram entry");
         exp_t.push_back(t);
       end
 
       code = $fscanf(fhhy, "%h %h", fsat, nvec);
+      expect_fields(code, 2, "a saturation count");
       exp_fsat.push_back(fsat);
       vecs.delete();
       for (int r = 0; r < int'(nvec); r++) begin
         code = $fscanf(fhhy, "%h", vec);
+        expect_fields(code, 1, "an H^H y vector");
         exp_vec.push_back(vec);
         vecs.push_back(vec);
       end
@@ -253,9 +277,10 @@ module tb_mfg;
   endtask
 
   // --------------------------------------------------------------------------
-  // Rate set of first-pass tasks of 72 REs at NL = 8, values not checked
+  // Rate set of 72-RE tasks at NL = 8, values not checked. Of every period
+  // tasks, the first first_pass are first-pass tasks and the rest feedback.
   // --------------------------------------------------------------------------
-  task automatic make_rate_set(input int ntask, input int feedback_every);
+  task automatic make_rate_set(input int ntask, input int period, input int first_pass);
     logic [TKW-1:0] tok;
     logic [  255:0] vecs [$];
     logic [  511:0] beat;
@@ -268,7 +293,7 @@ module tb_mfg;
       for (int w = 0; w < TKW; w += 32) begin
         tok[w+:32] = $urandom;
       end
-      tok[`THM_TK_PASS] = (feedback_every != 0) && (i % feedback_every == feedback_every - 1);
+      tok[`THM_TK_PASS] = (period != 0) && (i % period >= first_pass);
       tok[`THM_TK_ERR]  = 1'b0;
       tok[`THM_TK_NL]   = 4'd8;
       tok[`THM_TK_NSYM] = 4'd6;
@@ -278,6 +303,7 @@ module tb_mfg;
       exp_gtok.push_back(tok);
       exp_side.push_back('0);
       exp_gcount.push_back(36);
+      exp_lanes += task_lanes(8, 72, tok[`THM_TK_PASS]);
       exp_fsat.push_back('0);
       for (int b = 0; b <= 8; b++) begin
         for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
@@ -326,6 +352,7 @@ module tb_mfg;
       exp_gtok.push_back(tok);
       exp_side.push_back('0);
       exp_gcount.push_back(nl * (nl + 1) / 2);
+      exp_lanes += task_lanes(nl, nre, 1'b0);
       exp_fsat.push_back('0);
       for (int b = 0; b <= nl; b++) begin
         for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
@@ -368,6 +395,7 @@ module tb_mfg;
     exp_gtok.push_back(tok);
     exp_side.push_back({24'd0, full_scale ? 6'd35 : 6'd4});
     exp_gcount.push_back(nl * (nl + 1) / 2);
+    exp_lanes += task_lanes(nl, nre, 1'b0);
     for (int e = 0; e < nl * (nl + 1) / 2; e++) exp_t.push_back(48'h000000_400000);
     exp_fsat.push_back(full_scale ? 16'd0 : 16'(2 * nl * nre));
     in_ch.push_back({1'b0, 1'b0, 480'd0, full_scale ? 32'd1 : 32'd0});
@@ -401,9 +429,10 @@ module tb_mfg;
   longint y_start[$];
   longint lane_mark[$];
   longint lane_sum;
-  longint issue_first;
-  longint issue_last;
-  longint issue_count;
+  longint mul_sum;
+  longint busy_first;
+  longint busy_last;
+  longint busy_count;
   int gap_pct;
   int ready_pct;
   bit run;
@@ -487,10 +516,14 @@ module tb_mfg;
     cycle++;
     if (rst_n && run) begin
       lane_sum += longint'(m_perf_lanes);
-      if (u_dut.go && u_dut.lane_valid != 8'd0) begin
-        if (issue_count == 0) issue_first = cycle;
-        issue_last = cycle;
-        issue_count++;
+      mul_sum  += longint'(m_perf_mul);
+      if (m_perf_lanes > 6'd32 || m_perf_mul != 8'(3 * m_perf_lanes)) begin
+        check(1'b0, "multiplier and lane counts");
+      end
+      if (m_perf_lanes != 6'd0) begin
+        if (busy_count == 0) busy_first = cycle;
+        busy_last = cycle;
+        busy_count++;
       end
 
       if (m_gram_valid && m_gram_ready) begin
@@ -568,7 +601,8 @@ module tb_mfg;
     s_pos    = 0;
     w_pos    = 0;
     lane_sum    = 0;
-    issue_count = 0;
+    mul_sum     = 0;
+    busy_count  = 0;
     y_start.delete();
     lane_mark.delete();
     @(negedge clk);
@@ -591,14 +625,25 @@ module tb_mfg;
     end
     repeat (50) @(posedge clk);
     check(!m_gram_valid && !m_fsat_valid && !m_seg_valid && !m_wr_valid, "idle after the set");
-    $display("%s: done in %0d cycles", name, cycle - start);
+    $display("%s: done in %0d cycles, %0d lane products, expected %0d", name, cycle - start,
+             lane_sum, exp_lanes);
+    check(lane_sum == exp_lanes, "lane products of the set");
+    check(mul_sum == 3 * exp_lanes, "multiplier products of the set");
+  endtask
+
+  // Array A at NL = 8 keeps all 32 lanes busy in every issue cycle, so the
+  // busy cycles count the issue cycles. The mix must issue without a gap.
+  task automatic check_mix(input string name, input longint issue_cycles);
+    $display("%s: array issued in %0d of %0d cycles from its first to its last issue, expected %0d",
+             name, busy_count, busy_last - busy_first + 1, issue_cycles);
+    check(busy_count == issue_cycles, "issue cycles of the mix");
+    check(busy_last - busy_first + 1 <= issue_cycles, "gaps in the issue of the mix");
   endtask
 
   string  vec_dir;
   int     seed;
   longint rate_cycles;
   int     last_task;
-  longint start_cycle;
 
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -646,7 +691,7 @@ module tb_mfg;
     // Cycles per 72-RE first-pass task at NL = 8
     gap_pct   = 0;
     ready_pct = 100;
-    make_rate_set(12, 0);
+    make_rate_set(12, 0, 0);
     restart(3);
     run_to_end("rate set");
     last_task   = y_start.size() - 1;
@@ -655,15 +700,27 @@ module tb_mfg;
         "cycles per 72-RE first-pass task at NL = 8: %0d, lane utilization %0d%%", rate_cycles,
         100 * (lane_mark[last_task] - lane_mark[2]) / (32 * (y_start[last_task] - y_start[2])));
     check(rate_cycles <= 306, "cycles per task");
+    check(lane_mark[last_task] - lane_mark[2] == 32 * (y_start[last_task] - y_start[2]),
+          "lane utilization of the rate set");
 
-    // Two first-pass tasks and one feedback task, repeated
-    make_rate_set(15, 3);
+    // Two first-pass tasks and one feedback task, repeated: 10 tasks of 306
+    // issue cycles and 5 of 18
+    make_rate_set(15, 3, 2);
     restart(3);
-    start_cycle = cycle;
-    run_to_end("mixed rate set");
-    $display("mixed set: array issued in %0d of %0d cycles from its first to its last issue",
-             issue_count, issue_last - issue_first + 1);
+    run_to_end("mixed rate set, two first-pass tasks to one feedback task");
+    check_mix("two first-pass tasks to one feedback task", 10 * 306 + 5 * 18);
 
+    // One first-pass task and two feedback tasks, repeated: 5 tasks of 306
+    // issue cycles and 10 of 18
+    make_rate_set(15, 3, 1);
+    restart(3);
+    run_to_end("mixed rate set, one first-pass task to two feedback tasks");
+    check_mix("one first-pass task to two feedback tasks", 5 * 306 + 10 * 18);
+
+    if (passed == 0) begin
+      $error("no check was made");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mfg failed");
     $finish;
