@@ -5,6 +5,11 @@
 
 module tb_ldl;
 
+`ifdef THM_TB_SETS
+  localparam int SETS = `THM_TB_SETS;
+`else
+  localparam int SETS = 4;
+`endif
   localparam MAXT = 512;
   localparam WATCHDOG = 200000;
   localparam TOKEN_BOUND = 1000;
@@ -37,7 +42,9 @@ module tb_ldl;
 
   always #5 clk = ~clk;
 
-  thm_ldl dut (
+  thm_ldl #(
+      .SETS(SETS)
+  ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .s_gram_valid(s_gram_valid),
@@ -84,10 +91,15 @@ module tb_ldl;
     return int'(in_tok[t][`THM_TK_NL]);
   endfunction
 
+  task automatic expect_fields(int code, int fields, string what);
+    if (code != fields) $fatal(1, "vector read of %s: %0d of %0d fields", what, code, fields);
+  endtask
+
   task automatic load_vectors();
     int fd_in;
     int fd_out;
     int count;
+    int code;
     int nbeats;
     logic [`THM_TK_W-1:0] tok;
     logic [5:0] bexp;
@@ -101,26 +113,32 @@ module tb_ldl;
     if (fd_in == 0 || fd_out == 0) begin
       $fatal(1, "cannot open vectors in %s", vec_dir);
     end
-    void'($fscanf(fd_in, "%h", ntask));
-    void'($fscanf(fd_out, "%h", count));
-    if (ntask != count || ntask > MAXT) begin
+    code = $fscanf(fd_in, "%h", ntask);
+    expect_fields(code, 1, "the task count of ldl_in.txt");
+    code = $fscanf(fd_out, "%h", count);
+    expect_fields(code, 1, "the task count of ldl_out.txt");
+    if (ntask != count || ntask > MAXT || ntask == 0) begin
       $fatal(1, "vector task counts %0d and %0d", ntask, count);
     end
     for (int t = 0; t < ntask; t++) begin
-      void'($fscanf(fd_in, "%h %h %h %h", tok, bexp, n0, var_word));
+      code = $fscanf(fd_in, "%h %h %h %h", tok, bexp, n0, var_word);
+      expect_fields(code, 4, "a task header");
       in_tok[t]  = tok;
       in_bexp[t] = bexp;
       in_n0[t]   = n0;
       in_var[t]  = var_word;
       nbeats     = task_nl(t) * (task_nl(t) + 1) / 2;
       for (int b = 0; b < nbeats; b++) begin
-        void'($fscanf(fd_in, "%h", beat));
+        code = $fscanf(fd_in, "%h", beat);
+        expect_fields(code, 1, "a Gram entry");
         in_beat[t][b] = beat;
       end
-      void'($fscanf(fd_out, "%h", stok));
+      code = $fscanf(fd_out, "%h", stok);
+      expect_fields(code, 1, "a Solve token");
       exp_stok[t] = stok;
       for (int a = 0; a < 80; a++) begin
-        void'($fscanf(fd_out, "%h", word));
+        code = $fscanf(fd_out, "%h", word);
+        expect_fields(code, 1, "a parameter word");
         exp_word[t][a] = word;
       end
     end
@@ -136,8 +154,8 @@ module tb_ldl;
   int          next_check = 0;
   int          cycle = 0;
   bit          perf_mode = 1'b0;
-  logic [35:0] set_copy         [   3] [80];
-  bit          set_busy         [   3];
+  logic [35:0] set_copy         [SETS] [80];
+  bit          set_busy         [SETS];
   int          free_queue       [   $];
   int          next_pset = 0;
   int          fire_cycle       [MAXT];
@@ -157,6 +175,35 @@ module tb_ldl;
       mul_cycles <= mul_cycles + 1;
     end
   end
+
+  // Multiplier activity from the last reset, which starts the unit idle
+  longint mul_total = 0;
+  int     count_from = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mul_total <= 0;
+    end else begin
+      mul_total <= mul_total + longint'(m_perf_mul);
+      if (m_perf_mul > 4'd8) begin
+        $error("%0d multipliers busy, the unit has 8", m_perf_mul);
+        failed++;
+      end
+    end
+  end
+
+  // Multipliers of one task, one beat per product of the sums of the
+  // arithmetic: d, l and q take two a beat, t and V three, p, S, beta, den
+  // and P one, and each reciprocal request two. Every layer forms its tail
+  // terms and requests its pivot, beta and den reciprocals, clamped or
+  // flagged alike, and a feedback task requests all eight variance
+  // reciprocals. An operation with no product (d_0, S of the last layer)
+  // takes no beat.
+  function automatic longint mul_expected(int t);
+    longint n = longint'(task_nl(t));
+    return 3 * n * (n - 1) + n * (n - 1) * (n - 2) + n * (n - 1) / 2 + 9 * n +
+        (in_tok[t][`THM_TK_PASS] ? n + 16 : 0);
+  endfunction
 
   always @(posedge clk) begin
     if (cycle > WATCHDOG) begin
@@ -215,7 +262,7 @@ module tb_ldl;
       $error("task %0d: set %0d, expected %0d", t, pset, next_pset);
       bad++;
     end
-    next_pset = (next_pset + 1) % 3;
+    next_pset = (next_pset + 1) % SETS;
     if (stok !== expected) begin
       $error("task %0d: Solve token mismatch\n  got %h\n  exp %h", t, stok, expected);
       bad++;
@@ -313,7 +360,7 @@ module tb_ldl;
     s_var_valid = 1'b0;
     repeat (cycles) @(negedge clk);
     free_queue.delete();
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < SETS; s++) begin
       set_busy[s] = 1'b0;
     end
     next_pset = 0;
@@ -327,6 +374,17 @@ module tb_ldl;
       if (in_tok[t][`THM_TK_PASS]) begin
         send_var(t);
       end
+    end
+  endtask
+
+  task automatic mul_check();
+    longint expected = 0;
+    for (int t = count_from; t < ntask; t++) expected += mul_expected(t);
+    $display("multiplier products of tasks %0d to %0d: %0d, expected %0d", count_from, ntask - 1,
+             mul_total, expected);
+    if (mul_total != expected) begin
+      $error("multiplier products %0d, expected %0d", mul_total, expected);
+      failed++;
     end
   endtask
 
@@ -349,6 +407,7 @@ module tb_ldl;
     end
     void'($urandom(seed));
     load_vectors();
+    $display("%0d tasks, %0d parameter sets", ntask, SETS);
     perf_first = ntask - perf_tail;
     reset_task = (perf_first >= 8) ? perf_first / 2 : -1;
 
@@ -372,6 +431,7 @@ module tb_ldl;
       if (next_check == reset_task) begin
         apply_reset($urandom_range(1, 4));
         next_check = reset_task + 1;
+        count_from = reset_task + 1;
         $display("reset during task %0d", reset_task);
       end
     end
@@ -417,7 +477,13 @@ module tb_ldl;
       end
     end
 
+    mul_check();
+
     $display("longest wait for a token: %0d cycles after the last Gram entry", token_wait_max);
+    if (passed == 0) begin
+      $error("no task was checked");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("LDL unit test failed");
