@@ -49,7 +49,8 @@ MACRO_UNITS := ram dma segbuf
 MACRO_CASES := single_qpsk mixed_noncontig feedback_small
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
-              sign-dmp sign-dmp.saturated_priors $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl
+              sign-dmp sign-dmp.saturated_priors $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl \
+              sets3-ldl sets3-sub
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
@@ -122,6 +123,11 @@ run-sim-%:
 run-interval-ldl:
 	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
 	  +PERFTAIL=24 +II_MAX=160)
+
+# LDL unit and array B at three parameter sets, the other build that their
+# chapters allow. Every other run builds four, as the top does.
+run-sets3-%:
+	$(call sim_run,dv/tb_$*/files.f,tb_$*,$(SEED),+define+THM_TB_SETS=3 +SEED=$(SEED) $(call VEC_ARG,$*))
 
 # Unit test on the RAM macro models
 run-macros-%:

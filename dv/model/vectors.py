@@ -328,6 +328,10 @@ def edge_40db_gram(rng, task):
     return tt_re, np.zeros((nl, nl), dtype=np.int64), EDGE_40DB_N0, 22
 
 
+# Parameter sets of the LDL unit and array B as the top builds them
+PARAMETER_SETS = 4
+
+
 def gen_ldl(args, rng):
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
     files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
@@ -368,7 +372,7 @@ def gen_ldl(args, rng):
             fields((pack_token(task), TOKEN_BITS), (int(s), 6), (int(n0t), 24), (var_word, 128)),
             *[fields((int(tt_re[i, j]) & 0xFFFFFF | (int(tt_im[i, j]) & 0xFFFFFF) << 24, 48))
               for i in range(nl) for j in range(i, nl)])
-        stok = pack_solve_token(task, solve_fields(result, index % 3, int(s)))
+        stok = pack_solve_token(task, solve_fields(result, index % PARAMETER_SETS, int(s)))
         files["ldl_out.txt"].transaction(
             hexfield(stok, SOLVE_BITS),
             *[hexfield(word, 36) for word in pack_pset(result["pset"], nl)])
@@ -430,7 +434,7 @@ def gen_sub(args, rng):
             pset["tp_im"] = np.triu(pset["tp_im"])
         x_re, x_im = arrays.array_b(pset, b_re, b_im, mu_re, mu_im)
 
-        solve = solve_fields(result, index % 3, int(s))
+        solve = solve_fields(result, index % PARAMETER_SETS, int(s))
         stok = hexfield(pack_solve_token(task, solve), SOLVE_BITS)
         zero = np.zeros(nl, dtype=np.int64)
         lines = [stok] + [hexfield(word, 36) for word in pack_pset(pset, nl)]
