@@ -5,6 +5,12 @@
 
 module tb_sub;
 
+`ifdef THM_TB_SETS
+  localparam int SETS = `THM_TB_SETS;
+`else
+  localparam int SETS = 4;
+`endif
+
   // --------------------------------------------------------------------------
   // Clock, reset and the unit
   // --------------------------------------------------------------------------
@@ -41,7 +47,9 @@ module tb_sub;
   logic [          6:0] m_perf_mul;
   logic [          5:0] m_perf_lanes;
 
-  thm_sub dut (
+  thm_sub #(
+      .SETS(SETS)
+  ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .s_tok_valid (s_tok_valid),
@@ -87,6 +95,10 @@ module tb_sub;
   logic [ `THM_REW-1:0] mu_v  [$ ];
   logic [ `THM_REW-1:0] x_v   [$ ];
 
+  task automatic expect_fields(int code, int fields, string what);
+    if (code != fields) $fatal(1, "vector read of %s: %0d of %0d fields", what, code, fields);
+  endtask
+
   task automatic read_vectors(string dir);
     int fin;
     int fout;
@@ -101,8 +113,11 @@ module tb_sub;
     fout = $fopen({dir, "/sub_out.txt"}, "r");
     if (fin == 0 || fout == 0) $fatal(1, "cannot open the vectors in %s", dir);
     n = $fscanf(fin, "%h", count);
+    expect_fields(n, 1, "the task count of sub_in.txt");
     n = $fscanf(fout, "%h", ntask);
+    expect_fields(n, 1, "the task count of sub_out.txt");
     if (count != ntask) $fatal(1, "vector files disagree on the task count");
+    if (ntask == 0) $fatal(1, "no task in %s", dir);
     tok_v  = new[ntask];
     nre_v  = new[ntask];
     nl_v   = new[ntask];
@@ -110,7 +125,9 @@ module tb_sub;
     base_v = new[ntask];
     for (int t = 0; t < ntask; t++) begin
       n = $fscanf(fin, "%h", tok);
+      expect_fields(n, 1, "an input token");
       n = $fscanf(fout, "%h", tok_out);
+      expect_fields(n, 1, "an output token");
       if (tok != tok_out) $fatal(1, "task %0d: input and output tokens differ", t);
       tok_v[t]  = tok;
       nre_v[t]  = int'(tok[`THM_TK_NRE]);
@@ -119,13 +136,16 @@ module tb_sub;
       base_v[t] = hhy_v.size();
       for (int a = 0; a < 80; a++) begin
         n = $fscanf(fin, "%h", word);
+        expect_fields(n, 1, "a parameter word");
         par_v.push_back(word);
       end
       for (int r = 0; r < nre_v[t]; r++) begin
         n = $fscanf(fin, "%h %h", vec_a, vec_b);
+        expect_fields(n, 2, "an H^H y and mu pair");
         hhy_v.push_back(vec_a);
         mu_v.push_back(vec_b);
         n = $fscanf(fout, "%h", vec_a);
+        expect_fields(n, 1, "an x vector");
         x_v.push_back(vec_a);
       end
     end
@@ -154,6 +174,7 @@ module tb_sub;
   longint                 q1_busy;
   longint                 q3_busy;
   longint                 lane_busy;
+  longint                 mul_busy;
   longint                 q3_ops;
   longint                 ops_seen;
   longint                 last_x_cycle;
@@ -173,6 +194,7 @@ module tb_sub;
   always @(posedge clk) begin
     cycle        <= cycle + 1;
     lane_busy    <= lane_busy + longint'(m_perf_lanes);
+    mul_busy     <= mul_busy + longint'(m_perf_mul);
     tok_in_fire  <= s_tok_valid && s_tok_ready;
     seg_fire     <= s_seg_valid && s_seg_ready;
     hhy_fire     <= s_hhy_valid && s_hhy_ready;
@@ -187,7 +209,7 @@ module tb_sub;
   function automatic logic [`THM_SK_W-1:0] seq_token(int pos);
     logic [`THM_SK_W-1:0] tok;
     tok = tok_v[seq[pos]];
-    tok[`THM_SK_PSET] = 2'(pos % 3);
+    tok[`THM_SK_PSET] = 2'(pos % SETS);
     return tok;
   endfunction
 
@@ -207,7 +229,7 @@ module tb_sub;
         s_par_we = 1'b0;
         repeat (gap()) @(negedge clk);
         s_par_we   = 1'b1;
-        s_par_set  = 2'(pos % 3);
+        s_par_set  = 2'(pos % SETS);
         s_par_addr = 7'(a);
         s_par_data = par_v[80*t+a];
         @(negedge clk);
@@ -333,19 +355,53 @@ module tb_sub;
     m_x_ready   = 1'b0;
   endtask
 
+  // Lane operations and multipliers of one RE. Every program operation is
+  // one lane busy for one cycle. Forward and back substitution and T mu are
+  // complex (three multipliers), scaling and bias real (two).
+  function automatic longint re_lanes(int t);
+    int nl = nl_v[t];
+    return longint'(nl * (nl - 1) + 2 * nl + (pass_v[t] ? nl * nl : 0));
+  endfunction
+
+  function automatic longint re_muls(int t);
+    int nl = nl_v[t];
+    return longint'(3 * nl * (nl - 1) + 4 * nl + (pass_v[t] ? 3 * nl * nl : 0));
+  endfunction
+
+  // Busy counts, checked every cycle against the size of the array
+  always @(posedge clk) begin
+    if (rst_n && (m_perf_lanes > 6'd32 || m_perf_mul > 7'(3 * m_perf_lanes) ||
+                  m_perf_mul < 7'(2 * m_perf_lanes))) begin
+      $error("busy counts out of range: %0d lanes, %0d multipliers", m_perf_lanes, m_perf_mul);
+      errors++;
+    end
+  end
+
   // One run of the sequence, stopped after cut cycles unless cut is zero
   task automatic run(int cut, longint limit);
     longint start;
+    longint lanes_start;
+    longint muls_start;
+    longint lanes_expected;
+    longint muls_expected;
     stop      = 0;
-    free_sets = 3;
+    free_sets = SETS;
     tok_seen  = 0;
     x_seen    = 0;
     ops_seen  = 0;
     x_total   = 0;
     foreach (seq[i]) x_total += nre_v[seq[i]];
     task_errors = new[seq.size()];
+    lanes_expected = 0;
+    muls_expected  = 0;
+    foreach (seq[i]) begin
+      lanes_expected += longint'(nre_v[seq[i]]) * re_lanes(seq[i]);
+      muls_expected  += longint'(nre_v[seq[i]]) * re_muls(seq[i]);
+    end
     @(negedge clk);
-    start = cycle;
+    start       = cycle;
+    lanes_start = lane_busy;
+    muls_start  = mul_busy;
     fork
       drive_ldl();
       drive_seg();
@@ -374,6 +430,16 @@ module tb_sub;
     s_hhy_valid = 1'b0;
     s_mu_valid  = 1'b0;
     s_par_we    = 1'b0;
+
+    // A run cut by a reset leaves no exact count
+    if (cut == 0) begin
+      $display("lanes busy %0d, expected %0d; multipliers busy %0d, expected %0d",
+               lane_busy - lanes_start, lanes_expected, mul_busy - muls_start, muls_expected);
+      if (lane_busy - lanes_start != lanes_expected || mul_busy - muls_start != muls_expected) begin
+        $error("busy counts of the run differ from the program of its tasks");
+        errors++;
+      end
+    end
   endtask
 
   task automatic reset_unit();
@@ -388,7 +454,7 @@ module tb_sub;
   // --------------------------------------------------------------------------
   // Tasks of 8 layers go back to back and are measured over the middle half
   // of the output. A zero RE count takes 36, 72 and 144 in turn.
-  task automatic measure(string name, int first_pass, int feedback, int res);
+  task automatic measure(string name, int first_pass, int feedback, int res, bit at_bound);
     int base = ntask + nstress;
     int made = first_pass + feedback;
     for (int i = 0; i < first_pass; i++) add_stress(1, 8, 0, (res != 0) ? res : 36 << (i % 3));
@@ -407,6 +473,11 @@ module tb_sub;
              real'(q3_cycle - q1_cycle) / real'(3 * x_total / 4 - x_total / 4),
              real'(q3_ops - q1_ops) / 32.0 / real'(3 * x_total / 4 - x_total / 4),
              100.0 * real'(q3_busy - q1_busy) / 32.0 / real'(q3_cycle - q1_cycle));
+    if (at_bound && 32 * (q3_cycle - q1_cycle) > q3_ops - q1_ops) begin
+      $error("%s: %0d cycles for %0d REs, slower than the lane bound of %0d cycles", name,
+             q3_cycle - q1_cycle, 3 * x_total / 4 - x_total / 4, (q3_ops - q1_ops) / 32);
+      errors++;
+    end
   endtask
 
   int passed;
@@ -634,10 +705,11 @@ module tb_sub;
     if (!$value$plusargs("VEC=%s", dir)) $fatal(1, "+VEC=<directory> is required");
     void'($urandom(seed));
     read_vectors(dir);
-    $display("%0d tasks read from %s", ntask, dir);
+    $display("%0d tasks read from %s, %0d parameter sets", ntask, dir, SETS);
     report_mix();
     cycle = 0;
     lane_busy = 0;
+    mul_busy = 0;
     errors = 0;
     passed = 0;
     failed = 0;
@@ -675,13 +747,19 @@ module tb_sub;
     run(0, 2000000);
     check_run("full-range stress");
 
-    measure("first pass, 72 REs", 6, 0, 72);
-    measure("feedback pass, 72 REs", 0, 6, 72);
-    measure("both passes alternating, 72 REs", 6, 6, 72);
-    measure("first pass, 36, 72 and 144 REs", 6, 0, 0);
-    measure("both passes alternating, 36, 72 and 144 REs", 6, 6, 0);
+    // Single passes run at the lane bound. Mixed passes lose turns to the
+    // staging buffer and the parameter sets, and are only printed.
+    measure("first pass, 72 REs", 6, 0, 72, 1'b1);
+    measure("feedback pass, 72 REs", 0, 6, 72, 1'b1);
+    measure("both passes alternating, 72 REs", 6, 6, 72, 1'b0);
+    measure("first pass, 36, 72 and 144 REs", 6, 0, 0, 1'b1);
+    measure("both passes alternating, 36, 72 and 144 REs", 6, 6, 0, 1'b0);
 
     failed += errors;
+    if (passed == 0) begin
+      $error("no task was checked");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("array B test failed");
     $finish;
