@@ -88,11 +88,16 @@ module tb_dmp;
     return total;
   endfunction
 
+  task automatic expect_fields(int code, int fields, string what);
+    if (code != fields) $fatal(1, "vector read of %s: %0d of %0d fields", what, code, fields);
+  endtask
+
   task automatic load_vectors();
     int fin;
     int fout;
     int count;
     int check;
+    int code;
     logic [`THM_SK_W-1:0] tok;
     logic [`THM_REW-1:0] x;
     logic [511:0] pri;
@@ -108,12 +113,17 @@ module tb_dmp;
     fin  = $fopen({vec_dir, "/dmp_in.txt"}, "r");
     fout = $fopen({vec_dir, "/dmp_out.txt"}, "r");
     if (fin == 0 || fout == 0) $fatal(1, "cannot open vectors in %s", vec_dir);
-    void'($fscanf(fin, "%h", count));
-    void'($fscanf(fout, "%h", check));
-    if (count != check || count > MAXT) $fatal(1, "bad vector headers %0d %0d", count, check);
+    code = $fscanf(fin, "%h", count);
+    expect_fields(code, 1, "the task count of dmp_in.txt");
+    code = $fscanf(fout, "%h", check);
+    expect_fields(code, 1, "the task count of dmp_out.txt");
+    if (count != check || count > MAXT || count == 0) begin
+      $fatal(1, "bad vector headers %0d %0d", count, check);
+    end
     ntask = count;
     for (int t = 0; t < count; t++) begin
-      void'($fscanf(fin, "%h", tok));
+      code = $fscanf(fin, "%h", tok);
+      expect_fields(code, 1, "a Solve token");
       tok_mem[t] = tok;
       nre = int'(tok[`THM_TK_NRE]);
       bpr = qm_bytes(tok[`THM_TK_QM], int'(tok[`THM_TK_NL]));
@@ -122,7 +132,8 @@ module tb_dmp;
       x_base[t] = x_mem.size();
       pri_bytes.delete();
       for (int r = 0; r < nre; r++) begin
-        void'($fscanf(fin, "%h %h", x, pri));
+        code = $fscanf(fin, "%h %h", x, pri);
+        expect_fields(code, 2, "an x and prior pair");
         x_mem.push_back(x);
         for (int b = 0; b < bpr; b++) pri_bytes.push_back(pri[8*b+:8]);
       end
@@ -150,12 +161,14 @@ module tb_dmp;
         pri_beat.push_back(beat);
         pri_last_q.push_back(1'b1);
       end
-      void'($fscanf(fout, "%h %h", tok, sat));
+      code = $fscanf(fout, "%h %h", tok, sat);
+      expect_fields(code, 2, "an output token and saturation count");
       if (tok != tok_mem[t]) $fatal(1, "token %0d differs between input and expected files", t);
       exp_sat[t]  = int'(sat);
       exp_base[t] = exp_bytes.size();
       for (int r = 0; r < nre; r++) begin
-        void'($fscanf(fout, "%h", outb));
+        code = $fscanf(fout, "%h", outb);
+        expect_fields(code, 1, "an LLR beat");
         for (int b = 0; b < bpr; b++) exp_bytes.push_back(outb[8*b+:8]);
       end
     end
@@ -359,6 +372,10 @@ module tb_dmp;
       failed++;
     end
     if (dump_fd != 0) $fclose(dump_fd);
+    if (passed == 0) begin
+      $error("no task was checked");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dmp failed");
     $finish;
