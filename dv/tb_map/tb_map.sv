@@ -96,11 +96,16 @@ module tb_map;
     return total;
   endfunction
 
+  task automatic expect_fields(int code, int fields, string what);
+    if (code != fields) $fatal(1, "vector read of %s: %0d of %0d fields", what, code, fields);
+  endtask
+
   task automatic load_vectors();
     int fin;
     int fout;
     int count;
     int check;
+    int code;
     logic [`THM_TK_W-1:0] tok;
     logic [15:0] floor;
     logic [7:0] fail;
@@ -118,16 +123,22 @@ module tb_map;
     fin  = $fopen({vec_dir, "/map_in.txt"}, "r");
     fout = $fopen({vec_dir, "/map_out.txt"}, "r");
     if (fin == 0 || fout == 0) $fatal(1, "cannot open vectors in %s", vec_dir);
-    void'($fscanf(fin, "%h", count));
-    void'($fscanf(fout, "%h", check));
-    if (count != check || count > MAXT) $fatal(1, "bad vector headers %0d %0d", count, check);
+    code = $fscanf(fin, "%h", count);
+    expect_fields(code, 1, "the task count of map_in.txt");
+    code = $fscanf(fout, "%h", check);
+    expect_fields(code, 1, "the task count of map_out.txt");
+    if (count != check || count > MAXT || count == 0) begin
+      $fatal(1, "bad vector headers %0d %0d", count, check);
+    end
     ntask = count;
     for (int t = 0; t < count; t++) begin
-      void'($fscanf(fin, "%h %h %h", tok, floor, fail));
+      code = $fscanf(fin, "%h %h %h", tok, floor, fail);
+      expect_fields(code, 3, "a task header");
       tok_in[t]    = tok;
       floor_mem[t] = floor;
       bad[t]       = 0;
-      void'($fscanf(fout, "%h %h", tok, var_value));
+      code = $fscanf(fout, "%h %h", tok, var_value);
+      expect_fields(code, 2, "an output token and variance beat");
       tok_exp[t] = tok;
       if (tok_in[t][`THM_TK_PASS]) begin
         var_exp.push_back(var_value);
@@ -136,9 +147,11 @@ module tb_map;
         bpr = qm_bytes(tok_in[t][`THM_TK_QM], int'(tok_in[t][`THM_TK_NL]));
         pri_bytes.delete();
         for (int r = 0; r < nre; r++) begin
-          void'($fscanf(fin, "%h", pri));
+          code = $fscanf(fin, "%h", pri);
+          expect_fields(code, 1, "a prior beat");
           for (int b = 0; b < bpr; b++) pri_bytes.push_back(pri[8*b+:8]);
-          void'($fscanf(fout, "%h", mu));
+          code = $fscanf(fout, "%h", mu);
+          expect_fields(code, 1, "a mu beat");
           mu_exp.push_back(mu);
           mu_task.push_back(t);
         end
@@ -380,6 +393,10 @@ module tb_map;
       else passed++;
     end
     failed += stray;
+    if (passed == 0) begin
+      $error("no task was checked");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_map failed");
     $finish;
