@@ -99,7 +99,7 @@ def check_ldl(directory):
         variance = [(var_word >> (16 * k)) & 0xFFFF for k in range(nl)] if task["pass"] else None
         front = {"tt_re": tt_re, "tt_im": tt_im, "n0t": n0t, "bexp": bexp}
         zero = np.zeros((12, nl), dtype=np.int64)
-        solve, result, _, _ = thm_model.solve_task(task, front, variance, None, None, zero, zero, index % 3)
+        solve, result, _, _ = thm_model.solve_task(task, front, variance, None, None, zero, zero, index % 4)
         stok = outputs.next()
         _, solve_read = unpack_solve_token(stok)
         errors += any(solve_read[name] != solve[name] for name in ("pset", "flag", "bexp", "sinrm", "sinre", "db"))
