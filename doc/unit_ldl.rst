@@ -584,8 +584,8 @@ cycles. A flagged segment adds 80 cycles for the zero words.
 ==============
 
 ``dv/tb_ldl/tb_ldl.sv`` drives the Gram and variance streams from the vector
-files of the verification chapter (section 2.3), keeps a copy of the three
-parameter sets from ``m_par``, and compares each Solve token and its set
+files of the verification chapter (section 2.3), builds the unit with four
+parameter sets as the top does, keeps a copy of them from ``m_par``, and compares each Solve token and its set
 with the expected values bit for bit. It releases every set after a random
 delay, stalls the token at random, pauses the input streams, resets the unit
 in the middle of a task and discards that task, and measures the intervals

@@ -232,8 +232,9 @@ of its Filter, followed by one or two feedback tasks. Array A then waits
 only where the LDL unit holds ``m_gram``. The unit testbench runs a repeated
 mix of two first-pass tasks and one feedback task with every output ready,
 in which array A issued in 3,150 of the 3,150 cycles from its first to its
-last issue (``make run-sim-mfg``). That count is printed and not checked,
-and the mix of one first-pass task and two feedback tasks is not run.
+last issue (``make run-sim-mfg``). A repeated mix of one first-pass task
+and two feedback tasks issues in 1,710 of 1,710 cycles. Both runs fail on
+any cycle without an issue.
 
 ``m_perf_lanes`` is the number of lanes whose product left the post-add
 stage of ``thm_cmac`` in the previous cycle, and ``m_perf_mul`` is three

@@ -211,10 +211,13 @@ gives 72 / 32 = 2.25 cycles per RE on the first pass and 136 / 32 = 4.25 on
 the feedback pass. For a mix of n1 first-pass and n2 feedback REs the lane
 bound is (72 n1 + 136 n2) / 32 cycles per RE.
 
-The unit testbench sends 96 tasks of 8 layers back to back, without input
-gaps or output backpressure, with the parameter sets written one word a
-cycle ahead of each token, and measures over the middle half of the output.
-The figures measured by ``make run-sim-sub`` are listed in the table below.
+The unit testbench builds the unit with four parameter sets, as the top
+does, and sends 96 tasks of 8 layers back to back, without input gaps or
+output backpressure, with the parameter sets written one word a cycle ahead
+of each token. It measures over the middle half of the output. The figures
+measured by ``make run-sim-sub`` are listed in the table below. The first
+two rows and the fourth fail the run when they are slower than the lane
+bound.
 
 .. table:: Throughput at NL = 8
 
@@ -225,14 +228,16 @@ The figures measured by ``make run-sim-sub`` are listed in the table below.
    Feedback pass, 72 REs                     4.250          4.250        100.0%
    Both passes alternating, 72 REs           3.269          3.250        99.4%
    First pass, 36, 72 and 144 REs in turn    2.250          2.250        100.0%
-   Both passes alternating, 36 to 144 REs    3.389          3.250        95.9%
+   Both passes alternating, 36 to 144 REs    3.258          3.250        99.9%
    ========================================  =============  ===========  ==========
 
 Task boundaries cost no turns. In a mix of passes, batches finish out of
 order, and the 0.6% lost with 72-RE tasks is spent where a slot waits for
 the single staging buffer, or where its next batch reaches the bias step
-while its x words still wait behind an older feedback batch. The loss of
-the last row comes from the parameter sets. A feedback batch takes 272
+while its x words still wait behind an older feedback batch. Built with
+three parameter sets, the last row gives 3.389 cycles per RE, 95.9% of the
+bound (``make run-sets3-sub``). That loss comes from the parameter sets. A
+feedback batch takes 272
 cycles, and a set is released that long after its task's last dispatch. Two
 36-RE tasks behind it do not cover that time and the 80-cycle write of the
 next set. Smaller layer counts also lose the turns of section 2.3.

@@ -368,7 +368,52 @@ also a make target of its own, ``run-<test>``.
    ``interval-ldl``                    the ``full_layers`` set, failing when the mean initiation
                                        interval over the set's last tasks exceeds 160 cycles
    ``macros-<unit>``                   runs on the RAM macro models (section 3.7)
+   ``sets3-ldl``, ``sets3-sub``        the random set of the LDL unit and array B built with three
+                                       parameter sets
    ==================================  ===========================================================
+
+Every unit testbench fails a run when a vector file does not read as
+section 2 describes, such as a ``$fscanf`` that returns fewer fields than
+it asks for, a header of zero tasks, or a run that ends with no task
+checked. The testbenches of the LDL unit and array B build the unit with
+four parameter sets, as ``thm_top`` does, and the vectors name the sets in
+turn modulo four.
+
+Each testbench of an arithmetic unit sums its busy counts over every run
+that starts from reset and ends idle, and compares the sum with the count
+that the tasks imply. The counts per task of NL layers and NRE REs are
+listed in the table below.
+
+.. table:: Busy counts of the unit testbenches
+
+   ================  ================  ==============================================  ===============================
+   Unit              Port              Count per task                                  Check
+   ================  ================  ==============================================  ===============================
+   Array A           ``m_perf_lanes``  8 NL (NL + 1), plus 16 NL NRE on a first pass   exact, and ``m_perf_mul`` three
+                                                                                       times it in every cycle
+   Array B           ``m_perf_lanes``  NRE NL (NL + 1), plus NRE NL^2 on feedback      exact, at most 32 a cycle
+   Array B           ``m_perf_mul``    NRE (3 NL^2 + NL), plus 3 NRE NL^2 on feedback  exact, two or three per lane
+                                                                                       in every cycle
+   LDL unit          ``m_perf_mul``    9 NL + 3 NL (NL - 1) + NL (NL - 1)(NL - 2)      exact, at most 8 a cycle
+                                       and NL (NL - 1)/2, plus NL + 16 on feedback
+   Mapper, demapper  ``m_perf_mul``    unit chapter, section 6                         exact
+   ================  ================  ==============================================  ===============================
+
+The rate checks run with every input valid and every output ready. They are
+listed in the table below. The runs of alternating passes in array B are
+printed and not checked, because its chapter gives no limit for them.
+
+.. table:: Rate checks of the unit testbenches
+
+   =======  ==============================================================  ====================================
+   Unit     Run                                                             Limit
+   =======  ==============================================================  ====================================
+   Array A  12 first-pass tasks of 72 REs at NL = 8                          306 cycles a task, every lane busy
+   Array A  15 tasks, two first-pass to one feedback, repeated              3,150 issue cycles without a gap
+   Array A  15 tasks, one first-pass to two feedback, repeated              1,710 issue cycles without a gap
+   Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
+   Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
+   =======  ==============================================================  ====================================
 
 3.2 Top-level tests
 -------------------
@@ -435,7 +480,40 @@ the 600-cycle latency of the reference slot and random response order.
                            and of ``CTRL.ENABLE`` (section 3.9)
    rnd_err_abort_1,        the error mixes with ring aborts that meet jobs with failed reads
    rnd_err_abort_2         and writes (section 3.9)
+   reg_rules               register rules of the interface chapter that no other case reaches:
+                           a reset with register responses pending, a doorbell and a
+                           ``C_SIZE`` of 1 while ``C_SIZE`` is below 2, ring 0 resized while
+                           idle after use, writes without strobes, the coalescing timer
+                           against refused and unstrobed ``C_HEAD`` writes, and
+                           ``CTRL.ENABLE`` cleared during an abort of ring 1
    ======================  ======================================================================
+
+``reg_rules`` makes its register accesses from ``dv/tb_top/tb_top_regs.svh``,
+because most of its checks depend on port timing, and its register program
+holds only the closing reads. Its nine jobs are first passes of one QPSK
+layer with two tasks each, except the first job of ring 1, which has eight.
+Two descriptors are not in the memory image. The model writes them to
+``top_post.txt``, and the testbench places them in slot 0 of ring 0 when the
+case reaches them. A reset of 4 cycles comes first, with a register write
+and a register read response pending. The ten outputs gated by ``rst_n``
+must be low in the middle of every cycle of the reset, and a write and a
+read presented as ``rst_n`` rises must both be accepted in the first cycle,
+the read returning the written value. With ``C_SIZE`` at its reset value, a
+``C_SIZE`` write of 1 and a doorbell must be refused with ``ERR.CONFIG`` and
+``ERR.DOORBELL``, and no descriptor may be read. After the rings are
+programmed, ring 0 runs two jobs and is resized while idle. ``R0_HEAD`` and
+``R0_TAIL`` must then read 0, and for 3,000 cycles no descriptor may be read
+in the ring's region and no entry written, before a job posted at slot 0
+runs. Writes without strobes must keep the side effects that the chapter
+gives them, and doorbells and ``C_HEAD`` writes on one byte are judged on
+the merged value. With ``IRQ_TIMER`` at 400 cycles and ``IRQ_COUNT`` out of
+reach, a refused ``C_HEAD`` write 200 cycles after an accepted one must not
+restart the timer, so the interrupt comes 396 to 412 cycles after the
+accepted write. The same write without strobes is accepted and must restart
+the timer. Last, ring 1 is aborted 1,500 cycles after a doorbell of four jobs
+and ``CTRL.ENABLE`` is cleared at once. The abort must finish with four
+entries, ``R1_HEAD`` at 4 and ``R1_ABORT`` at 0, and a fifth descriptor rung
+after it must not be read until ``ENABLE`` is set again.
 
 Every register program ends by reading each used ring's ``HEAD`` and the
 ``ERR`` register, and ``abort_feedback`` also reads ``R0_ABORT`` back as
@@ -484,7 +562,7 @@ The other top-level tests of ``make test`` are listed in the table below.
 
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does
-not fail on them. It holds ``sim-top-rnd_err_abort_1`` (section 3.9).
+not fail on them. It holds no test in this release.
 
 3.3 Requirement corner cases
 ----------------------------
@@ -620,7 +698,7 @@ bound checkers of ``dv/checkers`` and run in every simulation.
 The proofs, their mode, engine and depth are listed in the table below. A
 proof in prove mode holds in every reachable state. A proof in bmc mode
 holds only for the stated number of cycles after reset. Run times were
-measured by ``make formal JOBS=1`` on a shared machine, where the whole
+measured by ``make formal JOBS=1`` on a machine of 8 cores, where the whole
 target took 1 min 46 s in its last run.
 
 .. table:: Formal proofs
@@ -792,8 +870,10 @@ listed below.
   abort and has not completed. These jobs are counted by doorbell, because
   HEAD advances when a descriptor is read, so on a small ring that wraps
   they can outnumber the slots from the first of them to the tail.
-* Such a job may report its full run, but only if its entry's AW was
-  presented within 8 cycles of the abort.
+* Such a job may report its full run, but only if its entry's AW was first
+  presented within 8 cycles of the abort. An entry written again after a
+  failed write counts from its first AW, because an entry already being
+  written keeps its own status (interface chapter, section 4.6).
 * The first n tasks of an aborted job, n being its task count, must have
   written exactly the model's bytes, and no byte of its other tasks may be
   written. This is checked at the entry and again at the end of the run,
@@ -1010,13 +1090,13 @@ abort mixes 3 to 8, which ``make test`` does not run, were run once with the
 testbench seeds 1 and 2. All passed, with 5 to 16 ABORTED jobs each and up to
 5 of them after an error.
 
-``rnd_err_abort_1`` fails with the testbench seed 1 and is listed in
-``dv/known_failures.txt``. Ring 0 is aborted at cycle 5,976 while the read
-of its descriptor 1 is outstanding, and a fault is armed on that
-descriptor. The read then fails, and the job completes with FETCH_ERR at
-cycle 6,235. The sequencer chapter, section 8, marks a context whose
-descriptor is being fetched as ABORTED, and the lowest status code wins,
-so ABORTED is expected.
+``rnd_err_abort_1`` first failed with the testbench seed 1, because the
+testbench took the last AW of an entry as the cycle it was presented. The
+entry of ring 0's descriptor 1 (FETCH_ERR) had been presented before the
+abort at cycle 5,976, its write had failed, and it was presented again at
+cycle 6,235 once ``ERR.CPL_WRITE`` was cleared. The interface chapter lets
+such an entry keep its own status, so the testbench now takes the first AW
+of each entry, and the case passes with the seeds 1 to 3.
 
 3.10 Cover points
 -----------------
@@ -1131,8 +1211,7 @@ fails, when the lines or the branches of the RTL fall below 90%, or when a
 cover point of section 3.10 is missed. A point is counted once per source
 location, whichever instance hits it. ``dv/coverage_exclusions.txt`` holds
 18 points that cannot be reached, each with its reason, such as functions
-that run only at elaboration. ``rnd_err_abort_1`` is left out because it
-fails (section 3.9), and a failing run leaves no data.
+that run only at elaboration.
 
 .. table:: Top-level runs of make coverage
 
@@ -1142,13 +1221,13 @@ fails (section 3.9), and a failing run leaves no data.
    cases       single_qpsk, mixed_noncontig, desc_errors, feedback_small,
                abort_feedback, read_err, reset_rerun, feedback_saturated, job_mix,
                read_err_streams, abort_modes, irq_coalesce, rnd_err_1 to rnd_err_4,
-               rnd_err_abort_2
+               rnd_err_abort_1, rnd_err_abort_2, reg_rules
    variants    reset_in_traffic, reset_pulse, completion_ring_full,
                completion_write_fail, write_fault, stalls_abort
    ==========  ====================================================================
 
 The last run of ``make coverage JOBS=2`` gave the figures of the table
-below and passed. It took 10 min 37 s on a shared machine. The file
+below and passed. It took 10 min 37 s on a machine of 8 cores. The file
 ``build/cov/summary.txt`` lists the figures of every RTL file and unit.
 
 .. table:: Coverage of make coverage
@@ -1190,7 +1269,7 @@ and exits non-zero on any miss or error.
    =======================================================  ===========
 
 The default run gives the figures of the table below, with every figure
-within its target. Its last run, with ``--jobs 2`` on a shared machine,
+within its target. Its last run, with ``--jobs 2`` on a machine of 8 cores,
 took 61 s.
 
 .. table:: Accuracy of the default run (seed 1)
@@ -1215,7 +1294,7 @@ channel, so the same figures can be taken at other operating points.
 5 Run times
 ===========
 
-The run times of the model commands, measured once on a shared machine,
+The run times of the model commands, measured once on a machine of 8 cores,
 are listed in the table below. The files of ``full_256qam`` take 15 MB and
 those of ``reference_slot`` 35 MB.
 

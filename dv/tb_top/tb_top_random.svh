@@ -136,10 +136,13 @@
       if (s_axil_arvalid && s_axil_arready && (s_axil_araddr == 12'h054 || s_axil_araddr == 12'h074))
         abort_ar_at = cycle;
 
-      // First cycle each completion AW and each descriptor AR is presented
+      // First cycle each completion AW and each descriptor AR is presented.
+      // An entry written again after a failed write keeps its first cycle,
+      // because the interface chapter lets an entry already being written
+      // keep its own status when its ring is aborted.
       if (m_axi_awvalid && aw_start < 0) aw_start = cycle;
       if (m_axi_awvalid && m_axi_awready) begin
-        if (in_cpl_ring(m_axi_awaddr)) cpl_aw_at[m_axi_awaddr] = aw_start;
+        if (in_cpl_ring(m_axi_awaddr) && !cpl_aw_at.exists(m_axi_awaddr)) cpl_aw_at[m_axi_awaddr] = aw_start;
         aw_start = -1;
       end
       if (m_axi_arvalid && ar_start < 0) ar_start = cycle;
@@ -214,6 +217,7 @@
     what = $sformatf("ring %0d descriptor %0d", ring, jobs[job].index);
     slot = cpl_base + 40'(64 * ((cpl_written - 1) % cpl_size));
     presented = cpl_aw_at.exists(slot) ? cpl_aw_at[slot] : -1;
+    cpl_aw_at.delete(slot);
     if (status == `THM_ST_ABORTED)
       expect_true(abortable.exists(job), $sformatf("%s: ABORTED without an abort of its ring", what));
     else if (abortable.exists(job))
