@@ -13,6 +13,14 @@ module thm_top_chk (
   input  logic [3:0]   s_axil_wstrb,
   input  logic         s_axil_wvalid,
   input  logic         s_axil_wready,
+  input  logic [1:0]   s_axil_bresp,
+  input  logic         s_axil_bvalid,
+  input  logic         s_axil_bready,
+  input  logic         s_axil_arready,
+  input  logic [31:0]  s_axil_rdata,
+  input  logic [1:0]   s_axil_rresp,
+  input  logic         s_axil_rvalid,
+  input  logic         s_axil_rready,
   input  logic [4:0]   m_axi_awid,
   input  logic [39:0]  m_axi_awaddr,
   input  logic [7:0]   m_axi_awlen,
@@ -379,14 +387,28 @@ module thm_top_chk (
     end
   end
 
-  // Manager outputs are low from the second edge of reset
+  // Port handshakes are gated by rst_n itself, so they are low in every
+  // cycle of reset
   property p_quiet_in_reset;
-    @(posedge clk) !rst_n |=> rst_n ||
+    @(posedge clk) !rst_n |->
       !(m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_bready || m_axi_rready ||
-        s_axil_awready || s_axil_wready);
+        s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid);
   endproperty
   a_quiet_in_reset: assert property (p_quiet_in_reset)
-    else violation("manager valid or ready high during reset");
+    else violation("valid or ready high during reset");
+
+  // Register port responses held until taken
+  property p_b_held;
+    @(posedge clk) disable iff (in_reset)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp);
+  endproperty
+  a_b_held: assert property (p_b_held) else violation("register B response dropped or changed before BREADY");
+
+  property p_r_held;
+    @(posedge clk) disable iff (in_reset)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp});
+  endproperty
+  a_r_held: assert property (p_r_held) else violation("register R response dropped or changed before RREADY");
 
   property p_aw_held;
     @(posedge clk) disable iff (in_reset)

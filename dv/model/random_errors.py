@@ -1,5 +1,5 @@
 # =============================================================================
-# random_errors.py : random mixes with bus errors, ring wraps and a reset
+# random_errors.py : random mixes with bus errors, wraps and resets
 # =============================================================================
 
 import os

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# readback.py : re-read vector files as a testbench does and re-check them
+# readback.py : re-reads vector files and checks them again
 # =============================================================================
 
 import argparse
