@@ -110,8 +110,8 @@ value. The outputs ``s_axil_bvalid``, ``s_axil_rvalid``,
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and
 ``m_axi_rready`` are gated by ``rst_n`` itself, so they are low in every
-cycle in which it is low, and no port accepts a transfer. In the first cycle
-after ``rst_n`` rises, the register port accepts an access, and a doorbell
+cycle in which it is low, and no port accepts a transfer. A reset of one
+cycle is enough. In the first cycle after ``rst_n`` rises, the register port accepts an access, and a doorbell
 written then is acted on.
 
 ``rst_n`` is the ARESETn of both AXI interfaces, so the interconnect and the
