@@ -37,10 +37,17 @@ The modules are listed in the table below.
    ``top_cases.py``      top-level cases and their files
    ``random_jobs.py``    random job mixes (``rnd_mix_N``) and the identical-column cases
    ``random_errors.py``  error mixes (``rnd_err_N``) and abort mixes (``rnd_err_abort_N``)
+   ``reg_rules.py``      jobs and posted descriptors of the register-rules case
    ``readback.py``       re-reads unit vector files by the rules of section 2
    ``selfcheck.py``      independent checks of the models, py3gpp included
    ``accuracy.py``       fixed-point against double-precision accuracy
    ====================  ================================================================
+
+The decoder model is part of the Python model rather than a bus-functional
+model of the testbench. ``prior_bytes`` in ``vectors.py`` emits consistent
+Gaussian priors per bit at a set reliability (sigma) for the transmitted
+bits, and the prior buffers are placed in the memory image, because the
+expected LLRs of a feedback job must be computed from the same priors.
 
 ``dv/model/vectors.py`` writes the stimulus and expected files of a unit or
 of the top level. A seed fixes every random choice, so a failing run is
