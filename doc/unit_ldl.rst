@@ -164,7 +164,10 @@ cancelled, beta_k = 1 - p_k (A^-1)_kk and SINR_k = beta_k / (N0~
    shift is at least 6).
 2. If beta_k < 2^5 (beta below 2^-16) the layer is clamped: gm_k = 0, sh_k
    = 0, SINRM = 0, SINRE = 0 and DB = -32768 (-128 dB). Its x equals mu,
-   and its LLRs are zero. Steps 3 to 6 apply to the other layers.
+   and its LLRs are zero. Steps 3 to 6 apply to the other layers. The
+   reciprocals and products of steps 3 to 5 are still issued for a clamped
+   layer and their results are discarded, so the unit's busy count does not
+   depend on the clamp.
 3. (rb, eb) = recip(beta_k) and h = eb - 2 - eD. If h >= 0 then gm_k = rb
    and sh_k = h, else gm_k = 2^18 - 1 and sh_k = 0.
 4. den_k = N0~ S_k, exact (52 bits). If den_k = 0 the SINR is clamped as in
