@@ -16,7 +16,7 @@ wrappers are mapped to the PDK's macros of ``syn/macros.txt``. The layout is
 timed at two corners, WC (slow) and BC (fast). The macros have one timing
 corner, so both corners read the same macro models.
 
-The whole design has about 1.08 million cells (``make synth-top``), which
+The whole design has about 1.07 million cells (``make synth-top``), which
 needs more memory and time than one run on a machine of 24 GB can take. The
 units are therefore laid out one by one. The largest of them, array B,
 peaked at 8.0 GB (``make pnr-thm_sub``). The units are listed in the table

@@ -523,27 +523,28 @@ in flops.
 5.2 Synthesis and layout
 ------------------------
 
-The results of the unit synthesized alone at the slow corner (``make synth
-SYNTH_UNITS=thm_ldl``, three parameter sets) are listed in the table below.
+The results of the unit synthesized alone at the slow corner with four
+parameter sets, as the top builds it (``make synth``), are listed in the
+table below.
 
 .. table:: Synthesis of the unit alone
 
    ==========================  ===============
    Figure                      Result
    ==========================  ===============
-   cells                       99,716
-   registers                   15,150
-   area (um^2)                 14,038
-   slack, ideal wires          +597 ps
-   slack, layout estimate      +930 ps
+   cells                       99,924
+   registers                   15,144
+   area (um^2)                 14,108
+   slack, ideal wires          +580 ps
+   slack, layout estimate      +1,015 ps
    ==========================  ===============
 
-The worst path by ideal wires runs from the N0 input of the Gram port into
-the prior terms p. By the layout estimate the worst path of the unit is the
+The worst path by ideal wires runs from the data input of the Gram port
+into the T store. By the layout estimate the worst path of the unit is the
 pre-add stage of a lane, whose operand bits each drive several adders. In
 the synthesis of the whole design (``make synth-top``), the worst path by
-ideal wires lies outside the unit, with 306 ps to spare, and by the layout
-estimate the whole design meets the clock with 987 ps to spare.
+ideal wires lies outside the unit, with 212 ps to spare, and by the layout
+estimate the whole design meets the clock with 931 ps to spare.
 
 The unit is laid out alone with four parameter sets, as the top builds it
 (``make pnr-thm_ldl eq-thm_ldl``). The results are listed in the table
@@ -555,13 +556,13 @@ corners.
    ==========================  ===============
    Figure                      Result
    ==========================  ===============
-   cells                       104,430
-   registers                   15,140
-   area (um^2)                 14,303
-   setup slack, WC             +606
-   hold slack, WC              +34
-   setup slack, BC             +1,049
-   hold slack, BC              +6
+   cells                       107,128
+   registers                   15,144
+   area (um^2)                 14,645
+   setup slack, WC             +696
+   hold slack, WC              +37
+   setup slack, BC             +1,091
+   hold slack, BC              +7
    router DRC violations       0
    routed netlist against RTL  equal
    ==========================  ===============

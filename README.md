@@ -8,6 +8,12 @@ extrinsic LLRs. A first pass runs without priors. A feedback pass refines
 the same slot with the decoder's prior LLRs. The RTL is Verilog-2005 for
 one 393.216 MHz clock on ASAP7.
 
+This is release 1.0 of the block. Every feature of the first release is in
+the RTL and runs at the top level, and the remaining misses are listed under
+known issues with their best figures. The ID register reads 0x544D0100
+(block code 0x544D, release 1.0), and `include/thm_regs.h` carries the same
+release.
+
 ```
              AXI4-Lite                                       irq
                  |                                            ^
@@ -55,20 +61,23 @@ and the steps they run are listed in `tools/README.rst`.
 
 ## Build and test
 
-The test command is `make ci`, which runs `lint`, `elab`, `mutants`,
-`coverage`, `formal` and `test`. It needs Verilator, slang, SymbiYosys,
-Python 3 with NumPy, SciPy and py3gpp, and the tools of `tools/README.rst`.
-`.ci/run` installs the Python packages and calls it.
+The test command is `make ci`, which runs `lint`, `elab`, `model-check`,
+`accuracy`, `mutants`, `coverage`, `formal` and `test`. It needs Verilator,
+slang, Verible, SymbiYosys, Python 3 with NumPy, SciPy and py3gpp, and the
+tools of `tools/README.rst`. `.ci/run` installs the Python packages and
+calls it. The layout and netlist targets also need `FLOW_HOME`, the folder
+of the OpenROAD flow scripts with the ASAP7 platform.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang over the whole design |
+| `make lint` | Verilator `-Wall` and slang over the whole design, and Verible's format check of every RTL module |
 | `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
+| `make model-check` | the models against independent references, and the vector files read back |
+| `make accuracy` | the bit-accurate model against the double-precision model, failing on a missed accuracy target |
 | `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, and the reference slot against its targets |
 | `make mutants` | the planted faults of the mutant table against their tests |
 | `make coverage` | line and branch coverage of the RTL, at least 90% each, and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs at small sizes |
-| `make accuracy` | the bit-accurate model against the double-precision model |
 | `make slot-seeds`, `make slot-latency` | the reference slot on three seeds, and over a sweep of read latency |
 | `make synth`, `make synth-top` | synthesis of the arithmetic units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
@@ -82,19 +91,20 @@ the reference slot come from the simulator at 600 cycles of memory latency
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 188,202, 188,011 and 188,351 cycles | `make slot-seeds` |
-| Combined multiplier utilization over the slot | 75% | 85.6%, 85.7% and 85.5% of 224 multipliers | `make slot-seeds` |
-| Lane utilization of arrays A and B (counters) | | 91.4% and 91.6% (seed 1) | `make run-slot` |
-| Read IDs in use over the slot | 32 | 28.7 on average | `make run-slot` |
-| Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,570 cycles | `make slot-latency` |
-| First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,430 cycles | `make run-sim-top-full_256qam` |
-| Feedback-only job, 20 PRBs (2,880 REs), 8 layers of 256-QAM | | 26,831 cycles, 9.3 per RE | `make run-sim-top-feedback_only` |
+| Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 187,999, 188,155 and 188,313 cycles | `make slot-seeds` |
+| Combined multiplier utilization over the slot | 75% | 85.7%, 85.6% and 85.5% of 224 multipliers | `make slot-seeds` |
+| Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
+| Read IDs in use over the run | 32 | 28.8 on average (seed 1) | `make slot-seeds` |
+| Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,288 cycles | `make slot-latency` |
+| First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,427 cycles | `make run-sim-top-full_256qam` |
+| Feedback-only job, 20 PRBs (2,880 REs), 8 layers of 256-QAM | | 26,828 cycles, 9.3 per RE | `make run-sim-top-feedback_only` |
 | SINR of x against double precision, first pass | 0.1 dB | 0.0050 dB (worst layer) | `make accuracy` |
 | SINR of x against double precision, feedback pass | 0.1 dB | 0.0032 dB | `make accuracy` |
 | Reported SINR against double precision | 0.1 dB | 0.0001 dB at most | `make accuracy` |
 | LLR sign changes where the float LLR exceeds 2 | 0.1% | 0 of 46 million, both passes | `make accuracy` |
 | Array A, 72-RE first-pass task at 8 layers | 306 cycles | 306 cycles | `make run-sim-mfg` |
 | Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
+| Array B per RE at 8 layers, both passes alternating, 36 to 144 REs | | 3.258 cycles, 99.9% of the lane bound | `make run-sim-sub` |
 | LDL initiation interval at 8 layers | 160 cycles | mean 158, largest 166 | `make run-interval-ldl` |
 | LDL multipliers busy at 8 layers | | 3.92 of 8 | `make run-interval-ldl` |
 | Read IDs in use, DMA stream mix | 32 | 23.7 on average | `make run-sim-dma` |
@@ -107,19 +117,24 @@ the feedback pass.
 
 Synthesis at the ASAP7 slow corner (RVT, 2,543 ps) is run by `make synth`
 for the arithmetic units and `make synth-top` for the whole design, with
-the RAMs mapped to the PDK's macros. The tool reports two slacks: one by
-ideal wires before any repair, and one by its estimate of the layout with
-buffering (given here as the margin to the clock). `make synth` builds each
-unit at its default parameters, with three parameter sets in the LDL unit
-and array B where the top builds four. Both slacks are listed below.
+the RAMs mapped to the PDK's macros. Each unit is built with the parameters
+that `thm_top` gives it, so the LDL unit and array B hold four parameter
+sets. The tool reports two slacks: one by ideal wires before any repair,
+and one by its estimate of the layout with buffering (given here as the
+margin to the clock). Both are listed below.
 
 | Module | Cells | Registers | Area (um^2) | Slack, ideal wires | Slack, layout estimate | Make target |
 |---|---|---|---|---|---|---|
-| `thm_ldl` | 99,716 | 15,150 | 14,038 | +597 ps | +930 ps | `make synth` |
-| `thm_sub` | 474,460 | 91,425 | 68,893 | +798 ps | +1,287 ps | `make synth` |
-| `thm_top` | 1,080,374 | 205,242 | 217,738 | +306 ps | +987 ps | `make synth-top` |
+| `thm_mfg` | 178,939 | 31,522 | 25,502 | +509 ps | +925 ps | `make synth` |
+| `thm_ldl` | 99,924 | 15,144 | 14,108 | +580 ps | +1,015 ps | `make synth` |
+| `thm_sub` | 495,107 | 94,313 | 71,788 | +573 ps | +1,277 ps | `make synth` |
+| `thm_dmp` | 109,537 | 25,116 | 16,143 | +104 ps | +33 ps | `make synth` |
+| `thm_map` | 50,629 | 8,709 | 7,000 | +713 ps | +1,381 ps | `make synth` |
+| `thm_top` | 1,065,525 | 205,251 | 216,242 | +212 ps | +931 ps | `make synth-top` |
 
-Each change below was measured before and after it was made.
+Each change below was measured before and after it was made, on the RTL of
+its time. The figures of the LDL unit in it were taken with three parameter
+sets, as `make synth` built the unit then.
 
 | Change | Before | After | Make target |
 |---|---|---|---|
@@ -129,36 +144,38 @@ Each change below was measured before and after it was made.
 | Array B operand registers kept per lane: slack by ideal wires of `thm_sub` | -199 ps | +798 ps | `make synth` |
 | Whole design: slack by ideal wires | -200 ps | +306 ps | `make synth-top` |
 
-The register count of the whole design after all of these changes
-is 205,242. Array B's fix keeps the lanes' operand registers apart, which
-synthesis had merged across lock-step lanes, and adds 1,135 registers. Its
-area grows by 8%, because synthesis at the speed goal spends area once the
-clock no longer limits it.
+Array B's fix keeps the lanes' operand registers apart, which synthesis had
+merged across lock-step lanes, and adds 1,135 registers. Its area grows by
+8%, because synthesis at the speed goal spends area once the clock no
+longer limits it.
 
 ### Sign-off
 
 The units are laid out one by one by `make pnr`, from one configuration
 (`syn/config.mk`) and one set of constraints (`syn/thm.sdc`), because the
-whole design (about 1.08 million cells) needs more memory and time than a
+whole design (about 1.07 million cells) needs more memory and time than a
 run on a machine of 24 GB can take. The largest unit, array B, peaked
 at 8.0 GB. Each unit passed with every net routed, no router DRC violation,
 no negative setup or hold slack at the WC and BC corners, and its routed
 netlist proved equal to its RTL with the macros compared at their pins. The
 figures are listed below (slack in ps, TNS zero everywhere). The glue logic
 of `thm_top` and the wires between units are not laid out, and each unit's
-ports take 40% of the cycle as their budget (`doc/signoff.rst`).
+ports take 40% of the cycle as their budget (`doc/signoff.rst`). Array A,
+array B, the demapper and the DMA were laid out on RTL whose logic is the
+release's, token for token. The other six units were laid out again on the
+release RTL.
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `thm_map` | 51,474 | 7,042 | 8,695 | 0 | +733 | +31 | +1,112 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
+| `thm_map` | 53,902 | 7,256 | 8,709 | 0 | +837 | +35 | +1,153 | +6 | 0 | equal | `make pnr-thm_map eq-thm_map` |
 | `thm_dmp` | 117,474 | 16,854 | 25,116 | 0 | +263 | +31 | +351 | +7 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
-| `thm_ldl` | 104,430 | 14,303 | 15,140 | 0 | +606 | +34 | +1,049 | +6 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
+| `thm_ldl` | 107,128 | 14,645 | 15,144 | 0 | +696 | +37 | +1,091 | +7 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
 | `thm_mfg` | 189,294 | 26,394 | 31,522 | 0 | +581 | +42 | +1,040 | +8 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
 | `thm_sub` | 543,607 | 75,734 | 94,313 | 0 | +734 | +27 | +1,093 | +5 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
-| `thm_regs` | 4,857 | 605 | 728 | 0 | +334 | +41 | +394 | +16 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
-| `thm_seq` | 29,983 | 4,075 | 6,558 | 0 | +257 | +20 | +359 | +14 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
-| `thm_segbuf` | 8,006 | 6,637 | 1,575 | 2 | +1,108 | +37 | +1,291 | +19 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
-| `thm_pack` | 22,224 | 2,837 | 3,665 | 0 | +360 | +28 | +410 | +14 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
+| `thm_regs` | 4,965 | 612 | 728 | 0 | +243 | +41 | +349 | +16 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
+| `thm_seq` | 29,596 | 4,074 | 6,558 | 0 | +228 | +23 | +343 | +14 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
+| `thm_segbuf` | 7,963 | 6,628 | 1,575 | 2 | +1,094 | +40 | +1,290 | +5 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
+| `thm_pack` | 22,141 | 2,838 | 3,665 | 0 | +362 | +33 | +412 | +14 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
 | `thm_dma` | 111,492 | 73,466 | 22,268 | 54 | +91 | +9 | +255 | +11 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
 
 The netlist runs use the synthesized netlist of `thm_top` on the kit's cell
@@ -168,7 +185,7 @@ listed below.
 | Run | Result | Make target |
 |---|---|---|
 | Top-level test `single_qpsk` on the netlist | passes, 60 checks (the 5 counter checks that need RTL names are left out) | `make gates-single_qpsk` |
-| Reset from unknown state, every control output known after reset | passes, 715 checks; 3 of the 11 control outputs start unknown and all are known after reset | `make gates-reset` |
+| Reset from unknown state, every control output known after reset | passes, 715 checks; 1 of the 11 control outputs starts unknown and all are known after reset | `make gates-reset` |
 
 Two constraints were chosen for the layout and carry their reasons in the
 SDC: the hold uncertainty is 20 ps (setup keeps 50 ps), and from the clock
@@ -178,50 +195,51 @@ of two cycles, because the datapath registers have no reset.
 
 ### Verification
 
-Line and branch coverage of the RTL over the unit and top-level tests is
-measured by `make coverage`, which fails below 90% or on a cover point of
-the test plan that is not hit and not excluded with its reason:
-98.7% of 1,417 line points and 98.5% of 1,484 branch points, counted once
-per source location (lowest: the LDL unit at 96.9% of lines, the sequencer at
-96.8% of branches), and 159
-of the 161 cover points of the test plan hit, with 2 excluded with their
-reasons. The formal proofs of `make formal` (FIFO, register slice,
-segment buffer order, completion writer, DMA read IDs, DMA write bounds,
-packer retire, sequencer ring order, parameter-set hand-off on the RTL of
-the LDL unit and array B) all pass. Eight are unbounded and two are bounded
-(the sequencer at 14 cycles, the DMA write bursts at 7), as
-`doc/verification.rst` section 3.8 states. The mutant table
-`dv/mutants.tsv` holds 30 deliberate test bugs, each applied to a copy of
-the RTL by `make mutants`: 23 are killed by their tests, 6 are proved
-equivalent (`dv/mutants_proved.txt`) and 1 survivor is waived with its
-reason (`dv/mutants_waived.txt`).
+`make test` runs 101 unit and top-level tests, and all pass; no test is
+listed as a known failure. Line and branch coverage of the RTL over the unit
+and top-level tests is measured by `make coverage`, which fails below 90% or
+on a cover point of the test plan that is not hit and not excluded with its
+reason: 98.8% of 1,451 line points and 98.5% of 1,516 branch points,
+counted once per source location (lowest: the LDL unit at 97.0% of lines,
+the sequencer at 97.0% of branches), and 161 of the 163 cover points of the
+test plan hit, with 2 excluded with their reasons. The formal proofs of
+`make formal` (FIFO, register slice, segment buffer order, completion
+writer, DMA read IDs, DMA write bounds, packer retire, sequencer ring order,
+parameter-set hand-off on the RTL of the LDL unit and array B) all pass.
+Eight are unbounded and two are bounded (the sequencer at 14 cycles, the
+DMA write bursts at 7), as `doc/verification.rst` section 3.8 states. The
+mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, each applied
+to a copy of the RTL by `make mutants`: 23 are killed by their tests, 6 are
+proved equivalent (`dv/mutants_proved.txt`) and 1 survivor is waived with
+its reason (`dv/mutants_waived.txt`). The unit testbenches of arrays A and
+B and the LDL unit check their busy counts against the counts that their
+tasks imply, so the utilization figure rests on checked counters.
 
 ## Known issues
 
 The list below holds every missed target, failing check and feature not
-yet built, one line each with its reason.
+yet built, one line each with its reason. No test fails in this release,
+and no data corruption or hang is known.
 
 - The layout is signed off unit by unit (`make pnr`). The glue logic of
   `thm_top`, the wires between units and the ready chains that pass through
   several units are not laid out, and each unit's port budget of 40% of the
   cycle stands in for its neighbours. The RAM macros have one timing corner,
   so WC and BC use the same macro models.
-- `make synth` builds the LDL unit and array B at their default of three
-  parameter sets, where the top builds four (`make synth-top` and
-  `make pnr` use four).
-- The reference slot meets its targets up to a mean read latency of 662
-  cycles, below the architecture's estimate of about 740, because the 32
-  read IDs bind sooner (`make slot-latency`). The requirement's 600 cycles
-  are met on three seeds (`make slot-seeds`).
+- The reference slot meets its targets up to a mean read latency of
+  662 cycles, a thin margin over the 600 cycles that the block is sized
+  for, because the 32 read IDs then bind (`make slot-latency`). A copy of
+  the RTL with a Y command queue of 24 instead of 12 gained nothing (review
+  table entry L-5). The 600 cycles are met on three seeds
+  (`make slot-seeds`).
 - A feedback-only job runs at about 9.3 cycles per RE including its fill,
-  the rate of the shared mapper, as the architecture states
-  (`make run-sim-top-feedback_only`).
-- Array B reaches 95.9% of its lane bound, not 100%, when 36-RE tasks follow
-  feedback tasks (`make run-sim-sub`).
+  the rate of the shared mapper (`make run-sim-top-feedback_only`).
 - The packer forms the job's mean SINR by a bit-serial restoring division,
-  where the architecture asks for no divider (review table entry C-4).
-- The LDL chapter documents SINR errors of up to 3 dB for a layer whose beta
-  is near 0.002 at the prior-term limit. The accuracy targets are met.
+  where the plan asked for no divider (review table entry C-4).
+- The LDL word's beta error of 4.6 10^-5 (arithmetic chapter, section 9) is
+  about 2% of a beta near 0.002, a layer whose prior is nearly certain, so
+  such a layer's SINR can be off by about 0.1 dB. No test measures this
+  case. The accuracy targets are met.
 - Two identical channel columns are always flagged from 40.5 dB per stream.
   Below that a pair can pass the pivot threshold and is then processed as an
   ordinary segment (LDL chapter, section 2.6).
@@ -229,16 +247,13 @@ yet built, one line each with its reason.
   its limit of 160, a thin margin (`make run-interval-ldl`).
 - Array B's operand registers kept per lane cost 1,135 registers, and
   synthesis then spends about 8% more area on the array at the speed goal.
-- The bound checkers misreport a reset pulse of one cycle, because their
-  `disable iff` sees the reset already released. The random error mixes
-  therefore hold reset for 2 to 16 cycles.
 - Two proofs of `make formal` are bounded: the sequencer's ring order at 14
   cycles and the DMA's write bursts at 7. The parameter-set proof cuts array
   B's groups, so the groups' last read of a set before its release is
   checked in simulation only.
-- The DMA's drop of a write outside its buffer is proved (`make formal`)
-  but never happens in simulation, because no test makes the block write
-  outside a buffer.
+- The DMA's drop of a write outside its buffer is proved (`make formal`) and
+  occurs in the DMA unit test, but never in a top-level run, because the
+  descriptor checks keep every job's writes inside its buffers.
 - Two cover points are excluded with their reasons: the block never lowers
   RREADY, and no run saw BREADY low (`dv/cover_points_excluded.txt`).
 - Six mutant rows are proved equivalent by proofs that run outside CI
@@ -248,11 +263,22 @@ yet built, one line each with its reason.
   late is caught only by the simulator's runs, which give unknown read data
   outside the valid cycle.
 - The sequencer and the register file have no testbench of their own. They
-  are tested through the top-level testbench and by formal proofs.
-- The top-level testbench checks that MULTS is not zero, not that it equals
-  224.
-- The random error mixes abort no ring, so the rule that ABORTED wins over
-  READ_ERR and WRITE_ERR is not exercised by them.
+  are tested through the top-level testbench, the register-rules case and
+  formal proofs.
+- MULTS reads 224, the sum of the multipliers that the unit chapters count.
+  No test counts the multipliers in the RTL (review table entry L-3).
+- The top-level testbench accepts a job's own status if its completion
+  entry was first presented up to 8 cycles after the abort write, where the
+  interface chapter gives one cycle.
+- Only `rnd_err_abort_2` has a job aborted after a read or a write error;
+  `rnd_err_abort_1` aborts only jobs without one.
+- The unit testbenches check the busy counts of the arithmetic units as
+  sums over each run and as a range in every cycle, so a count moved from
+  one cycle to another would pass.
 - The cover points of the interrupt's cause judge count and timer from the
   delays measured at the ports, so a change of the interrupt pipeline will
   fail them until the delays are measured again.
+- The interface chapter leaves some outcomes undefined, and no test checks
+  them: changes of `IRQ_COUNT` or `IRQ_TIMER` while counting, the delay
+  from the timer's expiry to `irq`, the read value of register bits above a
+  field, and `CTRL.PERF_CLEAR` written without its strobe.
