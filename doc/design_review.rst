@@ -165,7 +165,7 @@ chapter, section 4.2. The findings are listed in the table below.
 The tests and runs that cover each entry are listed in the table below. A
 test is named as in the test lists of ``make test`` and runs with
 ``make run-<name>``, and a run is named by its make target. The results
-were measured on the RTL of this release. L-3 has no covering test.
+were measured on the RTL of this release. L-7 has no covering test.
 
 .. table:: Covering tests and results
 
@@ -184,21 +184,21 @@ were measured on the RTL of this release. L-3 has no covering test.
    R-5     ``sim-ldl.identical_columns``, ``sim-mfg.identical_columns``,    pass
            ``sim-sub.identical_columns``, ``sim-dmp.identical_columns``,
            ``sim-top-identical_columns``
-   R-6     ``make slot-seeds`` (the ``slot`` test on seeds 1, 2 and 3)      met, 188,011 to 188,351 cycles
+   R-6     ``make slot-seeds`` (the ``slot`` test on seeds 1, 2 and 3)      met, 187,999 to 188,313 cycles
    R-7     ``sim-dma`` phase ``full_rate``                                  pass
-   R-8     ``make slot-seeds`` with the receive rings that ship             met, 188,011 to 188,351 cycles
+   R-8     ``make slot-seeds`` with the receive rings that ship             met, 187,999 to 188,313 cycles
    R-9     ``sim-dma`` phase ``mix`` (read IDs in use), ``make              23.7 IDs in use on average, slot met up
            slot-latency``                                                   to a mean latency of 662 cycles
    R-10    ``make slot-seeds`` (every multiplier counted)                   met, 85.5% to 85.7% utilization
    R-11    ``sim-segbuf``, ``sim-top-rnd_mix_1`` to ``_4``                  pass
    R-12    ``sim-map``, ``sim-top-feedback_small``,                         pass, 9.3 cycles per RE
            ``sim-top-feedback_only`` (feedback-only rate)
-   R-13    ``make slot-seeds``                                              met, 188,011 to 188,351 cycles
-   R-14    ``make slot-seeds``                                              met, 188,011 to 188,351 cycles
+   R-13    ``make slot-seeds``                                              met, 187,999 to 188,313 cycles
+   R-14    ``make slot-seeds``                                              met, 187,999 to 188,313 cycles
    R-15    ``sim-top-occasions_1``, ``_2``, ``_4``,                         pass
            ``sim-top-feedback_window``
    R-16    ``sim-mfg.faded``                                                pass
-   C-1     ``make slot-seeds``                                              met, 188,011 to 188,351 cycles
+   C-1     ``make slot-seeds``                                              met, 187,999 to 188,313 cycles
    C-2     ``make slot-seeds``, ``sim-pack``                                met, pass
    C-3     ``make slot-seeds``, every ``sim-top-*`` case                    met, pass
    C-4     ``sim-pack``, every ``sim-top-*`` case (mean SINR in each        pass
@@ -206,8 +206,13 @@ were measured on the RTL of this release. L-3 has no covering test.
    L-1     ``sim-ldl.pivot_low`` (pivots of -1, 0 and 1 with a bound on     pass
            the wait for each token), ``sim-top-identical_columns_n0``
    L-2     ``sim-ldl.identical_columns`` (the 40.004 dB pair, not flagged)  pass
-   L-3     None. ``MULTS`` is a sum of constants in ``thm_top``, and the    not tested
-           top-level testbench checks only that it is not zero (it reads
-           224)
+   L-3     ``sim-top-single_qpsk`` (``MULTS`` must read 224, the sum the    pass. No test counts the multipliers
+           chapters count), the busy-count checks of ``sim-mfg``,           in the RTL itself
+           ``sim-sub`` and ``sim-ldl``
    L-4     ``sim-dma`` phase ``w_rate``                                     pass, 16 beats in 16 cycles
+   L-5     ``make slot-latency``, and the same run on a copy of the RTL     met up to a mean latency of 662 cycles,
+           with 24 Y commands                                               200,421 against 200,128 cycles at 650
+   L-6     every ``sim-ldl*`` and ``sim-sub*`` set at four sets,            pass
+           ``sets3-ldl`` and ``sets3-sub`` at three
+   L-7     None, a change of the microarchitecture chapter only             not tested
    ======  ===============================================================  ==========================================
