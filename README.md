@@ -94,7 +94,7 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 187,999, 188,155 and 188,313 cycles | `make slot-seeds` |
 | Combined multiplier utilization over the slot | 75% | 85.7%, 85.6% and 85.5% of 224 multipliers | `make slot-seeds` |
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
-| Read IDs in use over the run | 32 | 28.8 on average (seed 1) | `make slot-seeds` |
+| Read IDs in use over the slot | 32 | 28.7 on average on each seed | `make slot-seeds` |
 | Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,288 cycles | `make slot-latency` |
 | First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,427 cycles | `make run-sim-top-full_256qam` |
 | Feedback-only job, 20 PRBs (2,880 REs), 8 layers of 256-QAM | | 26,828 cycles, 9.3 per RE | `make run-sim-top-feedback_only` |
