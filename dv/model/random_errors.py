@@ -357,19 +357,7 @@ def outcomes(case, mix, results):
 
 
 def write_files(args, case, mix, results, out):
-    image = sorted(case.memory.beats.items())
-    with open(os.path.join(args.out, "top_mem.txt"), "w") as handle:
-        handle.write("%x\n" % len(image))
-        for address, content in image:
-            handle.write("%s %s\n" % (hexfield(address, 40), hexfield(int.from_bytes(content, "little"), 512)))
-    with open(os.path.join(args.out, "top_regs.txt"), "w") as handle:
-        handle.write("%x\n" % len(case.program))
-        for op, address, data in case.program:
-            handle.write("%x %s %s\n" % (op, hexfield(address, 12), hexfield(data, 32)))
-    with open(os.path.join(args.out, "top_faults.txt"), "w") as handle:
-        handle.write("%x\n" % len(case.faults))
-        for kind, address in case.faults:
-            handle.write("%x %s\n" % (kind, hexfield(address, 40)))
+    tc.write_image(args.out, case)
     with open(os.path.join(args.out, "top_desc.txt"), "w") as handle:
         handle.write("%x\n" % len(mix.entries))
         for address, job in mix.entries:
@@ -382,20 +370,7 @@ def write_files(args, case, mix, results, out):
         handle.write("%x\n" % len(out))
         for kind, first in out:
             handle.write("%x %s\n" % (kind, hexfield(first, 16)))
-    with open(os.path.join(args.out, "top_exp.txt"), "w") as handle:
-        handle.write("%x\n" % len(results))
-        for job in results:
-            handle.write("%x %s %s\n" % (job["ring"], hexfield(job["index"], 16), hexfield(len(job["tasks"]), 16)))
-            for entry, part in zip(job["tasks"], job["parts"]):
-                handle.write("%s %s\n" % (hexfield(len(entry["writes"]), 16), hexfield(part, 512)))
-                for address, value, mask in entry["writes"]:
-                    handle.write("%s %s %s\n" % (hexfield(address, 40), hexfield(value, 512), hexfield(mask, 64)))
-            handle.write(hexfield(job["cpl"], 512) + "\n")
-    with open(os.path.join(args.out, "top_cover.txt"), "w") as handle:
-        handle.write("%x\n" % len(results))
-        for job in results:
-            saturated, floored = tc.cover_facts(job)
-            handle.write("%x %s %x %s\n" % (job["ring"], hexfield(job["index"], 16), saturated, hexfield(floored, 16)))
+    tc.write_expected(args.out, results)
 
 
 def generate(args, number, aborts=False):

@@ -79,19 +79,7 @@ def run_model(case, placed):
 # -----------------------------------------------------------------------------
 
 def write_files(args, case, placed, results):
-    image = sorted(case.memory.beats.items())
-    with open(os.path.join(args.out, "top_mem.txt"), "w") as handle:
-        handle.write("%x\n" % len(image))
-        for address, content in image:
-            handle.write("%s %s\n" % (hexfield(address, 40), hexfield(int.from_bytes(content, "little"), 512)))
-
-    with open(os.path.join(args.out, "top_regs.txt"), "w") as handle:
-        handle.write("%x\n" % len(case.program))
-        for op, address, data in case.program:
-            handle.write("%x %s %s\n" % (op, hexfield(address, 12), hexfield(data, 32)))
-
-    with open(os.path.join(args.out, "top_faults.txt"), "w") as handle:
-        handle.write("0\n")
+    tc.write_image(args.out, case)
 
     posts = [(address, thm_model.encode_descriptor(desc)) for _, _, _, address, desc, posted in placed if posted]
     with open(os.path.join(args.out, "top_post.txt"), "w") as handle:
@@ -100,21 +88,7 @@ def write_files(args, case, placed, results):
             handle.write("%s %s %s\n" % (hexfield(address, 40), hexfield(int.from_bytes(data[:64], "little"), 512),
                                          hexfield(int.from_bytes(data[64:], "little"), 512)))
 
-    with open(os.path.join(args.out, "top_exp.txt"), "w") as handle:
-        handle.write("%x\n" % len(results))
-        for job in results:
-            handle.write("%x %s %s\n" % (job["ring"], hexfield(job["index"], 16), hexfield(len(job["tasks"]), 16)))
-            for entry, part in zip(job["tasks"], job["parts"]):
-                handle.write("%s %s\n" % (hexfield(len(entry["writes"]), 16), hexfield(part, 512)))
-                for address, value, mask in entry["writes"]:
-                    handle.write("%s %s %s\n" % (hexfield(address, 40), hexfield(value, 512), hexfield(mask, 64)))
-            handle.write(hexfield(job["cpl"], 512) + "\n")
-
-    with open(os.path.join(args.out, "top_cover.txt"), "w") as handle:
-        handle.write("%x\n" % len(results))
-        for job in results:
-            saturated, floored = tc.cover_facts(job)
-            handle.write("%x %s %x %s\n" % (job["ring"], hexfield(job["index"], 16), saturated, hexfield(floored, 16)))
+    tc.write_expected(args.out, results)
 
 
 # -----------------------------------------------------------------------------

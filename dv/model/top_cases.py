@@ -583,19 +583,31 @@ def generate(args, rng):
     jobs = [thm_model.run_job(model_memory, ring, index, RING_BASE[ring] + 128 * index, counter)
             for ring, index in case.jobs]
 
-    with open(os.path.join(args.out, "top_mem.txt"), "w") as handle:
+    write_image(args.out, case)
+    write_expected(args.out, jobs)
+    summary(jobs, args)
+
+
+def write_image(out, case):
+    """Memory image, register program and read faults of a case."""
+    image = sorted(case.memory.beats.items())
+    with open(os.path.join(out, "top_mem.txt"), "w") as handle:
         handle.write("%x\n" % len(image))
         for address, content in image:
             handle.write("%s %s\n" % (hexfield(address, 40), hexfield(int.from_bytes(content, "little"), 512)))
-    with open(os.path.join(args.out, "top_regs.txt"), "w") as handle:
+    with open(os.path.join(out, "top_regs.txt"), "w") as handle:
         handle.write("%x\n" % len(case.program))
         for op, address, data in case.program:
             handle.write("%x %s %s\n" % (op, hexfield(address, 12), hexfield(data, 32)))
-    with open(os.path.join(args.out, "top_faults.txt"), "w") as handle:
+    with open(os.path.join(out, "top_faults.txt"), "w") as handle:
         handle.write("%x\n" % len(case.faults))
         for kind, address in case.faults:
             handle.write("%x %s\n" % (kind, hexfield(address, 40)))
-    with open(os.path.join(args.out, "top_exp.txt"), "w") as handle:
+
+
+def write_expected(out, jobs):
+    """Expected writes and entries of the jobs, and their cover-point facts."""
+    with open(os.path.join(out, "top_exp.txt"), "w") as handle:
         handle.write("%x\n" % len(jobs))
         for job in jobs:
             handle.write("%x %s %s\n" % (job["ring"], hexfield(job["index"], 16), hexfield(len(job["tasks"]), 16)))
@@ -604,12 +616,11 @@ def generate(args, rng):
                 for address, value, mask in entry["writes"]:
                     handle.write("%s %s %s\n" % (hexfield(address, 40), hexfield(value, 512), hexfield(mask, 64)))
             handle.write(hexfield(job["cpl"], 512) + "\n")
-    with open(os.path.join(args.out, "top_cover.txt"), "w") as handle:
+    with open(os.path.join(out, "top_cover.txt"), "w") as handle:
         handle.write("%x\n" % len(jobs))
         for job in jobs:
             saturated, floored = cover_facts(job)
             handle.write("%x %s %x %s\n" % (job["ring"], hexfield(job["index"], 16), saturated, hexfield(floored, 16)))
-    summary(jobs, args)
 
 
 def cover_facts(job):
