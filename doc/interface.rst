@@ -365,9 +365,9 @@ endian and laid out as in the table below.
    Word      Fields
    ========  ======================================================================
    0         [31:0] TAG, copied to the completion entry
-   1         [0] PASS (0 first pass, 1 feedback), [7:4] NL (1 to 8), [10:8]
-             NRANGES minus one (0 to 7), [31:16] VAR_FLOOR, the variance
-             floor as u2.14
+   1         [0] PASS (0 first pass, 1 feedback), [1] IRC (section 5.2),
+             [7:4] NL (1 to 8), [10:8] NRANGES minus one (0 to 7), [31:16]
+             VAR_FLOOR, the variance floor as u2.14
    2         [15:0] QM codes, 2 bits per layer, layer l at [2l+1:2l]: 0 QPSK,
              1 16-QAM, 2 64-QAM, 3 256-QAM. Codes of layers at or above NL are
              ignored
@@ -398,8 +398,51 @@ descriptor fails when any of these holds:
 * the pass is feedback and VAR_FLOOR is zero.
 
 A failed job completes with status DESC_ERR and makes no memory access other
-than its descriptor read and its completion write. The first pass uses Y,
-CHAN, MF, LLR and STAT. The feedback pass uses CHAN, MF, PRIOR, LLR and STAT.
+than its descriptor read and its completion write. The buffers that each pass
+uses are listed in the table below. The base and size of a buffer that the
+pass does not use are ignored and not checked.
+
+.. table:: Buffers used by each pass
+
+   =====================  =========================
+   Pass                   Buffers
+   =====================  =========================
+   first pass             Y, CHAN, MF, LLR, STAT
+   feedback pass          CHAN, MF, PRIOR, LLR, STAT
+   IRC first pass         Y, CHAN, MF, LLR, STAT
+   IRC feedback pass      MF, PRIOR, LLR, STAT
+   =====================  =========================
+
+The sizes that an IRC job needs follow from the strides of section 6.2.
+
+5.2 Interference rejection combining
+------------------------------------
+
+A job with IRC set is detected in the whitened domain. For each segment the
+channel record carries, besides H, the 16 by 16 covariance R of interference
+plus noise, which takes the place of N0 I. The block factors R, forms
+X = R^-1 H and T_w = H^H X, filters every RE with X^H in place of H^H, and
+then detects with T_w and unit noise as it detects with T and N0 otherwise.
+The arithmetic chapter, section 10, gives the operations.
+
+The IRC first pass writes, beside each segment's matched-filter data, the
+segment's whitened Gram record (section 6.2). The IRC feedback pass reads
+that record in place of the channel record, so it reads no CHAN buffer. A
+feedback job must therefore use the IRC setting of the first pass that wrote
+its MF buffer. The block cannot check this, and a feedback job whose IRC bit
+differs from that of the first pass gives undefined LLRs and statistics,
+although its writes stay inside its buffers.
+
+A segment whose covariance factorization has a pivot below the threshold of
+the arithmetic chapter, section 10, is flagged with the covariance as its
+cause. It writes zero LLRs as any flagged segment does, and its feedback
+task is flagged with the same cause (section 6.3).
+
+The covariance factorization takes one interval of the LDL unit per segment,
+whatever NL or the RE count. An IRC first pass therefore holds the slot's
+rate only up to about 780 segments per slot, which is more than two DMRS
+occasions over 273 PRBs. A job with more segments runs correctly at a lower
+rate.
 
 6 Data in memory
 ================
@@ -444,11 +487,14 @@ subcarrier (0 to 3,275), q the rank and NT the job's task count.
                N0 mantissa in [15:0] and exponent in [20:16], other
                bits of beat 0 ignored. Column l of H at base + 64 (l +
                1), stream n at bytes 4n to 4n + 3. Only the first 64
-               (NL + 1) bytes are read
+               (NL + 1) bytes are read. In IRC mode the stride is 1,152
+               and bytes 576 to 1,151 hold R (table below)
    MF          segment (o, r) at base + (273 o + r) x 4992, RE of rank q     one past the last byte written or read
                and subcarrier c (0 to 11) at + (12 q + c) x 32, layer l
                at bytes 4l to 4l + 3 of it. Layers at or above NL are
-               written as zero
+               written as zero. In IRC mode the stride is 5,376 and
+               bytes 4,992 to 5,375 hold the whitened Gram record
+               (table below)
    PRIOR       same layout as the job's own LLR buffer                       the job's LLR byte count
    LLR         per task in issue order, per RE in order, per layer in        the job's LLR byte count
                index order, Qm bytes of that layer, no padding
@@ -457,7 +503,48 @@ subcarrier (0 to 3,275), q the rank and NT the job's task count.
 
 N0 is the noise variance per receive stream in units of the square of the
 sample LSB, mantissa times two to the exponent. H and y share one scale, so
-y = H x + n with unit-energy symbols x.
+y = H x + n with unit-energy symbols x. In IRC mode the N0 field is ignored.
+
+In IRC mode bytes 576 to 1,151 of a channel record hold the upper triangle
+of R, laid out as in the table below. R is Hermitian and in units of the
+square of the sample LSB, each entry times two to the record's exponent
+e_R. The IRC first pass reads all nine beats of this half, whatever NL.
+
+.. table:: Covariance half of an IRC channel record
+
+   ================  ==============================================================
+   Bytes             Contents
+   ================  ==============================================================
+   576 + 4n          entry n of the upper triangle of R, row-major: n runs over
+                     (0, 0), (0, 1) to (0, 15), (1, 1) to (15, 15), 136 entries.
+                     In-phase in [15:0] and quadrature in [31:16], each signed.
+                     The quadrature of a diagonal entry is ignored
+   1,120 to 1,123    [4:0] e_R (0 to 31), other bits ignored
+   1,124 to 1,151    ignored
+   ================  ==============================================================
+
+In IRC mode bytes 4,992 to 5,375 of a matched-filter segment hold its
+whitened Gram record, laid out as in the table below. The IRC first pass
+writes it when the segment's matched-filter data are written, and the IRC
+feedback pass reads it. The matched-filter data of an IRC segment are G y =
+X^H y per RE, scaled by the record's block exponent. T~_w and N0~_w are the
+normalized T_w and unit noise in the formats of the arithmetic chapter,
+section 3.
+
+.. table:: Whitened Gram record
+
+   ================  ==============================================================
+   Bytes             Contents
+   ================  ==============================================================
+   8m to 8m + 7      entry m of the upper triangle of T~_w, row-major over the 8
+                     by 8 triangle (m = 0 to 35). The in-phase part in bytes 8m
+                     to 8m + 3 and the quadrature part in bytes 8m + 4 to 8m + 7,
+                     each s1.22 sign-extended to 32 bits. Entries of layers at
+                     or above NL are zero
+   288 to 291        [23:0] N0~_w (u1.22), other bits zero
+   292 to 295        [5:0] block exponent, [8] COV_FLAG, other bits zero
+   296 to 383        zero
+   ================  ==============================================================
 
 The Gray mapping of bits to the in-phase and quadrature levels of each
 modulation is that of 3GPP TS 38.211, section 5.1. Within a layer's Qm bytes
@@ -475,14 +562,20 @@ Each task writes one 32-byte record, laid out as in the table below.
    ======  ===================================================================
    Word    Fields
    ======  ===================================================================
-   0       [8:0] PRB, [10:9] occasion, [11] FLAGGED, [12] READ_ERR, [23:16]
-           RE count, [29:24] block exponent
+   0       [8:0] PRB, [10:9] occasion, [11] FLAGGED, [12] READ_ERR, [13]
+           COV_FLAG, [23:16] RE count, [29:24] block exponent
    1       [15:0] LLR saturations, [31:16] H^H y saturations
    2 to 5  SINR of layer l in dB as s7.8 in the 16 bits at byte 2l from word
            2. Zero for layers at or above NL and for a flagged segment,
            -128 dB (0x8000) for a layer whose bias term was clamped
    6, 7    zero
    ======  ===================================================================
+
+COV_FLAG is set, together with FLAGGED, when the segment was flagged by its
+covariance (section 5.2). FLAGGED alone means a pivot of A below the
+threshold. A non-IRC segment never sets COV_FLAG. In IRC mode the block
+exponent is that of the whitened Gram record, and word 1 counts the
+saturations of G y.
 
 6.4 Completion entry
 --------------------
@@ -491,20 +584,22 @@ Each job writes one 64-byte entry, laid out as in the table below.
 
 .. table:: Completion entry words
 
-   =======  ==================================================================
-   Word     Fields
-   =======  ==================================================================
-   0        [31:0] TAG
-   1        [15:0] descriptor index, [16] ring, [26:24] STATUS
-   2        [15:0] tasks completed, [31:16] flagged segments
-   3        [31:0] LLR saturations
-   4        [31:0] H^H y saturations
-   5 to 8   mean SINR of layer l over the job's unflagged segments in dB as
-            s7.8, 16 bits at byte 2l from word 5, rounded half up as the
-            packer chapter gives in section 4.2, and zero when every
-            segment is flagged
-   9 to 15  zero
-   =======  ==================================================================
+   ========  ==================================================================
+   Word      Fields
+   ========  ==================================================================
+   0         [31:0] TAG
+   1         [15:0] descriptor index, [16] ring, [26:24] STATUS
+   2         [15:0] tasks completed, [31:16] flagged segments
+   3         [31:0] LLR saturations
+   4         [31:0] H^H y saturations
+   5 to 8    mean SINR of layer l over the job's unflagged segments in dB as
+             s7.8, 16 bits at byte 2l from word 5, rounded half up as the
+             packer chapter gives in section 4.2, and zero when every
+             segment is flagged
+   9         [15:0] segments flagged by their covariance (counted in word 2
+             too)
+   10 to 15  zero
+   ========  ==================================================================
 
 STATUS is 0 DONE, 1 ABORTED, 2 DESC_ERR, 3 FETCH_ERR (descriptor read
 failed), 4 READ_ERR, 5 WRITE_ERR. When several apply, the lowest code above
@@ -516,8 +611,12 @@ DONE wins.
 A read response other than OKAY replaces the beat's data with zero. The task
 that used the beat writes its LLRs as computed from the zeroed data, and its
 job completes with READ_ERR. The task's statistics record sets READ_ERR when
-the failed beat belongs to the task's channel record, samples or first
-priors read. A failure of the second priors read or of the matched-filter
+the failed beat belongs to the task's channel record (in IRC mode also its
+covariance half or, on the feedback pass, its whitened Gram record), samples
+or first priors read. A failed beat of the covariance half zeroes R, so the
+segment is flagged with the covariance as its cause. A failed beat of a
+whitened Gram record zeroes the record, so N0~_w and T~_w are zero and the
+segment is flagged by its pivots. A failure of the second priors read or of the matched-filter
 read marks the job alone. A write response other than OKAY marks the job of
 the burst with WRITE_ERR, and the bytes of that burst in memory are
 undefined. A job that sees an error issues no further tasks, its issued
