@@ -159,13 +159,73 @@ chapter, section 4.2. The findings are listed in the table below.
                      counted nowhere                                 sets are stored and their register count
    ======  ========  ==============================================  ==============================================
 
-4 Covering tests and results
+4 Review of interference rejection combining
+============================================
+
+The plan of interference rejection combining was reviewed before design by a
+reviewer with only the requirements and the plan, looking for hangs, missed
+budgets and wrong results. The plan was fixed as the table below shows, and
+the specification follows the fixed plan.
+
+.. table:: Findings on interference rejection combining
+
+   ======  ========  ==============================================  ==============================================
+   Entry   Severity  Failing case                                    Fix
+   ======  ========  ==============================================  ==============================================
+   IR-1    serious   IRC first pass of 72-RE tasks. With the steps   The covariance factor of task k + 1 ends
+                     in the order covariance, Whiten, Gram, array    before Filter(k) starts, and array A's
+                     B waited for H that only the Gram step          channel loader passes H(k + 1) to array B
+                     delivers, so task 0 hung. Read with Gram(k),    during Filter(k). Array A holds two task
+                     Filter(k), Gram(k + 1), H(k + 1) left array A   slots for X and T_w and writes T_w to the MF
+                     only after Filter(k), and the task period       store when the task's Filter starts. Whiten
+                     grew to about 386 cycles, 210,756 cycles a job  has priority on array B's lanes once its
+                                                                     buffers are reserved
+   IR-2    serious   A singular R (rank 4, N0 = 0) flagged in the    On a covariance flag Whiten emits X = 0 and
+                     first pass left Whiten without a defined        T_w = 0 with a fixed exponent. The whitened
+                     output, so Filter waited for X forever, or a    Gram record carries the flag, and the
+                     saturated T_w and G y were stored and the       feedback task flags its segment with the same
+                     feedback pass formed extrinsic LLRs from them   cause. A COV read error zeroes R, which flags
+                     with no flag                                    the segment in the same way
+   IR-3    serious   24 LDL multipliers, about 12% busy in a         The LDL unit is sized to its IRC load, about
+                     non-IRC slot, used up much of the 75%           3,100 multiplies a task or 13 busy
+                     utilization margin against the area goal        multipliers at an interval of 250 cycles,
+                                                                     with at most 20 and fewer where the interval
+                                                                     holds
+   IR-4    minor     Fixed balance counts (288 and 244, 0 and 306    The sequencer derives both counts from NL and
+                     cycles) were wrong for 144-RE and one-layer     the RE count
+                     tasks
+   IR-5    minor     The covariance factor takes one LDL interval    The interface chapter (section 5.2) states
+                     per segment whatever NL or the RE count, so an  the limit of about 780 segments a slot
+                     IRC first pass of four DMRS occasions (1,092
+                     segments) cannot finish in a slot
+   IR-6    minor     With Solve first on array B, Whiten could wait  Whiten keeps priority once started (IR-1)
+                     behind a 306-cycle feedback Solve and idle
+                     array A in mixed slots
+   IR-7    minor     R's scale stood in two places, and beat 0 of    One exponent, in the covariance half of the
+                     the channel record reaches array A, not the     record. N0 is ignored in IRC mode
+                     covariance program
+   IR-8    minor     The plan applies the whitening on array B,      Not adopted. The LDL unit factors R and forms
+                     where the requirements place covariance         its reciprocals, and array B applies them with
+                     whitening on the LDL unit, and it drops the     the substitutions it already has, because the
+                     IRC reference slot as a target                  LDL unit would otherwise need about 40 more
+                                                                     multipliers. The IRC reference slot needs 95%
+                                                                     of both arrays over a slot, which only a
+                                                                     larger array B could give, so it is measured
+                                                                     and the largest feedback share that fits is
+                                                                     stated
+   IR-9    minor     The checks asked an IRC feedback job for a      An IRC feedback pass uses MF, PRIOR, LLR and
+                     CHAN buffer, which it does not read             STAT (interface chapter, section 5.1)
+   ======  ========  ==============================================  ==============================================
+
+5 Covering tests and results
 ============================
 
 The tests and runs that cover each entry are listed in the table below. A
 test is named as in the test lists of ``make test`` and runs with
 ``make run-<name>``, and a run is named by its make target. The results
-were measured on the RTL of this release. L-7 has no covering test.
+were measured on the RTL of this release. L-7 and IR-7 have no covering
+test. The entries IR-1 to IR-9 are not yet covered, because interference
+rejection combining is not yet built end to end.
 
 .. table:: Covering tests and results
 
@@ -215,4 +275,16 @@ were measured on the RTL of this release. L-7 has no covering test.
    L-6     every ``sim-ldl*`` and ``sim-sub*`` set at four sets,            pass
            ``sets3-ldl`` and ``sets3-sub`` at three
    L-7     None, a change of the microarchitecture chapter only             not tested
+   IR-1    IRC first-pass slot, array A's idle cycles between IRC tasks     not run
+           in the array A unit test
+   IR-2    top case of a singular R through both passes, top case of a      not run
+           COV read error
+   IR-3    reference slot utilization with every multiplier counted,        not run
+           LDL interval runs of both modes, synthesis before and after
+   IR-4    top cases mixing IRC jobs of 144-RE and one-layer tasks          not run
+   IR-5    IRC first-pass slot figure                                       not run
+   IR-6    IRC reference slot figure with the arrays' idle cycles           not run
+   IR-7    None, a change of the interface chapter only                     not tested
+   IR-8    IRC reference slot figure                                        not run
+   IR-9    descriptor check of an IRC feedback job without CHAN             not run
    ======  ===============================================================  ==========================================
