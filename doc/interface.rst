@@ -574,8 +574,8 @@ Each task writes one 32-byte record, laid out as in the table below.
 COV_FLAG is set, together with FLAGGED, when the segment was flagged by its
 covariance (section 5.2). FLAGGED alone means a pivot of A below the
 threshold. A non-IRC segment never sets COV_FLAG. In IRC mode the block
-exponent is that of the whitened Gram record, and word 1 counts the
-saturations of G y.
+exponent is that of the whitened Gram record, and bits [31:16] of word 1
+count the saturations of Whiten (arithmetic chapter, section 10) and of G y.
 
 6.4 Completion entry
 --------------------
