@@ -252,3 +252,149 @@ The widths of the unit that follow from W are listed in the table below.
    reciprocal input              52      den
    ============================  ======  ============================================
 
+
+10 Interference rejection combining
+===================================
+
+10.1 Data path
+--------------
+
+In IRC mode the noise of a segment is the 16 by 16 covariance R from the
+channel record in place of N0 I. The LDL unit factors R = L_R D_R L_R^H
+with its covariance program (section 10.3) and writes the whitening set
+(section 10.4) into array B. Array B's Whiten operation (section 10.5)
+forms X = R^-1 H for the NL columns of H and the whitened Gram matrix T_w
+= H^H X, normalized with the block exponent s_w. Array A filters every RE
+with X^H in place of H^H, and the factor program takes T~_w and N0~_w in
+place of T~ and N0~. The noise of the whitened domain is unit, so N0~_w is
+the value 1 under the block exponent.
+
+Every step after Whiten is the step of sections 4 to 7 with its inputs
+renamed. In particular b~_k = sat_16(shl(sum over n of conj(X_nk) y_n, 12 -
+s_w)) per component, with its saturations counted as in section 4.3, and the
+factor program of the LDL chapter, section 2, runs unchanged on T~_w, N0~_w
+and s_w. The feedback pass reads T~_w, N0~_w, s_w and the covariance flag
+from the whitened Gram record of the matched-filter store.
+
+10.2 Formats
+------------
+
+The IRC quantities are listed in the table below. R and e_R are given by
+the interface chapter, and R_ij here is the integer of the record.
+
+.. table:: IRC formats
+
+   ==================  ===========  ==========================================================
+   Quantity            Format       Notes
+   ==================  ===========  ==========================================================
+   R_ij                s15.0        per component, upper triangle, R = R_ij 2^e_R in y LSB
+                                    squared, quadrature of a diagonal entry ignored
+   e_R                 u5           0 to 31
+   sR                  u4           msb of the largest diagonal entry, 0 to 14
+   R entries in W      s9.19        29 bits, the LDL working word
+   L_R, to array B     s6.11        18 bits
+   dmR, to array B     u0.18        D_R^-1 mantissa, common exponent eDR
+   k_x                 u6           0 to 45, X = X~ 2^-k_x
+   xsh                 u4           0 to 11, output shift of X
+   w, v, z (Whiten)    s17.0        18 bits, in units of the H LSB scaled by 2^-eDR
+   X~                  s15.0        16 bits, to array A's operand store
+   T_w (exact)         s36.0        per component
+   s_w                 u6           0 to 46
+   T~_w                s1.22        24 bits, as T~
+   N0~_w               u1.22        24 bits, as N0~
+   ==================  ===========  ==========================================================
+
+10.3 Covariance program
+-----------------------
+
+The covariance program runs Algorithm 1 at n = 16 with the working word,
+reciprocal, rounding and threshold of the factor program. Indices run over
+0 to 15 and j < i for an entry of L_R.
+
+1. Normalize: g_R = max over k of R_kk (in-phase part, signed). If g_R <= 0
+   the segment is flagged and sR = 0, else sR = msb(g_R).
+2. Enter W: a_ij = shl(R_ji, 19 - sR) conjugated for i > j, and a_kk =
+   shl(R_kk, 19 - sR) real. The largest diagonal entry lies in [1, 2). A
+   component outside the 29-bit range flags the segment and is saturated.
+3. Factor as in the LDL chapter, section 2.4, for j = 0 to 15: d_j,
+   (r_j, e_j) = recip(max(d_j, 256)), t_ij and l_ij. The sums hold up to
+   15 complex products and their initial term.
+4. Whitening words: LR_ij = sat_18(rnd(l_ij, 8)) per component (s6.11).
+   emin = min over j of e_j, dmR_j = rnd(r_j, e_j - emin) and eDR = 19 -
+   emin, so that 1 / d_j is close to dmR_j 2^-18 2^eDR in W.
+5. Scale: k = sR + e_R - eDR, k_x = max(k, 0) and xsh = max(-k, 0).
+
+The covariance flag is raised when any of these holds:
+
+* g_R <= 0, or an entry outside W in step 2
+* d_j < 256 (2^-11 in W, the threshold theta_R) for some j
+* rnd(l_ij, 8) lies outside -2^17 to 2^17 - 1 in either component
+* the rounded sum of t_ij lies outside the 29-bit range in either component
+
+Because d_j >= 256 gives e_j >= 8 and a pivot never exceeds the largest
+diagonal entry by more than a rounding step, eDR lies in 0 to 11, k_x in 0
+to 45 and xsh in 0 to 11. 2^k_x is the smallest pivot of R in y LSB
+squared to within a factor of two, and the whitened domain is scaled so
+that this noise level is one unit.
+
+10.4 Whitening set
+------------------
+
+A whitening set holds 137 words of 36 bits, written by the LDL unit into
+array B. A complex word holds the in-phase part in bits 17 to 0 and the
+quadrature part in bits 35 to 18, as in the parameter set. The words are
+listed in the table below.
+
+.. table:: Whitening set words
+
+   =========  ==================================  ==========================================
+   Address    Contents                            Bits and format
+   =========  ==================================  ==========================================
+   0 to 119   LR_ij for i > j, at                 complex, s6.11
+              i (i - 1) / 2 + j
+   120 to     dmR_j, at 120 + j                   [17:0] u0.18
+   135
+   136        scale and flag                      [5:0] k_x, [9:6] xsh, [10] covariance
+                                                  flag
+   =========  ==================================  ==========================================
+
+A flagged set has every word zero except bit 10 of word 136, so k_x = 0
+and xsh = 0. Every bit not listed is zero.
+
+10.5 Whiten
+-----------
+
+Array B computes, for each column k < NL of H (s15.0) and with the
+whitening set of the task:
+
+1. Forward substitution: w_0 = H_0k, and w_i = sat_18(rnd(shl(H_ik, 11) -
+   sum over j < i of LR_ij w_j, 11)).
+2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 18)) per component.
+3. Back substitution: z_15 = v_15, and z_i = sat_18(rnd(shl(v_i, 11) - sum
+   over j > i of conj(LR_ji) z_j, 11)).
+4. Output: X~_ik = sat_16(rnd(z_i, xsh)) per component. Each component that
+   saturates adds one to the task's H^H y saturation count.
+5. Gram: T_w,ij = sum over n of conj(H_ni) X~_nj, exact, for i <= j < NL.
+   A diagonal entry keeps its in-phase part, and its quadrature is zero.
+6. Block exponent: g_w = max(max over k of T_w,kk, 2^k_x), s_w = msb(g_w).
+7. Normalization: T~_w,ij = sat_24(shl(T_w,ij, 22 - s_w)) per component,
+   and N0~_w = usat_24(shl(2^k_x, 22 - s_w)).
+
+Each sum is formed exactly and rounded once. The normalization of step 7
+runs in array B after its sums, and T~_w, N0~_w and s_w travel with X~ to
+array A's operand store. X~ of layers at or above NL and T~_w entries of
+those layers are zero. X = X~ 2^-k_x approximates R^-1 H in units of the
+inverse y LSB, so T_w 2^-k_x approximates H^H R^-1 H and 2^k_x is the unit
+noise of the whitened domain.
+
+10.6 Flagged covariance
+-----------------------
+
+A flagged whitening set makes Whiten's steps give X~ = 0 and T_w = 0, so
+s_w = 0 and N0~_w = 2^22 (the value 1) follow from steps 6 and 7 without a
+special case. The flag travels with T~_w to the factor program and into
+the whitened Gram record. The factor program of a task whose covariance
+flag is set outputs the values of a flagged segment (LDL chapter, section
+2.6), whatever its own pivots, and the statistics record names the
+covariance as the cause. The feedback pass takes the flag from the record
+and does the same.
