@@ -295,8 +295,9 @@ the interface chapter, and R_ij here is the integer of the record.
    L_R, to array B     s6.11        18 bits
    dmR, to array B     u0.18        D_R^-1 mantissa, common exponent eDR
    k_x                 u6           0 to 45, X = X~ 2^-k_x
-   xsh                 u4           0 to 11, output shift of X
-   w, v, z (Whiten)    s17.0        18 bits, in units of the H LSB scaled by 2^-eDR
+   xsh                 u4           2 to 13, output shift of X
+   w (Whiten)          s17.0        18 bits, in H LSB
+   v, z (Whiten)       s17.0        18 bits, v = 2^(2 - eDR) D_R^-1 w with D_R in W
    X~                  s15.0        16 bits, to array A's operand store
    T_w (exact)         s36.0        per component
    s_w                 u6           0 to 46
@@ -322,7 +323,7 @@ reciprocal, rounding and threshold of the factor program. Indices run over
 4. Whitening words: LR_ij = sat_18(rnd(l_ij, 8)) per component (s6.11).
    emin = min over j of e_j, dmR_j = rnd(r_j, e_j - emin) and eDR = 19 -
    emin, so that 1 / d_j is close to dmR_j 2^-18 2^eDR in W.
-5. Scale: k = sR + e_R - eDR, k_x = max(k, 0) and xsh = max(-k, 0).
+5. Scale: k = sR + e_R - eDR, k_x = max(k, 0) and xsh = 2 + max(-k, 0).
 
 The covariance flag is raised when any of these holds:
 
@@ -333,7 +334,7 @@ The covariance flag is raised when any of these holds:
 
 Because d_j >= 256 gives e_j >= 8 and a pivot never exceeds the largest
 diagonal entry by more than a rounding step, eDR lies in 0 to 11, k_x in 0
-to 45 and xsh in 0 to 11. 2^k_x is the smallest pivot of R in y LSB
+to 45 and xsh in 2 to 13. 2^k_x is the smallest pivot of R in y LSB
 squared to within a factor of two, and the whitened domain is scaled so
 that this noise level is one unit.
 
@@ -369,18 +370,21 @@ whitening set of the task:
 
 1. Forward substitution: w_0 = H_0k, and w_i = sat_18(rnd(shl(H_ik, 11) -
    sum over j < i of LR_ij w_j, 11)).
-2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 18)) per component.
+2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 16)) per component. The two guard
+   bits keep the precision of v in the directions of the large pivots,
+   where dmR_j is small.
 3. Back substitution: z_15 = v_15, and z_i = sat_18(rnd(shl(v_i, 11) - sum
    over j > i of conj(LR_ji) z_j, 11)).
-4. Output: X~_ik = sat_16(rnd(z_i, xsh)) per component. Each component that
-   saturates adds one to the task's H^H y saturation count.
+4. Output: X~_ik = sat_16(rnd(z_i, xsh)) per component.
 5. Gram: T_w,ij = sum over n of conj(H_ni) X~_nj, exact, for i <= j < NL.
    A diagonal entry keeps its in-phase part, and its quadrature is zero.
 6. Block exponent: g_w = max(max over k of T_w,kk, 2^k_x), s_w = msb(g_w).
 7. Normalization: T~_w,ij = sat_24(shl(T_w,ij, 22 - s_w)) per component,
    and N0~_w = usat_24(shl(2^k_x, 22 - s_w)).
 
-Each sum is formed exactly and rounded once. The normalization of step 7
+Each sum is formed exactly and rounded once. Every component of w, v, z
+and X~ that saturates adds one to the task's H^H y saturation count. The
+normalization of step 7
 runs in array B after its sums, and T~_w, N0~_w and s_w travel with X~ to
 array A's operand store. X~ of layers at or above NL and T~_w entries of
 those layers are zero. X = X~ 2^-k_x approximates R^-1 H in units of the
