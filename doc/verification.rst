@@ -292,6 +292,72 @@ of 32 entries at 0x1_0000 and 0x1_8000. The error mixes and the variant
 ``completion_ring_full`` use smaller rings at the same places. Data buffers
 lie above 4 GB, so every base uses its high word.
 
+2.8 IRC sets of the LDL unit (ldl, cases irc and irc_pivot_edge)
+-----------------------------------------------------------------
+
+An IRC set holds four files, and the blocks of every file follow the task
+order. The covariance program is given by ``cov_in.txt`` and
+``cov_out.txt``, with one block for each first-pass task. The factor
+program is given by ``ldl_in.txt`` and ``ldl_out.txt`` in the format of
+section 2.3 with one more field at the end of the first line of each
+block, with one block for every task, first-pass and feedback.
+
+The first line of a block of ``cov_in.txt`` is ``tok``. The 9 beats of the
+COV command follow, one line of ``err beat`` each, covering bytes 576 to
+1,151 of the segment's channel record, with R's entries and e_R where the
+interface chapter places them. ``err`` is 1 where the beat's read response
+is to be reported as failed, and the beat data is then zero already. A
+segment with any failed COV beat is processed with R = 0 in every entry,
+so it is flagged.
+
+The first line of a block of ``cov_out.txt`` is ``tok flag``, the token and
+the covariance flag (1 digit). 137 lines of ``word`` follow, the whitening
+set at addresses 0 to 136 as the arithmetic chapter, section 10.4, gives
+it. The set is compared as written into array B, whichever of its two sets
+the unit selects.
+
+In ``ldl_in.txt`` the first line of a block is ``tok bexp n0 var cflag``.
+``bexp`` and ``n0`` are s_w and N0~_w, the lines of ``t`` hold T~_w, and
+``cflag`` is the covariance flag (1 digit) that travels with T~_w. A
+feedback task takes these from the whitened Gram record that the first
+pass of its segment wrote. In ``ldl_out.txt`` the first line of a block is
+``stok cflag``, and a set cflag must be reported as the flag's cause. The
+factor program of a task whose cflag is set sends the outputs of a flagged
+segment.
+
+The case ``irc`` draws 8 Rayleigh layers of random NL at 0 to 40 dB SNR with
+0 to 4 Rayleigh interferers at 0 to 20 dB over N0 each, and in about one
+segment in ten a failed COV beat, an R of rank below 16 with N0 = 0, or R =
+N0 I. The case ``irc_pivot_edge`` builds R so that one pivot of the
+covariance program is 255, 256 or 257 in W (one LSB below, at and above
+theta_R), in turn. The two streams of that pivot are coupled only to each
+other, and the other streams draw a random covariance of moderate
+condition. Every task of this case is a first-pass task.
+
+2.9 IRC sets of array B (sub, case irc)
+---------------------------------------
+
+The Whiten operation is given by ``whiten_in.txt`` and ``whiten_out.txt``,
+one block per IRC first-pass task. The first line of a block of
+``whiten_in.txt`` is ``tok``. 137 lines of ``word`` follow, the whitening
+set that the testbench writes ahead of the task, then NL lines of ``beat``,
+the columns of H in layer order with stream n in bits 32n + 31 to 32n
+(in-phase in the low 16 bits), as in the channel record.
+
+The first line of a block of ``whiten_out.txt`` is ``tok kx bexp n0 flag
+sat``, with k_x (2 digits), s_w (2 digits), N0~_w (6 digits), the
+covariance flag (1 digit) and the count of Whiten saturations (4 digits),
+which adds to the task's H^H y saturation count. NL lines of ``beat``
+follow, the columns of X~ in layer order packed as H, then NL (NL + 1) / 2
+lines of ``t``, the entries of T~_w row by row over the upper triangle. A
+diagonal entry has zero quadrature.
+
+The same directory also holds ``sub_in.txt`` and ``sub_out.txt`` in the
+format of section 2.4 for the Solve step of the same tasks, which is
+unchanged in IRC mode, with G y~ as the H^H y~ input.
+
+The header of every file is its block count.
+
 3 Test plan
 ===========
 
