@@ -19,6 +19,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import arrays
 import double_model
+import irc
 import ldl
 import softbits
 import stimulus
@@ -33,7 +34,7 @@ NL = 8
 # Fixed-point chain on a batch of channels
 # -----------------------------------------------------------------------------
 
-def ldl_batch(tt_re, tt_im, n0t, variance=None):
+def ldl_batch(tt_re, tt_im, n0t, variance=None, cov_flag=None):
     count = tt_re.shape[0]
     fields = {name: np.zeros((count, NL, NL), dtype=np.int64) for name in ("l_re", "l_im", "tp_re", "tp_im")}
     for name in ("dm", "gm", "sh"):
@@ -42,8 +43,12 @@ def ldl_batch(tt_re, tt_im, n0t, variance=None):
     exponent = np.zeros((count, NL), dtype=np.int64)
     flag = np.zeros(count, dtype=bool)
     for channel in range(count):
-        result = ldl.ldl_task(NL, tt_re[channel], tt_im[channel], int(n0t[channel]),
-                              None if variance is None else variance[channel])
+        task_variance = None if variance is None else variance[channel]
+        if cov_flag is None:
+            result = ldl.ldl_task(NL, tt_re[channel], tt_im[channel], int(n0t[channel]), task_variance)
+        else:
+            result = irc.factor_task(NL, tt_re[channel], tt_im[channel], int(n0t[channel]), task_variance,
+                                     cov_flag[channel])
         for name, value in result["pset"].items():
             fields[name][channel] = value
         mantissa[channel] = result["sinrm"]
@@ -83,6 +88,38 @@ def flips(fixed, reference):
 
 
 # -----------------------------------------------------------------------------
+# Priors and soft inputs shared by both modes
+# -----------------------------------------------------------------------------
+
+def decoder_priors(rng, bits, sigma):
+    prior_nat = sigma ** 2 / 2 * (1 - 2 * bits) + sigma * rng.standard_normal(bits.shape)
+    prior_bytes = np.clip(np.round(4 * prior_nat), -127, 127).astype(np.int64)
+    return prior_bytes, prior_bytes / 4.0
+
+
+def soft_inputs(prior_bytes, qm, nre, floor):
+    count = prior_bytes.shape[0]
+    mu_re = np.zeros((count, nre, NL), dtype=np.int64)
+    mu_im = np.zeros((count, nre, NL), dtype=np.int64)
+    variance = np.zeros((count, NL), dtype=np.int64)
+    for layer in range(NL):
+        mu_re[:, :, layer], mu_im[:, :, layer], v = softbits.mean_symbol(prior_bytes[:, :, layer], qm)
+        variance[:, layer] = softbits.segment_variance(v.sum(axis=1), qm, nre // 12, floor)
+    return mu_re, mu_im, variance
+
+
+def double_soft_inputs(prior_used, qm, floor):
+    mean, var = double_model.soft_symbols(prior_used, qm)
+    return mean, np.maximum(var.mean(axis=1), floor / 2.0 ** 14)
+
+
+def double_llrs(x_double, sinr_double, qm, prior_used=None):
+    return np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm,
+                                         None if prior_used is None else prior_used[:, :, k])
+                     for k in range(NL)], axis=2)
+
+
+# -----------------------------------------------------------------------------
 # One batch of channels
 # -----------------------------------------------------------------------------
 
@@ -115,35 +152,84 @@ def run_batch(seed, count, args):
 
     # first pass, double precision
     x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0))
-    llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm)
-                           for k in range(NL)], axis=2)
+    llr_double = double_llrs(x_double, sinr_double, qm)
     record(totals, "first", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
            llr_fixed, llr_double)
 
     # priors from a decoder model at a set reliability
-    sigma = args.prior_sigma
-    prior_nat = sigma ** 2 / 2 * (1 - 2 * bits) + sigma * rng.standard_normal(bits.shape)
-    prior_bytes = np.clip(np.round(4 * prior_nat), -127, 127).astype(np.int64)
-    prior_used = prior_bytes / 4.0
+    prior_bytes, prior_used = decoder_priors(rng, bits, args.prior_sigma)
 
     # feedback pass, fixed point
-    mu_re = np.zeros((count, nre, NL), dtype=np.int64)
-    mu_im = np.zeros((count, nre, NL), dtype=np.int64)
-    variance = np.zeros((count, NL), dtype=np.int64)
-    for layer in range(NL):
-        mu_re[:, :, layer], mu_im[:, :, layer], v = softbits.mean_symbol(prior_bytes[:, :, layer], qm)
-        variance[:, layer] = softbits.segment_variance(v.sum(axis=1), qm, nre // 12, args.floor)
+    mu_re, mu_im, variance = soft_inputs(prior_bytes, qm, nre, args.floor)
     pset, mantissa, exponent, flag = ldl_batch(tt_re, tt_im, n0t, variance)
     x_re, x_im = arrays.array_b(pset, b_re, b_im, mu_re, mu_im)
     llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm, prior_bytes)
     x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
 
     # feedback pass, double precision
-    mean, var = double_model.soft_symbols(prior_used, qm)
-    segment_var = np.maximum(var.mean(axis=1), args.floor / 2.0 ** 14)
+    mean, segment_var = double_soft_inputs(prior_used, qm, args.floor)
     x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0), mean, segment_var)
-    llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm,
-                                               prior_used[:, :, k]) for k in range(NL)], axis=2)
+    llr_double = double_llrs(x_double, sinr_double, qm, prior_used)
+    record(totals, "feedback", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+           llr_fixed, llr_double)
+    return totals
+
+
+def run_batch_irc(seed, count, args):
+    rng = np.random.default_rng(seed)
+    totals = {}
+    qm = args.qm
+    nre = args.res
+    h = stimulus.rayleigh(rng, (count,), NL, args.spread)
+    h_re, h_im = stimulus.quantize(h)
+    h_q = h_re + 1j * h_im
+    n0 = stimulus.noise_variance(args.snr)
+    g = stimulus.interferers(rng, (count,), args.interferers, args.inr, np.full(count, n0))
+    r_re, r_im, r_exp = stimulus.encode_covariance(stimulus.covariance(g, np.full(count, n0)))
+    r_q = stimulus.decode_covariance(r_re, r_im, r_exp)
+
+    points = stimulus.constellation(qm)
+    index = rng.integers(0, 1 << qm, size=(count, nre, NL))
+    symbols = points[index]
+    bits = stimulus.symbol_bits(index, qm)
+    interference = (rng.standard_normal((count, nre, args.interferers)) +
+                    1j * rng.standard_normal((count, nre, args.interferers))) / np.sqrt(2)
+    noise = (rng.standard_normal((count, nre, 16)) + 1j * rng.standard_normal((count, nre, 16))) * np.sqrt(n0 / 2)
+    y_re, y_im = stimulus.quantize(symbols @ np.swapaxes(h_q, -1, -2) + interference @ np.swapaxes(g, -1, -2) +
+                                   noise)
+    y_q = y_re + 1j * y_im
+
+    # first pass, fixed point
+    front = irc.first_pass(h_re, h_im, r_re, r_im, r_exp, y_re, y_im)
+    white = front["white"]
+    cov_flag = white["flag"]
+    pset, mantissa, exponent, flag = ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], None, cov_flag)
+    x_re, x_im = arrays.array_b(pset, front["b_re"], front["b_im"])
+    llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm)
+    x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
+
+    # first pass, double precision
+    x_double, _, sinr_double = double_model.detect_irc(h_q, y_q, r_q)
+    llr_double = double_llrs(x_double, sinr_double, qm)
+    record(totals, "first", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+           llr_fixed, llr_double)
+    entry = totals["first"]
+    entry["cov_flagged"] = int(cov_flag.sum())
+    entry["x_saturated"] = int(white["xsat"].sum())
+    entry["condition"] = [np.linalg.cond(r_q)]
+
+    # feedback pass from the stored record, fixed point
+    prior_bytes, prior_used = decoder_priors(rng, bits, args.prior_sigma)
+    mu_re, mu_im, variance = soft_inputs(prior_bytes, qm, nre, args.floor)
+    pset, mantissa, exponent, flag = ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], variance, cov_flag)
+    x_re, x_im = arrays.array_b(pset, front["b_re"], front["b_im"], mu_re, mu_im)
+    llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm, prior_bytes)
+    x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
+
+    # feedback pass, double precision
+    mean, segment_var = double_soft_inputs(prior_used, qm, args.floor)
+    x_double, _, sinr_double = double_model.detect_irc(h_q, y_q, r_q, mean, segment_var)
+    llr_double = double_llrs(x_double, sinr_double, qm, prior_used)
     record(totals, "feedback", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
            llr_fixed, llr_double)
     return totals
@@ -213,6 +299,11 @@ def report(totals):
                   entry["flagged"], entry["clamped"]))
         print("%-9s %-9s info     LLR error against 4 x double max-log where unsaturated: rms %.2f, max %.1f LSB" % (
             name, "llr", np.sqrt(entry["llr_error_sq"] / max(entry["llr_count"], 1)), entry["llr_error_max"]))
+        if "condition" in entry:
+            condition = np.concatenate(entry["condition"])
+            print("%-9s %-9s info     %d covariance flags, %d saturated X components, condition number of R "
+                  "%.0f to %.0f (median %.0f)" % (name, "whiten", entry["cov_flagged"], entry["x_saturated"],
+                                                  condition.min(), condition.max(), np.median(condition)))
     return failures
 
 
@@ -229,6 +320,9 @@ def main():
     parser.add_argument("--floor", type=int, default=256, help="VAR_FLOOR, u2.14")
     parser.add_argument("--batch", type=int, default=250, help="channels per batch")
     parser.add_argument("--jobs", type=int, default=0, help="worker processes, 0 for one per CPU")
+    parser.add_argument("--irc", action="store_true", help="interference rejection combining with a covariance")
+    parser.add_argument("--interferers", type=int, default=4, help="interfering streams in IRC mode")
+    parser.add_argument("--inr", type=float, default=10.0, help="power of each interferer over N0 per stream, dB")
     args = parser.parse_args()
     if args.res % 12 or not 12 <= args.res <= 144:
         parser.error("--res must be a multiple of 12 from 12 to 144")
@@ -238,15 +332,19 @@ def main():
     seeds = np.random.SeedSequence(args.seed).spawn(len(sizes))
     totals = {}
     workers = max(1, min(args.jobs or os.cpu_count() or 1, len(sizes)))
+    batch = run_batch_irc if args.irc else run_batch
     if workers == 1:
-        parts = [run_batch(seed, size, args) for seed, size in zip(seeds, sizes)]
+        parts = [batch(seed, size, args) for seed, size in zip(seeds, sizes)]
     else:
         with concurrent.futures.ProcessPoolExecutor(max_workers=workers) as pool:
-            parts = list(pool.map(run_batch, seeds, sizes, [args] * len(sizes)))
+            parts = list(pool.map(batch, seeds, sizes, [args] * len(sizes)))
     for part in parts:
         merge(totals, part)
     print("%d channels of 16 x %d, %d-QAM, %.1f dB SNR, %d REs each, prior sigma %.2f, floor %d, seed %d" % (
         args.channels, NL, 1 << args.qm, args.snr, args.res, args.prior_sigma, args.floor, args.seed))
+    if args.irc:
+        print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference" % (
+            args.interferers, args.inr))
     failures = report(totals)
     print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
     return 1 if failures else 0

@@ -118,3 +118,21 @@ def maxlog(x, sinr, qm, prior=None):
     out[..., 0::2] = maxlog_axis(np.real(x), sinr, k_bits, scale, prior_i)
     out[..., 1::2] = maxlog_axis(np.imag(x), sinr, k_bits, scale, prior_q)
     return out
+
+
+# -----------------------------------------------------------------------------
+# Interference rejection combining
+# -----------------------------------------------------------------------------
+
+def detect_irc(h, y, r, mu=None, variance=None):
+    """detect with the noise covariance r (..., 16, 16) in place of N0 I.
+    The segment is solved in the domain whitened by the Cholesky factor
+    of r, where the noise is unit."""
+    factor = np.linalg.cholesky(r)
+    h_w = np.stack([scipy.linalg.solve_triangular(c, b, lower=True) for c, b in
+                    zip(factor.reshape((-1,) + factor.shape[-2:]), h.reshape((-1,) + h.shape[-2:]))])
+    y_w = np.stack([scipy.linalg.solve_triangular(c, b.T, lower=True).T for c, b in
+                    zip(factor.reshape((-1,) + factor.shape[-2:]), y.reshape((-1,) + y.shape[-2:]))])
+    h_w = h_w.reshape(h.shape)
+    y_w = y_w.reshape(y.shape)
+    return detect(h_w, y_w, np.ones(h.shape[:-2]), mu, variance)

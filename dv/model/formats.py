@@ -143,3 +143,99 @@ def unpack_pset(words, nl):
             pset["tp_re"][i, j] = to_signed(word, 18)
             pset["tp_im"][i, j] = to_signed(word >> 18, 18)
     return pset
+
+
+# -----------------------------------------------------------------------------
+# IRC records
+# -----------------------------------------------------------------------------
+
+COV_OFFSET = 576
+COV_BYTES = 576
+COV_EXP_BYTE = 544
+WHITE_BYTES = 384
+WHITE_N0_BYTE = 288
+WHITE_EXP_BYTE = 292
+
+
+def cov_entries(n=16):
+    return [(i, j) for i in range(n) for j in range(i, n)]
+
+
+def pack_cov_record(r_re, r_im, r_exp):
+    """R's half of a channel record (576 bytes)."""
+    data = bytearray(COV_BYTES)
+    for position, (i, j) in enumerate(cov_entries()):
+        word = pack_complex(r_re[i][j], 0 if i == j else r_im[i][j])
+        data[4 * position:4 * position + 4] = word.to_bytes(4, "little")
+    data[COV_EXP_BYTE:COV_EXP_BYTE + 4] = (int(r_exp) & 0x1F).to_bytes(4, "little")
+    return bytes(data)
+
+
+def unpack_cov_record(data):
+    r_re = np.zeros((16, 16), dtype=np.int64)
+    r_im = np.zeros((16, 16), dtype=np.int64)
+    for position, (i, j) in enumerate(cov_entries()):
+        word = int.from_bytes(data[4 * position:4 * position + 4], "little")
+        r_re[i, j] = to_signed(word, 16)
+        r_im[i, j] = 0 if i == j else to_signed(word >> 16, 16)
+    r_exp = int.from_bytes(data[COV_EXP_BYTE:COV_EXP_BYTE + 4], "little") & 0x1F
+    return r_re, r_im, r_exp
+
+
+def pack_white_record(tt_re, tt_im, n0t, bexp, flag, nl):
+    """Whitened Gram record of the matched-filter store (384 bytes)."""
+    data = bytearray(WHITE_BYTES)
+    for i in range(nl):
+        for j in range(i, nl):
+            offset = 8 * upper_index(i, j)
+            data[offset:offset + 4] = to_unsigned(tt_re[i][j], 32).to_bytes(4, "little")
+            data[offset + 4:offset + 8] = to_unsigned(tt_im[i][j], 32).to_bytes(4, "little")
+    data[WHITE_N0_BYTE:WHITE_N0_BYTE + 4] = (int(n0t) & 0xFFFFFF).to_bytes(4, "little")
+    data[WHITE_EXP_BYTE:WHITE_EXP_BYTE + 4] = ((int(bexp) & 0x3F) | int(bool(flag)) << 8).to_bytes(4, "little")
+    return bytes(data)
+
+
+def unpack_white_record(data, nl):
+    tt_re = np.zeros((nl, nl), dtype=np.int64)
+    tt_im = np.zeros((nl, nl), dtype=np.int64)
+    for i in range(nl):
+        for j in range(i, nl):
+            offset = 8 * upper_index(i, j)
+            tt_re[i, j] = to_signed(int.from_bytes(data[offset:offset + 4], "little"), 32)
+            tt_im[i, j] = to_signed(int.from_bytes(data[offset + 4:offset + 8], "little"), 32)
+    n0t = int.from_bytes(data[WHITE_N0_BYTE:WHITE_N0_BYTE + 4], "little") & 0xFFFFFF
+    word = int.from_bytes(data[WHITE_EXP_BYTE:WHITE_EXP_BYTE + 4], "little")
+    return tt_re, tt_im, n0t, word & 0x3F, (word >> 8) & 1
+
+
+def pack_wset(wset):
+    """Whitening set words, addresses 0 to 136."""
+    words = [0] * 137
+    for i in range(16):
+        for j in range(i):
+            words[i * (i - 1) // 2 + j] = (to_unsigned(wset["lr_re"][i][j], 18) |
+                                           to_unsigned(wset["lr_im"][i][j], 18) << 18)
+    for j in range(16):
+        words[120 + j] = to_unsigned(wset["dm"][j], 18)
+    words[136] = int(wset["kx"]) | int(wset["xsh"]) << 6 | int(bool(wset["flag"])) << 10
+    return words
+
+
+def unpack_wset(words):
+    wset = {"lr_re": np.zeros((16, 16), dtype=np.int64), "lr_im": np.zeros((16, 16), dtype=np.int64)}
+    for i in range(16):
+        for j in range(i):
+            word = words[i * (i - 1) // 2 + j]
+            wset["lr_re"][i, j] = to_signed(word, 18)
+            wset["lr_im"][i, j] = to_signed(word >> 18, 18)
+    wset["dm"] = np.array([words[120 + j] & 0x3FFFF for j in range(16)], dtype=np.int64)
+    wset["kx"] = np.int64(words[136] & 0x3F)
+    wset["xsh"] = np.int64((words[136] >> 6) & 0xF)
+    wset["flag"] = np.bool_((words[136] >> 10) & 1)
+    return wset
+
+
+def pack_columns(re, im):
+    """Columns (16, NL) as NL words of 16 streams, stream n in bits 32n + 31
+    to 32n."""
+    return [pack_vector(re[:, k], im[:, k]) for k in range(re.shape[1])]

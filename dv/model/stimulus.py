@@ -81,3 +81,52 @@ def transmit(rng, h, qm_list, nre, n0):
     noise = (rng.standard_normal((nre, 16)) + 1j * rng.standard_normal((nre, 16))) * np.sqrt(n0 / 2)
     y = symbols @ h.T + noise
     return index, symbols, y
+
+
+# -----------------------------------------------------------------------------
+# Interference and covariance records
+# -----------------------------------------------------------------------------
+
+def interferers(rng, shape, count, inr_db, n0):
+    """Rayleigh channels (..., 16, count) of interfering streams of unit
+    symbol energy, each received at inr_db above N0 per stream."""
+    g = (rng.standard_normal(shape + (16, count)) + 1j * rng.standard_normal(shape + (16, count))) / np.sqrt(2)
+    return g * np.sqrt(np.asarray(n0)[..., None, None] * 10.0 ** (np.asarray(inr_db) / 10))
+
+
+def covariance(g, n0):
+    """Interference-plus-noise covariance (..., 16, 16)."""
+    return g @ np.swapaxes(g.conj(), -1, -2) + np.asarray(n0)[..., None, None] * np.eye(16)
+
+
+def encode_covariance(r):
+    """Record integers (upper triangle, diagonal quadrature zero) and the
+    smallest exponent e_R for which every component fits 16 bits."""
+    r = np.asarray(r)
+    n = r.shape[-1]
+    upper = np.triu(np.ones((n, n), dtype=bool))
+    peak = np.max(np.where(upper, np.maximum(np.abs(r.real), np.abs(r.imag)), 0), axis=(-1, -2))
+    exponent = np.zeros(r.shape[:-2], dtype=np.int64)
+    while True:
+        scaled = peak / 2.0 ** exponent
+        grow = np.round(scaled) > SAMPLE_MAX
+        if not np.any(grow):
+            break
+        exponent = np.where(grow, exponent + 1, exponent)
+    exponent = np.minimum(exponent, 31)
+    scale = 2.0 ** exponent[..., None, None]
+    r_re = np.where(upper, np.clip(np.round(r.real / scale), -SAMPLE_MAX - 1, SAMPLE_MAX), 0).astype(np.int64)
+    r_im = np.where(upper & ~np.eye(n, dtype=bool),
+                    np.clip(np.round(r.imag / scale), -SAMPLE_MAX - 1, SAMPLE_MAX), 0).astype(np.int64)
+    return r_re, r_im, exponent
+
+
+def decode_covariance(r_re, r_im, exponent):
+    """The Hermitian R that a record stands for."""
+    n = r_re.shape[-1]
+    upper = np.triu(np.ones((n, n), dtype=bool), 1)
+    value = (r_re + 1j * r_im) * 2.0 ** np.asarray(exponent)[..., None, None]
+    diagonal = np.real(np.diagonal(value, axis1=-2, axis2=-1))
+    full = np.where(upper, value, np.swapaxes(value.conj(), -1, -2))
+    full = np.where(np.eye(n, dtype=bool), 0, full)
+    return full + diagonal[..., None] * np.eye(n)

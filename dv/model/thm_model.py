@@ -5,9 +5,11 @@
 import numpy as np
 
 import arrays
+import irc
 import ldl
 import softbits
-from formats import QM_BITS, bytes_per_re, pack_complex
+from formats import (QM_BITS, bytes_per_re, pack_complex, unpack_cov_record, pack_white_record,
+                     unpack_white_record, COV_OFFSET, COV_BYTES)
 
 NPRB = 273
 NSC = 3276
@@ -103,16 +105,21 @@ def complex_of(data, count):
 # Per-task arithmetic chain
 # -----------------------------------------------------------------------------
 
+def channel_columns(nl, chan):
+    h_re = np.zeros((16, nl), dtype=np.int64)
+    h_im = np.zeros((16, nl), dtype=np.int64)
+    for layer in range(nl):
+        h_re[:, layer], h_im[:, layer] = complex_of(chan[64 * (layer + 1):], 16)
+    return h_re, h_im
+
+
 def array_a_task(nl, chan, samples):
     """chan: the channel record bytes, samples: list of 64-byte RE beats
     (empty on a feedback task)."""
     n0_word = words_of(chan[:4])[0]
     n0_mant = n0_word & 0xFFFF
     n0_exp = (n0_word >> 16) & 0x1F
-    h_re = np.zeros((16, nl), dtype=np.int64)
-    h_im = np.zeros((16, nl), dtype=np.int64)
-    for layer in range(nl):
-        h_re[:, layer], h_im[:, layer] = complex_of(chan[64 * (layer + 1):], 16)
+    h_re, h_im = channel_columns(nl, chan)
     _, _, tt_re, tt_im, n0t, s = arrays.gram(h_re, h_im, n0_mant, n0_exp)
     result = {"bexp": int(s), "n0t": int(n0t), "tt_re": tt_re, "tt_im": tt_im, "fsat": 0,
               "b_re": None, "b_im": None}
@@ -123,6 +130,37 @@ def array_a_task(nl, chan, samples):
         b_re, b_im, count = arrays.matched_filter(h_re, h_im, y_re, y_im, s)
         result.update({"b_re": b_re, "b_im": b_im, "fsat": int(count)})
     return result
+
+
+def irc_front_task(nl, chan, samples, cov_failed=False):
+    """First pass of an IRC task: chan is the 1,152-byte record, samples
+    as for array_a_task. A failed COV read gives R = 0. Returns the
+    array A result with T~_w, N0~_w, s_w, the covariance flag, the
+    whitening set, X~ and the whitened Gram record."""
+    h_re, h_im = channel_columns(nl, chan)
+    cov = bytes(COV_BYTES) if cov_failed else chan[COV_OFFSET:COV_OFFSET + COV_BYTES]
+    r_re, r_im, r_exp = unpack_cov_record(cov)
+    y_re = y_im = None
+    if samples:
+        y = [complex_of(beat, 16) for beat in samples]
+        y_re = np.array([re for re, _ in y])
+        y_im = np.array([im for _, im in y])
+    front = irc.first_pass(h_re, h_im, r_re, r_im, r_exp, y_re, y_im)
+    white = front["white"]
+    result = {"bexp": int(white["s"]), "n0t": int(white["n0t"]), "tt_re": white["tt_re"],
+              "tt_im": white["tt_im"], "cflag": int(white["flag"]), "fsat": int(front["fsat"]),
+              "b_re": front["b_re"], "b_im": front["b_im"], "wset": front["wset"], "white": white,
+              "h_re": h_re, "h_im": h_im}
+    result["record"] = pack_white_record(white["tt_re"], white["tt_im"], white["n0t"], white["s"],
+                                         white["flag"], nl)
+    return result
+
+
+def irc_record_task(nl, record):
+    """Feedback pass of an IRC task from its whitened Gram record."""
+    tt_re, tt_im, n0t, bexp, cflag = unpack_white_record(record, nl)
+    return {"bexp": bexp, "n0t": n0t, "tt_re": tt_re, "tt_im": tt_im, "cflag": cflag, "fsat": 0,
+            "b_re": None, "b_im": None}
 
 
 def layer_slices(qm_codes, nl):
@@ -175,7 +213,10 @@ def solve_task(task, front, variance, mu_re, mu_im, b_re, b_im, pset_index):
     """LDL unit and array B of one task. front is the array A result.
     Returns the Solve fields, the LDL result and x."""
     nl = task["nl"]
-    result = ldl.ldl_task(nl, front["tt_re"], front["tt_im"], front["n0t"], variance)
+    if "cflag" in front:
+        result = irc.factor_task(nl, front["tt_re"], front["tt_im"], front["n0t"], variance, front["cflag"])
+    else:
+        result = ldl.ldl_task(nl, front["tt_re"], front["tt_im"], front["n0t"], variance)
     solve = {"pset": pset_index, "flag": result["flag"], "bexp": front["bexp"],
              "sinrm": result["sinrm"], "sinre": result["sinre"], "db": result["db"]}
     pset = {name: np.array(value, dtype=np.int64) for name, value in result["pset"].items()}

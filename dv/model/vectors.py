@@ -13,12 +13,14 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import arrays
 import double_model
+import irc
 import ldl
 import stimulus
 import thm_model
 from fixedpoint import hexfield
 from formats import (QM_BITS, TOKEN_BITS, SOLVE_BITS, bytes_per_re, pack_token,
-                     pack_solve_token, pack_complex, pack_vector, pack_pset)
+                     pack_solve_token, pack_complex, pack_vector, pack_pset, pack_cov_record, pack_wset,
+                     pack_columns, COV_OFFSET)
 
 
 # -----------------------------------------------------------------------------
@@ -333,6 +335,9 @@ PARAMETER_SETS = 4
 
 
 def gen_ldl(args, rng):
+    if args.case in IRC_CASES:
+        gen_ldl_irc(args, rng)
+        return
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
     files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
     for index in range(args.count):
@@ -398,6 +403,9 @@ def random_priors(rng, index, qm_list_of_task, sigma):
 
 
 def gen_sub(args, rng):
+    if args.case in IRC_CASES:
+        gen_sub_irc(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.5)
     files = {name: VectorFile(args.out, name) for name in ("sub_in.txt", "sub_out.txt")}
     for index in range(args.count):
@@ -442,6 +450,208 @@ def gen_sub(args, rng):
             mu = (zero, zero) if mu_re is None else (mu_re[r], mu_im[r])
             lines.append(fields((pack_vector(b_re[r], b_im[r]), 256), (pack_vector(*mu), 256)))
         files["sub_in.txt"].transaction(*lines)
+        files["sub_out.txt"].transaction(stok, *[hexfield(pack_vector(x_re[r], x_im[r]), 256)
+                                                 for r in range(task["nre"])])
+    for handle in files.values():
+        handle.write()
+
+
+# -----------------------------------------------------------------------------
+# Interference rejection combining
+# -----------------------------------------------------------------------------
+
+IRC_CASES = ("irc", "irc_pivot_edge")
+IRC_UNITS = {"irc": ("ldl", "sub"), "irc_pivot_edge": ("ldl",)}
+
+
+def irc_segment(rng, task):
+    """Channel, covariance record and samples of one IRC segment. About
+    one segment in ten each has a failed COV beat, an R of rank below 16
+    with N0 = 0, or R = N0 I."""
+    nl = task["nl"]
+    h = stimulus.rayleigh(rng, (), nl, rng.uniform(0, 20))
+    h_re, h_im = stimulus.quantize(h)
+    h_q = h_re + 1j * h_im
+    n0 = float(stimulus.noise_variance(rng.uniform(0, 40)))
+    n0_mant, n0_exp = stimulus.encode_n0(n0, rng)
+    pick = rng.random()
+    kind = "rank" if pick < 0.1 else "white" if pick < 0.2 else "cov_err" if pick < 0.3 else "normal"
+    if kind == "rank":
+        count = int(rng.integers(1, 16))
+        g = stimulus.interferers(rng, (), count, rng.uniform(0, 20), n0)
+        noise_level = 0.0
+    elif kind == "white":
+        g = np.zeros((16, 0), dtype=complex)
+        noise_level = n0
+    else:
+        g = stimulus.interferers(rng, (), int(rng.integers(0, 5)), rng.uniform(0, 20), n0)
+        noise_level = n0
+    r_re, r_im, r_exp = stimulus.encode_covariance(stimulus.covariance(g, noise_level))
+    index, symbols, y = stimulus.transmit(rng, h_q, qm_list(task), task["nre"], noise_level)
+    interference = (rng.standard_normal((task["nre"], g.shape[1])) +
+                    1j * rng.standard_normal((task["nre"], g.shape[1]))) / np.sqrt(2)
+    y_re, y_im = stimulus.quantize(y + interference @ g.T)
+    return {"h_re": h_re, "h_im": h_im, "n0_mant": n0_mant, "n0_exp": n0_exp, "y_re": y_re, "y_im": y_im,
+            "index": index, "symbols": symbols, "r_re": r_re, "r_im": r_im, "r_exp": int(r_exp),
+            "cov_err": kind == "cov_err"}
+
+
+def irc_pivot_edge_segment(rng, task, index):
+    """A covariance record whose pivot of stream q is one LSB below, at or
+    one LSB above theta_R in W. Streams p and q are coupled only to each
+    other, the others hold a random covariance with sR = 14, and a scan
+    of the coupling c finds a diagonal entry of q that gives the pivot."""
+    target = ldl.PIVOT_THRESHOLD + index % 3 - 1
+    p, q = sorted(int(k) for k in rng.choice(16, size=2, replace=False))
+    g = stimulus.interferers(rng, (), 2, 10.0, 1.0)
+    base = stimulus.covariance(g, 1.0)
+    base *= 2 ** 14.6 / np.max(np.real(np.diagonal(base)))
+    base[[p, q], :] = 0
+    base[:, [p, q]] = 0
+    r_re, r_im, _ = stimulus.encode_covariance(base)
+    a_pp = int(rng.integers(1 << 14, 1 << 15))
+    r_re[p, p] = a_pp
+    candidates = 512
+    scale = rng.uniform(0.1, 0.9, size=candidates) * a_pp
+    phase = rng.uniform(0, 2 * np.pi, size=candidates)
+    c_re = np.round(scale * np.cos(phase)).astype(np.int64)
+    c_im = np.round(scale * np.sin(phase)).astype(np.int64)
+    shift = ldl.W_FRAC - 14
+    x = np.round((c_re ** 2 + c_im ** 2) / a_pp + target / 2 ** shift).astype(np.int64)
+    for _ in range(2):
+        batch_re = np.repeat(r_re[None], candidates, axis=0)
+        batch_im = np.repeat(r_im[None], candidates, axis=0)
+        batch_re[:, p, q] = c_re
+        batch_im[:, p, q] = c_im
+        batch_re[:, q, q] = x
+        pivot = irc.covariance(batch_re, batch_im, np.zeros(candidates, dtype=np.int64))["d"][:, q]
+        hit = pivot == target
+        if np.any(hit):
+            chosen = int(np.argmax(hit))
+            r_re, r_im = batch_re[chosen], batch_im[chosen]
+            break
+        x = x + np.where((target - pivot) % (1 << shift) == 0, (target - pivot) >> shift, 0)
+    else:
+        raise SystemExit("IRC pivot edge task %d: no pivot of %d" % (index, target))
+    segment = irc_segment(rng, task)
+    segment.update({"r_re": r_re, "r_im": r_im, "r_exp": int(rng.integers(0, 32)), "cov_err": False})
+    return segment, q, target
+
+
+def irc_channel_bytes(segment, nl):
+    """The 1,152-byte channel record of an IRC segment."""
+    front = b"".join(beat.to_bytes(64, "little") for beat in channel_beats(segment, nl))
+    return front.ljust(COV_OFFSET, b"\0") + pack_cov_record(segment["r_re"], segment["r_im"], segment["r_exp"])
+
+
+def cov_beat_lines(rng, chan, failed):
+    beats = [int.from_bytes(chan[COV_OFFSET + 64 * k:COV_OFFSET + 64 * k + 64], "little") for k in range(9)]
+    errors = [0] * 9
+    if failed:
+        where = int(rng.integers(0, 9))
+        errors[where] = 1
+        beats[where] = 0
+    return [fields((err, 1), (beat, 512)) for err, beat in zip(errors, beats)]
+
+
+def gen_ldl_irc(args, rng):
+    pivot_edge = args.case == "irc_pivot_edge"
+    source = TaskSource(rng, feedback_share=0.0 if pivot_edge else 0.5)
+    names = ("cov_in.txt", "cov_out.txt", "ldl_in.txt", "ldl_out.txt")
+    files = {name: VectorFile(args.out, name) for name in names}
+    for index in range(args.count):
+        task = source.next(feedback=False) if pivot_edge else source.next()
+        nl = task["nl"]
+        if pivot_edge:
+            segment, stream, target = irc_pivot_edge_segment(rng, task, index)
+        else:
+            segment = irc_segment(rng, task)
+        chan = irc_channel_bytes(segment, nl)
+        front = thm_model.irc_front_task(nl, chan, [], segment["cov_err"])
+        if pivot_edge:
+            wset = front["wset"]
+            if wset["d"][stream] != target or bool(wset["flag"]) != (target < ldl.PIVOT_THRESHOLD):
+                raise SystemExit("IRC pivot edge task %d: pivot %d, flag %d, intended %d" % (
+                    index, wset["d"][stream], wset["flag"], target))
+
+        if task["pass"] == 0:
+            files["cov_in.txt"].transaction(hexfield(pack_token(task), TOKEN_BITS),
+                                            *cov_beat_lines(rng, chan, segment["cov_err"]))
+            files["cov_out.txt"].transaction(
+                fields((pack_token(task), TOKEN_BITS), (front["cflag"], 1)),
+                *[hexfield(word, 36) for word in pack_wset(front["wset"])])
+        else:
+            front = thm_model.irc_record_task(nl, front["record"])
+
+        variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
+        result = irc.factor_task(nl, front["tt_re"], front["tt_im"], front["n0t"], variance, front["cflag"])
+        var_word = 0 if variance is None else pack_vector_u16(variance)
+        files["ldl_in.txt"].transaction(
+            fields((pack_token(task), TOKEN_BITS), (front["bexp"], 6), (front["n0t"], 24), (var_word, 128),
+                   (front["cflag"], 1)),
+            *[fields((int(front["tt_re"][i, j]) & 0xFFFFFF | (int(front["tt_im"][i, j]) & 0xFFFFFF) << 24, 48))
+              for i in range(nl) for j in range(i, nl)])
+        stok = pack_solve_token(task, solve_fields(result, index % PARAMETER_SETS, front["bexp"]))
+        files["ldl_out.txt"].transaction(
+            fields((stok, SOLVE_BITS), (front["cflag"], 1)),
+            *[hexfield(word, 36) for word in pack_pset(result["pset"], nl)])
+    for handle in files.values():
+        handle.write()
+
+
+def random_wset(rng):
+    """An arbitrary whitening set, which drives Whiten's saturations."""
+    if rng.random() < 0.1:
+        return {"lr_re": np.zeros((16, 16), dtype=np.int64), "lr_im": np.zeros((16, 16), dtype=np.int64),
+                "dm": np.zeros(16, dtype=np.int64), "kx": np.int64(0), "xsh": np.int64(0), "flag": np.bool_(True)}
+    lower = np.tril(np.ones((16, 16), dtype=bool), -1)
+    return {"lr_re": np.where(lower, rng.integers(-(1 << 17), 1 << 17, size=(16, 16)), 0),
+            "lr_im": np.where(lower, rng.integers(-(1 << 17), 1 << 17, size=(16, 16)), 0),
+            "dm": rng.integers(0, 1 << 18, size=16), "kx": np.int64(rng.integers(0, 46)),
+            "xsh": np.int64(rng.integers(0, 16)), "flag": np.bool_(False)}
+
+
+def gen_sub_irc(args, rng):
+    source = TaskSource(rng, feedback_share=0.0)
+    names = ("whiten_in.txt", "whiten_out.txt", "sub_in.txt", "sub_out.txt")
+    files = {name: VectorFile(args.out, name) for name in names}
+    for index in range(args.count):
+        task = source.next(feedback=False)
+        nl = task["nl"]
+        segment = irc_segment(rng, task)
+        chan = irc_channel_bytes(segment, nl)
+        samples = [beat.to_bytes(64, "little") for beat in sample_beats(segment)]
+        front = thm_model.irc_front_task(nl, chan, samples, segment["cov_err"])
+        wset = front["wset"]
+        white = front["white"]
+        if rng.random() < 0.1:
+            wset = random_wset(rng)
+            white = irc.whiten(wset, front["h_re"], front["h_im"])
+            b_re, b_im, count = arrays.matched_filter(white["x_re"], white["x_im"], segment["y_re"],
+                                                      segment["y_im"], white["s"])
+            front.update({"bexp": int(white["s"]), "n0t": int(white["n0t"]), "tt_re": white["tt_re"],
+                          "tt_im": white["tt_im"], "cflag": int(white["flag"]), "b_re": b_re, "b_im": b_im})
+
+        files["whiten_in.txt"].transaction(
+            hexfield(pack_token(task), TOKEN_BITS),
+            *[hexfield(word, 36) for word in pack_wset(wset)],
+            *[hexfield(word, 512) for word in pack_columns(front["h_re"], front["h_im"])])
+        files["whiten_out.txt"].transaction(
+            fields((pack_token(task), TOKEN_BITS), (int(wset["kx"]), 6), (int(white["s"]), 6),
+                   (int(white["n0t"]), 24), (int(white["flag"]), 1), (int(white["xsat"]), 16)),
+            *[hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])],
+            *[fields((int(white["tt_re"][i, j]) & 0xFFFFFF | (int(white["tt_im"][i, j]) & 0xFFFFFF) << 24, 48))
+              for i in range(nl) for j in range(i, nl)])
+
+        solve, result, x_re, x_im = thm_model.solve_task(task, front, None, None, None, front["b_re"],
+                                                         front["b_im"], index % PARAMETER_SETS)
+        stok = hexfield(pack_solve_token(task, solve), SOLVE_BITS)
+        zero = np.zeros(nl, dtype=np.int64)
+        pset = {name: np.array(value, dtype=np.int64) for name, value in result["pset"].items()}
+        files["sub_in.txt"].transaction(
+            stok, *[hexfield(word, 36) for word in pack_pset(pset, nl)],
+            *[fields((pack_vector(front["b_re"][r], front["b_im"][r]), 256), (pack_vector(zero, zero), 256))
+              for r in range(task["nre"])])
         files["sub_out.txt"].transaction(stok, *[hexfield(pack_vector(x_re[r], x_im[r]), 256)
                                                  for r in range(task["nre"])])
     for handle in files.values():
@@ -608,8 +818,11 @@ def main():
         random_jobs.register(top_cases.CASES, args.case)
         top_cases.generate(args, rng)
         return
-    if args.case not in UNIT_CASES:
-        parser.error("unknown case %s, expected one of %s" % (args.case, ", ".join(UNIT_CASES)))
+    if args.case in IRC_CASES:
+        if args.unit not in IRC_UNITS[args.case]:
+            parser.error("case %s is made for %s only" % (args.case, " and ".join(IRC_UNITS[args.case])))
+    elif args.case not in UNIT_CASES:
+        parser.error("unknown case %s, expected one of %s" % (args.case, ", ".join(UNIT_CASES + IRC_CASES)))
     GENERATORS[args.unit](args, rng)
 
 
