@@ -292,10 +292,10 @@ the interface chapter, and R_ij here is the integer of the record.
    e_R                 u5           0 to 31
    sR                  u4           msb of the largest diagonal entry, 0 to 14
    R entries in W      s9.19        29 bits, the LDL working word
-   L_R, to array B     s6.11        18 bits
+   L_R, to array B     s7.10        18 bits
    dmR, to array B     u0.18        D_R^-1 mantissa, common exponent eDR
    k_x                 u6           0 to 45, X = X~ 2^-k_x
-   xsh                 u4           2 to 13, output shift of X
+   xsh                 u4           2 to 15, output shift of X
    w (Whiten)          s17.0        18 bits, in H LSB
    v, z (Whiten)       s17.0        18 bits, v = 2^(2 - eDR) D_R^-1 w with D_R in W
    X~                  s15.0        16 bits, to array A's operand store
@@ -309,8 +309,9 @@ the interface chapter, and R_ij here is the integer of the record.
 -----------------------
 
 The covariance program runs Algorithm 1 at n = 16 with the working word,
-reciprocal, rounding and threshold of the factor program. Indices run over
-0 to 15 and j < i for an entry of L_R.
+reciprocal and rounding of the factor program and a pivot threshold of its
+own, theta_R = 2^-13 (the integer 64 in W). Indices run over 0 to 15 and
+j < i for an entry of L_R.
 
 1. Normalize: g_R = max over k of R_kk (in-phase part, signed). If g_R <= 0
    the segment is flagged and sR = 0, else sR = msb(g_R).
@@ -318,9 +319,9 @@ reciprocal, rounding and threshold of the factor program. Indices run over
    shl(R_kk, 19 - sR) real. The largest diagonal entry lies in [1, 2). A
    component outside the 29-bit range flags the segment and is saturated.
 3. Factor as in the LDL chapter, section 2.4, for j = 0 to 15: d_j,
-   (r_j, e_j) = recip(max(d_j, 256)), t_ij and l_ij. The sums hold up to
+   (r_j, e_j) = recip(max(d_j, 64)), t_ij and l_ij. The sums hold up to
    15 complex products and their initial term.
-4. Whitening words: LR_ij = sat_18(rnd(l_ij, 8)) per component (s6.11).
+4. Whitening words: LR_ij = sat_18(rnd(l_ij, 9)) per component (s7.10).
    emin = min over j of e_j, dmR_j = rnd(r_j, e_j - emin) and eDR = 19 -
    emin, so that 1 / d_j is close to dmR_j 2^-18 2^eDR in W.
 5. Scale: k = sR + e_R - eDR, k_x = max(k, 0) and xsh = 2 + max(-k, 0).
@@ -328,13 +329,14 @@ reciprocal, rounding and threshold of the factor program. Indices run over
 The covariance flag is raised when any of these holds:
 
 * g_R <= 0, or an entry outside W in step 2
-* d_j < 256 (2^-11 in W, the threshold theta_R) for some j
-* rnd(l_ij, 8) lies outside -2^17 to 2^17 - 1 in either component
+* d_j < 64 for some j
+* rnd(l_ij, 9) lies outside -2^17 to 2^17 - 1 in either component
 * the rounded sum of t_ij lies outside the 29-bit range in either component
 
-Because d_j >= 256 gives e_j >= 8 and a pivot never exceeds the largest
-diagonal entry by more than a rounding step, eDR lies in 0 to 11, k_x in 0
-to 45 and xsh in 2 to 13. 2^k_x is the smallest pivot of R in y LSB
+Because d_j >= 64 gives e_j >= 6 and a pivot never exceeds the largest
+diagonal entry by more than a rounding step, eDR lies in 0 to 13, k_x in 0
+to 45 and xsh in 2 to 15. The shift of step 4 of the factorization is
+therefore at least 5. 2^k_x is the smallest pivot of R in y LSB
 squared to within a factor of two, and the whitened domain is scaled so
 that this noise level is one unit.
 
@@ -351,7 +353,7 @@ listed in the table below.
    =========  ==================================  ==========================================
    Address    Contents                            Bits and format
    =========  ==================================  ==========================================
-   0 to 119   LR_ij for i > j, at                 complex, s6.11
+   0 to 119   LR_ij for i > j, at                 complex, s7.10
               i (i - 1) / 2 + j
    120 to     dmR_j, at 120 + j                   [17:0] u0.18
    135
@@ -368,13 +370,13 @@ and xsh = 0. Every bit not listed is zero.
 Array B computes, for each column k < NL of H (s15.0) and with the
 whitening set of the task:
 
-1. Forward substitution: w_0 = H_0k, and w_i = sat_18(rnd(shl(H_ik, 11) -
-   sum over j < i of LR_ij w_j, 11)).
+1. Forward substitution: w_0 = H_0k, and w_i = sat_18(rnd(shl(H_ik, 10) -
+   sum over j < i of LR_ij w_j, 10)).
 2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 16)) per component. The two guard
    bits keep the precision of v in the directions of the large pivots,
    where dmR_j is small.
-3. Back substitution: z_15 = v_15, and z_i = sat_18(rnd(shl(v_i, 11) - sum
-   over j > i of conj(LR_ji) z_j, 11)).
+3. Back substitution: z_15 = v_15, and z_i = sat_18(rnd(shl(v_i, 10) - sum
+   over j > i of conj(LR_ji) z_j, 10)).
 4. Output: X~_ik = sat_16(rnd(z_i, xsh)) per component.
 5. Gram: T_w,ij = sum over n of conj(H_ni) X~_nj, exact, for i <= j < NL.
    A diagonal entry keeps its in-phase part, and its quadrature is zero.

@@ -176,6 +176,8 @@ def run_batch(seed, count, args):
 
 
 def run_batch_irc(seed, count, args):
+    irc.LR_FRAC = args.lr_frac
+    irc.V_GUARD = args.v_guard
     rng = np.random.default_rng(seed)
     totals = {}
     qm = args.qm
@@ -323,6 +325,10 @@ def main():
     parser.add_argument("--irc", action="store_true", help="interference rejection combining with a covariance")
     parser.add_argument("--interferers", type=int, default=4, help="interfering streams in IRC mode")
     parser.add_argument("--inr", type=float, default=10.0, help="power of each interferer over N0 per stream, dB")
+    parser.add_argument("--lr-frac", type=int, default=irc.LR_FRAC,
+                        help="fraction bits of L_R, for the error budget only")
+    parser.add_argument("--v-guard", type=int, default=irc.V_GUARD,
+                        help="guard bits of Whiten's scaling step, for the error budget only")
     args = parser.parse_args()
     if args.res % 12 or not 12 <= args.res <= 144:
         parser.error("--res must be a multiple of 12 from 12 to 144")
@@ -343,8 +349,8 @@ def main():
     print("%d channels of 16 x %d, %d-QAM, %.1f dB SNR, %d REs each, prior sigma %.2f, floor %d, seed %d" % (
         args.channels, NL, 1 << args.qm, args.snr, args.res, args.prior_sigma, args.floor, args.seed))
     if args.irc:
-        print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference" % (
-            args.interferers, args.inr))
+        print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference, "
+              "L_R with %d fraction bits, %d guard bits" % (args.interferers, args.inr, args.lr_frac, args.v_guard))
     failures = report(totals)
     print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
     return 1 if failures else 0

@@ -10,7 +10,7 @@ from fixedpoint import as_int, rnd, shl, sat, usat, is_sat, msb
 
 N_STREAMS = 16
 R_BITS = 16
-LR_FRAC = 11
+LR_FRAC = 10
 LR_BITS = 18
 DATA_BITS = 18
 X_BITS = 16
@@ -20,6 +20,7 @@ SET_WORDS = 137
 DM_BASE = 120
 SCALE_WORD = 136
 FLAGGED_N0T = 1 << arrays.T_FRAC
+COV_THRESHOLD = ldl.PIVOT_THRESHOLD >> 2
 
 
 # -----------------------------------------------------------------------------
@@ -48,7 +49,7 @@ def fits(value, width):
 # Algorithm 1 on a batch of Hermitian W matrices
 # -----------------------------------------------------------------------------
 
-def factor(a_re, a_im, l_frac):
+def factor(a_re, a_im, l_frac, threshold=ldl.PIVOT_THRESHOLD):
     """Steps of the LDL chapter, section 2.4, on (..., n, n) W matrices of
     which the lower triangle and the diagonal are used. l_frac is the
     fraction width of L as array B takes it. Returns d, r, e (..., n), l in
@@ -73,8 +74,8 @@ def factor(a_re, a_im, l_frac):
         acc = np.left_shift(a_re[..., j, j], w_frac) - np.sum(
             t_re[..., j, :j] * l_re[..., j, :j] + t_im[..., j, :j] * l_im[..., j, :j], axis=-1)
         d[..., j] = sat(rnd(acc, w_frac), w_bits)
-        flag |= d[..., j] < ldl.PIVOT_THRESHOLD
-        r[..., j], e[..., j] = recip(np.maximum(d[..., j], ldl.PIVOT_THRESHOLD))
+        flag |= d[..., j] < threshold
+        r[..., j], e[..., j] = recip(np.maximum(d[..., j], threshold))
         if j == n - 1:
             break
 
@@ -134,7 +135,7 @@ def covariance(r_re, r_im, r_exp):
     a_re = sat(a_re, ldl.W_BITS)
     a_im = sat(a_im, ldl.W_BITS)
 
-    d, r, e, l_re, l_im, factor_flag = factor(a_re, a_im, LR_FRAC)
+    d, r, e, l_re, l_im, factor_flag = factor(a_re, a_im, LR_FRAC, COV_THRESHOLD)
     flag |= factor_flag
 
     # whitening words

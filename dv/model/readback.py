@@ -12,10 +12,11 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import arrays
+import irc
 import thm_model
 from fixedpoint import to_signed
 from formats import (unpack_token, unpack_solve_token, unpack_vector, unpack_pset, pack_token,
-                     pack_vector, pack_pset)
+                     pack_vector, pack_pset, unpack_cov_record, pack_wset, unpack_wset, pack_columns)
 
 
 class Fields:
@@ -82,7 +83,19 @@ def check_mfg(directory):
     return errors, inputs.count, inputs.done() and gram.done() and hhy.done()
 
 
+def gram_entries(fields, nl):
+    tt_re = np.zeros((nl, nl), dtype=np.int64)
+    tt_im = np.zeros((nl, nl), dtype=np.int64)
+    for i in range(nl):
+        for j in range(i, nl):
+            word = fields.next()
+            tt_re[i, j], tt_im[i, j] = to_signed(word, 24), to_signed(word >> 24, 24)
+    return tt_re, tt_im
+
+
 def check_ldl(directory):
+    if os.path.exists(os.path.join(directory, "cov_in.txt")):
+        return check_ldl_irc(directory)
     inputs = Fields(os.path.join(directory, "ldl_in.txt"))
     outputs = Fields(os.path.join(directory, "ldl_out.txt"))
     errors = 0
@@ -107,7 +120,68 @@ def check_ldl(directory):
     return errors, inputs.count, inputs.done() and outputs.done()
 
 
+def check_ldl_irc(directory):
+    cov_in = Fields(os.path.join(directory, "cov_in.txt"))
+    cov_out = Fields(os.path.join(directory, "cov_out.txt"))
+    inputs = Fields(os.path.join(directory, "ldl_in.txt"))
+    outputs = Fields(os.path.join(directory, "ldl_out.txt"))
+    errors = 0
+    for _ in range(cov_in.count):
+        token = cov_in.next()
+        beats = [cov_in.take(2) for _ in range(9)]
+        data = b"".join(beat.to_bytes(64, "little") for _, beat in beats)
+        if any(err for err, _ in beats):
+            data = bytes(len(data))
+        wset = irc.covariance(*unpack_cov_record(data))
+        errors += cov_out.take(2) != [token, int(wset["flag"])]
+        errors += cov_out.take(137) != pack_wset(wset)
+    for index in range(inputs.count):
+        token, bexp, n0t, var_word, cflag = inputs.take(5)
+        task = unpack_token(token)
+        nl = task["nl"]
+        tt_re, tt_im = gram_entries(inputs, nl)
+        variance = [(var_word >> (16 * k)) & 0xFFFF for k in range(nl)] if task["pass"] else None
+        result = irc.factor_task(nl, tt_re, tt_im, n0t, variance, cflag)
+        stok, cflag_read = outputs.take(2)
+        _, solve_read = unpack_solve_token(stok)
+        solve = {"pset": index % 4, "flag": result["flag"], "bexp": bexp, "sinrm": result["sinrm"],
+                 "sinre": result["sinre"], "db": result["db"]}
+        errors += any(solve_read[name] != solve[name] for name in solve) or cflag_read != cflag
+        errors += outputs.take(80) != pack_pset(result["pset"], nl)
+    complete = all(f.done() for f in (cov_in, cov_out, inputs, outputs))
+    return errors, cov_in.count + inputs.count, complete
+
+
+def check_whiten(directory):
+    inputs = Fields(os.path.join(directory, "whiten_in.txt"))
+    outputs = Fields(os.path.join(directory, "whiten_out.txt"))
+    errors = 0
+    for _ in range(inputs.count):
+        token = inputs.next()
+        nl = unpack_token(token)["nl"]
+        wset = unpack_wset(inputs.take(137))
+        h_re = np.zeros((16, nl), dtype=np.int64)
+        h_im = np.zeros((16, nl), dtype=np.int64)
+        for k in range(nl):
+            h_re[:, k], h_im[:, k] = unpack_vector(inputs.next(), 16)
+        white = irc.whiten(wset, h_re, h_im)
+        head = [token, int(wset["kx"]), int(white["s"]), int(white["n0t"]), int(white["flag"]), int(white["xsat"])]
+        errors += outputs.take(6) != head
+        errors += outputs.take(nl) != pack_columns(white["x_re"], white["x_im"])
+        tt_re, tt_im = gram_entries(outputs, nl)
+        errors += int(np.any(np.triu(tt_re) != np.triu(white["tt_re"])) or np.any(np.triu(tt_im) != np.triu(white["tt_im"])))
+    return errors, inputs.count, inputs.done() and outputs.done()
+
+
 def check_sub(directory):
+    if os.path.exists(os.path.join(directory, "whiten_in.txt")):
+        errors, count, complete = check_whiten(directory)
+        more_errors, more, more_complete = check_sub_files(directory)
+        return errors + more_errors, count + more, complete and more_complete
+    return check_sub_files(directory)
+
+
+def check_sub_files(directory):
     inputs = Fields(os.path.join(directory, "sub_in.txt"))
     outputs = Fields(os.path.join(directory, "sub_out.txt"))
     errors = 0

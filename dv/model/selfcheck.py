@@ -11,8 +11,11 @@ import py3gpp
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import accuracy
 import arrays
 import double_model
+import fixedpoint
+import irc
 import ldl
 import softbits
 import stimulus
@@ -131,6 +134,135 @@ def check_mapper(rng):
               "mu %.1e, variance %.1e" % (error_mu, error_var))
 
 
+# -----------------------------------------------------------------------------
+# Interference rejection combining
+# -----------------------------------------------------------------------------
+
+def check_irc_reciprocal(rng):
+    values = np.concatenate([rng.integers(1, 1 << 40, size=20000), np.arange(1, 5000)])
+    mantissa, exponent = irc.recip(values)
+    differ = sum((int(m), int(e)) != ldl.recip(int(v)) for v, m, e in zip(values, mantissa, exponent))
+    check("IRC reciprocal against the LDL reciprocal", differ == 0, "%d of %d differ" % (differ, len(values)))
+
+
+def check_irc_factor(rng):
+    """The batch factorization of the covariance program against the
+    factor program's own on the matrices A of random tasks."""
+    differ = 0
+    compared = 0
+    for trial in range(200):
+        nl = int(rng.integers(1, 9))
+        h = stimulus.rayleigh(rng, (), nl, rng.uniform(0, 20))
+        h_re, h_im = stimulus.quantize(h)
+        n0_mant, n0_exp = stimulus.encode_n0(stimulus.noise_variance(rng.uniform(0, 40)))
+        _, _, tt_re, tt_im, n0t, _ = arrays.gram(h_re, h_im, n0_mant, n0_exp)
+        result = ldl.ldl_task(nl, tt_re, tt_im, n0t)
+        entry = np.vectorize(lambda v: ldl.sat(ldl.rnd(int(v), ldl.IN_SHIFT), ldl.W_FRAC + 2))
+        t_re = entry(tt_re)
+        t_im = entry(tt_im)
+        a_re = np.triu(t_re, 1).T + np.diag(np.diag(t_re) + ldl.rnd(int(n0t), ldl.IN_SHIFT))
+        a_im = -np.triu(t_im, 1).T
+        d, _, _, l_re, l_im, flag = irc.factor(a_re, a_im, 12)
+        compared += 1
+        same = list(d) == result["d"] and bool(flag) == bool(result["flag"])
+        if same and not flag:
+            lower = np.tril(np.ones((nl, nl), dtype=bool), -1)
+            for mine, theirs in ((l_re, result["pset"]["l_re"]), (l_im, result["pset"]["l_im"])):
+                same &= np.array_equal(np.where(lower, fixedpoint.sat(fixedpoint.rnd(mine, 7), 18), 0), np.array(theirs))
+        differ += not same
+    check("IRC factorization against the factor program", differ == 0, "%d of %d tasks differ" % (differ, compared))
+
+
+def irc_segments(rng, count, nl, inr_db, interferers, snr_db=25.0, nre=72):
+    h = stimulus.rayleigh(rng, (count,), nl, 0.0)
+    h_re, h_im = stimulus.quantize(h)
+    n0 = float(stimulus.noise_variance(snr_db))
+    g = stimulus.interferers(rng, (count,), interferers, inr_db, np.full(count, n0))
+    r_re, r_im, r_exp = stimulus.encode_covariance(stimulus.covariance(g, np.full(count, n0)))
+    points = stimulus.constellation(8)
+    symbols = points[rng.integers(0, 256, size=(count, nre, nl))]
+    interference = (rng.standard_normal((count, nre, interferers)) +
+                    1j * rng.standard_normal((count, nre, interferers))) / np.sqrt(2)
+    noise = (rng.standard_normal((count, nre, 16)) + 1j * rng.standard_normal((count, nre, 16))) * np.sqrt(n0 / 2)
+    y_re, y_im = stimulus.quantize(symbols @ np.swapaxes(h_re + 1j * h_im, -1, -2) +
+                                   interference @ np.swapaxes(g, -1, -2) + noise)
+    return {"h_re": h_re, "h_im": h_im, "r_re": r_re, "r_im": r_im, "r_exp": r_exp, "y_re": y_re, "y_im": y_im,
+            "symbols": symbols, "n0": n0}
+
+
+def irc_fixed(seg):
+    front = irc.first_pass(seg["h_re"], seg["h_im"], seg["r_re"], seg["r_im"], seg["r_exp"], seg["y_re"], seg["y_im"])
+    white = front["white"]
+    pset, mantissa, exponent, flag = accuracy.ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], None, white["flag"])
+    x_re, x_im = arrays.array_b(pset, front["b_re"], front["b_im"])
+    return (x_re + 1j * x_im) / 2.0 ** 13, accuracy.fixed_sinr_db(mantissa, exponent), flag
+
+
+def check_irc_whitening(rng):
+    seg = irc_segments(rng, 200, 8, 10.0, 4)
+    wset = irc.covariance(seg["r_re"], seg["r_im"], seg["r_exp"])
+    white = irc.whiten(wset, seg["h_re"], seg["h_im"])
+    r = stimulus.decode_covariance(seg["r_re"], seg["r_im"], seg["r_exp"])
+    h = seg["h_re"] + 1j * seg["h_im"]
+    x = np.linalg.solve(r, h)
+    x_fixed = (white["x_re"] + 1j * white["x_im"]) * 2.0 ** -wset["kx"][:, None, None]
+    error_x = float(np.max(np.linalg.norm(x_fixed - x, axis=(-2, -1)) / np.linalg.norm(x, axis=(-2, -1))))
+    t = np.swapaxes(h.conj(), -1, -2) @ x
+    scale = 2.0 ** (white["s"] - 22)[:, None, None]
+    t_fixed = (white["tt_re"] + 1j * white["tt_im"]) * scale * 2.0 ** -wset["kx"][:, None, None]
+    upper = np.triu(np.ones((8, 8), dtype=bool))
+    error_t = float(np.max(np.abs(np.where(upper, t_fixed - t, 0)) /
+                           np.max(np.abs(np.diagonal(t, axis1=-2, axis2=-1)), axis=-1)[:, None, None]))
+    unit = white["n0t"] * 2.0 ** (white["s"] - 22 - wset["kx"])
+    # The limits are 2^-8. The SINR figures of the accuracy run are the real measure.
+    check("IRC X against R^-1 H", error_x < 2 ** -8 and not np.any(wset["flag"]), "max relative error %.1e" % error_x)
+    check("IRC T_w against H^H R^-1 H", error_t < 2 ** -8, "max error %.1e of the largest diagonal entry" % error_t)
+    check("IRC whitened noise unit", bool(np.all(unit == 1.0)), "N0~_w 2^(s_w - 22 - k_x) from %.3f to %.3f" % (
+        unit.min(), unit.max()))
+
+
+def check_irc_beats_mmse(rng):
+    seg = irc_segments(rng, 200, 8, 20.0, 1)
+    x_fixed, _, flag = irc_fixed(seg)
+    h = seg["h_re"] + 1j * seg["h_im"]
+    y = seg["y_re"] + 1j * seg["y_im"]
+    r = stimulus.decode_covariance(seg["r_re"], seg["r_im"], seg["r_exp"])
+    x_irc, _, _ = double_model.detect_irc(h, y, r)
+    x_mmse, _, _ = double_model.detect(h, y, np.real(np.trace(r, axis1=-2, axis2=-1)) / 16)
+    fixed_db = accuracy.measured_db(x_fixed, seg["symbols"]).mean(axis=0)
+    irc_db = accuracy.measured_db(x_irc, seg["symbols"]).mean(axis=0)
+    mmse_db = accuracy.measured_db(x_mmse, seg["symbols"]).mean(axis=0)
+    gain = float(np.min(fixed_db - mmse_db))
+    check("IRC beats MMSE, one interferer at 20 dB", gain > 1.0 and not np.any(flag),
+          "fixed IRC %.2f dB, double IRC %.2f dB, double MMSE %.2f dB, least gain %.2f dB" % (
+              fixed_db.mean(), irc_db.mean(), mmse_db.mean(), gain))
+
+
+def check_irc_white_noise(rng):
+    """R = N0 I against the non-IRC chain on the same samples."""
+    count = 200
+    seg = irc_segments(rng, count, 8, 0.0, 0)
+    n0_mant, n0_exp = stimulus.encode_n0(seg["n0"])
+    while n0_mant >= 1 << 15:
+        n0_mant, n0_exp = (n0_mant + 1) >> 1, n0_exp + 1
+    seg["r_re"] = np.broadcast_to(np.diag(np.full(16, n0_mant)), (count, 16, 16)).astype(np.int64)
+    seg["r_im"] = np.zeros((count, 16, 16), dtype=np.int64)
+    seg["r_exp"] = np.full(count, n0_exp)
+    x_irc, reported_irc, flag = irc_fixed(seg)
+
+    _, _, tt_re, tt_im, n0t, s = arrays.gram(seg["h_re"], seg["h_im"], n0_mant, n0_exp)
+    b_re, b_im, _ = arrays.matched_filter(seg["h_re"], seg["h_im"], seg["y_re"], seg["y_im"], s)
+    pset, mantissa, exponent, _ = accuracy.ldl_batch(tt_re, tt_im, n0t)
+    x_re, x_im = arrays.array_b(pset, b_re, b_im)
+    reported = accuracy.fixed_sinr_db(mantissa, exponent)
+    measured_gap = accuracy.measured_db(x_irc, seg["symbols"]).mean(axis=0) - \
+        accuracy.measured_db((x_re + 1j * x_im) / 2.0 ** 13, seg["symbols"]).mean(axis=0)
+    reported_gap = reported_irc.mean(axis=0) - reported.mean(axis=0)
+    worst = float(max(np.max(np.abs(measured_gap)), np.max(np.abs(reported_gap))))
+    check("IRC with R = N0 I against the non-IRC SINR", worst < 0.1 and not np.any(flag),
+          "max difference %.4f dB" % worst)
+
+
 def main():
     rng = np.random.default_rng(7)
     check_constellations()
@@ -139,6 +271,12 @@ def main():
     check_db_table()
     check_ldl(rng)
     check_mapper(rng)
+    irc_rng = np.random.default_rng(11)
+    check_irc_reciprocal(irc_rng)
+    check_irc_factor(irc_rng)
+    check_irc_whitening(irc_rng)
+    check_irc_beats_mmse(irc_rng)
+    check_irc_white_noise(irc_rng)
     failed = results.count(False)
     print("%d checks, %d failed" % (len(results), failed))
     return 1 if failed else 0

@@ -501,7 +501,7 @@ def irc_pivot_edge_segment(rng, task, index):
     one LSB above theta_R in W. Streams p and q are coupled only to each
     other, the others hold a random covariance with sR = 14, and a scan
     of the coupling c finds a diagonal entry of q that gives the pivot."""
-    target = ldl.PIVOT_THRESHOLD + index % 3 - 1
+    target = irc.COV_THRESHOLD + index % 3 - 1
     p, q = sorted(int(k) for k in rng.choice(16, size=2, replace=False))
     g = stimulus.interferers(rng, (), 2, 10.0, 1.0)
     base = stimulus.covariance(g, 1.0)
@@ -570,7 +570,7 @@ def gen_ldl_irc(args, rng):
         front = thm_model.irc_front_task(nl, chan, [], segment["cov_err"])
         if pivot_edge:
             wset = front["wset"]
-            if wset["d"][stream] != target or bool(wset["flag"]) != (target < ldl.PIVOT_THRESHOLD):
+            if wset["d"][stream] != target or bool(wset["flag"]) != (target < irc.COV_THRESHOLD):
                 raise SystemExit("IRC pivot edge task %d: pivot %d, flag %d, intended %d" % (
                     index, wset["d"][stream], wset["flag"], target))
 
