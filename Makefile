@@ -22,6 +22,8 @@ VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.f
               sub sub.single_layer sub.identical_columns sub.floor_variance \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
+# IRC sets are read back by the model check until their testbenches read them
+IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge sub.irc
 SELF_UNITS := segbuf pack dma ram
 VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
 VEC_COUNT  ?= 40
@@ -285,15 +287,18 @@ coverage: vectors
 # ----------------------------------------------------------------------------
 # Accuracy of the bit-accurate model
 # ----------------------------------------------------------------------------
+ACC_JOBS ?= 0
+
 accuracy:
-	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1
+	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS)
+	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
 
 # The models against independent references, and vector files read back
 .PHONY: model-check
-model-check: vectors
+model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done)
 	$(PYTHON) dv/model/selfcheck.py
-	@for set in mfg ldl sub dmp map; do \
-	  $(PYTHON) dv/model/readback.py $$set $(BUILD)/vec/$$set || exit 1; \
+	@for set in mfg ldl sub dmp map $(IRC_VEC_SETS); do \
+	  $(PYTHON) dv/model/readback.py $$(echo $$set | cut -d. -f1) $(BUILD)/vec/$$set || exit 1; \
 	done
 	$(PYTHON) dv/model/readback.py top $(BUILD)/top/single_qpsk
 

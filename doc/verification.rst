@@ -27,10 +27,13 @@ The modules are listed in the table below.
    ``fixedpoint.py``     rnd, shl, sat, usat and msb on NumPy integers
    ``arrays.py``         array A (Gram, block exponent, matched filter) and array B
    ``ldl.py``            reciprocal, LDL unit, SINR and its dB value, on exact integers
+   ``irc.py``            covariance program, Whiten and the IRC task chain, on NumPy
+                         integers over a batch of segments
    ``softbits.py``       demapper and soft-symbol mapper
    ``thm_model.py``      per-task chain, descriptor decode and checks, occasions and
                          tasks, buffers, statistics records, job sums, completion entries
-   ``double_model.py``   the same detector in double precision (SciPy solves)
+   ``double_model.py``   the same detector in double precision (SciPy solves), and in IRC
+                         mode whitened by the Cholesky factor of R
    ``stimulus.py``       constellations, Rayleigh channels, samples and N0
    ``formats.py``        packing of tokens, parameter sets and vectors
    ``vectors.py``        unit vector generator and command line
@@ -325,14 +328,15 @@ pass of its segment wrote. In ``ldl_out.txt`` the first line of a block is
 factor program of a task whose cflag is set sends the outputs of a flagged
 segment.
 
-The case ``irc`` draws 8 Rayleigh layers of random NL at 0 to 40 dB SNR with
-0 to 4 Rayleigh interferers at 0 to 20 dB over N0 each, and in about one
-segment in ten a failed COV beat, an R of rank below 16 with N0 = 0, or R =
-N0 I. The case ``irc_pivot_edge`` builds R so that one pivot of the
-covariance program is 255, 256 or 257 in W (one LSB below, at and above
-theta_R), in turn. The two streams of that pivot are coupled only to each
-other, and the other streams draw a random covariance of moderate
-condition. Every task of this case is a first-pass task.
+The case ``irc`` draws segments as the random set does (1 to 8 layers, 0
+to 40 dB SNR, 0 to 20 dB gain spread) with 0 to 4 Rayleigh interfering
+streams at 0 to 20 dB over N0 each. About one segment in ten each has a
+failed COV beat, an R of rank below 16 with N0 = 0, or R = N0 I. Half of
+the tasks are feedback tasks. The case ``irc_pivot_edge`` builds R so that
+one pivot of the covariance program is 63, 64 or 65 in W (one LSB below, at
+and above theta_R), in turn. The two streams of that pivot are coupled only
+to each other, the other streams hold a random covariance of moderate
+condition, and every task is a first-pass task.
 
 2.9 IRC sets of array B (sub, case irc)
 ---------------------------------------
@@ -354,7 +358,11 @@ diagonal entry has zero quadrature.
 
 The same directory also holds ``sub_in.txt`` and ``sub_out.txt`` in the
 format of section 2.4 for the Solve step of the same tasks, which is
-unchanged in IRC mode, with G y~ as the H^H y~ input.
+unchanged in IRC mode, with G y~ as the H^H y~ input. The segments are drawn
+as for the case ``irc`` of the LDL unit, and every task is a first-pass
+task. One task in ten takes an arbitrary whitening set instead, which
+drives the saturations of Whiten, and one in ten of those is a flagged
+set.
 
 The header of every file is its block count.
 
@@ -721,7 +729,8 @@ test``.
   LDL unit and the mapper with floating point.
 * ``python3 dv/model/readback.py <unit> <directory>`` re-reads a vector
   set by the rules of section 2, recomputes the outputs from the inputs
-  alone and compares them with the expected file. For ``top`` it finds the
+  alone and compares them with the expected file. An IRC set is read with
+  its covariance or Whiten files. For ``top`` it finds the
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
