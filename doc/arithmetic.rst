@@ -295,9 +295,9 @@ the interface chapter, and R_ij here is the integer of the record.
    L_R, to array B     s7.10        18 bits
    dmR, to array B     u0.18        D_R^-1 mantissa, common exponent eDR
    k_x                 u6           0 to 45, X = X~ 2^-k_x
-   xsh                 u4           2 to 15, output shift of X
+   xsh                 u4           1 to 14, output shift of X
    w (Whiten)          s17.0        18 bits, in H LSB
-   v, z (Whiten)       s17.0        18 bits, v = 2^(2 - eDR) D_R^-1 w with D_R in W
+   v, z (Whiten)       s17.0        18 bits, v = 2^(1 - eDR) D_R^-1 w with D_R in W
    X~                  s15.0        16 bits, to array A's operand store
    T_w (exact)         s36.0        per component
    s_w                 u6           0 to 46
@@ -324,7 +324,7 @@ j < i for an entry of L_R.
 4. Whitening words: LR_ij = sat_18(rnd(l_ij, 9)) per component (s7.10).
    emin = min over j of e_j, dmR_j = rnd(r_j, e_j - emin) and eDR = 19 -
    emin, so that 1 / d_j is close to dmR_j 2^-18 2^eDR in W.
-5. Scale: k = sR + e_R - eDR, k_x = max(k, 0) and xsh = 2 + max(-k, 0).
+5. Scale: k = sR + e_R - eDR, k_x = max(k, 0) and xsh = 1 + max(-k, 0).
 
 The covariance flag is raised when any of these holds:
 
@@ -335,7 +335,7 @@ The covariance flag is raised when any of these holds:
 
 Because d_j >= 64 gives e_j >= 6 and a pivot never exceeds the largest
 diagonal entry by more than a rounding step, eDR lies in 0 to 13, k_x in 0
-to 45 and xsh in 2 to 15. The shift of step 4 of the factorization is
+to 45 and xsh in 1 to 14. The shift of step 4 of the factorization is
 therefore at least 5. 2^k_x is the smallest pivot of R in y LSB
 squared to within a factor of two, and the whitened domain is scaled so
 that this noise level is one unit.
@@ -372,9 +372,9 @@ whitening set of the task:
 
 1. Forward substitution: w_0 = H_0k, and w_i = sat_18(rnd(shl(H_ik, 10) -
    sum over j < i of LR_ij w_j, 10)).
-2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 16)) per component. The two guard
-   bits keep the precision of v in the directions of the large pivots,
-   where dmR_j is small.
+2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 17)) per component. The guard bit
+   keeps the precision of v in the directions of the large pivots, where
+   dmR_j is small.
 3. Back substitution: z_15 = v_15, and z_i = sat_18(rnd(shl(v_i, 10) - sum
    over j > i of conj(LR_ji) z_j, 10)).
 4. Output: X~_ik = sat_16(rnd(z_i, xsh)) per component.
@@ -404,3 +404,77 @@ flag is set outputs the values of a flagged segment (LDL chapter, section
 2.6), whatever its own pivots, and the statistics record names the
 covariance as the cause. The feedback pass takes the flag from the record
 and does the same.
+
+10.7 Error budget and range of R
+--------------------------------
+
+The IRC widths are held to the accuracy targets of the requirements (the
+SINR of x within 0.1 dB of a double-precision IRC model per layer, and at
+most 0.1% of the bits whose float LLR magnitude exceeds 2 changing sign),
+measured by the IRC accuracy run (verification chapter, section 4). The
+double-precision model whitens with the Cholesky factor of the same 16-bit
+R record, so the record's own rounding is not counted against the design.
+
+The integer bits of L_R follow from theta_R. A pivot above theta_R bounds
+|l_ij| below (2 / theta_R)^(1/2) = 2^7, so s7.10 holds every L_R entry of an
+unflagged segment and leaves 10 fraction bits. The guard bit of Whiten's
+scaling step sets the precision of v in the directions of strong
+interference, where the pivots are large. Each row of the table below was
+measured with ``dv/model/accuracy.py --irc --channels 1000 --seed 1`` and
+the fraction bits and guard bits set by ``--lr-frac`` and ``--v-guard``.
+The SINR of x is the worst layer of the first and the feedback pass, with
+four interferers at 10 dB (condition number of R from 172 to 434) and at
+25 dB (6,187 to 21,904). The reported SINR was within 0.001 dB at 10 dB
+and 0.010 dB at 25 dB in every row, and no row changed the sign of more
+than 0.001% of the bits.
+
+.. table:: IRC widths against their error budget
+
+   ============  ===========  ================  ================
+   L_R fraction  Guard bits   SINR of x (dB),   SINR of x (dB),
+                              10 dB             25 dB
+   ============  ===========  ================  ================
+   8             2            0.0210, 0.0195    0.0650, 0.0622
+   9             2            0.0206, 0.0180    0.0385, 0.0348
+   10            2            0.0201, 0.0177    0.0308, 0.0289
+   12            2            0.0194, 0.0186    0.0267, 0.0250
+   10            0            0.0400, 0.0381    0.0537, 0.0513
+   10            1            0.0296, 0.0276    0.0458, 0.0420
+   10            3            0.0183, 0.0159    0.0287, 0.0263
+   ============  ===========  ================  ================
+
+One guard bit is the fewest that keeps every figure within half its
+target. A second guard bit would gain about 0.01 dB, but v of the smallest
+pivot is up to 2^(1 + guard) w, and the guard bit already limits w to
+2^16 before v saturates. L_R keeps 10 fraction bits, because 9 leave
+little margin at 25 dB.
+
+The widths that follow for the LDL unit and array B are listed in the
+table below.
+
+.. table:: Widths of the IRC operations
+
+   ============================  ======  ============================================
+   Quantity                      Bits    Reason
+   ============================  ======  ============================================
+   R entries in W                29      s9.19, the factor program's word
+   covariance accumulator        62      fifteen complex products of two W words
+                                         and the initial term
+   L_R, lane operand             18      s7.10, range from theta_R
+   dmR, lane operand             18      u0.18, as dm
+   w, v, z                       18      array B's data word
+   forward and back sums         40      fifteen 18 by 18 products, rounded by 10
+   X~, lane operand              16      H's own width, so T_w uses H's lane path
+   T_w sum                       37      sixteen 16 by 16 complex products, s36.0
+   ============================  ======  ============================================
+
+An R whose condition number is below 2^13 = 8,192 is never flagged,
+because its smallest eigenvalue, and so every pivot, then exceeds theta_R
+times its largest diagonal entry, apart from rounding. The accuracy
+targets hold from a condition number of 1 (R = N0 I) up to about 20,000,
+the largest seen in the runs above (21,904). With four interferers at 27
+dB (``--inr 27 --seed 2``, condition numbers up to 246,936) 3 of 1,000
+segments were flagged and the figures missed their targets. At about 30 dB per interferer the 16-bit
+record of R no longer holds the noise floor and is not positive definite.
+The specification therefore states the range of R's condition number as 1
+to 20,000.
