@@ -336,9 +336,10 @@ The covariance flag is raised when any of these holds:
 Because d_j >= 64 gives e_j >= 6 and a pivot never exceeds the largest
 diagonal entry by more than a rounding step, eDR lies in 0 to 13, k_x in 0
 to 45 and xsh in 1 to 14. The shift of step 4 of the factorization is
-therefore at least 5. 2^k_x is the smallest pivot of R in y LSB
-squared to within a factor of two, and the whitened domain is scaled so
-that this noise level is one unit.
+therefore at least 5. Where k >= 0, 2^k_x is the smallest pivot of R in
+y LSB squared to within a factor of two, and the whitened domain is scaled
+so that this noise level is one unit. A smaller R (noise below one LSB
+squared) keeps k_x = 0 and scales X down by xsh instead.
 
 10.4 Whitening set
 ------------------
@@ -386,9 +387,8 @@ whitening set of the task:
 
 Each sum is formed exactly and rounded once. Every component of w, v, z
 and X~ that saturates adds one to the task's H^H y saturation count. The
-normalization of step 7
-runs in array B after its sums, and T~_w, N0~_w and s_w travel with X~ to
-array A's operand store. X~ of layers at or above NL and T~_w entries of
+normalization of step 7 runs in array B after its sums, and T~_w, N0~_w
+and s_w travel with X~ to array A's operand store. X~ of layers at or above NL and T~_w entries of
 those layers are zero. X = X~ 2^-k_x approximates R^-1 H in units of the
 inverse y LSB, so T_w 2^-k_x approximates H^H R^-1 H and 2^k_x is the unit
 noise of the whitened domain.

@@ -734,8 +734,18 @@ test``.
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
-Both passed when last run, ``selfcheck.py`` with its 22 checks and
-``readback.py`` on the random ``ldl`` set.
+``selfcheck.py`` also checks the IRC model: its reciprocal and
+factorization against the LDL unit's own on random tasks, X~ 2^-k_x
+against R^-1 H and T~_w against H^H R^-1 H to 2^-8, the unit noise of the
+whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
+layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
+gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
+``selfcheck.py`` and reads back every unit set of ``make vectors``, the IRC
+sets ``ldl.irc``, ``ldl.irc_pivot_edge`` and ``sub.irc``, and the top case
+``single_qpsk``.
+
+Both passed when last run, ``selfcheck.py`` with its 29 checks and
+``readback.py`` on every set that ``make model-check`` reads.
 
 3.7 RAM read data
 -----------------
@@ -1367,6 +1377,38 @@ took 61 s.
    feedback  sign changes            0 of 46,079,582
    ========  ======================  ==================  =============
 
+``python3 dv/model/accuracy.py --channels 10000 --seed 1 --irc`` runs the
+same comparison in IRC mode, which ``make accuracy`` runs after the first.
+Each channel adds 4 interfering streams, Rayleigh over the 16 receive
+streams with Gaussian symbols, each received 10 dB above N0. R is the exact
+interference-plus-noise covariance written into the 16-bit record with the
+smallest exponent that holds it, and both models take that record. The
+double-precision model whitens H and y with the Cholesky factor of R and
+detects with N0 = 1. The feedback pass of the bit-accurate model reads T~_w,
+N0~_w, s_w and the flag back from the first pass, as the whitened Gram
+record holds them. The default run gives the figures of the table below,
+with every figure within its target. Its condition numbers of R ranged from
+145 to 473, no segment was flagged and no Whiten output saturated. Its last
+run, with ``make accuracy ACC_JOBS=2`` on a shared machine of 8 cores, took
+114 s.
+
+.. table:: IRC accuracy of the default run (seed 1)
+
+   ========  ======================  ==================  =============
+   Pass      Figure                  Worst layer         Double mean
+   ========  ======================  ==================  =============
+   first     SINR of x               -0.0296 dB          31.65 dB
+   first     reported SINR           -0.0003 dB          31.63 dB
+   first     sign changes            15 of 46,045,335
+   feedback  SINR of x               -0.0274 dB          31.65 dB
+   feedback  reported SINR           -0.0003 dB          31.63 dB
+   feedback  sign changes            10 of 46,045,497
+   ========  ======================  ==================  =============
+
+``--inr``, ``--interferers``, ``--lr-frac`` and ``--v-guard`` set the
+interferers and the IRC widths, as used for the error budget and the range
+of R's condition number in the arithmetic chapter, section 10.7.
+
 The script also prints, for information only, the error of the
 fixed-point LLRs against four times the double-precision max-log LLRs
 where the latter are not saturated (1.4 LSB rms on the first pass). Options
@@ -1393,6 +1435,8 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case reference_slot``         46 s
    ``selfcheck.py``                                 2 s
    ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
+   ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
+   ``vectors.py ldl --case irc --count 40``         3 s
    ===============================================  ======================
 
 6 Settled points

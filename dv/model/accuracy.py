@@ -295,15 +295,15 @@ def report(totals):
         fraction = entry["flipped"] / max(entry["strong"], 1)
         verdict = "pass" if fraction <= FLIP_TARGET and entry["strong"] > 0 else "FAIL"
         failures += verdict == "FAIL"
-        print("%-9s %-9s %-8s %.5f %% of %d LLRs above %.0f changed sign (target %.3f %%), "
+        print("%-9s %-9s %-8s %.5f %% (%d) of %d LLRs above %.0f changed sign (target %.3f %%), "
               "%d flagged segments, %d clamped layers" % (
-                  name, "signs", verdict, 100 * fraction, entry["strong"], FLIP_MAGNITUDE, 100 * FLIP_TARGET,
-                  entry["flagged"], entry["clamped"]))
+                  name, "signs", verdict, 100 * fraction, entry["flipped"], entry["strong"], FLIP_MAGNITUDE,
+                  100 * FLIP_TARGET, entry["flagged"], entry["clamped"]))
         print("%-9s %-9s info     LLR error against 4 x double max-log where unsaturated: rms %.2f, max %.1f LSB" % (
             name, "llr", np.sqrt(entry["llr_error_sq"] / max(entry["llr_count"], 1)), entry["llr_error_max"]))
         if "condition" in entry:
             condition = np.concatenate(entry["condition"])
-            print("%-9s %-9s info     %d covariance flags, %d saturated X components, condition number of R "
+            print("%-9s %-9s info     %d covariance flags, %d Whiten saturations, condition number of R "
                   "%.0f to %.0f (median %.0f)" % (name, "whiten", entry["cov_flagged"], entry["x_saturated"],
                                                   condition.min(), condition.max(), np.median(condition)))
     return failures
@@ -350,7 +350,7 @@ def main():
         args.channels, NL, 1 << args.qm, args.snr, args.res, args.prior_sigma, args.floor, args.seed))
     if args.irc:
         print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference, "
-              "L_R with %d fraction bits, %d guard bits" % (args.interferers, args.inr, args.lr_frac, args.v_guard))
+              "L_R fraction bits %d, guard bits %d" % (args.interferers, args.inr, args.lr_frac, args.v_guard))
     failures = report(totals)
     print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
     return 1 if failures else 0
