@@ -9,17 +9,14 @@ import ldl
 from fixedpoint import as_int, rnd, shl, sat, usat, is_sat, msb
 
 N_STREAMS = 16
-R_BITS = 16
 LR_FRAC = 10
 LR_BITS = 18
 DATA_BITS = 18
 X_BITS = 16
 V_GUARD = 1
-K_MAX = 45
-SET_WORDS = 137
-DM_BASE = 120
-SCALE_WORD = 136
-FLAGGED_N0T = 1 << arrays.T_FRAC
+
+# theta_R is a quarter of the factor program's threshold (2^-13 in W), so
+# that four interferers at 25 dB stay unflagged. L_R's integer bits follow.
 COV_THRESHOLD = ldl.PIVOT_THRESHOLD >> 2
 
 

@@ -169,7 +169,8 @@ def check_whiten(directory):
         errors += outputs.take(6) != head
         errors += outputs.take(nl) != pack_columns(white["x_re"], white["x_im"])
         tt_re, tt_im = gram_entries(outputs, nl)
-        errors += int(np.any(np.triu(tt_re) != np.triu(white["tt_re"])) or np.any(np.triu(tt_im) != np.triu(white["tt_im"])))
+        errors += int(np.any(np.triu(tt_re) != np.triu(white["tt_re"])) or
+                      np.any(np.triu(tt_im) != np.triu(white["tt_im"])))
     return errors, inputs.count, inputs.done() and outputs.done()
 
 

@@ -168,7 +168,8 @@ def check_irc_factor(rng):
         if same and not flag:
             lower = np.tril(np.ones((nl, nl), dtype=bool), -1)
             for mine, theirs in ((l_re, result["pset"]["l_re"]), (l_im, result["pset"]["l_im"])):
-                same &= np.array_equal(np.where(lower, fixedpoint.sat(fixedpoint.rnd(mine, 7), 18), 0), np.array(theirs))
+                rounded = fixedpoint.sat(fixedpoint.rnd(mine, 7), 18)
+                same &= np.array_equal(np.where(lower, rounded, 0), np.array(theirs))
         differ += not same
     check("IRC factorization against the factor program", differ == 0, "%d of %d tasks differ" % (differ, compared))
 
@@ -193,7 +194,8 @@ def irc_segments(rng, count, nl, inr_db, interferers, snr_db=25.0, nre=72):
 def irc_fixed(seg):
     front = irc.first_pass(seg["h_re"], seg["h_im"], seg["r_re"], seg["r_im"], seg["r_exp"], seg["y_re"], seg["y_im"])
     white = front["white"]
-    pset, mantissa, exponent, flag = accuracy.ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], None, white["flag"])
+    pset, mantissa, exponent, flag = accuracy.ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], None,
+                                                        white["flag"])
     x_re, x_im = arrays.array_b(pset, front["b_re"], front["b_im"])
     return (x_re + 1j * x_im) / 2.0 ** 13, accuracy.fixed_sinr_db(mantissa, exponent), flag
 
