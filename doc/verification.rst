@@ -303,7 +303,8 @@ order. The covariance program is given by ``cov_in.txt`` and
 ``cov_out.txt``, with one block for each first-pass task. The factor
 program is given by ``ldl_in.txt`` and ``ldl_out.txt`` in the format of
 section 2.3 with one more field at the end of the first line of each
-block, with one block for every task, first-pass and feedback.
+block, with one block for every task, first-pass and feedback. The header
+of every file is its block count.
 
 The first line of a block of ``cov_in.txt`` is ``tok``. The 9 beats of the
 COV command follow, one line of ``err beat`` each, covering bytes 576 to
@@ -313,8 +314,8 @@ is to be reported as failed, and the beat data is then zero already. A
 segment with any failed COV beat is processed with R = 0 in every entry,
 so it is flagged.
 
-The first line of a block of ``cov_out.txt`` is ``tok flag``, the token and
-the covariance flag (1 digit). 137 lines of ``word`` follow, the whitening
+The first line of a block of ``cov_out.txt`` is ``tok flag``, the input
+token unchanged and the covariance flag (1 digit). 137 lines of ``word`` follow, the whitening
 set at addresses 0 to 136 as the arithmetic chapter, section 10.4, gives
 it. The set is compared as written into array B, whichever of its two sets
 the unit selects.
@@ -1436,7 +1437,8 @@ those of ``reference_slot`` 35 MB.
    ``selfcheck.py``                                 2 s
    ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
    ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
-   ``vectors.py ldl --case irc --count 40``         3 s
+   ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
+   ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
    ===============================================  ======================
 
 6 Settled points
