@@ -252,3 +252,229 @@ The widths of the unit that follow from W are listed in the table below.
    reciprocal input              52      den
    ============================  ======  ============================================
 
+
+10 Interference rejection combining
+===================================
+
+10.1 Data path
+--------------
+
+In IRC mode the noise of a segment is the 16 by 16 covariance R from the
+channel record in place of N0 I. The LDL unit factors R = L_R D_R L_R^H
+with its covariance program (section 10.3) and writes the whitening set
+(section 10.4) into array B. Array B's Whiten operation (section 10.5)
+forms X = R^-1 H for the NL columns of H and the whitened Gram matrix T_w
+= H^H X, normalized with the block exponent s_w. Array A filters every RE
+with X^H in place of H^H, and the factor program takes T~_w and N0~_w in
+place of T~ and N0~. The noise of the whitened domain is unit, so N0~_w is
+the value 1 under the block exponent.
+
+Every step after Whiten is the step of sections 4 to 7 with its inputs
+renamed. In particular b~_k = sat_16(shl(sum over n of conj(X_nk) y_n, 12 -
+s_w)) per component, with its saturations counted as in section 4.3, and the
+factor program of the LDL chapter, section 2, runs unchanged on T~_w, N0~_w
+and s_w. The feedback pass reads T~_w, N0~_w, s_w and the covariance flag
+from the whitened Gram record of the matched-filter store.
+
+10.2 Formats
+------------
+
+The IRC quantities are listed in the table below. R and e_R are given by
+the interface chapter, and R_ij here is the integer of the record.
+
+.. table:: IRC formats
+
+   ==================  ===========  ==========================================================
+   Quantity            Format       Notes
+   ==================  ===========  ==========================================================
+   R_ij                s15.0        per component, upper triangle, R = R_ij 2^e_R in y LSB
+                                    squared, quadrature of a diagonal entry ignored
+   e_R                 u5           0 to 31
+   sR                  u4           msb of the largest diagonal entry, 0 to 14
+   R entries in W      s9.19        29 bits, the LDL working word
+   L_R, to array B     s7.10        18 bits
+   dmR, to array B     u0.18        D_R^-1 mantissa, common exponent eDR
+   k_x                 u6           0 to 45, X = X~ 2^-k_x
+   xsh                 u4           1 to 14, output shift of X
+   w (Whiten)          s17.0        18 bits, in H LSB
+   v, z (Whiten)       s17.0        18 bits, v = 2^(1 - eDR) D_R^-1 w with D_R in W
+   X~                  s15.0        16 bits, to array A's operand store
+   T_w (exact)         s36.0        per component
+   s_w                 u6           0 to 46
+   T~_w                s1.22        24 bits, as T~
+   N0~_w               u1.22        24 bits, as N0~
+   ==================  ===========  ==========================================================
+
+10.3 Covariance program
+-----------------------
+
+The covariance program runs Algorithm 1 at n = 16 with the working word,
+reciprocal and rounding of the factor program and a pivot threshold of its
+own, theta_R = 2^-13 (the integer 64 in W). Indices run over 0 to 15 and
+j < i for an entry of L_R.
+
+1. Normalize: g_R = max over k of R_kk (in-phase part, signed). If g_R <= 0
+   the segment is flagged and sR = 0, else sR = msb(g_R).
+2. Enter W: a_ij = shl(R_ji, 19 - sR) conjugated for i > j, and a_kk =
+   shl(R_kk, 19 - sR) real. The largest diagonal entry lies in [1, 2). A
+   component outside the 29-bit range flags the segment and is saturated.
+3. Factor as in the LDL chapter, section 2.4, for j = 0 to 15: d_j,
+   (r_j, e_j) = recip(max(d_j, 64)), t_ij and l_ij. The sums hold up to
+   15 complex products and their initial term.
+4. Whitening words: LR_ij = sat_18(rnd(l_ij, 9)) per component (s7.10).
+   emin = min over j of e_j, dmR_j = rnd(r_j, e_j - emin) and eDR = 19 -
+   emin, so that 1 / d_j is close to dmR_j 2^-18 2^eDR in W.
+5. Scale: k = sR + e_R - eDR, k_x = max(k, 0) and xsh = 1 + max(-k, 0).
+
+The covariance flag is raised when any of these holds:
+
+* g_R <= 0, or an entry outside W in step 2
+* d_j < 64 for some j
+* rnd(l_ij, 9) lies outside -2^17 to 2^17 - 1 in either component
+* the rounded sum of t_ij lies outside the 29-bit range in either component
+
+Because d_j >= 64 gives e_j >= 6 and a pivot never exceeds the largest
+diagonal entry by more than a rounding step, eDR lies in 0 to 13, k_x in 0
+to 45 and xsh in 1 to 14. The shift of step 4 of the factorization is
+therefore at least 5. Where k >= 0, 2^k_x is the smallest pivot of R in
+y LSB squared to within a factor of two, and the whitened domain is scaled
+so that this noise level is one unit. A smaller R (noise below one LSB
+squared) keeps k_x = 0 and scales X down by xsh instead.
+
+10.4 Whitening set
+------------------
+
+A whitening set holds 137 words of 36 bits, written by the LDL unit into
+array B. A complex word holds the in-phase part in bits 17 to 0 and the
+quadrature part in bits 35 to 18, as in the parameter set. The words are
+listed in the table below.
+
+.. table:: Whitening set words
+
+   =========  ==================================  ==========================================
+   Address    Contents                            Bits and format
+   =========  ==================================  ==========================================
+   0 to 119   LR_ij for i > j, at                 complex, s7.10
+              i (i - 1) / 2 + j
+   120 to     dmR_j, at 120 + j                   [17:0] u0.18
+   135
+   136        scale and flag                      [5:0] k_x, [9:6] xsh, [10] covariance
+                                                  flag
+   =========  ==================================  ==========================================
+
+A flagged set has every word zero except bit 10 of word 136, so k_x = 0
+and xsh = 0. Every bit not listed is zero.
+
+10.5 Whiten
+-----------
+
+Array B computes, for each column k < NL of H (s15.0) and with the
+whitening set of the task:
+
+1. Forward substitution: w_0 = H_0k, and w_i = sat_18(rnd(shl(H_ik, 10) -
+   sum over j < i of LR_ij w_j, 10)).
+2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 17)) per component. The guard bit
+   keeps the precision of v in the directions of the large pivots, where
+   dmR_j is small.
+3. Back substitution: z_15 = v_15, and z_i = sat_18(rnd(shl(v_i, 10) - sum
+   over j > i of conj(LR_ji) z_j, 10)).
+4. Output: X~_ik = sat_16(rnd(z_i, xsh)) per component.
+5. Gram: T_w,ij = sum over n of conj(H_ni) X~_nj, exact, for i <= j < NL.
+   A diagonal entry keeps its in-phase part, and its quadrature is zero.
+6. Block exponent: g_w = max(max over k of T_w,kk, 2^k_x), s_w = msb(g_w).
+7. Normalization: T~_w,ij = sat_24(shl(T_w,ij, 22 - s_w)) per component,
+   and N0~_w = usat_24(shl(2^k_x, 22 - s_w)).
+
+Each sum is formed exactly and rounded once. Every component of w, v, z
+and X~ that saturates adds one to the task's H^H y saturation count. The
+normalization of step 7 runs in array B after its sums, and T~_w, N0~_w
+and s_w travel with X~ to array A's operand store. X~ of layers at or above NL and T~_w entries of
+those layers are zero. X = X~ 2^-k_x approximates R^-1 H in units of the
+inverse y LSB, so T_w 2^-k_x approximates H^H R^-1 H and 2^k_x is the unit
+noise of the whitened domain.
+
+10.6 Flagged covariance
+-----------------------
+
+A flagged whitening set makes Whiten's steps give X~ = 0 and T_w = 0, so
+s_w = 0 and N0~_w = 2^22 (the value 1) follow from steps 6 and 7 without a
+special case. The flag travels with T~_w to the factor program and into
+the whitened Gram record. The factor program of a task whose covariance
+flag is set outputs the values of a flagged segment (LDL chapter, section
+2.6), whatever its own pivots, and the statistics record names the
+covariance as the cause. The feedback pass takes the flag from the record
+and does the same.
+
+10.7 Error budget and range of R
+--------------------------------
+
+The IRC widths are held to the accuracy targets of the requirements (the
+SINR of x within 0.1 dB of a double-precision IRC model per layer, and at
+most 0.1% of the bits whose float LLR magnitude exceeds 2 changing sign),
+measured by the IRC accuracy run (verification chapter, section 4). The
+double-precision model whitens with the Cholesky factor of the same 16-bit
+R record, so the record's own rounding is not counted against the design.
+
+The integer bits of L_R follow from theta_R. A pivot above theta_R bounds
+|l_ij| below (2 / theta_R)^(1/2) = 2^7, so s7.10 holds every L_R entry of an
+unflagged segment and leaves 10 fraction bits. The guard bit of Whiten's
+scaling step sets the precision of v in the directions of strong
+interference, where the pivots are large. Each row of the table below was
+measured with ``dv/model/accuracy.py --irc --channels 1000 --seed 1`` and
+the fraction bits and guard bits set by ``--lr-frac`` and ``--v-guard``.
+The SINR of x is the worst layer of the first and the feedback pass, with
+four interferers at 10 dB (condition number of R from 172 to 434) and at
+25 dB (6,187 to 21,904). The reported SINR was within 0.001 dB at 10 dB
+and 0.010 dB at 25 dB in every row, and no row changed the sign of more
+than 0.001% of the bits.
+
+.. table:: IRC widths against their error budget
+
+   ============  ===========  ================  ================
+   L_R fraction  Guard bits   SINR of x (dB),   SINR of x (dB),
+                              10 dB             25 dB
+   ============  ===========  ================  ================
+   8             2            0.0210, 0.0195    0.0650, 0.0622
+   9             2            0.0206, 0.0180    0.0385, 0.0348
+   10            2            0.0201, 0.0177    0.0308, 0.0289
+   12            2            0.0194, 0.0186    0.0267, 0.0250
+   10            0            0.0400, 0.0381    0.0537, 0.0513
+   10            1            0.0296, 0.0276    0.0458, 0.0420
+   10            3            0.0183, 0.0159    0.0287, 0.0263
+   ============  ===========  ================  ================
+
+One guard bit is the fewest that keeps every figure within half its
+target. A second guard bit would gain about 0.01 dB, but v of the smallest
+pivot is up to 2^(1 + guard) w, and the guard bit already limits w to
+2^16 before v saturates. L_R keeps 10 fraction bits, because 9 leave
+little margin at 25 dB.
+
+The widths that follow for the LDL unit and array B are listed in the
+table below.
+
+.. table:: Widths of the IRC operations
+
+   ============================  ======  ============================================
+   Quantity                      Bits    Reason
+   ============================  ======  ============================================
+   R entries in W                29      s9.19, the factor program's word
+   covariance accumulator        62      fifteen complex products of two W words
+                                         and the initial term
+   L_R, lane operand             18      s7.10, range from theta_R
+   dmR, lane operand             18      u0.18, as dm
+   w, v, z                       18      array B's data word
+   forward and back sums         40      fifteen 18 by 18 products, rounded by 10
+   X~, lane operand              16      H's own width, so T_w uses H's lane path
+   T_w sum                       37      sixteen 16 by 16 complex products, s36.0
+   ============================  ======  ============================================
+
+An R whose condition number is below 2^13 = 8,192 is never flagged,
+because its smallest eigenvalue, and so every pivot, then exceeds theta_R
+times its largest diagonal entry, apart from rounding. The accuracy
+targets hold from a condition number of 1 (R = N0 I) up to about 20,000,
+the largest seen in the runs above (21,904). With four interferers at 27
+dB (``--inr 27 --seed 2``, condition numbers up to 246,936) 3 of 1,000
+segments were flagged and the figures missed their targets. At about 30 dB per interferer the 16-bit
+record of R no longer holds the noise floor and is not positive definite.
+The specification therefore states the range of R's condition number as 1
+to 20,000.

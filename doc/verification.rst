@@ -27,10 +27,13 @@ The modules are listed in the table below.
    ``fixedpoint.py``     rnd, shl, sat, usat and msb on NumPy integers
    ``arrays.py``         array A (Gram, block exponent, matched filter) and array B
    ``ldl.py``            reciprocal, LDL unit, SINR and its dB value, on exact integers
+   ``irc.py``            covariance program, Whiten and the IRC task chain, on NumPy
+                         integers over a batch of segments
    ``softbits.py``       demapper and soft-symbol mapper
    ``thm_model.py``      per-task chain, descriptor decode and checks, occasions and
                          tasks, buffers, statistics records, job sums, completion entries
-   ``double_model.py``   the same detector in double precision (SciPy solves)
+   ``double_model.py``   the same detector in double precision (SciPy solves), and in IRC
+                         mode whitened by the Cholesky factor of R
    ``stimulus.py``       constellations, Rayleigh channels, samples and N0
    ``formats.py``        packing of tokens, parameter sets and vectors
    ``vectors.py``        unit vector generator and command line
@@ -291,6 +294,78 @@ Each case programs a completion ring of 64 entries at 0x2_0000 and job rings
 of 32 entries at 0x1_0000 and 0x1_8000. The error mixes and the variant
 ``completion_ring_full`` use smaller rings at the same places. Data buffers
 lie above 4 GB, so every base uses its high word.
+
+2.8 IRC sets of the LDL unit (ldl, cases irc and irc_pivot_edge)
+-----------------------------------------------------------------
+
+An IRC set holds four files, and the blocks of every file follow the task
+order. The covariance program is given by ``cov_in.txt`` and
+``cov_out.txt``, with one block for each first-pass task. The factor
+program is given by ``ldl_in.txt`` and ``ldl_out.txt`` in the format of
+section 2.3 with one more field at the end of the first line of each
+block, with one block for every task, first-pass and feedback. The header
+of every file is its block count.
+
+The first line of a block of ``cov_in.txt`` is ``tok``. The 9 beats of the
+COV command follow, one line of ``err beat`` each, covering bytes 576 to
+1,151 of the segment's channel record, with R's entries and e_R where the
+interface chapter places them. ``err`` is 1 where the beat's read response
+is to be reported as failed, and the beat data is then zero already. A
+segment with any failed COV beat is processed with R = 0 in every entry,
+so it is flagged.
+
+The first line of a block of ``cov_out.txt`` is ``tok flag``, the input
+token unchanged and the covariance flag (1 digit). 137 lines of ``word`` follow, the whitening
+set at addresses 0 to 136 as the arithmetic chapter, section 10.4, gives
+it. The set is compared as written into array B, whichever of its two sets
+the unit selects.
+
+In ``ldl_in.txt`` the first line of a block is ``tok bexp n0 var cflag``.
+``bexp`` and ``n0`` are s_w and N0~_w, the lines of ``t`` hold T~_w, and
+``cflag`` is the covariance flag (1 digit) that travels with T~_w. A
+feedback task takes these from the whitened Gram record that the first
+pass of its segment wrote. In ``ldl_out.txt`` the first line of a block is
+``stok cflag``, and a set cflag must be reported as the flag's cause. The
+factor program of a task whose cflag is set sends the outputs of a flagged
+segment.
+
+The case ``irc`` draws segments as the random set does (1 to 8 layers, 0
+to 40 dB SNR, 0 to 20 dB gain spread) with 0 to 4 Rayleigh interfering
+streams at 0 to 20 dB over N0 each. About one segment in ten each has a
+failed COV beat, an R of rank below 16 with N0 = 0, or R = N0 I. Half of
+the tasks are feedback tasks. The case ``irc_pivot_edge`` builds R so that
+one pivot of the covariance program is 63, 64 or 65 in W (one LSB below, at
+and above theta_R), in turn. The two streams of that pivot are coupled only
+to each other, the other streams hold a random covariance of moderate
+condition, and every task is a first-pass task.
+
+2.9 IRC sets of array B (sub, case irc)
+---------------------------------------
+
+The Whiten operation is given by ``whiten_in.txt`` and ``whiten_out.txt``,
+one block per IRC first-pass task. The first line of a block of
+``whiten_in.txt`` is ``tok``. 137 lines of ``word`` follow, the whitening
+set that the testbench writes ahead of the task, then NL lines of ``beat``,
+the columns of H in layer order with stream n in bits 32n + 31 to 32n
+(in-phase in the low 16 bits), as in the channel record.
+
+The first line of a block of ``whiten_out.txt`` is ``tok kx bexp n0 flag
+sat``, with k_x (2 digits), s_w (2 digits), N0~_w (6 digits), the
+covariance flag (1 digit) and the count of Whiten saturations (4 digits),
+which adds to the task's H^H y saturation count. NL lines of ``beat``
+follow, the columns of X~ in layer order packed as H, then NL (NL + 1) / 2
+lines of ``t``, the entries of T~_w row by row over the upper triangle. A
+diagonal entry has zero quadrature.
+
+The same directory also holds ``sub_in.txt`` and ``sub_out.txt`` in the
+format of section 2.4 for the Solve step of the same tasks, which is
+unchanged in IRC mode, with G y~ as the H^H y~ input. The segments are drawn
+as for the case ``irc`` of the LDL unit, and every task is a first-pass
+task. One task in ten takes an arbitrary whitening set instead, which
+drives the saturations of Whiten, and one in ten of those is a flagged
+set.
+
+The header of every file is its block count.
 
 3 Test plan
 ===========
@@ -655,12 +730,23 @@ test``.
   LDL unit and the mapper with floating point.
 * ``python3 dv/model/readback.py <unit> <directory>`` re-reads a vector
   set by the rules of section 2, recomputes the outputs from the inputs
-  alone and compares them with the expected file. For ``top`` it finds the
+  alone and compares them with the expected file. An IRC set is read with
+  its covariance or Whiten files. For ``top`` it finds the
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
-Both passed when last run, ``selfcheck.py`` with its 22 checks and
-``readback.py`` on the random ``ldl`` set.
+``selfcheck.py`` also checks the IRC model: its reciprocal and
+factorization against the LDL unit's own on random tasks, X~ 2^-k_x
+against R^-1 H and T~_w against H^H R^-1 H to 2^-8, the unit noise of the
+whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
+layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
+gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
+``selfcheck.py`` and reads back every unit set of ``make vectors``, the IRC
+sets ``ldl.irc``, ``ldl.irc_pivot_edge`` and ``sub.irc``, and the top case
+``single_qpsk``.
+
+Both passed when last run, ``selfcheck.py`` with its 29 checks and
+``readback.py`` on every set that ``make model-check`` reads.
 
 3.7 RAM read data
 -----------------
@@ -1292,6 +1378,38 @@ took 61 s.
    feedback  sign changes            0 of 46,079,582
    ========  ======================  ==================  =============
 
+``python3 dv/model/accuracy.py --channels 10000 --seed 1 --irc`` runs the
+same comparison in IRC mode, which ``make accuracy`` runs after the first.
+Each channel adds 4 interfering streams, Rayleigh over the 16 receive
+streams with Gaussian symbols, each received 10 dB above N0. R is the exact
+interference-plus-noise covariance written into the 16-bit record with the
+smallest exponent that holds it, and both models take that record. The
+double-precision model whitens H and y with the Cholesky factor of R and
+detects with N0 = 1. The feedback pass of the bit-accurate model reads T~_w,
+N0~_w, s_w and the flag back from the first pass, as the whitened Gram
+record holds them. The default run gives the figures of the table below,
+with every figure within its target. Its condition numbers of R ranged from
+145 to 473, no segment was flagged and no Whiten output saturated. Its last
+run, with ``make accuracy ACC_JOBS=2`` on a shared machine of 8 cores, took
+114 s.
+
+.. table:: IRC accuracy of the default run (seed 1)
+
+   ========  ======================  ==================  =============
+   Pass      Figure                  Worst layer         Double mean
+   ========  ======================  ==================  =============
+   first     SINR of x               -0.0296 dB          31.65 dB
+   first     reported SINR           -0.0003 dB          31.63 dB
+   first     sign changes            15 of 46,045,335
+   feedback  SINR of x               -0.0274 dB          31.65 dB
+   feedback  reported SINR           -0.0003 dB          31.63 dB
+   feedback  sign changes            10 of 46,045,497
+   ========  ======================  ==================  =============
+
+``--inr``, ``--interferers``, ``--lr-frac`` and ``--v-guard`` set the
+interferers and the IRC widths, as used for the error budget and the range
+of R's condition number in the arithmetic chapter, section 10.7.
+
 The script also prints, for information only, the error of the
 fixed-point LLRs against four times the double-precision max-log LLRs
 where the latter are not saturated (1.4 LSB rms on the first pass). Options
@@ -1318,6 +1436,9 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case reference_slot``         46 s
    ``selfcheck.py``                                 2 s
    ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
+   ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
+   ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
+   ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
    ===============================================  ======================
 
 6 Settled points
