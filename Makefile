@@ -288,6 +288,17 @@ coverage: vectors
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1
 
+# Feedback pass with the priors of one layer at a time saturated, at the
+# smallest variance floor and an SNR that put that layer's beta near 0.002
+.PHONY: accuracy-low-beta
+accuracy-low-beta:
+	@status=0; \
+	for qm in 2 4 6 8; do \
+	  $(PYTHON) dv/model/accuracy.py --saturated --channels 500 --snr 5 --floor 1 --qm $$qm \
+	    --seed 1 --jobs $(JOBS) || status=1; \
+	done; \
+	exit $$status
+
 # The models against independent references, and vector files read back
 .PHONY: model-check
 model-check: vectors

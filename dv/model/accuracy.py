@@ -27,6 +27,7 @@ SINR_TARGET_DB = 0.1
 FLIP_TARGET = 0.001
 FLIP_MAGNITUDE = 2.0
 NL = 8
+LLR_MAX = 127
 
 
 # -----------------------------------------------------------------------------
@@ -41,6 +42,7 @@ def ldl_batch(tt_re, tt_im, n0t, variance=None):
     mantissa = np.zeros((count, NL), dtype=np.int64)
     exponent = np.zeros((count, NL), dtype=np.int64)
     flag = np.zeros(count, dtype=bool)
+    beta = np.zeros((count, NL))
     for channel in range(count):
         result = ldl.ldl_task(NL, tt_re[channel], tt_im[channel], int(n0t[channel]),
                               None if variance is None else variance[channel])
@@ -49,7 +51,9 @@ def ldl_batch(tt_re, tt_im, n0t, variance=None):
         mantissa[channel] = result["sinrm"]
         exponent[channel] = result["sinre"]
         flag[channel] = result["flag"]
-    return fields, mantissa, exponent, flag
+        if not result["flag"]:
+            beta[channel] = np.asarray(result["beta"]) / 2.0 ** ldl.BETA_FRAC
+    return fields, mantissa, exponent, flag, beta
 
 
 def demap_batch(x_re, x_im, mantissa, exponent, flag, qm, priors=None):
@@ -86,7 +90,7 @@ def flips(fixed, reference):
 # One batch of channels
 # -----------------------------------------------------------------------------
 
-def run_batch(seed, count, args):
+def run_batch(seed, count, args, saturated=None):
     rng = np.random.default_rng(seed)
     totals = {}
     qm = args.qm
@@ -105,25 +109,17 @@ def run_batch(seed, count, args):
     y_re, y_im = stimulus.quantize(symbols @ np.swapaxes(h_q, -1, -2) + noise)
     y_q = y_re + 1j * y_im
 
-    # first pass, fixed point
     _, _, tt_re, tt_im, n0t, s = arrays.gram(h_re, h_im, n0_mant, n0_exp)
     b_re, b_im, _ = arrays.matched_filter(h_re, h_im, y_re, y_im, s)
-    pset, mantissa, exponent, flag = ldl_batch(tt_re, tt_im, n0t)
-    x_re, x_im = arrays.array_b(pset, b_re, b_im)
-    llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm)
-    x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
-
-    # first pass, double precision
-    x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0))
-    llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm)
-                           for k in range(NL)], axis=2)
-    record(totals, "first", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
-           llr_fixed, llr_double)
+    if saturated is None:
+        first_pass(totals, count, args, tt_re, tt_im, n0t, b_re, b_im, h_q, y_q, n0, symbols)
 
     # priors from a decoder model at a set reliability
     sigma = args.prior_sigma
     prior_nat = sigma ** 2 / 2 * (1 - 2 * bits) + sigma * rng.standard_normal(bits.shape)
-    prior_bytes = np.clip(np.round(4 * prior_nat), -127, 127).astype(np.int64)
+    prior_bytes = np.clip(np.round(4 * prior_nat), -LLR_MAX, LLR_MAX).astype(np.int64)
+    if saturated is not None:
+        prior_bytes[:, :, saturated] = LLR_MAX * (1 - 2 * bits[:, :, saturated])
     prior_used = prior_bytes / 4.0
 
     # feedback pass, fixed point
@@ -133,7 +129,7 @@ def run_batch(seed, count, args):
     for layer in range(NL):
         mu_re[:, :, layer], mu_im[:, :, layer], v = softbits.mean_symbol(prior_bytes[:, :, layer], qm)
         variance[:, layer] = softbits.segment_variance(v.sum(axis=1), qm, nre // 12, args.floor)
-    pset, mantissa, exponent, flag = ldl_batch(tt_re, tt_im, n0t, variance)
+    pset, mantissa, exponent, flag, beta_fixed = ldl_batch(tt_re, tt_im, n0t, variance)
     x_re, x_im = arrays.array_b(pset, b_re, b_im, mu_re, mu_im)
     llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm, prior_bytes)
     x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
@@ -141,19 +137,49 @@ def run_batch(seed, count, args):
     # feedback pass, double precision
     mean, var = double_model.soft_symbols(prior_used, qm)
     segment_var = np.maximum(var.mean(axis=1), args.floor / 2.0 ** 14)
-    x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0), mean, segment_var)
+
+    # The LDL unit limits its prior term to just below 256 in units of T 2^-s,
+    # and the double model takes the same limit. With saturated priors it
+    # also takes the mapper's segment variances, which stay a few LSB above
+    # the floor, so that run measures the LDL unit and array B alone.
+    if saturated is not None:
+        segment_var = variance / 2.0 ** 14
+    variance_limit = n0 * 2.0 ** -s / (ldl.P_LIMIT / 2.0 ** ldl.W_FRAC)
+    segment_var = np.maximum(segment_var, variance_limit[:, None])
+    x_double, beta_double, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0), mean, segment_var)
     llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm,
                                                prior_used[:, :, k]) for k in range(NL)], axis=2)
-    record(totals, "feedback", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+    name = "feedback" if saturated is None else "layer %d" % saturated
+    record(totals, name, x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
            llr_fixed, llr_double)
+    totals[name]["beta_fixed"].append(beta_fixed)
+    totals[name]["beta_double"].append(beta_double)
     return totals
+
+
+def first_pass(totals, count, args, tt_re, tt_im, n0t, b_re, b_im, h_q, y_q, n0, symbols):
+    qm = args.qm
+
+    # fixed point
+    pset, mantissa, exponent, flag, _ = ldl_batch(tt_re, tt_im, n0t)
+    x_re, x_im = arrays.array_b(pset, b_re, b_im)
+    llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm)
+    x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
+
+    # double precision
+    x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0))
+    llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm)
+                           for k in range(NL)], axis=2)
+    record(totals, "first", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+           llr_fixed, llr_double)
 
 
 def record(totals, name, x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
            llr_fixed, llr_double):
     entry = totals.setdefault(name, {"measured_fixed": [], "measured_double": [], "reported_fixed": [],
                                      "reported_double": [], "flipped": 0, "strong": 0, "flagged": 0,
-                                     "clamped": 0, "llr_error_sq": 0.0, "llr_error_max": 0.0, "llr_count": 0})
+                                     "clamped": 0, "llr_error_sq": 0.0, "llr_error_max": 0.0, "llr_count": 0,
+                                     "beta_fixed": [], "beta_double": []})
     entry["measured_fixed"].append(measured_db(x_fixed, symbols))
     entry["measured_double"].append(measured_db(x_double, symbols))
     entry["reported_fixed"].append(fixed_sinr_db(mantissa, exponent))
@@ -216,6 +242,61 @@ def report(totals):
     return failures
 
 
+def report_saturated(totals):
+    failures = 0
+    worst = {"measured": 0.0, "reported": 0.0}
+    lost = flipped = strong = 0
+    print("%-5s  %-24s  %-16s  %-26s  %-16s  %s" % (
+        "prior", "beta of the layer, double", "beta error", "SINR of x, fixed - double", "reported SINR", ""))
+    print("%-5s  %-7s %-7s %-8s  %-7s %-8s  %-8s %-7s %-9s  %-8s %-7s  %s" % (
+        "on", "median", "5 %", "95 %", "max", "relative", "layer", "others", "channel", "layer", "others",
+        "clamped, sign changes"))
+    for layer in range(NL):
+        entry = totals["layer %d" % layer]
+        figures = {}
+
+        # a channel with a clamped or flagged layer has no finite SINR, and
+        # is taken out of both means and counted as a failure
+        finite = np.ones(len(np.concatenate(entry["measured_fixed"])), dtype=bool)
+        for kind in ("measured", "reported"):
+            finite &= np.all(np.isfinite(np.concatenate(entry[kind + "_fixed"])), axis=1)
+        lost += int((~finite).sum())
+        for kind in ("measured", "reported"):
+            fixed = np.concatenate(entry[kind + "_fixed"])
+            double = np.concatenate(entry[kind + "_double"])
+            difference = fixed[finite].mean(axis=0) - double[finite].mean(axis=0)
+            others = np.delete(np.abs(difference), layer)
+            channel = np.abs(fixed[finite, layer] - double[finite, layer])
+            figures[kind] = (difference[layer], float(others.max()), float(channel.max(initial=0)))
+            largest = float(np.max(np.abs(difference)))
+            worst[kind] = max(worst[kind], largest if np.isfinite(largest) else np.inf)
+        beta_fixed = np.concatenate(entry["beta_fixed"])[:, layer]
+        beta_double = np.concatenate(entry["beta_double"])[:, layer]
+        error = np.abs(beta_fixed - beta_double)
+        flipped += entry["flipped"]
+        strong += entry["strong"]
+        print("%-5d  %.4f  %.4f  %.4f    %.1e %6.1f %%  %+8.4f %7.4f %9.4f  %+8.4f %7.4f  %d, %d of %d" % (
+            layer, np.median(beta_double), np.percentile(beta_double, 5), np.percentile(beta_double, 95),
+            error.max(), 100 * np.max(error / beta_double), *figures["measured"], *figures["reported"][:2],
+            entry["clamped"], entry["flipped"], entry["strong"]))
+    flagged = sum(totals["layer %d" % layer]["flagged"] for layer in range(NL))
+    for kind, label in (("measured", "SINR of x"), ("reported", "reported SINR")):
+        verdict = "pass" if worst[kind] <= SINR_TARGET_DB else "FAIL"
+        failures += verdict == "FAIL"
+        print("%-13s  %-4s  worst layer %.4f dB (target %.2f), mean over the channels" % (
+            label, verdict, worst[kind], SINR_TARGET_DB))
+    verdict = "pass" if lost == 0 else "FAIL"
+    failures += verdict == "FAIL"
+    print("%-13s  %-4s  %d channels with a clamped layer or a flagged segment (%d flagged) against none" % (
+        "clamps", verdict, lost, flagged))
+    fraction = flipped / max(strong, 1)
+    verdict = "pass" if fraction <= FLIP_TARGET and strong > 0 else "FAIL"
+    failures += verdict == "FAIL"
+    print("%-13s  %-4s  %.5f %% of %d LLRs above %.0f changed sign (target %.3f %%)" % (
+        "signs", verdict, 100 * fraction, strong, FLIP_MAGNITUDE, 100 * FLIP_TARGET))
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description="Accuracy of the fixed-point detector against double precision.")
     parser.add_argument("--channels", type=int, default=10000)
@@ -229,25 +310,35 @@ def main():
     parser.add_argument("--floor", type=int, default=256, help="VAR_FLOOR, u2.14")
     parser.add_argument("--batch", type=int, default=250, help="channels per batch")
     parser.add_argument("--jobs", type=int, default=0, help="worker processes, 0 for one per CPU")
+    parser.add_argument("--saturated", action="store_true",
+                        help="feedback pass only, with the priors of one layer at a time saturated, "
+                             "each layer over its own --channels channels")
     args = parser.parse_args()
     if args.res % 12 or not 12 <= args.res <= 144:
         parser.error("--res must be a multiple of 12 from 12 to 144")
 
     start = time.time()
     sizes = [min(args.batch, args.channels - first) for first in range(0, args.channels, args.batch)]
+    layers = [None]
+    if args.saturated:
+        layers = [layer for layer in range(NL) for _ in sizes]
+        sizes = sizes * NL
+    else:
+        layers = layers * len(sizes)
     seeds = np.random.SeedSequence(args.seed).spawn(len(sizes))
     totals = {}
     workers = max(1, min(args.jobs or os.cpu_count() or 1, len(sizes)))
     if workers == 1:
-        parts = [run_batch(seed, size, args) for seed, size in zip(seeds, sizes)]
+        parts = [run_batch(seed, size, args, layer) for seed, size, layer in zip(seeds, sizes, layers)]
     else:
         with concurrent.futures.ProcessPoolExecutor(max_workers=workers) as pool:
-            parts = list(pool.map(run_batch, seeds, sizes, [args] * len(sizes)))
+            parts = list(pool.map(run_batch, seeds, sizes, [args] * len(sizes), layers))
     for part in parts:
         merge(totals, part)
-    print("%d channels of 16 x %d, %d-QAM, %.1f dB SNR, %d REs each, prior sigma %.2f, floor %d, seed %d" % (
-        args.channels, NL, 1 << args.qm, args.snr, args.res, args.prior_sigma, args.floor, args.seed))
-    failures = report(totals)
+    print("%d channels of 16 x %d%s, %d-QAM, %.1f dB SNR, %d REs each, prior sigma %.2f, floor %d, seed %d" % (
+        args.channels, NL, " for each layer with saturated priors" if args.saturated else "", 1 << args.qm,
+        args.snr, args.res, args.prior_sigma, args.floor, args.seed))
+    failures = report_saturated(totals) if args.saturated else report(totals)
     print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
     return 1 if failures else 0
 
