@@ -252,3 +252,40 @@ The widths of the unit that follow from W are listed in the table below.
    reciprocal input              52      den
    ============================  ======  ============================================
 
+The budget above does not hold for a layer whose prior is nearly certain.
+``make accuracy-low-beta`` runs the feedback pass with the priors of one
+layer at a time saturated to the transmitted bits, the other layers' priors
+as in the accuracy run, at 5 dB SNR and a VAR_FLOOR of 1. The prior term of
+the saturated layer then reaches its limit, and its double-precision beta
+lies between 0.0012 and 0.0038 in nine channels out of ten (median 0.0022).
+The double-precision model takes the block's own segment variances and the
+same limit of the prior term, so that only the arithmetic differs. Each
+modulation is run over 500 channels for each of the eight layers, 4,000
+channels per modulation. A channel in which a layer is clamped on beta is
+left out of the SINR means and counted as a failure. The worst figures per
+modulation are listed in the table below, with the SINR figures given as
+fixed less double in dB, averaged over the channels, for the worst layer.
+Every modulation misses the 0.1 dB target on both SINR figures and the
+0.1 % target on sign changes.
+
+.. table:: Layers with saturated priors against double precision (``make accuracy-low-beta``)
+
+   ==========  ==========  =========  =============  ============  ============
+   Modulation  beta error  SINR of x  Reported SINR  Clamped       Sign changes
+   ==========  ==========  =========  =============  ============  ============
+   QPSK        4.6 10^-3   +0.89      +0.78          149 of 4,000  0.47 %
+   16-QAM      4.6 10^-3   +0.98      +0.78          164 of 4,000  0.60 %
+   64-QAM      4.7 10^-3   +1.01      +0.79          169 of 4,000  0.50 %
+   256-QAM     4.6 10^-3   +0.98      +0.76          170 of 4,000  0.56 %
+   ==========  ==========  =========  =============  ============  ============
+
+The cause is the resolution of S_k. With p_k at its limit of 256, one LSB
+of S_k (2^(eD-19) in (A^-1)_kk) moves beta by 2^(eD-11), about 10^-3 for
+the usual eD of 1, which is half of beta itself. Beta then falls on a
+coarse grid and reaches zero in some channels. The D^-1 mantissa of the
+same layer shares the task exponent emin, so dm_k keeps only about 9 bits,
+and the L entries below its pivot, near 2^-10, keep only a few bits of
+s5.12. The fixed-point x is pulled towards mu where beta comes out too
+large, so its SINR against the transmitted symbols exceeds the
+double-precision figure, while the reported SINR, and with it the scale of
+the LLRs, is wrong.
