@@ -9,7 +9,7 @@ module thm_ldl_factor_store #(
     parameter IW   = 30,
     parameter ACCW = 61,
     parameter TAW  = 21,
-    parameter PW   = 27,
+    parameter PW   = 23,
     parameter QW   = 28
 ) (
     input  wire                    clk,

@@ -113,7 +113,7 @@ module thm_ldl_store #(
 
   // fraction bits of W, widths of p, q and S
   localparam WF = WB - 10;
-  localparam PW = WF + 8;
+  localparam PW = WF + 4;
   localparam QW = WB - 1;
 
   // ==========================================================================

@@ -11,7 +11,7 @@ module thm_ldl_tail_store #(
     parameter BW   = 23,
     parameter DENW = 52,
     parameter PPW  = 41,
-    parameter PW   = 27,
+    parameter PW   = 23,
     parameter QW   = 28
 ) (
     input  wire                    clk,
