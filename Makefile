@@ -62,7 +62,7 @@ all: lint elab test
 
 # The checks of every change; the tests run last, so their summary closes
 # the output
-ci: lint elab vectors model-check accuracy mutants coverage formal test
+ci: lint elab vectors model-check accuracy accuracy-low-beta mutants coverage formal test
 
 # ----------------------------------------------------------------------------
 # Lint

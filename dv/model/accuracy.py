@@ -138,23 +138,34 @@ def run_batch(seed, count, args, saturated=None):
     mean, var = double_model.soft_symbols(prior_used, qm)
     segment_var = np.maximum(var.mean(axis=1), args.floor / 2.0 ** 14)
 
-    # The LDL unit limits its prior term to just below 256 in units of T 2^-s,
-    # and the double model takes the same limit. With saturated priors it
-    # also takes the mapper's segment variances, which stay a few LSB above
-    # the floor, so that run measures the LDL unit and array B alone.
+    # With saturated priors the double model takes the mapper's segment
+    # variances, which stay a few LSB above the floor. It has no limit on the
+    # prior term, so the error of the block's limit counts against it.
     if saturated is not None:
         segment_var = variance / 2.0 ** 14
-    variance_limit = n0 * 2.0 ** -s / (ldl.P_LIMIT / 2.0 ** ldl.W_FRAC)
-    segment_var = np.maximum(segment_var, variance_limit[:, None])
-    x_double, beta_double, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0), mean, segment_var)
-    llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], qm,
-                                               prior_used[:, :, k]) for k in range(NL)], axis=2)
     name = "feedback" if saturated is None else "layer %d" % saturated
+    feedback_double(totals, name, count, args, h_q, y_q, n0, mean, segment_var, prior_used, symbols,
+                    x_fixed, mantissa, exponent, flag, llr_fixed, beta_fixed)
+
+    # The same limit as the LDL unit's, 16 in units of T 2^-s, leaves the
+    # arithmetic alone to differ.
+    if saturated is not None:
+        variance_limit = n0 * 2.0 ** -s / (ldl.P_LIMIT / 2.0 ** ldl.W_FRAC)
+        segment_var = np.maximum(segment_var, variance_limit[:, None])
+        feedback_double(totals, name + " limited", count, args, h_q, y_q, n0, mean, segment_var, prior_used,
+                        symbols, x_fixed, mantissa, exponent, flag, llr_fixed, beta_fixed)
+    return totals
+
+
+def feedback_double(totals, name, count, args, h_q, y_q, n0, mean, segment_var, prior_used, symbols,
+                    x_fixed, mantissa, exponent, flag, llr_fixed, beta_fixed):
+    x_double, beta_double, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0), mean, segment_var)
+    llr_double = np.stack([double_model.maxlog(x_double[:, :, k], sinr_double[:, k:k + 1], args.qm,
+                                               prior_used[:, :, k]) for k in range(NL)], axis=2)
     record(totals, name, x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
            llr_fixed, llr_double)
     totals[name]["beta_fixed"].append(beta_fixed)
     totals[name]["beta_double"].append(beta_double)
-    return totals
 
 
 def first_pass(totals, count, args, tt_re, tt_im, n0t, b_re, b_im, h_q, y_q, n0, symbols):
@@ -242,43 +253,74 @@ def report(totals):
     return failures
 
 
+def layer_figures(entry, layer):
+    """SINR differences of one run with one layer saturated: for the measured
+    and reported SINR the mean of that layer, the worst other layer and the
+    worst single channel of that layer, over channels without a clamp."""
+    finite = np.ones(len(np.concatenate(entry["measured_fixed"])), dtype=bool)
+    for kind in ("measured", "reported"):
+        finite &= np.all(np.isfinite(np.concatenate(entry[kind + "_fixed"])), axis=1)
+    figures = {"lost": int((~finite).sum())}
+    for kind in ("measured", "reported"):
+        fixed = np.concatenate(entry[kind + "_fixed"])
+        double = np.concatenate(entry[kind + "_double"])
+        difference = fixed[finite].mean(axis=0) - double[finite].mean(axis=0)
+        others = np.delete(np.abs(difference), layer)
+        channel = np.abs(fixed[finite, layer] - double[finite, layer])
+        largest = float(np.max(np.abs(difference)))
+        figures[kind] = (difference[layer], float(others.max()), float(channel.max(initial=0)),
+                         largest if np.isfinite(largest) else np.inf)
+    figures["beta_fixed"] = np.concatenate(entry["beta_fixed"])[:, layer]
+    figures["beta_double"] = np.concatenate(entry["beta_double"])[:, layer]
+    return figures
+
+
 def report_saturated(totals):
     failures = 0
     worst = {"measured": 0.0, "reported": 0.0}
     lost = flipped = strong = 0
-    print("%-5s  %-24s  %-16s  %-26s  %-16s  %s" % (
-        "prior", "beta of the layer, double", "beta error", "SINR of x, fixed - double", "reported SINR", ""))
-    print("%-5s  %-7s %-7s %-8s  %-7s %-8s  %-8s %-7s %-9s  %-8s %-7s  %s" % (
-        "on", "median", "5 %", "95 %", "max", "relative", "layer", "others", "channel", "layer", "others",
+    print("Against the double-precision model without a limit on the prior term")
+    print("%-5s  %-23s  %-26s  %-16s  %s" % (
+        "prior", "beta of the layer", "SINR of x, fixed - double", "reported SINR", ""))
+    print("%-5s  %-7s %-7s %-7s  %-8s %-7s %-9s  %-8s %-7s  %s" % (
+        "on", "fixed", "double", "5 %", "layer", "others", "channel", "layer", "others",
         "clamped, sign changes"))
     for layer in range(NL):
         entry = totals["layer %d" % layer]
-        figures = {}
-
-        # a channel with a clamped or flagged layer has no finite SINR, and
-        # is taken out of both means and counted as a failure
-        finite = np.ones(len(np.concatenate(entry["measured_fixed"])), dtype=bool)
-        for kind in ("measured", "reported"):
-            finite &= np.all(np.isfinite(np.concatenate(entry[kind + "_fixed"])), axis=1)
-        lost += int((~finite).sum())
-        for kind in ("measured", "reported"):
-            fixed = np.concatenate(entry[kind + "_fixed"])
-            double = np.concatenate(entry[kind + "_double"])
-            difference = fixed[finite].mean(axis=0) - double[finite].mean(axis=0)
-            others = np.delete(np.abs(difference), layer)
-            channel = np.abs(fixed[finite, layer] - double[finite, layer])
-            figures[kind] = (difference[layer], float(others.max()), float(channel.max(initial=0)))
-            largest = float(np.max(np.abs(difference)))
-            worst[kind] = max(worst[kind], largest if np.isfinite(largest) else np.inf)
-        beta_fixed = np.concatenate(entry["beta_fixed"])[:, layer]
-        beta_double = np.concatenate(entry["beta_double"])[:, layer]
-        error = np.abs(beta_fixed - beta_double)
+        figures = layer_figures(entry, layer)
+        lost += figures["lost"]
+        for kind in worst:
+            worst[kind] = max(worst[kind], figures[kind][3])
         flipped += entry["flipped"]
         strong += entry["strong"]
-        print("%-5d  %.4f  %.4f  %.4f    %.1e %6.1f %%  %+8.4f %7.4f %9.4f  %+8.4f %7.4f  %d, %d of %d" % (
-            layer, np.median(beta_double), np.percentile(beta_double, 5), np.percentile(beta_double, 95),
-            error.max(), 100 * np.max(error / beta_double), *figures["measured"], *figures["reported"][:2],
+        print("%-5d  %.4f  %.4f  %.4f  %+8.4f %7.4f %9.4f  %+8.4f %7.4f  %d, %d of %d" % (
+            layer, np.median(figures["beta_fixed"]), np.median(figures["beta_double"]),
+            np.percentile(figures["beta_double"], 5), *figures["measured"][:3], *figures["reported"][:2],
             entry["clamped"], entry["flipped"], entry["strong"]))
+
+    # the same figures against the double model with the unit's own limit
+    print("Against the double-precision model with the same limit (diagnostic)")
+    print("%-5s  %-24s  %-16s  %-9s  %-9s  %s" % (
+        "prior", "beta of the layer, double", "beta error", "SINR of x", "reported", "sign changes"))
+    limited_flipped = limited_strong = 0
+    limited_worst = {"measured": 0.0, "reported": 0.0}
+    for layer in range(NL):
+        entry = totals["layer %d limited" % layer]
+        figures = layer_figures(entry, layer)
+        for kind in limited_worst:
+            limited_worst[kind] = max(limited_worst[kind], figures[kind][3])
+        limited_flipped += entry["flipped"]
+        limited_strong += entry["strong"]
+        beta_double = figures["beta_double"]
+        error = np.abs(figures["beta_fixed"] - beta_double)
+        print("%-5d  %.4f  %.4f  %.4f    %.1e %6.1f %%  %+9.4f  %+9.4f  %d of %d" % (
+            layer, np.median(beta_double), np.percentile(beta_double, 5), np.percentile(beta_double, 95),
+            error.max(), 100 * np.max(error / beta_double), figures["measured"][0], figures["reported"][0],
+            entry["flipped"], entry["strong"]))
+    print("%-13s  info  worst layer %.4f dB SINR of x, %.4f dB reported, %.5f %% sign changes" % (
+        "same limit", limited_worst["measured"], limited_worst["reported"],
+        100 * limited_flipped / max(limited_strong, 1)))
+
     flagged = sum(totals["layer %d" % layer]["flagged"] for layer in range(NL))
     for kind, label in (("measured", "SINR of x"), ("reported", "reported SINR")):
         verdict = "pass" if worst[kind] <= SINR_TARGET_DB else "FAIL"
