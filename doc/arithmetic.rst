@@ -195,10 +195,11 @@ states. Priors use the same format.
 The accuracy targets of the requirements (the SINR of x within 0.1 dB of
 double precision per layer, and at most 0.1% of the bits whose float LLR
 magnitude exceeds 2 changing sign) hold for the whole detector. The
-model's check (``dv/model/selfcheck.py``) holds the LDL unit's own terms
-tighter, with the reported SINR within 0.01 dB and beta within 10^-4 of
-double precision with the same prior terms. Each width is the smallest
-that meets every limit with a factor of two to spare.
+model's check (``dv/model/selfcheck.py``, run by ``make model-check``)
+holds the LDL unit's own terms tighter, with the reported SINR within 0.01
+dB and beta within 10^-4 of double precision with the same prior terms.
+Each width is the smallest that meets every limit with a factor of two to
+spare.
 
 The binding limit is beta = 1 - p_k (A^-1)_kk. The prior term is N0~ rounded
 into W, and its absolute error, multiplied by (A^-1)_kk, goes straight into
@@ -223,13 +224,14 @@ moves with F, because the parameter set's own formats and array B set it.
    22    32     1.8 10^-5     0.0005 dB       0.0053, 0.0042
    ====  =====  ============  ==============  ================
 
-F = 19 is the smallest with beta inside half its limit, so W is s9.19. The
-integer part of W is kept at 9 bits, because a_kk = Tw_kk + p_k reaches 258
-and the flag on the range of t and V relies on it. beta takes 21 fraction
-bits, which give the same error as 24 at F = 19 (4.6 and 4.7 10^-5 by the
-model's check) and
-keep the shift of its product (emin - 2) positive for every unflagged
-segment.
+F = 19 is the smallest with beta inside half its limit, so W is s9.19.
+The prior term is limited to just below 16, so a_kk = Tw_kk + p_k stays
+below 18 and no longer sets the integer part of W. That part is kept at 9
+bits, the range on which the flags of t, V, q and S are defined (LDL
+chapter, section 2.6), because a narrower W would change which segments
+are flagged. beta takes 21 fraction bits, which give the same error as 24
+at F = 19 (4.6 and 4.7 10^-5 by the model's check) and keep the shift of
+its product (emin - 2) positive for every unflagged segment.
 
 The widths of the unit that follow from W are listed in the table below.
 
@@ -244,7 +246,7 @@ The widths of the unit that follow from W are listed in the table below.
    post-add sums                 60      two 30 by 30 products and a rounding constant
    accumulator                   61      seven complex products and the initial term
    Tw (stored T~)                21      s1.19
-   prior term p                  27      u8.19, below 256
+   prior term p                  23      u4.19, below 16
    q, S                          28      u9.19, larger values flag the segment
    beta                          23      s1.21, saturated below -2^22
    den                           52      24-bit N0~ times 28-bit S
@@ -252,40 +254,49 @@ The widths of the unit that follow from W are listed in the table below.
    reciprocal input              52      den
    ============================  ======  ============================================
 
-The budget above does not hold for a layer whose prior is nearly certain.
+A layer whose prior is nearly certain sets the limit of the prior term.
+Its beta = 1 - p_k (A^-1)_kk is small, and one LSB of S_k (2^(eD-19) in
+(A^-1)_kk) moves beta by p_k 2^(eD-19). The D^-1 mantissa of the same layer
+shares the task exponent emin with the smaller pivots, so dm_k also loses
+bits as p_k grows. With a limit of 256, one LSB of S_k moved beta by
+about 10^-3 for the usual eD of 1, against a beta near 0.002. The run below
+then put both SINR figures 0.76 to 1.01 dB away from a double-precision
+model with the same limit, clamped about 4 % of the saturated layers and
+changed the sign of up to 0.6 % of the strong LLRs. With the limit at 16,
+one LSB of S_k moves beta by about 6 10^-5, and such a layer is equalized
+as if its variance were N0~ / 16.
+
 ``make accuracy-low-beta`` runs the feedback pass with the priors of one
-layer at a time saturated to the transmitted bits, the other layers' priors
-as in the accuracy run, at 5 dB SNR and a VAR_FLOOR of 1. The prior term of
-the saturated layer then reaches its limit, and its double-precision beta
-lies between 0.0012 and 0.0038 in nine channels out of ten (median 0.0022).
-The double-precision model takes the block's own segment variances and the
-same limit of the prior term, so that only the arithmetic differs. Each
+layer at a time saturated to the transmitted bits, the other layers'
+priors as in the accuracy run, at 5 dB SNR and a VAR_FLOOR of 1. Each
 modulation is run over 500 channels for each of the eight layers, 4,000
-channels per modulation. A channel in which a layer is clamped on beta is
-left out of the SINR means and counted as a failure. The worst figures per
-modulation are listed in the table below, with the SINR figures given as
-fixed less double in dB, averaged over the channels, for the worst layer.
-Every modulation misses the 0.1 dB target on both SINR figures and the
-0.1 % target on sign changes.
+channels per modulation. The double-precision model takes the block's own
+segment variances and no limit on the prior term, so the error of the
+limit counts against the targets. The run passes only if the SINR of x
+and the reported SINR of every layer are within 0.1 dB of that model,
+averaged over the channels, no layer is clamped on beta and at most 0.1 %
+of the strong LLRs change sign. The results are listed in the table below.
+The SINR figures are the largest magnitude over the layers of fixed less
+double, in dB. Beta is the median over the channels of the saturated
+layer.
 
-.. table:: Layers with saturated priors against double precision (``make accuracy-low-beta``)
+.. table:: Layers with saturated priors against double precision without a limit (``make accuracy-low-beta``)
 
-   ==========  ==========  =========  =============  ============  ============
-   Modulation  beta error  SINR of x  Reported SINR  Clamped       Sign changes
-   ==========  ==========  =========  =============  ============  ============
-   QPSK        4.6 10^-3   +0.89      +0.78          149 of 4,000  0.47 %
-   16-QAM      4.6 10^-3   +0.98      +0.78          164 of 4,000  0.60 %
-   64-QAM      4.7 10^-3   +1.01      +0.79          169 of 4,000  0.50 %
-   256-QAM     4.6 10^-3   +0.98      +0.76          170 of 4,000  0.56 %
-   ==========  ==========  =========  =============  ============  ============
+   ==========  =====  ======  =========  =============  =======  ===============
+   Modulation  Beta   Beta    SINR of x  Reported SINR  Clamped  Sign changes
+               fixed  double
+   ==========  =====  ======  =========  =============  =======  ===============
+   QPSK        0.034  0.0018  0.0042     0.0167         0        0 of 4,607,938
+   16-QAM      0.034  0.0018  0.0039     0.0168         0        0 of 9,044,583
+   64-QAM      0.034  0.0018  0.0028     0.0167         0        0 of 11,091,439
+   256-QAM     0.034  0.0018  0.0026     0.0168         0        0 of 10,298,579
+   ==========  =====  ======  =========  =============  =======  ===============
 
-The cause is the resolution of S_k. With p_k at its limit of 256, one LSB
-of S_k (2^(eD-19) in (A^-1)_kk) moves beta by 2^(eD-11), about 10^-3 for
-the usual eD of 1, which is half of beta itself. Beta then falls on a
-coarse grid and reaches zero in some channels. The D^-1 mantissa of the
-same layer shares the task exponent emin, so dm_k keeps only about 9 bits,
-and the L entries below its pivot, near 2^-10, keep only a few bits of
-s5.12. The fixed-point x is pulled towards mu where beta comes out too
-large, so its SINR against the transmitted symbols exceeds the
-double-precision figure, while the reported SINR, and with it the scale of
-the LLRs, is wrong.
+The worst reported SINR is that of the other layers, because the block
+treats the saturated layer as if its variance were N0~ / 16, where the
+unlimited model takes the mapper's variance. The run also
+prints, for information, the same figures against the double-precision
+model with the same limit, which leaves the arithmetic alone to differ.
+There, the beta of the saturated layer is within 3.2 10^-4 of double
+precision, the SINR of x within 0.0042 dB and the reported SINR within
+0.0023 dB, and no strong LLR changes sign.

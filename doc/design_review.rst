@@ -173,8 +173,9 @@ were measured on the RTL of this release. L-7 has no covering test.
    Entry   Tests or runs                                                    Result
    ======  ===============================================================  ==========================================
    R-1     ``sim-ldl.floor_variance``, ``sim-top-feedback_saturated``,      pass, SINR of x on the feedback pass
-           ``make accuracy`` (feedback pass)                                within 0.0032 dB of double precision
-                                                                            (target 0.1 dB)
+           ``make accuracy`` (feedback pass), ``make accuracy-low-beta``    within 0.0032 dB of double precision
+           (one layer's priors saturated at 5 dB, against double            (target 0.1 dB), and within 0.0042 dB
+           precision without the prior-term limit)                          with one layer's priors saturated
    R-2     ``sim-dma`` phases ``re144`` and ``re144_min`` (every receive    pass
            ring at its minimum depth)
    R-3     ``var-completion_write_fail``                                    pass

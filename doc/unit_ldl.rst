@@ -55,15 +55,17 @@ X_k of each layer in u2.14. A variance of zero is replaced by the integer 1
 2.3 Matrix A
 ------------
 
-The prior term p_k of layer k is u8.19 in 27 bits:
+The prior term p_k of layer k is u4.19 in 23 bits:
 
 * on the first pass, p_k = rnd(N0~, 3)
 * on the feedback pass, (r_k, e_k) = recip(X_k) and p_k = min(rnd(N0~ r_k,
-  7 + e_k), 2^27 - 1)
+  7 + e_k), 2^23 - 1)
 
-p_k is N0~ / sigma_k^2 limited to just below 256. A layer whose prior term
-reaches the limit is equalized as if its variance were N0~ / 256. Because
-beta and the SINR below use the same p_k, x stays unbiased.
+p_k is N0~ / sigma_k^2 limited to just below 16. A layer whose prior term
+reaches the limit is equalized as if its variance were N0~ / 16, which
+keeps its beta large enough for the resolution of S_k (arithmetic chapter,
+section 9). Because beta and the SINR below use the same p_k, x stays
+unbiased. The first-pass term is at most 2 and never reaches the limit.
 
 The entries of A are:
 
@@ -236,8 +238,8 @@ below.
 2.11 Precision
 --------------
 
-The model's own check (``python3 dv/model/selfcheck.py``, which no make
-target runs) compares 300 random unflagged tasks of 1 to 8 layers, at 0 to
+The model's own check (``dv/model/selfcheck.py``, run by ``make
+model-check``) compares 300 random unflagged tasks of 1 to 8 layers, at 0 to
 40 dB and with both passes, against double precision with the same p_k. The
 largest errors it reports are listed in the table below.
 

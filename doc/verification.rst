@@ -659,8 +659,10 @@ test``.
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
-Both passed when last run, ``selfcheck.py`` with its 22 checks and
-``readback.py`` on the random ``ldl`` set.
+``make model-check`` runs both, the read-back on the random sets of the
+mapper, array A, the LDL unit, array B and the demapper and on the top case
+``single_qpsk``. Both passed when last run, ``selfcheck.py`` with its 22
+checks and ``readback.py`` on the random ``ldl`` set.
 
 3.7 RAM read data
 -----------------
@@ -1298,6 +1300,17 @@ where the latter are not saturated (1.4 LSB rms on the first pass). Options
 set the SNR, modulation, gain spread, prior reliability, floor and REs per
 channel, so the same figures can be taken at other operating points.
 
+The option ``--saturated`` runs the feedback pass alone, with the priors of
+one layer at a time saturated to the transmitted bits, each layer over its
+own ``--channels`` channels. The double-precision model then takes the
+block's own segment variances and no limit on the prior term. The same
+targets apply to every layer, together with no layer clamped on beta. The
+figures against a double-precision model with the LDL unit's limit are
+printed for information. ``make accuracy-low-beta`` runs it at 5 dB SNR and
+a VAR_FLOOR of 1 over 500 channels a layer for each of the four
+modulations, and fails if any modulation misses a target. Its results are
+given in the arithmetic chapter, section 9.
+
 5 Run times
 ===========
 
@@ -1318,6 +1331,7 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case reference_slot``         46 s
    ``selfcheck.py``                                 2 s
    ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
+   ``make accuracy-low-beta JOBS=3``                98 s on three processes
    ===============================================  ======================
 
 6 Settled points

@@ -62,9 +62,9 @@ and the steps they run are listed in `tools/README.rst`.
 ## Build and test
 
 The test command is `make ci`, which runs `lint`, `elab`, `model-check`,
-`accuracy`, `mutants`, `coverage`, `formal` and `test`. It needs Verilator,
-slang, Verible, SymbiYosys, Python 3 with NumPy, SciPy and py3gpp, and the
-tools of `tools/README.rst`. `.ci/run` installs the Python packages and
+`accuracy`, `accuracy-low-beta`, `mutants`, `coverage`, `formal` and
+`test`. It needs Verilator, slang, Verible, SymbiYosys, Python 3 with
+NumPy, SciPy and py3gpp, and the tools of `tools/README.rst`. `.ci/run` installs the Python packages and
 calls it. The layout and netlist targets also need `FLOW_HOME`, the folder
 of the OpenROAD flow scripts with the ASAP7 platform.
 
@@ -74,6 +74,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
 | `make model-check` | the models against independent references, and the vector files read back |
 | `make accuracy` | the bit-accurate model against the double-precision model, failing on a missed accuracy target |
+| `make accuracy-low-beta` | the same on the feedback pass with the priors of one layer at a time saturated, over the four modulations |
 | `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, and the reference slot against its targets |
 | `make mutants` | the planted faults of the mutant table against their tests |
 | `make coverage` | line and branch coverage of the RTL, at least 90% each, and every cover point of the test plan |
@@ -102,6 +103,7 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | SINR of x against double precision, feedback pass | 0.1 dB | 0.0032 dB | `make accuracy` |
 | Reported SINR against double precision | 0.1 dB | 0.0001 dB at most | `make accuracy` |
 | LLR sign changes where the float LLR exceeds 2 | 0.1% | 0 of 46 million, both passes | `make accuracy` |
+| Layer with saturated priors at 5 dB, SINR of x and reported SINR against double precision without the prior-term limit | 0.1 dB | 0.0042 and 0.0168 dB (worst layer, four modulations), no layer clamped, no sign changes | `make accuracy-low-beta` |
 | Array A, 72-RE first-pass task at 8 layers | 306 cycles | 306 cycles | `make run-sim-mfg` |
 | Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
 | Array B per RE at 8 layers, both passes alternating, 36 to 144 REs | | 3.258 cycles, 99.9% of the lane bound | `make run-sim-sub` |
