@@ -64,7 +64,7 @@ all: lint elab test
 
 # The checks of every change; the tests run last, so their summary closes
 # the output
-ci: lint elab vectors model-check accuracy mutants coverage formal test
+ci: lint elab vectors model-check accuracy accuracy-low-beta mutants coverage formal test
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -292,6 +292,17 @@ ACC_JOBS ?= 0
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
+
+# Feedback pass with the priors of one layer at a time saturated, at the
+# smallest variance floor and an SNR that put that layer's beta near 0.002
+.PHONY: accuracy-low-beta
+accuracy-low-beta:
+	@status=0; \
+	for qm in 2 4 6 8; do \
+	  $(PYTHON) dv/model/accuracy.py --saturated --channels 500 --snr 5 --floor 1 --qm $$qm \
+	    --seed 1 --jobs $(JOBS) || status=1; \
+	done; \
+	exit $$status
 
 # The models against independent references, and vector files read back
 .PHONY: model-check

@@ -1416,6 +1416,17 @@ where the latter are not saturated (1.4 LSB rms on the first pass). Options
 set the SNR, modulation, gain spread, prior reliability, floor and REs per
 channel, so the same figures can be taken at other operating points.
 
+The option ``--saturated`` runs the feedback pass alone, with the priors of
+one layer at a time saturated to the transmitted bits, each layer over its
+own ``--channels`` channels. The double-precision model then takes the
+block's own segment variances and no limit on the prior term. The same
+targets apply to every layer, together with no layer clamped on beta. The
+figures against a double-precision model with the LDL unit's limit are
+printed for information. ``make accuracy-low-beta`` runs it at 5 dB SNR and
+a VAR_FLOOR of 1 over 500 channels a layer for each of the four
+modulations, and fails if any modulation misses a target. Its results are
+given in the arithmetic chapter, section 9.
+
 5 Run times
 ===========
 
@@ -1439,6 +1450,7 @@ those of ``reference_slot`` 35 MB.
    ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
    ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
    ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
+   ``make accuracy-low-beta JOBS=3``                98 s on three processes
    ===============================================  ======================
 
 6 Settled points

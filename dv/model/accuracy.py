@@ -28,6 +28,7 @@ SINR_TARGET_DB = 0.1
 FLIP_TARGET = 0.001
 FLIP_MAGNITUDE = 2.0
 NL = 8
+LLR_MAX = 127
 
 
 # -----------------------------------------------------------------------------
@@ -42,6 +43,7 @@ def ldl_batch(tt_re, tt_im, n0t, variance=None, cov_flag=None):
     mantissa = np.zeros((count, NL), dtype=np.int64)
     exponent = np.zeros((count, NL), dtype=np.int64)
     flag = np.zeros(count, dtype=bool)
+    beta = np.zeros((count, NL))
     for channel in range(count):
         task_variance = None if variance is None else variance[channel]
         if cov_flag is None:
@@ -54,7 +56,9 @@ def ldl_batch(tt_re, tt_im, n0t, variance=None, cov_flag=None):
         mantissa[channel] = result["sinrm"]
         exponent[channel] = result["sinre"]
         flag[channel] = result["flag"]
-    return fields, mantissa, exponent, flag
+        if not result["flag"]:
+            beta[channel] = np.asarray(result["beta"]) / 2.0 ** ldl.BETA_FRAC
+    return fields, mantissa, exponent, flag, beta
 
 
 def demap_batch(x_re, x_im, mantissa, exponent, flag, qm, priors=None):
@@ -93,7 +97,7 @@ def flips(fixed, reference):
 
 def decoder_priors(rng, bits, sigma):
     prior_nat = sigma ** 2 / 2 * (1 - 2 * bits) + sigma * rng.standard_normal(bits.shape)
-    prior_bytes = np.clip(np.round(4 * prior_nat), -127, 127).astype(np.int64)
+    prior_bytes = np.clip(np.round(4 * prior_nat), -LLR_MAX, LLR_MAX).astype(np.int64)
     return prior_bytes, prior_bytes / 4.0
 
 
@@ -123,7 +127,7 @@ def double_llrs(x_double, sinr_double, qm, prior_used=None):
 # One batch of channels
 # -----------------------------------------------------------------------------
 
-def run_batch(seed, count, args):
+def run_batch(seed, count, args, saturated=None):
     rng = np.random.default_rng(seed)
     totals = {}
     qm = args.qm
@@ -145,34 +149,68 @@ def run_batch(seed, count, args):
     # first pass, fixed point
     _, _, tt_re, tt_im, n0t, s = arrays.gram(h_re, h_im, n0_mant, n0_exp)
     b_re, b_im, _ = arrays.matched_filter(h_re, h_im, y_re, y_im, s)
-    pset, mantissa, exponent, flag = ldl_batch(tt_re, tt_im, n0t)
-    x_re, x_im = arrays.array_b(pset, b_re, b_im)
-    llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm)
-    x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
-
-    # first pass, double precision
-    x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0))
-    llr_double = double_llrs(x_double, sinr_double, qm)
-    record(totals, "first", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
-           llr_fixed, llr_double)
+    if saturated is None:
+        first_pass(totals, count, args, tt_re, tt_im, n0t, b_re, b_im, h_q, y_q, n0, symbols)
 
     # priors from a decoder model at a set reliability
     prior_bytes, prior_used = decoder_priors(rng, bits, args.prior_sigma)
+    if saturated is not None:
+        prior_bytes[:, :, saturated] = LLR_MAX * (1 - 2 * bits[:, :, saturated])
+        prior_used = prior_bytes / 4.0
 
     # feedback pass, fixed point
     mu_re, mu_im, variance = soft_inputs(prior_bytes, qm, nre, args.floor)
-    pset, mantissa, exponent, flag = ldl_batch(tt_re, tt_im, n0t, variance)
+    pset, mantissa, exponent, flag, beta_fixed = ldl_batch(tt_re, tt_im, n0t, variance)
     x_re, x_im = arrays.array_b(pset, b_re, b_im, mu_re, mu_im)
     llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm, prior_bytes)
     x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
 
     # feedback pass, double precision
     mean, segment_var = double_soft_inputs(prior_used, qm, args.floor)
-    x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0), mean, segment_var)
-    llr_double = double_llrs(x_double, sinr_double, qm, prior_used)
-    record(totals, "feedback", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
-           llr_fixed, llr_double)
+
+    # With saturated priors the double model takes the mapper's segment
+    # variances, which stay a few LSB above the floor. It has no limit on the
+    # prior term, so the error of the block's limit counts against it.
+    if saturated is not None:
+        segment_var = variance / 2.0 ** 14
+    name = "feedback" if saturated is None else "layer %d" % saturated
+    feedback_double(totals, name, count, args, h_q, y_q, n0, mean, segment_var, prior_used, symbols,
+                    x_fixed, mantissa, exponent, flag, llr_fixed, beta_fixed)
+
+    # The same limit as the LDL unit's, 16 in units of T 2^-s, leaves the
+    # arithmetic alone to differ.
+    if saturated is not None:
+        variance_limit = n0 * 2.0 ** -s / (ldl.P_LIMIT / 2.0 ** ldl.W_FRAC)
+        segment_var = np.maximum(segment_var, variance_limit[:, None])
+        feedback_double(totals, name + " limited", count, args, h_q, y_q, n0, mean, segment_var, prior_used,
+                        symbols, x_fixed, mantissa, exponent, flag, llr_fixed, beta_fixed)
     return totals
+
+
+def feedback_double(totals, name, count, args, h_q, y_q, n0, mean, segment_var, prior_used, symbols,
+                    x_fixed, mantissa, exponent, flag, llr_fixed, beta_fixed):
+    x_double, beta_double, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0), mean, segment_var)
+    llr_double = double_llrs(x_double, sinr_double, args.qm, prior_used)
+    record(totals, name, x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+           llr_fixed, llr_double)
+    totals[name]["beta_fixed"].append(beta_fixed)
+    totals[name]["beta_double"].append(beta_double)
+
+
+def first_pass(totals, count, args, tt_re, tt_im, n0t, b_re, b_im, h_q, y_q, n0, symbols):
+    qm = args.qm
+
+    # fixed point
+    pset, mantissa, exponent, flag, _ = ldl_batch(tt_re, tt_im, n0t)
+    x_re, x_im = arrays.array_b(pset, b_re, b_im)
+    llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm)
+    x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
+
+    # double precision
+    x_double, _, sinr_double = double_model.detect(h_q, y_q, np.full(count, n0))
+    llr_double = double_llrs(x_double, sinr_double, qm)
+    record(totals, "first", x_fixed, x_double, symbols, mantissa, exponent, sinr_double, flag,
+           llr_fixed, llr_double)
 
 
 def run_batch_irc(seed, count, args):
@@ -205,7 +243,7 @@ def run_batch_irc(seed, count, args):
     front = irc.first_pass(h_re, h_im, r_re, r_im, r_exp, y_re, y_im)
     white = front["white"]
     cov_flag = white["flag"]
-    pset, mantissa, exponent, flag = ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], None, cov_flag)
+    pset, mantissa, exponent, flag, _ = ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], None, cov_flag)
     x_re, x_im = arrays.array_b(pset, front["b_re"], front["b_im"])
     llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm)
     x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
@@ -223,7 +261,7 @@ def run_batch_irc(seed, count, args):
     # feedback pass from the stored record, fixed point
     prior_bytes, prior_used = decoder_priors(rng, bits, args.prior_sigma)
     mu_re, mu_im, variance = soft_inputs(prior_bytes, qm, nre, args.floor)
-    pset, mantissa, exponent, flag = ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], variance, cov_flag)
+    pset, mantissa, exponent, flag, _ = ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], variance, cov_flag)
     x_re, x_im = arrays.array_b(pset, front["b_re"], front["b_im"], mu_re, mu_im)
     llr_fixed = demap_batch(x_re, x_im, mantissa, exponent, flag, qm, prior_bytes)
     x_fixed = (x_re + 1j * x_im) / 2.0 ** 13
@@ -241,7 +279,8 @@ def record(totals, name, x_fixed, x_double, symbols, mantissa, exponent, sinr_do
            llr_fixed, llr_double):
     entry = totals.setdefault(name, {"measured_fixed": [], "measured_double": [], "reported_fixed": [],
                                      "reported_double": [], "flipped": 0, "strong": 0, "flagged": 0,
-                                     "clamped": 0, "llr_error_sq": 0.0, "llr_error_max": 0.0, "llr_count": 0})
+                                     "clamped": 0, "llr_error_sq": 0.0, "llr_error_max": 0.0, "llr_count": 0,
+                                     "beta_fixed": [], "beta_double": []})
     entry["measured_fixed"].append(measured_db(x_fixed, symbols))
     entry["measured_double"].append(measured_db(x_double, symbols))
     entry["reported_fixed"].append(fixed_sinr_db(mantissa, exponent))
@@ -309,6 +348,92 @@ def report(totals):
     return failures
 
 
+def layer_figures(entry, layer):
+    """SINR differences of one run with one layer saturated: for the measured
+    and reported SINR the mean of that layer, the worst other layer and the
+    worst single channel of that layer, over channels without a clamp."""
+    finite = np.ones(len(np.concatenate(entry["measured_fixed"])), dtype=bool)
+    for kind in ("measured", "reported"):
+        finite &= np.all(np.isfinite(np.concatenate(entry[kind + "_fixed"])), axis=1)
+    figures = {"lost": int((~finite).sum())}
+    for kind in ("measured", "reported"):
+        fixed = np.concatenate(entry[kind + "_fixed"])
+        double = np.concatenate(entry[kind + "_double"])
+        difference = fixed[finite].mean(axis=0) - double[finite].mean(axis=0)
+        others = np.delete(np.abs(difference), layer)
+        channel = np.abs(fixed[finite, layer] - double[finite, layer])
+        largest = float(np.max(np.abs(difference)))
+        figures[kind] = (difference[layer], float(others.max()), float(channel.max(initial=0)),
+                         largest if np.isfinite(largest) else np.inf)
+    figures["beta_fixed"] = np.concatenate(entry["beta_fixed"])[:, layer]
+    figures["beta_double"] = np.concatenate(entry["beta_double"])[:, layer]
+    return figures
+
+
+def report_saturated(totals):
+    failures = 0
+    worst = {"measured": 0.0, "reported": 0.0}
+    lost = flipped = strong = 0
+    print("Against the double-precision model without a limit on the prior term")
+    print("%-5s  %-23s  %-26s  %-16s  %s" % (
+        "prior", "beta of the layer", "SINR of x, fixed - double", "reported SINR", ""))
+    print("%-5s  %-7s %-7s %-7s  %-8s %-7s %-9s  %-8s %-7s  %s" % (
+        "on", "fixed", "double", "5 %", "layer", "others", "channel", "layer", "others",
+        "clamped, sign changes"))
+    for layer in range(NL):
+        entry = totals["layer %d" % layer]
+        figures = layer_figures(entry, layer)
+        lost += figures["lost"]
+        for kind in worst:
+            worst[kind] = max(worst[kind], figures[kind][3])
+        flipped += entry["flipped"]
+        strong += entry["strong"]
+        print("%-5d  %.4f  %.4f  %.4f  %+8.4f %7.4f %9.4f  %+8.4f %7.4f  %d, %d of %d" % (
+            layer, np.median(figures["beta_fixed"]), np.median(figures["beta_double"]),
+            np.percentile(figures["beta_double"], 5), *figures["measured"][:3], *figures["reported"][:2],
+            entry["clamped"], entry["flipped"], entry["strong"]))
+
+    # the same figures against the double model with the unit's own limit
+    print("Against the double-precision model with the same limit (diagnostic)")
+    print("%-5s  %-24s  %-16s  %-9s  %-9s  %s" % (
+        "prior", "beta of the layer, double", "beta error", "SINR of x", "reported", "sign changes"))
+    limited_flipped = limited_strong = 0
+    limited_worst = {"measured": 0.0, "reported": 0.0}
+    for layer in range(NL):
+        entry = totals["layer %d limited" % layer]
+        figures = layer_figures(entry, layer)
+        for kind in limited_worst:
+            limited_worst[kind] = max(limited_worst[kind], figures[kind][3])
+        limited_flipped += entry["flipped"]
+        limited_strong += entry["strong"]
+        beta_double = figures["beta_double"]
+        error = np.abs(figures["beta_fixed"] - beta_double)
+        print("%-5d  %.4f  %.4f  %.4f    %.1e %6.1f %%  %+9.4f  %+9.4f  %d of %d" % (
+            layer, np.median(beta_double), np.percentile(beta_double, 5), np.percentile(beta_double, 95),
+            error.max(), 100 * np.max(error / beta_double), figures["measured"][0], figures["reported"][0],
+            entry["flipped"], entry["strong"]))
+    print("%-13s  info  worst layer %.4f dB SINR of x, %.4f dB reported, %.5f %% sign changes" % (
+        "same limit", limited_worst["measured"], limited_worst["reported"],
+        100 * limited_flipped / max(limited_strong, 1)))
+
+    flagged = sum(totals["layer %d" % layer]["flagged"] for layer in range(NL))
+    for kind, label in (("measured", "SINR of x"), ("reported", "reported SINR")):
+        verdict = "pass" if worst[kind] <= SINR_TARGET_DB else "FAIL"
+        failures += verdict == "FAIL"
+        print("%-13s  %-4s  worst layer %.4f dB (target %.2f), mean over the channels" % (
+            label, verdict, worst[kind], SINR_TARGET_DB))
+    verdict = "pass" if lost == 0 else "FAIL"
+    failures += verdict == "FAIL"
+    print("%-13s  %-4s  %d channels with a clamped layer or a flagged segment (%d flagged) against none" % (
+        "clamps", verdict, lost, flagged))
+    fraction = flipped / max(strong, 1)
+    verdict = "pass" if fraction <= FLIP_TARGET and strong > 0 else "FAIL"
+    failures += verdict == "FAIL"
+    print("%-13s  %-4s  %.5f %% of %d LLRs above %.0f changed sign (target %.3f %%)" % (
+        "signs", verdict, 100 * fraction, strong, FLIP_MAGNITUDE, 100 * FLIP_TARGET))
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description="Accuracy of the fixed-point detector against double precision.")
     parser.add_argument("--channels", type=int, default=10000)
@@ -329,29 +454,43 @@ def main():
                         help="fraction bits of L_R, for the error budget only")
     parser.add_argument("--v-guard", type=int, default=irc.V_GUARD,
                         help="guard bits of Whiten's scaling step, for the error budget only")
+    parser.add_argument("--saturated", action="store_true",
+                        help="feedback pass only, with the priors of one layer at a time saturated, "
+                             "each layer over its own --channels channels")
     args = parser.parse_args()
     if args.res % 12 or not 12 <= args.res <= 144:
         parser.error("--res must be a multiple of 12 from 12 to 144")
+    if args.saturated and args.irc:
+        parser.error("--saturated runs without --irc")
 
     start = time.time()
     sizes = [min(args.batch, args.channels - first) for first in range(0, args.channels, args.batch)]
+    if args.saturated:
+        layers = [layer for layer in range(NL) for _ in sizes]
+        sizes = sizes * NL
+    else:
+        layers = [None] * len(sizes)
     seeds = np.random.SeedSequence(args.seed).spawn(len(sizes))
     totals = {}
     workers = max(1, min(args.jobs or os.cpu_count() or 1, len(sizes)))
-    batch = run_batch_irc if args.irc else run_batch
+    if args.irc:
+        batch, extra = run_batch_irc, []
+    else:
+        batch, extra = run_batch, [layers]
     if workers == 1:
-        parts = [batch(seed, size, args) for seed, size in zip(seeds, sizes)]
+        parts = [batch(*arguments) for arguments in zip(seeds, sizes, [args] * len(sizes), *extra)]
     else:
         with concurrent.futures.ProcessPoolExecutor(max_workers=workers) as pool:
-            parts = list(pool.map(batch, seeds, sizes, [args] * len(sizes)))
+            parts = list(pool.map(batch, seeds, sizes, [args] * len(sizes), *extra))
     for part in parts:
         merge(totals, part)
-    print("%d channels of 16 x %d, %d-QAM, %.1f dB SNR, %d REs each, prior sigma %.2f, floor %d, seed %d" % (
-        args.channels, NL, 1 << args.qm, args.snr, args.res, args.prior_sigma, args.floor, args.seed))
+    print("%d channels of 16 x %d%s, %d-QAM, %.1f dB SNR, %d REs each, prior sigma %.2f, floor %d, seed %d" % (
+        args.channels, NL, " for each layer with saturated priors" if args.saturated else "", 1 << args.qm,
+        args.snr, args.res, args.prior_sigma, args.floor, args.seed))
     if args.irc:
         print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference, "
               "L_R fraction bits %d, guard bits %d" % (args.interferers, args.inr, args.lr_frac, args.v_guard))
-    failures = report(totals)
+    failures = report_saturated(totals) if args.saturated else report(totals)
     print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
     return 1 if failures else 0
 
