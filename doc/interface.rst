@@ -136,13 +136,15 @@ The register port takes a write when AW and W are both valid, and takes no
 further write until the response of the last one has been accepted. It
 takes a read when no earlier read waits for its data or for
 ``s_axil_rready``, and raises ``s_axil_rvalid`` two cycles after the read is
-accepted.
+accepted. The read returns the register's value in the cycle after the one
+in which it was accepted.
 
 A write changes only the bytes whose strobe is set. Its other effects (the
 checks, errors and resets of section 4.8 and the timer restart of section
 4.5) take place whatever its strobes, on the value merged from the old and
-the written bytes. W1C bits and ``Rn_ABORT`` act only on a one in a strobed
-byte.
+the written bytes. W1C bits, ``CTRL.PERF_CLEAR`` and ``Rn_ABORT`` act only on
+a one in a strobed byte, so a write with the strobe of byte 0 clear never
+clears the counters.
 
 Reads have no side effects, except a read of the low half of a 64-bit
 counter, which copies the counter's high half into a holding register. The
@@ -161,8 +163,11 @@ write may return the value from before it.
 ----------------
 
 The register map is given in the table below. RW registers read back what
-was written, except the fields whose reads are given with them. RO registers
-ignore writes. W1C bits clear where a one is written.
+was written to their fields, except the fields whose reads are given with
+them. RO registers ignore writes. W1C bits clear where a one is written.
+Bits outside the fields of the table read as zero in every register, and
+writes and the checks of section 4.8 ignore them. A write of all ones to
+``IRQ_TIMER``, for example, reads back 0x00FFFFFF.
 
 .. table:: Register map
 
@@ -273,15 +278,55 @@ marks a job.
 ``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
 set. ``IRQ_STATUS.ERR`` follows ``ERR`` (section 4.2).
 
-``IRQ_STATUS.CPL`` is set when a completion leaves the number of
-unacknowledged completions at or above ``IRQ_COUNT`` (a value of 0 acts as 1),
-or when the coalescing timer expires with at least one unacknowledged
-completion. The timer counts cycles while the number of unacknowledged
-completions is not zero. It restarts from zero when that number leaves zero
-and on every write to ``C_HEAD`` that is not refused, and it expires when it
-reaches ``IRQ_TIMER``. A write of one to ``IRQ_STATUS.CPL`` clears it, and it
-is set again in a later cycle only by a new completion reaching the threshold
-or by a new timer expiry.
+``IRQ_STATUS.CPL`` is set by a threshold test that passes or by an expiry of
+the coalescing timer. A threshold test is made for every completion and for
+every write to ``IRQ_COUNT``, whatever its strobes. It passes when the number
+of unacknowledged completions is at or above ``IRQ_COUNT`` (a value of 0 acts
+as 1). The test of a completion counts that completion, and the test of a
+write uses the written value, so lowering ``IRQ_COUNT`` to or below the
+number of unacknowledged completions sets ``IRQ_STATUS.CPL``, while raising
+it above that number sets nothing until a later completion reaches it.
+
+The timer holds a count of cycles. The count starts from zero when the number
+of unacknowledged completions leaves zero and on every write to ``C_HEAD``
+that is not refused, grows by one in every later cycle and stops at
+2^24 - 1. The timer expires in the first cycle in which ``IRQ_TIMER`` is not
+zero, a completion is unacknowledged and the count is at or above
+``IRQ_TIMER``. It expires at most once between two starts. A written
+``IRQ_TIMER`` is compared from the cycle after the write, so a value at or
+below the running count makes the timer expire in that cycle, a higher value
+moves the expiry to the cycle in which the count reaches it, and a value of
+0 stops any further expiry.
+
+A write of one to ``IRQ_STATUS.CPL`` clears it, and it is set again in a
+later cycle only by a new threshold test that passes or by a new timer
+expiry.
+
+The cycles of these events are given in the table below. Each is counted
+from the cycle of a handshake at the ports (AW and W for a register write,
+BVALID and BREADY for a completion entry's write response). Where the event
+sets ``IRQ_STATUS.CPL``, ``irq`` rises in the given cycle if
+``IRQ_ENABLE.CPL`` is set and ``IRQ_STATUS.CPL`` was clear. With
+``IRQ_TIMER`` at T and no later write, ``irq`` therefore rises T + 5 cycles
+after the write response that starts the timer, or T + 3 cycles after the
+``C_HEAD`` write that starts it.
+
+.. table:: Interrupt timing, in cycles after the handshake in cycle n
+
+   ======================================================  =======================================  =====
+   Handshake in cycle n                                    Effect                                   Cycle
+   ======================================================  =======================================  =====
+   write response of a completion entry                    ``C_TAIL`` takes its new value           n + 2
+   write response of a completion entry                    threshold test passes, ``irq`` rises     n + 3
+   write response of an entry, none unacknowledged before  timer count is zero                      n + 4
+   ``C_HEAD`` write, not refused                           ``C_HEAD`` takes its new value           n + 1
+   ``C_HEAD`` write, not refused                           timer count is zero                      n + 2
+   ``IRQ_COUNT`` write                                     threshold test passes, ``irq`` rises     n + 2
+   ``IRQ_TIMER`` write                                     first comparison with the new value      n + 1
+   ``IRQ_TIMER`` write at or below the count               timer expires                            n + 1
+   (timer expiry in cycle n)                               ``irq`` rises                            n + 1
+   ``IRQ_STATUS`` write of one to CPL                      ``IRQ_STATUS.CPL`` clear, ``irq`` falls  n + 1
+   ======================================================  =======================================  =====
 
 4.6 Abort
 ---------
@@ -302,12 +347,17 @@ normally. The other ring is not affected.
 4.7 Performance counters
 ------------------------
 
-The counters count while ``CTRL.PERF_EN`` is set, and a write of one to
-``CTRL.PERF_CLEAR`` zeroes them. ``MBUSY`` adds, each cycle, the number of
-real multipliers of the whole block that did useful work in that cycle.
-``MULTS`` gives the number of real multipliers that it counts, 96 in each
-array, 16 in the mapper, 8 in the LDL unit and 8 in the demapper. A
-product formed from several partial products counts as one multiplier.
+The counters count while ``CTRL.PERF_EN`` is set, and ``CYCLES`` adds one in
+every such cycle. A write of one to ``CTRL.PERF_CLEAR`` with the strobe of
+byte 0 set zeroes the counters and ``TASKS``. They read zero in the second
+cycle after the write is accepted and count from that cycle on.
+``PERF_CLEAR`` always reads zero, and a write with the strobe of byte 0
+clear leaves the counters running (section 4.1). ``MBUSY`` adds, each
+cycle, the number of real multipliers of the whole block that did useful
+work in that cycle. ``MULTS`` gives the number of real multipliers that it
+counts, 96 in each array, 16 in the mapper, 8 in the LDL unit and 8 in the
+demapper. A product formed from several partial products counts as one
+multiplier.
 Combined multiplier utilization is ``MBUSY / (MULTS x CYCLES)``. ``ABUSY``
 and ``BBUSY`` add the number of busy complex MAC lanes of each array, so
 lane utilization is ``ABUSY / (32 x CYCLES)``.
@@ -345,10 +395,14 @@ resource is listed in the table below.
    entries of both rings ready to be written                        the ring that did not write the last entry goes first
    ``ERR.CPL_WRITE`` cleared in the cycle a completion write fails  the set wins
    ``IRQ_STATUS.CPL`` cleared in the cycle it is set again          the set wins
-   ``IRQ_COUNT`` written below the unacknowledged count             whether ``IRQ_STATUS.CPL`` is set before the next completion
-                                                                    is not defined
-   ``IRQ_TIMER`` written while the timer runs                       the next expiry is not defined. From the next restart the
-                                                                    timer expires at the new value
+   ``IRQ_COUNT`` written while completions are unacknowledged       threshold test with the new value, ``IRQ_STATUS.CPL`` set if
+                                                                    the count is at or above it (section 4.5)
+   ``IRQ_TIMER`` written while the timer runs                       the new value is compared from the next cycle. A value at or
+                                                                    below the count expires the timer then, unless it has
+                                                                    expired since its start (section 4.5)
+   ``C_HEAD`` written in the cycle before the timer expires         the expiry takes place, also when the write acknowledges
+                                                                    every completion, and the count starts from zero in the
+                                                                    cycle after it
    a write and a read accepted in the same cycle                    section 4.1
    reset in the middle of any of the above                          section 3
    ===============================================================  ==============================================================

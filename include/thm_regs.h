@@ -48,6 +48,7 @@
 /* --------------------------------------------------------------------------
  * Register fields
  * -------------------------------------------------------------------------- */
+/* Bits outside the fields below read as zero, and writes ignore them. */
 #define THM_ID_CODE_SHIFT      16
 #define THM_ID_CODE_MASK       (0xFFFFu << THM_ID_CODE_SHIFT)
 #define THM_ID_MAJOR_SHIFT     8
@@ -64,7 +65,8 @@
 
 #define THM_CTRL_ENABLE        (1u << 0)
 #define THM_CTRL_PERF_EN       (1u << 1)
-#define THM_CTRL_PERF_CLEAR    (1u << 2)
+#define THM_CTRL_PERF_CLEAR    (1u << 2)       /* acts only with byte 0 strobed, reads 0 */
+#define THM_CTRL_READ_MASK     (THM_CTRL_ENABLE | THM_CTRL_PERF_EN)
 
 #define THM_STATUS_BUSY         (1u << 0)
 #define THM_STATUS_RING0_ACTIVE (1u << 1)
@@ -78,6 +80,10 @@
 #define THM_IRQ_CPL            (1u << 0)
 #define THM_IRQ_ERR            (1u << 1)
 
+/* IRQ_COUNT and IRQ_TIMER act from the cycle after their write, also while
+   completions wait. A threshold at or below the unacknowledged count then
+   sets IRQ_STATUS.CPL, and a timeout at or below the running count expires
+   the timer unless it has expired since its start. */
 #define THM_IRQ_COUNT_MASK     0x0000FFFFu
 #define THM_IRQ_TIMER_MASK     0x00FFFFFFu
 

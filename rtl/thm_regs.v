@@ -200,7 +200,7 @@ module thm_regs #(
   assign cpl_word_new = merge(cpl_word_old, wr_data, wr_strb);
 
   // Write decode
-  wire [31:0] ctrl_new = merge({29'd0, ctrl_reg}, wr_data, wr_strb);
+  wire [31:0] ctrl_new = merge({30'd0, ctrl_reg[1:0]}, wr_data, wr_strb);
   wire [31:0] irq_en_new = merge({30'd0, irq_en_reg}, wr_data, wr_strb);
   wire [31:0] irq_count_new = merge({16'd0, irq_count_reg}, wr_data, wr_strb);
   wire [31:0] irq_timer_new = merge({8'd0, irq_timer_reg}, wr_data, wr_strb);
@@ -251,7 +251,7 @@ module thm_regs #(
 
       // Control
       if (wr_take && (wr_addr == A_CTRL)) begin
-        ctrl_reg <= ctrl_new[2:0];
+        ctrl_reg <= {w1c_word[2], ctrl_new[1:0]};
       end
       if (wr_take && (wr_addr == A_IRQ_ENABLE)) begin
         irq_en_reg <= irq_en_new[1:0];
@@ -322,10 +322,10 @@ module thm_regs #(
   // --------------------------------------------------------------------------
   // Completion interrupt and coalescing
   // --------------------------------------------------------------------------
-  // The threshold is tested one cycle after the tail moves, so the test sees
-  // the new tail whichever edge the sequencer updates it on.
+  // The threshold is tested one cycle after the tail moves or IRQ_COUNT is
+  // written, so the test sees the new tail and the new threshold.
   reg [15:0] pending_reg;
-  reg cpl_ev_reg;
+  reg count_test_reg;
   reg [23:0] timer_reg;
   reg timer_fired_reg;
   reg pending_zero_reg;
@@ -333,23 +333,23 @@ module thm_regs #(
   wire [16:0] pending_wrap = {1'b0, st_ctail} + {1'b0, csize_reg} - {1'b0, chead_reg};
   wire [15:0] pending_next = (st_ctail >= chead_reg) ? (st_ctail - chead_reg) : pending_wrap[15:0];
   wire [15:0] threshold = (irq_count_reg == 16'd0) ? 16'd1 : irq_count_reg;
-  wire count_hit = cpl_ev_reg && (pending_next >= threshold);
+  wire count_hit = count_test_reg && (pending_next >= threshold);
   wire        timer_hit    = (irq_timer_reg != 24'd0) && !pending_zero_reg && !timer_fired_reg &&
-                             (timer_reg == irq_timer_reg);
+                             (timer_reg >= irq_timer_reg);
   wire timer_restart = chead_wr_reg || (pending_zero_reg && (pending_reg != 16'd0));
   wire wr_irq_status = wr_take && (wr_addr == A_IRQ_STATUS);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg      <= 16'd0;
-      cpl_ev_reg       <= 1'b0;
+      count_test_reg   <= 1'b0;
       timer_reg        <= 24'd0;
       timer_fired_reg  <= 1'b0;
       pending_zero_reg <= 1'b1;
       irq_cpl_reg      <= 1'b0;
     end else begin
       pending_reg      <= pending_next;
-      cpl_ev_reg       <= ev_cpl_ok;
+      count_test_reg   <= ev_cpl_ok || (wr_take && (wr_addr == A_IRQ_COUNT));
       pending_zero_reg <= (pending_reg == 16'd0);
 
       // Timer
@@ -358,7 +358,7 @@ module thm_regs #(
         timer_fired_reg <= 1'b0;
       end else if (timer_hit) begin
         timer_fired_reg <= 1'b1;
-      end else if (!timer_fired_reg) begin
+      end else if (!timer_fired_reg && (timer_reg != 24'hFF_FFFF)) begin
         timer_reg <= timer_reg + 24'd1;
       end
 
