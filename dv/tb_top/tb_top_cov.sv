@@ -66,10 +66,11 @@ module tb_top_cov (
   localparam int IRQ_BY_TIMER = 2;
   localparam int IRQ_BY_BOTH  = 3;
 
-  // Cycles from a cause seen at the ports to the rise of irq, as the block
-  // shows them: from the write response of the entry that reaches the count,
-  // and from the timer's start plus IRQ_TIMER. A cause is matched within one
-  // cycle of its delay, so "both" means the two fell within a cycle.
+  // Cycles from a cause seen at the ports to the rise of irq, as the
+  // interface chapter gives them in section 4.5: from the write response of
+  // the entry that reaches the count, and from the timer's start plus
+  // IRQ_TIMER. A cause is matched within one cycle of its delay, so "both"
+  // means the two fell within a cycle.
   localparam int COUNT_DELAY = 3;
   localparam int TIMER_DELAY = 5;
 

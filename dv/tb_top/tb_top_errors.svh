@@ -32,7 +32,7 @@
   bit           irq_watch    = 0;
   bit           irq_prev     = 0;
   int           count_reg    = 1;
-  int           prev_count   = 1;
+  bit           count_written = 0;
   int           timer_reg    = 0;
   bit           timer_dirty  = 0;
   longint       timer_start  = -1;
@@ -394,7 +394,10 @@
         data  = err_w_q.pop_front();
         value = int'(data[31:0]);
         case (addr)
-          REG_IRQ_COUNT: count_reg = value & 32'hFFFF;
+          REG_IRQ_COUNT: begin
+            count_reg     = value & 32'hFFFF;
+            count_written = 1;
+          end
           REG_IRQ_TIMER: begin
             timer_reg   = value & 32'hFF_FFFF;
             timer_dirty = 1;
@@ -457,14 +460,16 @@
   // entries of the edge. irq may rise only within EFFECT_SLACK cycles of a
   // cause: an entry or an IRQ_COUNT write that leaves the unacknowledged
   // count at or above the threshold, or the timer at its limit. It must be
-  // high within EFFECT_SLACK cycles of the count crossing the threshold
-  // and of a timer expiry that no IRQ_TIMER write has made unclear.
+  // high within EFFECT_SLACK cycles of the count crossing the threshold, of
+  // such an IRQ_COUNT write, and of a timer expiry that no IRQ_TIMER write
+  // has moved. The exact timing is the register-rules case's.
   always @(negedge clk) begin
     longint unacked, elapsed;
     int     threshold;
     if (!rst_n || !irq_watch || err_mix == 0 || cpl_size == 0) begin
-      irq_prev     = irq;
-      prev_unacked = 0;
+      irq_prev      = irq;
+      prev_unacked  = 0;
+      count_written = 0;
       irq_need.delete();
     end else begin
       unacked   = longint'(cpl_written) - acked_total;
@@ -488,8 +493,11 @@
         end
       end
       if (unacked == 0) timer_start = -1;
-      if (count_reg != prev_count && unacked >= threshold) cause_at = cycle;
-      prev_count = count_reg;
+      if (count_written && unacked >= threshold) begin
+        cause_at = cycle;
+        irq_need.push_back(cycle);
+      end
+      count_written = 0;
 
       if (timer_start >= 0 && timer_reg != 0) begin
         elapsed = cycle - timer_start;
