@@ -37,7 +37,8 @@ The modules are listed in the table below.
    ``top_cases.py``      top-level cases and their files
    ``random_jobs.py``    random job mixes (``rnd_mix_N``) and the identical-column cases
    ``random_errors.py``  error mixes (``rnd_err_N``) and abort mixes (``rnd_err_abort_N``)
-   ``reg_rules.py``      jobs and posted descriptors of the register-rules case
+   ``reg_rules.py``      jobs, posted descriptors, field reads and interrupt timing of the
+                         register-rules case
    ``readback.py``       re-reads unit vector files by the rules of section 2
    ``selfcheck.py``      independent checks of the models, py3gpp included
    ``accuracy.py``       fixed-point against double-precision accuracy
@@ -489,10 +490,12 @@ the 600-cycle latency of the reference slot and random response order.
    rnd_err_abort_2         and writes (section 3.9)
    reg_rules               register rules of the interface chapter that no other case reaches:
                            a reset with register responses pending, a doorbell and a
-                           ``C_SIZE`` of 1 while ``C_SIZE`` is below 2, ring 0 resized while
-                           idle after use, writes without strobes, the coalescing timer
-                           against refused and unstrobed ``C_HEAD`` writes, and
-                           ``CTRL.ENABLE`` cleared during an abort of ring 1
+                           ``C_SIZE`` of 1 while ``C_SIZE`` is below 2, ``PERF_CLEAR`` with and
+                           without its strobe, ones written to every register, ring 0 resized
+                           while idle after use, writes without strobes, the coalescing timer
+                           against refused and unstrobed ``C_HEAD`` writes, ``IRQ_COUNT`` and
+                           ``IRQ_TIMER`` written while entries wait, and ``CTRL.ENABLE``
+                           cleared during an abort of ring 1
    ======================  ======================================================================
 
 ``reg_rules`` makes its register accesses from ``dv/tb_top/tb_top_regs.svh``,
@@ -501,26 +504,66 @@ holds only the closing reads. Its nine jobs are first passes of one QPSK
 layer with two tasks each, except the first job of ring 1, which has eight.
 Two descriptors are not in the memory image. The model writes them to
 ``top_post.txt``, and the testbench places them in slot 0 of ring 0 when the
-case reaches them. A reset of 4 cycles comes first, with a register write
-and a register read response pending. The ten outputs gated by ``rst_n``
-must be low in the middle of every cycle of the reset, and a write and a
-read presented as ``rst_n`` rises must both be accepted in the first cycle,
-the read returning the written value. With ``C_SIZE`` at its reset value, a
-``C_SIZE`` write of 1 and a doorbell must be refused with ``ERR.CONFIG`` and
-``ERR.DOORBELL``, and no descriptor may be read. After the rings are
-programmed, ring 0 runs two jobs and is resized while idle. ``R0_HEAD`` and
-``R0_TAIL`` must then read 0, and for 3,000 cycles no descriptor may be read
-in the ring's region and no entry written, before a job posted at slot 0
-runs. Writes without strobes must keep the side effects that the chapter
-gives them, and doorbells and ``C_HEAD`` writes on one byte are judged on
-the merged value. With ``IRQ_TIMER`` at 400 cycles and ``IRQ_COUNT`` out of
-reach, a refused ``C_HEAD`` write 200 cycles after an accepted one must not
-restart the timer, so the interrupt comes 396 to 412 cycles after the
-accepted write. The same write without strobes is accepted and must restart
-the timer. Last, ring 1 is aborted 1,500 cycles after a doorbell of four jobs
-and ``CTRL.ENABLE`` is cleared at once. The abort must finish with four
-entries, ``R1_HEAD`` at 4 and ``R1_ABORT`` at 0, and a fifth descriptor rung
-after it must not be read until ``ENABLE`` is set again.
+case reaches them.
+
+The model also writes ``top_rules.txt`` from the interface chapter. It holds
+the cycles from a handshake to its effect (sections 4.1, 4.5 and 4.7), the
+value to write to each register of the map with the read expected after it,
+and the ``IRQ_COUNT`` values to write over three waiting entries, each with
+whether it must set ``IRQ_STATUS.CPL``. The testbench takes the cycle of
+every register handshake, entry write response and level of ``irq`` in the
+middle of the cycle, adds the cycles of the file, and requires ``irq`` to
+be low from the step's first write up to the expected cycle and high in
+it. Where no rise is expected, ``irq`` must stay low for 64 cycles. So every
+timing check below is exact to the cycle.
+
+The case runs the steps below in order.
+
+* A reset of 4 cycles, with a register write and a register read response
+  pending. The ten outputs gated by ``rst_n`` must be low in the middle of
+  every cycle of the reset, and a write and a read presented as ``rst_n``
+  rises must both be accepted in the first cycle, the read returning the
+  written value.
+* With ``C_SIZE`` at its reset value, a ``C_SIZE`` write of 1 and a doorbell
+  must be refused with ``ERR.CONFIG`` and ``ERR.DOORBELL``, and no
+  descriptor may be read.
+* ``CTRL`` written with ones without the strobe of byte 0 must leave
+  ``CYCLES`` counting, so two reads of ``CYCLES_LO`` differ by exactly the
+  cycles between them. The same write with the strobe makes a read of
+  ``CYCLES_LO`` return exactly the cycles counted since the clear, and
+  ``CTRL`` must read 3 throughout.
+* Every register of the map, in the model's order, is written with all ones
+  and read back whole, so that bits outside the fields must read zero. The
+  index fields that are checked (``Rn_TAIL``, ``C_HEAD``) take ones above
+  the field and zero in it. ``ID`` must read 0x544D0100 and ``MULTS`` 224,
+  and no write may set ``ERR``.
+* After the rings are programmed, ring 0 runs two jobs and is resized while
+  idle. ``R0_HEAD`` and ``R0_TAIL`` must then read 0, and for 3,000 cycles
+  no descriptor may be read in the ring's region and no entry written,
+  before a job posted at slot 0 runs.
+* Writes without strobes must keep the side effects that the chapter gives
+  them, and doorbells and ``C_HEAD`` writes on one byte are judged on the
+  merged value.
+* With ``IRQ_TIMER`` at 400 cycles and ``IRQ_COUNT`` out of reach, a refused
+  ``C_HEAD`` write 200 cycles after an accepted one must not restart the
+  timer, so ``irq`` must rise 403 cycles after the accepted write. The same
+  write without strobes is accepted and must restart the timer.
+* With three entries waiting, ``IRQ_COUNT`` is written with 4, 3, 2, 0 and
+  65,535. The writes of 3, 2 and 0 must raise ``irq`` 2 cycles after the
+  write, and the others must not. ``IRQ_TIMER`` is then written while the
+  timer runs: 50 at a count of about 100 must expire the timer in the next
+  cycle, 20 after that expiry must not expire it again, 150 written over
+  300 at a count of about 100 must expire it at 150, and 0 written at a
+  count of about 100 must keep it from expiring until 100 is written at a
+  count of about 400, which expires it in the next cycle.
+* Ring 1 is aborted 1,500 cycles after a doorbell of four jobs and
+  ``CTRL.ENABLE`` is cleared at once. The abort must finish with four
+  entries, ``R1_HEAD`` at 4 and ``R1_ABORT`` at 0, and a fifth descriptor
+  rung after it must not be read until ``ENABLE`` is set again. With
+  ``IRQ_TIMER`` at 400, ``irq`` must rise 405 cycles after the write
+  response of the first aborted entry. With ``IRQ_COUNT`` then written as
+  5 over four entries, which must not raise ``irq``, the fifth entry must
+  raise it 3 cycles after its write response.
 
 Every register program ends by reading each used ring's ``HEAD`` and the
 ``ERR`` register, and ``abort_feedback`` also reads ``R0_ABORT`` back as
@@ -1036,10 +1079,11 @@ the writes and entries seen at the ports, with 4 cycles of tolerance each
 way. ``irq`` may rise only after an entry or an ``IRQ_COUNT`` write that
 leaves the unacknowledged count at or above the threshold, or when the
 timer reaches ``IRQ_TIMER``. It must be high after the count crosses the
-threshold and after a timer expiry. A timer whose ``IRQ_TIMER`` was
-written since its last restart may expire at any time, and a threshold
-lowered below the count may set the interrupt or not, because the chapter
-leaves both open. Rises while ``ERR.CPL_WRITE`` is set are not checked.
+threshold, after an ``IRQ_COUNT`` write at or below the count, and after a
+timer expiry. A timer whose ``IRQ_TIMER`` was written since its last
+restart may expire at any time in these checks, because they take the
+timer's start only to within their tolerance. ``reg_rules`` checks such
+writes to the cycle. Rises while ``ERR.CPL_WRITE`` is set are not checked.
 
 The register program and files of these cases extend those of section 2.7.
 Operation 5 writes descriptor ``data`` of ``top_desc.txt`` into memory,
@@ -1146,12 +1190,12 @@ Some points need a definition at the ports. They are listed below.
   descriptor that was never read.
 * The completion ring is full when an entry leaves ``C_TAIL`` one behind
   ``C_HEAD``.
-* At each rise of ``irq`` the cause is taken from the block's delays as the
-  ports show them. The rise is put down to the count when the entry that
-  reached ``IRQ_COUNT`` had its write response 2 to 4 cycles earlier, and to
-  the timer when it comes 4 to 6 cycles after the timer's start plus
-  ``IRQ_TIMER``. Both means both hold, so the two causes fell within a
-  cycle of each other.
+* At each rise of ``irq`` the cause is taken from the delays of the
+  interface chapter, section 4.5, as the ports show them. The rise is put
+  down to the count when the entry that reached ``IRQ_COUNT`` had its write
+  response 2 to 4 cycles earlier, and to the timer when it comes 4 to 6
+  cycles after the timer's start plus ``IRQ_TIMER``. Both means both hold,
+  so the two causes fell within a cycle of each other.
 
 ``make coverage`` runs ``scripts/cover_check.py`` on the merged data of the
 top-level runs. It fails on any bin or cover property that is not hit unless

@@ -43,6 +43,75 @@ JOBS = (
 
 TAG_BASE = 0x4E000000
 
+# -----------------------------------------------------------------------------
+# Register fields and timing of the interface chapter
+# -----------------------------------------------------------------------------
+# Cycles from a handshake at the ports to its effect (sections 4.1, 4.5 and
+# 4.7). The testbench adds them to the cycles it sees at the ports.
+TIMING = (
+    ("read_value", 1),      # a read returns the value of this cycle
+    ("entry_test", 3),      # entry's write response to irq, by the threshold test
+    ("entry_start", 4),     # entry's write response to a timer count of zero
+    ("head_start", 2),      # C_HEAD write to a timer count of zero
+    ("count_write", 2),     # IRQ_COUNT write to irq, by the threshold test
+    ("timer_write", 1),     # IRQ_TIMER write to its first comparison
+    ("expiry", 1),          # timer expiry to irq
+    ("status_clear", 1),    # IRQ_STATUS write of one to irq low
+    ("perf_clear", 2),      # PERF_CLEAR write to counters at zero
+)
+
+ALL_ONES = 0xFFFFFFFF
+MULTIPLIERS = 96 + 96 + 16 + 8 + 8
+
+# Register map (section 4.2) in the order of the field test: offset, access,
+# bits of the fields, and the read of the fields after the test's write.
+# Index fields that are checked take ones above the field and zero in it,
+# because ones in the field would be refused.
+FIELDS = (
+    (0x000, "RO", 0xFFFFFFFF, 0x544D0100),
+    (0x004, "RW", 0x00000007, 0x00000003),
+    (0x008, "RO", 0x0000000F, 0),
+    (0x00C, "W1C", 0x00000007, 0),
+    (0x010, "W1C", 0x00000003, 0),
+    (0x014, "RW", 0x00000003, 0x00000003),
+    (0x018, "RW", 0x0000FFFF, 0x0000FFFF),
+    (0x01C, "RW", 0x00FFFFFF, 0x00FFFFFF),
+    (0x080, "RW", 0xFFFFFFC0, 0xFFFFFFC0),
+    (0x084, "RW", 0x000000FF, 0x000000FF),
+    (0x088, "RW", 0x0000FFFF, 0x0000FFFF),
+    (0x08C, "RO", 0x0000FFFF, 0),
+    (0x090, "index", 0x0000FFFF, 0),
+) + tuple(
+    (ring + offset, access, mask, value)
+    for ring in tc.REG_RING
+    for offset, access, mask, value in (
+        (0x00, "RW", 0xFFFFFF80, 0xFFFFFF80),
+        (0x04, "RW", 0x000000FF, 0x000000FF),
+        (0x08, "RW", 0x0000FFFF, 0x0000FFFF),
+        (0x0C, "RO", 0x0000FFFF, 0),
+        (0x10, "index", 0x0000FFFF, 0),
+        (0x14, "RW", 0x00000001, 0),
+    )
+) + ((0x12C, "RO", 0xFFFFFFFF, MULTIPLIERS),)
+
+# IRQ_COUNT written while this many completions wait, and the values written
+UNACKNOWLEDGED = 3
+COUNT_STEPS = (4, 3, 2, 0, 0xFFFF)
+
+
+def field_writes():
+    """Write data, strobes and expected read of each register of the map."""
+    rows = []
+    for address, access, mask, value in FIELDS:
+        data = ALL_ONES & ~mask if access == "index" else ALL_ONES
+        rows.append((address, data, 0xF, value & mask))
+    return rows
+
+
+def count_steps():
+    """Whether each IRQ_COUNT write sets IRQ_STATUS.CPL (section 4.5)."""
+    return [(value, int(UNACKNOWLEDGED >= max(value, 1))) for value in COUNT_STEPS]
+
 
 def build(case):
     placed = []
@@ -89,6 +158,14 @@ def write_files(args, case, placed, results):
                                          hexfield(int.from_bytes(data[64:], "little"), 512)))
 
     tc.write_expected(args.out, results)
+
+    lines = ["t %s %d" % item for item in TIMING]
+    lines += ["r %s %s %x %s" % (hexfield(address, 12), hexfield(data, 32), strb, hexfield(want, 32))
+              for address, data, strb, want in field_writes()]
+    lines += ["c %s %d" % (hexfield(value, 16), rise) for value, rise in count_steps()]
+    with open(os.path.join(args.out, "top_rules.txt"), "w") as handle:
+        handle.write("%x\n" % len(lines))
+        handle.write("".join(line + "\n" for line in lines))
 
 
 # -----------------------------------------------------------------------------

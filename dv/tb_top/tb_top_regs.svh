@@ -20,6 +20,8 @@
   localparam int          RULES_RESIZED       = 16;
   localparam int          RULES_CPL_SIZE      = 64;
 
+  localparam logic [11:0] REG_CYCLES_HI     = 12'h104;
+
   localparam int          ERR_DOORBELL      = 32'h2;
   localparam int          ERR_CONFIG        = 32'h4;
   localparam int          STATUS_RING0      = 32'h2;
@@ -30,11 +32,7 @@
   localparam int          RESET_CYCLES      = 4;
   localparam int          TIMER_CYCLES      = 400;
   localparam int          ENTRY_LIMIT       = 30000;
-
-  // The interrupt may follow its cause by a few cycles of pipeline, and the
-  // cause is taken at the register port.
-  localparam int          TIMER_EARLY       = 4;
-  localparam int          TIMER_LATE        = 12;
+  localparam int          NO_RISE_CYCLES    = 64;
 
   // ==========================================================================
   // State
@@ -46,12 +44,25 @@
   int           desc_reads   [2] = '{0, 0};
   logic [39:0]  desc_last    [2];
   int           entry_writes = 0;
-  logic [11:0]  rules_aw_q   [$];
-  logic [35:0]  rules_w_q    [$];
-  longint       head_write_at = -1;
   bit           watch_reset  = 0;
   int           reset_checked = 0;
   bit           irq_before   = 0;
+
+  // Port events between edges, for the timing of the interface chapter
+  bit           rules_on     = 0;
+  longint       rules_wr_at  [logic [11:0]];
+  longint       rules_rd_at  = -1;
+  longint       rules_entry_at [$];
+  bit           rules_irq    [longint];
+
+  // Timing, field reads and threshold steps from top_rules.txt
+  int           rules_timing [string];
+  logic [11:0]  field_addr   [$];
+  logic [31:0]  field_data   [$];
+  logic [3:0]   field_strb   [$];
+  logic [31:0]  field_want   [$];
+  logic [15:0]  count_value  [$];
+  bit           count_rise   [$];
 
   // ==========================================================================
   // Monitors
@@ -59,12 +70,7 @@
   // Descriptor reads anywhere in a ring's region and entry writes anywhere
   // in the completion region, whatever the sizes programmed
   always @(posedge clk) begin
-    logic [11:0] addr;
-    logic [35:0] data;
-    if (!rst_n) begin
-      rules_aw_q.delete();
-      rules_w_q.delete();
-    end else begin
+    if (rst_n) begin
       if (m_axi_arvalid && m_axi_arready)
         for (int r = 0; r < 2; r++)
           if (m_axi_araddr >= RULES_RING_BASE[r] && m_axi_araddr < RULES_RING_BASE[r] + RULES_RING_SPAN) begin
@@ -74,15 +80,18 @@
       if (m_axi_awvalid && m_axi_awready && m_axi_awaddr >= RULES_CPL_BASE &&
           m_axi_awaddr < RULES_CPL_BASE + 40'(64 * RULES_CPL_SIZE))
         entry_writes++;
+    end
+  end
 
-      // C_HEAD writes, taken when address and data are both in
-      if (s_axil_awvalid && s_axil_awready) rules_aw_q.push_back(s_axil_awaddr);
-      if (s_axil_wvalid && s_axil_wready) rules_w_q.push_back({s_axil_wstrb, s_axil_wdata});
-      while (rules_aw_q.size() != 0 && rules_w_q.size() != 0) begin
-        addr = rules_aw_q.pop_front();
-        data = rules_w_q.pop_front();
-        if (addr == REG_C_HEAD) head_write_at = cycle;
-      end
+  // Handshakes and irq in the middle of each cycle, so a cycle number is the
+  // cycle of the handshake itself. A write is taken with its AW handshake.
+  always @(negedge clk) begin
+    if (rules_on && rst_n) begin
+      if (s_axil_awvalid && s_axil_awready) rules_wr_at[{s_axil_awaddr[11:2], 2'b00}] = cycle;
+      if (s_axil_arvalid && s_axil_arready) rules_rd_at = cycle;
+      if (m_axi_bvalid && m_axi_bready && b_cpl_q.size() != 0 && b_cpl_q[0] && m_axi_bresp == 2'b00)
+        rules_entry_at.push_back(cycle);
+      rules_irq[cycle] = irq;
     end
   end
 
@@ -177,16 +186,109 @@
                                                    entry_writes - entries));
   endtask
 
-  task automatic wait_irq(input longint limit, output longint rose);
-    rose = -1;
-    while (cycle < limit) begin
-      @(posedge clk);
-      if (irq) begin
-        rose = cycle;
-        return;
+  // ==========================================================================
+  // Timing helpers
+  // ==========================================================================
+  task automatic load_rules(input string path);
+    int          fd, count, value;
+    string       kind, name;
+    logic [31:0] addr, data, strb, want;
+    string       needed [$];
+    open_vector(path, fd, count);
+    if (fd == 0) return;
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, " %s", kind) != 1) begin
+        fail($sformatf("%s ends after %0d lines", path, i));
+        break;
+      end
+      if (kind == "t" && $fscanf(fd, " %s %d", name, value) == 2) rules_timing[name] = value;
+      else if (kind == "r" && $fscanf(fd, " %h %h %h %h", addr, data, strb, want) == 4) begin
+        field_addr.push_back(addr[11:0]);
+        field_data.push_back(data);
+        field_strb.push_back(strb[3:0]);
+        field_want.push_back(want);
+      end else if (kind == "c" && $fscanf(fd, " %h %d", data, value) == 2) begin
+        count_value.push_back(data[15:0]);
+        count_rise.push_back(value != 0);
+      end else begin
+        fail($sformatf("%s: line %0d of kind %s cannot be read", path, i + 1, kind));
+        break;
       end
     end
+    $fclose(fd);
+    needed = '{"read_value", "entry_test", "entry_start", "head_start", "count_write", "timer_write", "expiry",
+               "status_clear", "perf_clear"};
+    foreach (needed[i])
+      if (!rules_timing.exists(needed[i])) begin
+        fail($sformatf("%s gives no timing %s", path, needed[i]));
+        rules_timing[needed[i]] = 0;
+      end
+    expect_true(field_addr.size() != 0 && count_value.size() != 0,
+                $sformatf("%s holds %0d field rows and %0d threshold steps", path, field_addr.size(),
+                          count_value.size()));
   endtask
+
+  task automatic rules_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                             output longint at);
+    u_axil.write(addr, data, strb);
+    at = rules_wr_at.exists(addr) ? rules_wr_at[addr] : -1;
+  endtask
+
+  task automatic rules_read(input logic [11:0] addr, output logic [31:0] data, output longint at);
+    u_axil.read(addr, data);
+    at = rules_rd_at;
+  endtask
+
+  // Returns once the middle of the given cycle has been sampled
+  task automatic wait_cycle(input longint at);
+    while (cycle <= at) @(posedge clk);
+  endtask
+
+  function automatic longint first_rise(input longint from, input longint last);
+    for (longint c = from; c <= last; c++)
+      if (rules_irq.exists(c) && rules_irq.exists(c - 1) && rules_irq[c] && !rules_irq[c - 1]) return c;
+    return -1;
+  endfunction
+
+  // irq low from a cycle on and rising in exactly the given one
+  task automatic expect_rise(input longint since, input longint at, input string what);
+    longint seen;
+    bit     good;
+    seen = -1;
+    wait_cycle(at);
+    good = rules_irq.exists(at) && rules_irq[at];
+    for (longint c = since; c < at; c++) if (!rules_irq.exists(c) || rules_irq[c]) good = 0;
+    if (!good) begin
+      wait_cycle(at + NO_RISE_CYCLES);
+      seen = first_rise(since, at + NO_RISE_CYCLES);
+    end
+    expect_true(good, $sformatf("%s: irq must be low from cycle %0d and rise in cycle %0d, it rose %s", what,
+                                since, at, seen < 0 ? "not at all" : $sformatf("in cycle %0d", seen)));
+  endtask
+
+  task automatic expect_low(input longint from, input longint last, input string what);
+    longint high;
+    wait_cycle(last);
+    high = -1;
+    for (longint c = last; c >= from; c--) if (!rules_irq.exists(c) || rules_irq[c]) high = c;
+    expect_true(high < 0, $sformatf("%s: irq must stay low in cycles %0d to %0d, it is high in cycle %0d", what,
+                                    from, last, high));
+  endtask
+
+  // Clears IRQ_STATUS.CPL, after which irq must be low
+  task automatic clear_cpl(input string what);
+    longint at;
+    rules_write(REG_IRQ_STATUS, 32'h1, 4'hF, at);
+    expect_low(at + rules_timing["status_clear"], at + rules_timing["status_clear"], what);
+  endtask
+
+  // First cycle in which the timer, started at a count of zero in cycle
+  // start, reaches a value written in cycle written
+  function automatic longint expiry_at(input longint start, input int value, input longint written);
+    longint compared;
+    compared = written + rules_timing["timer_write"];
+    return (start + value > compared) ? start + value : compared;
+  endfunction
 
   // ==========================================================================
   // Doorbell while C_SIZE is below 2
@@ -214,6 +316,48 @@
     read_expect(REG_STATUS, 0, STATUS_RING0, "ring 0 idle after a refused doorbell");
     u_axil.write(REG_ERR, ERR_DOORBELL, 4'hF);
     read_expect(REG_ERR, 0, '1, "ERR after it was cleared");
+  endtask
+
+  // ==========================================================================
+  // Fields, counters and ID
+  // ==========================================================================
+  // Both rings are idle and no job has run since the reset, so every
+  // register can take ones. The writes leave bases and sizes that the rings
+  // are then programmed over.
+  task automatic rules_fields();
+    logic [31:0] earlier, later;
+    longint      first, second, cleared, at;
+
+    // PERF_CLEAR without and with the strobe of byte 0
+    read_expect(REG_CTRL, 32'h3, '1, "CTRL before the counter checks");
+    rules_read(REG_CYCLES_LO, earlier, first);
+    rules_write(REG_CTRL, 32'hFFFF_FFFF, 4'b1110, at);
+    rules_read(REG_CYCLES_LO, later, second);
+    expect_true(longint'(later - earlier) == second - first,
+                $sformatf("CYCLES advanced by %0d between reads %0d cycles apart, across a PERF_CLEAR write without its strobe",
+                          later - earlier, second - first));
+    read_expect(REG_CTRL, 32'h3, '1, "CTRL after ones written without the strobe of byte 0");
+    rules_write(REG_CTRL, 32'h0000_0007, 4'b0001, cleared);
+    rules_read(REG_CYCLES_LO, later, second);
+    expect_true(longint'(later) == second + rules_timing["read_value"] - cleared - rules_timing["perf_clear"],
+                $sformatf("CYCLES reads %0d %0d cycles after the PERF_CLEAR write, expected %0d", later,
+                          second - cleared, second + rules_timing["read_value"] - cleared - rules_timing["perf_clear"]));
+    read_expect(REG_CYCLES_HI, 0, '1, "CYCLES_HI after PERF_CLEAR");
+    read_expect(REG_TASKS, 0, '1, "TASKS after PERF_CLEAR");
+    read_expect(REG_CTRL, 32'h3, '1, "CTRL after PERF_CLEAR");
+    $display("fields: CYCLES %0d in a read %0d cycles after PERF_CLEAR", later, second - cleared);
+
+    // Ones in every register of the map
+    foreach (field_addr[i]) begin
+      rules_write(field_addr[i], field_data[i], field_strb[i], at);
+      if (field_addr[i] == REG_CTRL) perf_start = at + rules_timing["perf_clear"];
+      read_expect(field_addr[i], field_want[i], '1, $sformatf("register %h written with %h", field_addr[i],
+                                                               field_data[i]));
+    end
+    read_expect(REG_ERR, 0, '1, "ERR after ones in every register");
+    read_expect(REG_ID, 32'h544D_0100, '1, "ID after ones in every register");
+    u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
+    u_axil.write(REG_IRQ_COUNT, 32'h1, 4'hF);
   endtask
 
   // ==========================================================================
@@ -414,45 +558,37 @@
   // A refused write must not restart the timer, and a write without strobes
   // is not refused, so it must.
   task automatic rules_timer();
-    longint restart, second, rose;
+    longint restart, second, refused, at, rose;
     u_axil.write(REG_IRQ_ENABLE, 32'h1, 4'hF);
     u_axil.write(REG_IRQ_COUNT, 32'hFFFF, 4'hF);
     u_axil.write(REG_IRQ_TIMER, TIMER_CYCLES, 4'hF);
     read_expect(REG_C_HEAD, 0, 32'hFFFF, "C_HEAD before the timer checks");
 
     // Refused write halfway through the count
-    u_axil.write(REG_C_HEAD, 32'd1, 4'hF);
-    restart   = head_write_at;
+    rules_write(REG_C_HEAD, 32'd1, 4'hF, restart);
     cpl_acked = 1;
-    u_axil.write(REG_IRQ_STATUS, 32'h1, 4'hF);
-    repeat (4) @(posedge clk);
-    expect_true(!irq, "irq high after IRQ_STATUS.CPL was cleared");
-    while (cycle < restart + TIMER_CYCLES / 2) @(posedge clk);
-    u_axil.write(REG_C_HEAD, 32'h0000_FFFF, 4'hF);
-    wait_irq(restart + 2 * TIMER_CYCLES, rose);
-    expect_true(rose >= restart + TIMER_CYCLES - TIMER_EARLY && rose <= restart + TIMER_CYCLES + TIMER_LATE,
-                $sformatf("interrupt %0d cycles after the accepted C_HEAD write, with a refused one at %0d, IRQ_TIMER %0d",
-                          rose < 0 ? -1 : rose - restart, head_write_at - restart, TIMER_CYCLES));
+    clear_cpl("IRQ_STATUS.CPL cleared before the refused C_HEAD write");
+    wait_cycle(restart + TIMER_CYCLES / 2);
+    rules_write(REG_C_HEAD, 32'h0000_FFFF, 4'hF, refused);
+    rose = restart + rules_timing["head_start"] + TIMER_CYCLES + rules_timing["expiry"];
+    expect_rise(refused, rose, $sformatf("timer of %0d started by C_HEAD at %0d, refused C_HEAD write at %0d",
+                                         TIMER_CYCLES, restart, refused));
     $display("timer: interrupt %0d cycles after the last accepted C_HEAD write, refused write ignored",
-             rose < 0 ? -1 : rose - restart);
+             first_rise(refused, rose + NO_RISE_CYCLES) - restart);
     read_expect(REG_ERR, ERR_CONFIG, '1, "C_HEAD written with 0xffff");
     read_expect(REG_C_HEAD, 32'd1, 32'hFFFF, "C_HEAD after a refused write");
     u_axil.write(REG_ERR, ERR_CONFIG, 4'hF);
 
     // Write without strobes halfway through the count
-    u_axil.write(REG_C_HEAD, 32'd1, 4'hF);
-    restart = head_write_at;
-    u_axil.write(REG_IRQ_STATUS, 32'h1, 4'hF);
-    repeat (4) @(posedge clk);
-    expect_true(!irq, "irq high after IRQ_STATUS.CPL was cleared");
-    while (cycle < restart + TIMER_CYCLES / 2) @(posedge clk);
-    u_axil.write(REG_C_HEAD, 32'h0000_FFFF, 4'b0000);
-    second = head_write_at;
-    wait_irq(second + 2 * TIMER_CYCLES, rose);
-    expect_true(rose >= second + TIMER_CYCLES - TIMER_EARLY && rose <= second + TIMER_CYCLES + TIMER_LATE,
-                $sformatf("interrupt %0d cycles after a C_HEAD write without strobes, %0d after the one before, IRQ_TIMER %0d",
-                          rose < 0 ? -1 : rose - second, rose < 0 ? -1 : rose - restart, TIMER_CYCLES));
-    $display("timer: interrupt %0d cycles after a C_HEAD write without strobes", rose < 0 ? -1 : rose - second);
+    rules_write(REG_C_HEAD, 32'd1, 4'hF, restart);
+    clear_cpl("IRQ_STATUS.CPL cleared before the C_HEAD write without strobes");
+    wait_cycle(restart + TIMER_CYCLES / 2);
+    rules_write(REG_C_HEAD, 32'h0000_FFFF, 4'b0000, second);
+    rose = second + rules_timing["head_start"] + TIMER_CYCLES + rules_timing["expiry"];
+    expect_rise(second, rose, $sformatf("timer of %0d restarted by a C_HEAD write without strobes at %0d",
+                                         TIMER_CYCLES, second));
+    $display("timer: interrupt %0d cycles after a C_HEAD write without strobes",
+             first_rise(second, rose + NO_RISE_CYCLES) - second);
     read_expect(REG_ERR, 0, '1, "C_HEAD written without strobes");
     read_expect(REG_C_HEAD, 32'd1, 32'hFFFF, "C_HEAD after a write without strobes");
 
@@ -462,12 +598,75 @@
     read_expect(REG_C_HEAD, 32'd1, 32'hFFFF, "C_HEAD of 0x101 merged from byte 1");
     u_axil.write(REG_ERR, ERR_CONFIG, 4'hF);
 
+    rules_coalescing();
+
     u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
     u_axil.write(REG_IRQ_COUNT, 32'h1, 4'hF);
     u_axil.write(REG_C_HEAD, 32'd4, 4'hF);
     cpl_acked = 4;
     u_axil.write(REG_IRQ_STATUS, 32'h1, 4'hF);
     u_axil.write(REG_IRQ_ENABLE, 32'h3, 4'hF);
+  endtask
+
+  // ==========================================================================
+  // IRQ_COUNT and IRQ_TIMER written while completions wait
+  // ==========================================================================
+  // Three entries wait. Each threshold step sets IRQ_STATUS.CPL or not as
+  // top_rules.txt says, and each timeout written while the timer runs takes
+  // effect from the next cycle.
+  task automatic rules_coalescing();
+    longint at, start, written, rose;
+    read_expect(REG_C_TAIL, 32'd4, 32'hFFFF, "C_TAIL before the threshold steps");
+    read_expect(REG_C_HEAD, 32'd1, 32'hFFFF, "C_HEAD before the threshold steps");
+    u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
+    clear_cpl("IRQ_STATUS.CPL cleared before the threshold steps");
+
+    // Threshold written over the waiting count
+    foreach (count_value[i]) begin
+      rules_write(REG_IRQ_COUNT, 32'(count_value[i]), 4'hF, at);
+      if (count_rise[i]) begin
+        expect_rise(at, at + rules_timing["count_write"], $sformatf("IRQ_COUNT of %0d written over 3 waiting entries",
+                                                                   count_value[i]));
+        clear_cpl($sformatf("IRQ_STATUS.CPL cleared after IRQ_COUNT of %0d", count_value[i]));
+      end else begin
+        expect_low(at, at + NO_RISE_CYCLES, $sformatf("IRQ_COUNT of %0d written over 3 waiting entries",
+                                                      count_value[i]));
+      end
+    end
+
+    // Lowered below the running count, then no second expiry
+    rules_write(REG_C_HEAD, 32'd1, 4'hF, at);
+    start = at + rules_timing["head_start"];
+    wait_cycle(start + 100);
+    rules_write(REG_IRQ_TIMER, 32'd50, 4'hF, written);
+    rose = expiry_at(start, 50, written) + rules_timing["expiry"];
+    expect_rise(at, rose, $sformatf("IRQ_TIMER of 50 written at count %0d", written - start));
+    clear_cpl("IRQ_STATUS.CPL cleared after the timer expired");
+    rules_write(REG_IRQ_TIMER, 32'd20, 4'hF, written);
+    expect_low(written, written + NO_RISE_CYCLES, "IRQ_TIMER of 20 written after the timer expired");
+
+    // Raised above the running count
+    u_axil.write(REG_IRQ_TIMER, 32'd300, 4'hF);
+    rules_write(REG_C_HEAD, 32'd1, 4'hF, at);
+    start = at + rules_timing["head_start"];
+    wait_cycle(start + 100);
+    rules_write(REG_IRQ_TIMER, 32'd150, 4'hF, written);
+    rose = expiry_at(start, 150, written) + rules_timing["expiry"];
+    expect_rise(at, rose, $sformatf("IRQ_TIMER of 150 written at count %0d, after 300", written - start));
+    clear_cpl("IRQ_STATUS.CPL cleared after the timer expired at 150");
+
+    // Zero stops the timer, and a value below the count then expires it
+    u_axil.write(REG_IRQ_TIMER, 32'd300, 4'hF);
+    rules_write(REG_C_HEAD, 32'd1, 4'hF, at);
+    start = at + rules_timing["head_start"];
+    wait_cycle(start + 100);
+    u_axil.write(REG_IRQ_TIMER, 32'd0, 4'hF);
+    expect_low(at, start + 400, "IRQ_TIMER of 0 written at a count of about 100");
+    rules_write(REG_IRQ_TIMER, 32'd100, 4'hF, written);
+    rose = expiry_at(start, 100, written) + rules_timing["expiry"];
+    expect_rise(at, rose, $sformatf("IRQ_TIMER of 100 written at count %0d, after 0", written - start));
+    $display("coalescing: %0d threshold steps and four timeout writes checked", count_value.size());
+    clear_cpl("IRQ_STATUS.CPL cleared after the timeout writes");
   endtask
 
   // ==========================================================================
@@ -490,8 +689,17 @@
   // ==========================================================================
   // The abort itself is checked by the abort monitor of every case. This
   // step checks that it finishes while ENABLE is clear, and that a
-  // descriptor beyond the captured tail then waits for ENABLE.
+  // descriptor beyond the captured tail then waits for ENABLE. The first
+  // entry of the abort starts the coalescing timer, and the fifth entry
+  // reaches the threshold.
   task automatic rules_abort_disabled();
+    int     entries;
+    longint at, rose;
+    u_axil.write(REG_IRQ_ENABLE, 32'h1, 4'hF);
+    u_axil.write(REG_IRQ_COUNT, 32'hFFFF, 4'hF);
+    rules_write(REG_IRQ_TIMER, TIMER_CYCLES, 4'hF, at);
+    clear_cpl("IRQ_STATUS.CPL cleared before the abort");
+    entries = rules_entry_at.size();
     program_write(RING_REGS[1] + OFFSET_TAIL, 32'd4);
     repeat (1500) @(posedge clk);
     expect_true(cpl_written == 0, "ring 1 completed a job before its abort");
@@ -502,23 +710,48 @@
     read_expect(RING_REGS[1] + OFFSET_ABORT, 0, 32'h1, "R1_ABORT after the last captured entry");
     read_expect(RING_REGS[1] + OFFSET_HEAD, 32'd4, 32'hFFFF, "R1_HEAD after the abort");
     read_expect(REG_STATUS, 0, STATUS_RING1, "ring 1 idle after the abort");
+    if (rules_entry_at.size() >= entries + 4) begin
+      rose = rules_entry_at[entries] + rules_timing["entry_start"] + TIMER_CYCLES + rules_timing["expiry"];
+      expect_rise(at, rose, $sformatf("timer of %0d started by the entry at %0d", TIMER_CYCLES,
+                                      rules_entry_at[entries]));
+      $display("timer: interrupt %0d cycles after the write response that started it",
+               first_rise(at, rose + NO_RISE_CYCLES) - rules_entry_at[entries]);
+    end else begin
+      fail($sformatf("%0d entry write responses seen in the abort, expected 4", rules_entry_at.size() - entries));
+    end
+    clear_cpl("IRQ_STATUS.CPL cleared after the timer expired");
+    u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
+    rules_write(REG_IRQ_COUNT, 32'd5, 4'hF, at);
 
     program_write(RING_REGS[1] + OFFSET_TAIL, 32'd5);
     expect_quiet(1, QUIET_CYCLES, "ring 1 rung with ENABLE clear");
     read_expect(RING_REGS[1] + OFFSET_HEAD, 32'd4, 32'hFFFF, "R1_HEAD with ENABLE clear");
     program_write(REG_CTRL, 32'h3);
     wait_entries_for(5, "ring 1 slot 4 after ENABLE was set");
+    if (rules_entry_at.size() == entries + 5) begin
+      rose = rules_entry_at[entries + 4] + rules_timing["entry_test"];
+      expect_rise(at, rose, $sformatf("IRQ_COUNT of 5 reached by the entry at %0d", rules_entry_at[entries + 4]));
+    end else begin
+      fail($sformatf("%0d entry write responses seen in the abort and after, expected 5",
+                     rules_entry_at.size() - entries));
+    end
+    u_axil.write(REG_IRQ_COUNT, 32'h1, 4'hF);
+    u_axil.write(REG_IRQ_ENABLE, 32'h3, 4'hF);
   endtask
 
   // ==========================================================================
   // Case
   // ==========================================================================
   task automatic reg_rules();
+    rules_on = 1;
     load_posts({vec_dir, "/top_post.txt"});
+    load_rules({vec_dir, "/top_rules.txt"});
     $display("reg_rules: reset with responses pending at cycle %0d", cycle);
     rules_reset();
     $display("reg_rules: doorbell while C_SIZE is below 2 at cycle %0d", cycle);
     rules_cpl_size_zero();
+    $display("reg_rules: fields, counters and ID at cycle %0d", cycle);
+    rules_fields();
     $display("reg_rules: normal run after C_SIZE is set at cycle %0d", cycle);
     program_rings(1);
     program_write(RING_REGS[0] + OFFSET_TAIL, 32'd1);
