@@ -40,3 +40,11 @@ eq_run = tools/equiv.sh $(1) $(2) $(3) $(4)
 # Netlist simulation without timing, missing modules from a library folder:
 # $(call gates_run,FILELIST,FILES,LIBRARY,TOP,SEED,PLUSARGS)
 gates_run = poppy sim -nospecify -f $(1) $(2) -y $(3) +libext+.v+.sv --top $(4) --seed $(5) $(6)
+
+# Equivalence reference of one module, without synthesis:
+# $(call ref_run,FILELIST,TOP,OUTDIR,PARAMETERS)
+ref_run = gatesyn tools/ref.tcl $(1) $(2) $(3) $(4)
+
+# Equivalence of a unit's release netlist with its present RTL:
+# $(call eq_release_run,REFDIR,SYNTHDIR,TOP,RUNDIR)
+eq_release_run = tools/equiv_release.sh $(1) $(2) $(3) $(4)
