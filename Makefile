@@ -402,6 +402,41 @@ eq-%:
 	  $(PNR_CHECK) eq $(PNR_DIR)/$*
 
 # ----------------------------------------------------------------------------
+# Equivalence with the release
+# ----------------------------------------------------------------------------
+# A unit of release 1.0 is synthesized from its own RTL at the top's
+# parameters, and that netlist is proved equal to the present RTL of the
+# unit. The word-level references of both are compared too, and identical
+# references show the same logic without a proof.
+RELEASE     ?= 56f30f0
+RELEASE_DIR := $(BUILD)/release
+EQREL_DIR   := $(BUILD)/eq-release
+
+$(RELEASE_DIR)/.done:
+	@rm -rf $(RELEASE_DIR) && mkdir -p $(RELEASE_DIR)
+	git archive $(RELEASE) rtl syn tools | tar -x -C $(RELEASE_DIR)
+	@touch $@
+
+eq-release-%: $(RELEASE_DIR)/.done
+	@rm -rf $(EQREL_DIR)/$* && mkdir -p $(EQREL_DIR)/$*
+	@echo "synthesis of $* at the release"
+	@cd $(RELEASE_DIR) && \
+	  $(call synth_run,rtl/thm.f,$*,$(abspath $(EQREL_DIR)/$*/release),$(UNIT_PARAMS_$*)) \
+	  > $(abspath $(EQREL_DIR)/$*/synth.log) 2>&1 || \
+	  { echo "synthesis of $* failed, see $(EQREL_DIR)/$*/synth.log"; exit 1; }
+	@echo "reference of $*"
+	@$(call ref_run,$(RTL_F),$*,$(EQREL_DIR)/$*/present,$(UNIT_PARAMS_$*)) > $(EQREL_DIR)/$*/ref.log 2>&1 || \
+	  { echo "reference of $* failed, see $(EQREL_DIR)/$*/ref.log"; exit 1; }
+	@if cmp -s $(EQREL_DIR)/$*/release/$*.ref.v $(EQREL_DIR)/$*/present/$*.ref.v; then \
+	  echo "references of $*: identical"; else echo "references of $*: different"; fi
+	@echo "equivalence of $* with the release"
+	@status=0; \
+	$(call eq_release_run,$(EQREL_DIR)/$*/present,$(EQREL_DIR)/$*/release,$*,$(EQREL_DIR)/$*/eq) \
+	  > $(EQREL_DIR)/$*/eq.log 2>&1 || status=$$?; \
+	echo "equivalence of $* with the release: $$(cat $(EQREL_DIR)/$*/eq/result.txt 2>/dev/null || echo not run)"; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Netlist runs
 # ----------------------------------------------------------------------------
 # The synthesized whole design on the kit's cell models, from unknown state.
