@@ -398,17 +398,21 @@ The payloads of the streams between arithmetic units are given below.
 
 ``m_gram`` (``thm_mfg`` to ``thm_ldl``)
    One beat per upper-triangle entry of T, row-major (i = 0 to NL - 1, j = i
-   to NL - 1), ``data[23:0]`` the in-phase and ``data[47:24]`` the
-   quadrature part in s1.22, ``last`` on the final entry. ``tok``
-   (task token), ``n0`` (normalized N0, u1.22 in 24 bits) and ``bexp`` are
-   stable for the whole transfer. Every task has a transfer.
+   to NL - 1). ``data`` is a ``THM_GRAMW`` word of 48 bits, with the
+   in-phase part in bits 23 to 0 and the quadrature part in bits 47 to 24,
+   each in s1.22 (``THM_TW``). ``last`` marks the final entry. ``tok``
+   (task token), ``n0`` (normalized N0, u1.22 in ``THM_TW`` bits) and
+   ``bexp`` (``THM_BEXPW``) are stable for the whole transfer. Every task
+   has a transfer.
 
 ``m_var`` (``thm_map`` to ``thm_ldl``)
-   One beat per feedback task in order, 8 x 16 bits, layer l in bits 16l + 15
-   to 16l, the floored segment variance in u2.14.
+   One beat per feedback task in order, a ``THM_VARSW`` word of 8 x 16 bits
+   (``THM_VARW``), layer l in bits 16l + 15 to 16l, the floored segment
+   variance in u2.14.
 
 ``m_par`` (``thm_ldl`` to ``thm_sub``)
-   Write port ``we``, ``set[1:0]``, ``addr[6:0]``, ``data[35:0]``. The words
+   Write port ``we``, ``set`` (``THM_PSETW``, 2 bits), ``addr``
+   (``THM_PARAW``, 7 bits) and ``data`` (``THM_PARW``, 36 bits). The words
    of a set are listed in the arithmetic chapter, section 7. The top level
    builds four sets (the parameter ``SETS`` of both units, 3 or 4, default
    3), used in the order 0, 1, 2, 3, 0 and so on. ``thm_sub`` pulses

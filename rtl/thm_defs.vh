@@ -84,6 +84,41 @@
 `define THM_QM_8            2'd3
 
 // ----------------------------------------------------------------------------
+// Unit ports
+// ----------------------------------------------------------------------------
+`define THM_NLW             4       // layer count, 1 to 8
+`define THM_LAYERW          3       // layer index
+`define THM_GRAMW           48      // Gram entry, s1.22 each, I in the low half
+`define THM_VARSW           128     // variance per layer, u2.14, layer l at 16l
+`define THM_PSETW           2       // parameter set in array B
+`define THM_PARAW           7       // parameter word address
+`define THM_PARW            36      // parameter word, two 18-bit halves
+
+// LDL unit
+`define THM_LDL_MULW        4       // multipliers busy in a cycle
+`define THM_LDL_LANES       2       // lanes
+`define THM_LDL_OPW         4       // operation code
+`define THM_LDL_RQW         2       // reciprocal request kind
+`define THM_LDL_BEATW       3       // beat of an operation
+`define THM_LDL_MULTSW      3       // multipliers of one operation
+`define THM_LDL_SHIFTW      5       // lane output shift
+`define THM_LDL_MODEW       2       // lane mode
+`define THM_LDL_INITW       2       // initial-value scale
+`define THM_LDL_LOWS        32      // lower-triangle entries, one bit each
+`define THM_LDL_UPS         64      // upper-triangle entries, one bit each
+`define THM_LDL_LOWAW       5       // lower-triangle entry index
+`define THM_LDL_UPAW        6       // upper-triangle entry index
+`define THM_LDL_WB          29      // factor entry, one component
+`define THM_LDL_TAW         21      // T entry, one component
+`define THM_LDL_BW          23      // bias term beta, s1.21
+`define THM_LDL_DENW        52      // SINR denominator
+`define THM_LDL_PPW         41      // SINR product
+`define THM_RCPW            18      // reciprocal mantissa, u0.18
+`define THM_RCPEW           6       // reciprocal exponent
+`define THM_TABAW           6       // reciprocal and dB table index
+`define THM_TABW            18      // reciprocal and dB table entry
+
+// ----------------------------------------------------------------------------
 // Task token
 // ----------------------------------------------------------------------------
 `define THM_TK_CTX          1:0     // job context, ring in bit 1

@@ -6,59 +6,59 @@
 module thm_ldl #(
     parameter SETS = 3
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  s_gram_valid,
-    output wire                  s_gram_ready,
-    input  wire [          47:0] s_gram_data,
-    input  wire                  s_gram_last,
-    input  wire [ `THM_TK_W-1:0] s_gram_tok,
-    input  wire [          23:0] s_gram_n0,
-    input  wire [`THM_BEXPW-1:0] s_gram_bexp,
-    input  wire                  s_var_valid,
-    output wire                  s_var_ready,
-    input  wire [         127:0] s_var_data,
-    output wire                  m_par_we,
-    output wire [           1:0] m_par_set,
-    output wire [           6:0] m_par_addr,
-    output wire [          35:0] m_par_data,
-    input  wire                  s_pfree,
-    output wire                  m_tok_valid,
-    input  wire                  m_tok_ready,
-    output wire [ `THM_SK_W-1:0] m_tok_data,
-    output reg  [           3:0] m_perf_mul
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     s_gram_valid,
+    output wire                     s_gram_ready,
+    input  wire [   `THM_GRAMW-1:0] s_gram_data,
+    input  wire                     s_gram_last,
+    input  wire [    `THM_TK_W-1:0] s_gram_tok,
+    input  wire [      `THM_TW-1:0] s_gram_n0,
+    input  wire [   `THM_BEXPW-1:0] s_gram_bexp,
+    input  wire                     s_var_valid,
+    output wire                     s_var_ready,
+    input  wire [   `THM_VARSW-1:0] s_var_data,
+    output wire                     m_par_we,
+    output wire [   `THM_PSETW-1:0] m_par_set,
+    output wire [   `THM_PARAW-1:0] m_par_addr,
+    output wire [    `THM_PARW-1:0] m_par_data,
+    input  wire                     s_pfree,
+    output wire                     m_tok_valid,
+    input  wire                     m_tok_ready,
+    output wire [    `THM_SK_W-1:0] m_tok_data,
+    output reg  [`THM_LDL_MULW-1:0] m_perf_mul
 );
 
   // tag and word widths
   localparam TAGW = 10;
-  localparam WB = 29;
+  localparam WB = `THM_LDL_WB;
   localparam IW = 30;
   localparam ACCW = 61;
-  localparam TAW = 21;
-  localparam BW = 23;
-  localparam DENW = 52;
-  localparam PPW = 41;
+  localparam TAW = `THM_LDL_TAW;
+  localparam BW = `THM_LDL_BW;
+  localparam DENW = `THM_LDL_DENW;
+  localparam PPW = `THM_LDL_PPW;
 
   // ==========================================================================
   // Factor context
   // ==========================================================================
-  wire                  f_active;
-  wire [ `THM_TK_W-1:0] f_tok;
-  wire [          23:0] f_n0;
-  wire [`THM_BEXPW-1:0] f_bexp;
-  wire [           3:0] f_nl;
-  wire                  f_pass;
-  wire [           2:0] in_row;
-  wire [           2:0] in_col;
+  wire                   f_active;
+  wire [  `THM_TK_W-1:0] f_tok;
+  wire [    `THM_TW-1:0] f_n0;
+  wire [ `THM_BEXPW-1:0] f_bexp;
+  wire [   `THM_NLW-1:0] f_nl;
+  wire                   f_pass;
+  wire [`THM_LAYERW-1:0] in_row;
+  wire [`THM_LAYERW-1:0] in_col;
 
-  wire                  handoff;
-  wire                  token_fire;
-  wire                  gram_fire;
-  wire                  var_fire;
-  wire                  first_start;
-  wire                  prior_done;
-  wire [           7:0] rs_valid;
-  wire [           7:0] p_valid;
+  wire                   handoff;
+  wire                   token_fire;
+  wire                   gram_fire;
+  wire                   var_fire;
+  wire                   first_start;
+  wire                   prior_done;
+  wire [    `THM_NL-1:0] rs_valid;
+  wire [    `THM_NL-1:0] p_valid;
 
   thm_ldl_input u_input (
       .clk          (clk),
@@ -91,9 +91,9 @@ module thm_ldl #(
   // ==========================================================================
   // Tail context
   // ==========================================================================
-  reg        t_active_reg;
-  reg [23:0] t_n0_reg;
-  reg [ 3:0] t_nl_reg;
+  reg                t_active_reg;
+  reg [ `THM_TW-1:0] t_n0_reg;
+  reg [`THM_NLW-1:0] t_nl_reg;
 
   always @(posedge clk) begin
     if (handoff) begin
@@ -115,27 +115,27 @@ module thm_ldl #(
   // ==========================================================================
   // Programs
   // ==========================================================================
-  wire [3:0] f_kind;
-  wire [2:0] f_row;
-  wire [2:0] f_cidx;
-  wire       f_pending;
-  wire       f_urgent;
-  wire       f_wait;
-  wire       f_start;
-  wire       f_done;
-  wire       f_take;
+  wire [`THM_LDL_OPW-1:0] f_kind;
+  wire [ `THM_LAYERW-1:0] f_row;
+  wire [ `THM_LAYERW-1:0] f_cidx;
+  wire                    f_pending;
+  wire                    f_urgent;
+  wire                    f_wait;
+  wire                    f_start;
+  wire                    f_done;
+  wire                    f_take;
 
-  wire [3:0] v_kind;
-  wire [2:0] v_row;
-  wire [2:0] v_cidx;
-  wire       v_pending;
-  wire       v_done;
-  wire       v_take;
+  wire [`THM_LDL_OPW-1:0] v_kind;
+  wire [ `THM_LAYERW-1:0] v_row;
+  wire [ `THM_LAYERW-1:0] v_cidx;
+  wire                    v_pending;
+  wire                    v_done;
+  wire                    v_take;
 
-  wire [3:0] t_kind;
-  wire [2:0] t_row;
-  wire       t_pending;
-  wire       t_take;
+  wire [`THM_LDL_OPW-1:0] t_kind;
+  wire [ `THM_LAYERW-1:0] t_row;
+  wire                    t_pending;
+  wire                    t_take;
 
   thm_ldl_fprog u_fprog (
       .clk      (clk),
@@ -185,29 +185,29 @@ module thm_ldl #(
   // ==========================================================================
   // Issue
   // ==========================================================================
-  wire [63:0] ta_valid;
-  wire [ 7:0] r_valid;
-  wire [31:0] t_valid;
-  wire [31:0] l_valid;
-  wire [31:0] v_valid;
-  wire        tdm_valid;
-  wire [31:0] tq_valid;
-  wire        q_waiting;
-  wire        late;
-  wire [ 7:0] s_valid;
-  wire [ 7:0] beta_valid;
-  wire [ 7:0] rd_valid;
-  wire [ 7:0] rb_valid;
-  wire [ 7:0] pp_valid;
+  wire [                  `THM_LDL_UPS-1:0] ta_valid;
+  wire [                       `THM_NL-1:0] r_valid;
+  wire [                 `THM_LDL_LOWS-1:0] t_valid;
+  wire [                 `THM_LDL_LOWS-1:0] l_valid;
+  wire [                 `THM_LDL_LOWS-1:0] v_valid;
+  wire                                      tdm_valid;
+  wire [                 `THM_LDL_LOWS-1:0] tq_valid;
+  wire                                      q_waiting;
+  wire                                      late;
+  wire [                       `THM_NL-1:0] s_valid;
+  wire [                       `THM_NL-1:0] beta_valid;
+  wire [                       `THM_NL-1:0] rd_valid;
+  wire [                       `THM_NL-1:0] rb_valid;
+  wire [                       `THM_NL-1:0] pp_valid;
 
-  wire [ 1:0] lane_issue;
-  wire [ 7:0] lane_kind;
-  wire [ 5:0] lane_row;
-  wire [ 5:0] lane_cidx;
-  wire [ 5:0] lane_beat;
-  wire [ 1:0] lane_last;
-  wire [ 1:0] lane_zero;
-  wire [ 5:0] lane_mults;
+  wire [                `THM_LDL_LANES-1:0] lane_issue;
+  wire [   `THM_LDL_LANES*`THM_LDL_OPW-1:0] lane_kind;
+  wire [    `THM_LDL_LANES*`THM_LAYERW-1:0] lane_row;
+  wire [    `THM_LDL_LANES*`THM_LAYERW-1:0] lane_cidx;
+  wire [ `THM_LDL_LANES*`THM_LDL_BEATW-1:0] lane_beat;
+  wire [                `THM_LDL_LANES-1:0] lane_last;
+  wire [                `THM_LDL_LANES-1:0] lane_zero;
+  wire [`THM_LDL_LANES*`THM_LDL_MULTSW-1:0] lane_mults;
 
   thm_ldl_issue u_issue (
       .clk         (clk),
@@ -256,80 +256,80 @@ module thm_ldl #(
   // ==========================================================================
   // Storage
   // ==========================================================================
-  wire [2*WB-1:0] op_a_re;
-  wire [2*WB-1:0] op_a_im;
-  wire [2*WB-1:0] op_b_re;
-  wire [2*WB-1:0] op_b_im;
-  wire [2*IW-1:0] op_init_re;
-  wire [2*IW-1:0] op_init_im;
-  wire [     3:0] op_init_scale;
-  wire [     9:0] op_shift;
-  wire [     3:0] op_mode;
-  wire [     1:0] op_conj;
-  wire [     1:0] op_re_only;
-  wire [     1:0] op_neg;
+  wire [             `THM_LDL_LANES*WB-1:0] op_a_re;
+  wire [             `THM_LDL_LANES*WB-1:0] op_a_im;
+  wire [             `THM_LDL_LANES*WB-1:0] op_b_re;
+  wire [             `THM_LDL_LANES*WB-1:0] op_b_im;
+  wire [             `THM_LDL_LANES*IW-1:0] op_init_re;
+  wire [             `THM_LDL_LANES*IW-1:0] op_init_im;
+  wire [ `THM_LDL_LANES*`THM_LDL_INITW-1:0] op_init_scale;
+  wire [`THM_LDL_LANES*`THM_LDL_SHIFTW-1:0] op_shift;
+  wire [ `THM_LDL_LANES*`THM_LDL_MODEW-1:0] op_mode;
+  wire [                `THM_LDL_LANES-1:0] op_conj;
+  wire [                `THM_LDL_LANES-1:0] op_re_only;
+  wire [                `THM_LDL_LANES-1:0] op_neg;
 
-  wire [     1:0] lane_done;
-  wire [TAGW-1:0] lane0_tag;
-  wire [TAGW-1:0] lane1_tag;
-  wire [ACCW-1:0] lane0_re;
-  wire [ACCW-1:0] lane0_im;
-  wire [ACCW-1:0] lane1_re;
-  wire [ACCW-1:0] lane1_im;
-  wire [ACCW-1:0] wb0_re;
-  wire [ACCW-1:0] wb0_im;
-  wire [ACCW-1:0] wb1_re;
-  wire [ACCW-1:0] wb1_im;
+  wire [                `THM_LDL_LANES-1:0] lane_done;
+  wire [                          TAGW-1:0] lane0_tag;
+  wire [                          TAGW-1:0] lane1_tag;
+  wire [                          ACCW-1:0] lane0_re;
+  wire [                          ACCW-1:0] lane0_im;
+  wire [                          ACCW-1:0] lane1_re;
+  wire [                          ACCW-1:0] lane1_im;
+  wire [                          ACCW-1:0] wb0_re;
+  wire [                          ACCW-1:0] wb0_im;
+  wire [                          ACCW-1:0] wb1_re;
+  wire [                          ACCW-1:0] wb1_im;
 
-  wire            retire_f_flag;
-  wire            retire_t_flag;
-  wire [     7:0] p_new;
-  wire [    31:0] t_new;
-  wire [    31:0] l_new;
-  wire [    31:0] v_new;
-  wire [    31:0] q_new;
-  wire [    31:0] tq_new;
-  wire [     7:0] s_new;
-  wire [     7:0] pp_new;
+  wire                                      retire_f_flag;
+  wire                                      retire_t_flag;
+  wire [                       `THM_NL-1:0] p_new;
+  wire [                 `THM_LDL_LOWS-1:0] t_new;
+  wire [                 `THM_LDL_LOWS-1:0] l_new;
+  wire [                 `THM_LDL_LOWS-1:0] v_new;
+  wire [                 `THM_LDL_LOWS-1:0] q_new;
+  wire [                 `THM_LDL_LOWS-1:0] tq_new;
+  wire [                       `THM_NL-1:0] s_new;
+  wire [                       `THM_NL-1:0] pp_new;
 
-  wire            recip_valid;
-  wire [     1:0] recip_kind;
-  wire [     2:0] recip_layer;
-  wire [    17:0] recip_r;
-  wire [     5:0] recip_e;
-  wire            recip_busy;
+  wire                                      recip_valid;
+  wire [                  `THM_LDL_RQW-1:0] recip_kind;
+  wire [                   `THM_LAYERW-1:0] recip_layer;
+  wire [                     `THM_RCPW-1:0] recip_r;
+  wire [                    `THM_RCPEW-1:0] recip_e;
+  wire                                      recip_busy;
 
-  wire [     7:0] pivot;
-  wire [  WB-1:0] pivot_value;
-  wire [     7:0] den_new;
-  wire [     7:0] beta_new;
-  wire [     2:0] pick_layer;
-  wire [    15:0] var_pick;
-  wire [DENW-1:0] den_pick;
-  wire [  BW-1:0] beta_pick;
+  wire [                       `THM_NL-1:0] pivot;
+  wire [                            WB-1:0] pivot_value;
+  wire [                       `THM_NL-1:0] den_new;
+  wire [                       `THM_NL-1:0] beta_new;
+  wire [                   `THM_LAYERW-1:0] pick_layer;
+  wire [                     `THM_VARW-1:0] var_pick;
+  wire [                          DENW-1:0] den_pick;
+  wire [                            BW-1:0] beta_pick;
 
-  wire [     4:0] fw_low;
-  wire [     5:0] fw_up;
-  wire [  WB-1:0] fw_l_re;
-  wire [  WB-1:0] fw_l_im;
-  wire [ TAW-1:0] fw_ta_re;
-  wire [ TAW-1:0] fw_ta_im;
-  wire [     2:0] tw_layer;
-  wire [    17:0] tw_dm;
-  wire [  BW-1:0] tw_beta;
-  wire [    17:0] tw_rb;
-  wire [     5:0] tw_eb;
+  wire [                `THM_LDL_LOWAW-1:0] fw_low;
+  wire [                 `THM_LDL_UPAW-1:0] fw_up;
+  wire [                            WB-1:0] fw_l_re;
+  wire [                            WB-1:0] fw_l_im;
+  wire [                           TAW-1:0] fw_ta_re;
+  wire [                           TAW-1:0] fw_ta_im;
+  wire [                   `THM_LAYERW-1:0] tw_layer;
+  wire [                     `THM_RCPW-1:0] tw_dm;
+  wire [                            BW-1:0] tw_beta;
+  wire [                     `THM_RCPW-1:0] tw_rb;
+  wire [                    `THM_RCPEW-1:0] tw_eb;
 
-  wire [     2:0] sinr_layer;
-  wire [ PPW-1:0] sinr_prod;
-  wire [     5:0] sinr_eden;
-  wire            sinr_den_zero;
-  wire [  BW-1:0] sinr_beta;
+  wire [                   `THM_LAYERW-1:0] sinr_layer;
+  wire [                           PPW-1:0] sinr_prod;
+  wire [                    `THM_RCPEW-1:0] sinr_eden;
+  wire                                      sinr_den_zero;
+  wire [                            BW-1:0] sinr_beta;
 
-  wire            f_results;
-  wire            t_flag;
-  wire            t_flag_now;
-  wire [     5:0] t_emin;
+  wire                                      f_results;
+  wire                                      t_flag;
+  wire                                      t_flag_now;
+  wire [                    `THM_RCPEW-1:0] t_emin;
 
   thm_ldl_store #(
       .TAGW(TAGW),
@@ -572,11 +572,11 @@ module thm_ldl #(
   // ==========================================================================
   // Parameter sets
   // ==========================================================================
-  wire       acquire;
-  wire [1:0] f_set;
-  wire [1:0] t_set;
-  wire       tw_done;
-  wire       tw_go;
+  wire                  acquire;
+  wire [`THM_PSETW-1:0] f_set;
+  wire [`THM_PSETW-1:0] t_set;
+  wire                  tw_done;
+  wire                  tw_go;
 
   thm_ldl_pset #(
       .SETS(SETS)

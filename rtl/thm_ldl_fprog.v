@@ -1,22 +1,24 @@
 // ============================================================================
 // thm_ldl_fprog.v : LDL factor program
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_ldl_fprog (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       s_restart,
-    input  wire       s_active,
-    input  wire       s_pass,
-    input  wire [3:0] s_nl,
-    input  wire       s_take,
-    output reg  [3:0] m_kind,
-    output reg  [2:0] m_row,
-    output reg  [2:0] m_cidx,
-    output wire       m_pending,
-    output wire       m_urgent,
-    output wire       m_wait,
-    output wire       m_start,
-    output wire       m_done
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_restart,
+    input  wire                    s_active,
+    input  wire                    s_pass,
+    input  wire [    `THM_NLW-1:0] s_nl,
+    input  wire                    s_take,
+    output reg  [`THM_LDL_OPW-1:0] m_kind,
+    output reg  [ `THM_LAYERW-1:0] m_row,
+    output reg  [ `THM_LAYERW-1:0] m_cidx,
+    output wire                    m_pending,
+    output wire                    m_urgent,
+    output wire                    m_wait,
+    output wire                    m_start,
+    output wire                    m_done
 );
 
   `include "thm_ldl_ops.vh"

@@ -1,19 +1,21 @@
 // ============================================================================
 // thm_ldl_iprog.v : LDL inverse program, V and q
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_ldl_iprog (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       s_restart,
-    input  wire       s_active,
-    input  wire       s_start,
-    input  wire [3:0] s_nl,
-    input  wire       s_take,
-    output reg  [3:0] m_kind,
-    output reg  [2:0] m_row,
-    output wire [2:0] m_cidx,
-    output wire       m_pending,
-    output wire       m_done
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_restart,
+    input  wire                    s_active,
+    input  wire                    s_start,
+    input  wire [    `THM_NLW-1:0] s_nl,
+    input  wire                    s_take,
+    output reg  [`THM_LDL_OPW-1:0] m_kind,
+    output reg  [ `THM_LAYERW-1:0] m_row,
+    output wire [ `THM_LAYERW-1:0] m_cidx,
+    output wire                    m_pending,
+    output wire                    m_done
 );
 
   `include "thm_ldl_ops.vh"

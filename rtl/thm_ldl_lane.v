@@ -1,34 +1,36 @@
 // ============================================================================
 // thm_ldl_lane.v : three-multiply complex MAC lane of the LDL unit
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_ldl_lane #(
     parameter TAGW = 10,
     parameter OW   = 29,
     parameter IW   = 30,
     parameter ACCW = 61
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   s_valid,
-    input  wire                   s_first,
-    input  wire                   s_last,
-    input  wire        [     1:0] s_mode,
-    input  wire                   s_conj,
-    input  wire                   s_re_only,
-    input  wire                   s_neg,
-    input  wire        [     4:0] s_shift,
-    input  wire signed [  OW-1:0] s_a_re,
-    input  wire signed [  OW-1:0] s_a_im,
-    input  wire signed [  OW-1:0] s_b_re,
-    input  wire signed [  OW-1:0] s_b_im,
-    input  wire signed [  IW-1:0] s_init_re,
-    input  wire signed [  IW-1:0] s_init_im,
-    input  wire        [     1:0] s_init_scale,
-    input  wire        [TAGW-1:0] s_tag,
-    output wire                   m_valid,
-    output wire        [TAGW-1:0] m_tag,
-    output wire signed [ACCW-1:0] m_re,
-    output wire signed [ACCW-1:0] m_im
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              s_valid,
+    input  wire                              s_first,
+    input  wire                              s_last,
+    input  wire        [ `THM_LDL_MODEW-1:0] s_mode,
+    input  wire                              s_conj,
+    input  wire                              s_re_only,
+    input  wire                              s_neg,
+    input  wire        [`THM_LDL_SHIFTW-1:0] s_shift,
+    input  wire signed [             OW-1:0] s_a_re,
+    input  wire signed [             OW-1:0] s_a_im,
+    input  wire signed [             OW-1:0] s_b_re,
+    input  wire signed [             OW-1:0] s_b_im,
+    input  wire signed [             IW-1:0] s_init_re,
+    input  wire signed [             IW-1:0] s_init_im,
+    input  wire        [ `THM_LDL_INITW-1:0] s_init_scale,
+    input  wire        [           TAGW-1:0] s_tag,
+    output wire                              m_valid,
+    output wire        [           TAGW-1:0] m_tag,
+    output wire signed [           ACCW-1:0] m_re,
+    output wire signed [           ACCW-1:0] m_im
 );
 
   `include "thm_ldl_ops.vh"

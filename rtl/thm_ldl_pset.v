@@ -1,17 +1,19 @@
 // ============================================================================
 // thm_ldl_pset.v : LDL parameter-set credits and hand-off
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_ldl_pset #(
     parameter SETS = 3
 ) (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       s_active,
-    input  wire       s_handoff,
-    input  wire       s_pfree,
-    output wire       m_acquire,
-    output reg  [1:0] m_factor_set,
-    output reg  [1:0] m_tail_set
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  s_active,
+    input  wire                  s_handoff,
+    input  wire                  s_pfree,
+    output wire                  m_acquire,
+    output reg  [`THM_PSETW-1:0] m_factor_set,
+    output reg  [`THM_PSETW-1:0] m_tail_set
 );
 
   localparam integer LAST_SET = SETS - 1;

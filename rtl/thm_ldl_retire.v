@@ -1,37 +1,39 @@
 // ============================================================================
 // thm_ldl_retire.v : LDL lane results, entry valid bits and flag terms
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_ldl_retire #(
     parameter TAGW = 10,
     parameter WB   = 29,
     parameter ACCW = 61
 ) (
-    input  wire        [     1:0] s_done,
-    input  wire                   s_late,
-    input  wire        [TAGW-1:0] s_tag0,
-    input  wire        [TAGW-1:0] s_tag1,
-    input  wire signed [ACCW-1:0] s_re0,
-    input  wire signed [ACCW-1:0] s_im0,
-    input  wire signed [ACCW-1:0] s_re1,
-    input  wire signed [ACCW-1:0] s_im1,
-    output wire signed [ACCW-1:0] m_re0,
-    output wire signed [ACCW-1:0] m_im0,
-    output wire signed [ACCW-1:0] m_re1,
-    output wire signed [ACCW-1:0] m_im1,
-    output wire                   m_f_flag,
-    output wire                   m_t_flag,
-    output wire        [     7:0] m_pivot,
-    output wire        [  WB-1:0] m_pivot_value,
-    output wire        [     7:0] m_beta,
-    output wire        [     7:0] m_den,
-    output wire        [     7:0] m_p,
-    output wire        [    31:0] m_t,
-    output wire        [    31:0] m_l,
-    output wire        [    31:0] m_v,
-    output wire        [    31:0] m_q,
-    output wire        [    31:0] m_tq,
-    output wire        [     7:0] m_s,
-    output wire        [     7:0] m_pp
+    input  wire        [`THM_LDL_LANES-1:0] s_done,
+    input  wire                             s_late,
+    input  wire        [          TAGW-1:0] s_tag0,
+    input  wire        [          TAGW-1:0] s_tag1,
+    input  wire signed [          ACCW-1:0] s_re0,
+    input  wire signed [          ACCW-1:0] s_im0,
+    input  wire signed [          ACCW-1:0] s_re1,
+    input  wire signed [          ACCW-1:0] s_im1,
+    output wire signed [          ACCW-1:0] m_re0,
+    output wire signed [          ACCW-1:0] m_im0,
+    output wire signed [          ACCW-1:0] m_re1,
+    output wire signed [          ACCW-1:0] m_im1,
+    output wire                             m_f_flag,
+    output wire                             m_t_flag,
+    output wire        [       `THM_NL-1:0] m_pivot,
+    output wire        [            WB-1:0] m_pivot_value,
+    output wire        [       `THM_NL-1:0] m_beta,
+    output wire        [       `THM_NL-1:0] m_den,
+    output wire        [       `THM_NL-1:0] m_p,
+    output wire        [ `THM_LDL_LOWS-1:0] m_t,
+    output wire        [ `THM_LDL_LOWS-1:0] m_l,
+    output wire        [ `THM_LDL_LOWS-1:0] m_v,
+    output wire        [ `THM_LDL_LOWS-1:0] m_q,
+    output wire        [ `THM_LDL_LOWS-1:0] m_tq,
+    output wire        [       `THM_NL-1:0] m_s,
+    output wire        [       `THM_NL-1:0] m_pp
 );
 
   `include "thm_ldl_ops.vh"

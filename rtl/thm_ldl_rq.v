@@ -1,24 +1,26 @@
 // ============================================================================
 // thm_ldl_rq.v : LDL reciprocal requests and results
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_ldl_rq (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 7:0] s_pivot,
-    input  wire [28:0] s_pivot_value,
-    input  wire [ 7:0] s_den,
-    input  wire [ 7:0] s_beta,
-    input  wire        s_var,
-    output reg  [ 2:0] m_pick_layer,
-    input  wire [15:0] s_var_pick,
-    input  wire [51:0] s_den_pick,
-    input  wire [22:0] s_beta_pick,
-    output wire        m_busy,
-    output wire        m_valid,
-    output wire [ 1:0] m_kind,
-    output wire [ 2:0] m_layer,
-    output wire [17:0] m_r,
-    output wire [ 5:0] m_e
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [      `THM_NL-1:0] s_pivot,
+    input  wire [  `THM_LDL_WB-1:0] s_pivot_value,
+    input  wire [      `THM_NL-1:0] s_den,
+    input  wire [      `THM_NL-1:0] s_beta,
+    input  wire                     s_var,
+    output reg  [  `THM_LAYERW-1:0] m_pick_layer,
+    input  wire [    `THM_VARW-1:0] s_var_pick,
+    input  wire [`THM_LDL_DENW-1:0] s_den_pick,
+    input  wire [  `THM_LDL_BW-1:0] s_beta_pick,
+    output wire                     m_busy,
+    output wire                     m_valid,
+    output wire [ `THM_LDL_RQW-1:0] m_kind,
+    output wire [  `THM_LAYERW-1:0] m_layer,
+    output wire [    `THM_RCPW-1:0] m_r,
+    output wire [   `THM_RCPEW-1:0] m_e
 );
 
   localparam NLMAX = 8;

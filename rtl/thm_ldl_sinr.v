@@ -1,21 +1,23 @@
 // ============================================================================
 // thm_ldl_sinr.v : SINR mantissa, exponent and dB of one layer
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_ldl_sinr (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        s_valid,
-    input  wire [ 2:0] s_layer,
-    input  wire [40:0] s_prod,
-    input  wire [ 5:0] s_emin,
-    input  wire [ 5:0] s_eden,
-    input  wire        s_den_zero,
-    input  wire        s_dead,
-    output wire        m_valid,
-    output reg  [ 2:0] m_layer,
-    output reg  [15:0] m_mant,
-    output reg  [ 7:0] m_exp,
-    output reg  [15:0] m_db
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_valid,
+    input  wire [ `THM_LAYERW-1:0] s_layer,
+    input  wire [`THM_LDL_PPW-1:0] s_prod,
+    input  wire [  `THM_RCPEW-1:0] s_emin,
+    input  wire [  `THM_RCPEW-1:0] s_eden,
+    input  wire                    s_den_zero,
+    input  wire                    s_dead,
+    output wire                    m_valid,
+    output reg  [ `THM_LAYERW-1:0] m_layer,
+    output reg  [  `THM_SINRW-1:0] m_mant,
+    output reg  [ `THM_SINREW-1:0] m_exp,
+    output reg  [    `THM_DBW-1:0] m_db
 );
 
   localparam signed [9:0] EXP_CAP = 10'sd20;
@@ -118,7 +120,7 @@ module thm_ldl_sinr (
   // ==========================================================================
   // dB
   // ==========================================================================
-  wire [17:0] fraction_db;
+  wire [`THM_TABW-1:0] fraction_db;
 
   thm_ldl_db_table u_db_table (
       .index(mant3_reg[14:9]),

@@ -13,100 +13,100 @@ module thm_ldl_store #(
     parameter DENW = 52,
     parameter PPW  = 41
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   s_gram_fire,
-    input  wire        [    47:0] s_gram_data,
-    input  wire        [     2:0] s_in_row,
-    input  wire        [     2:0] s_in_col,
-    input  wire                   s_first_start,
-    input  wire        [    23:0] s_gram_n0,
-    input  wire                   s_var_fire,
-    input  wire        [   127:0] s_var_data,
-    input  wire                   s_prior_done,
-    input  wire                   s_handoff,
-    input  wire                   s_late,
-    input  wire        [     3:0] s_f_nl,
-    input  wire        [    23:0] s_f_n0,
-    input  wire        [    23:0] s_t_n0,
-    input  wire        [     7:0] s_lane_kind,
-    input  wire        [     5:0] s_lane_row,
-    input  wire        [     5:0] s_lane_cidx,
-    input  wire        [     5:0] s_lane_beat,
-    input  wire        [     1:0] s_lane_zero,
-    output wire        [2*WB-1:0] m_a_re,
-    output wire        [2*WB-1:0] m_a_im,
-    output wire        [2*WB-1:0] m_b_re,
-    output wire        [2*WB-1:0] m_b_im,
-    output wire        [2*IW-1:0] m_init_re,
-    output wire        [2*IW-1:0] m_init_im,
-    output wire        [     3:0] m_init_scale,
-    output wire        [     9:0] m_shift,
-    output wire        [     3:0] m_mode,
-    output wire        [     1:0] m_conj,
-    output wire        [     1:0] m_re_only,
-    output wire        [     1:0] m_neg,
-    input  wire        [     1:0] s_done,
-    input  wire                   s_f_flag,
-    input  wire                   s_t_flag,
-    input  wire        [     7:0] s_p_set,
-    input  wire        [    31:0] s_t_set,
-    input  wire        [    31:0] s_l_set,
-    input  wire        [    31:0] s_v_set,
-    input  wire        [    31:0] s_q_set,
-    input  wire        [    31:0] s_tq_set,
-    input  wire        [     7:0] s_s_set,
-    input  wire        [     7:0] s_beta_set,
-    input  wire        [     7:0] s_pp_set,
-    input  wire        [TAGW-1:0] s_tag0,
-    input  wire        [TAGW-1:0] s_tag1,
-    input  wire signed [ACCW-1:0] s_re0,
-    input  wire signed [ACCW-1:0] s_im0,
-    input  wire signed [ACCW-1:0] s_re1,
-    input  wire signed [ACCW-1:0] s_im1,
-    input  wire                   s_recip_valid,
-    input  wire        [     1:0] s_recip_kind,
-    input  wire        [     2:0] s_recip_layer,
-    input  wire        [    17:0] s_recip_r,
-    input  wire        [     5:0] s_recip_e,
-    input  wire        [     2:0] s_pick_layer,
-    output wire        [    15:0] m_var_pick,
-    output wire        [DENW-1:0] m_den_pick,
-    output wire        [  BW-1:0] m_beta_pick,
-    input  wire        [     4:0] s_fw_low,
-    input  wire        [     5:0] s_fw_up,
-    output wire        [  WB-1:0] m_fw_l_re,
-    output wire        [  WB-1:0] m_fw_l_im,
-    output wire        [ TAW-1:0] m_fw_ta_re,
-    output wire        [ TAW-1:0] m_fw_ta_im,
-    input  wire        [     2:0] s_tw_layer,
-    output wire        [    17:0] m_tw_dm,
-    output wire        [  BW-1:0] m_tw_beta,
-    output wire        [    17:0] m_tw_rb,
-    output wire        [     5:0] m_tw_eb,
-    input  wire        [     2:0] s_sinr_layer,
-    output wire        [ PPW-1:0] m_sinr_prod,
-    output wire        [     5:0] m_sinr_eden,
-    output wire                   m_sinr_den_zero,
-    output wire        [  BW-1:0] m_sinr_beta,
-    output wire        [    63:0] m_ta_valid,
-    output wire        [     7:0] m_rs_valid,
-    output wire        [     7:0] m_p_valid,
-    output wire        [     7:0] m_r_valid,
-    output wire        [    31:0] m_t_valid,
-    output wire        [    31:0] m_l_valid,
-    output wire        [    31:0] m_v_valid,
-    output wire                   m_tdm_valid,
-    output wire        [    31:0] m_tq_valid,
-    output wire        [     7:0] m_s_valid,
-    output wire        [     7:0] m_beta_valid,
-    output wire        [     7:0] m_rd_valid,
-    output wire        [     7:0] m_rb_valid,
-    output wire        [     7:0] m_pp_valid,
-    output wire                   m_f_results,
-    output wire                   m_t_flag,
-    output wire                   m_t_flag_now,
-    output wire        [     5:0] m_t_emin
+    input  wire                                             clk,
+    input  wire                                             rst_n,
+    input  wire                                             s_gram_fire,
+    input  wire        [                    `THM_GRAMW-1:0] s_gram_data,
+    input  wire        [                   `THM_LAYERW-1:0] s_in_row,
+    input  wire        [                   `THM_LAYERW-1:0] s_in_col,
+    input  wire                                             s_first_start,
+    input  wire        [                       `THM_TW-1:0] s_gram_n0,
+    input  wire                                             s_var_fire,
+    input  wire        [                    `THM_VARSW-1:0] s_var_data,
+    input  wire                                             s_prior_done,
+    input  wire                                             s_handoff,
+    input  wire                                             s_late,
+    input  wire        [                      `THM_NLW-1:0] s_f_nl,
+    input  wire        [                       `THM_TW-1:0] s_f_n0,
+    input  wire        [                       `THM_TW-1:0] s_t_n0,
+    input  wire        [   `THM_LDL_LANES*`THM_LDL_OPW-1:0] s_lane_kind,
+    input  wire        [    `THM_LDL_LANES*`THM_LAYERW-1:0] s_lane_row,
+    input  wire        [    `THM_LDL_LANES*`THM_LAYERW-1:0] s_lane_cidx,
+    input  wire        [ `THM_LDL_LANES*`THM_LDL_BEATW-1:0] s_lane_beat,
+    input  wire        [                `THM_LDL_LANES-1:0] s_lane_zero,
+    output wire        [             `THM_LDL_LANES*WB-1:0] m_a_re,
+    output wire        [             `THM_LDL_LANES*WB-1:0] m_a_im,
+    output wire        [             `THM_LDL_LANES*WB-1:0] m_b_re,
+    output wire        [             `THM_LDL_LANES*WB-1:0] m_b_im,
+    output wire        [             `THM_LDL_LANES*IW-1:0] m_init_re,
+    output wire        [             `THM_LDL_LANES*IW-1:0] m_init_im,
+    output wire        [ `THM_LDL_LANES*`THM_LDL_INITW-1:0] m_init_scale,
+    output wire        [`THM_LDL_LANES*`THM_LDL_SHIFTW-1:0] m_shift,
+    output wire        [ `THM_LDL_LANES*`THM_LDL_MODEW-1:0] m_mode,
+    output wire        [                `THM_LDL_LANES-1:0] m_conj,
+    output wire        [                `THM_LDL_LANES-1:0] m_re_only,
+    output wire        [                `THM_LDL_LANES-1:0] m_neg,
+    input  wire        [                `THM_LDL_LANES-1:0] s_done,
+    input  wire                                             s_f_flag,
+    input  wire                                             s_t_flag,
+    input  wire        [                       `THM_NL-1:0] s_p_set,
+    input  wire        [                 `THM_LDL_LOWS-1:0] s_t_set,
+    input  wire        [                 `THM_LDL_LOWS-1:0] s_l_set,
+    input  wire        [                 `THM_LDL_LOWS-1:0] s_v_set,
+    input  wire        [                 `THM_LDL_LOWS-1:0] s_q_set,
+    input  wire        [                 `THM_LDL_LOWS-1:0] s_tq_set,
+    input  wire        [                       `THM_NL-1:0] s_s_set,
+    input  wire        [                       `THM_NL-1:0] s_beta_set,
+    input  wire        [                       `THM_NL-1:0] s_pp_set,
+    input  wire        [                          TAGW-1:0] s_tag0,
+    input  wire        [                          TAGW-1:0] s_tag1,
+    input  wire signed [                          ACCW-1:0] s_re0,
+    input  wire signed [                          ACCW-1:0] s_im0,
+    input  wire signed [                          ACCW-1:0] s_re1,
+    input  wire signed [                          ACCW-1:0] s_im1,
+    input  wire                                             s_recip_valid,
+    input  wire        [                  `THM_LDL_RQW-1:0] s_recip_kind,
+    input  wire        [                   `THM_LAYERW-1:0] s_recip_layer,
+    input  wire        [                     `THM_RCPW-1:0] s_recip_r,
+    input  wire        [                    `THM_RCPEW-1:0] s_recip_e,
+    input  wire        [                   `THM_LAYERW-1:0] s_pick_layer,
+    output wire        [                     `THM_VARW-1:0] m_var_pick,
+    output wire        [                          DENW-1:0] m_den_pick,
+    output wire        [                            BW-1:0] m_beta_pick,
+    input  wire        [                `THM_LDL_LOWAW-1:0] s_fw_low,
+    input  wire        [                 `THM_LDL_UPAW-1:0] s_fw_up,
+    output wire        [                            WB-1:0] m_fw_l_re,
+    output wire        [                            WB-1:0] m_fw_l_im,
+    output wire        [                           TAW-1:0] m_fw_ta_re,
+    output wire        [                           TAW-1:0] m_fw_ta_im,
+    input  wire        [                   `THM_LAYERW-1:0] s_tw_layer,
+    output wire        [                     `THM_RCPW-1:0] m_tw_dm,
+    output wire        [                            BW-1:0] m_tw_beta,
+    output wire        [                     `THM_RCPW-1:0] m_tw_rb,
+    output wire        [                    `THM_RCPEW-1:0] m_tw_eb,
+    input  wire        [                   `THM_LAYERW-1:0] s_sinr_layer,
+    output wire        [                           PPW-1:0] m_sinr_prod,
+    output wire        [                    `THM_RCPEW-1:0] m_sinr_eden,
+    output wire                                             m_sinr_den_zero,
+    output wire        [                            BW-1:0] m_sinr_beta,
+    output wire        [                  `THM_LDL_UPS-1:0] m_ta_valid,
+    output wire        [                       `THM_NL-1:0] m_rs_valid,
+    output wire        [                       `THM_NL-1:0] m_p_valid,
+    output wire        [                       `THM_NL-1:0] m_r_valid,
+    output wire        [                 `THM_LDL_LOWS-1:0] m_t_valid,
+    output wire        [                 `THM_LDL_LOWS-1:0] m_l_valid,
+    output wire        [                 `THM_LDL_LOWS-1:0] m_v_valid,
+    output wire                                             m_tdm_valid,
+    output wire        [                 `THM_LDL_LOWS-1:0] m_tq_valid,
+    output wire        [                       `THM_NL-1:0] m_s_valid,
+    output wire        [                       `THM_NL-1:0] m_beta_valid,
+    output wire        [                       `THM_NL-1:0] m_rd_valid,
+    output wire        [                       `THM_NL-1:0] m_rb_valid,
+    output wire        [                       `THM_NL-1:0] m_pp_valid,
+    output wire                                             m_f_results,
+    output wire                                             m_t_flag,
+    output wire                                             m_t_flag_now,
+    output wire        [                    `THM_RCPEW-1:0] m_t_emin
 );
 
   `include "thm_ldl_ops.vh"
@@ -119,26 +119,26 @@ module thm_ldl_store #(
   // ==========================================================================
   // Factor store
   // ==========================================================================
-  wire [ 2*WB-1:0] factor_a_re;
-  wire [ 2*WB-1:0] factor_a_im;
-  wire [ 2*WB-1:0] factor_b_re;
-  wire [ 2*WB-1:0] factor_b_im;
-  wire [ 2*IW-1:0] factor_init_re;
-  wire [ 2*IW-1:0] factor_init_im;
-  wire [      3:0] factor_init_scale;
-  wire [      9:0] factor_shift;
-  wire [      3:0] factor_mode;
-  wire [      1:0] factor_conj;
-  wire [      1:0] factor_re_only;
-  wire [      1:0] factor_neg;
+  wire [             `THM_LDL_LANES*WB-1:0] factor_a_re;
+  wire [             `THM_LDL_LANES*WB-1:0] factor_a_im;
+  wire [             `THM_LDL_LANES*WB-1:0] factor_b_re;
+  wire [             `THM_LDL_LANES*WB-1:0] factor_b_im;
+  wire [             `THM_LDL_LANES*IW-1:0] factor_init_re;
+  wire [             `THM_LDL_LANES*IW-1:0] factor_init_im;
+  wire [ `THM_LDL_LANES*`THM_LDL_INITW-1:0] factor_init_scale;
+  wire [`THM_LDL_LANES*`THM_LDL_SHIFTW-1:0] factor_shift;
+  wire [ `THM_LDL_LANES*`THM_LDL_MODEW-1:0] factor_mode;
+  wire [                `THM_LDL_LANES-1:0] factor_conj;
+  wire [                `THM_LDL_LANES-1:0] factor_re_only;
+  wire [                `THM_LDL_LANES-1:0] factor_neg;
 
-  wire [ 8*PW-1:0] p_all;
-  wire [ 8*18-1:0] r_all;
-  wire [  8*6-1:0] e_all;
-  wire [      5:0] emin;
-  wire [32*QW-1:0] q_all;
-  wire [     31:0] q_valid;
-  wire             f_flag;
+  wire [                    `THM_NL*PW-1:0] p_all;
+  wire [             `THM_NL*`THM_RCPW-1:0] r_all;
+  wire [            `THM_NL*`THM_RCPEW-1:0] e_all;
+  wire [                    `THM_RCPEW-1:0] emin;
+  wire [              `THM_LDL_LOWS*QW-1:0] q_all;
+  wire [                 `THM_LDL_LOWS-1:0] q_valid;
+  wire                                      f_flag;
 
   thm_ldl_factor_store #(
       .TAGW(TAGW),
@@ -225,12 +225,12 @@ module thm_ldl_store #(
   // ==========================================================================
   // Tail store
   // ==========================================================================
-  wire [2*WB-1:0] tail_a_re;
-  wire [2*WB-1:0] tail_b_re;
-  wire [2*IW-1:0] tail_init_re;
-  wire [     3:0] tail_init_scale;
-  wire [     9:0] tail_shift;
-  wire [     1:0] tail_neg;
+  wire [`THM_LDL_LANES*WB-1:0] tail_a_re;
+  wire [`THM_LDL_LANES*WB-1:0] tail_b_re;
+  wire [`THM_LDL_LANES*IW-1:0] tail_init_re;
+  wire [`THM_LDL_LANES*`THM_LDL_INITW-1:0] tail_init_scale;
+  wire [`THM_LDL_LANES*`THM_LDL_SHIFTW-1:0] tail_shift;
+  wire [`THM_LDL_LANES-1:0] tail_neg;
 
   thm_ldl_tail_store #(
       .TAGW(TAGW),

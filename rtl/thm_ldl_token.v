@@ -7,28 +7,28 @@ module thm_ldl_token #(
     parameter BW  = 23,
     parameter PPW = 41
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  s_handoff,
-    input  wire [ `THM_TK_W-1:0] s_f_tok,
-    input  wire [`THM_BEXPW-1:0] s_f_bexp,
-    input  wire                  s_t_active,
-    input  wire [           3:0] s_t_nl,
-    input  wire [           1:0] s_t_set,
-    input  wire                  s_t_flag,
-    input  wire [           5:0] s_t_emin,
-    input  wire                  s_tail_done,
-    input  wire                  s_tail_go,
-    input  wire [           7:0] s_pp_valid,
-    output wire [           2:0] m_sinr_layer,
-    input  wire [       PPW-1:0] s_sinr_prod,
-    input  wire [           5:0] s_sinr_eden,
-    input  wire                  s_sinr_den_zero,
-    input  wire [        BW-1:0] s_sinr_beta,
-    output wire                  m_tok_valid,
-    input  wire                  m_tok_ready,
-    output reg  [ `THM_SK_W-1:0] m_tok_data,
-    output wire                  m_fire
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_handoff,
+    input  wire [  `THM_TK_W-1:0] s_f_tok,
+    input  wire [ `THM_BEXPW-1:0] s_f_bexp,
+    input  wire                   s_t_active,
+    input  wire [   `THM_NLW-1:0] s_t_nl,
+    input  wire [ `THM_PSETW-1:0] s_t_set,
+    input  wire                   s_t_flag,
+    input  wire [ `THM_RCPEW-1:0] s_t_emin,
+    input  wire                   s_tail_done,
+    input  wire                   s_tail_go,
+    input  wire [    `THM_NL-1:0] s_pp_valid,
+    output wire [`THM_LAYERW-1:0] m_sinr_layer,
+    input  wire [        PPW-1:0] s_sinr_prod,
+    input  wire [ `THM_RCPEW-1:0] s_sinr_eden,
+    input  wire                   s_sinr_den_zero,
+    input  wire [         BW-1:0] s_sinr_beta,
+    output wire                   m_tok_valid,
+    input  wire                   m_tok_ready,
+    output reg  [  `THM_SK_W-1:0] m_tok_data,
+    output wire                   m_fire
 );
 
   localparam NLMAX = 8;
@@ -52,10 +52,10 @@ module thm_ldl_token #(
 
   wire sinr_feed = s_t_active && (sinr_feed_reg < s_t_nl) && s_pp_valid[sinr_feed_reg[2:0]];
   wire sinr_valid;
-  wire [2:0] sinr_layer;
-  wire [15:0] sinr_mant_out;
-  wire [7:0] sinr_exp_out;
-  wire [15:0] sinr_db_out;
+  wire [`THM_LAYERW-1:0] sinr_layer;
+  wire [`THM_SINRW-1:0] sinr_mant_out;
+  wire [`THM_SINREW-1:0] sinr_exp_out;
+  wire [`THM_DBW-1:0] sinr_db_out;
 
   always @(posedge clk) begin
     if (!rst_n || s_handoff) begin

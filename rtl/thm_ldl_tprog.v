@@ -1,16 +1,18 @@
 // ============================================================================
 // thm_ldl_tprog.v : LDL tail program, S, beta, den and P
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_ldl_tprog (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       s_restart,
-    input  wire       s_active,
-    input  wire [3:0] s_nl,
-    input  wire       s_take,
-    output reg  [3:0] m_kind,
-    output reg  [2:0] m_row,
-    output wire       m_pending
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_restart,
+    input  wire                    s_active,
+    input  wire [    `THM_NLW-1:0] s_nl,
+    input  wire                    s_take,
+    output reg  [`THM_LDL_OPW-1:0] m_kind,
+    output reg  [ `THM_LAYERW-1:0] m_row,
+    output wire                    m_pending
 );
 
   `include "thm_ldl_ops.vh"

@@ -1,17 +1,19 @@
 // ============================================================================
 // thm_recip.v : reciprocal by table and one Newton-Raphson step
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_recip #(
     parameter XW = 32,
     parameter EW = 6
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          s_valid,
-    input  wire [XW-1:0] s_x,
-    output wire          m_valid,
-    output reg  [  17:0] m_r,
-    output reg  [EW-1:0] m_e
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 s_valid,
+    input  wire [       XW-1:0] s_x,
+    output wire                 m_valid,
+    output reg  [`THM_RCPW-1:0] m_r,
+    output reg  [       EW-1:0] m_e
 );
 
   localparam STAGES = 5;
@@ -52,11 +54,11 @@ module thm_recip #(
   // --------------------------------------------------------------------------
   // The table read leaves too little of the cycle for an 18 by 18 product,
   // so P is formed as two products of 18 by 9 bits, summed in the next stage.
-  wire [  17:0] seed;
-  reg  [  26:0] prod_hi_reg;
-  reg  [  26:0] prod_lo_reg;
-  reg  [  17:0] seed2_reg;
-  reg  [EW-1:0] e2_reg;
+  wire [`THM_TABW-1:0] seed;
+  reg [26:0] prod_hi_reg;
+  reg [26:0] prod_lo_reg;
+  reg [17:0] seed2_reg;
+  reg [EW-1:0] e2_reg;
 
   thm_recip_table u_table (
       .index(mant_reg[16:11]),
