@@ -118,6 +118,16 @@
 `define THM_TABAW           6       // reciprocal and dB table index
 `define THM_TABW            18      // reciprocal and dB table entry
 
+// array B
+`define THM_SUB_MULW        7       // multipliers busy in a cycle
+`define THM_SUB_BUSYW       6       // lanes busy in a cycle
+`define THM_SUB_LANES       4       // lanes of a group
+`define THM_SUB_SLOTS       2       // slot programs of a group
+`define THM_SUB_TAGW        6       // batch tag
+`define THM_SUB_OPW         3       // operation kind
+`define THM_SUB_SHIFTW      6       // lane output shift
+`define THM_PARHW           18      // parameter word, one half
+
 // ----------------------------------------------------------------------------
 // Task token
 // ----------------------------------------------------------------------------

@@ -6,46 +6,46 @@
 module thm_sub #(
     parameter SETS = 3
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input  wire                      clk,
+    input  wire                      rst_n,
     // Solve token from the LDL unit
-    input  wire                 s_tok_valid,
-    output wire                 s_tok_ready,
-    input  wire [`THM_SK_W-1:0] s_tok_data,
+    input  wire                      s_tok_valid,
+    output wire                      s_tok_ready,
+    input  wire [     `THM_SK_W-1:0] s_tok_data,
     // Parameter sets
-    input  wire                 s_par_we,
-    input  wire [          1:0] s_par_set,
-    input  wire [          6:0] s_par_addr,
-    input  wire [         35:0] s_par_data,
-    output reg                  m_pfree,
+    input  wire                      s_par_we,
+    input  wire [    `THM_PSETW-1:0] s_par_set,
+    input  wire [    `THM_PARAW-1:0] s_par_addr,
+    input  wire [     `THM_PARW-1:0] s_par_data,
+    output reg                       m_pfree,
     // H^H y of first-pass tasks
-    input  wire                 s_seg_valid,
-    output wire                 s_seg_ready,
-    input  wire [ `THM_REW-1:0] s_seg_data,
+    input  wire                      s_seg_valid,
+    output wire                      s_seg_ready,
+    input  wire [      `THM_REW-1:0] s_seg_data,
     // H^H y of feedback tasks
-    input  wire                 s_hhy_valid,
-    output wire                 s_hhy_ready,
-    input  wire [  `THM_DW-1:0] s_hhy_data,
+    input  wire                      s_hhy_valid,
+    output wire                      s_hhy_ready,
+    input  wire [       `THM_DW-1:0] s_hhy_data,
     // A failed read arrives as zero data, and the RE count comes from NRE,
     // so these two are read by the bound checker alone.
     // verilator lint_off UNUSEDSIGNAL
-    input  wire                 s_hhy_err,
-    input  wire                 s_hhy_last,
+    input  wire                      s_hhy_err,
+    input  wire                      s_hhy_last,
     // verilator lint_on UNUSEDSIGNAL
     // mu of feedback tasks
-    input  wire                 s_mu_valid,
-    output wire                 s_mu_ready,
-    input  wire [ `THM_REW-1:0] s_mu_data,
+    input  wire                      s_mu_valid,
+    output wire                      s_mu_ready,
+    input  wire [      `THM_REW-1:0] s_mu_data,
     // Solve token and x to the demapper
-    output wire                 m_tok_valid,
-    input  wire                 m_tok_ready,
-    output wire [`THM_SK_W-1:0] m_tok_data,
-    output reg                  m_x_valid,
-    input  wire                 m_x_ready,
-    output reg  [ `THM_REW-1:0] m_x_data,
+    output wire                      m_tok_valid,
+    input  wire                      m_tok_ready,
+    output wire [     `THM_SK_W-1:0] m_tok_data,
+    output reg                       m_x_valid,
+    input  wire                      m_x_ready,
+    output reg  [      `THM_REW-1:0] m_x_data,
     // Activity
-    output reg  [          6:0] m_perf_mul,
-    output reg  [          5:0] m_perf_lanes
+    output reg  [ `THM_SUB_MULW-1:0] m_perf_mul,
+    output reg  [`THM_SUB_BUSYW-1:0] m_perf_lanes
 );
 
   localparam GROUPS = 8;
@@ -116,26 +116,26 @@ module thm_sub #(
       .count(tq_count)
   );
 
-  wire         task_pass = tq_data[14];
-  wire [  3:0] task_nl = tq_data[13:10];
-  wire [  7:0] task_nre = tq_data[9:2];
-  wire [  1:0] task_set = tq_data[1:0];
+  wire                  task_pass = tq_data[14];
+  wire [           3:0] task_nl = tq_data[13:10];
+  wire [           7:0] task_nre = tq_data[9:2];
+  wire [           1:0] task_set = tq_data[1:0];
 
   // --------------------------------------------------------------------------
   // Input staging, one batch of four REs
   // --------------------------------------------------------------------------
-  reg          stage_full;
-  reg  [  2:0] hhy_count;
-  reg  [  2:0] mu_count;
-  reg  [  7:0] re_count;
-  reg  [255:0] stage_hhy                      [0:3];
-  reg  [255:0] stage_mu                       [0:3];
-  reg          stage_pass;
-  reg  [  3:0] stage_nl;
-  reg  [  1:0] stage_set;
-  reg          stage_tlast;
+  reg                   stage_full;
+  reg  [           2:0] hhy_count;
+  reg  [           2:0] mu_count;
+  reg  [           7:0] re_count;
+  reg  [         255:0] stage_hhy                      [0:3];
+  reg  [         255:0] stage_mu                       [0:3];
+  reg                   stage_pass;
+  reg  [  `THM_NLW-1:0] stage_nl;
+  reg  [`THM_PSETW-1:0] stage_set;
+  reg                   stage_tlast;
 
-  wire         fill = tq_valid && !stage_full;
+  wire                  fill = tq_valid && !stage_full;
   assign s_seg_ready = fill && !task_pass && (hhy_count != 3'd4);
   assign s_hhy_ready = fill && task_pass && (hhy_count != 3'd4);
   assign s_mu_ready  = fill && task_pass && (mu_count != 3'd4);
@@ -196,15 +196,17 @@ module thm_sub #(
   // Lanes read the staging registers in the cycle after the grant, while a
   // new beat may already be taken. Its write lands one edge later and never
   // reaches the lanes.
-  wire [1023:0] load_hhy = {stage_hhy[3], stage_hhy[2], stage_hhy[1], stage_hhy[0]};
-  wire [1023:0] load_mu = stage_pass ? {stage_mu[3], stage_mu[2], stage_mu[1], stage_mu[0]} :
-                                       1024'd0;
+  wire [`THM_SUB_LANES*`THM_REW-1:0] load_hhy = {
+    stage_hhy[3], stage_hhy[2], stage_hhy[1], stage_hhy[0]
+  };
+  wire [`THM_SUB_LANES*`THM_REW-1:0] load_mu =
+      stage_pass ? {stage_mu[3], stage_mu[2], stage_mu[1], stage_mu[0]} : 1024'd0;
 
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
   reg turn_reg;
-  reg [5:0] tag_reg;
+  reg [`THM_SUB_TAGW-1:0] tag_reg;
   wire [GROUPS-1:0] want;
   reg [GROUPS-1:0] grant;
   integer gi;
@@ -238,24 +240,24 @@ module thm_sub #(
   // --------------------------------------------------------------------------
   // Groups and parameter sets
   // --------------------------------------------------------------------------
-  wire [     GROUPS-1:0] fin_valid;
-  wire [   GROUPS*2-1:0] fin_set;
+  wire [                             GROUPS-1:0] fin_valid;
+  wire [                  GROUPS*`THM_PSETW-1:0] fin_set;
   // Read by the bound checker alone, the store needs no read enable
   // verilator lint_off UNUSEDSIGNAL
-  wire [     GROUPS-1:0] rd_valid;
+  wire [                             GROUPS-1:0] rd_valid;
   // verilator lint_on UNUSEDSIGNAL
-  wire [   GROUPS*2-1:0] rd_set;
-  wire [   GROUPS*7-1:0] rd_addr;
-  wire [  GROUPS*36-1:0] rd_data;
-  wire [   GROUPS*2-1:0] x_full;
-  wire [  GROUPS*12-1:0] x_tag;
-  wire [   GROUPS*8-1:0] x_nl;
-  wire [   GROUPS*2-1:0] x_tlast;
-  wire [GROUPS*1024-1:0] x_data;
-  wire [     GROUPS-1:0] perf_valid;
-  wire [     GROUPS-1:0] perf_real;
-  reg                    out_slot;
-  reg  [     GROUPS-1:0] x_free;
+  wire [                  GROUPS*`THM_PSETW-1:0] rd_set;
+  wire [                  GROUPS*`THM_PARAW-1:0] rd_addr;
+  wire [                   GROUPS*`THM_PARW-1:0] rd_data;
+  wire [              GROUPS*`THM_SUB_SLOTS-1:0] x_full;
+  wire [GROUPS*`THM_SUB_SLOTS*`THM_SUB_TAGW-1:0] x_tag;
+  wire [     GROUPS*`THM_SUB_SLOTS*`THM_NLW-1:0] x_nl;
+  wire [              GROUPS*`THM_SUB_SLOTS-1:0] x_tlast;
+  wire [     GROUPS*`THM_SUB_LANES*`THM_REW-1:0] x_data;
+  wire [                             GROUPS-1:0] perf_valid;
+  wire [                             GROUPS-1:0] perf_real;
+  reg                                            out_slot;
+  reg  [                             GROUPS-1:0] x_free;
 
   thm_sub_par #(
       .PORTS(GROUPS),

@@ -1,39 +1,41 @@
 // ============================================================================
 // thm_sub_group.v : array B lane group, two slot programs
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_sub_group (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          turn,
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    turn,
     // dispatch
-    output wire          want,
-    input  wire          grant,
-    input  wire          bat_pass,
-    input  wire [   3:0] bat_nl,
-    input  wire [   1:0] bat_set,
-    input  wire [   5:0] bat_tag,
-    input  wire          bat_tlast,
-    input  wire [1023:0] load_hhy,
-    input  wire [1023:0] load_mu,
+    output wire                                    want,
+    input  wire                                    grant,
+    input  wire                                    bat_pass,
+    input  wire [                    `THM_NLW-1:0] bat_nl,
+    input  wire [                  `THM_PSETW-1:0] bat_set,
+    input  wire [               `THM_SUB_TAGW-1:0] bat_tag,
+    input  wire                                    bat_tlast,
+    input  wire [     `THM_SUB_LANES*`THM_REW-1:0] load_hhy,
+    input  wire [     `THM_SUB_LANES*`THM_REW-1:0] load_mu,
     // batch end, for the set counts
-    output wire          fin_valid,
-    output wire [   1:0] fin_set,
+    output wire                                    fin_valid,
+    output wire [                  `THM_PSETW-1:0] fin_set,
     // parameter read
-    output wire          rd_valid,
-    output wire [   1:0] rd_set,
-    output wire [   6:0] rd_addr,
-    input  wire [  35:0] rd_data,
+    output wire                                    rd_valid,
+    output wire [                  `THM_PSETW-1:0] rd_set,
+    output wire [                  `THM_PARAW-1:0] rd_addr,
+    input  wire [                   `THM_PARW-1:0] rd_data,
     // finished x
-    output wire [   1:0] x_full,
-    output wire [  11:0] x_tag,
-    output wire [   7:0] x_nl,
-    output wire [   1:0] x_tlast,
-    input  wire          x_slot,
-    input  wire          x_free,
-    output wire [1023:0] x_data,
+    output wire [              `THM_SUB_SLOTS-1:0] x_full,
+    output wire [`THM_SUB_SLOTS*`THM_SUB_TAGW-1:0] x_tag,
+    output wire [     `THM_SUB_SLOTS*`THM_NLW-1:0] x_nl,
+    output wire [              `THM_SUB_SLOTS-1:0] x_tlast,
+    input  wire                                    x_slot,
+    input  wire                                    x_free,
+    output wire [     `THM_SUB_LANES*`THM_REW-1:0] x_data,
     // activity
-    output reg           perf_valid,
-    output reg           perf_real
+    output reg                                     perf_valid,
+    output reg                                     perf_real
 );
 
   localparam KIND_TMU = 3'd0;
@@ -373,26 +375,26 @@ module thm_sub_group (
   // --------------------------------------------------------------------------
   // Issue registers, shared by the four lanes
   // --------------------------------------------------------------------------
-  reg        iss_valid;
-  reg        iss_slot;
-  reg [17:0] iss_a_re;
-  reg [17:0] iss_a_im;
-  reg        iss_conj;
-  reg        iss_src_mu;
-  reg [ 2:0] iss_src;
-  reg [ 2:0] iss_init;
-  reg [ 2:0] iss_kind;
-  reg        iss_first;
-  reg        iss_last;
-  reg        iss_sub;
-  reg        iss_high;
-  reg [ 5:0] iss_shift;
-  reg        iss_dest_x;
-  reg [ 2:0] iss_dest;
-  reg        iss_byp_src;
-  reg        iss_byp_init;
-  reg        load_valid;
-  reg        load_slot;
+  reg                       iss_valid;
+  reg                       iss_slot;
+  reg [     `THM_PARHW-1:0] iss_a_re;
+  reg [     `THM_PARHW-1:0] iss_a_im;
+  reg                       iss_conj;
+  reg                       iss_src_mu;
+  reg [    `THM_LAYERW-1:0] iss_src;
+  reg [    `THM_LAYERW-1:0] iss_init;
+  reg [   `THM_SUB_OPW-1:0] iss_kind;
+  reg                       iss_first;
+  reg                       iss_last;
+  reg                       iss_sub;
+  reg                       iss_high;
+  reg [`THM_SUB_SHIFTW-1:0] iss_shift;
+  reg                       iss_dest_x;
+  reg [    `THM_LAYERW-1:0] iss_dest;
+  reg                       iss_byp_src;
+  reg                       iss_byp_init;
+  reg                       load_valid;
+  reg                       load_slot;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -1,36 +1,38 @@
 // ============================================================================
 // thm_sub_lane.v : array B lane, operand registers and accumulators
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_sub_lane (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // operation issue
-    input  wire         iss_valid,
-    input  wire         iss_slot,
-    input  wire [ 17:0] iss_a_re,
-    input  wire [ 17:0] iss_a_im,
-    input  wire         iss_conj,
-    input  wire         iss_src_mu,
-    input  wire [  2:0] iss_src,
-    input  wire [  2:0] iss_init,
-    input  wire [  2:0] iss_kind,
-    input  wire         iss_first,
-    input  wire         iss_last,
-    input  wire         iss_sub,
-    input  wire         iss_high,
-    input  wire [  5:0] iss_shift,
-    input  wire         iss_dest_x,
-    input  wire [  2:0] iss_dest,
-    input  wire         iss_byp_src,
-    input  wire         iss_byp_init,
+    input  wire                       iss_valid,
+    input  wire                       iss_slot,
+    input  wire [     `THM_PARHW-1:0] iss_a_re,
+    input  wire [     `THM_PARHW-1:0] iss_a_im,
+    input  wire                       iss_conj,
+    input  wire                       iss_src_mu,
+    input  wire [    `THM_LAYERW-1:0] iss_src,
+    input  wire [    `THM_LAYERW-1:0] iss_init,
+    input  wire [   `THM_SUB_OPW-1:0] iss_kind,
+    input  wire                       iss_first,
+    input  wire                       iss_last,
+    input  wire                       iss_sub,
+    input  wire                       iss_high,
+    input  wire [`THM_SUB_SHIFTW-1:0] iss_shift,
+    input  wire                       iss_dest_x,
+    input  wire [    `THM_LAYERW-1:0] iss_dest,
+    input  wire                       iss_byp_src,
+    input  wire                       iss_byp_init,
     // batch load
-    input  wire         load_valid,
-    input  wire         load_slot,
-    input  wire [255:0] load_hhy,
-    input  wire [255:0] load_mu,
+    input  wire                       load_valid,
+    input  wire                       load_slot,
+    input  wire [       `THM_REW-1:0] load_hhy,
+    input  wire [       `THM_REW-1:0] load_mu,
     // x read
-    input  wire         x_slot,
-    output wire [255:0] x_data
+    input  wire                       x_slot,
+    output wire [       `THM_REW-1:0] x_data
 );
 
   localparam KIND_TMU = 3'd0;

@@ -1,18 +1,20 @@
 // ============================================================================
 // thm_sub_par.v : array B parameter sets, eight read ports
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_sub_par #(
     parameter PORTS = 8,
     parameter SETS  = 3
 ) (
-    input  wire                clk,
-    input  wire                s_par_we,
-    input  wire [         1:0] s_par_set,
-    input  wire [         6:0] s_par_addr,
-    input  wire [        35:0] s_par_data,
-    input  wire [ PORTS*2-1:0] rd_set,
-    input  wire [ PORTS*7-1:0] rd_addr,
-    output reg  [PORTS*36-1:0] rd_data
+    input  wire                        clk,
+    input  wire                        s_par_we,
+    input  wire [      `THM_PSETW-1:0] s_par_set,
+    input  wire [      `THM_PARAW-1:0] s_par_addr,
+    input  wire [       `THM_PARW-1:0] s_par_data,
+    input  wire [PORTS*`THM_PSETW-1:0] rd_set,
+    input  wire [PORTS*`THM_PARAW-1:0] rd_addr,
+    output reg  [ PORTS*`THM_PARW-1:0] rd_data
 );
 
   // --------------------------------------------------------------------------

@@ -30,11 +30,11 @@ module thm_sub_chk #(
     input logic                 m_x_ready,
     input logic [ `THM_REW-1:0] m_x_data,
     // parameter sets
-    input logic                 s_par_we,
-    input logic [          1:0] s_par_set,
-    input logic                 m_pfree,
-    input logic [          7:0] rd_valid,
-    input logic [         15:0] rd_set,
+    input logic                  s_par_we,
+    input logic [`THM_PSETW-1:0] s_par_set,
+    input logic                  m_pfree,
+    input logic [           7:0] rd_valid,
+    input logic [          15:0] rd_set,
     // internal queues
     input logic [          1:0] tq_count,
     input logic [          1:0] otq_count,
