@@ -93,6 +93,8 @@
 `define THM_PSETW           2       // parameter set in array B
 `define THM_PARAW           7       // parameter word address
 `define THM_PARW            36      // parameter word, two 18-bit halves
+`define THM_CTXW            2       // job context, ring in the high bit
+`define THM_SATW            16      // saturation count of a task
 
 // LDL unit
 `define THM_LDL_MULW        4       // multipliers busy in a cycle
@@ -127,6 +129,21 @@
 `define THM_SUB_OPW         3       // operation kind
 `define THM_SUB_SHIFTW      6       // lane output shift
 `define THM_PARHW           18      // parameter word, one half
+
+// array A
+`define THM_MFG_MULW        8       // multipliers busy in a cycle
+`define THM_MFG_BUSYW       6       // lanes busy in a cycle
+`define THM_MFG_GROUPS      8       // lane groups
+`define THM_MFG_QUARTERW    2       // quarter of an H row
+`define THM_MFG_ROUNDW      3       // Gram round code
+`define THM_MFG_ENTRYW      6       // Gram entry, row over column
+`define THM_MFG_GRAMAW      6       // T bank entry index
+`define THM_MFG_BANKW       2       // T bank
+`define THM_MFG_TASKW       2       // task slot
+`define THM_MFG_REOCCW      4       // RE buffer count
+`define THM_MFG_SHIFTW      6       // normalization shift
+`define THM_MFG_N0W         21      // N0 word of the channel header
+`define THM_MFG_SATW        3       // saturations of one RE
 
 // ----------------------------------------------------------------------------
 // Task token

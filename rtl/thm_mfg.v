@@ -4,59 +4,59 @@
 `include "thm_defs.vh"
 
 module thm_mfg (
-    input  wire                  clk,
-    input  wire                  rst_n,
+    input  wire                      clk,
+    input  wire                      rst_n,
     // Task tokens
-    input  wire                  s_tok_valid,
-    output wire                  s_tok_ready,
-    input  wire [ `THM_TK_W-1:0] s_tok_data,
+    input  wire                      s_tok_valid,
+    output wire                      s_tok_ready,
+    input  wire [     `THM_TK_W-1:0] s_tok_data,
     // Channel records, reader 1
-    input  wire                  s_ch_valid,
-    output wire                  s_ch_ready,
-    input  wire [   `THM_DW-1:0] s_ch_data,
-    input  wire                  s_ch_err,
+    input  wire                      s_ch_valid,
+    output wire                      s_ch_ready,
+    input  wire [       `THM_DW-1:0] s_ch_data,
+    input  wire                      s_ch_err,
     // Channel beats are counted from NL, and the bound checker compares the
     // last flag with that count.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                  s_ch_last,
+    input  wire                      s_ch_last,
     /* verilator lint_on UNUSEDSIGNAL */
     // Samples, reader 2
-    input  wire                  s_y_valid,
-    output wire                  s_y_ready,
-    input  wire [   `THM_DW-1:0] s_y_data,
-    input  wire                  s_y_err,
+    input  wire                      s_y_valid,
+    output wire                      s_y_ready,
+    input  wire [       `THM_DW-1:0] s_y_data,
+    input  wire                      s_y_err,
     // Sample beats are counted per RE from the token, so their last flag is
     // not needed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                  s_y_last,
+    input  wire                      s_y_last,
     /* verilator lint_on UNUSEDSIGNAL */
     // Gram entries to the LDL unit
-    output wire                  m_gram_valid,
-    input  wire                  m_gram_ready,
-    output wire [          47:0] m_gram_data,
-    output wire                  m_gram_last,
-    output wire [ `THM_TK_W-1:0] m_gram_tok,
-    output wire [   `THM_TW-1:0] m_gram_n0,
-    output wire [`THM_BEXPW-1:0] m_gram_bexp,
+    output wire                      m_gram_valid,
+    input  wire                      m_gram_ready,
+    output wire [    `THM_GRAMW-1:0] m_gram_data,
+    output wire                      m_gram_last,
+    output wire [     `THM_TK_W-1:0] m_gram_tok,
+    output wire [       `THM_TW-1:0] m_gram_n0,
+    output wire [    `THM_BEXPW-1:0] m_gram_bexp,
     // H^H y to the segment buffer
-    output wire                  m_seg_valid,
-    input  wire                  m_seg_ready,
-    output wire [  `THM_REW-1:0] m_seg_data,
+    output wire                      m_seg_valid,
+    input  wire                      m_seg_ready,
+    output wire [      `THM_REW-1:0] m_seg_data,
     // Matched-filter store, write source 0
-    output wire                  m_wr_valid,
-    input  wire                  m_wr_ready,
-    output wire [   `THM_AW-1:0] m_wr_addr,
-    output wire [   `THM_DW-1:0] m_wr_data,
-    output wire [   `THM_SW-1:0] m_wr_strb,
-    output wire                  m_wr_last,
-    output wire [           1:0] m_wr_ctx,
+    output wire                      m_wr_valid,
+    input  wire                      m_wr_ready,
+    output wire [       `THM_AW-1:0] m_wr_addr,
+    output wire [       `THM_DW-1:0] m_wr_data,
+    output wire [       `THM_SW-1:0] m_wr_strb,
+    output wire                      m_wr_last,
+    output wire [     `THM_CTXW-1:0] m_wr_ctx,
     // Saturation count to the packer
-    output wire                  m_fsat_valid,
-    input  wire                  m_fsat_ready,
-    output wire [          15:0] m_fsat_data,
+    output wire                      m_fsat_valid,
+    input  wire                      m_fsat_ready,
+    output wire [     `THM_SATW-1:0] m_fsat_data,
     // Performance
-    output wire [           7:0] m_perf_mul,
-    output wire [           5:0] m_perf_lanes
+    output wire [ `THM_MFG_MULW-1:0] m_perf_mul,
+    output wire [`THM_MFG_BUSYW-1:0] m_perf_lanes
 );
 
   localparam TKW = `THM_TK_W;
@@ -161,27 +161,27 @@ module thm_mfg (
   // ==========================================================================
   // Issue
   // ==========================================================================
-  reg        filt_reg;
-  reg  [2:0] round_reg;
-  reg  [1:0] cyc_reg;
-  reg  [7:0] re_reg;
+  reg filt_reg;
+  reg [`THM_MFG_ROUNDW-1:0] round_reg;
+  reg [`THM_MFG_QUARTERW-1:0] cyc_reg;
+  reg [7:0] re_reg;
 
   wire [1:0] arr_idx = arr_ptr_reg[1:0];
-  wire [2:0] arr_last = last_mem[arr_idx];
-  wire       arr_fb = fb_reg[arr_idx];
+  wire [`THM_LAYERW-1:0] arr_last = last_mem[arr_idx];
+  wire arr_fb = fb_reg[arr_idx];
   wire [7:0] arr_nre = tok_mem[arr_idx][`THM_TK_NRE];
   wire [2:0] arr_lead = arr_ptr_reg - gram_ptr_reg;
-  wire       gram_ok = (arr_ptr_reg != load_ptr_reg) && (arr_lead < 3'd3);
+  wire gram_ok = (arr_ptr_reg != load_ptr_reg) && (arr_lead < 3'd3);
 
   // RE buffer room, pipeline included
-  wire [3:0] re_occ;
-  wire [3:0] re_inflight;
+  wire [`THM_MFG_REOCCW-1:0] re_occ;
+  wire [`THM_MFG_REOCCW-1:0] re_inflight;
   wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, re_inflight};
-  wire       y_ok = s_y_valid && (re_claim < RE_DEPTH);
+  wire y_ok = s_y_valid && (re_claim < RE_DEPTH);
 
-  wire       gram_wait = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0) && !gram_ok;
-  wire       filt_wait = filt_reg && (cyc_reg == 2'd0) && !y_ok;
-  wire       go = !gram_wait && !filt_wait;
+  wire gram_wait = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0) && !gram_ok;
+  wire filt_wait = filt_reg && (cyc_reg == 2'd0) && !y_ok;
+  wire go = !gram_wait && !filt_wait;
 
   // A round runs when one of its entries lies inside the task's layers
   function [2:0] next_round;
@@ -251,10 +251,10 @@ module thm_mfg (
   end
 
   // Operand control
-  wire [23:0] iss_colb;
-  wire [ 7:0] iss_active;
-  wire [ 7:0] iss_layer;
-  wire [ 7:0] lane_valid;
+  wire [`THM_MFG_GROUPS*`THM_LAYERW-1:0] iss_colb;
+  wire [`THM_MFG_GROUPS-1:0] iss_active;
+  wire [7:0] iss_layer;
+  wire [`THM_MFG_GROUPS-1:0] lane_valid;
 
   thm_mfg_sched u_sched_issue (
       .s_round     (round_reg),
@@ -273,7 +273,7 @@ module thm_mfg (
   assign lane_valid = {8{go}} & (filt_reg ? iss_layer : iss_active);
   assign s_y_ready  = go && re_end;
 
-  wire [1:0] quarter_odd = (!filt_reg && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
+  wire [`THM_MFG_QUARTERW-1:0] quarter_odd = (!filt_reg && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
   wire [TAGW-1:0] iss_tag = {
     arr_idx,
     go && task_end && filt_reg,
@@ -306,12 +306,12 @@ module thm_mfg (
   // ==========================================================================
   // Lanes
   // ==========================================================================
-  wire [  4095:0] h_bank;
-  wire [    31:0] lane_busy;
-  wire [     7:0] comb_rev;
-  wire [8*AW-1:0] acc_re;
-  wire [8*AW-1:0] comb_re;
-  wire [8*AW-1:0] comb_im;
+  wire [`THM_NL*`THM_NR*`THM_CW-1:0] h_bank;
+  wire [`THM_LANES-1:0] lane_busy;
+  wire [`THM_MFG_GROUPS-1:0] comb_rev;
+  wire [`THM_MFG_GROUPS*AW-1:0] acc_re;
+  wire [`THM_MFG_GROUPS*AW-1:0] comb_re;
+  wire [`THM_MFG_GROUPS*AW-1:0] comb_im;
 
   generate
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_bank
@@ -330,10 +330,10 @@ module thm_mfg (
   );
 
   // Accumulate and combine controls, one cycle ahead
-  reg       acc_first_reg;
-  reg       comb_en_reg;
-  reg       comb_half_reg;
-  reg [7:0] comb_rev_reg;
+  reg                       acc_first_reg;
+  reg                       comb_en_reg;
+  reg                       comb_half_reg;
+  reg [`THM_MFG_GROUPS-1:0] comb_rev_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -374,18 +374,18 @@ module thm_mfg (
   // ==========================================================================
   // Block exponent, normalization and T~ banks
   // ==========================================================================
-  wire [         1:0] idx6 = tag_reg[6][T_TASK+:2];
-  wire [         1:0] idx8 = tag_reg[8][T_TASK+:2];
-  wire [         1:0] idx13 = tag_reg[13][T_TASK+:2];
-  wire [         2:0] last13 = last_mem[idx13];
-  wire                wr_gram = tag_reg[13][T_VALID] && !tag_reg[13][T_FILT];
-  wire                wr_filt = tag_reg[13][T_VALID] && tag_reg[13][T_FILT];
-  wire                re_push;
-  wire [`THM_REW-1:0] re_word;
-  wire [         2:0] sat_count;
-  wire [         1:0] gr_idx = gram_ptr_reg[1:0];
-  wire [         1:0] gr_bank = tbank_mem[gr_idx];
-  wire [         5:0] gr_index;
+  wire [                1:0] idx6 = tag_reg[6][T_TASK+:2];
+  wire [                1:0] idx8 = tag_reg[8][T_TASK+:2];
+  wire [ `THM_MFG_TASKW-1:0] idx13 = tag_reg[13][T_TASK+:2];
+  wire [    `THM_LAYERW-1:0] last13 = last_mem[idx13];
+  wire                       wr_gram = tag_reg[13][T_VALID] && !tag_reg[13][T_FILT];
+  wire                       wr_filt = tag_reg[13][T_VALID] && tag_reg[13][T_FILT];
+  wire                       re_push;
+  wire [       `THM_REW-1:0] re_word;
+  wire [  `THM_MFG_SATW-1:0] sat_count;
+  wire [ `THM_MFG_TASKW-1:0] gr_idx = gram_ptr_reg[1:0];
+  wire [ `THM_MFG_BANKW-1:0] gr_bank = tbank_mem[gr_idx];
+  wire [`THM_MFG_GRAMAW-1:0] gr_index;
 
   thm_mfg_tstore #(
       .AW  (AW),
@@ -420,8 +420,8 @@ module thm_mfg (
   // ==========================================================================
   // RE buffer and store
   // ==========================================================================
-  wire [1:0] head_task;
-  wire       wr_done;
+  wire [`THM_MFG_TASKW-1:0] head_task;
+  wire                      wr_done;
 
   thm_mfg_rebuf #(
       .RE_DEPTH(RE_DEPTH)

@@ -1,29 +1,31 @@
 // ============================================================================
 // thm_mfg_array.v : array A lanes, group sums and combine
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_mfg_array #(
     parameter AW = 37
 ) (
-    input  wire            clk,
-    input  wire            rst_n,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
     // Issue
-    input  wire [  4095:0] s_h,
-    input  wire [   511:0] s_y,
-    input  wire [     7:0] s_valid,
-    input  wire            s_filter,
-    input  wire [     1:0] s_quarter_even,
-    input  wire [     1:0] s_quarter_odd,
-    input  wire [    23:0] s_colb,
+    input  wire [    `THM_NL*`THM_NR*`THM_CW-1:0] s_h,
+    input  wire [            `THM_NR*`THM_CW-1:0] s_y,
+    input  wire [            `THM_MFG_GROUPS-1:0] s_valid,
+    input  wire                                   s_filter,
+    input  wire [          `THM_MFG_QUARTERW-1:0] s_quarter_even,
+    input  wire [          `THM_MFG_QUARTERW-1:0] s_quarter_odd,
+    input  wire [`THM_MFG_GROUPS*`THM_LAYERW-1:0] s_colb,
     // Accumulate, five cycles after issue
-    input  wire            acc_first,
+    input  wire                                   acc_first,
     // Combine, after the last accumulation
-    input  wire            comb_en,
-    input  wire            comb_half,
-    input  wire [     7:0] comb_rev,
-    output wire [    31:0] m_busy,
-    output wire [8*AW-1:0] m_acc_re,
-    output wire [8*AW-1:0] m_comb_re,
-    output wire [8*AW-1:0] m_comb_im
+    input  wire                                   comb_en,
+    input  wire                                   comb_half,
+    input  wire [            `THM_MFG_GROUPS-1:0] comb_rev,
+    output wire [                 `THM_LANES-1:0] m_busy,
+    output wire [         `THM_MFG_GROUPS*AW-1:0] m_acc_re,
+    output wire [         `THM_MFG_GROUPS*AW-1:0] m_comb_re,
+    output wire [         `THM_MFG_GROUPS*AW-1:0] m_comb_im
 );
 
   localparam PW = 34;

@@ -1,18 +1,20 @@
 // ============================================================================
 // thm_mfg_norm.v : shift, round half up and saturate
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_mfg_norm #(
     parameter VW = 38,
     parameter WA = 24,
     parameter WB = 16,
     parameter OW = 24
 ) (
-    input  wire                 clk,
-    input  wire signed [VW-1:0] s_value,
-    input  wire        [   5:0] s_amount,
-    input  wire                 s_mode,
-    output reg signed  [OW-1:0] m_value,
-    output reg                  m_sat
+    input  wire                              clk,
+    input  wire signed [             VW-1:0] s_value,
+    input  wire        [`THM_MFG_SHIFTW-1:0] s_amount,
+    input  wire                              s_mode,
+    output reg signed  [             OW-1:0] m_value,
+    output reg                               m_sat
 );
 
   localparam XW = VW + 23;

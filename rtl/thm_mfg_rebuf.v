@@ -6,33 +6,33 @@
 module thm_mfg_rebuf #(
     parameter RE_DEPTH = 8
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // RE words from the normalizer
-    input  wire                re_start,
-    input  wire                re_push,
-    input  wire [`THM_REW-1:0] re_word,
-    input  wire [         1:0] re_task,
-    input  wire                re_last,
-    output wire [         3:0] re_occ,
-    output wire [         3:0] re_inflight,
+    input  wire                       re_start,
+    input  wire                       re_push,
+    input  wire [       `THM_REW-1:0] re_word,
+    input  wire [ `THM_MFG_TASKW-1:0] re_task,
+    input  wire                       re_last,
+    output wire [`THM_MFG_REOCCW-1:0] re_occ,
+    output wire [`THM_MFG_REOCCW-1:0] re_inflight,
     // Task of the store head
-    output wire [         1:0] head_task,
-    input  wire [         1:0] head_ctx,
-    input  wire [ `THM_AW-1:0] head_mfa,
-    output wire                wr_done,
+    output wire [ `THM_MFG_TASKW-1:0] head_task,
+    input  wire [      `THM_CTXW-1:0] head_ctx,
+    input  wire [        `THM_AW-1:0] head_mfa,
+    output wire                       wr_done,
     // H^H y to the segment buffer
-    output wire                m_seg_valid,
-    input  wire                m_seg_ready,
-    output wire [`THM_REW-1:0] m_seg_data,
+    output wire                       m_seg_valid,
+    input  wire                       m_seg_ready,
+    output wire [       `THM_REW-1:0] m_seg_data,
     // Matched-filter store
-    output wire                m_wr_valid,
-    input  wire                m_wr_ready,
-    output wire [ `THM_AW-1:0] m_wr_addr,
-    output wire [ `THM_DW-1:0] m_wr_data,
-    output wire [ `THM_SW-1:0] m_wr_strb,
-    output wire                m_wr_last,
-    output wire [         1:0] m_wr_ctx
+    output wire                       m_wr_valid,
+    input  wire                       m_wr_ready,
+    output wire [        `THM_AW-1:0] m_wr_addr,
+    output wire [        `THM_DW-1:0] m_wr_data,
+    output wire [        `THM_SW-1:0] m_wr_strb,
+    output wire                       m_wr_last,
+    output wire [      `THM_CTXW-1:0] m_wr_ctx
 );
 
   // ==========================================================================

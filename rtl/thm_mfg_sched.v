@@ -1,14 +1,16 @@
 // ============================================================================
 // thm_mfg_sched.v : Gram round table of array A
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_mfg_sched (
-    input  wire [ 2:0] s_round,
-    input  wire [ 2:0] s_last_layer,
-    output reg  [23:0] m_colb,
-    output reg  [ 7:0] m_rev,
-    output reg  [ 7:0] m_active,
-    output reg  [ 7:0] m_slot_valid,
-    output reg  [47:0] m_slot_index
+    input wire [`THM_MFG_ROUNDW-1:0] s_round,
+    input wire [`THM_LAYERW-1:0] s_last_layer,
+    output reg [`THM_MFG_GROUPS*`THM_LAYERW-1:0] m_colb,
+    output reg [`THM_MFG_GROUPS-1:0] m_rev,
+    output reg [`THM_MFG_GROUPS-1:0] m_active,
+    output reg [`THM_MFG_GROUPS-1:0] m_slot_valid,
+    output reg [`THM_MFG_GROUPS*`THM_MFG_ENTRYW-1:0] m_slot_index
 );
 
   // Round codes

@@ -7,35 +7,35 @@ module thm_mfg_tstore #(
     parameter AW   = 37,
     parameter TAGW = 12
 ) (
-    input  wire                  clk,
+    input  wire                          clk,
     // Stage tags
-    input  wire [      TAGW-1:0] tag6,
-    input  wire [      TAGW-1:0] tag7,
-    input  wire [      TAGW-1:0] tag8,
-    input  wire [      TAGW-1:0] tag10,
-    input  wire [      TAGW-1:0] tag11,
-    input  wire [      TAGW-1:0] tag13,
+    input  wire [              TAGW-1:0] tag6,
+    input  wire [              TAGW-1:0] tag7,
+    input  wire [              TAGW-1:0] tag8,
+    input  wire [              TAGW-1:0] tag10,
+    input  wire [              TAGW-1:0] tag11,
+    input  wire [              TAGW-1:0] tag13,
     // Task fields at stages 6, 8 and 13
-    input  wire [           2:0] last6,
-    input  wire [          20:0] n0_word6,
-    input  wire [          20:0] n0_word8,
-    input  wire [           2:0] last13,
-    input  wire [           1:0] bank13,
+    input  wire [       `THM_LAYERW-1:0] last6,
+    input  wire [      `THM_MFG_N0W-1:0] n0_word6,
+    input  wire [      `THM_MFG_N0W-1:0] n0_word8,
+    input  wire [       `THM_LAYERW-1:0] last13,
+    input  wire [    `THM_MFG_BANKW-1:0] bank13,
     // Lane results
-    input  wire [      8*AW-1:0] acc_re,
-    input  wire [      8*AW-1:0] comb_re,
-    input  wire [      8*AW-1:0] comb_im,
+    input  wire [`THM_MFG_GROUPS*AW-1:0] acc_re,
+    input  wire [`THM_MFG_GROUPS*AW-1:0] comb_re,
+    input  wire [`THM_MFG_GROUPS*AW-1:0] comb_im,
     // RE words and saturation counts
-    output wire                  re_push,
-    output wire [  `THM_REW-1:0] re_word,
-    output wire [           2:0] sat_count,
+    output wire                          re_push,
+    output wire [          `THM_REW-1:0] re_word,
+    output wire [     `THM_MFG_SATW-1:0] sat_count,
     // Gram read
-    input  wire [           1:0] gr_idx,
-    input  wire [           1:0] gr_bank,
-    input  wire [           5:0] gr_index,
-    output reg  [          47:0] m_gram_data,
-    output wire [   `THM_TW-1:0] m_gram_n0,
-    output wire [`THM_BEXPW-1:0] m_gram_bexp
+    input  wire [    `THM_MFG_TASKW-1:0] gr_idx,
+    input  wire [    `THM_MFG_BANKW-1:0] gr_bank,
+    input  wire [   `THM_MFG_GRAMAW-1:0] gr_index,
+    output reg  [        `THM_GRAMW-1:0] m_gram_data,
+    output wire [           `THM_TW-1:0] m_gram_n0,
+    output wire [        `THM_BEXPW-1:0] m_gram_bexp
 );
 
   localparam [5:0] T_LAST = 6'd35;
@@ -122,7 +122,7 @@ module thm_mfg_tstore #(
   end
 
   // N0~ = usat_24(shl(N0, 22 - s)), right shift s - e of N0 2^23
-  wire [ 5:0] n0_amount = (n0_word8[15:0] == 16'd0) ? 6'd0 : exp_reg - {1'b0, n0_word8[20:16]};
+  wire [`THM_MFG_SHIFTW-1:0] n0_amount = (n0_word8[15:0] == 16'd0) ? 6'd0 : exp_reg - {1'b0, n0_word8[20:16]};
   wire [24:0] n0_norm;
 
   thm_mfg_norm #(
@@ -164,7 +164,7 @@ module thm_mfg_tstore #(
   end
 
   // Gram shifts by 22 - s and Filter by 12 - s
-  wire [5:0] norm_amount = tag11[T_FILT] ? exp_reg + 6'd10 : exp_reg;
+  wire [`THM_MFG_SHIFTW-1:0] norm_amount = tag11[T_FILT] ? exp_reg + 6'd10 : exp_reg;
   wire [23:0] norm_re[0:1];
   wire [23:0] norm_im[0:1];
   wire [1:0] sat_re;
@@ -205,13 +205,13 @@ module thm_mfg_tstore #(
   // ==========================================================================
   // T~ banks, RE words and saturation counts
   // ==========================================================================
-  reg  [191:0] re_word_reg;
+  reg  [                              191:0] re_word_reg;
 
-  wire [  1:0] pair13 = tag13[T_CYC+:2];
-  wire         wr_gram = tag13[T_VALID] && !tag13[T_FILT];
-  wire         wr_filt = tag13[T_VALID] && tag13[T_FILT];
-  wire [  7:0] slot_valid;
-  wire [ 47:0] slot_index;
+  wire [                                1:0] pair13 = tag13[T_CYC+:2];
+  wire                                       wr_gram = tag13[T_VALID] && !tag13[T_FILT];
+  wire                                       wr_filt = tag13[T_VALID] && tag13[T_FILT];
+  wire [                `THM_MFG_GROUPS-1:0] slot_valid;
+  wire [`THM_MFG_GROUPS*`THM_MFG_ENTRYW-1:0] slot_index;
 
   thm_mfg_sched u_sched_write (
       .s_round     (tag13[T_ROUND+:3]),
