@@ -55,10 +55,10 @@ module thm_recip #(
   // The table read leaves too little of the cycle for an 18 by 18 product,
   // so P is formed as two products of 18 by 9 bits, summed in the next stage.
   wire [`THM_TABW-1:0] seed;
-  reg [26:0] prod_hi_reg;
-  reg [26:0] prod_lo_reg;
-  reg [17:0] seed2_reg;
-  reg [EW-1:0] e2_reg;
+  reg  [         26:0] prod_hi_reg;
+  reg  [         26:0] prod_lo_reg;
+  reg  [         17:0] seed2_reg;
+  reg  [       EW-1:0] e2_reg;
 
   thm_recip_table u_table (
       .index(mant_reg[16:11]),
