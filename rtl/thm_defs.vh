@@ -72,12 +72,16 @@
 `define THM_TF              22
 `define THM_VARW            16      // segment variance, u2.14
 `define THM_LLRW            8       // one LLR
+`define THM_SYMLLRW         64      // LLRs of one layer symbol, bit b at 8b
+`define THM_LLRDW           256     // LLR beat, 32 bytes from byte 0
+`define THM_LLRCW           6       // LLR bytes in a beat, 1 to 32
 `define THM_SINRW           16      // SINR mantissa u1.15
 `define THM_SINREW          8       // SINR exponent, signed
 `define THM_DBW             16      // SINR in dB, s7.8
 `define THM_BEXPW           6       // block exponent
 
 // modulation code of a layer
+`define THM_QMCW            2
 `define THM_QM_2            2'd0
 `define THM_QM_4            2'd1
 `define THM_QM_6            2'd2
@@ -145,6 +149,13 @@
 `define THM_MFG_N0W         21      // N0 word of the channel header
 `define THM_MFG_SATW        3       // saturations of one RE
 
+// demapper
+`define THM_DMP_MULW        4       // multipliers busy in a cycle
+`define THM_DMP_SLOTS       4       // symbol slots of a group
+`define THM_DMP_PREW        5       // LLR byte position of a slot in its group
+`define THM_DMP_SYMW        56      // scaled symbol, I in the low half
+`define THM_DMP_GW          24      // symbol gain
+
 // ----------------------------------------------------------------------------
 // Task token
 // ----------------------------------------------------------------------------
@@ -166,6 +177,9 @@
 `define THM_TK_LLRA_OFS     116:111 // its byte offset within a 64-byte beat
 `define THM_TK_STA          190:151 // statistics record address
 `define THM_TK_W            191
+
+// field widths of the task token
+`define THM_QMW             16      // 2-bit code per layer, layer l at 2l
 
 // ----------------------------------------------------------------------------
 // Solve token: task token plus the terms that travel from Factor onward

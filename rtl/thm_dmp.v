@@ -4,29 +4,29 @@
 `include "thm_defs.vh"
 
 module thm_dmp (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         s_tok_valid,
-    output wire         s_tok_ready,
-    input  wire [519:0] s_tok_data,
-    input  wire         s_x_valid,
-    output wire         s_x_ready,
-    input  wire [255:0] s_x_data,
-    input  wire         s_pri_valid,
-    output wire         s_pri_ready,
-    input  wire [511:0] s_pri_data,
-    input  wire         s_pri_err,
-    input  wire         s_pri_last,
-    output wire         m_tok_valid,
-    input  wire         m_tok_ready,
-    output wire [519:0] m_tok_data,
-    output wire         m_llr_valid,
-    input  wire         m_llr_ready,
-    output wire [255:0] m_llr_data,
-    output wire [  5:0] m_llr_cnt,
-    output wire         m_llr_last,
-    output wire [ 15:0] m_llr_sat,
-    output wire [  3:0] m_perf_mul
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     s_tok_valid,
+    output wire                     s_tok_ready,
+    input  wire [    `THM_SK_W-1:0] s_tok_data,
+    input  wire                     s_x_valid,
+    output wire                     s_x_ready,
+    input  wire [     `THM_REW-1:0] s_x_data,
+    input  wire                     s_pri_valid,
+    output wire                     s_pri_ready,
+    input  wire [      `THM_DW-1:0] s_pri_data,
+    input  wire                     s_pri_err,
+    input  wire                     s_pri_last,
+    output wire                     m_tok_valid,
+    input  wire                     m_tok_ready,
+    output wire [    `THM_SK_W-1:0] m_tok_data,
+    output wire                     m_llr_valid,
+    input  wire                     m_llr_ready,
+    output wire [   `THM_LLRDW-1:0] m_llr_data,
+    output wire [   `THM_LLRCW-1:0] m_llr_cnt,
+    output wire                     m_llr_last,
+    output wire [    `THM_SATW-1:0] m_llr_sat,
+    output wire [`THM_DMP_MULW-1:0] m_perf_mul
 );
 
   localparam ST_IDLE = 3'd0;
@@ -41,54 +41,54 @@ module thm_dmp (
   // --------------------------------------------------------------------------
   // Token fields
   // --------------------------------------------------------------------------
-  wire    [  3:0] tok_nl = s_tok_data[`THM_TK_NL];
-  wire    [ 15:0] tok_qm = s_tok_data[`THM_TK_QM];
-  wire    [  7:0] tok_nre = s_tok_data[`THM_TK_NRE];
-  wire    [  5:0] tok_llra_ofs = s_tok_data[`THM_TK_LLRA_OFS];
-  wire            tok_pass = s_tok_data[`THM_TK_PASS];
-  wire            tok_flag = s_tok_data[`THM_SK_FLAG];
-  wire    [127:0] tok_sinrm = s_tok_data[`THM_SK_SINRM];
-  wire    [ 63:0] tok_sinre = s_tok_data[`THM_SK_SINRE];
+  wire    [                    `THM_NLW-1:0] tok_nl = s_tok_data[`THM_TK_NL];
+  wire    [                    `THM_QMW-1:0] tok_qm = s_tok_data[`THM_TK_QM];
+  wire    [                             7:0] tok_nre = s_tok_data[`THM_TK_NRE];
+  wire    [                             5:0] tok_llra_ofs = s_tok_data[`THM_TK_LLRA_OFS];
+  wire                                       tok_pass = s_tok_data[`THM_TK_PASS];
+  wire                                       tok_flag = s_tok_data[`THM_SK_FLAG];
+  wire    [          `THM_NL*`THM_SINRW-1:0] tok_sinrm = s_tok_data[`THM_SK_SINRM];
+  wire    [         `THM_NL*`THM_SINREW-1:0] tok_sinre = s_tok_data[`THM_SK_SINRE];
 
   // --------------------------------------------------------------------------
   // Task control
   // --------------------------------------------------------------------------
-  reg     [  2:0] state_reg;
-  reg     [  2:0] state_next;
-  reg             half_reg;
-  reg     [  1:0] wait_reg;
-  reg     [  7:0] re_reg;
-  reg     [  3:0] nl_reg;
-  reg     [ 15:0] qm_reg;
-  reg     [  7:0] nre_reg;
-  reg     [  5:0] skip_reg;
-  reg             pass_reg;
-  reg             flag_reg;
+  reg     [                             2:0] state_reg;
+  reg     [                             2:0] state_next;
+  reg                                        half_reg;
+  reg     [                             1:0] wait_reg;
+  reg     [                             7:0] re_reg;
+  reg     [                             3:0] nl_reg;
+  reg     [                            15:0] qm_reg;
+  reg     [                             7:0] nre_reg;
+  reg     [                             5:0] skip_reg;
+  reg                                        pass_reg;
+  reg                                        flag_reg;
 
-  reg             tok_full_reg;
-  wire            lf_valid;
-  wire    [  3:0] lf_count;
-  reg     [  3:0] inflight_reg;
+  reg                                        tok_full_reg;
+  wire                                       lf_valid;
+  wire    [                             3:0] lf_count;
+  reg     [                             3:0] inflight_reg;
 
-  wire            up_avail;
-  wire    [255:0] up_win;
+  wire                                       up_avail;
+  wire    [                  `THM_LLRDW-1:0] up_win;
   // The window's error flag is not used because a failed prior read arrives
   // as zeros and the DMA reports it to the sequencer. Its last flag is read by
   // the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire            up_err;
-  wire            up_last;
+  wire                                       up_err;
+  wire                                       up_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Group of up to four layers
-  wire            two_groups = (nl_reg > 4'd4);
-  wire            group_last = !two_groups || half_reg;
-  wire            task_last = group_last && (re_reg == nre_reg - 8'd1);
-  reg     [  3:0] slot_used;
-  reg     [  7:0] slot_qm;
-  reg     [ 19:0] slot_pre;
-  reg     [  5:0] group_cnt;
-  integer         gs;
+  wire                                       two_groups = (nl_reg > 4'd4);
+  wire                                       group_last = !two_groups || half_reg;
+  wire                                       task_last = group_last && (re_reg == nre_reg - 8'd1);
+  reg     [              `THM_DMP_SLOTS-1:0] slot_used;
+  reg     [    `THM_DMP_SLOTS*`THM_QMCW-1:0] slot_qm;
+  reg     [`THM_DMP_SLOTS*`THM_DMP_PREW-1:0] slot_pre;
+  reg     [                  `THM_LLRCW-1:0] group_cnt;
+  integer                                    gs;
 
   always @(*) begin
     group_cnt = 6'd0;
@@ -183,17 +183,17 @@ module thm_dmp (
   // --------------------------------------------------------------------------
   // Per-layer terms and symbol scaling
   // --------------------------------------------------------------------------
-  wire         s4_valid;
-  wire         s4_prep;
-  wire [  3:0] s4_used;
-  wire [223:0] s4_p;
-  wire [  7:0] s4_qm;
-  wire [ 95:0] s4_pow;
-  wire [255:0] s4_pri;
-  wire [ 19:0] s4_pre;
-  wire [  5:0] s4_cnt;
-  wire         s4_last;
-  wire         s4_flag;
+  wire                                    s4_valid;
+  wire                                    s4_prep;
+  wire [              `THM_DMP_SLOTS-1:0] s4_used;
+  wire [`THM_DMP_SLOTS*`THM_DMP_SYMW-1:0] s4_p;
+  wire [    `THM_DMP_SLOTS*`THM_QMCW-1:0] s4_qm;
+  wire [  `THM_DMP_SLOTS*`THM_DMP_GW-1:0] s4_pow;
+  wire [ `THM_DMP_SLOTS*`THM_SYMLLRW-1:0] s4_pri;
+  wire [`THM_DMP_SLOTS*`THM_DMP_PREW-1:0] s4_pre;
+  wire [                  `THM_LLRCW-1:0] s4_cnt;
+  wire                                    s4_last;
+  wire                                    s4_flag;
 
   thm_dmp_term u_term (
       .clk       (clk),

@@ -14,27 +14,27 @@ module tb_dmp;
 
   always #1 clk = ~clk;
 
-  logic                 s_tok_valid = 1'b0;
-  logic                 s_tok_ready;
-  logic [`THM_SK_W-1:0] s_tok_data = '0;
-  logic                 s_x_valid = 1'b0;
-  logic                 s_x_ready;
-  logic [ `THM_REW-1:0] s_x_data = '0;
-  logic                 s_pri_valid = 1'b0;
-  logic                 s_pri_ready;
-  logic [  `THM_DW-1:0] s_pri_data = '0;
-  logic                 s_pri_err = 1'b0;
-  logic                 s_pri_last = 1'b0;
-  logic                 m_tok_valid;
-  logic                 m_tok_ready = 1'b0;
-  logic [`THM_SK_W-1:0] m_tok_data;
-  logic                 m_llr_valid;
-  logic                 m_llr_ready = 1'b0;
-  logic [        255:0] m_llr_data;
-  logic [          5:0] m_llr_cnt;
-  logic                 m_llr_last;
-  logic [         15:0] m_llr_sat;
-  logic [          3:0] m_perf_mul;
+  logic                     s_tok_valid = 1'b0;
+  logic                     s_tok_ready;
+  logic [    `THM_SK_W-1:0] s_tok_data = '0;
+  logic                     s_x_valid = 1'b0;
+  logic                     s_x_ready;
+  logic [     `THM_REW-1:0] s_x_data = '0;
+  logic                     s_pri_valid = 1'b0;
+  logic                     s_pri_ready;
+  logic [      `THM_DW-1:0] s_pri_data = '0;
+  logic                     s_pri_err = 1'b0;
+  logic                     s_pri_last = 1'b0;
+  logic                     m_tok_valid;
+  logic                     m_tok_ready = 1'b0;
+  logic [    `THM_SK_W-1:0] m_tok_data;
+  logic                     m_llr_valid;
+  logic                     m_llr_ready = 1'b0;
+  logic [   `THM_LLRDW-1:0] m_llr_data;
+  logic [   `THM_LLRCW-1:0] m_llr_cnt;
+  logic                     m_llr_last;
+  logic [    `THM_SATW-1:0] m_llr_sat;
+  logic [`THM_DMP_MULW-1:0] m_perf_mul;
 
   thm_dmp dut (
       .clk        (clk),
