@@ -30,6 +30,14 @@
 `define THM_SW              64      // byte strobes
 `define THM_IDW             5       // AXI ID
 `define THM_LENW            16      // read command length in bytes
+`define THM_AXI_LENW        8       // burst length, beats minus one
+`define THM_AXI_SIZEW       3       // beat size code
+`define THM_AXI_BURSTW      2       // burst type
+`define THM_AXI_CACHEW      4       // cache code
+`define THM_AXI_PROTW       3       // protection code
+`define THM_AXI_RESPW       2       // response code
+`define THM_DMA_BLENW       4       // burst length inside the DMA, beats minus one
+`define THM_DMA_IDSW        6       // read IDs in flight
 
 // read streams of the DMA
 `define THM_RS_DESC         0
@@ -55,12 +63,14 @@
 `define THM_WS_STAT         2       // statistics records
 `define THM_WS_CPL          3       // completion entries
 `define THM_NWS             4
+`define THM_WSW             2       // write source index
 
 // write buffers checked against bounds, per context
 `define THM_WB_MF           0
 `define THM_WB_LLR          1
 `define THM_WB_STAT         2
 `define THM_NWB             3
+`define THM_WBW             2       // write buffer index
 
 // ----------------------------------------------------------------------------
 // Sample and layer-domain formats

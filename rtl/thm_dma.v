@@ -26,7 +26,7 @@ module thm_dma #(
     output wire [          `THM_NRS-1:0] s_rcmd_ready,
     input  wire [  `THM_NRS*`THM_AW-1:0] s_rcmd_addr,
     input  wire [`THM_NRS*`THM_LENW-1:0] s_rcmd_len,
-    input  wire [        `THM_NRS*2-1:0] s_rcmd_ctx,
+    input  wire [`THM_NRS*`THM_CTXW-1:0] s_rcmd_ctx,
     // readers
     output wire [          `THM_NRD-1:0] m_rdat_valid,
     input  wire [          `THM_NRD-1:0] m_rdat_ready,
@@ -40,11 +40,11 @@ module thm_dma #(
     input  wire [  `THM_NWS*`THM_DW-1:0] s_wr_data,
     input  wire [  `THM_NWS*`THM_SW-1:0] s_wr_strb,
     input  wire [          `THM_NWS-1:0] s_wr_last,
-    input  wire [        `THM_NWS*2-1:0] s_wr_ctx,
+    input  wire [`THM_NWS*`THM_CTXW-1:0] s_wr_ctx,
     // bounds
     input  wire                          s_bnd_valid,
-    input  wire [                   1:0] s_bnd_ctx,
-    input  wire [                   1:0] s_bnd_buf,
+    input  wire [         `THM_CTXW-1:0] s_bnd_ctx,
+    input  wire [          `THM_WBW-1:0] s_bnd_buf,
     input  wire [           `THM_AW-1:0] s_bnd_lo,
     input  wire [           `THM_AW-1:0] s_bnd_hi,
     input  wire [           `THM_AW-1:0] s_cbnd_lo,
@@ -52,20 +52,20 @@ module thm_dma #(
     // reports
     output wire [         `THM_NCTX-1:0] m_ctx_wbusy,
     output wire                          m_wev_valid,
-    output wire [                   1:0] m_wev_ctx,
+    output wire [         `THM_CTXW-1:0] m_wev_ctx,
     output wire                          m_rev_valid,
-    output wire [                   1:0] m_rev_ctx,
+    output wire [         `THM_CTXW-1:0] m_rev_ctx,
     output wire                          m_cpl_done,
     output wire                          m_cpl_fail,
-    output wire [                   5:0] m_perf_ids,
+    output wire [     `THM_DMA_IDSW-1:0] m_perf_ids,
     // AXI4 write address
     output wire [          `THM_IDW-1:0] m_axi_awid,
     output wire [           `THM_AW-1:0] m_axi_awaddr,
-    output wire [                   7:0] m_axi_awlen,
-    output wire [                   2:0] m_axi_awsize,
-    output wire [                   1:0] m_axi_awburst,
-    output wire [                   3:0] m_axi_awcache,
-    output wire [                   2:0] m_axi_awprot,
+    output wire [     `THM_AXI_LENW-1:0] m_axi_awlen,
+    output wire [    `THM_AXI_SIZEW-1:0] m_axi_awsize,
+    output wire [   `THM_AXI_BURSTW-1:0] m_axi_awburst,
+    output wire [   `THM_AXI_CACHEW-1:0] m_axi_awcache,
+    output wire [    `THM_AXI_PROTW-1:0] m_axi_awprot,
     output wire                          m_axi_awvalid,
     input  wire                          m_axi_awready,
     // AXI4 write data
@@ -80,23 +80,23 @@ module thm_dma #(
     // verilator lint_off UNUSEDSIGNAL
     input  wire [          `THM_IDW-1:0] m_axi_bid,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire [                   1:0] m_axi_bresp,
+    input  wire [    `THM_AXI_RESPW-1:0] m_axi_bresp,
     input  wire                          m_axi_bvalid,
     output wire                          m_axi_bready,
     // AXI4 read address
     output wire [          `THM_IDW-1:0] m_axi_arid,
     output wire [           `THM_AW-1:0] m_axi_araddr,
-    output wire [                   7:0] m_axi_arlen,
-    output wire [                   2:0] m_axi_arsize,
-    output wire [                   1:0] m_axi_arburst,
-    output wire [                   3:0] m_axi_arcache,
-    output wire [                   2:0] m_axi_arprot,
+    output wire [     `THM_AXI_LENW-1:0] m_axi_arlen,
+    output wire [    `THM_AXI_SIZEW-1:0] m_axi_arsize,
+    output wire [   `THM_AXI_BURSTW-1:0] m_axi_arburst,
+    output wire [   `THM_AXI_CACHEW-1:0] m_axi_arcache,
+    output wire [    `THM_AXI_PROTW-1:0] m_axi_arprot,
     output wire                          m_axi_arvalid,
     input  wire                          m_axi_arready,
     // AXI4 read data
     input  wire [          `THM_IDW-1:0] m_axi_rid,
     input  wire [           `THM_DW-1:0] m_axi_rdata,
-    input  wire [                   1:0] m_axi_rresp,
+    input  wire [    `THM_AXI_RESPW-1:0] m_axi_rresp,
     // Only the bound checker looks at RLAST.
     // verilator lint_off UNUSEDSIGNAL
     input  wire                          m_axi_rlast,
@@ -172,9 +172,9 @@ module thm_dma #(
   // --------------------------------------------------------------------------
   // The chk_ nets are read by the bound checker only.
   // verilator lint_off UNUSEDSIGNAL
-  wire [1:0] chk_aw_src;
-  wire [1:0] chk_aw_ctx;
-  wire       chk_wflow;
+  wire [ `THM_WSW-1:0] chk_aw_src;
+  wire [`THM_CTXW-1:0] chk_aw_ctx;
+  wire                 chk_wflow;
   // verilator lint_on UNUSEDSIGNAL
 
   thm_dma_wr #(

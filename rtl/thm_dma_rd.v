@@ -21,7 +21,7 @@ module thm_dma_rd #(
     output wire [          `THM_NRS-1:0] s_rcmd_ready,
     input  wire [  `THM_NRS*`THM_AW-1:0] s_rcmd_addr,
     input  wire [`THM_NRS*`THM_LENW-1:0] s_rcmd_len,
-    input  wire [        `THM_NRS*2-1:0] s_rcmd_ctx,
+    input  wire [`THM_NRS*`THM_CTXW-1:0] s_rcmd_ctx,
     // readers
     output wire [          `THM_NRD-1:0] m_rdat_valid,
     input  wire [          `THM_NRD-1:0] m_rdat_ready,
@@ -31,19 +31,19 @@ module thm_dma_rd #(
     // AR channel
     output wire [          `THM_IDW-1:0] m_axi_arid,
     output wire [           `THM_AW-1:0] m_axi_araddr,
-    output wire [                   7:0] m_axi_arlen,
+    output wire [     `THM_AXI_LENW-1:0] m_axi_arlen,
     output wire                          m_axi_arvalid,
     input  wire                          m_axi_arready,
     // R channel
     input  wire [          `THM_IDW-1:0] m_axi_rid,
     input  wire [           `THM_DW-1:0] m_axi_rdata,
-    input  wire [                   1:0] m_axi_rresp,
+    input  wire [    `THM_AXI_RESPW-1:0] m_axi_rresp,
     input  wire                          m_axi_rvalid,
     output wire                          m_axi_rready,
     // reports
     output wire                          m_rev_valid,
-    output wire [                   1:0] m_rev_ctx,
-    output wire [                   5:0] m_perf_ids,
+    output wire [         `THM_CTXW-1:0] m_rev_ctx,
+    output wire [     `THM_DMA_IDSW-1:0] m_perf_ids,
     // checker taps
     output wire                          m_chk_overrun,
     output wire                          m_chk_rfifo_ovf
@@ -73,19 +73,19 @@ module thm_dma_rd #(
   // --------------------------------------------------------------------------
   // Streams
   // --------------------------------------------------------------------------
-  wire [           NRS-1:0] req_valid;
-  wire [     NRS*BEATW-1:0] req_beat;
-  wire [         NRS*4-1:0] req_len;
-  wire [           NRS-1:0] req_final;
-  wire [         NRS*2-1:0] req_ctx;
-  wire [     NRS*SLOTW-1:0] req_slot;
-  wire [           NRS-1:0] grant;
-  wire [           NRS-1:0] ring_we;
-  wire [         SLOTW-1:0] ring_slot;
-  wire [         WORDW-1:0] ring_word;
-  wire [           NRS-1:0] overrun;
-  wire [           NRS-1:0] rfifo_ovf;
-  wire [`THM_NRD*WORDW-1:0] rdat_word;
+  wire [               NRS-1:0] req_valid;
+  wire [         NRS*BEATW-1:0] req_beat;
+  wire [NRS*`THM_DMA_BLENW-1:0] req_len;
+  wire [               NRS-1:0] req_final;
+  wire [     NRS*`THM_CTXW-1:0] req_ctx;
+  wire [         NRS*SLOTW-1:0] req_slot;
+  wire [               NRS-1:0] grant;
+  wire [               NRS-1:0] ring_we;
+  wire [             SLOTW-1:0] ring_slot;
+  wire [             WORDW-1:0] ring_word;
+  wire [               NRS-1:0] overrun;
+  wire [               NRS-1:0] rfifo_ovf;
+  wire [    `THM_NRD*WORDW-1:0] rdat_word;
 
   genvar s;
   generate

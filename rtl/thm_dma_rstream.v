@@ -17,13 +17,13 @@ module thm_dma_rstream #(
     output wire                           s_cmd_ready,
     input  wire [            `THM_AW-1:0] s_cmd_addr,
     input  wire [          `THM_LENW-1:0] s_cmd_len,
-    input  wire [                    1:0] s_cmd_ctx,
+    input  wire [          `THM_CTXW-1:0] s_cmd_ctx,
     // burst offered to the AR arbiter
     output wire                           m_req_valid,
     output wire [            `THM_AW-7:0] m_req_beat,
-    output wire [                    3:0] m_req_len,
+    output wire [     `THM_DMA_BLENW-1:0] m_req_len,
     output wire                           m_req_final,
-    output wire [                    1:0] m_req_ctx,
+    output wire [          `THM_CTXW-1:0] m_req_ctx,
     output wire [               PTRW-1:0] m_req_slot,
     input  wire                           s_grant,
     // ring write from the R channel

@@ -10,47 +10,47 @@ module thm_dma_wr #(
     parameter CPL_GATHER     = 2,
     parameter WR_OUTSTANDING = 16
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input  wire                          clk,
+    input  wire                          rst_n,
     // write sources
-    input  wire [        `THM_NWS-1:0] s_wr_valid,
-    output wire [        `THM_NWS-1:0] s_wr_ready,
-    input  wire [`THM_NWS*`THM_AW-1:0] s_wr_addr,
-    input  wire [`THM_NWS*`THM_DW-1:0] s_wr_data,
-    input  wire [`THM_NWS*`THM_SW-1:0] s_wr_strb,
-    input  wire [        `THM_NWS-1:0] s_wr_last,
-    input  wire [      `THM_NWS*2-1:0] s_wr_ctx,
+    input  wire [          `THM_NWS-1:0] s_wr_valid,
+    output wire [          `THM_NWS-1:0] s_wr_ready,
+    input  wire [  `THM_NWS*`THM_AW-1:0] s_wr_addr,
+    input  wire [  `THM_NWS*`THM_DW-1:0] s_wr_data,
+    input  wire [  `THM_NWS*`THM_SW-1:0] s_wr_strb,
+    input  wire [          `THM_NWS-1:0] s_wr_last,
+    input  wire [`THM_NWS*`THM_CTXW-1:0] s_wr_ctx,
     // bounds
-    input  wire                        s_bnd_valid,
-    input  wire [                 1:0] s_bnd_ctx,
-    input  wire [                 1:0] s_bnd_buf,
-    input  wire [         `THM_AW-1:0] s_bnd_lo,
-    input  wire [         `THM_AW-1:0] s_bnd_hi,
-    input  wire [         `THM_AW-1:0] s_cbnd_lo,
-    input  wire [         `THM_AW-1:0] s_cbnd_hi,
+    input  wire                          s_bnd_valid,
+    input  wire [         `THM_CTXW-1:0] s_bnd_ctx,
+    input  wire [          `THM_WBW-1:0] s_bnd_buf,
+    input  wire [           `THM_AW-1:0] s_bnd_lo,
+    input  wire [           `THM_AW-1:0] s_bnd_hi,
+    input  wire [           `THM_AW-1:0] s_cbnd_lo,
+    input  wire [           `THM_AW-1:0] s_cbnd_hi,
     // AW, W and B channels
-    output wire [         `THM_AW-1:0] m_axi_awaddr,
-    output wire [                 7:0] m_axi_awlen,
-    output wire                        m_axi_awvalid,
-    input  wire                        m_axi_awready,
-    output wire [         `THM_DW-1:0] m_axi_wdata,
-    output wire [         `THM_SW-1:0] m_axi_wstrb,
-    output wire                        m_axi_wlast,
-    output wire                        m_axi_wvalid,
-    input  wire                        m_axi_wready,
-    input  wire [                 1:0] m_axi_bresp,
-    input  wire                        m_axi_bvalid,
-    output wire                        m_axi_bready,
+    output wire [           `THM_AW-1:0] m_axi_awaddr,
+    output wire [     `THM_AXI_LENW-1:0] m_axi_awlen,
+    output wire                          m_axi_awvalid,
+    input  wire                          m_axi_awready,
+    output wire [           `THM_DW-1:0] m_axi_wdata,
+    output wire [           `THM_SW-1:0] m_axi_wstrb,
+    output wire                          m_axi_wlast,
+    output wire                          m_axi_wvalid,
+    input  wire                          m_axi_wready,
+    input  wire [    `THM_AXI_RESPW-1:0] m_axi_bresp,
+    input  wire                          m_axi_bvalid,
+    output wire                          m_axi_bready,
     // reports
-    output wire [       `THM_NCTX-1:0] m_ctx_wbusy,
-    output wire                        m_wev_valid,
-    output wire [                 1:0] m_wev_ctx,
-    output wire                        m_cpl_done,
-    output wire                        m_cpl_fail,
+    output wire [         `THM_NCTX-1:0] m_ctx_wbusy,
+    output wire                          m_wev_valid,
+    output wire [         `THM_CTXW-1:0] m_wev_ctx,
+    output wire                          m_cpl_done,
+    output wire                          m_cpl_fail,
     // checker taps
-    output wire [                 1:0] m_chk_aw_src,
-    output wire [                 1:0] m_chk_aw_ctx,
-    output wire                        m_chk_flow
+    output wire [          `THM_WSW-1:0] m_chk_aw_src,
+    output wire [         `THM_CTXW-1:0] m_chk_aw_ctx,
+    output wire                          m_chk_flow
 );
 
   localparam NWS = `THM_NWS;
@@ -88,16 +88,16 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   // Sources
   // --------------------------------------------------------------------------
-  wire [      NWS-1:0] keep;
-  wire [      NWS-1:0] drop;
-  wire [      NWS-1:0] bq_valid;
-  wire [      NWS-1:0] bq_pop;
-  wire [NWS*BEATW-1:0] bq_beat;
-  wire [    NWS*4-1:0] bq_len;
-  wire [    NWS*2-1:0] bq_ctx;
-  wire [      NWS-1:0] rd_en;
-  wire [NWS*WORDW-1:0] rd_word;
-  wire [      NWS-1:0] src_flow;
+  wire [               NWS-1:0] keep;
+  wire [               NWS-1:0] drop;
+  wire [               NWS-1:0] bq_valid;
+  wire [               NWS-1:0] bq_pop;
+  wire [         NWS*BEATW-1:0] bq_beat;
+  wire [NWS*`THM_DMA_BLENW-1:0] bq_len;
+  wire [     NWS*`THM_CTXW-1:0] bq_ctx;
+  wire [               NWS-1:0] rd_en;
+  wire [         NWS*WORDW-1:0] rd_word;
+  wire [               NWS-1:0] src_flow;
 
   genvar k;
   generate
@@ -105,9 +105,9 @@ module thm_dma_wr #(
       localparam DEPTH = (k == 0) ? MF_GATHER : (k == 1) ? LLR_GATHER :
                          (k == 2) ? STAT_GATHER : CPL_GATHER;
       localparam PTRW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-      wire [        1:0] ctx = s_wr_ctx[k*2+:2];
-      wire [`THM_AW-1:0] lo;
-      wire [`THM_AW-1:0] hi;
+      wire [`THM_CTXW-1:0] ctx = s_wr_ctx[k*2+:2];
+      wire [  `THM_AW-1:0] lo;
+      wire [  `THM_AW-1:0] hi;
 
       if (k == `THM_WS_CPL) begin : g_cpl
         assign lo = s_cbnd_lo;

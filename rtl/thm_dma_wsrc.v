@@ -20,7 +20,7 @@ module thm_dma_wsrc #(
     input  wire [        `THM_DW-1:0] s_data,
     input  wire [        `THM_SW-1:0] s_strb,
     input  wire                       s_last,
-    input  wire [                1:0] s_ctx,
+    input  wire [      `THM_CTXW-1:0] s_ctx,
     // bounds of the beat's buffer
     input  wire [        `THM_AW-1:0] s_lo,
     input  wire [        `THM_AW-1:0] s_hi,
@@ -31,8 +31,8 @@ module thm_dma_wsrc #(
     output wire                       m_bq_valid,
     input  wire                       s_bq_pop,
     output wire [        `THM_AW-7:0] m_bq_beat,
-    output wire [                3:0] m_bq_len,
-    output wire [                1:0] m_bq_ctx,
+    output wire [ `THM_DMA_BLENW-1:0] m_bq_len,
+    output wire [      `THM_CTXW-1:0] m_bq_ctx,
     // gather buffer read
     input  wire                       s_rd_en,
     output wire [`THM_DW+`THM_SW-1:0] m_rd_word,

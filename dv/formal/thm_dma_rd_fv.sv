@@ -4,13 +4,13 @@
 `include "thm_defs.vh"
 
 module thm_dma_rd_fv (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                m_axi_arready,
-    input logic                m_axi_rvalid,
-    input logic [`THM_IDW-1:0] m_axi_rid,
-    input logic [         7:0] rdata_low,
-    input logic [         1:0] m_axi_rresp
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      m_axi_arready,
+    input logic                      m_axi_rvalid,
+    input logic [      `THM_IDW-1:0] m_axi_rid,
+    input logic [               7:0] rdata_low,
+    input logic [`THM_AXI_RESPW-1:0] m_axi_rresp
 );
 
   localparam NRS = `THM_NRS;

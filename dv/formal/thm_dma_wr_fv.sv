@@ -4,22 +4,22 @@
 `include "thm_defs.vh"
 
 module thm_dma_wr_fv (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [        `THM_NWS-1:0] s_wr_valid,
-    input logic [      `THM_NWS*16-1:0] s_wr_offset,
-    input logic [`THM_NWS*`THM_SW-1:0] s_wr_strb,
-    input logic [        `THM_NWS-1:0] s_wr_last,
-    input logic [      `THM_NWS*2-1:0] s_wr_ctx,
-    input logic                        s_bnd_valid,
-    input logic [                 1:0] s_bnd_ctx,
-    input logic [                 1:0] s_bnd_buf,
-    input logic [                15:0] s_bnd_lo_offset,
-    input logic [                15:0] s_bnd_hi_offset,
-    input logic                        m_axi_awready,
-    input logic                        m_axi_wready,
-    input logic [                 1:0] m_axi_bresp,
-    input logic                        m_axi_bvalid
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [          `THM_NWS-1:0] s_wr_valid,
+    input logic [       `THM_NWS*16-1:0] s_wr_offset,
+    input logic [  `THM_NWS*`THM_SW-1:0] s_wr_strb,
+    input logic [          `THM_NWS-1:0] s_wr_last,
+    input logic [`THM_NWS*`THM_CTXW-1:0] s_wr_ctx,
+    input logic                          s_bnd_valid,
+    input logic [         `THM_CTXW-1:0] s_bnd_ctx,
+    input logic [          `THM_WBW-1:0] s_bnd_buf,
+    input logic [                  15:0] s_bnd_lo_offset,
+    input logic [                  15:0] s_bnd_hi_offset,
+    input logic                          m_axi_awready,
+    input logic                          m_axi_wready,
+    input logic [    `THM_AXI_RESPW-1:0] m_axi_bresp,
+    input logic                          m_axi_bvalid
 );
 
   localparam NWS = `THM_NWS;
