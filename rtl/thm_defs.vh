@@ -21,6 +21,9 @@
 `define THM_MAX_RE          144     // REs in the largest segment
 `define THM_NCTX            4       // job contexts (two per ring)
 `define THM_LANES           32      // complex MAC lanes per array
+`define THM_RINGS           2       // descriptor rings
+`define THM_NOCC            4       // DMRS occasions of a job
+`define THM_NRNG            8       // PRB ranges of a job
 
 // ----------------------------------------------------------------------------
 // Memory port
@@ -189,7 +192,13 @@
 `define THM_TK_W            191
 
 // field widths of the task token
+`define THM_OCCW            2       // DMRS occasion
+`define THM_PRBW            9       // resource block index
+`define THM_NSYMW           4       // data symbols, 1 to 12
+`define THM_NREW            8       // REs, 12 to 144
 `define THM_QMW             16      // 2-bit code per layer, layer l at 2l
+`define THM_BPRW            6       // LLR bytes per RE
+`define THM_SEQW            16      // task index within its job
 
 // ----------------------------------------------------------------------------
 // Solve token: task token plus the terms that travel from Factor onward
@@ -212,5 +221,18 @@
 `define THM_ST_FETCH_ERR    3'd3
 `define THM_ST_READ_ERR     3'd4
 `define THM_ST_WRITE_ERR    3'd5
+`define THM_STW             3       // completion status
+
+// descriptor fields and job sums
+`define THM_RINGW           16      // ring index and size in entries
+`define THM_JTAGW           32      // job tag
+`define THM_JBPRW           7       // LLR bytes per RE of the job
+`define THM_NRNGW           3       // PRB range count
+`define THM_SYMW            14      // symbols of the slot, one bit each
+`define THM_SYMAW           4       // symbol index
+`define THM_TASKSW          16      // tasks of a job
+`define THM_JSATW           32      // saturation count of a job
+`define THM_SEQ_BYTESW      14      // LLR bytes of a task
+`define THM_SEQ_BALW        16      // balance change, quarter cycles
 
 `endif

@@ -4,132 +4,132 @@
 `include "thm_defs.vh"
 
 module thm_seq (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // registers
-    input  wire                          cfg_enable,
-    input  wire [         2*`THM_AW-1:0] cfg_rbase,
-    input  wire [                  31:0] cfg_rsize,
-    input  wire [                  31:0] cfg_rtail,
-    input  wire [                   1:0] cfg_rreset,
-    input  wire [           `THM_AW-1:0] cfg_cbase,
-    input  wire [                  15:0] cfg_csize,
-    input  wire [                  15:0] cfg_chead,
-    input  wire                          cfg_creset,
-    input  wire [                   1:0] cfg_abort,
-    input  wire                          cfg_cpl_hold,
-    output wire [                  31:0] st_rhead,
-    output wire [                  15:0] st_ctail,
-    output wire [                   1:0] st_ring_active,
-    output wire [                   1:0] st_abort_busy,
-    output wire                          st_busy,
-    output wire                          ev_cpl_ok,
-    output wire                          ev_cpl_fail,
-    output wire                          ev_task,
+    input  wire                             cfg_enable,
+    input  wire [   `THM_RINGS*`THM_AW-1:0] cfg_rbase,
+    input  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rsize,
+    input  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rtail,
+    input  wire [           `THM_RINGS-1:0] cfg_rreset,
+    input  wire [              `THM_AW-1:0] cfg_cbase,
+    input  wire [           `THM_RINGW-1:0] cfg_csize,
+    input  wire [           `THM_RINGW-1:0] cfg_chead,
+    input  wire                             cfg_creset,
+    input  wire [           `THM_RINGS-1:0] cfg_abort,
+    input  wire                             cfg_cpl_hold,
+    output wire [`THM_RINGS*`THM_RINGW-1:0] st_rhead,
+    output wire [           `THM_RINGW-1:0] st_ctail,
+    output wire [           `THM_RINGS-1:0] st_ring_active,
+    output wire [           `THM_RINGS-1:0] st_abort_busy,
+    output wire                             st_busy,
+    output wire                             ev_cpl_ok,
+    output wire                             ev_cpl_fail,
+    output wire                             ev_task,
     // DMA read commands
-    output wire [          `THM_NRS-1:0] m_rcmd_valid,
-    input  wire [          `THM_NRS-1:0] m_rcmd_ready,
-    output wire [  `THM_NRS*`THM_AW-1:0] m_rcmd_addr,
-    output wire [`THM_NRS*`THM_LENW-1:0] m_rcmd_len,
-    output wire [        `THM_NRS*2-1:0] m_rcmd_ctx,
+    output wire [             `THM_NRS-1:0] m_rcmd_valid,
+    input  wire [             `THM_NRS-1:0] m_rcmd_ready,
+    output wire [     `THM_NRS*`THM_AW-1:0] m_rcmd_addr,
+    output wire [   `THM_NRS*`THM_LENW-1:0] m_rcmd_len,
+    output wire [   `THM_NRS*`THM_CTXW-1:0] m_rcmd_ctx,
     // descriptor reader
-    input  wire                          s_desc_valid,
-    output wire                          s_desc_ready,
-    input  wire [           `THM_DW-1:0] s_desc_data,
-    input  wire                          s_desc_err,
-    input  wire                          s_desc_last,
+    input  wire                             s_desc_valid,
+    output wire                             s_desc_ready,
+    input  wire [              `THM_DW-1:0] s_desc_data,
+    input  wire                             s_desc_err,
+    input  wire                             s_desc_last,
     // write bounds
-    output wire                          m_bnd_valid,
-    output wire [                   1:0] m_bnd_ctx,
-    output wire [                   1:0] m_bnd_buf,
-    output wire [           `THM_AW-1:0] m_bnd_lo,
-    output wire [           `THM_AW-1:0] m_bnd_hi,
-    output wire [           `THM_AW-1:0] m_cbnd_lo,
-    output wire [           `THM_AW-1:0] m_cbnd_hi,
+    output wire                             m_bnd_valid,
+    output wire [            `THM_CTXW-1:0] m_bnd_ctx,
+    output wire [             `THM_WBW-1:0] m_bnd_buf,
+    output wire [              `THM_AW-1:0] m_bnd_lo,
+    output wire [              `THM_AW-1:0] m_bnd_hi,
+    output wire [              `THM_AW-1:0] m_cbnd_lo,
+    output wire [              `THM_AW-1:0] m_cbnd_hi,
     // completion write
-    output wire                          m_cw_valid,
-    input  wire                          m_cw_ready,
-    output wire [           `THM_AW-1:0] m_cw_addr,
-    output wire [           `THM_DW-1:0] m_cw_data,
-    output wire [           `THM_SW-1:0] m_cw_strb,
-    output wire                          m_cw_last,
-    output wire [                   1:0] m_cw_ctx,
+    output wire                             m_cw_valid,
+    input  wire                             m_cw_ready,
+    output wire [              `THM_AW-1:0] m_cw_addr,
+    output wire [              `THM_DW-1:0] m_cw_data,
+    output wire [              `THM_SW-1:0] m_cw_strb,
+    output wire                             m_cw_last,
+    output wire [            `THM_CTXW-1:0] m_cw_ctx,
     // DMA reports
-    input  wire [         `THM_NCTX-1:0] s_ctx_wbusy,
-    input  wire                          s_wev_valid,
-    input  wire [                   1:0] s_wev_ctx,
-    input  wire                          s_rev_valid,
-    input  wire [                   1:0] s_rev_ctx,
-    input  wire                          s_cpl_done,
-    input  wire                          s_cpl_fail,
+    input  wire [            `THM_NCTX-1:0] s_ctx_wbusy,
+    input  wire                             s_wev_valid,
+    input  wire [            `THM_CTXW-1:0] s_wev_ctx,
+    input  wire                             s_rev_valid,
+    input  wire [            `THM_CTXW-1:0] s_rev_ctx,
+    input  wire                             s_cpl_done,
+    input  wire                             s_cpl_fail,
     // task token
-    output wire                          m_tok_valid,
-    input  wire                          m_tok_ready,
-    output wire [         `THM_TK_W-1:0] m_tok_data,
+    output wire                             m_tok_valid,
+    input  wire                             m_tok_ready,
+    output wire [            `THM_TK_W-1:0] m_tok_data,
     // retire
-    input  wire                          s_ret_valid,
-    output wire                          s_ret_ready,
-    input  wire [                   1:0] s_ret_ctx,
-    input  wire                          s_ret_last,
-    input  wire                          s_ret_err,
-    input  wire [                  15:0] s_ret_tasks,
-    input  wire [                  15:0] s_ret_flagged,
-    input  wire [                  31:0] s_ret_llr_sat,
-    input  wire [                  31:0] s_ret_hhy_sat,
-    input  wire [                 127:0] s_ret_sinr,
-    output wire [                  63:0] m_floor
+    input  wire                             s_ret_valid,
+    output wire                             s_ret_ready,
+    input  wire [            `THM_CTXW-1:0] s_ret_ctx,
+    input  wire                             s_ret_last,
+    input  wire                             s_ret_err,
+    input  wire [          `THM_TASKSW-1:0] s_ret_tasks,
+    input  wire [          `THM_TASKSW-1:0] s_ret_flagged,
+    input  wire [           `THM_JSATW-1:0] s_ret_llr_sat,
+    input  wire [           `THM_JSATW-1:0] s_ret_hhy_sat,
+    input  wire [     `THM_NL*`THM_DBW-1:0] s_ret_sinr,
+    output wire [  `THM_NCTX*`THM_VARW-1:0] m_floor
 );
 
   genvar ring;
-  integer               c;
+  integer                 c;
 
   // --------------------------------------------------------------------------
   // Context records
   // --------------------------------------------------------------------------
-  reg     [        2:0] rec_status                             [0:3];
-  reg                   rec_pass                               [0:3];
-  reg     [        3:0] rec_nl                                 [0:3];
-  reg     [       15:0] rec_qm                                 [0:3];
-  reg     [        6:0] rec_bpr                                [0:3];
-  reg     [       15:0] rec_floor                              [0:3];
-  reg     [        2:0] rec_nrng                               [0:3];
-  reg     [       71:0] rec_first                              [0:3];
-  reg     [       71:0] rec_last                               [0:3];
-  reg     [       55:0] rec_symmask                            [0:3];
-  reg     [       15:0] rec_q0                                 [0:3];
-  reg     [       15:0] rec_nsym                               [0:3];
-  reg     [        1:0] rec_omax                               [0:3];
-  reg     [`THM_AW-1:0] rec_chan                               [0:3];
-  reg     [`THM_AW-1:0] rec_mf                                 [0:3];
-  reg     [`THM_AW-1:0] rec_aux                                [0:3];
-  reg     [`THM_AW-1:0] rec_llr                                [0:3];
-  reg     [`THM_AW-1:0] rec_stat                               [0:3];
-  reg     [       31:0] rec_tag                                [0:3];
-  reg     [       15:0] rec_index                              [0:3];
+  reg     [          2:0] rec_status                             [0:3];
+  reg                     rec_pass                               [0:3];
+  reg     [          3:0] rec_nl                                 [0:3];
+  reg     [         15:0] rec_qm                                 [0:3];
+  reg     [          6:0] rec_bpr                                [0:3];
+  reg     [         15:0] rec_floor                              [0:3];
+  reg     [          2:0] rec_nrng                               [0:3];
+  reg     [         71:0] rec_first                              [0:3];
+  reg     [         71:0] rec_last                               [0:3];
+  reg     [         55:0] rec_symmask                            [0:3];
+  reg     [         15:0] rec_q0                                 [0:3];
+  reg     [         15:0] rec_nsym                               [0:3];
+  reg     [          1:0] rec_omax                               [0:3];
+  reg     [  `THM_AW-1:0] rec_chan                               [0:3];
+  reg     [  `THM_AW-1:0] rec_mf                                 [0:3];
+  reg     [  `THM_AW-1:0] rec_aux                                [0:3];
+  reg     [  `THM_AW-1:0] rec_llr                                [0:3];
+  reg     [  `THM_AW-1:0] rec_stat                               [0:3];
+  reg     [         31:0] rec_tag                                [0:3];
+  reg     [         15:0] rec_index                              [0:3];
 
   // Running job sums
-  reg     [       15:0] sum_flagged                            [0:3];
-  reg     [       31:0] sum_llr_sat                            [0:3];
-  reg     [       31:0] sum_hhy_sat                            [0:3];
-  reg     [      127:0] sum_sinr                               [0:3];
+  reg     [         15:0] sum_flagged                            [0:3];
+  reg     [         31:0] sum_llr_sat                            [0:3];
+  reg     [         31:0] sum_hhy_sat                            [0:3];
+  reg     [        127:0] sum_sinr                               [0:3];
 
   // --------------------------------------------------------------------------
   // Context flags
   // --------------------------------------------------------------------------
-  reg     [        3:0] busy_reg;
-  reg     [        3:0] decoded_reg;
-  reg     [        3:0] taken_reg;
-  reg     [        3:0] issue_done_reg;
-  reg     [        3:0] rerr_reg;
-  reg     [        3:0] werr_reg;
-  reg     [        3:0] abort_reg;
-  reg     [       15:0] issued_reg                             [0:3];
-  reg     [       15:0] retired_reg                            [0:3];
+  reg     [`THM_NCTX-1:0] busy_reg;
+  reg     [          3:0] decoded_reg;
+  reg     [          3:0] taken_reg;
+  reg     [          3:0] issue_done_reg;
+  reg     [          3:0] rerr_reg;
+  reg     [          3:0] werr_reg;
+  reg     [          3:0] abort_reg;
+  reg     [         15:0] issued_reg                             [0:3];
+  reg     [         15:0] retired_reg                            [0:3];
 
   // A write error may be reported in the cycle that its context's busy flag
   // falls, so that cycle does not count as drained.
-  wire    [        3:0] stop = rerr_reg | werr_reg | abort_reg;
-  reg     [        3:0] drained;
+  wire    [          3:0] stop = rerr_reg | werr_reg | abort_reg;
+  reg     [          3:0] drained;
 
   always @(*) begin
     for (c = 0; c < 4; c = c + 1) begin
@@ -142,24 +142,24 @@ module thm_seq (
   // --------------------------------------------------------------------------
   // Ring heads and fetch start
   // --------------------------------------------------------------------------
-  reg  [ 1:0] cpl_slot_reg;
-  wire [31:0] ring_head;
-  wire [ 1:0] abort_busy;
-  wire [ 1:0] skip_pending;
-  wire        fetch_start;
-  wire        fetch_pick;
-  wire [ 1:0] fetch_ctx;
+  reg  [                      1:0] cpl_slot_reg;
+  wire [`THM_RINGS*`THM_RINGW-1:0] ring_head;
+  wire [           `THM_RINGS-1:0] abort_busy;
+  wire [           `THM_RINGS-1:0] skip_pending;
+  wire                             fetch_start;
+  wire                             fetch_pick;
+  wire [            `THM_CTXW-1:0] fetch_ctx;
 
-  wire        dec_busy;
-  wire        dec_ring;
-  wire        head_adv;
-  wire        cpl_done;
-  wire        cpl_ring;
-  wire [ 1:0] gen_take;
-  wire [ 1:0] gen_done;
-  wire [ 1:0] gen_slot;
-  wire        issued;
-  wire [ 1:0] issued_ctx;
+  wire                             dec_busy;
+  wire                             dec_ring;
+  wire                             head_adv;
+  wire                             cpl_done;
+  wire                             cpl_ring;
+  wire [                      1:0] gen_take;
+  wire [                      1:0] gen_done;
+  wire [                      1:0] gen_slot;
+  wire                             issued;
+  wire [            `THM_CTXW-1:0] issued_ctx;
 
   thm_seq_ring u_ring (
       .clk           (clk),
@@ -189,28 +189,28 @@ module thm_seq (
   // --------------------------------------------------------------------------
   // Descriptor decode
   // --------------------------------------------------------------------------
-  wire               dec_we;
-  wire [        1:0] dec_ctx;
-  wire [        2:0] dec_status;
-  wire               dec_pass;
-  wire [        3:0] dec_nl;
-  wire [       15:0] dec_qm;
-  wire [        6:0] dec_bpr;
-  wire [       15:0] dec_floor;
-  wire [        2:0] dec_nrng;
-  wire [       71:0] dec_first;
-  wire [       71:0] dec_last;
-  wire [       55:0] dec_symmask;
-  wire [       15:0] dec_q0;
-  wire [       15:0] dec_nsym;
-  wire [        1:0] dec_omax;
-  wire [`THM_AW-1:0] dec_chan;
-  wire [`THM_AW-1:0] dec_mf;
-  wire [`THM_AW-1:0] dec_aux;
-  wire [`THM_AW-1:0] dec_llr;
-  wire [`THM_AW-1:0] dec_stat;
-  wire [       31:0] dec_tag;
-  wire [       15:0] dec_index;
+  wire                            dec_we;
+  wire [           `THM_CTXW-1:0] dec_ctx;
+  wire [            `THM_STW-1:0] dec_status;
+  wire                            dec_pass;
+  wire [            `THM_NLW-1:0] dec_nl;
+  wire [            `THM_QMW-1:0] dec_qm;
+  wire [          `THM_JBPRW-1:0] dec_bpr;
+  wire [           `THM_VARW-1:0] dec_floor;
+  wire [          `THM_NRNGW-1:0] dec_nrng;
+  wire [ `THM_NRNG*`THM_PRBW-1:0] dec_first;
+  wire [ `THM_NRNG*`THM_PRBW-1:0] dec_last;
+  wire [ `THM_NOCC*`THM_SYMW-1:0] dec_symmask;
+  wire [`THM_NOCC*`THM_SYMAW-1:0] dec_q0;
+  wire [`THM_NOCC*`THM_NSYMW-1:0] dec_nsym;
+  wire [           `THM_OCCW-1:0] dec_omax;
+  wire [             `THM_AW-1:0] dec_chan;
+  wire [             `THM_AW-1:0] dec_mf;
+  wire [             `THM_AW-1:0] dec_aux;
+  wire [             `THM_AW-1:0] dec_llr;
+  wire [             `THM_AW-1:0] dec_stat;
+  wire [          `THM_JTAGW-1:0] dec_tag;
+  wire [          `THM_RINGW-1:0] dec_index;
 
   thm_seq_dec u_dec (
       .clk         (clk),
@@ -290,29 +290,29 @@ module thm_seq (
   // --------------------------------------------------------------------------
   // Task generators
   // --------------------------------------------------------------------------
-  wire [          1:0] gen_offer;
-  wire [          1:0] iss_grant;
-  wire [          3:0] task_ctx;
-  wire [          1:0] task_pass;
-  wire [          1:0] task_first;
-  wire [          1:0] task_last;
-  wire [          3:0] task_occ;
-  wire [         17:0] task_prb;
-  wire [          7:0] task_nl;
-  wire [          7:0] task_nsym;
-  wire [         15:0] task_nre;
-  wire [         31:0] task_qm;
-  wire [         11:0] task_bpr;
-  wire [         31:0] task_seq;
-  wire [         27:0] task_symmask;
-  wire [         27:0] task_bytes;
-  wire [         31:0] task_change;
-  wire [2*`THM_AW-1:0] task_chan;
-  wire [2*`THM_AW-1:0] task_ya;
-  wire [2*`THM_AW-1:0] task_pria;
-  wire [2*`THM_AW-1:0] task_mfa;
-  wire [2*`THM_AW-1:0] task_llra;
-  wire [2*`THM_AW-1:0] task_sta;
+  wire [`THM_RINGS-1:0] gen_offer;
+  wire [`THM_RINGS-1:0] iss_grant;
+  wire [`THM_RINGS*`THM_CTXW-1:0] task_ctx;
+  wire [`THM_RINGS-1:0] task_pass;
+  wire [`THM_RINGS-1:0] task_first;
+  wire [`THM_RINGS-1:0] task_last;
+  wire [`THM_RINGS*`THM_OCCW-1:0] task_occ;
+  wire [`THM_RINGS*`THM_PRBW-1:0] task_prb;
+  wire [`THM_RINGS*`THM_NLW-1:0] task_nl;
+  wire [`THM_RINGS*`THM_NSYMW-1:0] task_nsym;
+  wire [`THM_RINGS*`THM_NREW-1:0] task_nre;
+  wire [`THM_RINGS*`THM_QMW-1:0] task_qm;
+  wire [`THM_RINGS*`THM_BPRW-1:0] task_bpr;
+  wire [`THM_RINGS*`THM_SEQW-1:0] task_seq;
+  wire [`THM_RINGS*`THM_SYMW-1:0] task_symmask;
+  wire [`THM_RINGS*`THM_SEQ_BYTESW-1:0] task_bytes;
+  wire [`THM_RINGS*`THM_SEQ_BALW-1:0] task_change;
+  wire [`THM_RINGS*`THM_AW-1:0] task_chan;
+  wire [`THM_RINGS*`THM_AW-1:0] task_ya;
+  wire [`THM_RINGS*`THM_AW-1:0] task_pria;
+  wire [`THM_RINGS*`THM_AW-1:0] task_mfa;
+  wire [`THM_RINGS*`THM_AW-1:0] task_llra;
+  wire [`THM_RINGS*`THM_AW-1:0] task_sta;
 
   generate
     for (ring = 0; ring < 2; ring = ring + 1) begin : g_gen
@@ -378,7 +378,7 @@ module thm_seq (
   wire [ `THM_NRS-1:0] iss_valid;
   wire [  `THM_AW-1:0] iss_addr;
   wire [`THM_LENW-1:0] iss_len;
-  wire [          1:0] iss_ctx;
+  wire [`THM_CTXW-1:0] iss_ctx;
 
   thm_seq_iss u_iss (
       .clk         (clk),
@@ -430,16 +430,16 @@ module thm_seq (
   // --------------------------------------------------------------------------
   // Completion entries
   // --------------------------------------------------------------------------
-  wire [  1:0] cand;
-  wire [  3:0] cand_ctx;
-  wire [ 63:0] cand_tag;
-  wire [ 31:0] cand_index;
-  wire [  5:0] cand_status;
-  wire [ 31:0] cand_tasks;
-  wire [ 31:0] cand_flagged;
-  wire [ 63:0] cand_llr_sat;
-  wire [ 63:0] cand_hhy_sat;
-  wire [255:0] cand_sinr;
+  wire [`THM_RINGS-1:0] cand;
+  wire [`THM_RINGS*`THM_CTXW-1:0] cand_ctx;
+  wire [`THM_RINGS*`THM_JTAGW-1:0] cand_tag;
+  wire [`THM_RINGS*`THM_RINGW-1:0] cand_index;
+  wire [`THM_RINGS*`THM_STW-1:0] cand_status;
+  wire [`THM_RINGS*`THM_TASKSW-1:0] cand_tasks;
+  wire [`THM_RINGS*`THM_TASKSW-1:0] cand_flagged;
+  wire [`THM_RINGS*`THM_JSATW-1:0] cand_llr_sat;
+  wire [`THM_RINGS*`THM_JSATW-1:0] cand_hhy_sat;
+  wire [`THM_RINGS*`THM_NL*`THM_DBW-1:0] cand_sinr;
 
   generate
     for (ring = 0; ring < 2; ring = ring + 1) begin : g_cand

@@ -1,30 +1,32 @@
 // ============================================================================
 // thm_seq_ring.v : job ring heads, abort control and fetch choice
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_seq_ring (
-    input  wire        clk,
-    input  wire        rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // registers
-    input  wire        cfg_enable,
-    input  wire [31:0] cfg_rsize,
-    input  wire [31:0] cfg_rtail,
-    input  wire [ 1:0] cfg_rreset,
-    input  wire [ 1:0] cfg_abort,
-    output wire [31:0] st_rhead,
-    output wire [ 1:0] st_ring_active,
+    input  wire                             cfg_enable,
+    input  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rsize,
+    input  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rtail,
+    input  wire [           `THM_RINGS-1:0] cfg_rreset,
+    input  wire [           `THM_RINGS-1:0] cfg_abort,
+    output wire [`THM_RINGS*`THM_RINGW-1:0] st_rhead,
+    output wire [           `THM_RINGS-1:0] st_ring_active,
     // contexts, decoder and completion writer
-    input  wire [ 3:0] busy,
-    input  wire        dec_busy,
-    input  wire        dec_ring,
-    input  wire        head_adv,
-    input  wire        cpl_done,
-    input  wire        cpl_ring,
-    output wire [ 1:0] abort_busy,
-    output wire [ 1:0] skip_pending,
+    input  wire [            `THM_NCTX-1:0] busy,
+    input  wire                             dec_busy,
+    input  wire                             dec_ring,
+    input  wire                             head_adv,
+    input  wire                             cpl_done,
+    input  wire                             cpl_ring,
+    output wire [           `THM_RINGS-1:0] abort_busy,
+    output wire [           `THM_RINGS-1:0] skip_pending,
     // fetch start
-    output wire        fetch_start,
-    output wire        fetch_pick,
-    output wire [ 1:0] fetch_ctx
+    output wire                             fetch_start,
+    output wire                             fetch_pick,
+    output wire [            `THM_CTXW-1:0] fetch_ctx
 );
 
   localparam A_IDLE = 2'd0;

@@ -4,30 +4,30 @@
 `include "thm_defs.vh"
 
 module thm_seq_chk (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 m_tok_valid,
-    input logic                 m_tok_ready,
-    input logic [`THM_TK_W-1:0] m_tok_data,
-    input logic [          5:0] m_rcmd_valid,
-    input logic [          5:0] m_rcmd_ready,
-    input logic [        239:0] m_rcmd_addr,
-    input logic [         95:0] m_rcmd_len,
-    input logic [         11:0] m_rcmd_ctx,
-    input logic                 m_cw_valid,
-    input logic                 m_cw_ready,
-    input logic [         39:0] m_cw_addr,
-    input logic [        511:0] m_cw_data,
-    input logic                 s_ret_valid,
-    input logic                 s_ret_ready,
-    input logic [          1:0] s_ret_ctx,
-    input logic                 s_ret_last,
-    input logic                 s_desc_valid,
-    input logic                 s_desc_ready,
-    input logic [         15:0] cfg_csize,
-    input logic [         15:0] cfg_chead,
-    input logic [         15:0] st_ctail,
-    input logic                 cfg_creset
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          m_tok_valid,
+    input logic                          m_tok_ready,
+    input logic [         `THM_TK_W-1:0] m_tok_data,
+    input logic [          `THM_NRS-1:0] m_rcmd_valid,
+    input logic [          `THM_NRS-1:0] m_rcmd_ready,
+    input logic [  `THM_NRS*`THM_AW-1:0] m_rcmd_addr,
+    input logic [`THM_NRS*`THM_LENW-1:0] m_rcmd_len,
+    input logic [`THM_NRS*`THM_CTXW-1:0] m_rcmd_ctx,
+    input logic                          m_cw_valid,
+    input logic                          m_cw_ready,
+    input logic [           `THM_AW-1:0] m_cw_addr,
+    input logic [           `THM_DW-1:0] m_cw_data,
+    input logic                          s_ret_valid,
+    input logic                          s_ret_ready,
+    input logic [         `THM_CTXW-1:0] s_ret_ctx,
+    input logic                          s_ret_last,
+    input logic                          s_desc_valid,
+    input logic                          s_desc_ready,
+    input logic [        `THM_RINGW-1:0] cfg_csize,
+    input logic [        `THM_RINGW-1:0] cfg_chead,
+    input logic [        `THM_RINGW-1:0] st_ctail,
+    input logic                          cfg_creset
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -181,18 +181,18 @@ bind thm_seq thm_seq_chk u_seq_chk (
 // Completion writer: one write at a time, tail on OKAY only
 // ============================================================================
 module thm_seq_cpl_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         m_cw_valid,
-    input logic         m_cw_ready,
-    input logic [ 39:0] m_cw_addr,
-    input logic [511:0] m_cw_data,
-    input logic         s_cpl_done,
-    input logic         s_cpl_fail,
-    input logic         ev_cpl_ok,
-    input logic         ev_cpl_fail,
-    input logic         cfg_creset,
-    input logic [ 15:0] st_ctail
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  m_cw_valid,
+    input logic                  m_cw_ready,
+    input logic [   `THM_AW-1:0] m_cw_addr,
+    input logic [   `THM_DW-1:0] m_cw_data,
+    input logic                  s_cpl_done,
+    input logic                  s_cpl_fail,
+    input logic                  ev_cpl_ok,
+    input logic                  ev_cpl_fail,
+    input logic                  cfg_creset,
+    input logic [`THM_RINGW-1:0] st_ctail
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -257,20 +257,20 @@ bind thm_seq_cpl thm_seq_cpl_chk u_seq_cpl_chk (
 // Ring order: entries by ring position, jobs by fetch, tasks all retired
 // ============================================================================
 module thm_seq_ring_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [ 31:0] cfg_rsize,
-    input logic [  1:0] cfg_rreset,
-    input logic         fetch,
-    input logic [  1:0] fetch_ctx,
-    input logic         issued,
-    input logic [  1:0] issued_ctx,
-    input logic         s_ret_valid,
-    input logic [  1:0] s_ret_ctx,
-    input logic         m_cw_valid,
-    input logic [511:0] m_cw_data,
-    input logic [  1:0] m_cw_ctx,
-    input logic         ev_cpl_ok
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [`THM_RINGS*`THM_RINGW-1:0] cfg_rsize,
+    input logic [           `THM_RINGS-1:0] cfg_rreset,
+    input logic                             fetch,
+    input logic [            `THM_CTXW-1:0] fetch_ctx,
+    input logic                             issued,
+    input logic [            `THM_CTXW-1:0] issued_ctx,
+    input logic                             s_ret_valid,
+    input logic [            `THM_CTXW-1:0] s_ret_ctx,
+    input logic                             m_cw_valid,
+    input logic [              `THM_DW-1:0] m_cw_data,
+    input logic [            `THM_CTXW-1:0] m_cw_ctx,
+    input logic                             ev_cpl_ok
 );
 
   // Properties resume one edge after reset, so that none samples across the
