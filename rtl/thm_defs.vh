@@ -169,6 +169,20 @@
 `define THM_DMP_SYMW        56      // scaled symbol, I in the low half
 `define THM_DMP_GW          24      // symbol gain
 
+// mapper
+`define THM_MAP_MULW        5       // multipliers busy in a cycle
+`define THM_MAP_LAYERS      2       // layers of the engine a cycle
+`define THM_MAP_LANES       4       // engine lanes
+`define THM_MAP_KINDW       2       // engine operation kind
+`define THM_MAP_TAGW        3       // engine operation tag
+`define THM_MAP_VALW        24      // engine result of one lane
+`define THM_MAP_SRW         24      // sum per layer for the final step
+`define THM_MAP_CMW         18      // variance scale mantissa
+`define THM_MAP_SHIFTW      6       // variance scale shift
+`define THM_MAP_TAUW        16      // soft bit, signed
+`define THM_MAP_MAGW        7       // LLR magnitude
+`define THM_MAP_TANHW       15      // tanh of half an LLR, u0.15
+
 // ----------------------------------------------------------------------------
 // Task token
 // ----------------------------------------------------------------------------

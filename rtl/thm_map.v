@@ -4,32 +4,32 @@
 `include "thm_defs.vh"
 
 module thm_map (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 s_tok_valid,
-    output wire                 s_tok_ready,
-    input  wire [`THM_TK_W-1:0] s_tok_data,
-    input  wire [         63:0] s_floor,
-    output wire                 m_tok_valid,
-    input  wire                 m_tok_ready,
-    output wire [`THM_TK_W-1:0] m_tok_data,
-    input  wire                 s_pri1_valid,
-    output wire                 s_pri1_ready,
-    input  wire [  `THM_DW-1:0] s_pri1_data,
-    input  wire                 s_pri1_err,
-    input  wire                 s_pri1_last,
-    output wire                 m_var_valid,
-    input  wire                 m_var_ready,
-    output wire [        127:0] m_var_data,
-    input  wire                 s_pri2_valid,
-    output wire                 s_pri2_ready,
-    input  wire [  `THM_DW-1:0] s_pri2_data,
-    input  wire                 s_pri2_err,
-    input  wire                 s_pri2_last,
-    output wire                 m_mu_valid,
-    input  wire                 m_mu_ready,
-    output wire [ `THM_REW-1:0] m_mu_data,
-    output reg  [          4:0] m_perf_mul
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           s_tok_valid,
+    output wire                           s_tok_ready,
+    input  wire [          `THM_TK_W-1:0] s_tok_data,
+    input  wire [`THM_NCTX*`THM_VARW-1:0] s_floor,
+    output wire                           m_tok_valid,
+    input  wire                           m_tok_ready,
+    output wire [          `THM_TK_W-1:0] m_tok_data,
+    input  wire                           s_pri1_valid,
+    output wire                           s_pri1_ready,
+    input  wire [            `THM_DW-1:0] s_pri1_data,
+    input  wire                           s_pri1_err,
+    input  wire                           s_pri1_last,
+    output wire                           m_var_valid,
+    input  wire                           m_var_ready,
+    output wire [         `THM_VARSW-1:0] m_var_data,
+    input  wire                           s_pri2_valid,
+    output wire                           s_pri2_ready,
+    input  wire [            `THM_DW-1:0] s_pri2_data,
+    input  wire                           s_pri2_err,
+    input  wire                           s_pri2_last,
+    output wire                           m_mu_valid,
+    input  wire                           m_mu_ready,
+    output wire [           `THM_REW-1:0] m_mu_data,
+    output reg  [      `THM_MAP_MULW-1:0] m_perf_mul
 );
 
   localparam KIND_SOLVE = 2'd0;
@@ -90,36 +90,36 @@ module thm_map (
   // --------------------------------------------------------------------------
   // Token stage
   // --------------------------------------------------------------------------
-  reg                  tok_v_reg;
-  reg  [`THM_TK_W-1:0] tok_reg;
-  reg  [          2:0] ps_state_reg;
-  reg  [          2:0] ps_state_next;
-  reg                  err_reg;
+  reg                   tok_v_reg;
+  reg  [ `THM_TK_W-1:0] tok_reg;
+  reg  [           2:0] ps_state_reg;
+  reg  [           2:0] ps_state_next;
+  reg                   err_reg;
 
-  wire                 tok_pass = tok_reg[`THM_TK_PASS];
-  wire [          1:0] tok_ctx = tok_reg[`THM_TK_CTX];
-  wire [          3:0] tok_nl = tok_reg[`THM_TK_NL];
-  wire [          3:0] tok_nsym = tok_reg[`THM_TK_NSYM];
-  wire [          7:0] tok_nre = tok_reg[`THM_TK_NRE];
-  wire [         15:0] tok_qm = tok_reg[`THM_TK_QM];
-  wire [          5:0] tok_llra_ofs = tok_reg[`THM_TK_LLRA_OFS];
+  wire                  tok_pass = tok_reg[`THM_TK_PASS];
+  wire [           1:0] tok_ctx = tok_reg[`THM_TK_CTX];
+  wire [           3:0] tok_nl = tok_reg[`THM_TK_NL];
+  wire [`THM_NSYMW-1:0] tok_nsym = tok_reg[`THM_TK_NSYM];
+  wire [           7:0] tok_nre = tok_reg[`THM_TK_NRE];
+  wire [          15:0] tok_qm = tok_reg[`THM_TK_QM];
+  wire [           5:0] tok_llra_ofs = tok_reg[`THM_TK_LLRA_OFS];
 
-  wire                 grant_solve;
-  wire                 grant_pre;
-  wire                 grant_fin;
-  wire                 sv_done;
-  wire                 q_ready;
-  wire                 q_valid;
-  wire [       QW-1:0] q_data;
+  wire                  grant_solve;
+  wire                  grant_pre;
+  wire                  grant_fin;
+  wire                  sv_done;
+  wire                  q_ready;
+  wire                  q_valid;
+  wire [        QW-1:0] q_data;
   // The prescan is paced by the queue's ready flag, and the fill level is
   // not read.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          3:0] q_count;
+  wire [           3:0] q_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire                 first_pass_out = tok_v_reg && !tok_pass && (ps_state_reg == PS_IDLE);
-  wire                 start_pre = tok_v_reg && tok_pass && (ps_state_reg == PS_IDLE) && q_ready;
-  wire                 tok_out_fire = m_tok_valid && m_tok_ready;
+  wire                  first_pass_out = tok_v_reg && !tok_pass && (ps_state_reg == PS_IDLE);
+  wire                  start_pre = tok_v_reg && tok_pass && (ps_state_reg == PS_IDLE) && q_ready;
+  wire                  tok_out_fire = m_tok_valid && m_tok_ready;
 
   assign s_tok_ready = !tok_v_reg;
   assign m_tok_valid = first_pass_out || (ps_state_reg == PS_TOK);
@@ -263,13 +263,13 @@ module thm_map (
   // --------------------------------------------------------------------------
   // Prescan control
   // --------------------------------------------------------------------------
-  wire        eng_valid;
-  wire [ 1:0] eng_kind;
-  wire [ 1:0] eng_used;
-  wire [ 2:0] eng_tag;
-  wire [95:0] eng_value;
-  wire        pre_result = eng_valid && (eng_kind == KIND_PRE);
-  wire        fin_result = eng_valid && (eng_kind == KIND_FIN);
+  wire                                    eng_valid;
+  wire [              `THM_MAP_KINDW-1:0] eng_kind;
+  wire [             `THM_MAP_LAYERS-1:0] eng_used;
+  wire [               `THM_MAP_TAGW-1:0] eng_tag;
+  wire [`THM_MAP_LANES*`THM_MAP_VALW-1:0] eng_value;
+  wire                                    pre_result = eng_valid && (eng_kind == KIND_PRE);
+  wire                                    fin_result = eng_valid && (eng_kind == KIND_FIN);
 
   always @(*) begin
     ps_state_next = ps_state_reg;
@@ -438,18 +438,18 @@ module thm_map (
   // --------------------------------------------------------------------------
   // Engine
   // --------------------------------------------------------------------------
-  wire [1:0] issue_kind = grant_solve ? KIND_SOLVE : grant_pre ? KIND_PRE : KIND_FIN;
+  wire [`THM_MAP_KINDW-1:0] issue_kind = grant_solve ? KIND_SOLVE : grant_pre ? KIND_PRE : KIND_FIN;
   wire [1:0] issue_op = grant_solve ? sv_op_reg : ps_op_reg;
   wire [3:0] issue_nl = grant_solve ? sv_nl : tok_nl;
   wire [15:0] issue_qm_all = grant_solve ? sv_qm : tok_qm;
-  wire [3:0] issue_qm = issue_qm_all[{issue_op, 2'b00}+:4];
-  wire [1:0] issue_used = {({1'b0, issue_op, 1'b1} < issue_nl), 1'b1};
-  wire [2:0] issue_tag = grant_fin ? {2'b00, ps_fin_reg} : {grant_solve && sv_op_last, issue_op};
+  wire [`THM_MAP_LAYERS*`THM_QMCW-1:0] issue_qm = issue_qm_all[{issue_op, 2'b00}+:4];
+  wire [`THM_MAP_LAYERS-1:0] issue_used = {({1'b0, issue_op, 1'b1} < issue_nl), 1'b1};
+  wire [`THM_MAP_TAGW-1:0] issue_tag = grant_fin ? {2'b00, ps_fin_reg} : {grant_solve && sv_op_last, issue_op};
   wire issue = grant_solve || grant_pre || grant_fin;
 
-  reg [191:0] fin_sr;
-  reg [143:0] fin_cm;
-  reg [47:0] fin_shift;
+  reg [`THM_NL*`THM_MAP_SRW-1:0] fin_sr;
+  reg [`THM_NL*`THM_MAP_CMW-1:0] fin_cm;
+  reg [`THM_NL*`THM_MAP_SHIFTW-1:0] fin_shift;
   integer kf;
 
   always @(*) begin

@@ -1,23 +1,25 @@
 // ============================================================================
 // thm_map_engine.v : soft-symbol moments for two layers a cycle
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_map_engine (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         s_valid,
-    input  wire [  1:0] s_kind,
-    input  wire [  1:0] s_used,
-    input  wire [  3:0] s_qm,
-    input  wire [127:0] s_win,
-    input  wire [  2:0] s_tag,
-    input  wire [191:0] fin_sr,
-    input  wire [143:0] fin_cm,
-    input  wire [ 47:0] fin_shift,
-    output wire         m_valid,
-    output wire [  1:0] m_kind,
-    output wire [  1:0] m_used,
-    output wire [  2:0] m_tag,
-    output wire [ 95:0] m_value
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    s_valid,
+    input  wire [              `THM_MAP_KINDW-1:0] s_kind,
+    input  wire [             `THM_MAP_LAYERS-1:0] s_used,
+    input  wire [   `THM_MAP_LAYERS*`THM_QMCW-1:0] s_qm,
+    input  wire [`THM_MAP_LAYERS*`THM_SYMLLRW-1:0] s_win,
+    input  wire [               `THM_MAP_TAGW-1:0] s_tag,
+    input  wire [        `THM_NL*`THM_MAP_SRW-1:0] fin_sr,
+    input  wire [        `THM_NL*`THM_MAP_CMW-1:0] fin_cm,
+    input  wire [     `THM_NL*`THM_MAP_SHIFTW-1:0] fin_shift,
+    output wire                                    m_valid,
+    output wire [              `THM_MAP_KINDW-1:0] m_kind,
+    output wire [             `THM_MAP_LAYERS-1:0] m_used,
+    output wire [               `THM_MAP_TAGW-1:0] m_tag,
+    output wire [`THM_MAP_LANES*`THM_MAP_VALW-1:0] m_value
 );
 
   localparam KIND_PRE = 2'd1;
@@ -116,7 +118,7 @@ module thm_map_engine (
         assign prior[bt] = win_reg[{position, 3'b000}+:8];
       end
 
-      wire signed [15:0] tau_init;
+      wire signed [`THM_MAP_TAUW-1:0] tau_init;
 
       thm_map_softbit u_soft_init (
           .prior(prior[qm0]),
@@ -125,7 +127,7 @@ module thm_map_engine (
 
       // Soft values one stage ahead of their product
       reg signed [15:0] t_init_reg;
-      reg [7:0] p_a1_reg;
+      reg [`THM_LLRW-1:0] p_a1_reg;
       reg [7:0] p_b1_reg;
       reg [7:0] p_c1_reg;
 
@@ -143,7 +145,7 @@ module thm_map_engine (
       reg signed [15:0] t_a2_reg;
       reg [7:0] p_b2_reg;
       reg [7:0] p_c2_reg;
-      wire signed [15:0] tau_a;
+      wire signed [`THM_MAP_TAUW-1:0] tau_a;
 
       thm_map_softbit u_soft_a (
           .prior(p_a1_reg),
@@ -179,15 +181,15 @@ module thm_map_engine (
       end
 
       // Stage 4, rounding
-      reg signed  [20:0] qa4_reg;
-      reg signed  [19:0] r4_reg;
-      reg signed  [23:0] w4_reg;
-      reg         [ 7:0] p_b4_reg;
-      reg         [ 7:0] p_c4_reg;
+      reg signed  [         20:0] qa4_reg;
+      reg signed  [         19:0] r4_reg;
+      reg signed  [         23:0] w4_reg;
+      reg         [`THM_LLRW-1:0] p_b4_reg;
+      reg         [          7:0] p_c4_reg;
       // q fits the 21 bits kept because r stays below 15 times 2^15. The bits
       // above are sign copies.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [35:0] qa_full = (pa3_reg + 36'sd16384) >>> 15;
+      wire signed [         35:0] qa_full = (pa3_reg + 36'sd16384) >>> 15;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
@@ -205,7 +207,7 @@ module thm_map_engine (
       reg signed [23:0] w5_reg;
       reg signed [15:0] t_b5_reg;
       reg [7:0] p_c5_reg;
-      wire signed [15:0] tau_b;
+      wire signed [`THM_MAP_TAUW-1:0] tau_b;
 
       thm_map_softbit u_soft_b (
           .prior(p_b4_reg),
@@ -238,13 +240,13 @@ module thm_map_engine (
       end
 
       // Stage 7, rounding
-      reg signed  [20:0] qb7_reg;
-      reg signed  [19:0] r7_reg;
-      reg signed  [23:0] w7_reg;
-      reg         [ 7:0] p_c7_reg;
+      reg signed  [         20:0] qb7_reg;
+      reg signed  [         19:0] r7_reg;
+      reg signed  [         23:0] w7_reg;
+      reg         [`THM_LLRW-1:0] p_c7_reg;
       // As for qa_full, q fits the 21 bits kept.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [35:0] qb_full = (pb6_reg + 36'sd16384) >>> 15;
+      wire signed [         35:0] qb_full = (pb6_reg + 36'sd16384) >>> 15;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
@@ -260,7 +262,7 @@ module thm_map_engine (
       reg signed [19:0] r8_reg;
       reg signed [23:0] w8_reg;
       reg signed [15:0] t_c8_reg;
-      wire signed [15:0] tau_c;
+      wire signed [`THM_MAP_TAUW-1:0] tau_c;
 
       thm_map_softbit u_soft_c (
           .prior(p_c7_reg),

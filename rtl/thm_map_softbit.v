@@ -1,14 +1,16 @@
 // ============================================================================
 // thm_map_softbit.v : soft value of a bit from its prior byte
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_map_softbit (
-    input  wire        [ 7:0] prior,
-    output wire signed [15:0] tau
+    input  wire        [    `THM_LLRW-1:0] prior,
+    output wire signed [`THM_MAP_TAUW-1:0] tau
 );
 
   // -128 reads as -127, whose entry is already the largest
-  wire [ 6:0] magnitude = prior[7] ? ((prior == 8'h80) ? 7'd127 : 7'd0 - prior[6:0]) : prior[6:0];
-  wire [14:0] value;
+  wire [`THM_MAP_MAGW-1:0] magnitude = prior[7] ? ((prior == 8'h80) ? 7'd127 : 7'd0 - prior[6:0]) : prior[6:0];
+  wire [`THM_MAP_TANHW-1:0] value;
 
   thm_map_tanh_table u_table (
       .mag  (magnitude),

@@ -14,30 +14,30 @@ module tb_map;
 
   always #1 clk = ~clk;
 
-  logic                 s_tok_valid = 1'b0;
-  logic                 s_tok_ready;
-  logic [`THM_TK_W-1:0] s_tok_data = '0;
-  logic [         63:0] s_floor = '0;
-  logic                 m_tok_valid;
-  logic                 m_tok_ready = 1'b0;
-  logic [`THM_TK_W-1:0] m_tok_data;
-  logic                 s_pri1_valid = 1'b0;
-  logic                 s_pri1_ready;
-  logic [  `THM_DW-1:0] s_pri1_data = '0;
-  logic                 s_pri1_err = 1'b0;
-  logic                 s_pri1_last = 1'b0;
-  logic                 m_var_valid;
-  logic                 m_var_ready = 1'b0;
-  logic [        127:0] m_var_data;
-  logic                 s_pri2_valid = 1'b0;
-  logic                 s_pri2_ready;
-  logic [  `THM_DW-1:0] s_pri2_data = '0;
-  logic                 s_pri2_err = 1'b0;
-  logic                 s_pri2_last = 1'b0;
-  logic                 m_mu_valid;
-  logic                 m_mu_ready = 1'b0;
-  logic [ `THM_REW-1:0] m_mu_data;
-  logic [          4:0] m_perf_mul;
+  logic                           s_tok_valid = 1'b0;
+  logic                           s_tok_ready;
+  logic [          `THM_TK_W-1:0] s_tok_data = '0;
+  logic [`THM_NCTX*`THM_VARW-1:0] s_floor = '0;
+  logic                           m_tok_valid;
+  logic                           m_tok_ready = 1'b0;
+  logic [          `THM_TK_W-1:0] m_tok_data;
+  logic                           s_pri1_valid = 1'b0;
+  logic                           s_pri1_ready;
+  logic [            `THM_DW-1:0] s_pri1_data = '0;
+  logic                           s_pri1_err = 1'b0;
+  logic                           s_pri1_last = 1'b0;
+  logic                           m_var_valid;
+  logic                           m_var_ready = 1'b0;
+  logic [         `THM_VARSW-1:0] m_var_data;
+  logic                           s_pri2_valid = 1'b0;
+  logic                           s_pri2_ready;
+  logic [            `THM_DW-1:0] s_pri2_data = '0;
+  logic                           s_pri2_err = 1'b0;
+  logic                           s_pri2_last = 1'b0;
+  logic                           m_mu_valid;
+  logic                           m_mu_ready = 1'b0;
+  logic [           `THM_REW-1:0] m_mu_data;
+  logic [      `THM_MAP_MULW-1:0] m_perf_mul;
 
   thm_map dut (
       .clk         (clk),
