@@ -183,6 +183,9 @@
 `define THM_MAP_MAGW        7       // LLR magnitude
 `define THM_MAP_TANHW       15      // tanh of half an LLR, u0.15
 
+// packer and totals
+`define THM_PACK_MULW       8       // multipliers busy in a cycle
+
 // ----------------------------------------------------------------------------
 // Task token
 // ----------------------------------------------------------------------------

@@ -4,51 +4,51 @@
 `include "thm_defs.vh"
 
 module thm_pack (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input  wire                        clk,
+    input  wire                        rst_n,
     // Solve token
-    input  wire                 s_tok_valid,
-    output wire                 s_tok_ready,
-    input  wire [`THM_SK_W-1:0] s_tok_data,
+    input  wire                        s_tok_valid,
+    output wire                        s_tok_ready,
+    input  wire [       `THM_SK_W-1:0] s_tok_data,
     // LLR bytes
-    input  wire                 s_llr_valid,
-    output wire                 s_llr_ready,
-    input  wire [        255:0] s_llr_data,
-    input  wire [          5:0] s_llr_cnt,
-    input  wire                 s_llr_last,
-    input  wire [         15:0] s_llr_sat,
+    input  wire                        s_llr_valid,
+    output wire                        s_llr_ready,
+    input  wire [      `THM_LLRDW-1:0] s_llr_data,
+    input  wire [      `THM_LLRCW-1:0] s_llr_cnt,
+    input  wire                        s_llr_last,
+    input  wire [       `THM_SATW-1:0] s_llr_sat,
     // H^H y saturations
-    input  wire                 s_fsat_valid,
-    output wire                 s_fsat_ready,
-    input  wire [         15:0] s_fsat_data,
+    input  wire                        s_fsat_valid,
+    output wire                        s_fsat_ready,
+    input  wire [       `THM_SATW-1:0] s_fsat_data,
     // LLR beats (write source 1)
-    output wire                 m_wl_valid,
-    input  wire                 m_wl_ready,
-    output wire [  `THM_AW-1:0] m_wl_addr,
-    output wire [  `THM_DW-1:0] m_wl_data,
-    output wire [  `THM_SW-1:0] m_wl_strb,
-    output wire                 m_wl_last,
-    output wire [          1:0] m_wl_ctx,
+    output wire                        m_wl_valid,
+    input  wire                        m_wl_ready,
+    output wire [         `THM_AW-1:0] m_wl_addr,
+    output wire [         `THM_DW-1:0] m_wl_data,
+    output wire [         `THM_SW-1:0] m_wl_strb,
+    output wire                        m_wl_last,
+    output wire [       `THM_CTXW-1:0] m_wl_ctx,
     // statistics records (write source 2)
-    output wire                 m_ws_valid,
-    input  wire                 m_ws_ready,
-    output wire [  `THM_AW-1:0] m_ws_addr,
-    output wire [  `THM_DW-1:0] m_ws_data,
-    output wire [  `THM_SW-1:0] m_ws_strb,
-    output wire                 m_ws_last,
-    output wire [          1:0] m_ws_ctx,
+    output wire                        m_ws_valid,
+    input  wire                        m_ws_ready,
+    output wire [         `THM_AW-1:0] m_ws_addr,
+    output wire [         `THM_DW-1:0] m_ws_data,
+    output wire [         `THM_SW-1:0] m_ws_strb,
+    output wire                        m_ws_last,
+    output wire [       `THM_CTXW-1:0] m_ws_ctx,
     // retire reports
-    output wire                 m_ret_valid,
-    input  wire                 m_ret_ready,
-    output wire [          1:0] m_ret_ctx,
-    output wire                 m_ret_last,
-    output wire                 m_ret_err,
-    output wire [         15:0] m_ret_tasks,
-    output wire [         15:0] m_ret_flagged,
-    output wire [         31:0] m_ret_llr_sat,
-    output wire [         31:0] m_ret_hhy_sat,
-    output wire [        127:0] m_ret_sinr,
-    output wire [          7:0] m_perf_mul
+    output wire                        m_ret_valid,
+    input  wire                        m_ret_ready,
+    output wire [       `THM_CTXW-1:0] m_ret_ctx,
+    output wire                        m_ret_last,
+    output wire                        m_ret_err,
+    output wire [     `THM_TASKSW-1:0] m_ret_tasks,
+    output wire [     `THM_TASKSW-1:0] m_ret_flagged,
+    output wire [      `THM_JSATW-1:0] m_ret_llr_sat,
+    output wire [      `THM_JSATW-1:0] m_ret_hhy_sat,
+    output wire [`THM_NL*`THM_DBW-1:0] m_ret_sinr,
+    output wire [  `THM_PACK_MULW-1:0] m_perf_mul
 );
 
   // --------------------------------------------------------------------------
@@ -61,32 +61,32 @@ module thm_pack (
   localparam P_DRAIN = 3'd4;
   localparam P_RET = 3'd5;
 
-  reg     [        2:0] state_reg;
-  reg     [        2:0] state_next;
+  reg     [                 2:0] state_reg;
+  reg     [                 2:0] state_next;
 
   // --------------------------------------------------------------------------
   // Task fields
   // --------------------------------------------------------------------------
-  reg     [        1:0] ctx_reg;
-  reg                   first_reg;
-  reg                   last_reg;
-  reg                   err_reg;
-  reg                   flag_reg;
-  reg     [        1:0] occ_reg;
-  reg     [        8:0] prb_reg;
-  reg     [        7:0] nre_reg;
-  reg     [        5:0] bexp_reg;
-  reg     [      127:0] db_reg;
-  reg     [`THM_AW-1:0] sta_reg;
-  reg     [       15:0] llr_sat_reg;
-  reg     [       15:0] fsat_reg;
+  reg     [       `THM_CTXW-1:0] ctx_reg;
+  reg                            first_reg;
+  reg                            last_reg;
+  reg                            err_reg;
+  reg                            flag_reg;
+  reg     [                 1:0] occ_reg;
+  reg     [                 8:0] prb_reg;
+  reg     [                 7:0] nre_reg;
+  reg     [                 5:0] bexp_reg;
+  reg     [`THM_NL*`THM_DBW-1:0] db_reg;
+  reg     [         `THM_AW-1:0] sta_reg;
+  reg     [       `THM_SATW-1:0] llr_sat_reg;
+  reg     [       `THM_SATW-1:0] fsat_reg;
 
-  wire    [        3:0] tok_nl = s_tok_data[`THM_TK_NL];
-  wire                  tok_flag = s_tok_data[`THM_SK_FLAG];
-  wire    [      127:0] tok_db = s_tok_data[`THM_SK_DB];
-  wire    [`THM_AW-1:0] tok_llra = s_tok_data[`THM_TK_LLRA];
-  reg     [      127:0] tok_db_used;
-  integer               layer;
+  wire    [                 3:0] tok_nl = s_tok_data[`THM_TK_NL];
+  wire                           tok_flag = s_tok_data[`THM_SK_FLAG];
+  wire    [               127:0] tok_db = s_tok_data[`THM_SK_DB];
+  wire    [         `THM_AW-1:0] tok_llra = s_tok_data[`THM_TK_LLRA];
+  reg     [               127:0] tok_db_used;
+  integer                        layer;
 
   always @(*) begin
     for (layer = 0; layer < 8; layer = layer + 1) begin

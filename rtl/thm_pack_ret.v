@@ -1,31 +1,33 @@
 // ============================================================================
 // thm_pack_ret.v : per-job sums, mean SINR and retire reports
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_pack_ret (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire                        clk,
+    input  wire                        rst_n,
     // retired task
-    input  wire         s_valid,
-    output wire         s_ready,
-    input  wire [  1:0] s_ctx,
-    input  wire         s_first,
-    input  wire         s_last,
-    input  wire         s_err,
-    input  wire         s_flag,
-    input  wire [ 15:0] s_llr_sat,
-    input  wire [ 15:0] s_hhy_sat,
-    input  wire [127:0] s_db,
+    input  wire                        s_valid,
+    output wire                        s_ready,
+    input  wire [       `THM_CTXW-1:0] s_ctx,
+    input  wire                        s_first,
+    input  wire                        s_last,
+    input  wire                        s_err,
+    input  wire                        s_flag,
+    input  wire [       `THM_SATW-1:0] s_llr_sat,
+    input  wire [       `THM_SATW-1:0] s_hhy_sat,
+    input  wire [`THM_NL*`THM_DBW-1:0] s_db,
     // report
-    output wire         m_ret_valid,
-    input  wire         m_ret_ready,
-    output wire [  1:0] m_ret_ctx,
-    output wire         m_ret_last,
-    output wire         m_ret_err,
-    output wire [ 15:0] m_ret_tasks,
-    output wire [ 15:0] m_ret_flagged,
-    output wire [ 31:0] m_ret_llr_sat,
-    output wire [ 31:0] m_ret_hhy_sat,
-    output wire [127:0] m_ret_sinr
+    output wire                        m_ret_valid,
+    input  wire                        m_ret_ready,
+    output wire [       `THM_CTXW-1:0] m_ret_ctx,
+    output wire                        m_ret_last,
+    output wire                        m_ret_err,
+    output wire [     `THM_TASKSW-1:0] m_ret_tasks,
+    output wire [     `THM_TASKSW-1:0] m_ret_flagged,
+    output wire [      `THM_JSATW-1:0] m_ret_llr_sat,
+    output wire [      `THM_JSATW-1:0] m_ret_hhy_sat,
+    output wire [`THM_NL*`THM_DBW-1:0] m_ret_sinr
 );
 
   // --------------------------------------------------------------------------

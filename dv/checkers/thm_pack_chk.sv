@@ -1,32 +1,34 @@
 // ============================================================================
 // thm_pack_chk.sv : bound assertions of the packer
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_pack_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         s_tok_valid,
-    input logic         s_tok_ready,
-    input logic         s_llr_valid,
-    input logic         s_llr_ready,
-    input logic [  5:0] s_llr_cnt,
-    input logic         m_wl_valid,
-    input logic         m_wl_ready,
-    input logic [ 39:0] m_wl_addr,
-    input logic [511:0] m_wl_data,
-    input logic [ 63:0] m_wl_strb,
-    input logic         m_wl_last,
-    input logic [  1:0] m_wl_ctx,
-    input logic         m_ws_valid,
-    input logic         m_ws_ready,
-    input logic [ 39:0] m_ws_addr,
-    input logic [511:0] m_ws_data,
-    input logic [ 63:0] m_ws_strb,
-    input logic         m_ret_valid,
-    input logic         m_ret_ready,
-    input logic [  1:0] m_ret_ctx,
-    input logic         m_ret_last,
-    input logic [ 15:0] m_ret_tasks,
-    input logic [127:0] m_ret_sinr
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_tok_valid,
+    input logic                        s_tok_ready,
+    input logic                        s_llr_valid,
+    input logic                        s_llr_ready,
+    input logic [      `THM_LLRCW-1:0] s_llr_cnt,
+    input logic                        m_wl_valid,
+    input logic                        m_wl_ready,
+    input logic [         `THM_AW-1:0] m_wl_addr,
+    input logic [         `THM_DW-1:0] m_wl_data,
+    input logic [         `THM_SW-1:0] m_wl_strb,
+    input logic                        m_wl_last,
+    input logic [       `THM_CTXW-1:0] m_wl_ctx,
+    input logic                        m_ws_valid,
+    input logic                        m_ws_ready,
+    input logic [         `THM_AW-1:0] m_ws_addr,
+    input logic [         `THM_DW-1:0] m_ws_data,
+    input logic [         `THM_SW-1:0] m_ws_strb,
+    input logic                        m_ret_valid,
+    input logic                        m_ret_ready,
+    input logic [       `THM_CTXW-1:0] m_ret_ctx,
+    input logic                        m_ret_last,
+    input logic [     `THM_TASKSW-1:0] m_ret_tasks,
+    input logic [`THM_NL*`THM_DBW-1:0] m_ret_sinr
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -134,24 +136,24 @@ bind thm_pack thm_pack_chk u_pack_chk (
 // Retire reports: one per task, with the job's sums
 // ============================================================================
 module thm_pack_ret_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_valid,
-    input logic        s_ready,
-    input logic [ 1:0] s_ctx,
-    input logic        s_first,
-    input logic        s_last,
-    input logic        s_err,
-    input logic        s_flag,
-    input logic [15:0] s_llr_sat,
-    input logic        m_ret_valid,
-    input logic        m_ret_ready,
-    input logic [ 1:0] m_ret_ctx,
-    input logic        m_ret_last,
-    input logic        m_ret_err,
-    input logic [15:0] m_ret_tasks,
-    input logic [15:0] m_ret_flagged,
-    input logic [31:0] m_ret_llr_sat
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   s_valid,
+    input logic                   s_ready,
+    input logic [  `THM_CTXW-1:0] s_ctx,
+    input logic                   s_first,
+    input logic                   s_last,
+    input logic                   s_err,
+    input logic                   s_flag,
+    input logic [  `THM_SATW-1:0] s_llr_sat,
+    input logic                   m_ret_valid,
+    input logic                   m_ret_ready,
+    input logic [  `THM_CTXW-1:0] m_ret_ctx,
+    input logic                   m_ret_last,
+    input logic                   m_ret_err,
+    input logic [`THM_TASKSW-1:0] m_ret_tasks,
+    input logic [`THM_TASKSW-1:0] m_ret_flagged,
+    input logic [ `THM_JSATW-1:0] m_ret_llr_sat
 );
 
   // Properties resume one edge after reset, so that none samples across the
