@@ -1,15 +1,17 @@
 // ============================================================================
 // thm_segbuf.v : H^H y ring between array A and array B
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_segbuf (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         s_wr_valid,
-    output wire         s_wr_ready,
-    input  wire [255:0] s_wr_data,
-    output wire         m_rd_valid,
-    input  wire         m_rd_ready,
-    output wire [255:0] m_rd_data
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                s_wr_valid,
+    output wire                s_wr_ready,
+    input  wire [`THM_REW-1:0] s_wr_data,
+    output wire                m_rd_valid,
+    input  wire                m_rd_ready,
+    output wire [`THM_REW-1:0] m_rd_data
 );
 
   // Sizes

@@ -1,23 +1,25 @@
 // ============================================================================
 // thm_segbuf_chk.sv : bound assertions of the segment buffer
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_segbuf_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         s_wr_valid,
-    input logic         s_wr_ready,
-    input logic [255:0] s_wr_data,
-    input logic         m_rd_valid,
-    input logic         m_rd_ready,
-    input logic [255:0] m_rd_data,
+    input logic                clk,
+    input logic                rst_n,
+    input logic                s_wr_valid,
+    input logic                s_wr_ready,
+    input logic [`THM_REW-1:0] s_wr_data,
+    input logic                m_rd_valid,
+    input logic                m_rd_ready,
+    input logic [`THM_REW-1:0] m_rd_data,
     // internal taps
-    input logic [  8:0] chk_count,
-    input logic         chk_write,
-    input logic         chk_read,
-    input logic [  8:0] chk_wptr,
-    input logic [  8:0] chk_rptr,
-    input logic         chk_rd_pend,
-    input logic [  2:0] chk_rq_count
+    input logic [         8:0] chk_count,
+    input logic                chk_write,
+    input logic                chk_read,
+    input logic [         8:0] chk_wptr,
+    input logic [         8:0] chk_rptr,
+    input logic                chk_rd_pend,
+    input logic [         2:0] chk_rq_count
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -165,14 +167,14 @@ bind thm_fifo thm_fifo_chk #(
 // Two write FIFO entries, 288 ring entries, one read in flight and four read
 // FIFO entries fit in 512 reference slots.
 module thm_segbuf_order_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         s_wr_valid,
-    input logic         s_wr_ready,
-    input logic [255:0] s_wr_data,
-    input logic         m_rd_valid,
-    input logic         m_rd_ready,
-    input logic [255:0] m_rd_data
+    input logic                clk,
+    input logic                rst_n,
+    input logic                s_wr_valid,
+    input logic                s_wr_ready,
+    input logic [`THM_REW-1:0] s_wr_data,
+    input logic                m_rd_valid,
+    input logic                m_rd_ready,
+    input logic [`THM_REW-1:0] m_rd_data
 );
 
   // Properties resume one edge after reset, so that none samples across the

@@ -1,6 +1,8 @@
 // ============================================================================
 // tb_segbuf.sv : unit testbench of the segment buffer
 // ============================================================================
+`include "thm_defs.vh"
+
 module tb_segbuf;
 
   localparam int WATCHDOG = 200000;
@@ -14,12 +16,12 @@ module tb_segbuf;
 
   always #1 clk = ~clk;
 
-  logic         s_wr_valid;
-  logic         s_wr_ready;
-  logic [255:0] s_wr_data;
-  logic         m_rd_valid;
-  logic         m_rd_ready;
-  logic [255:0] m_rd_data;
+  logic                s_wr_valid;
+  logic                s_wr_ready;
+  logic [`THM_REW-1:0] s_wr_data;
+  logic                m_rd_valid;
+  logic                m_rd_ready;
+  logic [`THM_REW-1:0] m_rd_data;
 
   thm_segbuf u_dut (
       .clk       (clk),
