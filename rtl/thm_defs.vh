@@ -42,6 +42,11 @@
 `define THM_DMA_BLENW       4       // burst length inside the DMA, beats minus one
 `define THM_DMA_IDSW        6       // read IDs in flight
 
+// register port
+`define THM_AXIL_AW         12      // register byte address
+`define THM_AXIL_DW         32      // register data
+`define THM_AXIL_SW         4       // register byte strobes
+
 // read streams of the DMA
 `define THM_RS_DESC         0
 `define THM_RS_CHAN         1
@@ -185,6 +190,7 @@
 
 // packer and totals
 `define THM_PACK_MULW       8       // multipliers busy in a cycle
+`define THM_MULW            10      // multipliers busy in a cycle, all units
 
 // ----------------------------------------------------------------------------
 // Task token
