@@ -8,60 +8,60 @@ module thm_top (
     input wire rst_n,
 
     // Register port
-    input  wire [11:0] s_axil_awaddr,
-    input  wire [ 2:0] s_axil_awprot,
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    output wire [ 1:0] s_axil_bresp,
-    output wire        s_axil_bvalid,
-    input  wire        s_axil_bready,
-    input  wire [11:0] s_axil_araddr,
-    input  wire [ 2:0] s_axil_arprot,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    output wire [31:0] s_axil_rdata,
-    output wire [ 1:0] s_axil_rresp,
-    output wire        s_axil_rvalid,
-    input  wire        s_axil_rready,
+    input  wire [  `THM_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire [`THM_AXI_PROTW-1:0] s_axil_awprot,
+    input  wire                      s_axil_awvalid,
+    output wire                      s_axil_awready,
+    input  wire [  `THM_AXIL_DW-1:0] s_axil_wdata,
+    input  wire [  `THM_AXIL_SW-1:0] s_axil_wstrb,
+    input  wire                      s_axil_wvalid,
+    output wire                      s_axil_wready,
+    output wire [`THM_AXI_RESPW-1:0] s_axil_bresp,
+    output wire                      s_axil_bvalid,
+    input  wire                      s_axil_bready,
+    input  wire [  `THM_AXIL_AW-1:0] s_axil_araddr,
+    input  wire [`THM_AXI_PROTW-1:0] s_axil_arprot,
+    input  wire                      s_axil_arvalid,
+    output wire                      s_axil_arready,
+    output wire [  `THM_AXIL_DW-1:0] s_axil_rdata,
+    output wire [`THM_AXI_RESPW-1:0] s_axil_rresp,
+    output wire                      s_axil_rvalid,
+    input  wire                      s_axil_rready,
 
     // Memory port
-    output wire [`THM_IDW-1:0] m_axi_awid,
-    output wire [ `THM_AW-1:0] m_axi_awaddr,
-    output wire [         7:0] m_axi_awlen,
-    output wire [         2:0] m_axi_awsize,
-    output wire [         1:0] m_axi_awburst,
-    output wire [         3:0] m_axi_awcache,
-    output wire [         2:0] m_axi_awprot,
-    output wire                m_axi_awvalid,
-    input  wire                m_axi_awready,
-    output wire [ `THM_DW-1:0] m_axi_wdata,
-    output wire [ `THM_SW-1:0] m_axi_wstrb,
-    output wire                m_axi_wlast,
-    output wire                m_axi_wvalid,
-    input  wire                m_axi_wready,
-    input  wire [`THM_IDW-1:0] m_axi_bid,
-    input  wire [         1:0] m_axi_bresp,
-    input  wire                m_axi_bvalid,
-    output wire                m_axi_bready,
-    output wire [`THM_IDW-1:0] m_axi_arid,
-    output wire [ `THM_AW-1:0] m_axi_araddr,
-    output wire [         7:0] m_axi_arlen,
-    output wire [         2:0] m_axi_arsize,
-    output wire [         1:0] m_axi_arburst,
-    output wire [         3:0] m_axi_arcache,
-    output wire [         2:0] m_axi_arprot,
-    output wire                m_axi_arvalid,
-    input  wire                m_axi_arready,
-    input  wire [`THM_IDW-1:0] m_axi_rid,
-    input  wire [ `THM_DW-1:0] m_axi_rdata,
-    input  wire [         1:0] m_axi_rresp,
-    input  wire                m_axi_rlast,
-    input  wire                m_axi_rvalid,
-    output wire                m_axi_rready,
+    output wire [       `THM_IDW-1:0] m_axi_awid,
+    output wire [        `THM_AW-1:0] m_axi_awaddr,
+    output wire [  `THM_AXI_LENW-1:0] m_axi_awlen,
+    output wire [ `THM_AXI_SIZEW-1:0] m_axi_awsize,
+    output wire [`THM_AXI_BURSTW-1:0] m_axi_awburst,
+    output wire [`THM_AXI_CACHEW-1:0] m_axi_awcache,
+    output wire [ `THM_AXI_PROTW-1:0] m_axi_awprot,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [        `THM_DW-1:0] m_axi_wdata,
+    output wire [        `THM_SW-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    input  wire [       `THM_IDW-1:0] m_axi_bid,
+    input  wire [ `THM_AXI_RESPW-1:0] m_axi_bresp,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    output wire [       `THM_IDW-1:0] m_axi_arid,
+    output wire [        `THM_AW-1:0] m_axi_araddr,
+    output wire [  `THM_AXI_LENW-1:0] m_axi_arlen,
+    output wire [ `THM_AXI_SIZEW-1:0] m_axi_arsize,
+    output wire [`THM_AXI_BURSTW-1:0] m_axi_arburst,
+    output wire [`THM_AXI_CACHEW-1:0] m_axi_arcache,
+    output wire [ `THM_AXI_PROTW-1:0] m_axi_arprot,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    input  wire [       `THM_IDW-1:0] m_axi_rid,
+    input  wire [        `THM_DW-1:0] m_axi_rdata,
+    input  wire [ `THM_AXI_RESPW-1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
 
     // Interrupt
     output wire irq
@@ -97,141 +97,141 @@ module thm_top (
   // Nets between units
   // --------------------------------------------------------------------------
   // Registers and sequencer
-  wire                cfg_enable;
-  wire [        79:0] cfg_rbase;
-  wire [        31:0] cfg_rsize;
-  wire [        31:0] cfg_rtail;
-  wire [         1:0] cfg_rreset;
-  wire [        39:0] cfg_cbase;
-  wire [        15:0] cfg_csize;
-  wire [        15:0] cfg_chead;
-  wire                cfg_creset;
-  wire [         1:0] cfg_abort;
-  wire                cfg_cpl_hold;
-  wire [        31:0] st_rhead;
-  wire [        15:0] st_ctail;
-  wire [         1:0] st_ring_active;
-  wire [         1:0] st_abort_busy;
-  wire                st_busy;
-  wire                ev_cpl_ok;
-  wire                ev_cpl_fail;
-  wire                ev_task;
+  wire                             cfg_enable;
+  wire [   `THM_RINGS*`THM_AW-1:0] cfg_rbase;
+  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rsize;
+  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rtail;
+  wire [           `THM_RINGS-1:0] cfg_rreset;
+  wire [              `THM_AW-1:0] cfg_cbase;
+  wire [           `THM_RINGW-1:0] cfg_csize;
+  wire [           `THM_RINGW-1:0] cfg_chead;
+  wire                             cfg_creset;
+  wire [           `THM_RINGS-1:0] cfg_abort;
+  wire                             cfg_cpl_hold;
+  wire [`THM_RINGS*`THM_RINGW-1:0] st_rhead;
+  wire [           `THM_RINGW-1:0] st_ctail;
+  wire [           `THM_RINGS-1:0] st_ring_active;
+  wire [           `THM_RINGS-1:0] st_abort_busy;
+  wire                             st_busy;
+  wire                             ev_cpl_ok;
+  wire                             ev_cpl_fail;
+  wire                             ev_task;
 
   // DMA read side
-  wire [     NRS-1:0] rcmd_valid;
-  wire [     NRS-1:0] rcmd_ready;
-  wire [  NRS*AW-1:0] rcmd_addr;
-  wire [NRS*LENW-1:0] rcmd_len;
-  wire [   NRS*2-1:0] rcmd_ctx;
-  wire [     NRD-1:0] rdat_valid;
-  wire [     NRD-1:0] rdat_ready;
-  wire [  NRD*DW-1:0] rdat_data;
-  wire [     NRD-1:0] rdat_err;
-  wire [     NRD-1:0] rdat_last;
+  wire [                  NRS-1:0] rcmd_valid;
+  wire [                  NRS-1:0] rcmd_ready;
+  wire [               NRS*AW-1:0] rcmd_addr;
+  wire [             NRS*LENW-1:0] rcmd_len;
+  wire [        NRS*`THM_CTXW-1:0] rcmd_ctx;
+  wire [                  NRD-1:0] rdat_valid;
+  wire [                  NRD-1:0] rdat_ready;
+  wire [               NRD*DW-1:0] rdat_data;
+  wire [                  NRD-1:0] rdat_err;
+  wire [                  NRD-1:0] rdat_last;
 
   // DMA write side
-  wire [     NWS-1:0] wr_valid;
-  wire [     NWS-1:0] wr_ready;
-  wire [  NWS*AW-1:0] wr_addr;
-  wire [  NWS*DW-1:0] wr_data;
-  wire [  NWS*SW-1:0] wr_strb;
-  wire [     NWS-1:0] wr_last;
-  wire [   NWS*2-1:0] wr_ctx;
-  wire                bnd_valid;
-  wire [         1:0] bnd_ctx;
-  wire [         1:0] bnd_buf;
-  wire [      AW-1:0] bnd_lo;
-  wire [      AW-1:0] bnd_hi;
-  wire [      AW-1:0] cbnd_lo;
-  wire [      AW-1:0] cbnd_hi;
-  wire [         3:0] ctx_wbusy;
-  wire                wev_valid;
-  wire [         1:0] wev_ctx;
-  wire                rev_valid;
-  wire [         1:0] rev_ctx;
-  wire                cpl_done;
-  wire                cpl_fail;
-  wire [         5:0] perf_ids;
+  wire [                  NWS-1:0] wr_valid;
+  wire [                  NWS-1:0] wr_ready;
+  wire [               NWS*AW-1:0] wr_addr;
+  wire [               NWS*DW-1:0] wr_data;
+  wire [               NWS*SW-1:0] wr_strb;
+  wire [                  NWS-1:0] wr_last;
+  wire [        NWS*`THM_CTXW-1:0] wr_ctx;
+  wire                             bnd_valid;
+  wire [            `THM_CTXW-1:0] bnd_ctx;
+  wire [             `THM_WBW-1:0] bnd_buf;
+  wire [                   AW-1:0] bnd_lo;
+  wire [                   AW-1:0] bnd_hi;
+  wire [                   AW-1:0] cbnd_lo;
+  wire [                   AW-1:0] cbnd_hi;
+  wire [            `THM_NCTX-1:0] ctx_wbusy;
+  wire                             wev_valid;
+  wire [            `THM_CTXW-1:0] wev_ctx;
+  wire                             rev_valid;
+  wire [            `THM_CTXW-1:0] rev_ctx;
+  wire                             cpl_done;
+  wire                             cpl_fail;
+  wire [        `THM_DMA_IDSW-1:0] perf_ids;
 
   // Token path
-  wire                seq_tok_valid;
-  wire                seq_tok_ready;
-  wire [     TKW-1:0] seq_tok_data;
-  wire [        63:0] floor_data;
-  wire                map_tok_valid;
-  wire                map_tok_ready;
-  wire [     TKW-1:0] map_tok_data;
-  wire                gram_valid;
-  wire                gram_ready;
-  wire [        47:0] gram_data;
-  wire                gram_last;
-  wire [     TKW-1:0] gram_tok;
-  wire [        23:0] gram_n0;
-  wire [         5:0] gram_bexp;
-  wire                var_valid;
-  wire                var_ready;
-  wire [       127:0] var_data;
-  wire                par_we;
-  wire [         1:0] par_set;
-  wire [         6:0] par_addr;
-  wire [        35:0] par_data;
-  wire                pfree;
-  wire                ldl_tok_valid;
-  wire                ldl_tok_ready;
-  wire [     SKW-1:0] ldl_tok_data;
-  wire                sub_tok_valid;
-  wire                sub_tok_ready;
-  wire [     SKW-1:0] sub_tok_data;
-  wire                dmp_tok_valid;
-  wire                dmp_tok_ready;
-  wire [     SKW-1:0] dmp_tok_data;
+  wire                             seq_tok_valid;
+  wire                             seq_tok_ready;
+  wire [                  TKW-1:0] seq_tok_data;
+  wire [  `THM_NCTX*`THM_VARW-1:0] floor_data;
+  wire                             map_tok_valid;
+  wire                             map_tok_ready;
+  wire [                  TKW-1:0] map_tok_data;
+  wire                             gram_valid;
+  wire                             gram_ready;
+  wire [           `THM_GRAMW-1:0] gram_data;
+  wire                             gram_last;
+  wire [                  TKW-1:0] gram_tok;
+  wire [              `THM_TW-1:0] gram_n0;
+  wire [           `THM_BEXPW-1:0] gram_bexp;
+  wire                             var_valid;
+  wire                             var_ready;
+  wire [           `THM_VARSW-1:0] var_data;
+  wire                             par_we;
+  wire [           `THM_PSETW-1:0] par_set;
+  wire [           `THM_PARAW-1:0] par_addr;
+  wire [            `THM_PARW-1:0] par_data;
+  wire                             pfree;
+  wire                             ldl_tok_valid;
+  wire                             ldl_tok_ready;
+  wire [                  SKW-1:0] ldl_tok_data;
+  wire                             sub_tok_valid;
+  wire                             sub_tok_ready;
+  wire [                  SKW-1:0] sub_tok_data;
+  wire                             dmp_tok_valid;
+  wire                             dmp_tok_ready;
+  wire [                  SKW-1:0] dmp_tok_data;
 
   // Data streams between units
-  wire                seg_wr_valid;
-  wire                seg_wr_ready;
-  wire [     REW-1:0] seg_wr_data;
-  wire                seg_rd_valid;
-  wire                seg_rd_ready;
-  wire [     REW-1:0] seg_rd_data;
-  wire                mu_valid;
-  wire                mu_ready;
-  wire [     REW-1:0] mu_data;
-  wire                x_valid;
-  wire                x_ready;
-  wire [     REW-1:0] x_data;
-  wire                llr_valid;
-  wire                llr_ready;
-  wire [       255:0] llr_data;
-  wire [         5:0] llr_cnt;
-  wire                llr_last;
-  wire [        15:0] llr_sat;
-  wire                fsat_valid;
-  wire                fsat_ready;
-  wire [        15:0] fsat_data;
-  wire                ret_valid;
-  wire                ret_ready;
-  wire [         1:0] ret_ctx;
-  wire                ret_last;
-  wire                ret_err;
-  wire [        15:0] ret_tasks;
-  wire [        15:0] ret_flagged;
-  wire [        31:0] ret_llr_sat;
-  wire [        31:0] ret_hhy_sat;
-  wire [       127:0] ret_sinr;
+  wire                             seg_wr_valid;
+  wire                             seg_wr_ready;
+  wire [                  REW-1:0] seg_wr_data;
+  wire                             seg_rd_valid;
+  wire                             seg_rd_ready;
+  wire [                  REW-1:0] seg_rd_data;
+  wire                             mu_valid;
+  wire                             mu_ready;
+  wire [                  REW-1:0] mu_data;
+  wire                             x_valid;
+  wire                             x_ready;
+  wire [                  REW-1:0] x_data;
+  wire                             llr_valid;
+  wire                             llr_ready;
+  wire [           `THM_LLRDW-1:0] llr_data;
+  wire [           `THM_LLRCW-1:0] llr_cnt;
+  wire                             llr_last;
+  wire [            `THM_SATW-1:0] llr_sat;
+  wire                             fsat_valid;
+  wire                             fsat_ready;
+  wire [            `THM_SATW-1:0] fsat_data;
+  wire                             ret_valid;
+  wire                             ret_ready;
+  wire [            `THM_CTXW-1:0] ret_ctx;
+  wire                             ret_last;
+  wire                             ret_err;
+  wire [          `THM_TASKSW-1:0] ret_tasks;
+  wire [          `THM_TASKSW-1:0] ret_flagged;
+  wire [           `THM_JSATW-1:0] ret_llr_sat;
+  wire [           `THM_JSATW-1:0] ret_hhy_sat;
+  wire [     `THM_NL*`THM_DBW-1:0] ret_sinr;
 
   // Performance
-  wire [         7:0] mul_mfg;
-  wire [         6:0] mul_sub;
-  wire [         3:0] mul_ldl;
-  wire [         4:0] mul_map;
-  wire [         3:0] mul_dmp;
-  wire [         7:0] mul_pack;
-  wire [         5:0] lanes_mfg;
-  wire [         5:0] lanes_sub;
-  reg  [         9:0] perf_mul_reg;
-  reg  [         5:0] perf_alanes_reg;
-  reg  [         5:0] perf_blanes_reg;
-  reg  [         5:0] perf_ids_reg;
+  wire [        `THM_MFG_MULW-1:0] mul_mfg;
+  wire [        `THM_SUB_MULW-1:0] mul_sub;
+  wire [        `THM_LDL_MULW-1:0] mul_ldl;
+  wire [        `THM_MAP_MULW-1:0] mul_map;
+  wire [        `THM_DMP_MULW-1:0] mul_dmp;
+  wire [       `THM_PACK_MULW-1:0] mul_pack;
+  wire [       `THM_MFG_BUSYW-1:0] lanes_mfg;
+  wire [       `THM_SUB_BUSYW-1:0] lanes_sub;
+  reg  [            `THM_MULW-1:0] perf_mul_reg;
+  reg  [       `THM_MFG_BUSYW-1:0] perf_alanes_reg;
+  reg  [       `THM_SUB_BUSYW-1:0] perf_blanes_reg;
+  reg  [        `THM_DMA_IDSW-1:0] perf_ids_reg;
 
   // --------------------------------------------------------------------------
   // Registers and rings
