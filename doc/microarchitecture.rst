@@ -358,8 +358,9 @@ The DMA's reports to the sequencer are listed in the table below.
 --------------
 
 The ports of each unit besides ``clk`` and ``rst_n`` are listed in the
-table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
-``_valid`` and ``_ready``.
+table below. Every word that passes between units or sub-modules has a
+width name in ``rtl/thm_defs.vh``, and the payloads below use these names.
+Every stream has ``_valid`` and ``_ready``.
 
 .. table:: Unit ports
 
@@ -372,7 +373,7 @@ table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
                   ``m_bnd_*``, ``m_cbnd_*``, ``m_cw_*`` (write source 3), DMA reports
                   ``s_ctx_wbusy``, ``s_wev_*``, ``s_rev_*``, ``s_cpl_done``, ``s_cpl_fail``,
                   ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from ``thm_pack``, ``m_floor``
-                  (VAR_FLOOR of the job in each context, 16 bits per context)
+                  (VAR_FLOOR of the job in each context, ``THM_VARW`` bits each)
    thm_map        ``s_tok_*``, ``s_floor``, ``m_tok_*`` to ``thm_mfg``, ``s_pri1_*`` (reader 3),
                   ``m_var_*`` to ``thm_ldl``, ``s_pri2_*`` (reader 4), ``m_mu_*`` to ``thm_sub``,
                   ``m_perf_mul``
@@ -429,27 +430,31 @@ The payloads of the streams between arithmetic units are given below.
    One beat per RE of feedback tasks in order, the vector of mu.
 
 ``m_llr`` (``thm_dmp`` to ``thm_pack``)
-   The Solve token of a task on ``m_tok``, then the task's LLR bytes in output
-   order on ``m_llr``. Each beat holds ``cnt`` bytes (1 to 32) of whole
-   layer symbols in ``data[255:0]`` from byte 0. ``last`` marks the task's
-   final beat, which also carries the task's LLR saturation count in
-   ``sat[15:0]``.
+   The Solve token of a task on ``m_tok`` (``THM_SK_W``), then the task's
+   LLR bytes in output order on ``m_llr``. Each beat holds ``cnt``
+   (``THM_LLRCW``) bytes, 1 to 32, of whole layer symbols in ``data``
+   (``THM_LLRDW``, 256 bits) from byte 0. ``last`` marks the task's final
+   beat, which also carries the task's LLR saturation count in ``sat``
+   (``THM_SATW``, 16 bits).
 
 ``m_fsat`` (``thm_mfg`` to ``thm_pack``)
-   One beat per task in order, 16 bits, the task's H^H y saturation count (0
-   for a feedback task).
+   One beat per task in order, a ``THM_SATW`` word of 16 bits, the task's
+   H^H y saturation count (0 for a feedback task).
 
 ``m_ret`` (``thm_pack`` to ``thm_seq``)
-   One beat per task in order, with ``ctx``, ``last``, ``err`` and the job's
-   running sums up to and including the task (``tasks[15:0]``,
-   ``flagged[15:0]``, ``llr_sat[31:0]``, ``hhy_sat[31:0]`` and
-   ``sinr[127:0]``, the mean SINR per layer in s7.8). The sums are valid on
-   every beat, because a job stopped by an error completes after a task
-   that is not its last.
+   One beat per task in order, with ``ctx`` (``THM_CTXW``), ``last``,
+   ``err`` and the job's running sums up to and including the task
+   (``tasks`` and ``flagged`` in ``THM_TASKSW``, 16 bits, ``llr_sat`` and
+   ``hhy_sat`` in ``THM_JSATW``, 32 bits, and ``sinr``, 8 x ``THM_DBW``, the
+   mean SINR per layer in s7.8). The sums are valid on every beat, because
+   a job stopped by an error completes after a task that is not its last.
 
 ``m_perf_mul`` and ``m_perf_lanes``
    The number of real multipliers, and of complex MAC lanes, that did useful
-   work in the cycle.
+   work in the cycle. Their widths are ``THM_MFG_MULW``, ``THM_LDL_MULW``,
+   ``THM_SUB_MULW``, ``THM_MAP_MULW``, ``THM_DMP_MULW`` and
+   ``THM_PACK_MULW`` for the multipliers of each unit, ``THM_MULW`` for
+   their sum, and ``THM_MFG_BUSYW`` and ``THM_SUB_BUSYW`` for the lanes.
 
 2.7 Registers and sequencer
 ---------------------------
