@@ -461,33 +461,34 @@ The payloads of the streams between arithmetic units are given below.
 
 ``thm_regs`` holds the software-written ring registers and ``thm_seq`` the
 pointers that the block advances. The signals between them are listed in the
-table below. Ring r uses slice r of each two-ring vector.
+table below with their width names. Ring r uses slice r of each two-ring
+vector.
 
 .. table:: Signals between thm_regs and thm_seq
 
-   ====================  ======  =========================================================
-   Signal                Width   Meaning
-   ====================  ======  =========================================================
-   ``cfg_enable``        1       ``CTRL.ENABLE``
-   ``cfg_rbase``         2x40    job ring base
-   ``cfg_rsize``         2x16    job ring size
-   ``cfg_rtail``         2x16    job ring tail
-   ``cfg_rreset``        2       pulse, ring size written while idle, head to 0
-   ``cfg_cbase``         40      completion ring base
-   ``cfg_csize``         16      completion ring size
-   ``cfg_chead``         16      completion ring head
-   ``cfg_creset``        1       pulse, completion size written while idle, tail to 0
-   ``cfg_abort``         2       pulse, one written to ``Rn_ABORT``
-   ``cfg_cpl_hold``      1       ``ERR.CPL_WRITE`` is set
-   ``st_rhead``          2x16    job ring head
-   ``st_ctail``          16      completion ring tail
-   ``st_ring_active``    2       ring active (interface section 4.3)
-   ``st_abort_busy``     2       abort in progress
-   ``st_busy``           1       any job in the pipeline
-   ``ev_cpl_ok``         1       pulse, completion tail advanced
-   ``ev_cpl_fail``       1       pulse, completion write failed
-   ``ev_task``           1       pulse, a task retired
-   ====================  ======  =========================================================
+   ====================  ======  ==========================  =========================================================
+   Signal                Width   Name                        Meaning
+   ====================  ======  ==========================  =========================================================
+   ``cfg_enable``        1                                   ``CTRL.ENABLE``
+   ``cfg_rbase``         2x40    ``THM_RINGS*THM_AW``        job ring base
+   ``cfg_rsize``         2x16    ``THM_RINGS*THM_RINGW``     job ring size
+   ``cfg_rtail``         2x16    ``THM_RINGS*THM_RINGW``     job ring tail
+   ``cfg_rreset``        2       ``THM_RINGS``               pulse, ring size written while idle, head to 0
+   ``cfg_cbase``         40      ``THM_AW``                  completion ring base
+   ``cfg_csize``         16      ``THM_RINGW``               completion ring size
+   ``cfg_chead``         16      ``THM_RINGW``               completion ring head
+   ``cfg_creset``        1                                   pulse, completion size written while idle, tail to 0
+   ``cfg_abort``         2       ``THM_RINGS``               pulse, one written to ``Rn_ABORT``
+   ``cfg_cpl_hold``      1                                   ``ERR.CPL_WRITE`` is set
+   ``st_rhead``          2x16    ``THM_RINGS*THM_RINGW``     job ring head
+   ``st_ctail``          16      ``THM_RINGW``               completion ring tail
+   ``st_ring_active``    2       ``THM_RINGS``               ring active (interface section 4.3)
+   ``st_abort_busy``     2       ``THM_RINGS``               abort in progress
+   ``st_busy``           1                                   any job in the pipeline
+   ``ev_cpl_ok``         1                                   pulse, completion tail advanced
+   ``ev_cpl_fail``       1                                   pulse, completion write failed
+   ``ev_task``           1                                   pulse, a task retired
+   ====================  ======  ==========================  =========================================================
 
 3 Invariants
 ============
