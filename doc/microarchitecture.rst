@@ -358,8 +358,9 @@ The DMA's reports to the sequencer are listed in the table below.
 --------------
 
 The ports of each unit besides ``clk`` and ``rst_n`` are listed in the
-table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
-``_valid`` and ``_ready``.
+table below. Every word that passes between units or sub-modules has a
+width name in ``rtl/thm_defs.vh``, and the payloads below use these names.
+Every stream has ``_valid`` and ``_ready``.
 
 .. table:: Unit ports
 
@@ -372,7 +373,7 @@ table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
                   ``m_bnd_*``, ``m_cbnd_*``, ``m_cw_*`` (write source 3), DMA reports
                   ``s_ctx_wbusy``, ``s_wev_*``, ``s_rev_*``, ``s_cpl_done``, ``s_cpl_fail``,
                   ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from ``thm_pack``, ``m_floor``
-                  (VAR_FLOOR of the job in each context, 16 bits per context)
+                  (VAR_FLOOR of the job in each context, ``THM_VARW`` bits each)
    thm_map        ``s_tok_*``, ``s_floor``, ``m_tok_*`` to ``thm_mfg``, ``s_pri1_*`` (reader 3),
                   ``m_var_*`` to ``thm_ldl``, ``s_pri2_*`` (reader 4), ``m_mu_*`` to ``thm_sub``,
                   ``m_perf_mul``
@@ -398,17 +399,21 @@ The payloads of the streams between arithmetic units are given below.
 
 ``m_gram`` (``thm_mfg`` to ``thm_ldl``)
    One beat per upper-triangle entry of T, row-major (i = 0 to NL - 1, j = i
-   to NL - 1), ``data[23:0]`` the in-phase and ``data[47:24]`` the
-   quadrature part in s1.22, ``last`` on the final entry. ``tok``
-   (task token), ``n0`` (normalized N0, u1.22 in 24 bits) and ``bexp`` are
-   stable for the whole transfer. Every task has a transfer.
+   to NL - 1). ``data`` is a ``THM_GRAMW`` word of 48 bits, with the
+   in-phase part in bits 23 to 0 and the quadrature part in bits 47 to 24,
+   each in s1.22 (``THM_TW``). ``last`` marks the final entry. ``tok``
+   (task token), ``n0`` (normalized N0, u1.22 in ``THM_TW`` bits) and
+   ``bexp`` (``THM_BEXPW``) are stable for the whole transfer. Every task
+   has a transfer.
 
 ``m_var`` (``thm_map`` to ``thm_ldl``)
-   One beat per feedback task in order, 8 x 16 bits, layer l in bits 16l + 15
-   to 16l, the floored segment variance in u2.14.
+   One beat per feedback task in order, a ``THM_VARSW`` word of 8 x 16 bits
+   (``THM_VARW``), layer l in bits 16l + 15 to 16l, the floored segment
+   variance in u2.14.
 
 ``m_par`` (``thm_ldl`` to ``thm_sub``)
-   Write port ``we``, ``set[1:0]``, ``addr[6:0]``, ``data[35:0]``. The words
+   Write port ``we``, ``set`` (``THM_PSETW``, 2 bits), ``addr``
+   (``THM_PARAW``, 7 bits) and ``data`` (``THM_PARW``, 36 bits). The words
    of a set are listed in the arithmetic chapter, section 7. The top level
    builds four sets (the parameter ``SETS`` of both units, 3 or 4, default
    3), used in the order 0, 1, 2, 3, 0 and so on. ``thm_sub`` pulses
@@ -425,60 +430,65 @@ The payloads of the streams between arithmetic units are given below.
    One beat per RE of feedback tasks in order, the vector of mu.
 
 ``m_llr`` (``thm_dmp`` to ``thm_pack``)
-   The Solve token of a task on ``m_tok``, then the task's LLR bytes in output
-   order on ``m_llr``. Each beat holds ``cnt`` bytes (1 to 32) of whole
-   layer symbols in ``data[255:0]`` from byte 0. ``last`` marks the task's
-   final beat, which also carries the task's LLR saturation count in
-   ``sat[15:0]``.
+   The Solve token of a task on ``m_tok`` (``THM_SK_W``), then the task's
+   LLR bytes in output order on ``m_llr``. Each beat holds ``cnt``
+   (``THM_LLRCW``) bytes, 1 to 32, of whole layer symbols in ``data``
+   (``THM_LLRDW``, 256 bits) from byte 0. ``last`` marks the task's final
+   beat, which also carries the task's LLR saturation count in ``sat``
+   (``THM_SATW``, 16 bits).
 
 ``m_fsat`` (``thm_mfg`` to ``thm_pack``)
-   One beat per task in order, 16 bits, the task's H^H y saturation count (0
-   for a feedback task).
+   One beat per task in order, a ``THM_SATW`` word of 16 bits, the task's
+   H^H y saturation count (0 for a feedback task).
 
 ``m_ret`` (``thm_pack`` to ``thm_seq``)
-   One beat per task in order, with ``ctx``, ``last``, ``err`` and the job's
-   running sums up to and including the task (``tasks[15:0]``,
-   ``flagged[15:0]``, ``llr_sat[31:0]``, ``hhy_sat[31:0]`` and
-   ``sinr[127:0]``, the mean SINR per layer in s7.8). The sums are valid on
-   every beat, because a job stopped by an error completes after a task
-   that is not its last.
+   One beat per task in order, with ``ctx`` (``THM_CTXW``), ``last``,
+   ``err`` and the job's running sums up to and including the task
+   (``tasks`` and ``flagged`` in ``THM_TASKSW``, 16 bits, ``llr_sat`` and
+   ``hhy_sat`` in ``THM_JSATW``, 32 bits, and ``sinr``, 8 x ``THM_DBW``, the
+   mean SINR per layer in s7.8). The sums are valid on every beat, because
+   a job stopped by an error completes after a task that is not its last.
 
 ``m_perf_mul`` and ``m_perf_lanes``
    The number of real multipliers, and of complex MAC lanes, that did useful
-   work in the cycle.
+   work in the cycle. Their widths are ``THM_MFG_MULW``, ``THM_LDL_MULW``,
+   ``THM_SUB_MULW``, ``THM_MAP_MULW``, ``THM_DMP_MULW`` and
+   ``THM_PACK_MULW`` for the multipliers of each unit, ``THM_MULW`` for
+   their sum, and ``THM_MFG_BUSYW`` and ``THM_SUB_BUSYW`` for the lanes.
 
 2.7 Registers and sequencer
 ---------------------------
 
 ``thm_regs`` holds the software-written ring registers and ``thm_seq`` the
 pointers that the block advances. The signals between them are listed in the
-table below. Ring r uses slice r of each two-ring vector.
+table below with their width names. Ring r uses slice r of each two-ring
+vector.
 
 .. table:: Signals between thm_regs and thm_seq
 
-   ====================  ======  =========================================================
-   Signal                Width   Meaning
-   ====================  ======  =========================================================
-   ``cfg_enable``        1       ``CTRL.ENABLE``
-   ``cfg_rbase``         2x40    job ring base
-   ``cfg_rsize``         2x16    job ring size
-   ``cfg_rtail``         2x16    job ring tail
-   ``cfg_rreset``        2       pulse, ring size written while idle, head to 0
-   ``cfg_cbase``         40      completion ring base
-   ``cfg_csize``         16      completion ring size
-   ``cfg_chead``         16      completion ring head
-   ``cfg_creset``        1       pulse, completion size written while idle, tail to 0
-   ``cfg_abort``         2       pulse, one written to ``Rn_ABORT``
-   ``cfg_cpl_hold``      1       ``ERR.CPL_WRITE`` is set
-   ``st_rhead``          2x16    job ring head
-   ``st_ctail``          16      completion ring tail
-   ``st_ring_active``    2       ring active (interface section 4.3)
-   ``st_abort_busy``     2       abort in progress
-   ``st_busy``           1       any job in the pipeline
-   ``ev_cpl_ok``         1       pulse, completion tail advanced
-   ``ev_cpl_fail``       1       pulse, completion write failed
-   ``ev_task``           1       pulse, a task retired
-   ====================  ======  =========================================================
+   ====================  ======  ==========================  =========================================================
+   Signal                Width   Name                        Meaning
+   ====================  ======  ==========================  =========================================================
+   ``cfg_enable``        1                                   ``CTRL.ENABLE``
+   ``cfg_rbase``         2x40    ``THM_RINGS*THM_AW``        job ring base
+   ``cfg_rsize``         2x16    ``THM_RINGS*THM_RINGW``     job ring size
+   ``cfg_rtail``         2x16    ``THM_RINGS*THM_RINGW``     job ring tail
+   ``cfg_rreset``        2       ``THM_RINGS``               pulse, ring size written while idle, head to 0
+   ``cfg_cbase``         40      ``THM_AW``                  completion ring base
+   ``cfg_csize``         16      ``THM_RINGW``               completion ring size
+   ``cfg_chead``         16      ``THM_RINGW``               completion ring head
+   ``cfg_creset``        1                                   pulse, completion size written while idle, tail to 0
+   ``cfg_abort``         2       ``THM_RINGS``               pulse, one written to ``Rn_ABORT``
+   ``cfg_cpl_hold``      1                                   ``ERR.CPL_WRITE`` is set
+   ``st_rhead``          2x16    ``THM_RINGS*THM_RINGW``     job ring head
+   ``st_ctail``          16      ``THM_RINGW``               completion ring tail
+   ``st_ring_active``    2       ``THM_RINGS``               ring active (interface section 4.3)
+   ``st_abort_busy``     2       ``THM_RINGS``               abort in progress
+   ``st_busy``           1                                   any job in the pipeline
+   ``ev_cpl_ok``         1                                   pulse, completion tail advanced
+   ``ev_cpl_fail``       1                                   pulse, completion write failed
+   ``ev_task``           1                                   pulse, a task retired
+   ====================  ======  ==========================  =========================================================
 
 3 Invariants
 ============
