@@ -286,18 +286,24 @@ or by a new timer expiry.
 4.6 Abort
 ---------
 
-A write of one to ``Rn_ABORT`` aborts ring n while the ring is active and
-no abort of it is in progress. The block captures ``Rn_TAIL`` at that write
-and stops issuing the ring's tasks. Tasks already issued run to completion,
-so their writes stay inside their buffers, and the ring's reads drain. The
+A write of one to ``Rn_ABORT`` aborts ring n while the ring is active and no
+abort of it is in progress. The block captures ``Rn_TAIL`` at that write and
+stops issuing the ring's tasks. Tasks already issued run to completion, so
+their writes stay inside their buffers, and the ring's reads drain. The
 ring's active jobs then complete with status ABORTED and the number of tasks
 that completed. A job whose completion entry the block has begun to write by
 the cycle after the abort write keeps its own status and task count. The
-descriptors from ``HEAD`` up to the captured tail complete with status
-ABORTED and a task count of zero without being read, and ``HEAD`` advances
-over them. ``Rn_ABORT`` reads one until the last of these completion entries
-has been written. Descriptors written beyond the captured tail then run
-normally. The other ring is not affected.
+abort write is the cycle in which the register port has accepted both the
+address and the data of the write (section 4.1). An entry is begun in the
+first cycle in which ``m_axi_awvalid`` is high with the entry's address, and
+an entry written again after a failed completion write (section 4.4) counts
+from its first write. The entry of a captured job that is begun two or more
+cycles after the abort write therefore reads ABORTED. The descriptors from
+``HEAD`` up to the captured tail complete with status ABORTED and a task
+count of zero without being read, and ``HEAD`` advances over them.
+``Rn_ABORT`` reads one until the last of these completion entries has been
+written. Descriptors written beyond the captured tail then run normally. The
+other ring is not affected.
 
 4.7 Performance counters
 ------------------------
@@ -337,7 +343,8 @@ resource is listed in the table below.
                                                                     for the abort to finish and then run normally
    ``Rn_ABORT`` written while the ring is idle                      no effect
    ``Rn_ABORT`` written during that ring's abort                    no effect
-   ``Rn_ABORT`` written while an entry of the ring is written       that job keeps its own status (section 4.6)
+   ``Rn_ABORT`` written while an entry of the ring is written       that job keeps its own status, as does a job whose entry is
+                                                                    begun in the cycle after the abort write (section 4.6)
    ``CTRL.ENABLE`` cleared while jobs run                           no new descriptor read starts. A read already started
                                                                     completes, and every job read runs to completion
    ``CTRL.ENABLE`` cleared during an abort                          the abort completes
