@@ -119,6 +119,7 @@ module thm_axi_mem #(
   int              stall_max   = STALL_MAX;
   bit              interleave  = INTERLEAVE;
   bit              background  = 0;
+  bit              b_hold      = 0;
   bit              err_random  = 1;
   logic [63:0]     rng_state   = SEED;
 
@@ -191,6 +192,12 @@ module thm_axi_mem #(
 
   task automatic set_channel_stall(input int channel, input int pct);
     stall_pct[channel] = pct;
+  endtask
+
+  // Write responses wait while held, and those due go out one a cycle
+  // once released.
+  task automatic hold_responses(input bit on);
+    b_hold = on;
   endtask
 
   task automatic set_interleave(input bit on);
@@ -652,7 +659,7 @@ module thm_axi_mem #(
     // ------------------------------------------------------------------------
     b_busy = s_axi_bvalid && !s_axi_bready;
     if (!b_busy) begin
-      if (!next_stall(CH_B) && b_q.size() != 0 && b_q[0].due <= cycle) begin
+      if (!b_hold && !next_stall(CH_B) && b_q.size() != 0 && b_q[0].due <= cycle) begin
         br = b_q.pop_front();
         s_axi_bvalid <= 1'b1;
         s_axi_bid    <= br.id;

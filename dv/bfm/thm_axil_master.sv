@@ -78,6 +78,21 @@ module thm_axil_master #(
     aw_delay = pick_delay();
     w_delay  = pick_delay();
     b_delay  = pick_delay();
+    write_channels(addr, data, strb, aw_delay, w_delay, b_delay);
+  endtask
+
+  // A write that must be taken on a given cycle. The caller reserves the
+  // port well ahead, then presents the write with no delay one cycle before.
+  task automatic reserve();
+    lock();
+  endtask
+
+  task automatic write_reserved(input logic [11:0] addr, input logic [31:0] data);
+    write_channels(addr, data, 4'hF, 0, 0, 0);
+  endtask
+
+  task automatic write_channels(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                                input int aw_delay, input int w_delay, input int b_delay);
     fork
       begin
         repeat (aw_delay) @(posedge clk);
