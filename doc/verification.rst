@@ -877,17 +877,21 @@ listed below.
   abort and has not completed. These jobs are counted by doorbell, because
   HEAD advances when a descriptor is read, so on a small ring that wraps
   they can outnumber the slots from the first of them to the tail.
-* Such a job may report its full run, but only if its entry's AW was first
-  presented within 8 cycles of the abort. An entry written again after a
-  failed write counts from its first AW, because an entry already being
-  written keeps its own status (interface chapter, section 4.6).
+* Such a job must report its own status if its entry's AW was first
+  presented by the cycle after the abort write, and ABORTED if it was first
+  presented later (interface chapter, section 4.6). The abort write is the
+  cycle in which the register port has accepted both its address and its
+  data. An entry written again after a failed write counts from its first
+  AW.
 * The first n tasks of an aborted job, n being its task count, must have
   written exactly the model's bytes, and no byte of its other tasks may be
   written. This is checked at the entry and again at the end of the run,
   on every beat that no other job writes.
 * A captured descriptor is not read after the abort, one beyond the
   captured tail is not read before the last captured entry is written, and
-  the abort must finish.
+  the abort must finish. A descriptor read is judged by its first AR, and
+  one presented within 8 cycles of the abort write is not judged, because
+  the chapter gives no cycle for the end of descriptor reads.
 * Every job of the other ring, and every descriptor beyond the captured
   tail, must match the model's full run.
 

@@ -5,9 +5,15 @@
   // ==========================================================================
   // Random bus settings
   // ==========================================================================
-  // Cycles an abort write may take to reach the ring's jobs. A captured job
-  // whose entry was presented within them may still report its full run.
-  localparam int ABORT_SLACK = 8;
+  // A captured job whose entry's AW is first presented by the cycle after
+  // the abort write keeps its own status, and one presented later reports
+  // ABORTED.
+  localparam int ABORT_KEEP = 1;
+
+  // Cycles an abort write may take to stop descriptor reads and to show in
+  // Rn_ABORT, and Rn_ABORT to clear after the last captured entry. The
+  // interface chapter gives no exact cycle for these.
+  localparam int ABORT_REACH = 8;
 
   int           mix_seed = 0;
 
@@ -160,7 +166,7 @@
     for (int r = 0; r < 2; r++) begin
       if (ring_size[r] == 0 || abort_at[r] < 0) continue;
       if (addr < ring_base[r] || addr >= ring_base[r] + 40'(128 * ring_size[r])) continue;
-      if (presented <= abort_at[r] + ABORT_SLACK) continue;
+      if (presented <= abort_at[r] + ABORT_REACH) continue;
       index = int'((addr - ring_base[r]) >> 7);
       if (abort_done[r] < 0 && in_captured(r, index))
         fail($sformatf("ring %0d descriptor %0d read at cycle %0d, after the abort at cycle %0d captured it",
@@ -176,7 +182,7 @@
   // ==========================================================================
   // In an rnd_mix case Rn_ABORT is read now and then during an abort. It must
   // read one until the last captured entry is written and zero after it,
-  // except within ABORT_SLACK cycles of the abort write or of that entry.
+  // except within ABORT_REACH cycles of the abort write or of that entry.
   initial begin
     logic [31:0] v;
     longint      asked;
@@ -189,11 +195,11 @@
         asked = abort_ar_at;
         abort_reads++;
         if (v[0])
-          expect_true(abort_done[r] < 0 || asked <= abort_done[r] + ABORT_SLACK,
+          expect_true(abort_done[r] < 0 || asked <= abort_done[r] + ABORT_REACH,
                       $sformatf("R%0d_ABORT reads 1 at cycle %0d, the abort finished at cycle %0d", r, asked,
                                 abort_done[r]));
         else begin
-          expect_true(asked <= abort_at[r] + ABORT_SLACK || (abort_done[r] >= 0 && asked + ABORT_SLACK >= abort_done[r]),
+          expect_true(asked <= abort_at[r] + ABORT_REACH || (abort_done[r] >= 0 && asked + ABORT_REACH >= abort_done[r]),
                       $sformatf("R%0d_ABORT reads 0 at cycle %0d, during the abort written at cycle %0d", r, asked,
                                 abort_at[r]));
           if (abort_done[r] >= 0) abort_seen0[r] = 1;
@@ -206,8 +212,9 @@
   // Abort outcome of one completion entry
   // ==========================================================================
   // ABORTED is allowed only for a job rung before the abort and not yet
-  // completed. Such a job may still report its full run if its entry was
-  // presented before the abort could reach it.
+  // completed, and only if its entry's AW was first presented after the
+  // cycle that follows the abort write. Such a job whose entry was presented
+  // by then must report its own status.
   task automatic check_abort_outcome(input int job, input int status, input int n);
     int          ring;
     logic [39:0] slot;
@@ -218,12 +225,17 @@
     slot = cpl_base + 40'(64 * ((cpl_written - 1) % cpl_size));
     presented = cpl_aw_at.exists(slot) ? cpl_aw_at[slot] : -1;
     cpl_aw_at.delete(slot);
-    if (status == `THM_ST_ABORTED)
+    if (status == `THM_ST_ABORTED) begin
       expect_true(abortable.exists(job), $sformatf("%s: ABORTED without an abort of its ring", what));
-    else if (abortable.exists(job))
-      expect_true(presented <= abort_at[ring] + ABORT_SLACK,
+      if (abortable.exists(job))
+        expect_true(presented > abort_at[ring] + ABORT_KEEP,
+                    $sformatf("%s: ABORTED with %0d tasks, entry presented at cycle %0d, by the cycle after the abort at %0d",
+                              what, n, presented, abort_at[ring]));
+    end else if (abortable.exists(job)) begin
+      expect_true(presented >= 0 && presented <= abort_at[ring] + ABORT_KEEP,
                   $sformatf("%s: status %0d with %0d of %0d tasks, entry presented at cycle %0d after the abort at %0d",
                             what, status, n, jobs[job].ntasks, presented, abort_at[ring]));
+    end
     if (job == abort_last[ring]) begin
       abort_done[ring] = cycle;
       $display("abort of ring %0d done at cycle %0d, %0d cycles after the write", ring, cycle, cycle - abort_at[ring]);
