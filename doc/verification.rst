@@ -248,6 +248,14 @@ addresses take 3 digits and data 8 digits.
    3     read register ``addr`` and compare with ``data``
    4     hold ``rst_n`` low for ``data`` cycles, then match ``top_exp.txt``
          from its first block again
+   8     hold every write response of the memory model
+   9     release the held responses once the next job of the ring whose
+         ``Rn_ABORT`` is at ``addr`` has written every beat it is expected
+         to write, and measure the cycles from the release to the first AW
+         of that job's entry
+   a     as 9, and write one to ``addr`` so that the register port takes it
+         ``data`` cycles (two's complement) from the entry's first AW as the
+         measurement predicts
    ====  =====================================================================
 
 An injected error of kind 1 answers every read of the 64-byte beat at
@@ -487,6 +495,8 @@ the 600-cycle latency of the reference slot and random response order.
                            and of ``CTRL.ENABLE`` (section 3.9)
    rnd_err_abort_1,        the error mixes with ring aborts that meet jobs with failed reads
    rnd_err_abort_2         and writes (section 3.9)
+   abort_bound             one short job at a time on ring 0, and ``R0_ABORT`` written on each
+                           cycle from 6 before to 4 after the first AW of the job's entry
    reg_rules               register rules of the interface chapter that no other case reaches:
                            a reset with register responses pending, a doorbell and a
                            ``C_SIZE`` of 1 while ``C_SIZE`` is below 2, ring 0 resized while
@@ -521,6 +531,25 @@ the timer. Last, ring 1 is aborted 1,500 cycles after a doorbell of four jobs
 and ``CTRL.ENABLE`` is cleared at once. The abort must finish with four
 entries, ``R1_HEAD`` at 4 and ``R1_ABORT`` at 0, and a fifth descriptor rung
 after it must not be read until ``ENABLE`` is set again.
+
+``abort_bound`` places aborts on exact cycles against the interface chapter,
+section 4.6, which lets a job keep its own status when its entry's AW is
+first presented by the cycle after the abort write. Each of its twelve jobs
+is a first pass of one QPSK layer on PRB 10 over symbols 4 to 6, with DMRS
+on symbols 2 and 3, so it has one task. The memory model holds its write
+responses while the job runs, and releases them 64 cycles after the job has
+written every beat. Nothing else is then in flight, so the entry's AW
+follows the release by a fixed delay, which the first round measures. Each
+of the eleven rounds after it writes ``R0_ABORT`` so that the register port
+takes it at an offset of -6 to +4 cycles from the entry's AW as predicted. A
+round fails unless the write is taken on that cycle and finds the job's
+entry not yet written. A round with an offset of 0 or more, whose entry
+cannot depend on the abort, also fails unless the entry's AW comes on the
+predicted cycle, and the offset seen by the placement must equal the one
+that the abort checks of section 3.9 measure with their own monitor. Those
+checks then judge each entry, so that an offset of -1 or more must give the
+job's full run with status DONE, and an offset of -2 or less ABORTED with
+its one task. ``R0_ABORT`` must read zero after each round.
 
 Every register program ends by reading each used ring's ``HEAD`` and the
 ``ERR`` register, and ``abort_feedback`` also reads ``R0_ABORT`` back as
@@ -1148,6 +1177,9 @@ Some points need a definition at the ports. They are listed below.
   when a descriptor has been read whose job has no entry yet. A queued job
   retired unfetched is an entry with status ABORTED and no tasks for a
   descriptor that was never read.
+* The offset of an abort is the cycle of the abort write less the cycle in
+  which the AW of an entry of the same ring is first presented. An entry
+  written again after a failed write counts once, from its first AW.
 * The completion ring is full when an entry leaves ``C_TAIL`` one behind
   ``C_HEAD``.
 * At each rise of ``irq`` the cause is taken from the block's delays as the
@@ -1187,6 +1219,8 @@ table below. A variant is named by its own name, a case by the case.
    abort while fetching                             ``cg_abort``                    abort_modes, irq_coalesce
    abort with tasks in flight                       ``cg_abort``                    abort_modes, abort_feedback
    queued jobs retired unfetched                    ``cg_abort``                    abort_modes, irq_coalesce
+   an abort written on each cycle from 6 before     ``cg_abort_edge``               abort_bound
+   to 4 after an entry's first AW
    the completion ring full                         ``cg_cpl_ring``                 completion_ring_full
    a failed completion write                        ``cg_write_resp``, cross        completion_write_fail
    a write error                                    ``cg_write_resp``, cross        write_fault

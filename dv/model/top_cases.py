@@ -35,6 +35,9 @@ OP_WAIT_CTAIL = 1
 OP_IDLE = 2
 OP_READ = 3
 OP_RESET = 4
+OP_HOLD = 8
+OP_RELEASE = 9
+OP_RELEASE_ABORT = 10
 
 RING_BASE = (0x00_0001_0000, 0x00_0001_8000)
 RING_SIZE = 32
@@ -193,6 +196,15 @@ class Case:
 
     def reset(self, cycles):
         self.program.append((OP_RESET, 0, cycles))
+
+    def hold_responses(self):
+        self.program.append((OP_HOLD, 0, 0))
+
+    def release_responses(self, ring, offset=None):
+        if offset is None:
+            self.program.append((OP_RELEASE, REG_RING[ring] + REG_ABORT, 0))
+        else:
+            self.program.append((OP_RELEASE_ABORT, REG_RING[ring] + REG_ABORT, offset & 0xFFFFFFFF))
 
     def finish(self):
         for ring in sorted(self.rings_used):
@@ -539,6 +551,32 @@ def case_irq_coalesce(case):
     case.write(REG_IRQ_TIMER, 0)
     case.write(REG_IRQ_COUNT, 1)
 
+# One job at a time on ring 0, its write responses held until it has
+# written every beat. The first round measures how long after the release
+# the entry is presented, and each later round writes R0_ABORT on one
+# cycle from 6 before to 4 after that presentation.
+ABORT_OFFSETS = range(-6, 5)
+
+
+def case_abort_bound(case):
+    ranges = [(10, 10)]
+    slot = Slot(case.rng, [2], prbs_of(ranges), DMRS_2_3)
+    bases = job_bases(case)
+    slot.write(case.memory, bases["y"], bases["chan"])
+    for number, offset in enumerate([None] + list(ABORT_OFFSETS)):
+        job = dict(bases)
+        job["mf"] = bases["mf"] + 0x0004_0000 * number
+        job["llr"] = bases["llr"] + 0x0001_0000 * number
+        job["stat"] = bases["stat"] + 0x0001_0000 * number
+        case.submit(0, case.descriptor(0xAB200000 + number, 0, slot.orders, ranges, slot.mask, (4, 6), job))
+        case.hold_responses()
+        case.doorbell(0)
+        case.release_responses(0, offset)
+        case.wait_completions(len(case.jobs))
+        if offset is not None:
+            case.read(REG_RING[0] + REG_ABORT, 0)
+
+
 CASES = {
     "single_qpsk": case_single_qpsk,
     "full_256qam": case_full_256qam,
@@ -560,6 +598,7 @@ CASES = {
     "read_err_streams": case_read_err_streams,
     "abort_modes": case_abort_modes,
     "irq_coalesce": case_irq_coalesce,
+    "abort_bound": case_abort_bound,
 }
 
 

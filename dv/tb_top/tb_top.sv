@@ -423,6 +423,9 @@ module tb_top;
         5: write_descriptor(int'(prog[i].data));
         6: wait_room(prog[i].addr, int'(prog[i].data));
         7: reset_mark = int'(prog[i].data);
+        8: hold_responses();
+        9: release_responses(prog[i].addr, 0, 0);
+        10: release_responses(prog[i].addr, 1, int'(prog[i].data));
         default: fail($sformatf("register program operation %0d unknown", prog[i].op));
       endcase
     end

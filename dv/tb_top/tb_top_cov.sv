@@ -206,6 +206,14 @@ module tb_top_cov (
     }
   endgroup
 
+  // Cycle of an abort write less the first presentation of an entry of
+  // its ring, taken from 6 before to 4 after
+  covergroup cg_abort_edge with function sample (int offset);
+    cp_offset : coverpoint offset {
+      bins offset[] = {[-6:4]};
+    }
+  endgroup
+
   cg_job         job_cov         = new();
   cg_layer       layer_cov       = new();
   cg_outcome     outcome_cov     = new();
@@ -218,6 +226,7 @@ module tb_top_cov (
   cg_stall       stall_cov       = new();
   cg_irq         irq_cov         = new();
   cg_abort_error abort_error_cov = new();
+  cg_abort_edge  abort_edge_cov  = new();
 
   // An ABORTED job that met a read (1) or write (2) error, as the
   // testbench judges it from the outcome file of the error mixes
@@ -308,6 +317,19 @@ module tb_top_cov (
   logic [39:0]  aw_addr_q  [$];
   logic [39:0]  b_addr_q   [$];
   logic [511:0] b_data_q   [$];
+
+  // Abort writes and first presentations of entries, as cycle and ring,
+  // kept while an offset between them can still be in range
+  typedef struct {
+    longint at;
+    int     ring;
+  } mark_t;
+
+  longint       aw_start = -1;
+  longint       aw_first_q [$];
+  mark_t        abort_marks [$];
+  mark_t        entry_marks [$];
+  bit           cpl_failed [logic [33:0]];
 
   logic [39:0]  read_cut_at  [$];
   logic [39:0]  write_cut_at [$];
@@ -408,6 +430,11 @@ module tb_top_cov (
   task automatic abort_written(input int ring);
     bit          in_flight;
     logic [39:0] addr;
+    foreach (entry_marks[i])
+      if (entry_marks[i].ring == ring && cycle - entry_marks[i].at <= 4)
+        abort_edge_cov.sample(int'(cycle - entry_marks[i].at));
+    abort_marks.push_back('{cycle, ring});
+    if (abort_marks.size() > 8) void'(abort_marks.pop_front());
     if (rung[ring] == retired[ring] && !fetching(ring)) begin
       abort_cov.sample(ABORT_IDLE);
       return;
@@ -419,6 +446,20 @@ module tb_top_cov (
       if (key[16] == ring[0] && desc_beat.exists(addr[39:6] + 34'd1)) in_flight = 1;
     end
     if (in_flight) abort_cov.sample(ABORT_IN_FLIGHT);
+  endtask
+
+  // An entry first presented at a cycle, its ring now known from its data.
+  // An entry written again after a failed write keeps its first cycle and
+  // is not counted again.
+  task automatic entry_presented(input logic [39:0] addr, input longint at, input logic [511:0] entry);
+    int ring;
+    if (cpl_failed.exists(addr[39:6])) return;
+    ring = int'(entry[48]);
+    foreach (abort_marks[i])
+      if (abort_marks[i].ring == ring && abort_marks[i].at - at >= -6 && abort_marks[i].at - at <= 4)
+        abort_edge_cov.sample(int'(abort_marks[i].at - at));
+    entry_marks.push_back('{at, ring});
+    if (entry_marks.size() > 8) void'(entry_marks.pop_front());
   endtask
 
   // ==========================================================================
@@ -489,6 +530,11 @@ module tb_top_cov (
       aw_addr_q.delete();
       b_addr_q.delete();
       b_data_q.delete();
+      aw_first_q.delete();
+      abort_marks.delete();
+      entry_marks.delete();
+      cpl_failed.delete();
+      aw_start = -1;
       read_cut_at.delete();
       write_cut_at.delete();
       last_completion = -1000;
@@ -532,18 +578,25 @@ module tb_top_cov (
       end
 
       // Writes
+      if (m_axi_awvalid && aw_start < 0) aw_start = cycle;
       if (m_axi_awvalid && m_axi_awready) begin
         aw_addr_q.push_back(m_axi_awaddr);
+        aw_first_q.push_back(aw_start);
+        aw_start = -1;
         note_burst(1, m_axi_awaddr, m_axi_awlen);
       end
       if (m_axi_wvalid && m_axi_wready && aw_addr_q.size() != 0 && m_axi_wlast) begin
+        if (in_cpl_ring(aw_addr_q[0])) entry_presented(aw_addr_q[0], aw_first_q[0], m_axi_wdata);
         b_addr_q.push_back(aw_addr_q.pop_front());
+        void'(aw_first_q.pop_front());
         b_data_q.push_back(m_axi_wdata);
       end
       if (m_axi_bvalid && m_axi_bready && b_addr_q.size() != 0) begin
         a = b_addr_q.pop_front();
         write_resp_cov.sample(int'(in_cpl_ring(a)), int'(m_axi_bresp != 2'b00));
+        if (in_cpl_ring(a) && m_axi_bresp != 2'b00) cpl_failed[a[39:6]] = 1;
         if (in_cpl_ring(a) && m_axi_bresp == 2'b00) begin
+          cpl_failed.delete(a[39:6]);
           if (unacknowledged() == 0) timer_start = cycle;
           cpl_tail = (cpl_tail + 1) % cpl_size;
           last_completion = cycle;

@@ -6,7 +6,7 @@
   // Expected data
   // ==========================================================================
   typedef struct packed {
-    logic [2:0]   op;
+    logic [3:0]   op;
     logic [11:0]  addr;
     logic [31:0]  data;
   } prog_op_t;
@@ -65,7 +65,7 @@
         fail($sformatf("%s ends after %0d operations", path, i));
         break;
       end
-      p.op   = op[2:0];
+      p.op   = op[3:0];
       p.addr = addr[11:0];
       p.data = data;
       prog.push_back(p);

@@ -209,6 +209,127 @@
   end
 
   // ==========================================================================
+  // Aborts placed against the first presentation of an entry
+  // ==========================================================================
+  // Write responses are held while the ring's next job runs alone. Once it
+  // has written every beat, they are released, and its entry is presented
+  // a fixed number of cycles later, because nothing else is in flight. A
+  // round without an abort measures that delay. Each later round has the
+  // abort write taken on the cycle at its offset from the predicted
+  // presentation. Cycles here count edges from the release.
+  localparam int PLACE_SETTLE = 64;
+  localparam int PLACE_LIMIT  = 20000;
+
+  int           place_delay   = -1;
+  longint       w_beats       = 0;
+  longint       held_beats    = 0;
+  int           placed_offset [int];
+  int           placed_gap    [int];
+  int           placed_exact  = 0;
+  int           place_rounds  = 0;
+  int           entry_gap     [int];
+
+  always @(posedge clk) if (rst_n && m_axi_wvalid && m_axi_wready) w_beats++;
+
+  task automatic hold_responses();
+    u_mem.hold_responses(1);
+    held_beats = w_beats;
+  endtask
+
+  // Releases the write responses once the ring's next job has written
+  // every beat. With place set, one is written to the abort register at
+  // addr on the cycle offset from the entry's predicted presentation.
+  task automatic release_responses(input logic [11:0] addr, input bit place, input int offset);
+    int ring, job, need, target, entry_at, aw_at, w_at, taken_at, n;
+    ring = int'(addr[5]);
+    if (ring_next[ring] >= ring_jobs[ring].size()) begin
+      fail($sformatf("ring %0d has no job left whose entry could be awaited", ring));
+      u_mem.hold_responses(0);
+      return;
+    end
+    job  = ring_jobs[ring][ring_next[ring]];
+    need = 0;
+    for (int k = 0; k < jobs[job].ntasks; k++) need += tasks[jobs[job].first_task + k].nbeats;
+
+    for (n = 0; n < PLACE_LIMIT && w_beats - held_beats < need; n++) @(posedge clk);
+    if (w_beats - held_beats < need) begin
+      fail($sformatf("ring %0d descriptor %0d: %0d of %0d beats written while write responses were held",
+                     ring, jobs[job].index, w_beats - held_beats, need));
+      u_mem.hold_responses(0);
+      return;
+    end
+    repeat (PLACE_SETTLE) @(posedge clk);
+
+    target = place_delay + offset;
+    if (place && (place_delay < 0 || target < 1)) begin
+      fail($sformatf("an abort %0d cycles from a presentation predicted %0d cycles after the release cannot be placed",
+                     offset, place_delay));
+      place = 0;
+    end
+    if (place) u_axil.reserve();
+
+    @(negedge clk);
+    u_mem.hold_responses(0);
+    entry_at = -1;
+    aw_at    = -1;
+    w_at     = -1;
+    fork
+      for (int k = 1; k <= PLACE_LIMIT && (entry_at < 0 || (place && (aw_at < 0 || w_at < 0))); k++) begin
+        @(posedge clk);
+        if (entry_at < 0 && m_axi_awvalid && in_cpl_ring(m_axi_awaddr)) entry_at = k;
+        if (aw_at < 0 && s_axil_awvalid && s_axil_awready) aw_at = k;
+        if (w_at < 0 && s_axil_wvalid && s_axil_wready) w_at = k;
+      end
+      if (place) begin
+        repeat (target - 1) @(negedge clk);
+        u_axil.write_reserved(addr, 32'h1);
+      end
+    join
+    taken_at = (aw_at > w_at) ? aw_at : w_at;
+
+    if (!place) begin
+      expect_true(entry_at > 0 && (place_delay < 0 || entry_at == place_delay),
+                  $sformatf("ring %0d descriptor %0d: entry presented %0d cycles after the release, earlier rounds %0d",
+                            ring, jobs[job].index, entry_at, place_delay));
+      if (place_delay < 0) place_delay = entry_at;
+      $display("ring %0d descriptor %0d: entry presented %0d cycles after write responses were released", ring,
+               jobs[job].index, entry_at);
+      return;
+    end
+
+    // An entry presented in the cycle of the abort write or earlier cannot
+    // depend on it, so those rounds check the prediction itself.
+    place_rounds++;
+    expect_true(taken_at == target,
+                $sformatf("abort of ring %0d taken %0d cycles after the release (AW %0d, W %0d), placed for %0d",
+                          ring, taken_at, aw_at, w_at, target));
+    if (offset >= 0)
+      expect_true(entry_at == place_delay,
+                  $sformatf("ring %0d descriptor %0d: entry presented %0d cycles after the release, predicted %0d",
+                            ring, jobs[job].index, entry_at, place_delay));
+    expect_true(abortable.exists(job),
+                $sformatf("abort of ring %0d at offset %0d found descriptor %0d already completed", ring, offset,
+                          jobs[job].index));
+    placed_offset[job] = offset;
+    placed_gap[job]    = taken_at - entry_at;
+    if (taken_at == target && (offset < 0 || entry_at == place_delay)) placed_exact++;
+    $display("abort of ring %0d placed at offset %0d: taken %0d cycles after the release, entry presented at %0d, predicted %0d",
+             ring, offset, taken_at, entry_at, place_delay);
+  endtask
+
+  // The gap that the placement saw must be the one the outcome check used.
+  task automatic placed_final();
+    if (place_rounds == 0) return;
+    foreach (placed_gap[job])
+      expect_true(entry_gap.exists(job) && entry_gap[job] == placed_gap[job],
+                  $sformatf("ring %0d descriptor %0d: abort %0d cycles after the entry at the placement, %0d at the outcome check",
+                            jobs[job].ring, jobs[job].index, placed_gap[job], entry_gap.exists(job) ? entry_gap[job] : -999));
+    expect_true(placed_exact == place_rounds,
+                $sformatf("%0d of %0d placed aborts were taken on their cycle", placed_exact, place_rounds));
+    $display("placed aborts: %0d rounds, %0d taken on their cycle", place_rounds, placed_exact);
+  endtask
+
+  // ==========================================================================
   // Abort outcome of one completion entry
   // ==========================================================================
   // ABORTED is allowed only for a job rung before the abort and not yet
@@ -225,6 +346,7 @@
     slot = cpl_base + 40'(64 * ((cpl_written - 1) % cpl_size));
     presented = cpl_aw_at.exists(slot) ? cpl_aw_at[slot] : -1;
     cpl_aw_at.delete(slot);
+    if (abortable.exists(job)) entry_gap[job] = int'(abort_at[ring] - presented);
     if (status == `THM_ST_ABORTED) begin
       expect_true(abortable.exists(job), $sformatf("%s: ABORTED without an abort of its ring", what));
       if (abortable.exists(job))
@@ -236,6 +358,9 @@
                   $sformatf("%s: status %0d with %0d of %0d tasks, entry presented at cycle %0d after the abort at %0d",
                             what, status, n, jobs[job].ntasks, presented, abort_at[ring]));
     end
+    if (placed_offset.exists(job))
+      $display("%s: abort placed at offset %0d, taken at offset %0d from the entry's first presentation, status %0d, %0d of %0d tasks",
+               what, placed_offset[job], abort_at[ring] - presented, status, n, jobs[job].ntasks);
     if (job == abort_last[ring]) begin
       abort_done[ring] = cycle;
       $display("abort of ring %0d done at cycle %0d, %0d cycles after the write", ring, cycle, cycle - abort_at[ring]);
@@ -292,6 +417,7 @@
   // Late writes of tasks that did not complete would show only now.
   task automatic random_final();
     foreach (partial_n[job]) check_unwritten(job, partial_n[job]);
+    placed_final();
     for (int r = 0; r < 2; r++)
       if (abort_at[r] >= 0)
         expect_true(abort_done[r] >= 0, $sformatf("ring %0d: the abort at cycle %0d never finished", r, abort_at[r]));
