@@ -267,9 +267,14 @@ and no data corruption or hang is known.
   formal proofs.
 - MULTS reads 224, the sum of the multipliers that the unit chapters count.
   No test counts the multipliers in the RTL (review table entry L-3).
-- The top-level testbench accepts a job's own status if its completion
-  entry was first presented up to 8 cycles after the abort write, where the
-  interface chapter gives one cycle.
+- `sim-top-abort_bound` fails on this RTL: a job whose completion entry is
+  first presented 2 to 4 cycles after the abort write keeps its own status,
+  where the interface chapter, section 4.6, gives ABORTED. The other abort
+  cases meet no entry in that window.
+- The top-level testbench does not judge descriptor reads presented within
+  8 cycles of an abort write, and allows `Rn_ABORT` 8 cycles to follow the
+  write and the last captured entry, because the interface chapter gives no
+  exact cycle for either.
 - Only `rnd_err_abort_2` has a job aborted after a read or a write error;
   `rnd_err_abort_1` aborts only jobs without one.
 - The unit testbenches check the busy counts of the arithmetic units as
