@@ -207,10 +207,21 @@ module tb_top_cov (
   endgroup
 
   // Cycle of an abort write less the first presentation of an entry of
-  // its ring, taken from 6 before to 4 after
+  // its ring. The bins are named one by one, because Verilator drops a
+  // bin array over negative values from its coverage data.
   covergroup cg_abort_edge with function sample (int offset);
     cp_offset : coverpoint offset {
-      bins offset[] = {[-6:4]};
+      bins before_6 = {-6};
+      bins before_5 = {-5};
+      bins before_4 = {-4};
+      bins before_3 = {-3};
+      bins before_2 = {-2};
+      bins before_1 = {-1};
+      bins same     = {0};
+      bins after_1  = {1};
+      bins after_2  = {2};
+      bins after_3  = {3};
+      bins after_4  = {4};
     }
   endgroup
 
