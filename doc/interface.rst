@@ -492,7 +492,11 @@ that record in place of the channel record, so it reads no CHAN buffer. A
 feedback job must therefore use the IRC setting of the first pass that wrote
 its MF buffer. The block cannot check this, and a feedback job whose IRC bit
 differs from that of the first pass gives undefined LLRs and statistics,
-although its writes stay inside its buffers.
+although its writes stay inside its buffers. It must also use the NL of
+that first pass, because the record holds the whitened Gram matrix of the
+first pass's layers and the feedback pass reads its first NL rows. A
+feedback pass ignores the entries of layers at or above its NL, bytes 296
+to 383 and every bit of the record outside the fields of section 6.2.
 
 A segment whose covariance factorization has a pivot below the threshold of
 the arithmetic chapter, section 10, is flagged with the covariance as its
@@ -637,6 +641,8 @@ covariance (section 5.2). FLAGGED alone means a pivot of A below the
 threshold. A non-IRC segment never sets COV_FLAG. In IRC mode the block
 exponent is that of the whitened Gram record, and bits [31:16] of word 1
 count the saturations of Whiten (arithmetic chapter, section 10) and of G y.
+A feedback task, IRC or not, reads its matched-filter data from the store
+and writes zero in bits [31:16] of word 1.
 
 6.4 Completion entry
 --------------------
