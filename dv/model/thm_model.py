@@ -9,12 +9,15 @@ import irc
 import ldl
 import softbits
 from formats import (QM_BITS, bytes_per_re, pack_complex, unpack_cov_record, pack_white_record,
-                     unpack_white_record, COV_OFFSET, COV_BYTES)
+                     unpack_white_record, COV_OFFSET, COV_BYTES, WHITE_BYTES)
 
 NPRB = 273
 NSC = 3276
 CHAN_STRIDE = 576
 MF_STRIDE = 4992
+IRC_CHAN_STRIDE = 1152
+IRC_MF_STRIDE = 5376
+WHITE_OFFSET = 4992
 
 ST_DONE = 0
 ST_ABORTED = 1
@@ -26,6 +29,20 @@ ST_WRITE_ERR = 5
 BUFFERS = ("y", "chan", "mf", "prior", "llr", "stat")
 FIRST_PASS_BUFFERS = ("y", "chan", "mf", "llr", "stat")
 FEEDBACK_BUFFERS = ("chan", "mf", "prior", "llr", "stat")
+IRC_FEEDBACK_BUFFERS = ("mf", "prior", "llr", "stat")
+
+
+def strides(desc):
+    """CHAN and MF segment strides of a job."""
+    if desc.get("irc"):
+        return IRC_CHAN_STRIDE, IRC_MF_STRIDE
+    return CHAN_STRIDE, MF_STRIDE
+
+
+def used_buffers(desc):
+    if not desc["pass"]:
+        return FIRST_PASS_BUFFERS
+    return IRC_FEEDBACK_BUFFERS if desc.get("irc") else FEEDBACK_BUFFERS
 
 
 # -----------------------------------------------------------------------------
@@ -218,6 +235,7 @@ def solve_task(task, front, variance, mu_re, mu_im, b_re, b_im, pset_index):
     else:
         result = ldl.ldl_task(nl, front["tt_re"], front["tt_im"], front["n0t"], variance)
     solve = {"pset": pset_index, "flag": result["flag"], "bexp": front["bexp"],
+             "cov_flag": result.get("cov_flag", 0),
              "sinrm": result["sinrm"], "sinre": result["sinre"], "db": result["db"]}
     pset = {name: np.array(value, dtype=np.int64) for name, value in result["pset"].items()}
     x_re, x_im = arrays.array_b(pset, b_re, b_im, mu_re, mu_im)
@@ -233,6 +251,7 @@ def decode_descriptor(data):
     desc = {
         "tag": words[0],
         "pass": words[1] & 1,
+        "irc": (words[1] >> 1) & 1,
         "nl": (words[1] >> 4) & 0xF,
         "nranges": ((words[1] >> 8) & 7) + 1,
         "floor": (words[1] >> 16) & 0xFFFF,
@@ -251,7 +270,7 @@ def decode_descriptor(data):
 def encode_descriptor(desc):
     words = [0] * 32
     words[0] = desc["tag"]
-    words[1] = desc["pass"] | (desc["nl"] & 0xF) << 4 | ((len(desc["ranges"]) - 1) & 7) << 8 | desc["floor"] << 16
+    words[1] = desc["pass"] | desc.get("irc", 0) << 1 | (desc["nl"] & 0xF) << 4 | ((len(desc["ranges"]) - 1) & 7) << 8 | desc["floor"] << 16
     words[2] = desc["qm"]
     words[3] = desc["mask"] | desc["first_sym"] << 16 | desc["last_sym"] << 20
     for index, (first, last) in enumerate(desc["ranges"]):
@@ -322,8 +341,7 @@ def check_descriptor(desc):
         return failures, None
 
     plan = plan_job(desc)
-    used = FEEDBACK_BUFFERS if desc["pass"] else FIRST_PASS_BUFFERS
-    for name in used:
+    for name in used_buffers(desc):
         base, size = desc[name]
         if base % 64:
             failures.append("align_" + name)
@@ -342,6 +360,8 @@ def plan_job(desc):
     nl = desc["nl"]
     qm = desc["qm"] & ((1 << (2 * nl)) - 1)
     bpr = bytes_per_re(qm, nl)
+    irc_mode = int(bool(desc.get("irc")))
+    chan_stride, mf_stride = strides(desc)
     tasks = []
     need = dict.fromkeys(BUFFERS, 0)
     llr_offset = 0
@@ -355,20 +375,28 @@ def plan_job(desc):
                 seg = NPRB * occ + prb
                 nre = 12 * len(symbols)
                 task = {
-                    "pass": desc["pass"], "first": int(not tasks), "last": 0, "err": 0,
+                    "pass": desc["pass"], "irc": irc_mode, "first": int(not tasks), "last": 0, "err": 0,
                     "occ": occ, "prb": prb, "nl": nl, "nsym": len(symbols), "nre": nre,
                     "qm": qm, "bpr": bpr, "seq": len(tasks), "symbols": symbols,
-                    "mfa": desc["mf"][0] + MF_STRIDE * seg + 384 * q0,
+                    "mfa": desc["mf"][0] + mf_stride * seg + 384 * q0,
+                    "white_addr": desc["mf"][0] + mf_stride * seg + WHITE_OFFSET,
                     "llra": desc["llr"][0] + llr_offset,
                     "sta": desc["stat"][0] + 32 * len(tasks),
-                    "chan_addr": desc["chan"][0] + CHAN_STRIDE * seg,
+                    "chan_addr": desc["chan"][0] + chan_stride * seg,
                     "prior_addr": desc["prior"][0] + llr_offset,
                 }
                 llr_offset += nre * bpr
                 tasks.append(task)
-                need["chan"] = max(need["chan"], CHAN_STRIDE * seg + 64 * (nl + 1))
+                if not irc_mode:
+                    need["chan"] = max(need["chan"], CHAN_STRIDE * seg + 64 * (nl + 1))
+                    need["mf"] = max(need["mf"], task["mfa"] - desc["mf"][0] + 32 * nre)
+                else:
+                    # the first pass reads the whole covariance half, and
+                    # both passes reach the whitened Gram record
+                    if not desc["pass"]:
+                        need["chan"] = max(need["chan"], IRC_CHAN_STRIDE * (seg + 1))
+                    need["mf"] = max(need["mf"], IRC_MF_STRIDE * (seg + 1))
                 need["y"] = max(need["y"], 64 * (NSC * symbols[-1] + 12 * prb + 12))
-                need["mf"] = max(need["mf"], task["mfa"] - desc["mf"][0] + 32 * nre)
     if tasks:
         tasks[-1]["last"] = 1
     need["llr"] = need["prior"] = llr_offset
@@ -386,7 +414,7 @@ def pack_words(words):
 
 def stat_record(task, solve, llr_sat, hhy_sat, read_err):
     word0 = (task["prb"] | task["occ"] << 9 | solve["flag"] << 11 | int(read_err) << 12 |
-             task["nre"] << 16 | solve["bexp"] << 24)
+             solve.get("cov_flag", 0) << 13 | task["nre"] << 16 | solve["bexp"] << 24)
     words = [word0, (llr_sat & 0xFFFF) | (hhy_sat & 0xFFFF) << 16, 0, 0, 0, 0, 0, 0]
     if not solve["flag"]:
         for layer in range(task["nl"]):
@@ -402,9 +430,11 @@ class JobSums:
         self.hhy_sat = 0
         self.db_sum = [0] * 8
         self.unflagged = 0
+        self.cov_flagged = 0
 
     def add(self, solve, nl, llr_sat, hhy_sat):
         self.tasks += 1
+        self.cov_flagged += solve.get("cov_flag", 0)
         self.llr_sat += llr_sat
         self.hhy_sat += hhy_sat
         if solve["flag"]:
@@ -434,6 +464,7 @@ def completion_entry(tag, index, ring, status, sums):
     words[4] = sums.hhy_sat & 0xFFFFFFFF
     for layer, value in enumerate(sums.mean_db()):
         words[5 + layer // 2] |= (value & 0xFFFF) << (16 * (layer % 2))
+    words[9] = sums.cov_flagged & 0xFFFF
     return pack_words(words)
 
 
@@ -476,9 +507,21 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
     for task in plan["tasks"]:
         nl = task["nl"]
         nre = task["nre"]
-        chan, chan_failed = memory.read(task["chan_addr"], 64 * (nl + 1))
-        failed = chan_failed
-        token_err = chan_failed
+        record = None
+        if task["irc"] and task["pass"]:
+            # the feedback pass reads its whitened Gram record, not CHAN
+            record, chan_failed = memory.read(task["white_addr"], WHITE_BYTES)
+            if chan_failed:
+                record = bytes(WHITE_BYTES)
+            chan = None
+        else:
+            chan, chan_failed = memory.read(task["chan_addr"], 64 * (nl + 1))
+        cov_failed = False
+        if task["irc"] and not task["pass"]:
+            cov, cov_failed = memory.read(task["chan_addr"] + COV_OFFSET, COV_BYTES)
+            chan = chan.ljust(COV_OFFSET, b"\0") + cov
+        failed = chan_failed or cov_failed
+        token_err = chan_failed or cov_failed
         samples = []
         variance = mu_re = mu_im = priors = None
         if task["pass"] == 0:
@@ -501,7 +544,12 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
             b_re = values[:, :nl, 0]
             b_im = values[:, :nl, 1]
 
-        front = array_a_task(nl, chan, samples)
+        if not task["irc"]:
+            front = array_a_task(nl, chan, samples)
+        elif task["pass"]:
+            front = irc_record_task(nl, record)
+        else:
+            front = irc_front_task(nl, chan, samples, cov_failed)
         if task["pass"] == 0:
             b_re, b_im = front["b_re"], front["b_im"]
         solve, result, x_re, x_im = solve_task(task, front, variance, mu_re, mu_im, b_re, b_im,
@@ -517,6 +565,8 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
                     value = pack_complex(b_re[r, layer], b_im[r, layer])
                     mf[32 * r + 4 * layer:32 * r + 4 * layer + 4] = value.to_bytes(4, "little")
             writes += beats_of(task["mfa"], bytes(mf))
+            if task["irc"]:
+                writes += beats_of(task["white_addr"], front["record"])
         llr_bytes = bytes((llr.reshape(-1) & 0xFF).astype(np.uint8))
         writes += beats_of(task["llra"], llr_bytes)
         writes += beats_of(task["sta"], stat_record(task, solve, llr_sat, front["fsat"], token_err))
@@ -533,8 +583,9 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
         job["tasks"].append({"task": task, "solve": solve, "writes": writes, "llr": llr,
                              "variance": variance, "priors": priors,
                              "x": (x_re, x_im), "ldl": result, "front": front,
+                             "cov_failed": cov_failed, "record_failed": record is not None and chan_failed,
                              "sums": (sums.tasks, sums.flagged, sums.llr_sat, sums.hhy_sat,
-                                      list(sums.db_sum), sums.unflagged)})
+                                      list(sums.db_sum), sums.unflagged, sums.cov_flagged)})
     job["status"] = status
     job["parts"] = [completion_entry(desc["tag"], index, ring, status, partial_sums(entry["sums"]))
                     for entry in job["tasks"]]
@@ -544,6 +595,6 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
 
 def partial_sums(values):
     sums = JobSums()
-    sums.tasks, sums.flagged, sums.llr_sat, sums.hhy_sat, db_sum, sums.unflagged = values
+    sums.tasks, sums.flagged, sums.llr_sat, sums.hhy_sat, db_sum, sums.unflagged, sums.cov_flagged = values
     sums.db_sum = list(db_sum)
     return sums
