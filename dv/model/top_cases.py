@@ -90,8 +90,14 @@ class Slot:
                     self.samples[key] = (y_re[position], y_im[position])
 
     def write(self, memory, y_base, chan_base):
+        self.write_samples(memory, y_base)
+        self.write_channels(memory, chan_base)
+
+    def write_samples(self, memory, y_base):
         for (symbol, subcarrier), (y_re, y_im) in self.samples.items():
             memory.write(y_base + 64 * (thm_model.NSC * symbol + subcarrier), complex_bytes(y_re, y_im))
+
+    def write_channels(self, memory, chan_base):
         for (occ, prb), (h_re, h_im, n0_mant, n0_exp) in self.segments.items():
             record = bytearray(64 * (self.nl + 1))
             record[0:4] = (n0_mant | n0_exp << 16).to_bytes(4, "little")
@@ -142,8 +148,8 @@ class Case:
         self.next_region += 1
         return base
 
-    def descriptor(self, tag, pass_, orders, ranges, mask, window, bases, floor=256, sizes=None, nl=None):
-        desc = {"tag": tag, "pass": pass_, "nl": len(orders) if nl is None else nl, "floor": floor,
+    def descriptor(self, tag, pass_, orders, ranges, mask, window, bases, floor=256, sizes=None, nl=None, irc=0):
+        desc = {"tag": tag, "pass": pass_, "irc": irc, "nl": len(orders) if nl is None else nl, "floor": floor,
                 "qm": qm_codes(orders), "mask": mask, "first_sym": window[0], "last_sym": window[1],
                 "ranges": list(ranges)}
         for name in thm_model.BUFFERS:
@@ -206,16 +212,17 @@ def job_bases(case):
             "prior": base + 0x00A0_0000, "llr": base + 0x00C0_0000, "stat": base + 0x00F0_0000}
 
 
-def first_pass(case, ring, tag, slot, ranges, window=(0, 13), bases=None):
+def first_pass(case, ring, tag, slot, ranges, window=(0, 13), bases=None, irc=0):
     bases = bases or job_bases(case)
     slot.write(case.memory, bases["y"], bases["chan"])
-    desc = case.descriptor(tag, 0, slot.orders, ranges, slot.mask, window, bases)
+    desc = case.descriptor(tag, 0, slot.orders, ranges, slot.mask, window, bases, irc=irc)
     case.submit(ring, desc)
     return bases
 
 
-def feedback(case, ring, tag, slot, ranges, bases, window=(0, 13), sigma=2.0, floor=256, saturated=False):
-    desc = case.descriptor(tag, 1, slot.orders, ranges, slot.mask, window, bases, floor=floor)
+def feedback(case, ring, tag, slot, ranges, bases, window=(0, 13), sigma=2.0, floor=256, saturated=False,
+             irc=0):
+    desc = case.descriptor(tag, 1, slot.orders, ranges, slot.mask, window, bases, floor=floor, irc=irc)
     plan = thm_model.plan_job(desc)
     case.memory.write(bases["prior"], slot.priors(case.rng, plan, sigma, saturated))
     case.submit(ring, desc)
@@ -316,12 +323,12 @@ def case_feedback_saturated(case):
     case_feedback(case, saturated=True)
 
 
-def previous_slot(case, ranges, slot):
+def previous_slot(case, ranges, slot, irc=0):
     """First pass of an earlier slot, run by the model alone, so that its
     matched-filter store is in memory before the case starts."""
     bases = job_bases(case)
     slot.write(case.memory, bases["y"], bases["chan"])
-    desc = case.descriptor(0x5E000000, 0, slot.orders, ranges, slot.mask, (0, 13), bases)
+    desc = case.descriptor(0x5E000000, 0, slot.orders, ranges, slot.mask, (0, 13), bases, irc=irc)
     scratch = bases["stat"] + 0x0008_0000
     case.memory.write(scratch, thm_model.encode_descriptor(desc))
     thm_model.run_job(case.memory, 0, 0, scratch, [0])
@@ -621,6 +628,63 @@ def write_expected(out, jobs):
         for job in jobs:
             saturated, floored = cover_facts(job)
             handle.write("%x %s %x %s\n" % (job["ring"], hexfield(job["index"], 16), saturated, hexfield(floored, 16)))
+    write_irc_cover(out, jobs)
+
+
+# -----------------------------------------------------------------------------
+# IRC cover facts
+# -----------------------------------------------------------------------------
+
+MODE_FIRST = 0
+MODE_FEEDBACK = 1
+MODE_IRC_FIRST = 2
+MODE_IRC_FEEDBACK = 3
+
+STEP_FETCH = 0
+STEP_COVARIANCE = 1
+STEP_LOAD = 2
+STEP_WHITEN = 3
+STEP_FACTOR = 4
+STEP_FILTER = 5
+STEP_SOLVE = 6
+STEP_DEMAP = 7
+STEP_PACK = 8
+
+# Steps that a task of each mode runs. A flagged covariance or segment runs
+# them all too, with zero data.
+MODE_STEPS = {
+    MODE_FIRST: (STEP_FETCH, STEP_LOAD, STEP_FACTOR, STEP_FILTER, STEP_SOLVE, STEP_DEMAP, STEP_PACK),
+    MODE_FEEDBACK: (STEP_FETCH, STEP_LOAD, STEP_FACTOR, STEP_SOLVE, STEP_DEMAP, STEP_PACK),
+    MODE_IRC_FIRST: (STEP_FETCH, STEP_COVARIANCE, STEP_LOAD, STEP_WHITEN, STEP_FACTOR, STEP_FILTER,
+                     STEP_SOLVE, STEP_DEMAP, STEP_PACK),
+    MODE_IRC_FEEDBACK: (STEP_FETCH, STEP_FACTOR, STEP_SOLVE, STEP_DEMAP, STEP_PACK),
+}
+
+
+def job_mode(desc):
+    return 2 * int(bool(desc.get("irc"))) + desc["pass"]
+
+
+def irc_cover_facts(job):
+    """Mode, step mask, covariance-flagged tasks, tasks with a failed COV
+    beat and feedback tasks with a failed whitened Gram record."""
+    if "desc" not in job:
+        return 0, 0, 0, 0, 0
+    mode = job_mode(job["desc"])
+    steps = sum(1 << step for step in MODE_STEPS[mode]) if job["tasks"] else 0
+    tasks = job["tasks"]
+    return (mode, steps, sum(entry["solve"]["cov_flag"] for entry in tasks),
+            sum(bool(entry["cov_failed"]) for entry in tasks), sum(bool(entry["record_failed"]) for entry in tasks))
+
+
+def write_irc_cover(out, jobs):
+    with open(os.path.join(out, "top_irc_cover.txt"), "w") as handle:
+        handle.write("%x\n" % len(jobs))
+        for job in jobs:
+            mode, steps, cov_flagged, cov_err, record_err = irc_cover_facts(job)
+            handle.write("%x %s %x %s %s %s %s\n" % (job["ring"], hexfield(job["index"], 16), mode, hexfield(steps, 16),
+                                                  hexfield(cov_flagged, 16), hexfield(cov_err, 16),
+                                                  hexfield(record_err, 16)))
 
 
 def cover_facts(job):

@@ -807,6 +807,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     if args.unit == "top":
+        import irc_cases
         import random_errors
         import random_jobs
         import reg_rules
@@ -816,6 +817,7 @@ def main():
             errors(args, rng)
             return
         random_jobs.register(top_cases.CASES, args.case)
+        irc_cases.register(top_cases.CASES)
         top_cases.generate(args, rng)
         return
     if args.case in IRC_CASES:
