@@ -10,6 +10,7 @@ import random_jobs as rj
 import thm_model
 import top_cases as tc
 from fixedpoint import hexfield
+from formats import COV_BYTES, COV_OFFSET, WHITE_BYTES
 
 MAX_TASKS = 12
 PHASES = 4
@@ -72,10 +73,11 @@ class ErrorMix:
     three wrap several times. Software waits for room before it writes a
     descriptor, and writes each descriptor just ahead of its doorbell."""
 
-    def __init__(self, case, rng, number, aborts=False):
+    def __init__(self, case, rng, number, aborts=False, irc_share=0.0):
         self.case = case
         self.rng = rng
         self.aborts = aborts
+        self.irc_share = irc_share
         self.fault_share = 0.6 if aborts else 0.4
         self.tag = 0x7E000000 | number << 16
         self.sources = []
@@ -109,14 +111,15 @@ class ErrorMix:
     def first_pass(self, ring, fault):
         case = self.case
         rng = self.rng
+        irc = rj.draw_irc(rng, self.irc_share)
         mask, window, ranges = draw_allocation(rng)
-        slot = rj.draw_slot(rng, rj.draw_orders(rng), ranges, mask)
+        slot = rj.draw_slot(rng, rj.draw_orders(rng), ranges, mask, irc)
         bases = tc.job_bases(case)
         slot.write(case.memory, bases["y"], bases["chan"])
-        desc = case.descriptor(self.next_tag(), 0, slot.orders, ranges, mask, window, bases)
+        desc = case.descriptor(self.next_tag(), 0, slot.orders, ranges, mask, window, bases, irc=irc)
         job = Job(ring, desc, fault)
         if fault is None:
-            job.source = rj.Source(slot, ranges, window, bases, ring)
+            job.source = rj.Source(slot, ranges, window, bases, ring, irc)
         return job
 
     def feedback(self, ring, fault):
@@ -125,7 +128,7 @@ class ErrorMix:
         if self.sources and rng.random() < 0.6:
             source = self.sources[int(rng.integers(0, len(self.sources)))]
         else:
-            source = rj.earlier_slot(case, rng, self.next_tag())
+            source = rj.earlier_slot(case, rng, self.next_tag(), rj.draw_irc(rng, self.irc_share))
         bases = tc.job_bases(case)
         bases["chan"] = source.bases["chan"]
         bases["mf"] = source.bases["mf"]
@@ -139,7 +142,7 @@ class ErrorMix:
                 break
         floor = rj.FLOORS[int(rng.integers(0, len(rj.FLOORS)))]
         desc = case.descriptor(self.next_tag(), 1, source.slot.orders, ranges, source.slot.mask, window, bases,
-                               floor=floor)
+                               floor=floor, irc=source.irc)
         plan = thm_model.plan_job(desc)
         case.memory.write(bases["prior"], source.slot.priors(rng, plan, float(rng.uniform(0.5, 4.0)),
                                                              rng.random() < 0.1))
@@ -155,6 +158,10 @@ class ErrorMix:
                 kinds = [kind for kind in kinds if kind not in ("prior_first", "prior_second")]
             fault = kinds[int(rng.integers(0, len(kinds)))]
         job = self.feedback(ring, fault) if feedback else self.first_pass(ring, fault)
+        if job.desc["irc"] and fault in ("chan", "hhy") and rng.random() < 0.5:
+            # the covariance half of an IRC channel record, or the whitened
+            # Gram record that an IRC feedback job reads in its place
+            job.fault = fault = "cov" if fault == "chan" else "record"
         if fault is not None:
             self.place_read_fault(job)
             self.stats["faults"] += 1
@@ -172,6 +179,12 @@ class ErrorMix:
         task = plan["tasks"][int(rng.integers(0, len(plan["tasks"])))]
         if job.fault == "chan":
             address = task["chan_addr"] + 64 * int(rng.integers(0, task["nl"] + 1))
+            case.faults.append((FAULT_READ, address))
+        elif job.fault == "cov":
+            address = task["chan_addr"] + COV_OFFSET + 64 * int(rng.integers(0, COV_BYTES // 64))
+            case.faults.append((FAULT_READ, address))
+        elif job.fault == "record":
+            address = task["white_addr"] + 64 * int(rng.integers(0, WHITE_BYTES // 64))
             case.faults.append((FAULT_READ, address))
         elif job.fault == "y":
             symbol = task["symbols"][int(rng.integers(0, len(task["symbols"])))]
@@ -373,10 +386,10 @@ def write_files(args, case, mix, results, out):
     tc.write_expected(args.out, results)
 
 
-def generate(args, number, aborts=False):
+def generate(args, number, aborts=False, irc_share=0.0):
     rng = np.random.default_rng((ABORT_SEED_BASE if aborts else SEED_BASE) + number)
     case = tc.Case(rng)
-    mix = ErrorMix(case, rng, number, aborts)
+    mix = ErrorMix(case, rng, number, aborts, irc_share)
     mix.setup()
     reset_phase = int(rng.integers(1, PHASES))
     for phase in range(PHASES):
@@ -408,4 +421,6 @@ def register(name):
     prefix, _, number = name.rpartition("_")
     if prefix in ("rnd_err", "rnd_err_abort") and number.isdigit() and int(number) > 0:
         return lambda args, rng: generate(args, int(number), prefix == "rnd_err_abort")
+    if prefix in ("rnd_irc_err", "rnd_irc_err_abort") and number.isdigit() and int(number) > 0:
+        return lambda args, rng: generate(args, int(number), prefix == "rnd_irc_err_abort", rj.IRC_SHARE)
     return None

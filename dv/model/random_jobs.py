@@ -6,6 +6,7 @@ import copy
 
 import numpy as np
 
+import irc_cases
 import stimulus
 import thm_model
 import top_cases as tc
@@ -150,9 +151,27 @@ def draw_orders(rng):
     return [ORDERS[int(rng.integers(0, 4))] for _ in range(nl)]
 
 
-def draw_slot(rng, orders, ranges, mask):
+def draw_slot(rng, orders, ranges, mask, irc=0):
+    if irc:
+        return draw_irc_slot(rng, orders, ranges, mask)
     return DrawnSlot(rng, orders, tc.prbs_of(ranges), mask, snr_db=(0.0, 40.0),
                      spread_db=float(rng.uniform(0, 20)), identical_share=0.06, fade_share=0.06)
+
+
+def draw_irc_slot(rng, orders, ranges, mask):
+    """Up to four interferers of up to 20 dB, and now and then R = N0 I or
+    a singular R"""
+    draw = rng.random()
+    kind = "singular" if draw < 0.05 else "white" if draw < 0.15 else "normal"
+    return irc_cases.IrcSlot(rng, orders, tc.prbs_of(ranges), mask, snr_db=float(rng.uniform(0, 40)),
+                             spread_db=float(rng.uniform(0, 20)), interferers=int(rng.integers(1, 5)),
+                             inr_db=float(rng.uniform(0, 20)), kind=kind)
+
+
+def draw_irc(rng, irc_share):
+    """Whether a first pass runs in IRC mode. Without IRC no number is
+    drawn, so that the mixes of earlier releases stay as they were."""
+    return int(irc_share > 0 and rng.random() < irc_share)
 
 
 # -----------------------------------------------------------------------------
@@ -162,34 +181,36 @@ def draw_slot(rng, orders, ranges, mask):
 class Source:
     """A first pass whose matched-filter store feedback jobs may read."""
 
-    def __init__(self, slot, ranges, window, bases, ring):
+    def __init__(self, slot, ranges, window, bases, ring, irc=0):
         self.slot = slot
         self.ranges = ranges
         self.window = window
         self.bases = bases
         self.ring = ring
+        self.irc = irc
 
 
-def new_first_pass(case, rng, ring, tag):
+def new_first_pass(case, rng, ring, tag, irc_share=0.0):
+    irc = draw_irc(rng, irc_share)
     mask, window, ranges = draw_allocation(rng)
-    slot = draw_slot(rng, draw_orders(rng), ranges, mask)
-    bases = tc.first_pass(case, ring, tag, slot, ranges, window=window)
+    slot = draw_slot(rng, draw_orders(rng), ranges, mask, irc)
+    bases = tc.first_pass(case, ring, tag, slot, ranges, window=window, irc=irc)
     case.pending[ring] += task_count(mask, window, ranges)
-    return Source(slot, ranges, window, bases, ring)
+    return Source(slot, ranges, window, bases, ring, irc)
 
 
-def earlier_slot(case, rng, tag):
+def earlier_slot(case, rng, tag, irc=0):
     """A first pass run by the model alone, so that its matched-filter store
     is in the memory image before the case starts."""
     mask, window, ranges = draw_allocation(rng)
-    slot = draw_slot(rng, draw_orders(rng), ranges, mask)
+    slot = draw_slot(rng, draw_orders(rng), ranges, mask, irc)
     bases = tc.job_bases(case)
     slot.write(case.memory, bases["y"], bases["chan"])
-    desc = case.descriptor(tag, 0, slot.orders, ranges, mask, window, bases)
+    desc = case.descriptor(tag, 0, slot.orders, ranges, mask, window, bases, irc=irc)
     scratch = bases["stat"] + 0x0008_0000
     case.memory.write(scratch, thm_model.encode_descriptor(desc))
     thm_model.run_job(case.memory, 0, 0, scratch, [0])
-    return Source(slot, ranges, window, bases, None)
+    return Source(slot, ranges, window, bases, None, irc)
 
 
 def new_feedback(case, rng, ring, tag, source):
@@ -206,7 +227,7 @@ def new_feedback(case, rng, ring, tag, source):
     case.pending[ring] += task_count(source.slot.mask, window, ranges)
     tc.feedback(case, ring, tag, source.slot, ranges, bases, window=window,
                 sigma=float(rng.uniform(0.5, 4.0)), floor=FLOORS[int(rng.integers(0, len(FLOORS)))],
-                saturated=rng.random() < 0.1)
+                saturated=rng.random() < 0.1, irc=source.irc)
 
 
 # -----------------------------------------------------------------------------
@@ -237,11 +258,12 @@ class Mix:
     """Jobs of one random mix. Rings hold RING_SIZE - 1 descriptors and the
     completion ring CPL_SIZE - 1 entries, so neither wraps."""
 
-    def __init__(self, case, rng, number):
+    def __init__(self, case, rng, number, irc_share=0.0):
         self.case = case
         self.rng = rng
         self.tag = 0x7A000000 | number << 16
         self.sources = []
+        self.irc_share = irc_share
 
     def next_tag(self):
         self.tag += 1
@@ -266,10 +288,10 @@ class Mix:
             if self.sources and rng.random() < 0.6:
                 source = self.sources[int(rng.integers(0, len(self.sources)))]
             else:
-                source = earlier_slot(self.case, rng, self.next_tag())
+                source = earlier_slot(self.case, rng, self.next_tag(), draw_irc(rng, self.irc_share))
             new_feedback(self.case, rng, ring, self.next_tag(), source)
             return None
-        return new_first_pass(self.case, rng, ring, self.next_tag())
+        return new_first_pass(self.case, rng, ring, self.next_tag(), self.irc_share)
 
     def phase(self):
         """Jobs on both rings, rung at drawn times. None, one or both rings
@@ -313,15 +335,16 @@ class Mix:
         self.sources += [source for source in made if source is not None]
 
 
-def random_mix(case, number):
+def random_mix(case, number, irc_share=0.0):
     """Phases of jobs on both rings. Each phase runs feedback on the output
-    of earlier phases and may abort one or both rings."""
+    of earlier phases and may abort one or both rings. irc_share is the
+    share of first passes in IRC mode, whose feedback jobs follow them."""
     rng = np.random.default_rng(number)
     case.rng = rng
     case.rung = [0, 0]
     case.pending = [0, 0]
     case.rung_order = []
-    mix = Mix(case, rng, number)
+    mix = Mix(case, rng, number, irc_share)
     for _ in range(PHASES):
         mix.phase()
 
@@ -378,10 +401,16 @@ def case_identical_columns_n0(case):
 # Registration
 # -----------------------------------------------------------------------------
 
+IRC_SHARE = 0.4
+
+
 def register(cases, name):
-    """Adds the cases of this file. rnd_mix_N is any positive N."""
+    """Adds the cases of this file. rnd_mix_N and rnd_irc_mix_N are any
+    positive N, the second with IRC jobs."""
     cases["identical_columns"] = case_identical_columns
     cases["identical_columns_n0"] = case_identical_columns_n0
     prefix, _, number = name.rpartition("_")
     if prefix == "rnd_mix" and number.isdigit() and int(number) > 0:
         cases[name] = lambda case: random_mix(case, int(number))
+    if prefix == "rnd_irc_mix" and number.isdigit() and int(number) > 0:
+        cases[name] = lambda case: random_mix(case, int(number), IRC_SHARE)
