@@ -73,6 +73,27 @@ module tb_top_cov (
   localparam int COUNT_DELAY = 3;
   localparam int TIMER_DELAY = 5;
 
+  // Job modes and pipeline steps of the IRC facts, as the model numbers them
+  localparam int MODE_FIRST        = 0;
+  localparam int MODE_FEEDBACK     = 1;
+  localparam int MODE_IRC_FIRST    = 2;
+  localparam int MODE_IRC_FEEDBACK = 3;
+
+  localparam int STEP_FETCH      = 0;
+  localparam int STEP_COVARIANCE = 1;
+  localparam int STEP_LOAD       = 2;
+  localparam int STEP_WHITEN     = 3;
+  localparam int STEP_FACTOR     = 4;
+  localparam int STEP_FILTER     = 5;
+  localparam int STEP_SOLVE      = 6;
+  localparam int STEP_DEMAP      = 7;
+  localparam int STEP_PACK       = 8;
+
+  localparam int IRC_COV_FLAG_FIRST    = 0;
+  localparam int IRC_COV_FLAG_FEEDBACK = 1;
+  localparam int IRC_COV_READ_ERR      = 2;
+  localparam int IRC_RECORD_READ_ERR   = 3;
+
   // ==========================================================================
   // Covergroups
   // ==========================================================================
@@ -206,6 +227,54 @@ module tb_top_cov (
     }
   endgroup
 
+  // IRC: steps of each IRC mode, sampled as 16 x mode + step
+  covergroup cg_irc_step with function sample (int mode_step);
+    cp_step : coverpoint mode_step {
+      bins first_fetch       = {16 * MODE_IRC_FIRST + STEP_FETCH};
+      bins first_covariance  = {16 * MODE_IRC_FIRST + STEP_COVARIANCE};
+      bins first_load        = {16 * MODE_IRC_FIRST + STEP_LOAD};
+      bins first_whiten      = {16 * MODE_IRC_FIRST + STEP_WHITEN};
+      bins first_factor      = {16 * MODE_IRC_FIRST + STEP_FACTOR};
+      bins first_filter      = {16 * MODE_IRC_FIRST + STEP_FILTER};
+      bins first_solve       = {16 * MODE_IRC_FIRST + STEP_SOLVE};
+      bins first_demap       = {16 * MODE_IRC_FIRST + STEP_DEMAP};
+      bins first_pack        = {16 * MODE_IRC_FIRST + STEP_PACK};
+      bins feedback_fetch    = {16 * MODE_IRC_FEEDBACK + STEP_FETCH};
+      bins feedback_factor   = {16 * MODE_IRC_FEEDBACK + STEP_FACTOR};
+      bins feedback_solve    = {16 * MODE_IRC_FEEDBACK + STEP_SOLVE};
+      bins feedback_demap    = {16 * MODE_IRC_FEEDBACK + STEP_DEMAP};
+      bins feedback_pack     = {16 * MODE_IRC_FEEDBACK + STEP_PACK};
+    }
+  endgroup
+
+  // IRC: mode changes between tasks retired one after the other, sampled
+  // as 4 x earlier mode + later mode where either is IRC
+  covergroup cg_irc_change with function sample (int change);
+    cp_change : coverpoint change {
+      bins first_to_irc_first       = {4 * MODE_FIRST + MODE_IRC_FIRST};
+      bins first_to_irc_feedback    = {4 * MODE_FIRST + MODE_IRC_FEEDBACK};
+      bins feedback_to_irc_first    = {4 * MODE_FEEDBACK + MODE_IRC_FIRST};
+      bins feedback_to_irc_feedback = {4 * MODE_FEEDBACK + MODE_IRC_FEEDBACK};
+      bins irc_first_to_first       = {4 * MODE_IRC_FIRST + MODE_FIRST};
+      bins irc_first_to_feedback    = {4 * MODE_IRC_FIRST + MODE_FEEDBACK};
+      bins irc_first_to_irc_fb      = {4 * MODE_IRC_FIRST + MODE_IRC_FEEDBACK};
+      bins irc_feedback_to_first    = {4 * MODE_IRC_FEEDBACK + MODE_FIRST};
+      bins irc_feedback_to_feedback = {4 * MODE_IRC_FEEDBACK + MODE_FEEDBACK};
+      bins irc_fb_to_irc_first      = {4 * MODE_IRC_FEEDBACK + MODE_IRC_FIRST};
+    }
+  endgroup
+
+  // IRC: covariance flags and read errors of the covariance half and of
+  // the whitened Gram record
+  covergroup cg_irc_flag with function sample (int kind);
+    cp_kind : coverpoint kind {
+      bins cov_flag_first    = {IRC_COV_FLAG_FIRST};
+      bins cov_flag_feedback = {IRC_COV_FLAG_FEEDBACK};
+      bins cov_read_err      = {IRC_COV_READ_ERR};
+      bins record_read_err   = {IRC_RECORD_READ_ERR};
+    }
+  endgroup
+
   cg_job         job_cov         = new();
   cg_layer       layer_cov       = new();
   cg_outcome     outcome_cov     = new();
@@ -218,6 +287,9 @@ module tb_top_cov (
   cg_stall       stall_cov       = new();
   cg_irq         irq_cov         = new();
   cg_abort_error abort_error_cov = new();
+  cg_irc_step    irc_step_cov    = new();
+  cg_irc_change  irc_change_cov  = new();
+  cg_irc_flag    irc_flag_cov    = new();
 
   // An ABORTED job that met a read (1) or write (2) error, as the
   // testbench judges it from the outcome file of the error mixes
@@ -232,6 +304,15 @@ module tb_top_cov (
   // of tasks with a layer variance at the floor.
   int saturated_of [int];
   int floored_of   [int];
+
+  // Per job of the IRC facts: mode, mask of the steps its tasks run, and
+  // the tasks flagged by their covariance, with a failed COV beat and
+  // with a failed whitened Gram record
+  int mode_of       [int];
+  int steps_of      [int];
+  int cov_flags_of  [int];
+  int cov_errs_of   [int];
+  int record_errs_of[int];
 
   initial begin
     string       vec_dir, test_case, path;
@@ -255,7 +336,33 @@ module tb_top_cov (
       end
       $fclose(fd);
     end
+    read_irc_facts(vec_dir);
   end
+
+  task automatic read_irc_facts(input string vec_dir);
+    string       path;
+    int          fd, count;
+    logic [31:0] ring, index, mode, steps, cov_flags, cov_errs, record_errs;
+    path = {vec_dir, "/top_irc_cover.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("cover: cannot open %s", path);
+      return;
+    end
+    if ($fscanf(fd, "%h", count) != 1) $error("cover: %s has no header", path);
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%h %h %h %h %h %h %h", ring, index, mode, steps, cov_flags, cov_errs, record_errs) != 7) begin
+        $error("cover: %s ends after %0d jobs", path, i);
+        break;
+      end
+      mode_of[job_key(ring[0], index[15:0])]        = int'(mode);
+      steps_of[job_key(ring[0], index[15:0])]       = int'(steps);
+      cov_flags_of[job_key(ring[0], index[15:0])]   = int'(cov_flags);
+      cov_errs_of[job_key(ring[0], index[15:0])]    = int'(cov_errs);
+      record_errs_of[job_key(ring[0], index[15:0])] = int'(record_errs);
+    end
+    $fclose(fd);
+  endtask
 
   function automatic int job_key(input logic ring, input logic [15:0] index);
     return {15'd0, ring, index};
@@ -312,6 +419,13 @@ module tb_top_cov (
   logic [39:0]  read_cut_at  [$];
   logic [39:0]  write_cut_at [$];
 
+  // STAT buffer and mode of each job whose descriptor has been read, and
+  // the mode of the task whose statistics record was written last
+  logic [39:0]  stat_base  [int];
+  logic [39:0]  stat_size  [int];
+  int           desc_mode  [int];
+  int           last_mode = -1;
+
   longint       cycle;
   longint       last_completion;
   longint       timer_start;
@@ -357,6 +471,24 @@ module tb_top_cov (
       if (read_cut_at.size() > 64) void'(read_cut_at.pop_front());
     end
     burst_cov.sample(int'(write), int'(len) + 1);
+  endtask
+
+  // A statistics record is one burst per task, so consecutive bursts into
+  // STAT buffers are adjacent tasks of the pipeline
+  task automatic note_stat_write(input logic [39:0] addr);
+    foreach (stat_base[key])
+      if (addr >= stat_base[key] && addr < stat_base[key] + stat_size[key]) begin
+        if (last_mode >= 0 && last_mode != desc_mode[key] && (last_mode >= MODE_IRC_FIRST || desc_mode[key] >= MODE_IRC_FIRST))
+          irc_change_cov.sample(4 * last_mode + desc_mode[key]);
+        last_mode = desc_mode[key];
+        return;
+      end
+  endtask
+
+  task automatic note_descriptor(input int key, input logic [511:0] lo, input logic [511:0] hi);
+    desc_mode[key] = 2 * int'(lo[33]) + int'(lo[32]);
+    stat_base[key] = {hi[32*(28-16) +: 8], hi[32*(27-16) +: 32]};
+    stat_size[key] = 40'(hi[32*(29-16) +: 32]);
   endtask
 
   // ==========================================================================
@@ -455,9 +587,30 @@ module tb_top_cov (
       job_cov.sample(int'(lo[32]), layers, nranges, occasions);
       for (int l = 0; l < layers && l < 8; l++) layer_cov.sample(l, int'(lo[64 + 2*l +: 2]));
     end
+    irc_outcome(key, entry, status, tasks);
     desc_asked.delete(key);
+    stat_base.delete(key);
+    stat_size.delete(key);
+    desc_mode.delete(key);
     desc_beat.delete(addr[39:6]);
     desc_beat.delete(addr[39:6] + 34'd1);
+  endtask
+
+  // Steps from the model's facts once a task of the job has completed.
+  // Covariance flags are counted in word 9 of the entry, and read errors
+  // are taken from the facts where the entry reads READ_ERR.
+  task automatic irc_outcome(input int key, input logic [511:0] entry, input int status, input int tasks);
+    int mode;
+    if (!mode_of.exists(key)) return;
+    mode = mode_of[key];
+    if (mode < MODE_IRC_FIRST) return;
+    if (tasks != 0)
+      for (int step = 0; step <= STEP_PACK; step++)
+        if (steps_of[key][step]) irc_step_cov.sample(16 * mode + step);
+    if (entry[32*9 +: 16] != 16'd0)
+      irc_flag_cov.sample(mode == MODE_IRC_FIRST ? IRC_COV_FLAG_FIRST : IRC_COV_FLAG_FEEDBACK);
+    if (status == 4 && cov_errs_of[key] != 0) irc_flag_cov.sample(IRC_COV_READ_ERR);
+    if (status == 4 && record_errs_of[key] != 0) irc_flag_cov.sample(IRC_RECORD_READ_ERR);
   endtask
 
   // ==========================================================================
@@ -491,6 +644,10 @@ module tb_top_cov (
       b_data_q.delete();
       read_cut_at.delete();
       write_cut_at.delete();
+      stat_base.delete();
+      stat_size.delete();
+      desc_mode.delete();
+      last_mode       = -1;
       last_completion = -1000;
       timer_start     = 0;
       irq_prev        = 1'b0;
@@ -526,7 +683,12 @@ module tb_top_cov (
       end
       if (m_axi_rvalid && m_axi_rready && reads.exists(int'(m_axi_rid))) begin
         a = reads[int'(m_axi_rid)].addr + 40'(64 * reads[int'(m_axi_rid)].beat);
-        if (reads[int'(m_axi_rid)].ring >= 0) desc_beat[a[39:6]] = m_axi_rdata;
+        if (reads[int'(m_axi_rid)].ring >= 0) begin
+          desc_beat[a[39:6]] = m_axi_rdata;
+          r = reads[int'(m_axi_rid)].ring;
+          if (a[6] && desc_beat.exists(a[39:6] - 34'd1))
+            note_descriptor(job_key(r[0], 16'((a - ring_base[r]) >> 7)), desc_beat[a[39:6] - 34'd1], m_axi_rdata);
+        end
         reads[int'(m_axi_rid)].beat++;
         if (m_axi_rlast) reads.delete(int'(m_axi_rid));
       end
@@ -535,6 +697,7 @@ module tb_top_cov (
       if (m_axi_awvalid && m_axi_awready) begin
         aw_addr_q.push_back(m_axi_awaddr);
         note_burst(1, m_axi_awaddr, m_axi_awlen);
+        note_stat_write(m_axi_awaddr);
       end
       if (m_axi_wvalid && m_axi_wready && aw_addr_q.size() != 0 && m_axi_wlast) begin
         b_addr_q.push_back(aw_addr_q.pop_front());
