@@ -178,6 +178,7 @@ module tb_top;
   int           reset_len;
   int           slot_cycles = 0;
   int           slot_util = 0;
+  bit           slot_report = 0;
   int           cpl_ring;
   bit           cpl_fail_test;
   bit           wr_fault_test;
@@ -623,6 +624,16 @@ module tb_top;
       expect_true(1000 * mbusy >= longint'(slot_util) * mults * run,
                   $sformatf("multiplier utilization over the slot below %0d.%01d%%", slot_util / 10, slot_util % 10));
     end
+
+    // A slot without a target: its figures are measured and reported only
+    if (final_check && slot_cycles == 0 && slot_report) begin
+      longint run;
+      run = last_completion - first_doorbell;
+      $display("slot: %0d cycles (no target), multiplier utilization %0d.%01d%%, lane utilization A %0d.%01d%% B %0d.%01d%%",
+               run, 1000 * mbusy / (mults * run) / 10, 1000 * mbusy / (mults * run) % 10,
+               1000 * abusy / (32 * run) / 10, 1000 * abusy / (32 * run) % 10,
+               1000 * bbusy / (32 * run) / 10, 1000 * bbusy / (32 * run) % 10);
+    end
   endtask
 
   // Every low-half read must load the holding register with the high half
@@ -673,6 +684,7 @@ module tb_top;
     void'($value$plusargs("LATENCY=%d", latency));
     void'($value$plusargs("SLOT_CYCLES=%d", slot_cycles));
     void'($value$plusargs("SLOT_UTIL=%d", slot_util));
+    slot_report = $test$plusargs("SLOT_REPORT");
     void'($value$plusargs("STALL=%d", stall_pct));
     void'($value$plusargs("RESET_AT=%d", reset_at));
     void'($value$plusargs("RESET_LEN=%d", reset_len));
