@@ -36,6 +36,14 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
               identical_columns_n0 rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4 rnd_err_abort_1 rnd_err_abort_2 \
               reg_rules
 
+# IRC top-level cases and variants. They run once IRC is joined at the
+# top, and make test leaves them out until then.
+IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
+                irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
+                rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
+IRC_VARIANTS := irc_reset_in_traffic
+VAR_irc_reset_in_traffic := irc_reset_traffic +RESET_AT=4000
+
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic reset_pulse completion_ring_full completion_write_fail write_fault \
                 stalls_desc stalls_abort
@@ -180,6 +188,28 @@ run-slot:
 	  +VEC=$(BUILD)/top/reference_slot +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=2000000 \
 	  +SLOT_CYCLES=196608 +SLOT_UTIL=750)
 
+# IRC first pass over the whole slot against its target of 196,608 cycles,
+# and the IRC reference slot, whose cycles are reported without a target
+run-irc-slot-first:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=irc_full_slot \
+	  +VEC=$(BUILD)/top/irc_full_slot +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=2000000 \
+	  +SLOT_CYCLES=196608)
+
+run-irc-slot:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=irc_reference_slot \
+	  +VEC=$(BUILD)/top/irc_reference_slot +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=3000000 \
+	  +SLOT_REPORT)
+
+# The IRC cases, variants and slots, each run on its own so that every
+# outcome is listed
+IRC_TESTS := $(foreach c,$(IRC_CASES),sim-top-$(c)) $(foreach v,$(IRC_VARIANTS),var-$(v)) irc-slot-first irc-slot
+IRC_VECS  := $(foreach c,$(IRC_CASES) irc_full_slot irc_reference_slot,$(BUILD)/top/$(c)/.done)
+
+.PHONY: irc
+irc:
+	$(MAKE) -j$(JOBS) $(IRC_VECS)
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(IRC_TESTS)
+
 # The reference slot on three fixed seeds of the memory model, and at longer
 # read latencies; each run leaves its log, and the summary lists the slot line
 # of each (a run that misses a target fails, and the sweep goes on)
@@ -294,13 +324,18 @@ accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
 
 # The models against independent references, and vector files read back
+IRC_READBACK := irc_feedback irc_cov_read_err
+
 .PHONY: model-check
-model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done)
+model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done) $(foreach c,$(IRC_READBACK),$(BUILD)/top/$(c)/.done)
 	$(PYTHON) dv/model/selfcheck.py
 	@for set in mfg ldl sub dmp map $(IRC_VEC_SETS); do \
 	  $(PYTHON) dv/model/readback.py $$(echo $$set | cut -d. -f1) $(BUILD)/vec/$$set || exit 1; \
 	done
 	$(PYTHON) dv/model/readback.py top $(BUILD)/top/single_qpsk
+	@for case in $(IRC_READBACK); do \
+	  $(PYTHON) dv/model/readback.py top $(BUILD)/top/$$case || exit 1; \
+	done
 
 # ----------------------------------------------------------------------------
 # Mutants
