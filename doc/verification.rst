@@ -38,6 +38,7 @@ The modules are listed in the table below.
    ``formats.py``        packing of tokens, parameter sets and vectors
    ``vectors.py``        unit vector generator and command line
    ``top_cases.py``      top-level cases and their files
+   ``irc_cases.py``      top-level IRC cases and the slot with covariance records
    ``random_jobs.py``    random job mixes (``rnd_mix_N``) and the identical-column cases
    ``random_errors.py``  error mixes (``rnd_err_N``) and abort mixes (``rnd_err_abort_N``)
    ``reg_rules.py``      jobs and posted descriptors of the register-rules case
@@ -642,6 +643,65 @@ The other top-level tests of ``make test`` are listed in the table below.
                                        utilization
    ==================================  ===========================================================
 
+The IRC cases of the table below are listed in ``IRC_CASES`` of the
+Makefile and are not run by ``make test``. They run once IRC is joined at
+the top, because the top does not yet act on the IRC bit of the
+descriptor. Until then ``make irc`` runs them with the variant and the two
+IRC slot runs, and every one of them fails. Their memory images hold IRC
+channel records of 1,152 bytes per segment, with R of the interference
+and noise of the samples (``IrcSlot`` in ``dv/model/irc_cases.py``), and an
+N0 field that IRC mode ignores. Where a case states a property of the
+model, its generator stops unless the model shows it.
+
+.. table:: IRC top-level cases
+
+   ======================  ======================================================================
+   Case                    Covers
+   ======================  ======================================================================
+   irc_single_layer        one 16-QAM layer in IRC mode on PRBs 0 to 3 with two interferers
+   irc_white               R = N0 I on ring 0 beside the same segments without IRC on ring 1.
+                           The SINR of each layer in the statistics records must agree within
+                           0.1 dB (0.055 dB at seed 1)
+   irc_interferer          one interferer 20 dB above the noise. The model must give fewer
+                           wrong LLR signs with IRC than a plain job that takes the interference
+                           as white noise of the same power (0 against 203 of 18,432 at seed 1)
+   irc_singular            R of rank 4 with no noise: every segment flagged by its covariance
+                           with zero LLRs in the first pass and again in its feedback pass, and
+                           completion word 9 counting every segment
+   irc_mixed_rings         IRC and plain jobs of both passes interleaved on both rings, with
+                           144-RE tasks (DMRS on symbols 2 and 3), one-layer and eight-layer
+                           tasks, and each feedback job on the other ring from its first pass
+   irc_feedback            an IRC first pass, then IRC feedback jobs over its own records on two
+                           ranges and on a shorter window
+   irc_abort_feedback      ring 0 aborted 6,000 cycles into an IRC feedback job with a second
+                           one queued, while ring 1 runs the next slot's IRC first pass
+   irc_cov_read_err        a failed COV beat in the third task of a first pass, which must flag
+                           that segment by its covariance with READ_ERR, and a failed beat of a
+                           whitened Gram record in a feedback job, which must flag its segment
+                           by the pivots
+   irc_no_chan             an IRC feedback job with CHAN base and size zero, which runs, and the
+                           same descriptor without IRC, which fails on CHAN's size
+   irc_desc_errors         IRC descriptors with CHAN or MF one byte short of the IRC strides,
+                           each of which fails, then the same jobs at full size
+   irc_reset_traffic       IRC first passes on both rings beside an IRC feedback job of an
+                           earlier slot, all rung at once
+   rnd_irc_mix_1,          the random mixes with IRC jobs (section 3.9)
+   rnd_irc_mix_2
+   rnd_irc_err_5,          the error mixes with IRC jobs, of which these two meet a failed COV
+   rnd_irc_err_10          beat and a failed whitened Gram record
+   irc_full_slot           the IRC first pass over the whole slot, 546 tasks of 8 layers of
+                           256-QAM, run by ``irc-slot-first`` at the memory model of the
+                           reference slot against 196,608 cycles
+   irc_reference_slot      that job and, rung in the same cycle, an IRC feedback job of the
+                           previous slot over PRBs 0 to 136, run by ``irc-slot``, which reports
+                           its cycles and utilization without a target
+   ======================  ======================================================================
+
+The variant ``irc_reset_in_traffic`` resets ``irc_reset_traffic`` for 4
+cycles 4,000 cycles into the run, when IRC tasks of both passes fill the
+pipeline, and writes a doorbell in the first cycle after it, as
+``reset_in_traffic`` does.
+
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does
 not fail on them. It holds no test in this release.
@@ -666,7 +726,18 @@ listed in the table below.
    QPSK and 256-QAM on non-contiguous PRBs           top ``mixed_noncontig``
    abort during a feedback pass while the next       top ``abort_feedback``
    slot streams in
+   IRC: a single layer, R = N0 I, one strong         top ``irc_single_layer``, ``irc_white``,
+   interferer, a singular R in both passes           ``irc_interferer``, ``irc_singular``
+   IRC: IRC and plain jobs interleaved on both       top ``irc_mixed_rings``
+   rings, 144-RE IRC tasks
+   IRC: a feedback pass over its own first pass,     top ``irc_feedback``, ``irc_abort_feedback``
+   an abort during an IRC feedback pass while the
+   next IRC slot streams in
+   IRC: a read error on the COV stream, reset in     top ``irc_cov_read_err``, variant
+   mid-traffic with IRC tasks in every step          ``irc_reset_in_traffic``
    ================================================  ===================================================
+
+The IRC rows are covered once IRC is joined at the top (section 3.2).
 
 3.4 Invariants
 --------------
@@ -947,6 +1018,17 @@ rung right behind the abort. A first pass that an abort may cut short is
 never read by a later feedback job. Neither the job rings nor the
 completion ring wrap.
 
+The mixes ``rnd_irc_mix_N`` and the error mixes ``rnd_irc_err_N`` and
+``rnd_irc_err_abort_N`` draw the same jobs with 40% of the first passes in
+IRC mode, and each feedback job takes the mode of its first pass. An IRC
+slot has one to four interferers of 0 to 20 dB, and one slot in ten has R =
+N0 I and one in twenty a singular R. In the error mixes half of the failed
+channel beats of IRC first passes fall on the covariance half, and half
+of the failed matched-filter beats of IRC feedback jobs on the whitened
+Gram record. Without IRC no further number is drawn, so ``rnd_mix_N`` and
+the error mixes keep their jobs and files. The testbench draws the timing of
+an IRC mix as for the mix of the same number.
+
 The memory model draws a read latency of 40 to 800 cycles with 0 to 128
 cycles of jitter, a write response latency of 2 to 64 cycles, and a stall
 chance of 0 to 25% on each of AR, R, AW, W and B, with stalls of up to 2 to
@@ -1211,6 +1293,15 @@ tasks with a layer variance at VAR_FLOOR. In the error mixes the job rings
 wrap, so a slot holds several jobs and the facts of its last job stand for
 all of them.
 
+The IRC facts of a job are written into ``top_irc_cover.txt`` for every
+case, with the same header and a line ``ring index mode steps cov_flags
+cov_errors record_errors``. The mode is 0 for a first pass, 1 for
+feedback, 2 for an IRC first pass and 3 for IRC feedback. ``steps`` is a
+mask of the pipeline steps that a task of the mode runs (bits 0 to 8:
+Fetch, Covariance factor, Load, Whiten, Factor, Filter, Solve, Demap,
+Pack), and the three counts are the job's tasks flagged by their
+covariance, with a failed COV beat and with a failed whitened Gram record.
+
 Whether an aborted job met a failed read or write is not visible at the
 ports either. ``tb_top`` samples ``cg_abort_error`` in an error mix when an
 entry reads ABORTED and its task count passes the task that
@@ -1232,6 +1323,13 @@ Some points need a definition at the ports. They are listed below.
   descriptor that was never read.
 * The completion ring is full when an entry leaves ``C_TAIL`` one behind
   ``C_HEAD``.
+* IRC: the steps of an IRC job are sampled from the model's step mask when
+  its entry reports at least one task. A mode change is two statistics
+  record writes one after the other into the STAT buffers of jobs of
+  different modes, one of them IRC, because each task writes its record
+  as one burst when it retires. A covariance flag is a completion entry
+  of an IRC job with a nonzero word 9, and a COV or record read error an
+  entry that reads READ_ERR for a job whose facts count such a fault.
 * At each rise of ``irq`` the cause is taken from the block's delays as the
   ports show them. The rise is put down to the count when the entry that
   reached ``IRQ_COUNT`` had its write response 2 to 4 cycles earlier, and to
@@ -1291,7 +1389,22 @@ table below. A variant is named by its own name, a case by the case.
    the interrupt by both                            ``cg_irq``                      irq_coalesce
    an ABORTED job after a read error, and after a   ``cg_abort_error``              rnd_err_abort_2
    write error
+   IRC: each step in each IRC mode                  ``cg_irc_step``, model facts    excluded until IRC is joined
+   IRC: mode changes between adjacent tasks         ``cg_irc_change``               excluded until IRC is joined
+   IRC: the covariance flag in each pass            ``cg_irc_flag``                 excluded until IRC is joined
+   IRC: a COV read error and a whitened Gram        ``cg_irc_flag``, model facts    excluded until IRC is joined
+   record read error
    ===============================================  ==============================  ========================================
+
+The IRC points are listed in ``dv/cover_points_excluded.txt`` because the
+IRC cases are not among the coverage runs while IRC is not joined at the
+top. The IRC cases are made to hit them: ``irc_mixed_rings`` the mode
+changes, ``irc_singular`` the covariance flag in both passes,
+``irc_cov_read_err`` both read errors and every IRC case the steps of its
+modes. Whether every mode change is hit depends on how the block
+interleaves the tasks of the two rings, which no run has shown yet.
+Once IRC is joined these cases join the coverage runs and the exclusions
+are removed, because an exclusion whose point is hit fails the check.
 
 3.11 Line and branch coverage
 -----------------------------
@@ -1434,6 +1547,10 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case abort_feedback``         7 s
    ``vectors.py top --case full_256qam``            17 s
    ``vectors.py top --case reference_slot``         46 s
+   ``vectors.py top``, small IRC cases              1.5 to 3 s
+   ``vectors.py top --case irc_abort_feedback``     11 s
+   ``vectors.py top --case rnd_irc_mix_N``          14 to 16 s
+   ``vectors.py top --case irc_full_slot``          26 s
    ``selfcheck.py``                                 2 s
    ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
    ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
