@@ -644,10 +644,12 @@ The other top-level tests of ``make test`` are listed in the table below.
    ==================================  ===========================================================
 
 The IRC cases of the table below are listed in ``IRC_CASES`` of the
-Makefile and are not run by ``make test``. They run once IRC is joined at
-the top, because the top does not yet act on the IRC bit of the
-descriptor. Until then ``make irc`` runs them with the variant and the two
-IRC slot runs, and every one of them fails. Their memory images hold IRC
+Makefile and are not run by ``make test``. IRC is not yet joined at the
+top, which does not act on the IRC bit of the descriptor, so every one of
+these cases fails on the present RTL, those that expect a descriptor to
+fail its checks included. They join ``make test`` once IRC is joined at
+the top. Until then ``make irc`` runs them with their variant and the two
+IRC slot runs. Their memory images hold IRC
 channel records of 1,152 bytes per segment, with R of the interference
 and noise of the samples (``IrcSlot`` in ``dv/model/irc_cases.py``), and an
 N0 field that IRC mode ignores. Where a case states a property of the
