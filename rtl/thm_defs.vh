@@ -245,6 +245,7 @@
 `define THM_ST_READ_ERR     3'd4
 `define THM_ST_WRITE_ERR    3'd5
 `define THM_STW             3       // completion status
+`define THM_CPL_ST          58:56   // STATUS in the completion entry's beat
 
 // descriptor fields and job sums
 `define THM_RINGW           16      // ring index and size in entries

@@ -57,6 +57,8 @@ module thm_dma #(
     output wire [         `THM_CTXW-1:0] m_rev_ctx,
     output wire                          m_cpl_done,
     output wire                          m_cpl_fail,
+    output wire                          m_cpl_aw,
+    input  wire                          s_cpl_abort,
     output wire [     `THM_DMA_IDSW-1:0] m_perf_ids,
     // AXI4 write address
     output wire [          `THM_IDW-1:0] m_axi_awid,
@@ -217,6 +219,8 @@ module thm_dma #(
       .m_wev_ctx    (m_wev_ctx),
       .m_cpl_done   (m_cpl_done),
       .m_cpl_fail   (m_cpl_fail),
+      .m_cpl_aw     (m_cpl_aw),
+      .s_cpl_abort  (s_cpl_abort),
       .m_chk_aw_src (chk_aw_src),
       .m_chk_aw_ctx (chk_aw_ctx),
       .m_chk_flow   (chk_wflow)

@@ -47,6 +47,8 @@ module thm_dma_wr #(
     output wire [         `THM_CTXW-1:0] m_wev_ctx,
     output wire                          m_cpl_done,
     output wire                          m_cpl_fail,
+    output wire                          m_cpl_aw,
+    input  wire                          s_cpl_abort,
     // checker taps
     output wire [          `THM_WSW-1:0] m_chk_aw_src,
     output wire [         `THM_CTXW-1:0] m_chk_aw_ctx,
@@ -264,6 +266,18 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   // W queue
   // --------------------------------------------------------------------------
+  // An abort can reach a completion entry up to the cycle of its first AW,
+  // after the beat was gathered, so STATUS is forced on the way to the queue.
+  reg  [WORDW-1:0] wq_in_word;
+  wire [WORDW-1:0] fly_word = rd_word[fly_src_reg*WORDW+:WORDW];
+
+  always @* begin
+    wq_in_word = fly_word;
+    if (s_cpl_abort && (fly_src_reg == `THM_WS_CPL)) begin
+      wq_in_word[`THM_CPL_ST] = `THM_ST_ABORTED;
+    end
+  end
+
   thm_fifo #(
       .WIDTH(WORDW + 1),
       .DEPTH(2),
@@ -274,7 +288,7 @@ module thm_dma_wr #(
       .rst_n  (rst_n),
       .s_valid(fly_reg),
       .s_ready(wq_in_ready),
-      .s_data ({fly_last_reg, rd_word[fly_src_reg*WORDW+:WORDW]}),
+      .s_data ({fly_last_reg, wq_in_word}),
       .m_valid(wq_valid),
       .m_ready(w_fire),
       .m_data (wq_word),
@@ -378,6 +392,19 @@ module thm_dma_wr #(
 
   assign m_cpl_done = done_reg && rst_n;
   assign m_cpl_fail = fail_reg && rst_n;
+
+  // First AW cycle of a completion burst
+  reg cpl_aw_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_aw_reg <= 1'b0;
+    end else begin
+      cpl_aw_reg <= start && (pick == `THM_WS_CPL);
+    end
+  end
+
+  assign m_cpl_aw = cpl_aw_reg && rst_n;
 
   // --------------------------------------------------------------------------
   // Context write errors

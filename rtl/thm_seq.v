@@ -54,6 +54,7 @@ module thm_seq (
     output wire [              `THM_SW-1:0] m_cw_strb,
     output wire                             m_cw_last,
     output wire [            `THM_CTXW-1:0] m_cw_ctx,
+    output wire                             m_cw_abort,
     // DMA reports
     input  wire [            `THM_NCTX-1:0] s_ctx_wbusy,
     input  wire                             s_wev_valid,
@@ -62,6 +63,7 @@ module thm_seq (
     input  wire [            `THM_CTXW-1:0] s_rev_ctx,
     input  wire                             s_cpl_done,
     input  wire                             s_cpl_fail,
+    input  wire                             s_cpl_aw,
     // task token
     output wire                             m_tok_valid,
     input  wire                             m_tok_ready,
@@ -444,8 +446,7 @@ module thm_seq (
   generate
     for (ring = 0; ring < 2; ring = ring + 1) begin : g_cand
       wire [1:0] ctx = {ring[0], cpl_slot_reg[ring]};
-      wire [2:0] status = abort_reg[ctx] ? `THM_ST_ABORTED :
-                          (rec_status[ctx] != `THM_ST_DONE) ? rec_status[ctx] :
+      wire [2:0] status = (rec_status[ctx] != `THM_ST_DONE) ? rec_status[ctx] :
                           rerr_reg[ctx] ? `THM_ST_READ_ERR :
                           werr_reg[ctx] ? `THM_ST_WRITE_ERR : `THM_ST_DONE;
       wire skip = skip_pending[ring];
@@ -490,10 +491,13 @@ module thm_seq (
       .m_cw_strb   (m_cw_strb),
       .m_cw_last   (m_cw_last),
       .m_cw_ctx    (m_cw_ctx),
+      .m_cw_abort  (m_cw_abort),
       .m_cbnd_lo   (m_cbnd_lo),
       .m_cbnd_hi   (m_cbnd_hi),
       .s_cpl_done  (s_cpl_done),
       .s_cpl_fail  (s_cpl_fail),
+      .s_cpl_aw    (s_cpl_aw),
+      .ctx_abort   (abort_reg[m_cw_ctx]),
       .st_ctail    (st_ctail),
       .ev_cpl_ok   (ev_cpl_ok),
       .ev_cpl_fail (ev_cpl_fail)

@@ -33,10 +33,13 @@ module thm_seq_cpl (
     output wire [                    `THM_SW-1:0] m_cw_strb,
     output wire                                   m_cw_last,
     output wire [                  `THM_CTXW-1:0] m_cw_ctx,
+    output wire                                   m_cw_abort,
     output reg  [                    `THM_AW-1:0] m_cbnd_lo,
     output reg  [                    `THM_AW-1:0] m_cbnd_hi,
     input  wire                                   s_cpl_done,
     input  wire                                   s_cpl_fail,
+    input  wire                                   s_cpl_aw,
+    input  wire                                   ctx_abort,
     output wire [                 `THM_RINGW-1:0] st_ctail,
     output wire                                   ev_cpl_ok,
     output wire                                   ev_cpl_fail
@@ -148,6 +151,29 @@ module thm_seq_cpl (
   end
 
   // --------------------------------------------------------------------------
+  // Abort at the first AW
+  // --------------------------------------------------------------------------
+  // The abort mark of the entry's context is sampled in the cycle of the
+  // entry's first AW, and the DMA forces STATUS to ABORTED in the beat from
+  // it. The mark rises two cycles after the register port takes the abort
+  // write. A resend after a failed write keeps the first sample.
+  reg begun_reg;
+  reg abort_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      begun_reg <= 1'b0;
+      abort_reg <= 1'b0;
+    end else if (start) begin
+      begun_reg <= 1'b0;
+      abort_reg <= 1'b0;
+    end else if (s_cpl_aw && !begun_reg) begin
+      begun_reg <= 1'b1;
+      abort_reg <= ctx_abort;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   assign m_cw_valid = (state_reg == CW_SEND);
@@ -169,6 +195,7 @@ module thm_seq_cpl (
   assign m_cw_strb = {`THM_SW{1'b1}};
   assign m_cw_last = 1'b1;
   assign m_cw_ctx = ctx_reg;
+  assign m_cw_abort = abort_reg;
   assign done = ev_cpl_ok;
   assign done_ring = ring_reg;
   assign st_ctail = ctail_reg;

@@ -151,6 +151,8 @@ module thm_top (
   wire [            `THM_CTXW-1:0] rev_ctx;
   wire                             cpl_done;
   wire                             cpl_fail;
+  wire                             cpl_aw;
+  wire                             cpl_abort;
   wire [        `THM_DMA_IDSW-1:0] perf_ids;
 
   // Token path
@@ -333,6 +335,7 @@ module thm_top (
       .m_cw_strb     (wr_strb[`THM_WS_CPL*SW+:SW]),
       .m_cw_last     (wr_last[`THM_WS_CPL]),
       .m_cw_ctx      (wr_ctx[`THM_WS_CPL*2+:2]),
+      .m_cw_abort    (cpl_abort),
       .s_ctx_wbusy   (ctx_wbusy),
       .s_wev_valid   (wev_valid),
       .s_wev_ctx     (wev_ctx),
@@ -340,6 +343,7 @@ module thm_top (
       .s_rev_ctx     (rev_ctx),
       .s_cpl_done    (cpl_done),
       .s_cpl_fail    (cpl_fail),
+      .s_cpl_aw      (cpl_aw),
       .m_tok_valid   (seq_tok_valid),
       .m_tok_ready   (seq_tok_ready),
       .m_tok_data    (seq_tok_data),
@@ -655,6 +659,8 @@ module thm_top (
       .m_rev_ctx    (rev_ctx),
       .m_cpl_done   (cpl_done),
       .m_cpl_fail   (cpl_fail),
+      .m_cpl_aw     (cpl_aw),
+      .s_cpl_abort  (cpl_abort),
       .m_perf_ids   (perf_ids)
   );
 

@@ -557,7 +557,11 @@ module thm_dma_wr_chk (
     input logic [          `THM_NWS-1:0] drop,
     input logic [         `THM_NCTX-1:0] m_ctx_wbusy,
     input logic                          m_wev_valid,
-    input logic [         `THM_CTXW-1:0] m_wev_ctx
+    input logic [         `THM_CTXW-1:0] m_wev_ctx,
+    input logic                          aw_valid,
+    input logic                          aw_ready,
+    input logic [          `THM_WSW-1:0] aw_src,
+    input logic                          m_cpl_aw
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -566,6 +570,16 @@ module thm_dma_wr_chk (
   wire  in_reset = !rst_n || !rst_n_q;
 
   always @(posedge clk) rst_n_q <= rst_n;
+
+  // First AW cycle of a completion burst
+  logic aw_held;
+
+  always @(posedge clk) aw_held <= rst_n && aw_valid && !aw_ready;
+
+  a_wr_cpl_aw :
+  assert property (@(posedge clk) disable iff (in_reset)
+      m_cpl_aw == (aw_valid && aw_src == `THM_WS_CPL && !aw_held))
+  else $error("m_cpl_aw is %0d against the first AW cycle of a completion burst", $sampled(m_cpl_aw));
 
   logic [`THM_AW-1:0] lo_q[4][`THM_NWB];
   logic [`THM_AW-1:0] hi_q[4][`THM_NWB];
@@ -657,5 +671,9 @@ bind thm_dma_wr thm_dma_wr_chk u_wr_chk (
     .drop       (drop),
     .m_ctx_wbusy(m_ctx_wbusy),
     .m_wev_valid(m_wev_valid),
-    .m_wev_ctx  (m_wev_ctx)
+    .m_wev_ctx  (m_wev_ctx),
+    .aw_valid   (m_axi_awvalid),
+    .aw_ready   (m_axi_awready),
+    .aw_src     (m_chk_aw_src),
+    .m_cpl_aw   (m_cpl_aw)
 );

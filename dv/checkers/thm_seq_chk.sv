@@ -192,7 +192,10 @@ module thm_seq_cpl_chk (
     input logic                  ev_cpl_ok,
     input logic                  ev_cpl_fail,
     input logic                  cfg_creset,
-    input logic [`THM_RINGW-1:0] st_ctail
+    input logic [`THM_RINGW-1:0] st_ctail,
+    input logic                  s_cpl_aw,
+    input logic                  ctx_abort,
+    input logic                  m_cw_abort
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -224,6 +227,20 @@ module thm_seq_cpl_chk (
     end
   end
 
+  // Abort mark at the entry's first AW, counted over its resends
+  logic begun;
+  logic aborted;
+
+  always_ff @(posedge clk) begin
+    if (m_cw_valid && m_cw_ready && !retry) begin
+      begun   <= 1'b0;
+      aborted <= 1'b0;
+    end else if (s_cpl_aw && !begun) begin
+      begun   <= 1'b1;
+      aborted <= ctx_abort;
+    end
+  end
+
   a_cpl_one_outstanding :
   assert property (@(posedge clk) disable iff (in_reset) m_cw_valid |-> !outstanding);
   a_cpl_event_matched :
@@ -235,6 +252,10 @@ module thm_seq_cpl_chk (
   assert property (@(posedge clk) disable iff (in_reset) !ev_cpl_ok && !cfg_creset |=> $stable(st_ctail));
   a_cpl_retry_same :
   assert property (@(posedge clk) disable iff (in_reset) retry && m_cw_valid |-> m_cw_addr == retry_addr);
+  a_cpl_aw_outstanding :
+  assert property (@(posedge clk) disable iff (in_reset) s_cpl_aw |-> outstanding);
+  a_cpl_abort_first_aw :
+  assert property (@(posedge clk) disable iff (in_reset) outstanding || retry |-> m_cw_abort == aborted);
 
 endmodule
 
@@ -250,7 +271,10 @@ bind thm_seq_cpl thm_seq_cpl_chk u_seq_cpl_chk (
     .ev_cpl_ok  (ev_cpl_ok),
     .ev_cpl_fail(ev_cpl_fail),
     .cfg_creset (cfg_creset),
-    .st_ctail   (st_ctail)
+    .st_ctail   (st_ctail),
+    .s_cpl_aw   (s_cpl_aw),
+    .ctx_abort  (ctx_abort),
+    .m_cw_abort (m_cw_abort)
 );
 
 // ============================================================================
@@ -270,6 +294,8 @@ module thm_seq_ring_chk (
     input logic                             m_cw_valid,
     input logic [              `THM_DW-1:0] m_cw_data,
     input logic [            `THM_CTXW-1:0] m_cw_ctx,
+    input logic                             m_cw_abort,
+    input logic [            `THM_NCTX-1:0] abort_mark,
     input logic                             ev_cpl_ok
 );
 
@@ -363,6 +389,10 @@ module thm_seq_ring_chk (
       m_cw_valid && skipped |-> status == `THM_ST_ABORTED && tasks == 16'd0)
   else $error("completion entry of ring %0d with no fetched job", ring);
 
+  a_abort_marked :
+  assert property (@(posedge clk) disable iff (in_reset) m_cw_valid && m_cw_abort |-> abort_mark[m_cw_ctx])
+  else $error("completion entry of context %0d made ABORTED without an abort", m_cw_ctx);
+
 endmodule
 
 bind thm_seq thm_seq_ring_chk u_seq_ring_chk (
@@ -379,5 +409,7 @@ bind thm_seq thm_seq_ring_chk u_seq_ring_chk (
     .m_cw_valid (m_cw_valid),
     .m_cw_data  (m_cw_data),
     .m_cw_ctx   (m_cw_ctx),
+    .m_cw_abort (m_cw_abort),
+    .abort_mark (abort_reg),
     .ev_cpl_ok  (ev_cpl_ok)
 );

@@ -19,7 +19,8 @@ module thm_dma_wr_fv (
     input logic                          m_axi_awready,
     input logic                          m_axi_wready,
     input logic [    `THM_AXI_RESPW-1:0] m_axi_bresp,
-    input logic                          m_axi_bvalid
+    input logic                          m_axi_bvalid,
+    input logic                          s_cpl_abort
 );
 
   localparam NWS = `THM_NWS;
@@ -103,6 +104,8 @@ module thm_dma_wr_fv (
       .m_wev_ctx    (m_wev_ctx),
       .m_cpl_done   (),
       .m_cpl_fail   (),
+      .m_cpl_aw     (),
+      .s_cpl_abort  (s_cpl_abort),
       .m_chk_aw_src (m_chk_aw_src),
       .m_chk_aw_ctx (m_chk_aw_ctx),
       .m_chk_flow   (m_chk_flow)

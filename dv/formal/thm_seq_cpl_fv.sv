@@ -18,7 +18,9 @@ module thm_seq_cpl_fv (
     input logic [        5:0] cand_status,
     input logic               m_cw_ready,
     input logic               s_cpl_done,
-    input logic               s_cpl_fail
+    input logic               s_cpl_fail,
+    input logic               s_cpl_aw,
+    input logic               ctx_abort
 );
 
   logic               m_cw_valid;
@@ -27,6 +29,7 @@ module thm_seq_cpl_fv (
   logic [       15:0] st_ctail;
   logic               ev_cpl_ok;
   logic               ev_cpl_fail;
+  logic               m_cw_abort;
 
   // --------------------------------------------------------------------------
   // Design
@@ -59,10 +62,13 @@ module thm_seq_cpl_fv (
       .m_cw_strb   (),
       .m_cw_last   (),
       .m_cw_ctx    (),
+      .m_cw_abort  (m_cw_abort),
       .m_cbnd_lo   (),
       .m_cbnd_hi   (),
       .s_cpl_done  (s_cpl_done),
       .s_cpl_fail  (s_cpl_fail),
+      .s_cpl_aw    (s_cpl_aw),
+      .ctx_abort   (ctx_abort),
       .st_ctail    (st_ctail),
       .ev_cpl_ok   (ev_cpl_ok),
       .ev_cpl_fail (ev_cpl_fail)
@@ -83,6 +89,8 @@ module thm_seq_cpl_fv (
   logic [       15:0] csize_reg;
   logic               ok_reg;
   logic               creset_reg;
+  logic               begun_reg;
+  logic               abort_reg;
 
   wire                accept = m_cw_valid && m_cw_ready;
 
@@ -107,6 +115,17 @@ module thm_seq_cpl_fv (
     end
   end
 
+  // The entry's first AW, counted over its resends
+  always @(posedge clk) begin
+    if (accept && !retry_reg) begin
+      begun_reg <= 1'b0;
+      abort_reg <= 1'b0;
+    end else if (s_cpl_aw && !begun_reg) begin
+      begun_reg <= 1'b1;
+      abort_reg <= ctx_abort;
+    end
+  end
+
   always @(posedge clk) begin
     wait_reg   <= m_cw_valid && !m_cw_ready;
     addr_reg   <= m_cw_addr;
@@ -120,12 +139,13 @@ module thm_seq_cpl_fv (
   // --------------------------------------------------------------------------
   // Write channel rules
   // --------------------------------------------------------------------------
-  // A response only follows an accepted write, and OKAY and failure never
-  // come together.
+  // A response or an AW only follows an accepted write, and OKAY and failure
+  // never come together.
   always @(*) begin
     if (started && rst_n) begin
       assume (!(s_cpl_done && s_cpl_fail));
       assume (!(s_cpl_done || s_cpl_fail) || outstanding_reg);
+      assume (!s_cpl_aw || outstanding_reg);
     end
   end
 
@@ -140,6 +160,7 @@ module thm_seq_cpl_fv (
       a_one_outstanding : assert (!m_cw_valid || !outstanding_reg);
       a_event_matched : assert (!(ev_cpl_ok || ev_cpl_fail) || outstanding_reg);
       a_retry_same : assert (!retry_reg || m_cw_addr == retry_addr_reg);
+      a_abort_first_aw : assert (!(outstanding_reg || retry_reg) || m_cw_abort == abort_reg);
     end
     if (started && live_reg && rst_n) begin
       a_cw_stable : assert (!wait_reg || (m_cw_valid && m_cw_addr == addr_reg && m_cw_data == data_reg));
@@ -156,6 +177,10 @@ module thm_seq_cpl_fv (
       a_state : assert (dut.state_reg <= 3'd4);
       a_wait : assert (outstanding_reg == (dut.state_reg == 3'd2));
       a_retry_state : assert (!retry_reg || (dut.state_reg != 3'd0 && dut.state_reg != 3'd2));
+      a_begun : assert (!(outstanding_reg || retry_reg) || dut.begun_reg == begun_reg);
+      a_hold_retry : assert (!(dut.state_reg == 3'd3 || dut.state_reg == 3'd4) || retry_reg);
+      a_begun_first : assert (dut.state_reg != 3'd1 || retry_reg || !dut.begun_reg);
+      a_abort_begun : assert (dut.begun_reg || !dut.abort_reg);
     end
   end
 

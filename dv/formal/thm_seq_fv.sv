@@ -20,6 +20,7 @@ module thm_seq_fv (
     input logic [              1:0] s_rev_ctx,
     input logic                     s_cpl_done,
     input logic                     s_cpl_fail,
+    input logic                     s_cpl_aw,
     input logic                     m_tok_ready,
     input logic                     s_ret_valid,
     input logic                     s_ret_last,
@@ -39,6 +40,7 @@ module thm_seq_fv (
   logic        m_cw_valid;
   logic [`THM_DW-1:0] m_cw_data;
   logic [  1:0] m_cw_ctx;
+  logic         m_cw_abort;
   logic         ev_cpl_ok;
   logic         ev_cpl_fail;
 
@@ -91,6 +93,7 @@ module thm_seq_fv (
       .m_cw_strb     (),
       .m_cw_last     (),
       .m_cw_ctx      (m_cw_ctx),
+      .m_cw_abort    (m_cw_abort),
       .s_ctx_wbusy   (s_ctx_wbusy),
       .s_wev_valid   (s_wev_valid),
       .s_wev_ctx     (s_wev_ctx),
@@ -98,6 +101,7 @@ module thm_seq_fv (
       .s_rev_ctx     (s_rev_ctx),
       .s_cpl_done    (s_cpl_done),
       .s_cpl_fail    (s_cpl_fail),
+      .s_cpl_aw      (s_cpl_aw),
       .m_tok_valid   (),
       .m_tok_ready   (m_tok_ready),
       .m_tok_data    (),
@@ -131,7 +135,8 @@ module thm_seq_fv (
     end
   end
 
-  // A completion write is answered once, after it is accepted
+  // A completion write is answered once, after it is accepted, and its AW
+  // comes between the two
   always @(*) begin
     assume (size0 >= 16'd1 && size0 <= 16'd3);
     assume (size1 >= 16'd1 && size1 <= 16'd3);
@@ -141,6 +146,7 @@ module thm_seq_fv (
     if (started && rst_n) begin
       assume (!(s_cpl_done && s_cpl_fail));
       assume (!(s_cpl_done || s_cpl_fail) || cw_open_reg);
+      assume (!s_cpl_aw || cw_open_reg);
     end
   end
 
@@ -271,6 +277,7 @@ module thm_seq_fv (
       a_skip : assert (!m_cw_valid || entry_jobs != 2'd0 ||
                        (entry_status == `THM_ST_ABORTED && entry_tasks == 16'd0));
       a_jobs : assert (jobs_reg[0] <= 2'd2 && jobs_reg[1] <= 2'd2);
+      a_abort_marked : assert (!m_cw_valid || !m_cw_abort || dut.abort_reg[m_cw_ctx]);
     end
   end
 

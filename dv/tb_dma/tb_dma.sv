@@ -1178,6 +1178,8 @@ endmodule
     .m_rev_ctx      (rev_ctx), \
     .m_cpl_done     (cpl_done), \
     .m_cpl_fail     (cpl_fail), \
+    .m_cpl_aw       (), \
+    .s_cpl_abort    (1'b0), \
     .m_perf_ids     (perf_ids)
 
 module tb_dma_dut #(
