@@ -352,6 +352,7 @@ The DMA's reports to the sequencer are listed in the table below.
    ``m_rev_valid``, ``m_rev_ctx``     Pulses for read responses other than OKAY. At least one pulse
                                       is given per command with a failed beat, and none without.
    ``m_cpl_done``, ``m_cpl_fail``     A pulse when a completion write's response is OKAY, or not.
+   ``m_cpl_aw``                       A pulse in the first cycle of a completion write's AW.
    =================================  ================================================================
 
 2.6 Unit ports
@@ -370,9 +371,10 @@ Every stream has ``_valid`` and ``_ready``.
    thm_regs       ``s_axil_*``, ``irq``, configuration outputs ``cfg_*``, status inputs ``st_*``
                   and event inputs ``ev_*`` to and from ``thm_seq``, performance inputs ``perf_*``
    thm_seq        ``cfg_*``, ``st_*``, ``ev_*``, ``m_rcmd_*`` (all six streams), ``s_desc_*`` (reader 0),
-                  ``m_bnd_*``, ``m_cbnd_*``, ``m_cw_*`` (write source 3), DMA reports
-                  ``s_ctx_wbusy``, ``s_wev_*``, ``s_rev_*``, ``s_cpl_done``, ``s_cpl_fail``,
-                  ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from ``thm_pack``, ``m_floor``
+                  ``m_bnd_*``, ``m_cbnd_*``, ``m_cw_*`` (write source 3, with ``m_cw_abort``),
+                  DMA reports ``s_ctx_wbusy``, ``s_wev_*``, ``s_rev_*``, ``s_cpl_done``,
+                  ``s_cpl_fail``, ``s_cpl_aw``, ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from
+                  ``thm_pack``, ``m_floor``
                   (VAR_FLOOR of the job in each context, ``THM_VARW`` bits each)
    thm_map        ``s_tok_*``, ``s_floor``, ``m_tok_*`` to ``thm_mfg``, ``s_pri1_*`` (reader 3),
                   ``m_var_*`` to ``thm_ldl``, ``s_pri2_*`` (reader 4), ``m_mu_*`` to ``thm_sub``,
@@ -392,7 +394,7 @@ Every stream has ``_valid`` and ``_ready``.
                   (write source 2), ``m_ret_*`` to ``thm_seq``, ``m_perf_mul``
    thm_dma        ``m_axi_*``, ``s_rcmd_*``, ``m_rdat_*``, ``s_wr_*``, ``s_bnd_*``, ``s_cbnd_*``,
                   ``m_ctx_wbusy``, ``m_wev_*``, ``m_rev_*``, ``m_cpl_done``, ``m_cpl_fail``,
-                  ``m_perf_ids``
+                  ``m_cpl_aw``, ``s_cpl_abort``, ``m_perf_ids``
    =============  ================================================================================
 
 The payloads of the streams between arithmetic units are given below.

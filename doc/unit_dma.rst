@@ -80,6 +80,8 @@ reader and source indices are those of ``rtl/thm_defs.vh``.
    ``m_rev_ctx``           out    2      context of the failed read
    ``m_cpl_done``          out    1      pulse, completion write answered OKAY
    ``m_cpl_fail``          out    1      pulse, completion write failed or dropped
+   ``m_cpl_aw``            out    1      pulse, first AW cycle of a completion burst
+   ``s_cpl_abort``         in     1      STATUS of the completion beat forced to ABORTED
    ``m_perf_ids``          out    6      outstanding-read IDs in use, 0 to 32
    ``m_axi_awid``          out    5      always 0
    ``m_axi_awaddr``        out    40     64-byte aligned
@@ -319,6 +321,13 @@ cycle arrives. A burst therefore leaves at one beat per cycle while
 ``m_axi_wready`` is high, once its first beat is in the FIFO. The wait for
 the last gather read of the previous burst costs one cycle on W between
 bursts, and back-to-back bursts of 16 beats take 17 cycles each.
+
+``m_cpl_aw`` pulses in the first cycle in which ``m_axi_awvalid`` is high
+with the address of a CPL burst. A CPL beat that arrives from its gather
+buffer while ``s_cpl_abort`` is high enters the W FIFO with its STATUS
+field (bits 58 to 56) set to ABORTED. The sequencer sets ``s_cpl_abort`` in
+the cycle after ``m_cpl_aw``, no later than the beat arrives, because an
+abort may reach the entry after its beat was gathered.
 
 Note that the room count puts ``m_axi_wready`` on the path to the read
 enables of the gather buffers. A W FIFO of three beats that does not count

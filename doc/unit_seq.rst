@@ -72,11 +72,13 @@ register-side signals follow the microarchitecture chapter, section 2.7.
    ``m_bnd_*``           out            write bounds of a context's buffer
    ``m_cbnd_lo/hi``      out    2x40    completion ring bounds
    ``m_cw_*``            out    512     completion entry (write source 3)
+   ``m_cw_abort``        out    1       entry's STATUS forced to ABORTED in its beat
    ``s_ctx_wbusy``       in     4       context has writes queued or outstanding
    ``s_wev_valid/ctx``   in     1+2     write error or dropped beat of a context
    ``s_rev_valid/ctx``   in     1+2     read error of a context
    ``s_cpl_done``        in     1       completion write answered OKAY
    ``s_cpl_fail``        in     1       completion write answered otherwise
+   ``s_cpl_aw``          in     1       pulse, first AW cycle of the completion write
    ``m_tok_*``           out    191     task token to ``thm_map``
    ``s_ret_*``           in             retire report of ``thm_pack``
    ``m_floor``           out    64      VAR_FLOOR of context c at 16c
@@ -345,8 +347,39 @@ low, and one entry is in flight at a time.
 The entry is one beat at ``C_BASE + 64 C_TAIL`` with all strobes and
 ``last``, laid out as in interface section 6.4. Word 2 holds the retired
 count, which is also the tasks completed. STATUS is the lowest non-zero
-code among the context's marks (ABORTED, DESC_ERR, FETCH_ERR, READ_ERR,
-WRITE_ERR), or DONE.
+code among the context's marks (DESC_ERR, FETCH_ERR, READ_ERR, WRITE_ERR),
+or DONE, unless the abort of section 8 overrides it with ABORTED, which is
+the lowest non-zero code.
+
+The abort mark is taken into the entry at its first AW rather than when the
+entry is formed, because the interface chapter, section 4.6, bounds the
+abort by the cycle in which the entry's AW is first presented. The DMA
+pulses ``s_cpl_aw`` in that cycle, and the writer samples the mark of the
+entry's context into ``m_cw_abort``, which it holds until the next entry is
+formed. The entry's beat arrives from the DMA's gather buffer no earlier
+than the cycle after the AW, when ``m_cw_abort`` already holds the sample,
+and the DMA forces its STATUS to ABORTED on the way to the W channel while
+``m_cw_abort`` is high. A resend after a failed write keeps
+the sample of the first AW. A dropped write has no AW, so its resend takes
+the sample.
+
+The cycles from an abort write to the entry are given in the table below,
+counted from the cycle n in which the register port takes the write. An
+abort taken two or more cycles before the entry's first AW therefore makes
+it ABORTED, and a later one leaves its status and task count alone. The
+delay from forming an entry to its first AW is 3 cycles while the DMA's
+write side is idle and grows with the bursts of the other write sources, so
+no earlier cycle of the writer could stand for the AW.
+
+.. table:: Abort against a completion entry, write taken in cycle n
+
+   ==========================================================  ======
+   Event                                                       Cycle
+   ==========================================================  ======
+   ``cfg_abort`` pulse                                         n + 1
+   abort mark of the ring's busy contexts                      n + 2
+   first AW that samples the mark                              n + 2
+   ==========================================================  ======
 
 The writer's states are listed in the table below.
 
@@ -373,8 +406,9 @@ A write of one to ``Rn_ABORT`` while the ring is active and not aborting
 captures the ring's TAIL and starts the abort. Every busy context of the
 ring is marked ABORTED, including a context whose descriptor is being
 fetched. Its generator withdraws its offer and stops, issued tasks drain,
-and every such job completes as in section 7 with status ABORTED and its
-retired count. No descriptor of the ring is fetched during the abort, nor in
+and every such job completes as in section 7 with its retired count. Its
+status is ABORTED unless its entry's first AW came before the mark
+(section 7.2). No descriptor of the ring is fetched during the abort, nor in
 the cycle of the write.
 
 When no context of the ring is busy, the unit writes one entry for each

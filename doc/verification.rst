@@ -902,7 +902,9 @@ asserts the same properties in simulation.
                      never overruns, a waiting reader is served within four
                      cycles
    thm_seq_cpl       one completion write at a time, a failed write is retried  thm_seq_cpl_chk
-                     at the same address, the tail moves by one on OKAY only
+                     at the same address, the tail moves by one on OKAY only,
+                     and the abort mark sampled at an entry's first AW is held
+                     over its resends
    thm_dma_rd        an ID is never issued while outstanding, every beat is     thm_dma_rd_id_chk
                      written to the stream and ring position that issued its
                      burst, with its error, data and last flag, the AR carries
@@ -920,8 +922,9 @@ asserts the same properties in simulation.
    thm_seq           completion entries of a ring carry consecutive ring        thm_seq_ring_chk
                      positions, jobs complete in fetch order, a job completes
                      only once every issued task has retired, with TASKS equal
-                     to the retired count, and a skipped descriptor completes
-                     as ABORTED with no tasks
+                     to the retired count, a skipped descriptor completes
+                     as ABORTED with no tasks, and an entry is forced to
+                     ABORTED only for a context that an abort marked
    thm_pset          Factor and the tail never write a set that array B holds,  thm_ldl_chk,
                      from its Solve token to its release, sets are handed over  thm_sub_chk
                      and released round robin, each release frees a set that
