@@ -8,11 +8,17 @@ extrinsic LLRs. A first pass runs without priors. A feedback pass refines
 the same slot with the decoder's prior LLRs. The RTL is Verilog-2005 for
 one 393.216 MHz clock on ASAP7.
 
-This is release 1.0 of the block. Every feature of the first release is in
-the RTL and runs at the top level, and the remaining misses are listed under
-known issues with their best figures. The ID register reads 0x544D0100
-(block code 0x544D, release 1.0), and `include/thm_regs.h` carries the same
-release.
+This is release 1.0 of the block with the fixes of its review. Every feature
+of the first release is in the RTL and runs at the top level, and the
+remaining misses are listed under known issues with their best figures. The
+ID register reads 0x544D0100 (block code 0x544D, release 1.0), and
+`include/thm_regs.h` carries the same release.
+
+Interference rejection combining (IRC), the first of the later features, is
+specified (`doc/interface.rst` section 5.2, `doc/arithmetic.rst` section
+10) and modelled, with its accuracy run and its top-level cases. It is not
+yet built in the RTL, so the block does not yet detect IRC jobs, and the
+IRC cases of `make irc` fail.
 
 ```
              AXI4-Lite                                       irq
@@ -64,8 +70,8 @@ and the steps they run are listed in `tools/README.rst`.
 The test command is `make ci`, which runs `lint`, `elab`, `model-check`,
 `accuracy`, `accuracy-low-beta`, `mutants`, `coverage`, `formal` and
 `test`. It needs Verilator, slang, Verible, SymbiYosys, Python 3 with
-NumPy, SciPy and py3gpp, and the tools of `tools/README.rst`. `.ci/run` installs the Python packages and
-calls it. The layout and netlist targets also need `FLOW_HOME`, the folder
+NumPy, SciPy and py3gpp, and the tools of `tools/README.rst`. `.ci/run`
+installs the Python packages and calls it. The layout and netlist targets also need `FLOW_HOME`, the folder
 of the OpenROAD flow scripts with the ASAP7 platform.
 
 | Target | What it runs |
@@ -73,7 +79,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make lint` | Verilator `-Wall` and slang over the whole design, and Verible's format check of every RTL module |
 | `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
 | `make model-check` | the models against independent references, and the vector files read back |
-| `make accuracy` | the bit-accurate model against the double-precision model, failing on a missed accuracy target |
+| `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, failing on a missed accuracy target |
 | `make accuracy-low-beta` | the same on the feedback pass with the priors of one layer at a time saturated, over the four modulations |
 | `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, and the reference slot against its targets |
 | `make mutants` | the planted faults of the mutant table against their tests |
@@ -106,6 +112,8 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Reported SINR against double precision | 0.1 dB | 0.0001 dB at most | `make accuracy` |
 | LLR sign changes where the float LLR exceeds 2 | 0.1% | 0 of 46 million, both passes | `make accuracy` |
 | Layer with saturated priors at 5 dB, SINR of x and reported SINR against double precision without the prior-term limit | 0.1 dB | 0.0042 and 0.0168 dB (worst layer, four modulations), no layer clamped, no sign changes | `make accuracy-low-beta` |
+| IRC model, SINR of x against the double-precision IRC model, first pass and feedback | 0.1 dB | 0.0296 and 0.0274 dB (worst layer) | `make accuracy` |
+| IRC model, LLR sign changes where the float LLR exceeds 2 | 0.1% | 15 and 10 of 46 million | `make accuracy` |
 | Array A, 72-RE first-pass task at 8 layers | 306 cycles | 306 cycles | `make run-sim-mfg` |
 | Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
 | Array B per RE at 8 layers, both passes alternating, 36 to 144 REs | | 3.258 cycles, 99.9% of the lane bound | `make run-sim-sub` |
@@ -115,7 +123,9 @@ the reference slot come from the simulator at 600 cycles of memory latency
 
 The accuracy run covers 10,000 Rayleigh channels of 16 streams by 8 layers
 of 256-QAM at 25 dB SNR, 72 REs each, with Gaussian priors of sigma 2 on
-the feedback pass.
+the feedback pass. Its IRC run adds four Rayleigh interfering streams at
+10 dB each over the noise, and compares the bit-accurate IRC model (not the
+RTL, which has no IRC yet) with the double-precision IRC model.
 
 ### Synthesis
 
@@ -167,7 +177,13 @@ of `thm_top` and the wires between units are not laid out, and each unit's
 ports take 40% of the cycle as their budget (`doc/signoff.rst`). Array A,
 array B, the demapper and the DMA were laid out on RTL whose logic is the
 release's, token for token. The other six units were laid out again on the
-release RTL.
+release RTL. Since then every port width has been named, and `make
+eq-release-UNIT` proved each unit's present RTL equal to its release 1.0
+netlist before the logic changes below. Three units changed in logic after
+their layouts and have not been laid out again: the LDL unit (the prior
+term limited to 16), and the sequencer and the DMA (the abort status taken
+at the completion entry's AW). The register file was laid out again after
+its change.
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -176,7 +192,7 @@ release RTL.
 | `thm_ldl` | 107,128 | 14,645 | 15,144 | 0 | +696 | +37 | +1,091 | +7 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
 | `thm_mfg` | 189,294 | 26,394 | 31,522 | 0 | +581 | +42 | +1,040 | +8 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
 | `thm_sub` | 543,607 | 75,734 | 94,313 | 0 | +734 | +27 | +1,093 | +5 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
-| `thm_regs` | 4,965 | 612 | 728 | 0 | +243 | +41 | +349 | +16 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
+| `thm_regs` | 4,948 | 614 | 728 | 0 | +254 | +40 | +347 | +18 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
 | `thm_seq` | 29,596 | 4,074 | 6,558 | 0 | +228 | +23 | +343 | +14 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
 | `thm_segbuf` | 7,963 | 6,628 | 1,575 | 2 | +1,094 | +40 | +1,290 | +5 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
 | `thm_pack` | 22,141 | 2,838 | 3,665 | 0 | +362 | +33 | +412 | +14 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
@@ -222,8 +238,29 @@ tasks imply, so the utilization figure rests on checked counters.
 ## Known issues
 
 The list below holds every missed target, failing check and feature not
-yet built, one line each with its reason. No test fails in this release,
+yet built, one line each with its reason. No test of `make test` fails,
 and no data corruption or hang is known.
+
+- Interference rejection combining is not yet built in the RTL. The
+  interface, arithmetic and verification chapters specify it, the models
+  and `make accuracy` cover it, and the top-level IRC cases are ready, but
+  they all fail (`make irc`), because the block does not yet act on the IRC
+  bit. An IRC descriptor runs as an ordinary job, and its results are not
+  those of IRC. The review entries IR-1 to IR-9 have no covering run yet.
+- The IRC model meets its accuracy targets for a covariance whose condition
+  number is at most 20,000. With four interferers at 27 dB (condition
+  numbers up to 246,936) 3 of 1,000 segments were flagged and the figures
+  missed their targets, and from about 30 dB per interferer the 16-bit
+  record of R is no longer positive definite (arithmetic chapter, section
+  10.7).
+- A per-layer gain spread of 20 dB misses the accuracy target with nothing
+  saturated: `accuracy.py --spread 20 --channels 250` gives 0.22 dB on the
+  SINR of x in the first pass and 0.21 dB in the feedback pass, because
+  D^-1 shares one exponent set by the weakest pivot, so array B keeps about
+  7 bits of v and z for the strong layers. The requirements' run has no
+  spread and passes, and 10 dB of spread gives 0.017 dB. With one layer's
+  priors saturated as well (`--saturated --floor 1 --snr 25 --spread 20`)
+  that layer's SINR of x is 7.8 dB off and 0.13% of strong LLRs change sign.
 
 - The layout is signed off unit by unit (`make pnr`). The glue logic of
   `thm_top`, the wires between units and the ready chains that pass through
@@ -240,10 +277,6 @@ and no data corruption or hang is known.
   the rate of the shared mapper (`make run-sim-top-feedback_only`).
 - The packer forms the job's mean SINR by a bit-serial restoring division,
   where the plan asked for no divider (review table entry C-4).
-- The LDL word's beta error of 4.6 10^-5 (arithmetic chapter, section 9) is
-  about 2% of a beta near 0.002, a layer whose prior is nearly certain, so
-  such a layer's SINR can be off by about 0.1 dB. No test measures this
-  case. The accuracy targets are met.
 - Two identical channel columns are always flagged from 40.5 dB per stream.
   Below that a pair can pass the pivot threshold and is then processed as an
   ordinary segment (LDL chapter, section 2.6).
@@ -271,10 +304,9 @@ and no data corruption or hang is known.
   formal proofs.
 - MULTS reads 224, the sum of the multipliers that the unit chapters count.
   No test counts the multipliers in the RTL (review table entry L-3).
-- `sim-top-abort_bound` fails on this RTL: a job whose completion entry is
-  first presented 2 to 4 cycles after the abort write keeps its own status,
-  where the interface chapter, section 4.6, gives ABORTED. The other abort
-  cases meet no entry in that window.
+- The DMA unit testbench ties the abort input of the completion beat low,
+  so the STATUS forced to ABORTED at the completion entry's AW is tested
+  only by the top-level abort cases.
 - The top-level testbench does not judge descriptor reads presented within
   8 cycles of an abort write, and allows `Rn_ABORT` 8 cycles to follow the
   write and the last captured entry, because the interface chapter gives no
@@ -284,10 +316,18 @@ and no data corruption or hang is known.
 - The unit testbenches check the busy counts of the arithmetic units as
   sums over each run and as a range in every cycle, so a count moved from
   one cycle to another would pass.
-- The cover points of the interrupt's cause judge count and timer from the
-  delays measured at the ports, so a change of the interrupt pipeline will
-  fail them until the delays are measured again.
-- The interface chapter leaves some outcomes undefined, and no test checks
-  them: changes of `IRQ_COUNT` or `IRQ_TIMER` while counting, the delay
-  from the timer's expiry to `irq`, the read value of register bits above a
-  field, and `CTRL.PERF_CLEAR` written without its strobe.
+- The cover points of the interrupt's cause take count and timer from the
+  delays of the interface chapter, section 4.5, within one cycle either
+  way, so two causes a cycle apart count as both.
+- Only the register-rules case checks an `IRQ_TIMER` write while the timer
+  runs to the exact cycle. The error mixes accept a rise at any time after
+  such a write until the next restart, and the timer's stop at 2^24 - 1 is
+  not tested (16.7 million cycles).
+- Two modules keep literal port widths, `thm_dmp_slot` (7 ports) and
+  `thm_map_unpack` (3 ports), because the mutant rows M23 and M26 name
+  their lines by number and the include would move them. A few DMA port
+  widths are expressions of named widths (`THM_AW-7`, `THM_DW+1`).
+- The synthesis and layout figures of the LDL unit, the sequencer and the
+  DMA above were measured before their last logic changes (the prior-term
+  limit, and the abort status at the completion AW), and have not been
+  measured again.
