@@ -217,7 +217,38 @@ the specification follows the fixed plan.
                      CHAN buffer, which it does not read             STAT (interface chapter, section 5.1)
    ======  ========  ==============================================  ==============================================
 
-5 Covering tests and results
+5 Review of release 1.0
+=======================
+
+Release 1.0 was read by reviewers who looked at its code and documents
+against the requirements. Their findings and the fixes are listed in the
+table below.
+
+.. table:: Findings on release 1.0
+
+   ======  ========  ==============================================  ==============================================
+   Entry   Severity  Failing case                                    Fix
+   ======  ========  ==============================================  ==============================================
+   F-1     minor     The interface chapter left four outcomes open:  Each is defined in the interface chapter,
+                     IRQ_COUNT or IRQ_TIMER written while counting,  sections 4.1, 4.5 and 4.7, and in the register
+                     the delay from the timer's expiry to irq, the   header. A new threshold or timeout acts from
+                     read of bits above a field, and PERF_CLEAR      the cycle after its write, bits outside a
+                     written without its strobe                      field read zero, and PERF_CLEAR needs byte 0
+   F-2     serious   An abort written 2 to 4 cycles before a         The abort is sampled at the entry's first AW
+                     completion entry's first AW left the job its    and forces STATUS to ABORTED in the beat on
+                     own status, where the interface chapter gives   its way to the W FIFO. The testbench checks
+                     ABORTED. The testbench allowed 8 cycles, so     the chapter's bound exactly
+                     no test saw it
+   F-3     serious   A layer whose prior is nearly certain (beta     The prior term is limited to 16 in place of
+                     near 0.002) missed the accuracy targets by      256, in the model and the RTL, so one LSB of
+                     about 1 dB, because one LSB of S moved beta     S moves beta by about 6 10^-5
+                     by about 10^-3 at the prior-term limit of 256
+   F-4     minor     Ports between units had literal widths          Every inter-unit word is named once in the
+                                                                     shared definitions, proved equal to release
+                                                                     1.0 unit by unit
+   ======  ========  ==============================================  ==============================================
+
+6 Covering tests and results
 ============================
 
 The tests and runs that cover each entry are listed in the table below. A
@@ -288,4 +319,9 @@ rejection combining is not yet built end to end.
    IR-7    None, a change of the interface chapter only                     not tested
    IR-8    IRC reference slot figure                                        not run
    IR-9    descriptor check of an IRC feedback job without CHAN             not run
+   F-1     ``sim-top-reg_rules`` (each outcome to its exact cycle)          pass, 262 checks
+   F-2     ``sim-top-abort_bound`` (abort writes from 6 cycles before       pass at every offset
+           to 4 cycles after an entry's first AW), the abort mixes
+   F-3     ``make accuracy-low-beta``, ``make accuracy``                    pass, 0.0042 dB worst layer
+   F-4     ``make eq-release-UNIT`` for every unit, ``make unit``           equal, pass
    ======  ===============================================================  ==========================================
