@@ -194,8 +194,8 @@ def irc_segments(rng, count, nl, inr_db, interferers, snr_db=25.0, nre=72):
 def irc_fixed(seg):
     front = irc.first_pass(seg["h_re"], seg["h_im"], seg["r_re"], seg["r_im"], seg["r_exp"], seg["y_re"], seg["y_im"])
     white = front["white"]
-    pset, mantissa, exponent, flag = accuracy.ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], None,
-                                                        white["flag"])
+    pset, mantissa, exponent, flag, _ = accuracy.ldl_batch(white["tt_re"], white["tt_im"], white["n0t"], None,
+                                                           white["flag"])
     x_re, x_im = arrays.array_b(pset, front["b_re"], front["b_im"])
     return (x_re + 1j * x_im) / 2.0 ** 13, accuracy.fixed_sinr_db(mantissa, exponent), flag
 
@@ -254,7 +254,7 @@ def check_irc_white_noise(rng):
 
     _, _, tt_re, tt_im, n0t, s = arrays.gram(seg["h_re"], seg["h_im"], n0_mant, n0_exp)
     b_re, b_im, _ = arrays.matched_filter(seg["h_re"], seg["h_im"], seg["y_re"], seg["y_im"], s)
-    pset, mantissa, exponent, _ = accuracy.ldl_batch(tt_re, tt_im, n0t)
+    pset, mantissa, exponent, _, _ = accuracy.ldl_batch(tt_re, tt_im, n0t)
     x_re, x_im = arrays.array_b(pset, b_re, b_im)
     reported = accuracy.fixed_sinr_db(mantissa, exponent)
     measured_gap = accuracy.measured_db(x_irc, seg["symbols"]).mean(axis=0) - \
