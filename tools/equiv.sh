@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
 # ============================================================================
-# equiv.sh : routed netlist of one unit against its RTL
+# equiv.sh : netlist of one unit against a reference of its RTL
 # ============================================================================
-# Words: synthesis folder, routed netlist, top module, run folder
+# Words: reference folder, folder of the synthesis stages, netlist, top
+# module, run folder
 set -euo pipefail
-synth_dir=$(realpath "$1")
-netlist=$(realpath "$2")
-top=$3
-run_dir=$4
+ref_dir=$(realpath "$1")
+stages_dir=$(realpath "$2")
+netlist=$(realpath "$3")
+top=$4
+run_dir=$5
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 macro_list=$(realpath syn/macros.txt)
 
@@ -15,9 +17,9 @@ macro_list=$(realpath syn/macros.txt)
 rm -rf "$run_dir"
 mkdir -p "$run_dir/in/lib"
 run_dir=$(realpath "$run_dir")
-cp "$synth_dir/$top.ref.v" "$synth_dir/$top.ref.v.boxes" "$run_dir/in/"
-cp -r "$synth_dir/stages" "$run_dir/in/stages"
-cp "$netlist" "$run_dir/in/$top.route.v"
+cp "$ref_dir/$top.ref.v" "$ref_dir/$top.ref.v.boxes" "$run_dir/in/"
+cp -r "$stages_dir/stages" "$run_dir/in/stages"
+cp "$netlist" "$run_dir/in/$top.netlist.v"
 
 # Slow-corner cells and the macros
 libs=()
@@ -42,11 +44,12 @@ lib_words=$(IFS=,; echo "${libs[*]}")
 # Job
 # The netlist is claimed to act as the RTL from a reset of two cycles. A
 # claim from power-up alone finds no relation, because data registers are
-# not reset.
+# not reset. The stages only guide the search, and nothing in them is
+# believed.
 cat > "$run_dir/job.yaml" <<JOB
 input_paths:
   - ['in/$top.ref.v', 'in/$top.ref.v.boxes']
-  - ['in/$top.route.v', 'in/$top.ref.v.boxes']
+  - ['in/$top.netlist.v', 'in/$top.ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_words]

@@ -35,7 +35,7 @@ pnr_run = $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile DESIGN_C
   OPENROAD_EXE=$(shell command -v laypnr)
 
 # Equivalence of a routed netlist: $(call eq_run,SYNTHDIR,NETLIST,TOP,RUNDIR)
-eq_run = tools/equiv.sh $(1) $(2) $(3) $(4)
+eq_run = tools/equiv.sh $(1) $(1) $(2) $(3) $(4)
 
 # Netlist simulation without timing, missing modules from a library folder:
 # $(call gates_run,FILELIST,FILES,LIBRARY,TOP,SEED,PLUSARGS)
@@ -47,4 +47,4 @@ ref_run = gatesyn tools/ref.tcl $(1) $(2) $(3) $(4)
 
 # Equivalence of a unit's release netlist with its present RTL:
 # $(call eq_release_run,REFDIR,SYNTHDIR,TOP,RUNDIR)
-eq_release_run = tools/equiv_release.sh $(1) $(2) $(3) $(4)
+eq_release_run = tools/equiv.sh $(1) $(2) $(2)/$(3).v $(3) $(4)
