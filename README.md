@@ -88,7 +88,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make slot-seeds`, `make slot-latency` | the reference slot on three seeds, and over a sweep of read latency |
 | `make synth`, `make synth-top` | synthesis of the arithmetic units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
-| `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`) |
+| `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). The register file, the LDL unit, the sequencer and the DMA have changed in logic since, so they now fail it by design |
 | `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which fail until IRC is joined at the top (outside `make ci`) |
 | `make gates-single_qpsk`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test and from unknown state (outside `make ci`) |
 
