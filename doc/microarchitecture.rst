@@ -242,6 +242,9 @@ The task token is ``THM_TK_W`` bits, with the fields of the table below
    LLRA      40      output LLR address of the task's first byte. A feedback
                      task's priors lie at the same offset in PRIOR.
    STA       40      statistics record address
+   IRC       1       job in interference rejection combining mode
+   RANK      4       rank of the task's first data symbol within its segment
+                     (interface chapter, section 6.1), 0 to 11
    ========  ======  ================================================================
 
 The Solve token adds the fields of the table below.

@@ -103,19 +103,24 @@
 `define THM_TK_LLRA         150:111 // output LLR address of the first byte
 `define THM_TK_LLRA_OFS     116:111 // its byte offset within a 64-byte beat
 `define THM_TK_STA          190:151 // statistics record address
-`define THM_TK_W            191
+`define THM_TK_IRC          191     // interference rejection combining
+`define THM_TK_RANK         195:192 // rank of the first data symbol, 0 to 11
+`define THM_TK_W            196
 
 // ----------------------------------------------------------------------------
 // Solve token: task token plus the terms that travel from Factor onward
 // ----------------------------------------------------------------------------
-`define THM_SK_TASK         190:0
-`define THM_SK_PSET         192:191 // parameter set in array B
-`define THM_SK_FLAG         193     // segment flagged by the LDL unit
-`define THM_SK_SINRM        321:194 // SINR mantissa per layer, u1.15, layer l at 16l
-`define THM_SK_SINRE        385:322 // SINR exponent per layer, signed, layer l at 8l
-`define THM_SK_DB           513:386 // SINR in dB per layer, s7.8
-`define THM_SK_BEXP         519:514 // block exponent
-`define THM_SK_W            520
+`define THM_SK_TASK         195:0
+`define THM_SK_PSET         197:196 // parameter set in array B
+`define THM_SK_FLAG         198     // segment flagged by the LDL unit
+`define THM_SK_SINRM        326:199 // SINR mantissa per layer, u1.15, layer l at 16l
+`define THM_SK_SINRE        390:327 // SINR exponent per layer, signed, layer l at 8l
+`define THM_SK_DB           518:391 // SINR in dB per layer, s7.8
+`define THM_SK_BEXP         524:519 // block exponent
+`define THM_SK_W            525
+`define THM_SK_SINRM_LO     199     // low bits of the per-layer fields
+`define THM_SK_SINRE_LO     327
+`define THM_SK_DB_LO        391
 
 // ----------------------------------------------------------------------------
 // Descriptor and completion codes

@@ -34,9 +34,9 @@ module thm_ldl_token #(
   localparam NLMAX = 8;
 
   // lowest bits of the per-layer SINR fields
-  localparam SINRM_LOW = 194;
-  localparam SINRE_LOW = 322;
-  localparam DB_LOW = 386;
+  localparam SINRM_LOW = `THM_SK_SINRM_LO;
+  localparam SINRE_LOW = `THM_SK_SINRE_LO;
+  localparam DB_LOW = `THM_SK_DB_LO;
 
   // beta clamp, 2^-16 in s1.21
   localparam signed [BW-1:0] BETA_MIN = 32;

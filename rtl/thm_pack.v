@@ -361,6 +361,7 @@ module thm_pack (
   wire unused_ok = &{1'b0, s_tok_data[`THM_SK_SINRE], s_tok_data[`THM_SK_SINRM],
                      s_tok_data[`THM_SK_PSET], s_tok_data[`THM_TK_MFA], s_tok_data[`THM_TK_SEQ],
                      s_tok_data[`THM_TK_BPR], s_tok_data[`THM_TK_QM], s_tok_data[`THM_TK_NSYM],
-                     s_tok_data[`THM_TK_PASS], sta_reg[4:0], tok_llra[5:0]};
+                     s_tok_data[`THM_TK_PASS], s_tok_data[`THM_TK_IRC], s_tok_data[`THM_TK_RANK], sta_reg[4:0],
+                     tok_llra[5:0]};
 
 endmodule

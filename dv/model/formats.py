@@ -27,18 +27,20 @@ TOKEN_FIELDS = {
     "mfa":   (71, 40),
     "llra":  (111, 40),
     "sta":   (151, 40),
+    "irc":   (191, 1),
+    "rank":  (192, 4),
 }
-TOKEN_BITS = 191
+TOKEN_BITS = 196
 
 SOLVE_FIELDS = {
-    "pset":  (191, 2),
-    "flag":  (193, 1),
-    "bexp":  (514, 6),
+    "pset":  (196, 2),
+    "flag":  (198, 1),
+    "bexp":  (519, 6),
 }
-SINRM_LOW = 194
-SINRE_LOW = 322
-DB_LOW = 386
-SOLVE_BITS = 520
+SINRM_LOW = 199
+SINRE_LOW = 327
+DB_LOW = 391
+SOLVE_BITS = 525
 
 QM_BITS = (2, 4, 6, 8)
 

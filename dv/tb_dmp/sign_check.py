@@ -22,9 +22,9 @@ PASS_BIT = 2
 NL_LO, NL_W = 17, 4
 NRE_LO, NRE_W = 25, 8
 QM_LO, QM_W = 33, 16
-FLAG_BIT = 193
-SINRM_LO = 194
-SINRE_LO = 322
+FLAG_BIT = 198
+SINRM_LO = 199
+SINRE_LO = 327
 
 
 def field(value, lo, width):
