@@ -9,7 +9,7 @@ Thyme-MMSE DMA
 1 Design
 ========
 
-``thm_dma`` is the block's only AXI4 manager. Its read side serves six
+``thm_dma`` is the block's only AXI4 manager. Its read side serves seven
 streams from command queues filled by the sequencer. Each stream splits its
 commands into bursts, reserves room for every burst in a receive ring of its
 own before the burst is issued, and hands the beats to its reader in command
@@ -49,16 +49,16 @@ reader and source indices are those of ``rtl/thm_defs.vh``.
    ======================  =====  =====  ==================================================
    ``clk``                 in     1      clock
    ``rst_n``               in     1      synchronous reset, active low
-   ``s_rcmd_valid``        in     6      read command, per stream
-   ``s_rcmd_ready``        out    6
-   ``s_rcmd_addr``         in     240    byte address, 40 bits per stream
-   ``s_rcmd_len``          in     96     length in bytes, 1 to 65,535, 16 bits per stream
-   ``s_rcmd_ctx``          in     12     job context, 2 bits per stream
-   ``m_rdat_valid``        out    7      read beat, per reader
-   ``m_rdat_ready``        in     7
-   ``m_rdat_data``         out    3584   beat data, 512 bits per reader
-   ``m_rdat_err``          out    7      response of the beat was not OKAY, data zero
-   ``m_rdat_last``         out    7      final beat of the command
+   ``s_rcmd_valid``        in     7      read command, per stream
+   ``s_rcmd_ready``        out    7
+   ``s_rcmd_addr``         in     280    byte address, 40 bits per stream
+   ``s_rcmd_len``          in     112    length in bytes, 1 to 65,535, 16 bits per stream
+   ``s_rcmd_ctx``          in     14     job context, 2 bits per stream
+   ``m_rdat_valid``        out    8      read beat, per reader
+   ``m_rdat_ready``        in     8
+   ``m_rdat_data``         out    4096   beat data, 512 bits per reader
+   ``m_rdat_err``          out    8      response of the beat was not OKAY, data zero
+   ``m_rdat_last``         out    8      final beat of the command
    ``s_wr_valid``          in     4      write beat, per source
    ``s_wr_ready``          out    4
    ``s_wr_addr``           in     160    beat address, 64-byte aligned, 40 bits per source
@@ -130,6 +130,7 @@ in 64-byte beats.
    ``PRI1_DEPTH``      196      receive ring of PRI1
    ``PRI2_DEPTH``      196      receive ring of PRI2
    ``HHY_DEPTH``       106      receive ring of HHY
+   ``COV_DEPTH``       36       receive ring of COV
    ``CMD_DEPTH``       4        command queue of each stream but Y
    ``Y_CMD_DEPTH``     12       command queue of Y
    ``RFIFO_DEPTH``     3        beat FIFO of each reader
@@ -197,10 +198,13 @@ aside.
    PRI1    up to 1 beat per RE, one RE in 3.3 cycles  180                  196    600
    PRI2    up to 1 beat per RE, one RE in 3.3 cycles  180                  196    600
    HHY     1/2 beat per RE, one RE in 3.3 cycles      90                   106    600
+   COV     9 beats per IRC task, one task in 288      18.75                36     640
+           cycles
    ======  =========================================  ===================  =====  =============
 
-Y's depth falls short of the 600-cycle lead by two cycles at the estimated
-rate. The reference slot meets its targets at 600 cycles of latency with
+The COV rate is that of an IRC first pass, which array A holds to one task
+of 72 REs in 288 cycles. Y's depth falls short of the 600-cycle lead by two
+cycles at the estimated rate. The reference slot meets its targets at 600 cycles of latency with
 these depths (``make slot-seeds``).
 
 The R channel's write into a ring always takes the port of its bank. A read
@@ -224,7 +228,7 @@ cycle. No copy of the last word read is kept.
 The table has 32 entries, one per ARID. An entry holds the stream, the ring
 position of the burst's next beat, the context, the number of beats still
 due and whether the burst ends its command. Bursts that have room in their
-ring are offered to a round-robin arbiter over the six streams. The winner
+ring are offered to a round-robin arbiter over the seven streams. The winner
 takes the lowest free ID (a priority encoder) and is loaded into the AR
 register, which takes a new burst when it is empty or its AR is accepted.
 Since there are 32 IDs, no more than 32 reads are outstanding. Against a
@@ -250,12 +254,29 @@ the reader in command order and beat order, whatever the order of the
 responses. ``last`` is set on the final beat of each command. The two
 readers of PRI2 take the ring's read in turn when both can read.
 
-3.5 Read errors
+3.5 COV stream
+--------------
+
+COV carries the covariance half of an IRC channel record, nine beats of
+576 bytes per IRC first-pass task, to the LDL unit in task order. Its
+reader port is reader 7, one 512-bit beat a transfer, and matches the COV
+input of the LDL unit (``s_cov_valid``, ``s_cov_ready``, ``s_cov_data``,
+``s_cov_err`` and ``s_cov_last`` of the LDL chapter). ``last`` marks the
+ninth beat of a record. The stream is built as every other stream, so its
+bursts are split at 4 KB, take IDs from the same table and never wait on
+another stream's room. A stream that gets no command, as COV does in a job
+without IRC, never requests and leaves the round robin of the others
+unchanged.
+
+3.6 Read errors
 ---------------
 
 A beat whose ``m_axi_rresp`` is not OKAY is written as zero with ``err``
 set. In the cycle after the beat is written, ``m_rev_valid`` pulses with
-the context of the beat's command. Every failed beat gives one pulse.
+the context of the beat's command. Every failed beat gives one pulse. A
+failed COV beat is handled as a failed CHAN beat, so the job is marked by
+the pulse and the task by the beat's ``err``, which the LDL unit turns into
+the covariance flag.
 
 4 Write sources
 ===============
@@ -276,7 +297,10 @@ neither does.
 
 A beat whose address does not follow the open burst, or whose context
 differs from it, is held with ``s_wr_ready`` low while the open burst is
-closed. This takes one cycle when the burst queue has room. The beat is
+closed. On an IRC first-pass task the MF source sends the six beats of the
+whitened Gram record, at 4,992 bytes into the task's segment of 5,376,
+ahead of the task's RE beats and without ``last``. The first RE beat never
+follows the record, so the record is closed as a burst of its own. This takes one cycle when the burst queue has room. The beat is
 then taken as the first beat of a new burst. A source can queue four closed
 bursts.
 
@@ -394,7 +418,18 @@ case ``reset`` runs the two phases ``reset_first_cycle`` and
                           with the read IDs in use and the burst lengths reported
    ``w_rate``             one 16-beat MF burst, which must leave on W in 16 consecutive
                           cycles while ``m_axi_wready`` is high
+   ``irc``                48 IRC first-pass tasks at 600 cycles of latency: CHAN at the
+                          IRC stride, COV, Y, and MF tasks of a whitened Gram record and
+                          their REs. The COV reader takes one record every 288 cycles and
+                          must never wait for a beat from its first record to its last
+   ``irc_min``            the same traffic for 24 tasks on the instance with minimum rings,
+                          where the COV reader may wait, for order and data only
    =====================  ==================================================================
+
+The random phases drive COV as every other stream, so its order, its 4 KB
+splits and its failed beats are checked there too. The ``errors`` phase
+fails unless a failed beat reaches the COV reader. A COV ring of 18 beats
+fails the ``irc`` phase.
 
 The testbench runs under the simulator (``make run-sim-dma``), from a random
 two-state start of the unit (``make run-rnd-dma``), on the RAM macro models
@@ -467,6 +502,8 @@ that measured each.
    =====================================================  =====================================  ===============================
    Read IDs in use, stream mix of the testbench           23.7 on average, 32 at most            ``make run-sim-dma``
    One 16-beat MF burst on W with ``m_axi_wready`` high   16 beats in 16 cycles                  ``make run-sim-dma``
+   Cycles the COV reader waited, 48 IRC tasks at 600      0 with the shipped rings, 7,203 with   ``make run-sim-dma``
+   cycles of latency, one record every 288 cycles         rings of 16 beats (24 tasks)
    Read IDs in use over the reference slot                28.7 on average                        ``make run-slot``
    Cells, area, registers                                 111,492, 73,466 um^2, 22,268           ``make pnr-thm_dma``
    RAM macros                                             54 (36 in the rings, 18 in the MF and  ``make pnr-thm_dma``
@@ -477,4 +514,7 @@ that measured each.
    Routed netlist against the RTL                         equal                                  ``make eq-thm_dma``
    =====================================================  =====================================  ===============================
 
-The DMA has the smallest setup slack of the laid-out units.
+The DMA has the smallest setup slack of the laid-out units. The cells, RAM
+macros, slack and equivalence were measured on the DMA of release 1.0,
+before the COV stream was added, and have not been measured again. The
+COV ring adds two banks of 18 words of 514 bits.

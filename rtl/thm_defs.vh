@@ -38,7 +38,8 @@
 `define THM_RS_PRI1         3       // priors for the prescan
 `define THM_RS_PRI2         4       // priors for Solve and Demap
 `define THM_RS_HHY          5       // matched-filter store (feedback)
-`define THM_NRS             6
+`define THM_RS_COV          6       // covariance half of an IRC channel record
+`define THM_NRS             7
 // readers of the read streams (stream 4 has two)
 `define THM_RD_DESC         0
 `define THM_RD_CHAN         1
@@ -47,7 +48,8 @@
 `define THM_RD_PRI2_MU      4       // mapper, Solve side
 `define THM_RD_PRI2_DMP     5       // demapper
 `define THM_RD_HHY          6
-`define THM_NRD             7
+`define THM_RD_COV          7
+`define THM_NRD             8
 
 // write sources of the DMA
 `define THM_WS_MF           0       // matched-filter store

@@ -1,5 +1,5 @@
 // ============================================================================
-// thm_dma.v : AXI4 manager, six read streams and four write sources
+// thm_dma.v : AXI4 manager, seven read streams and four write sources
 // ============================================================================
 `include "thm_defs.vh"
 
@@ -10,6 +10,7 @@ module thm_dma #(
     parameter PRI1_DEPTH     = 196,
     parameter PRI2_DEPTH     = 196,
     parameter HHY_DEPTH      = 106,
+    parameter COV_DEPTH      = 36,
     parameter CMD_DEPTH      = 4,
     parameter Y_CMD_DEPTH    = 12,
     parameter RFIFO_DEPTH    = 3,
@@ -134,6 +135,7 @@ module thm_dma #(
       .PRI1_DEPTH (PRI1_DEPTH),
       .PRI2_DEPTH (PRI2_DEPTH),
       .HHY_DEPTH  (HHY_DEPTH),
+      .COV_DEPTH  (COV_DEPTH),
       .CMD_DEPTH  (CMD_DEPTH),
       .Y_CMD_DEPTH(Y_CMD_DEPTH),
       .RFIFO_DEPTH(RFIFO_DEPTH)

@@ -10,6 +10,7 @@ module thm_dma_rd #(
     parameter PRI1_DEPTH  = 196,
     parameter PRI2_DEPTH  = 196,
     parameter HHY_DEPTH   = 106,
+    parameter COV_DEPTH   = 36,
     parameter CMD_DEPTH   = 4,
     parameter Y_CMD_DEPTH = 12,
     parameter RFIFO_DEPTH = 3
@@ -65,7 +66,8 @@ module thm_dma_rd #(
         3'd2:    last_slot = Y_DEPTH - 1;
         3'd3:    last_slot = PRI1_DEPTH - 1;
         3'd4:    last_slot = PRI2_DEPTH - 1;
-        default: last_slot = HHY_DEPTH - 1;
+        3'd5:    last_slot = HHY_DEPTH - 1;
+        default: last_slot = COV_DEPTH - 1;
       endcase
     end
   endfunction
@@ -91,7 +93,8 @@ module thm_dma_rd #(
   generate
     for (s = 0; s < NRS; s = s + 1) begin : g_stream
       localparam DEPTH = (s == 0) ? DESC_DEPTH : (s == 1) ? CHAN_DEPTH : (s == 2) ? Y_DEPTH :
-                         (s == 3) ? PRI1_DEPTH : (s == 4) ? PRI2_DEPTH : HHY_DEPTH;
+                         (s == 3) ? PRI1_DEPTH : (s == 4) ? PRI2_DEPTH : (s == 5) ? HHY_DEPTH :
+                         COV_DEPTH;
       localparam READERS = (s == `THM_RS_PRI2) ? 2 : 1;
       localparam QDEPTH = (s == `THM_RS_Y) ? Y_CMD_DEPTH : CMD_DEPTH;
       localparam FIRST = (s > `THM_RS_PRI2) ? s + 1 : s;

@@ -658,6 +658,16 @@ module thm_top (
       .m_perf_ids   (perf_ids)
   );
 
+  // COV beats have no reader here, so they are taken and dropped
+  assign rdat_ready[`THM_RD_COV] = 1'b1;
+
+  wire unused_cov = ^{
+    rdat_valid[`THM_RD_COV],
+    rdat_data[`THM_RD_COV*DW+:DW],
+    rdat_err[`THM_RD_COV],
+    rdat_last[`THM_RD_COV]
+  };
+
   // --------------------------------------------------------------------------
   // Performance sums
   // --------------------------------------------------------------------------

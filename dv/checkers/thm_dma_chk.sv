@@ -164,6 +164,7 @@ module thm_dma_chk (
   c_rdat_err_pri2_mu  : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_PRI2_MU]);
   c_rdat_err_pri2_dmp : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_PRI2_DMP]);
   c_rdat_err_hhy      : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_HHY]);
+  c_rdat_err_cov      : cover property (@(posedge clk) disable iff (in_reset) rdat_err[`THM_RD_COV]);
 
   // --------------------------------------------------------------------------
   // Burst shape
@@ -371,14 +372,15 @@ bind thm_dma thm_dma_chk u_thm_dma_chk (
 // ============================================================================
 module thm_dma_rd_id_chk #(
     parameter int NID        = 32,
-    parameter int NRS        = 6,
+    parameter int NRS        = `THM_NRS,
     parameter int BEATW      = `THM_AW - 6,
     parameter int DESC_DEPTH = 16,
     parameter int CHAN_DEPTH = 40,
     parameter int Y_DEPTH    = 152,
     parameter int PRI1_DEPTH = 196,
     parameter int PRI2_DEPTH = 196,
-    parameter int HHY_DEPTH  = 106
+    parameter int HHY_DEPTH  = 106,
+    parameter int COV_DEPTH  = 36
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -434,7 +436,8 @@ module thm_dma_rd_id_chk #(
       2:       return 8'(Y_DEPTH - 1);
       3:       return 8'(PRI1_DEPTH - 1);
       4:       return 8'(PRI2_DEPTH - 1);
-      default: return 8'(HHY_DEPTH - 1);
+      5:       return 8'(HHY_DEPTH - 1);
+      default: return 8'(COV_DEPTH - 1);
     endcase
   endfunction
 
@@ -507,7 +510,8 @@ bind thm_dma_rd thm_dma_rd_id_chk #(
     .Y_DEPTH   (Y_DEPTH),
     .PRI1_DEPTH(PRI1_DEPTH),
     .PRI2_DEPTH(PRI2_DEPTH),
-    .HHY_DEPTH (HHY_DEPTH)
+    .HHY_DEPTH (HHY_DEPTH),
+    .COV_DEPTH (COV_DEPTH)
 ) u_rd_id_chk (
     .clk         (clk),
     .rst_n       (rst_n),

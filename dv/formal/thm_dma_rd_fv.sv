@@ -27,6 +27,7 @@ module thm_dma_rd_fv (
   localparam PRI1_DEPTH = 3;
   localparam PRI2_DEPTH = 4;
   localparam HHY_DEPTH = 3;
+  localparam COV_DEPTH = 2;
 
   function [7:0] ring_last;
     input [2:0] stream;
@@ -37,7 +38,8 @@ module thm_dma_rd_fv (
         3'd2:    ring_last = Y_DEPTH - 1;
         3'd3:    ring_last = PRI1_DEPTH - 1;
         3'd4:    ring_last = PRI2_DEPTH - 1;
-        default: ring_last = HHY_DEPTH - 1;
+        3'd5:    ring_last = HHY_DEPTH - 1;
+        default: ring_last = COV_DEPTH - 1;
       endcase
     end
   endfunction
@@ -57,7 +59,8 @@ module thm_dma_rd_fv (
       .Y_DEPTH   (Y_DEPTH),
       .PRI1_DEPTH(PRI1_DEPTH),
       .PRI2_DEPTH(PRI2_DEPTH),
-      .HHY_DEPTH (HHY_DEPTH)
+      .HHY_DEPTH (HHY_DEPTH),
+      .COV_DEPTH (COV_DEPTH)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),

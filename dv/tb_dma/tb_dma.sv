@@ -180,7 +180,7 @@ module tb_dma;
   } burst_t;
 
   // Kinds of command traffic
-  typedef enum int {MIX_RANDOM, MIX_SLOT, MIX_RE144} mix_t;
+  typedef enum int {MIX_RANDOM, MIX_SLOT, MIX_RE144, MIX_IRC} mix_t;
 
   // ==========================================================================
   // Test state
@@ -210,6 +210,7 @@ module tb_dma;
   read_beat_t   rd_exp       [NRD][$];
   int           rd_cmds_done [NRD];
   int           rd_beats     [NRD];
+  int           rd_errs      [NRD];
   int           rev_count    [NCTX];
   int           rev_cmd_min  [NCTX];
   int           rev_beat_max [NCTX];
@@ -250,6 +251,23 @@ module tb_dma;
   logic [39:0]  wr_next      [NWS];
   logic [39:0]  wr_end       [NWS];
   logic [1:0]   wr_tctx      [NWS];
+
+  // IRC first pass: the record run of an MF task, then its RE run
+  bit           mf_irc;
+  bit           wr_nolast    [NWS];
+  logic [39:0]  re_next;
+  int           re_beats;
+  int           mf_records;
+
+  // COV reader paced as the LDL unit takes records, one every COV_PERIOD
+  // cycles, and the cycles it waited for a beat once under way
+  localparam int COV_PERIOD = 288;
+  bit           cov_paced;
+  longint       cov_slot_start;
+  int           cov_in_record;
+  int           cov_records;
+  int           cov_total;
+  int           cov_starved;
 
   // Reader stability
   bit           rd_wait      [NRD];
@@ -339,7 +357,7 @@ module tb_dma;
           len  = 128;
         end
         `THM_RS_CHAN: begin
-          addr = 40'h02_0000_0000 + 40'(576 * cmd_task[s]);
+          addr = 40'h02_0000_0000 + 40'(((mix == MIX_IRC) ? 1152 : 576) * cmd_task[s]);
           len  = 64 * 9;
         end
         `THM_RS_Y: begin
@@ -349,6 +367,10 @@ module tb_dma;
         `THM_RS_PRI1, `THM_RS_PRI2: begin
           addr = 40'h04_0000_0000 + 40'(nre * 64 * cmd_task[s]) + 40'(8 * (cmd_task[s] % 8));
           len  = nre * 64;
+        end
+        `THM_RS_COV: begin
+          addr = 40'h02_0000_0000 + 40'(1152 * cmd_task[s] + 576);
+          len  = 576;
         end
         default: begin
           addr = 40'h05_0000_0000 + 40'(4992 * cmd_task[s]);
@@ -377,7 +399,7 @@ module tb_dma;
         rd_exp[`THM_RD_PRI2_MU].push_back(b);
         rd_exp[`THM_RD_PRI2_DMP].push_back(b);
       end else begin
-        rd_exp[(s == `THM_RS_HHY) ? `THM_RD_HHY : s].push_back(b);
+        rd_exp[(s > `THM_RS_PRI2) ? s + 1 : s].push_back(b);
       end
     end
     if (errs != 0) begin
@@ -408,6 +430,10 @@ module tb_dma;
     lo    = buf_lo[ctx][s];
     hi    = buf_hi[ctx][s];
     base  = window(s, ctx);
+    if (s == `THM_WS_MF && mf_irc) begin
+      start_irc_mf_task(ctx, lo, hi);
+      return;
+    end
     case (s)
       `THM_WS_MF:   bytes = 32 * ((mix == MIX_RE144) ? 144 : rnd(1, 72));
       `THM_WS_LLR:  bytes = (rnd(0, 3) == 0) ? rnd(1, 200) : rnd(1, 144 * 64);
@@ -434,6 +460,26 @@ module tb_dma;
     wr_left[s] = beats;
   endtask
 
+  // An IRC first-pass task writes its 6-beat whitened Gram record at
+  // 4,992 bytes into its segment of 5,376, without last, and then its REs
+  // from the rank of its first symbol, with last on the final beat.
+  task automatic start_irc_mf_task(input int ctx, input logic [39:0] lo, input logic [39:0] hi);
+    int          segs, seg, rank, nsym;
+    logic [39:0] seg_base;
+    segs       = int'((hi - lo) / 5376);
+    seg        = rnd(0, segs - 1);
+    nsym       = rnd(1, 6);
+    rank       = rnd(0, 12 - nsym);
+    seg_base   = lo + 40'(5376 * seg);
+    wr_next[`THM_WS_MF]   = seg_base + 40'd4992;
+    wr_end[`THM_WS_MF]    = seg_base + 40'd5376;
+    wr_left[`THM_WS_MF]   = 6;
+    wr_nolast[`THM_WS_MF] = 1;
+    re_next    = seg_base + 40'(384 * rank);
+    re_beats   = 6 * nsym;
+    mf_records++;
+  endtask
+
   // Drives the next beat of a source's current task
   task automatic drive_write_beat(input int s);
     logic [39:0]  a, beat_addr;
@@ -448,7 +494,7 @@ module tb_dma;
     wr_addr[40*s +: 40]       <= beat_addr;
     wr_data[512*s +: 512]     <= rnd_beat();
     wr_strb[64*s +: 64]       <= strb;
-    wr_last[s]                <= (wr_left[s] == 1);
+    wr_last[s]                <= (wr_left[s] == 1) && !wr_nolast[s];
     wr_ctx[2*s +: 2]          <= wr_tctx[s];
   endtask
 
@@ -486,6 +532,7 @@ module tb_dma;
     for (int s = 0; s < NWS; s++) begin
       wr_exp[s].delete();
       wr_left[s] = 0;
+      wr_nolast[s] = 0;
       source_log[s].delete();
       source_count[s] = 0;
     end
@@ -527,6 +574,7 @@ module tb_dma;
           else
             passed++;
           rd_beats[j]++;
+          rd_errs[j] += rdat_err[j];
           if (e.last) rd_cmds_done[j]++;
         end
       end
@@ -536,6 +584,7 @@ module tb_dma;
   task automatic drive_readers();
     logic [NRD-1:0] r;
     for (int j = 0; j < NRD; j++) r[j] = (rnd(0, 99) < ready_pct[j]);
+    if (cov_paced) r[`THM_RD_COV] = pace_cov();
     if (gate_pri2 == 1 && rd_cmds_done[`THM_RD_PRI2_DMP] >= rd_cmds_done[`THM_RD_PRI2_MU])
       r[`THM_RD_PRI2_DMP] = 1'b0;
     if (gate_pri2 == 2) begin
@@ -544,6 +593,24 @@ module tb_dma;
     end
     rdat_ready <= r;
   endtask
+
+  // A record starts COV_PERIOD cycles after the one before it started, or
+  // later if it is not yet in. Every cycle inside a record, and every cycle
+  // after a record's start time, without a valid beat counts as starved,
+  // from the first record to the last.
+  function automatic bit pace_cov();
+    if (rdat_valid[`THM_RD_COV] && rdat_ready[`THM_RD_COV]) begin
+      if (cov_in_record == 0) cov_slot_start = cycle + COV_PERIOD;
+      cov_in_record++;
+      if (cov_in_record == 9) begin
+        cov_in_record = 0;
+        cov_records++;
+      end
+    end
+    if (cov_in_record == 0 && cycle < cov_slot_start) return 1'b0;
+    if (!rdat_valid[`THM_RD_COV] && cov_records > 0 && cov_records < cov_total) cov_starved++;
+    return 1'b1;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Commands
@@ -613,6 +680,12 @@ module tb_dma;
         wr_valid[s] <= 1'b0;
         wr_left[s]--;
         wr_next[s] = {wr_next[s][39:6] + 34'd1, 6'd0};
+        if (wr_left[s] == 0 && wr_nolast[s]) begin
+          wr_nolast[s] = 0;
+          wr_next[s]   = re_next;
+          wr_end[s]    = re_next + 40'(64 * re_beats);
+          wr_left[s]   = re_beats;
+        end
       end
       if (!wr_valid[s] || wr_ready[s]) begin
         if (wr_left[s] == 0 && wr_budget[s] != 0 && rnd(0, 99) >= cmd_gap_pct) begin
@@ -825,6 +898,7 @@ module tb_dma;
     for (int j = 0; j < NRD; j++) begin
       rd_cmds_done[j] = 0;
       rd_beats[j]     = 0;
+      rd_errs[j]      = 0;
     end
     for (int s = 0; s < NRS; s++) begin
       cmd_task[s] = 0;
@@ -877,9 +951,9 @@ module tb_dma;
     expect_true(cpl_ok_seen == cpl_ok_exp && cpl_fail_seen == cpl_fail_exp,
                 $sformatf("%s: completion reports %0d done %0d failed, expected %0d and %0d",
                           name, cpl_ok_seen, cpl_fail_seen, cpl_ok_exp, cpl_fail_exp));
-    $display("%s: %0d cycles, reader beats %0d %0d %0d %0d %0d %0d %0d, dropped %0d %0d %0d %0d, completions %0d/%0d",
+    $display("%s: %0d cycles, reader beats %0d %0d %0d %0d %0d %0d %0d %0d, dropped %0d %0d %0d %0d, completions %0d/%0d",
              name, cycle - start, rd_beats[0], rd_beats[1], rd_beats[2], rd_beats[3], rd_beats[4],
-             rd_beats[5], rd_beats[6], dropped[0], dropped[1], dropped[2], dropped[3], cpl_ok_seen, cpl_fail_seen);
+             rd_beats[5], rd_beats[6], rd_beats[7], dropped[0], dropped[1], dropped[2], dropped[3], cpl_ok_seen, cpl_fail_seen);
   endtask
 
   task automatic default_knobs();
@@ -888,6 +962,8 @@ module tb_dma;
     oob_pct     = 0;
     rd_err_pct  = 0;
     gate_pri2   = 0;
+    mf_irc      = 0;
+    cov_paced   = 0;
     for (int j = 0; j < NRD; j++) ready_pct[j] = 100;
     u_mem.set_stalls(0, 1);
     u_mem.set_read_latency(40, 24);
@@ -965,6 +1041,7 @@ module tb_dma;
     expect_true(rev_cmd_min[0] + rev_cmd_min[1] + rev_cmd_min[2] + rev_cmd_min[3] > 0, "errors: no read error injected");
     expect_true(cpl_fail_exp > 0, "errors: no completion write failed");
     expect_true(wev_count[WR_ERR_CTX] > 0, "errors: no write error reported");
+    expect_true(rd_errs[`THM_RD_COV] > 0, "errors: no failed beat reached the COV reader");
     u_mem.clear_errors();
   endtask
 
@@ -1045,6 +1122,7 @@ module tb_dma;
     cmd_budget[`THM_RS_PRI1] = 32;
     cmd_budget[`THM_RS_PRI2] = 32;
     cmd_budget[`THM_RS_HHY]  = 32;
+    cmd_budget[`THM_RS_COV]  = 0;
     wr_budget[`THM_WS_MF]    = 64;
     wr_budget[`THM_WS_LLR]   = 96;
     wr_budget[`THM_WS_STAT]  = 96;
@@ -1053,6 +1131,58 @@ module tb_dma;
     u_mem.report_stats("mix");
     $display("mix: m_perf_ids %0d.%02d on average over %0d cycles", ids_sum / (ids_cycles > 0 ? ids_cycles : 1),
              (100 * ids_sum / (ids_cycles > 0 ? ids_cycles : 1)) % 100, ids_cycles);
+  endtask
+
+  // IRC first pass at 600 cycles of latency: channel, COV and sample
+  // commands of 72-RE tasks, MF tasks with their whitened Gram records, and
+  // the COV reader taking one record every 288 cycles. Once the first record
+  // is in, the COV ring must keep its reader fed.
+  task automatic irc_traffic(input int tasks);
+    mix    = MIX_IRC;
+    mf_irc = 1;
+    u_mem.set_read_latency(600, 16);
+    u_mem.set_stalls(2, 4);
+    load_bounds(0);
+    cmd_budget[`THM_RS_CHAN] = tasks;
+    cmd_budget[`THM_RS_COV]  = tasks;
+    cmd_budget[`THM_RS_Y]    = tasks * 6;
+    wr_budget[`THM_WS_MF]    = tasks;
+    wr_budget[`THM_WS_LLR]   = tasks;
+    wr_budget[`THM_WS_STAT]  = tasks;
+    mf_records     = 0;
+    cov_paced      = 1;
+    cov_slot_start = cycle;
+    cov_in_record  = 0;
+    cov_records    = 0;
+    cov_total      = tasks;
+    cov_starved    = 0;
+  endtask
+
+  task automatic test_irc();
+    default_knobs();
+    clear_counts();
+    irc_traffic(48);
+    finish_phase("irc", 400000);
+    $display("irc: %0d COV records, %0d cycles of the COV reader waiting for a beat, %0d MF records",
+             cov_records, cov_starved, mf_records);
+    expect_true(cov_records == 48 && rd_cmds_done[`THM_RD_COV] == 48,
+                $sformatf("irc: %0d COV records read, expected 48", cov_records));
+    expect_true(cov_starved == 0, $sformatf("irc: COV reader waited %0d cycles inside its records", cov_starved));
+    expect_true(mf_records == 48, $sformatf("irc: %0d MF records written, expected 48", mf_records));
+  endtask
+
+  // The same traffic with every receive ring at 16 beats, where the COV
+  // ring holds one record and its reader may wait, checked for order only
+  task automatic test_irc_min();
+    default_knobs();
+    clear_counts();
+    use_min = 1'b1;
+    irc_traffic(24);
+    finish_phase("irc_min", 400000);
+    $display("irc_min: %0d COV records, %0d cycles of the COV reader waiting for a beat", cov_records,
+             cov_starved);
+    expect_true(cov_records == 24, $sformatf("irc_min: %0d COV records read, expected 24", cov_records));
+    use_min = 1'b0;
   endtask
 
   // ==========================================================================
@@ -1090,6 +1220,8 @@ module tb_dma;
     if (test_case == "all" || test_case == "reset")        test_reset();
     if (test_case == "all" || test_case == "mix")          test_mix();
     if (test_case == "all" || test_case == "w_rate")       test_w_rate();
+    if (test_case == "all" || test_case == "irc")          test_irc();
+    if (test_case == "all" || test_case == "irc_min")      test_irc_min();
 
     failed += u_mem.errors;
     $display("%0d passed, %0d failed", passed, failed);
@@ -1245,7 +1377,8 @@ module tb_dma_dut #(
         .Y_DEPTH    (16),
         .PRI1_DEPTH (16),
         .PRI2_DEPTH (16),
-        .HHY_DEPTH  (16)
+        .HHY_DEPTH  (16),
+        .COV_DEPTH  (16)
       ) u_dma (`TB_DMA_PORTS);
     end else begin : g_shipped
       thm_dma u_dma (`TB_DMA_PORTS);
