@@ -67,7 +67,7 @@ register-side signals follow the microarchitecture chapter, section 2.7.
    ``ev_cpl_ok``         out    1       pulse, completion tail advanced
    ``ev_cpl_fail``       out    1       pulse, completion write failed
    ``ev_task``           out    1       pulse, a task retired
-   ``m_rcmd_*``          out    6x      read commands, stream i in slice i
+   ``m_rcmd_*``          out    7x      read commands, stream i in slice i
    ``s_desc_*``          in     512     descriptor beats (reader 0)
    ``m_bnd_*``           out            write bounds of a context's buffer
    ``m_cbnd_lo/hi``      out    2x40    completion ring bounds
@@ -77,7 +77,7 @@ register-side signals follow the microarchitecture chapter, section 2.7.
    ``s_rev_valid/ctx``   in     1+2     read error of a context
    ``s_cpl_done``        in     1       completion write answered OKAY
    ``s_cpl_fail``        in     1       completion write answered otherwise
-   ``m_tok_*``           out    191     task token to ``thm_map``
+   ``m_tok_*``           out    196     task token to ``thm_map``
    ``s_ret_*``           in             retire report of ``thm_pack``
    ``m_floor``           out    64      VAR_FLOOR of context c at 16c
    ====================  =====  ======  ==============================================
@@ -117,7 +117,8 @@ The decoder's states are listed in the table below. A descriptor takes about
    ``D_RANGE``    range checks, NPRB, RMAX and BPR, 8 cycles
    ``D_PREP``     load the multiplier
    ``D_MUL``      three products of section 4.2, 10 cycles each
-   ``D_SIZE``     CHAN, MF and Y needs, 13 shift-add steps
+   ``D_SIZE``     CHAN, MF and Y needs, 13 shift-add steps, at the IRC strides
+                  for an IRC job
    ``D_CHECK``    compare every check
    ``D_VERDICT``  DESC_ERR or good
    ``D_BND``      three bounds writes (good jobs only)
@@ -165,15 +166,21 @@ range and BPR the sum of Qm over the layers below NL.
    NT            NPRB x NOCC
    LLR bytes     NPRB x 12 x ND x BPR
    Y need        64 (3276 SMAX + 12 RMAX + 12)
-   CHAN need     576 (273 OMAX + RMAX) + 64 (NL + 1)
-   MF need       4992 (273 OMAX + RMAX) + 384 (q0[OMAX] + nsym[OMAX])
+   CHAN need     576 (273 OMAX + RMAX) + 64 (NL + 1), or 1152 (273 OMAX + RMAX
+                 + 1) in IRC mode
+   MF need       4992 (273 OMAX + RMAX) + 384 (q0[OMAX] + nsym[OMAX]), or
+                 5376 (273 OMAX + RMAX + 1) in IRC mode
    PRIOR need    LLR bytes
    LLR need      LLR bytes
    STAT need     32 NT
    ============  ===============================================================
 
 Every check of interface section 5.1 is applied, with the buffer size
-compared against its need for the buffers that the pass uses. The check
+compared against its need for the buffers that the pass uses. The IRC bit
+is descriptor word 1 bit 1. An IRC feedback pass uses no CHAN buffer, so
+its CHAN base and size are neither aligned nor compared. An IRC job's last
+segment is read (CHAN) or written (MF) to its end, because the covariance
+half is read whole and the whitened Gram record closes the segment. The check
 order has no effect on the result. A job that fails gets DESC_ERR, loads no
 bounds and issues no task.
 
@@ -208,7 +215,9 @@ counting from 0 within the job.
    FIRST      SEQ = 0
    LAST       o = OMAX, last used range and r its last PRB
    ERR        0
-   MFA        MF base + 4992 seg + 384 ``q0[o]``
+   MFA        MF base + 4992 seg + 384 ``q0[o]``, with 5376 seg in IRC mode
+   RANK       ``q0[o]``
+   IRC        the descriptor's IRC bit
    LLRA       LLR base + the LLR bytes of the job's earlier tasks
    STA        STAT base + 32 SEQ
    =========  ===========================================================
@@ -228,7 +237,8 @@ The generator's states are listed in the table below.
    ``G_IDLE``    wait for the decoded job of the slot, load the running sums
    ``G_OCC``     skip occasions without data symbols, start the first range
    ``G_MUL``     task bytes of the occasion, 4 cycles
-   ``G_ADDR``    segment, CHAN, MF and Y addresses and balance change, 7 cycles
+   ``G_ADDR``    segment, CHAN, COV, MF and Y addresses and balance change,
+                 7 cycles
    ``G_OFFER``   offer the task until granted, then step to the next PRB,
                  range or occasion
    ``G_END``     the job has issued all it will, toggle the slot
@@ -249,7 +259,8 @@ the commands of later tasks run up to four tasks ahead of the token that
 priors already requested. The address, length and context registers are
 shared by the five streams, and only the valid of the stream in turn is
 high. The token carries ERR as 0 and the QM codes of layers at or above NL
-as 0. BPR reaches 64 for eight layers of 256-QAM. The unit keeps it in 7
+as 0. Its IRC bit is the job's and its RANK field is ``q0[o]``, from which
+array A places the whitened Gram record of an IRC first-pass task. BPR reaches 64 for eight layers of 256-QAM. The unit keeps it in 7
 bits, and the token's 6-bit BPR field carries BPR modulo 64. No unit reads
 that field.
 
@@ -259,6 +270,12 @@ that field.
    Stream  Pass      Address                                Length
    ======  ========  =====================================  ================
    CHAN    both      CHAN base + 576 seg                    64 (NL + 1)
+   CHAN    IRC       CHAN base + 1152 seg                   64 (NL + 1)
+           first
+   CHAN    IRC       MF base + 5376 seg + 4992 (the         384
+           feedback  whitened Gram record)
+   COV     IRC       CHAN base + 1152 seg + 576             576
+           first
    Y       first     Y base + 64 (3276 s + 12 r), one per   768
                      data symbol s in symbol order
    PRI1    feedback  PRIOR base + (LLRA - LLR base)         NRE x BPR
@@ -275,6 +292,7 @@ The issue stage's states are listed in the table below.
    ============  ===============================================================
    ``I_IDLE``    choose a ring, take its task, load the CHAN command
    ``I_CHAN``    CHAN command
+   ``I_COV``     COV command of an IRC first-pass task
    ``I_YPICK``   lowest data symbol still to read, or on to the token
    ``I_YADD``    Y address of that symbol
    ``I_Y``       Y command
@@ -289,16 +307,29 @@ The issue stage's states are listed in the table below.
 
 When both generators offer a task, the issue stage keeps a signed balance of
 the array A cycles less the array B cycles committed, in quarter cycles. The
-change that a task makes is given in the table below.
+cycles of a task are derived from NL and NRE, as listed in the table below.
+G is the Gram cycle count of array A at NL (4, 6, 10, 10, 14, 14, 18 and
+18 for NL = 1 to 8), and array B's cycles are its lane operations over 32
+lanes.
 
-.. table:: Balance change per task
+.. table:: Array cycles per task
 
-   ==========  ================  ================  =====================
-   Pass        Array A           Array B           Change (quarters)
-   ==========  ================  ================  =====================
-   first       4.25 NRE          2.25 NRE          8 NRE
-   feedback    18                4.25 NRE          72 - 17 NRE
-   ==========  ================  ================  =====================
+   ==================  =================  ===================================
+   Task                Array A            Array B
+   ==================  =================  ===================================
+   first pass          G + 4 NRE          NL (NL + 1) NRE / 32
+   feedback            G                  NL (2 NL + 1) NRE / 32
+   IRC first pass      4 NRE              NL (NL + 1) NRE / 32 + NL (NL + 33)
+                                          / 4
+   IRC feedback        0                  NL (2 NL + 1) NRE / 32
+   ==================  =================  ===================================
+
+The last term of an IRC first pass is Whiten, 256 NL + 8 NL (NL + 1) lane
+operations, which is 2,624 at NL = 8. The change of a task is its array A
+less its array B cycles in quarters, formed per occasion by a shift-add
+over the bits of NSYM in eighths and halved, rounding down. At NL = 8 and
+72 REs the changes are 576 and -1,152 quarters, equal to the fixed counts
+of the first release, so the reference slot issues in the same order.
 
 The balance is 16 bits, updated on every issued task and saturated to the
 range -16,384 to 16,383. With a positive balance the ring whose task has the

@@ -134,4 +134,11 @@
 `define THM_ST_READ_ERR     3'd4
 `define THM_ST_WRITE_ERR    3'd5
 
+// ----------------------------------------------------------------------------
+// Interference rejection combining
+// ----------------------------------------------------------------------------
+`define THM_DESC_IRC        33      // IRC bit of descriptor beat 0 (word 1 bit 1)
+`define THM_COV_LEN         16'd576 // bytes of the covariance half of a record
+`define THM_WREC_LEN        16'd384 // bytes of a whitened Gram record
+
 `endif

@@ -88,6 +88,7 @@ module thm_seq (
   // --------------------------------------------------------------------------
   reg     [        2:0] rec_status                             [0:3];
   reg                   rec_pass                               [0:3];
+  reg                   rec_irc                                [0:3];
   reg     [        3:0] rec_nl                                 [0:3];
   reg     [       15:0] rec_qm                                 [0:3];
   reg     [        6:0] rec_bpr                                [0:3];
@@ -193,6 +194,7 @@ module thm_seq (
   wire [        1:0] dec_ctx;
   wire [        2:0] dec_status;
   wire               dec_pass;
+  wire               dec_irc;
   wire [        3:0] dec_nl;
   wire [       15:0] dec_qm;
   wire [        6:0] dec_bpr;
@@ -242,6 +244,7 @@ module thm_seq (
       .rec_ctx     (dec_ctx),
       .rec_status  (dec_status),
       .rec_pass    (dec_pass),
+      .rec_irc     (dec_irc),
       .rec_nl      (dec_nl),
       .rec_qm      (dec_qm),
       .rec_bpr     (dec_bpr),
@@ -266,6 +269,7 @@ module thm_seq (
     if (dec_we) begin
       rec_status[dec_ctx]  <= dec_status;
       rec_pass[dec_ctx]    <= dec_pass;
+      rec_irc[dec_ctx]     <= dec_irc;
       rec_nl[dec_ctx]      <= dec_nl;
       rec_qm[dec_ctx]      <= dec_qm;
       rec_bpr[dec_ctx]     <= dec_bpr;
@@ -294,6 +298,8 @@ module thm_seq (
   wire [          1:0] iss_grant;
   wire [          3:0] task_ctx;
   wire [          1:0] task_pass;
+  wire [          1:0] task_irc;
+  wire [          7:0] task_rank;
   wire [          1:0] task_first;
   wire [          1:0] task_last;
   wire [          3:0] task_occ;
@@ -308,6 +314,7 @@ module thm_seq (
   wire [         27:0] task_bytes;
   wire [         31:0] task_change;
   wire [2*`THM_AW-1:0] task_chan;
+  wire [2*`THM_AW-1:0] task_cova;
   wire [2*`THM_AW-1:0] task_ya;
   wire [2*`THM_AW-1:0] task_pria;
   wire [2*`THM_AW-1:0] task_mfa;
@@ -328,6 +335,7 @@ module thm_seq (
           .job_status  (rec_status[ctx]),
           .job_stop    (stop[ctx]),
           .job_pass    (rec_pass[ctx]),
+          .job_irc     (rec_irc[ctx]),
           .job_nl      (rec_nl[ctx]),
           .job_qm      (rec_qm[ctx]),
           .job_bpr     (rec_bpr[ctx]),
@@ -349,6 +357,8 @@ module thm_seq (
           .grant       (iss_grant[ring]),
           .task_ctx    (task_ctx[2*ring+:2]),
           .task_pass   (task_pass[ring]),
+          .task_irc    (task_irc[ring]),
+          .task_rank   (task_rank[4*ring+:4]),
           .task_first  (task_first[ring]),
           .task_last   (task_last[ring]),
           .task_occ    (task_occ[2*ring+:2]),
@@ -363,6 +373,7 @@ module thm_seq (
           .task_bytes  (task_bytes[14*ring+:14]),
           .task_change (task_change[16*ring+:16]),
           .task_chan   (task_chan[`THM_AW*ring+:`THM_AW]),
+          .task_cova   (task_cova[`THM_AW*ring+:`THM_AW]),
           .task_ya     (task_ya[`THM_AW*ring+:`THM_AW]),
           .task_pria   (task_pria[`THM_AW*ring+:`THM_AW]),
           .task_mfa    (task_mfa[`THM_AW*ring+:`THM_AW]),
@@ -387,6 +398,8 @@ module thm_seq (
       .grant       (iss_grant),
       .task_ctx    (task_ctx),
       .task_pass   (task_pass),
+      .task_irc    (task_irc),
+      .task_rank   (task_rank),
       .task_first  (task_first),
       .task_last   (task_last),
       .task_occ    (task_occ),
@@ -401,6 +414,7 @@ module thm_seq (
       .task_bytes  (task_bytes),
       .task_change (task_change),
       .task_chan   (task_chan),
+      .task_cova   (task_cova),
       .task_ya     (task_ya),
       .task_pria   (task_pria),
       .task_mfa    (task_mfa),

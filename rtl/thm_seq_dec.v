@@ -38,6 +38,7 @@ module thm_seq_dec (
     output wire [          1:0] rec_ctx,
     output wire [          2:0] rec_status,
     output wire                 rec_pass,
+    output wire                 rec_irc,
     output wire [          3:0] rec_nl,
     output wire [         15:0] rec_qm,
     output wire [          6:0] rec_bpr,
@@ -98,6 +99,7 @@ module thm_seq_dec (
   // --------------------------------------------------------------------------
   reg  [       31:0] tag_reg;
   reg                pass_reg;
+  reg                irc_reg;
   reg  [        3:0] nl_reg;
   reg  [        2:0] nrng_reg;
   reg  [       15:0] floor_reg;
@@ -216,10 +218,14 @@ module thm_seq_dec (
     end
   endfunction
 
-  wire [ 3:0] qe = q0_reg[4*omax+:4] + nsym_reg[4*omax+:4];
+  wire [3:0] qe = q0_reg[4*omax+:4] + nsym_reg[4*omax+:4];
 
-  reg  [23:0] acc_term;
-  reg         acc_clear;
+  // An IRC job's last segment is read or written to its end
+  localparam [23:0] IRC_CHAN_STRIDE = 24'd1152;
+  localparam [23:0] IRC_MF_STRIDE = 24'd5376;
+
+  reg [23:0] acc_term;
+  reg        acc_clear;
 
   always @(*) begin
     acc_clear = 1'b0;
@@ -227,19 +233,19 @@ module thm_seq_dec (
     case (count_reg)
       4'd0: begin
         acc_clear = 1'b1;
-        acc_term  = {4'd0, seg_reg, 9'd0};
+        acc_term  = irc_reg ? {3'd0, seg_reg, 10'd0} : {4'd0, seg_reg, 9'd0};
       end
-      4'd1: acc_term = {7'd0, seg_reg, 6'd0};
-      4'd2: acc_term = {9'd0, {5'd0, nl_reg} + 9'd1, 6'd0};
+      4'd1: acc_term = irc_reg ? {6'd0, seg_reg, 7'd0} : {7'd0, seg_reg, 6'd0};
+      4'd2: acc_term = irc_reg ? IRC_CHAN_STRIDE : {9'd0, {5'd0, nl_reg} + 9'd1, 6'd0};
       4'd3: begin
         acc_clear = 1'b1;
         acc_term  = {1'b0, seg_reg, 12'd0};
       end
-      4'd4: acc_term = {4'd0, seg_reg, 9'd0};
+      4'd4: acc_term = irc_reg ? {3'd0, seg_reg, 10'd0} : {4'd0, seg_reg, 9'd0};
       4'd5: acc_term = {5'd0, seg_reg, 8'd0};
-      4'd6: acc_term = {6'd0, seg_reg, 7'd0};
-      4'd7: acc_term = {12'd0, qe, 8'd0};
-      4'd8: acc_term = {13'd0, qe, 7'd0};
+      4'd6: acc_term = irc_reg ? 24'd0 : {6'd0, seg_reg, 7'd0};
+      4'd7: acc_term = irc_reg ? IRC_MF_STRIDE : {12'd0, qe, 8'd0};
+      4'd8: acc_term = irc_reg ? 24'd0 : {13'd0, qe, 7'd0};
       4'd9: begin
         acc_clear = 1'b1;
         acc_term  = {2'd0, times3276(smax_reg), 6'd0};
@@ -352,6 +358,7 @@ module thm_seq_dec (
       if (!beat_reg) begin
         tag_reg <= word0(s_desc_data, 0);
         pass_reg <= s_desc_data[32];
+        irc_reg <= s_desc_data[`THM_DESC_IRC];
         nl_reg <= s_desc_data[39:36];
         nrng_reg <= s_desc_data[42:40];
         floor_reg <= s_desc_data[63:48];
@@ -544,6 +551,7 @@ module thm_seq_dec (
   // Checks
   // --------------------------------------------------------------------------
   wire fb = pass_reg;
+  wire chan_used = !(irc_reg && pass_reg);
 
   always @(posedge clk) begin
     if (state_reg == D_CHECK) begin
@@ -552,13 +560,13 @@ module thm_seq_dec (
       check_reg[2] <= (wlast_reg < wfirst_reg) || (wlast_reg > 4'd13);
       check_reg[3] <= (dmrs_reg == 14'd0) || runs_err_reg || (nd_reg == 4'd0) || (nd_reg > 4'd12);
       check_reg[4] <= (!fb && base_reg[B_Y][5:0] != 6'd0) ||
-                      (base_reg[B_CHAN][5:0] != 6'd0) ||
+                      (chan_used && base_reg[B_CHAN][5:0] != 6'd0) ||
                       (base_reg[B_MF][5:0] != 6'd0) ||
                       (fb && base_reg[B_PRIOR][5:0] != 6'd0) ||
                       (base_reg[B_LLR][5:0] != 6'd0) ||
                       (base_reg[B_STAT][5:0] != 6'd0);
       check_reg[5] <= (!fb && size_reg[B_Y] < {8'd0, y_need_reg}) ||
-                      (size_reg[B_CHAN] < {8'd0, chan_need_reg});
+                      (chan_used && size_reg[B_CHAN] < {8'd0, chan_need_reg});
       check_reg[6] <= (size_reg[B_MF] < {8'd0, mf_need_reg}) ||
                       (fb && size_reg[B_PRIOR] < {8'd0, llr_need_reg});
       check_reg[7] <= (size_reg[B_LLR] < {8'd0, llr_need_reg}) ||
@@ -613,6 +621,7 @@ module thm_seq_dec (
   assign rec_ctx      = {ring_reg, slot_reg};
   assign rec_status   = status_reg;
   assign rec_pass     = pass_reg;
+  assign rec_irc      = irc_reg;
   assign rec_nl       = nl_reg;
   assign rec_qm       = qm_reg & ~(16'hffff << {nl_reg, 1'b0});
   assign rec_bpr      = bpr_reg;

@@ -14,6 +14,7 @@ module thm_seq_gen #(
     input  wire [        2:0] job_status,
     input  wire               job_stop,
     input  wire               job_pass,
+    input  wire               job_irc,
     input  wire [        3:0] job_nl,
     input  wire [       15:0] job_qm,
     input  wire [        6:0] job_bpr,
@@ -36,6 +37,8 @@ module thm_seq_gen #(
     input  wire               grant,
     output wire [        1:0] task_ctx,
     output wire               task_pass,
+    output wire               task_irc,
+    output wire [        3:0] task_rank,
     output wire               task_first,
     output wire               task_last,
     output wire [        1:0] task_occ,
@@ -50,6 +53,7 @@ module thm_seq_gen #(
     output wire [       13:0] task_bytes,
     output reg  [       15:0] task_change,
     output wire [`THM_AW-1:0] task_chan,
+    output wire [`THM_AW-1:0] task_cova,
     output wire [`THM_AW-1:0] task_ya,
     output wire [`THM_AW-1:0] task_pria,
     output wire [`THM_AW-1:0] task_mfa,
@@ -80,6 +84,7 @@ module thm_seq_gen #(
   reg  [       10:0] seg_reg;
   reg  [       13:0] bytes_reg;
   reg  [`THM_AW-1:0] chan_reg;
+  reg  [`THM_AW-1:0] cova_reg;
   reg  [`THM_AW-1:0] mfa_reg;
   reg  [`THM_AW-1:0] ya_reg;
   reg  [`THM_AW-1:0] pria_reg;
@@ -97,6 +102,7 @@ module thm_seq_gen #(
   wire [       10:0] bpr12 = {1'b0, job_bpr, 3'd0} + {2'b00, job_bpr, 2'd0};
   wire               start_ok = (job_status == `THM_ST_DONE) && !job_stop;
   wire [        7:0] nre = {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
+  wire               addr_step = (state_reg == G_ADDR);
 
   // --------------------------------------------------------------------------
   // Control
@@ -140,6 +146,83 @@ module thm_seq_gen #(
   end
 
   // --------------------------------------------------------------------------
+  // Balance change in quarter cycles, array A less array B
+  // --------------------------------------------------------------------------
+  // Per data symbol (12 REs), in eighth cycles: Filter takes 4 cycles an RE
+  // on array A, and Solve NL (NL + 1) lane operations an RE on the first
+  // pass and NL (2 NL + 1) on the feedback pass over 32 lanes of array B.
+  reg [ 5:0] tri_nl;
+  reg [ 7:0] fb_ops;
+  reg [ 4:0] gram_cycles;
+  reg [10:0] whiten_quarters;
+
+  always @(*) begin
+    case (job_nl)
+      4'd1: begin
+        tri_nl          = 6'd1;
+        fb_ops          = 8'd3;
+        gram_cycles     = 5'd4;
+        whiten_quarters = 11'd34;
+      end
+      4'd2: begin
+        tri_nl          = 6'd3;
+        fb_ops          = 8'd10;
+        gram_cycles     = 5'd6;
+        whiten_quarters = 11'd70;
+      end
+      4'd3: begin
+        tri_nl          = 6'd6;
+        fb_ops          = 8'd21;
+        gram_cycles     = 5'd10;
+        whiten_quarters = 11'd108;
+      end
+      4'd4: begin
+        tri_nl          = 6'd10;
+        fb_ops          = 8'd36;
+        gram_cycles     = 5'd10;
+        whiten_quarters = 11'd148;
+      end
+      4'd5: begin
+        tri_nl          = 6'd15;
+        fb_ops          = 8'd55;
+        gram_cycles     = 5'd14;
+        whiten_quarters = 11'd190;
+      end
+      4'd6: begin
+        tri_nl          = 6'd21;
+        fb_ops          = 8'd78;
+        gram_cycles     = 5'd14;
+        whiten_quarters = 11'd234;
+      end
+      4'd7: begin
+        tri_nl          = 6'd28;
+        fb_ops          = 8'd105;
+        gram_cycles     = 5'd18;
+        whiten_quarters = 11'd280;
+      end
+      default: begin
+        tri_nl          = 6'd36;
+        fb_ops          = 8'd136;
+        gram_cycles     = 5'd18;
+        whiten_quarters = 11'd328;
+      end
+    endcase
+  end
+
+  wire        [15:0] first_b_eighths = {8'd0, tri_nl, 2'd0} + {9'd0, tri_nl, 1'b0};
+  wire        [15:0] fb_b_eighths = {7'd0, fb_ops, 1'b0} + {8'd0, fb_ops};
+  wire signed [15:0] first_per_sym = 16'sd384 - $signed(first_b_eighths);
+  wire signed [15:0] fb_per_sym = -$signed(fb_b_eighths);
+  wire signed [15:0] per_sym = job_pass ? fb_per_sym : first_per_sym;
+  wire signed [15:0] gram_quarters = $signed({9'd0, gram_cycles, 2'd0});
+  wire signed [15:0] whiten_change = -$signed({5'd0, whiten_quarters});
+  reg signed  [15:0] sym_eighths_reg;
+
+  // Whiten adds to array B on an IRC first pass, and an IRC task has no Gram
+  // on array A
+  wire signed [15:0] task_fixed = !job_irc ? gram_quarters : job_pass ? 16'sd0 : whiten_change;
+
+  // --------------------------------------------------------------------------
   // Walk over occasions, ranges and PRBs
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -158,17 +241,19 @@ module thm_seq_gen #(
           sta_reg  <= job_stat;
         end
         G_OCC: begin
-          rng_reg     <= 3'd0;
-          prb_reg     <= job_first[8:0];
-          seg_occ_reg <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
-          bytes_reg   <= 14'd0;
+          sym_eighths_reg <= 16'sd0;
+          rng_reg         <= 3'd0;
+          prb_reg         <= job_first[8:0];
+          seg_occ_reg     <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
+          bytes_reg       <= 14'd0;
           if (nsym == 4'd0) begin
             occ_reg <= occ_reg + 2'd1;
           end
         end
         G_MUL: begin
           if (nsym[step_reg[1:0]]) begin
-            bytes_reg <= bytes_reg + ({3'd0, bpr12} << step_reg[1:0]);
+            bytes_reg       <= bytes_reg + ({3'd0, bpr12} << step_reg[1:0]);
+            sym_eighths_reg <= sym_eighths_reg + (per_sym <<< step_reg[1:0]);
           end
         end
         G_OFFER: begin
@@ -194,39 +279,44 @@ module thm_seq_gen #(
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Balance change in quarter cycles, array A less array B
-  // --------------------------------------------------------------------------
+  // Balance change of the task
   always @(posedge clk) begin
     if (state_reg == G_ADDR) begin
-      if (job_pass) begin
-        task_change <= 16'd72 - {4'd0, nre, 4'd0} - {8'd0, nre};
-      end else begin
-        task_change <= {5'd0, nre, 3'd0};
-      end
+      task_change <= (sym_eighths_reg >>> 1) + task_fixed;
     end
   end
 
   // --------------------------------------------------------------------------
   // Task addresses, one add a cycle
   // --------------------------------------------------------------------------
+  // An IRC segment takes 1,152 bytes of CHAN and 5,376 of MF, and an IRC
+  // feedback task reads its whitened Gram record through CHAN.
+  localparam [`THM_AW-1:0] WREC_OFFSET = 40'd4992;
+  localparam [`THM_AW-1:0] COV_OFFSET = 40'd576;
+
   always @(posedge clk) begin
-    if (state_reg == G_ADDR) begin
+    if (addr_step) begin
       case (step_reg)
         3'd0: seg_reg <= seg_occ_reg + {2'd0, prb_reg};
         3'd1: begin
-          chan_reg <= job_chan + {20'd0, seg_reg, 9'd0};
+          chan_reg <= job_chan + (job_irc ? {19'd0, seg_reg, 10'd0} : {20'd0, seg_reg, 9'd0});
           mfa_reg  <= job_mf + {17'd0, seg_reg, 12'd0};
           ya_reg   <= job_aux + {22'd0, prb_reg, 9'd0};
         end
         3'd2: begin
-          chan_reg <= chan_reg + {23'd0, seg_reg, 6'd0};
-          mfa_reg  <= mfa_reg + {20'd0, seg_reg, 9'd0};
+          chan_reg <= chan_reg + (job_irc ? {22'd0, seg_reg, 7'd0} : {23'd0, seg_reg, 6'd0});
+          mfa_reg  <= mfa_reg + (job_irc ? {19'd0, seg_reg, 10'd0} : {20'd0, seg_reg, 9'd0});
           ya_reg   <= ya_reg + {23'd0, prb_reg, 8'd0};
         end
-        3'd3: mfa_reg <= mfa_reg + {21'd0, seg_reg, 8'd0};
-        3'd4: mfa_reg <= mfa_reg + {22'd0, seg_reg, 7'd0};
-        3'd5: mfa_reg <= mfa_reg + {28'd0, q0, 8'd0};
+        3'd3: begin
+          mfa_reg  <= mfa_reg + {21'd0, seg_reg, 8'd0};
+          cova_reg <= chan_reg + COV_OFFSET;
+        end
+        3'd4: if (!job_irc) mfa_reg <= mfa_reg + {22'd0, seg_reg, 7'd0};
+        3'd5: begin
+          mfa_reg <= mfa_reg + {28'd0, q0, 8'd0};
+          if (job_irc && job_pass) chan_reg <= mfa_reg + WREC_OFFSET;
+        end
         default: mfa_reg <= mfa_reg + {29'd0, q0, 7'd0};
       endcase
     end
@@ -241,6 +331,8 @@ module thm_seq_gen #(
   assign offer        = (state_reg == G_OFFER) && !job_stop;
   assign task_ctx     = {RING[0], slot_reg};
   assign task_pass    = job_pass;
+  assign task_irc     = job_irc;
+  assign task_rank    = q0;
   assign task_first   = (seq_reg == 16'd0);
   assign task_last    = is_last;
   assign task_occ     = occ_reg;
@@ -255,6 +347,7 @@ module thm_seq_gen #(
   assign task_symmask = job_symmask[14*occ_reg+:14];
   assign task_bytes   = bytes_reg;
   assign task_chan    = chan_reg;
+  assign task_cova    = cova_reg;
   assign task_ya      = ya_reg;
   assign task_pria    = pria_reg;
   assign task_mfa     = mfa_reg;

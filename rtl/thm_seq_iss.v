@@ -11,6 +11,8 @@ module thm_seq_iss (
     output wire [          1:0] grant,
     input  wire [          3:0] task_ctx,
     input  wire [          1:0] task_pass,
+    input  wire [          1:0] task_irc,
+    input  wire [          7:0] task_rank,
     input  wire [          1:0] task_first,
     input  wire [          1:0] task_last,
     input  wire [          3:0] task_occ,
@@ -25,12 +27,13 @@ module thm_seq_iss (
     input  wire [         27:0] task_bytes,
     input  wire [         31:0] task_change,
     input  wire [2*`THM_AW-1:0] task_chan,
+    input  wire [2*`THM_AW-1:0] task_cova,
     input  wire [2*`THM_AW-1:0] task_ya,
     input  wire [2*`THM_AW-1:0] task_pria,
     input  wire [2*`THM_AW-1:0] task_mfa,
     input  wire [2*`THM_AW-1:0] task_llra,
     input  wire [2*`THM_AW-1:0] task_sta,
-    // read commands of streams 1 to 5
+    // read commands of streams 1 to 6
     output wire [ `THM_NRS-1:0] m_rcmd_valid,
     input  wire [ `THM_NRS-1:0] m_rcmd_ready,
     output wire [  `THM_AW-1:0] m_rcmd_addr,
@@ -56,6 +59,7 @@ module thm_seq_iss (
   localparam I_PRI2 = 4'd6;
   localparam I_HHY = 4'd7;
   localparam I_TOK = 4'd8;
+  localparam I_COV = 4'd9;
 
   localparam TOK_DEPTH = 4;
 
@@ -131,11 +135,13 @@ module thm_seq_iss (
   // --------------------------------------------------------------------------
   reg [        1:0] ctx_reg;
   reg               pass_reg;
+  reg               irc_reg;
   reg               first_reg;
   reg               last_reg;
   reg [        1:0] occ_reg;
   reg [        8:0] prb_reg;
   reg [        3:0] nl_reg;
+  reg [        3:0] rank_reg;
   reg [        3:0] nsym_reg;
   reg [        7:0] nre_reg;
   reg [       15:0] qm_reg;
@@ -143,6 +149,7 @@ module thm_seq_iss (
   reg [       15:0] seq_reg;
   reg [       13:0] ymask_reg;
   reg [       13:0] bytes_reg;
+  reg [`THM_AW-1:0] cova_reg;
   reg [`THM_AW-1:0] ya_reg;
   reg [`THM_AW-1:0] pria_reg;
   reg [`THM_AW-1:0] mfa_reg;
@@ -154,12 +161,14 @@ module thm_seq_iss (
     if (!rst_n) begin
       ctx_reg   <= 2'd0;
       pass_reg  <= 1'b0;
+      irc_reg   <= 1'b0;
       first_reg <= 1'b0;
       last_reg  <= 1'b0;
       ymask_reg <= 14'd0;
     end else if (take) begin
       ctx_reg   <= task_ctx[2*pick+:2];
       pass_reg  <= task_pass[pick];
+      irc_reg   <= task_irc[pick];
       first_reg <= task_first[pick];
       last_reg  <= task_last[pick];
       ymask_reg <= task_symmask[14*pick+:14];
@@ -173,6 +182,8 @@ module thm_seq_iss (
       occ_reg   <= task_occ[2*pick+:2];
       prb_reg   <= task_prb[9*pick+:9];
       nl_reg    <= task_nl[4*pick+:4];
+      rank_reg  <= task_rank[4*pick+:4];
+      cova_reg  <= task_cova[`THM_AW*pick+:`THM_AW];
       nsym_reg  <= task_nsym[4*pick+:4];
       nre_reg   <= task_nre[8*pick+:8];
       qm_reg    <= task_qm[16*pick+:16];
@@ -238,6 +249,7 @@ module thm_seq_iss (
       I_PRI1:  cmd_valid[`THM_RS_PRI1] = 1'b1;
       I_PRI2:  cmd_valid[`THM_RS_PRI2] = 1'b1;
       I_HHY:   cmd_valid[`THM_RS_HHY] = 1'b1;
+      I_COV:   cmd_valid[`THM_RS_COV] = 1'b1;
       default: ;
     endcase
   end
@@ -246,7 +258,8 @@ module thm_seq_iss (
     state_next = state_reg;
     case (state_reg)
       I_IDLE:  if (take) state_next = I_CHAN;
-      I_CHAN:  if (cmd_done) state_next = pass_reg ? I_PRI1 : I_YPICK;
+      I_CHAN:  if (cmd_done) state_next = pass_reg ? I_PRI1 : irc_reg ? I_COV : I_YPICK;
+      I_COV:   if (cmd_done) state_next = I_YPICK;
       I_YPICK: state_next = (ymask_reg == 14'd0) ? I_TOK : I_YADD;
       I_YADD:  state_next = I_Y;
       I_Y:     if (cmd_done) state_next = I_YPICK;
@@ -270,10 +283,17 @@ module thm_seq_iss (
     case (state_reg)
       I_IDLE: begin
         cmd_addr_reg <= task_chan[`THM_AW*pick+:`THM_AW];
-        cmd_len_reg  <= {5'd0, {1'b0, task_nl[4*pick+:4]} + 5'd1, 6'd0};
+        if (task_irc[pick] && task_pass[pick]) begin
+          cmd_len_reg <= `THM_WREC_LEN;
+        end else begin
+          cmd_len_reg <= {5'd0, {1'b0, task_nl[4*pick+:4]} + 5'd1, 6'd0};
+        end
       end
       I_CHAN: begin
-        if (cmd_done) begin
+        if (cmd_done && irc_reg && !pass_reg) begin
+          cmd_addr_reg <= cova_reg;
+          cmd_len_reg  <= `THM_COV_LEN;
+        end else if (cmd_done) begin
           cmd_addr_reg <= pria_reg;
           cmd_len_reg  <= {2'd0, bytes_reg};
         end
@@ -316,6 +336,8 @@ module thm_seq_iss (
     token[`THM_TK_MFA]   = mfa_reg;
     token[`THM_TK_LLRA]  = llra_reg;
     token[`THM_TK_STA]   = sta_reg;
+    token[`THM_TK_IRC]   = irc_reg;
+    token[`THM_TK_RANK]  = rank_reg;
   end
 
   // Tokens wait in a queue to let the commands of the next tasks go out ahead

@@ -41,6 +41,7 @@ module thm_seq_dec (
     output wire [          1:0] rec_ctx,
     output wire [          2:0] rec_status,
     output wire                 rec_pass,
+    output wire                 rec_irc,
     output wire [          3:0] rec_nl,
     output wire [         15:0] rec_qm,
     output wire [          6:0] rec_bpr,
@@ -125,6 +126,7 @@ module thm_seq_dec (
   assign rec_ctx      = {ring_reg, slot_reg};
   assign rec_status   = status_reg;
   assign rec_pass     = 1'b0;
+  assign rec_irc      = 1'b0;
   assign rec_nl       = 4'd1;
   assign rec_qm       = 16'd0;
   assign rec_bpr      = 7'd2;
@@ -157,6 +159,7 @@ module thm_seq_gen #(
     input  wire [        2:0] job_status,
     input  wire               job_stop,
     input  wire               job_pass,
+    input  wire               job_irc,
     input  wire [        3:0] job_nl,
     input  wire [       15:0] job_qm,
     input  wire [        6:0] job_bpr,
@@ -179,6 +182,8 @@ module thm_seq_gen #(
     input  wire               grant,
     output wire [        1:0] task_ctx,
     output wire               task_pass,
+    output wire               task_irc,
+    output wire [        3:0] task_rank,
     output wire               task_first,
     output wire               task_last,
     output wire [        1:0] task_occ,
@@ -193,6 +198,7 @@ module thm_seq_gen #(
     output wire [       13:0] task_bytes,
     output wire [       15:0] task_change,
     output wire [`THM_AW-1:0] task_chan,
+    output wire [`THM_AW-1:0] task_cova,
     output wire [`THM_AW-1:0] task_ya,
     output wire [`THM_AW-1:0] task_pria,
     output wire [`THM_AW-1:0] task_mfa,
@@ -237,6 +243,8 @@ module thm_seq_gen #(
   assign offer        = (state_reg == G_RUN) && want && !job_stop;
   assign task_ctx     = {RING[0], slot_reg};
   assign task_pass    = 1'b0;
+  assign task_irc     = 1'b0;
+  assign task_rank    = 4'd0;
   assign task_first   = 1'b0;
   assign task_last    = 1'b0;
   assign task_occ     = 2'd0;
@@ -251,6 +259,7 @@ module thm_seq_gen #(
   assign task_bytes   = 14'd0;
   assign task_change  = 16'd0;
   assign task_chan    = {`THM_AW{1'b0}};
+  assign task_cova    = {`THM_AW{1'b0}};
   assign task_ya      = {`THM_AW{1'b0}};
   assign task_pria    = {`THM_AW{1'b0}};
   assign task_mfa     = {`THM_AW{1'b0}};
@@ -267,6 +276,8 @@ module thm_seq_iss (
     output wire [          1:0] grant,
     input  wire [          3:0] task_ctx,
     input  wire [          1:0] task_pass,
+    input  wire [          1:0] task_irc,
+    input  wire [          7:0] task_rank,
     input  wire [          1:0] task_first,
     input  wire [          1:0] task_last,
     input  wire [          3:0] task_occ,
@@ -281,12 +292,13 @@ module thm_seq_iss (
     input  wire [         27:0] task_bytes,
     input  wire [         31:0] task_change,
     input  wire [2*`THM_AW-1:0] task_chan,
+    input  wire [2*`THM_AW-1:0] task_cova,
     input  wire [2*`THM_AW-1:0] task_ya,
     input  wire [2*`THM_AW-1:0] task_pria,
     input  wire [2*`THM_AW-1:0] task_mfa,
     input  wire [2*`THM_AW-1:0] task_llra,
     input  wire [2*`THM_AW-1:0] task_sta,
-    // read commands of streams 1 to 5
+    // read commands of streams 1 to 6
     output wire [ `THM_NRS-1:0] m_rcmd_valid,
     input  wire [ `THM_NRS-1:0] m_rcmd_ready,
     output wire [  `THM_AW-1:0] m_rcmd_addr,

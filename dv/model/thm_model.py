@@ -13,6 +13,9 @@ NPRB = 273
 NSC = 3276
 CHAN_STRIDE = 576
 MF_STRIDE = 4992
+IRC_CHAN_STRIDE = 1152
+IRC_MF_STRIDE = 5376
+IRC_RECORD = 4992
 
 ST_DONE = 0
 ST_ABORTED = 1
@@ -24,6 +27,7 @@ ST_WRITE_ERR = 5
 BUFFERS = ("y", "chan", "mf", "prior", "llr", "stat")
 FIRST_PASS_BUFFERS = ("y", "chan", "mf", "llr", "stat")
 FEEDBACK_BUFFERS = ("chan", "mf", "prior", "llr", "stat")
+IRC_FEEDBACK_BUFFERS = ("mf", "prior", "llr", "stat")
 
 
 # -----------------------------------------------------------------------------
@@ -192,6 +196,7 @@ def decode_descriptor(data):
     desc = {
         "tag": words[0],
         "pass": words[1] & 1,
+        "irc": (words[1] >> 1) & 1,
         "nl": (words[1] >> 4) & 0xF,
         "nranges": ((words[1] >> 8) & 7) + 1,
         "floor": (words[1] >> 16) & 0xFFFF,
@@ -210,7 +215,7 @@ def decode_descriptor(data):
 def encode_descriptor(desc):
     words = [0] * 32
     words[0] = desc["tag"]
-    words[1] = desc["pass"] | (desc["nl"] & 0xF) << 4 | ((len(desc["ranges"]) - 1) & 7) << 8 | desc["floor"] << 16
+    words[1] = desc["pass"] | desc.get("irc", 0) << 1 | (desc["nl"] & 0xF) << 4 | ((len(desc["ranges"]) - 1) & 7) << 8 | desc["floor"] << 16
     words[2] = desc["qm"]
     words[3] = desc["mask"] | desc["first_sym"] << 16 | desc["last_sym"] << 20
     for index, (first, last) in enumerate(desc["ranges"]):
@@ -281,7 +286,10 @@ def check_descriptor(desc):
         return failures, None
 
     plan = plan_job(desc)
-    used = FEEDBACK_BUFFERS if desc["pass"] else FIRST_PASS_BUFFERS
+    if desc.get("irc", 0):
+        used = IRC_FEEDBACK_BUFFERS if desc["pass"] else FIRST_PASS_BUFFERS
+    else:
+        used = FEEDBACK_BUFFERS if desc["pass"] else FIRST_PASS_BUFFERS
     for name in used:
         base, size = desc[name]
         if base % 64:
@@ -301,6 +309,9 @@ def plan_job(desc):
     nl = desc["nl"]
     qm = desc["qm"] & ((1 << (2 * nl)) - 1)
     bpr = bytes_per_re(qm, nl)
+    irc = desc.get("irc", 0)
+    chan_stride = IRC_CHAN_STRIDE if irc else CHAN_STRIDE
+    mf_stride = IRC_MF_STRIDE if irc else MF_STRIDE
     tasks = []
     need = dict.fromkeys(BUFFERS, 0)
     llr_offset = 0
@@ -317,15 +328,21 @@ def plan_job(desc):
                     "pass": desc["pass"], "first": int(not tasks), "last": 0, "err": 0,
                     "occ": occ, "prb": prb, "nl": nl, "nsym": len(symbols), "nre": nre,
                     "qm": qm, "bpr": bpr, "seq": len(tasks), "symbols": symbols,
-                    "mfa": desc["mf"][0] + MF_STRIDE * seg + 384 * q0,
+                    "mfa": desc["mf"][0] + mf_stride * seg + 384 * q0,
                     "llra": desc["llr"][0] + llr_offset,
                     "sta": desc["stat"][0] + 32 * len(tasks),
-                    "chan_addr": desc["chan"][0] + CHAN_STRIDE * seg,
+                    "chan_addr": desc["chan"][0] + chan_stride * seg,
                     "prior_addr": desc["prior"][0] + llr_offset,
                 }
                 llr_offset += nre * bpr
                 tasks.append(task)
-                need["chan"] = max(need["chan"], CHAN_STRIDE * seg + 64 * (nl + 1))
+                if irc:
+                    # the covariance half is read whole, and the whitened
+                    # Gram record lies at the end of its segment
+                    need["chan"] = max(need["chan"], chan_stride * (seg + 1))
+                    need["mf"] = max(need["mf"], mf_stride * (seg + 1))
+                else:
+                    need["chan"] = max(need["chan"], chan_stride * seg + 64 * (nl + 1))
                 need["y"] = max(need["y"], 64 * (NSC * symbols[-1] + 12 * prb + 12))
                 need["mf"] = max(need["mf"], task["mfa"] - desc["mf"][0] + 32 * nre)
     if tasks:
@@ -429,6 +446,8 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
         job["status"] = ST_DESC_ERR
         job["cpl"] = completion_entry(desc["tag"], index, ring, ST_DESC_ERR, JobSums())
         return job
+    if desc["irc"]:
+        raise NotImplementedError("the IRC data path is not modelled here: job %d of ring %d" % (index, ring))
 
     sums = JobSums()
     status = ST_DONE

@@ -142,8 +142,8 @@ class Case:
         self.next_region += 1
         return base
 
-    def descriptor(self, tag, pass_, orders, ranges, mask, window, bases, floor=256, sizes=None, nl=None):
-        desc = {"tag": tag, "pass": pass_, "nl": len(orders) if nl is None else nl, "floor": floor,
+    def descriptor(self, tag, pass_, orders, ranges, mask, window, bases, floor=256, sizes=None, nl=None, irc=0):
+        desc = {"tag": tag, "pass": pass_, "irc": irc, "nl": len(orders) if nl is None else nl, "floor": floor,
                 "qm": qm_codes(orders), "mask": mask, "first_sym": window[0], "last_sym": window[1],
                 "ranges": list(ranges)}
         for name in thm_model.BUFFERS:
@@ -418,6 +418,42 @@ def case_desc_errors(case):
     case.wait_completions(case.next_index[0])
 
 
+# IRC descriptors that fail on the IRC strides or on a buffer that their
+# pass uses, none of which reaches the data path. Each size is one byte
+# short of the IRC need, and the CHAN size of the first two covers the need
+# of the same job without IRC. A good job without IRC closes the ring.
+def case_irc_desc_errors(case):
+    ranges = [(60, 61), (100, 100)]
+    slot = Slot(case.rng, [2, 4], prbs_of(ranges), DMRS_2_11)
+    good = job_bases(case)
+    slot.write(case.memory, good["y"], good["chan"])
+    tag = [0x1C000000]
+
+    def submit(pass_, change=None, irc=1, floor=256):
+        tag[0] += 1
+        desc = case.descriptor(tag[0], pass_, (2, 4), ranges, DMRS_2_11, (0, 13), good, floor=floor, irc=irc)
+        for name, base_delta, size_delta in change or []:
+            base, size = desc[name]
+            desc[name] = (base + base_delta, size + size_delta)
+        case.submit(0, desc)
+        return desc
+
+    plain = case.descriptor(0, 0, (2, 4), ranges, DMRS_2_11, (0, 13), good)
+    irc = case.descriptor(0, 0, (2, 4), ranges, DMRS_2_11, (0, 13), good, irc=1)
+    assert irc["chan"][1] - 1 >= plain["chan"][1] and irc["mf"][1] - 1 >= plain["mf"][1]
+    submit(0, [("chan", 0, -1)])
+    submit(0, [("chan", 0, plain["chan"][1] - irc["chan"][1])])
+    submit(0, [("mf", 0, -1)])
+    submit(0, [("chan", 32, 0)])
+    submit(1, [("mf", 0, -1), ("chan", 8, -irc["chan"][1])])
+    submit(1, [("mf", 16, 0)])
+    submit(1, [("prior", 0, -1)])
+    submit(1, [("chan", 8, -irc["chan"][1])], floor=0)
+    submit(0, irc=0)
+    case.doorbell(0)
+    case.wait_completions(case.next_index[0])
+
+
 def case_reset_rerun(case):
     ranges = [(0, 7)]
     slot = Slot(case.rng, [8] * 8, prbs_of(ranges), DMRS_2_11, snr_db=30.0, spread_db=6.0)
@@ -548,6 +584,7 @@ CASES = {
     "occasions_2": case_occasions_2,
     "occasions_4": case_occasions_4,
     "desc_errors": case_desc_errors,
+    "irc_desc_errors": case_irc_desc_errors,
     "feedback_small": case_feedback_small,
     "feedback_window": case_feedback_window,
     "feedback_saturated": case_feedback_saturated,
