@@ -38,7 +38,7 @@ stream follows the handshake rule of the microarchitecture chapter, section
    ====================  =====  ======  ==============================================
    Signal                Dir    Width   Description
    ====================  =====  ======  ==============================================
-   ``s_tok_*``           in     520     Solve token of the task
+   ``s_tok_*``           in     526     Solve token of the task
    ``s_llr_data``        in     256     ``cnt`` bytes from byte 0
    ``s_llr_cnt``         in     6       bytes in the beat, 1 to 32
    ``s_llr_last``        in     1       final beat of the task
@@ -53,6 +53,7 @@ stream follows the handshake rule of the microarchitecture chapter, section
    ``m_ret_err``         out    1       the token's ERR
    ``m_ret_tasks``       out    16      tasks of the job so far
    ``m_ret_flagged``     out    16      flagged tasks of the job so far
+   ``m_ret_cov``         out    16      tasks of the job so far flagged by their covariance
    ``m_ret_llr_sat``     out    32      LLR saturations of the job so far
    ``m_ret_hhy_sat``     out    32      H^H y saturations of the job so far
    ``m_ret_sinr``        out    128     mean SINR of layer l at 16l, s7.8
@@ -116,10 +117,12 @@ emptied in the same cycle, so ``s_llr_ready`` follows ``m_wl_ready``.
 ---------------------
 
 The record of interface section 6.3 is built from the token and the two
-saturation counts. FLAGGED is the token's FLAG, READ_ERR the token's ERR,
-the RE count its NRE and the block exponent its BEXP. The SINR of layer l is
-the token's DB field of layer l, or zero for a layer at or above NL and for
-a flagged task. The 32 bytes go out as one beat at STA rounded down to 64
+saturation counts. FLAGGED is the token's FLAG, COV_FLAG the token's
+CFLAG, READ_ERR the token's ERR, the RE count its NRE and the block
+exponent its BEXP. The SINR of layer l is the token's DB field of layer l,
+or zero for a layer at or above NL and for a flagged task. The LDL unit
+sets CFLAG only together with FLAG, which the packer's checker asserts
+(``a_tok_cflag``). The 32 bytes go out as one beat at STA rounded down to 64
 bytes with ``last``. Both halves of the beat carry the record, and the
 strobes select the upper half when bit 5 of STA is set and the lower half
 otherwise. The record is formed from the task's registers, which hold until
@@ -142,6 +145,7 @@ in tasks, flagged and both saturation sums only.
    ===============  ======  ==================================================
    tasks            16      tasks reported
    flagged          16      tasks with FLAG
+   covariance       16      tasks with CFLAG
    LLR saturations  32      sum of ``s_llr_sat``
    H^H y            32      sum of ``s_fsat_data``
    count            16      tasks without FLAG

@@ -79,6 +79,7 @@ register-side signals follow the microarchitecture chapter, section 2.7.
    ``s_cpl_fail``        in     1       completion write answered otherwise
    ``m_tok_*``           out    196     task token to ``thm_map``
    ``s_ret_*``           in             retire report of ``thm_pack``
+   ``s_ret_cov``         in     16      covariance-flagged segments of the job so far
    ``m_floor``           out    64      VAR_FLOOR of context c at 16c
    ====================  =====  ======  ==============================================
 
@@ -375,7 +376,8 @@ low, and one entry is in flight at a time.
 
 The entry is one beat at ``C_BASE + 64 C_TAIL`` with all strobes and
 ``last``, laid out as in interface section 6.4. Word 2 holds the retired
-count, which is also the tasks completed. STATUS is the lowest non-zero
+count, which is also the tasks completed. Word 9 holds the job's
+covariance-flagged segments, the running count of ``s_ret_cov``. STATUS is the lowest non-zero
 code among the context's marks (ABORTED, DESC_ERR, FETCH_ERR, READ_ERR,
 WRITE_ERR), or DONE.
 

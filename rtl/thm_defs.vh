@@ -119,7 +119,8 @@
 `define THM_SK_SINRE        390:327 // SINR exponent per layer, signed, layer l at 8l
 `define THM_SK_DB           518:391 // SINR in dB per layer, s7.8
 `define THM_SK_BEXP         524:519 // block exponent
-`define THM_SK_W            525
+`define THM_SK_CFLAG        525     // FLAG caused by the covariance
+`define THM_SK_W            526
 `define THM_SK_SINRM_LO     199     // low bits of the per-layer fields
 `define THM_SK_SINRE_LO     327
 `define THM_SK_DB_LO        391
@@ -140,5 +141,7 @@
 `define THM_DESC_IRC        33      // IRC bit of descriptor beat 0 (word 1 bit 1)
 `define THM_COV_LEN         16'd576 // bytes of the covariance half of a record
 `define THM_WREC_LEN        16'd384 // bytes of a whitened Gram record
+`define THM_STAT_COV        13      // COV_FLAG in word 0 of a statistics record
+`define THM_CPL_COVW        16      // covariance-flagged segments of a job
 
 `endif

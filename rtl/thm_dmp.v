@@ -8,7 +8,7 @@ module thm_dmp (
     input  wire         rst_n,
     input  wire         s_tok_valid,
     output wire         s_tok_ready,
-    input  wire [524:0] s_tok_data,
+    input  wire [525:0] s_tok_data,
     input  wire         s_x_valid,
     output wire         s_x_ready,
     input  wire [255:0] s_x_data,
@@ -19,7 +19,7 @@ module thm_dmp (
     input  wire         s_pri_last,
     output wire         m_tok_valid,
     input  wire         m_tok_ready,
-    output wire [524:0] m_tok_data,
+    output wire [525:0] m_tok_data,
     output wire         m_llr_valid,
     input  wire         m_llr_ready,
     output wire [255:0] m_llr_data,
@@ -385,7 +385,7 @@ module thm_dmp (
 
   // One token is held. The next one is taken only while the LLRs of the
   // task before it drain, which takes far longer than the handshake.
-  reg [524:0] tok_hold_reg;
+  reg [525:0] tok_hold_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -4,51 +4,52 @@
 `include "thm_defs.vh"
 
 module thm_pack (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input  wire                     clk,
+    input  wire                     rst_n,
     // Solve token
-    input  wire                 s_tok_valid,
-    output wire                 s_tok_ready,
-    input  wire [`THM_SK_W-1:0] s_tok_data,
+    input  wire                     s_tok_valid,
+    output wire                     s_tok_ready,
+    input  wire [    `THM_SK_W-1:0] s_tok_data,
     // LLR bytes
-    input  wire                 s_llr_valid,
-    output wire                 s_llr_ready,
-    input  wire [        255:0] s_llr_data,
-    input  wire [          5:0] s_llr_cnt,
-    input  wire                 s_llr_last,
-    input  wire [         15:0] s_llr_sat,
+    input  wire                     s_llr_valid,
+    output wire                     s_llr_ready,
+    input  wire [            255:0] s_llr_data,
+    input  wire [              5:0] s_llr_cnt,
+    input  wire                     s_llr_last,
+    input  wire [             15:0] s_llr_sat,
     // H^H y saturations
-    input  wire                 s_fsat_valid,
-    output wire                 s_fsat_ready,
-    input  wire [         15:0] s_fsat_data,
+    input  wire                     s_fsat_valid,
+    output wire                     s_fsat_ready,
+    input  wire [             15:0] s_fsat_data,
     // LLR beats (write source 1)
-    output wire                 m_wl_valid,
-    input  wire                 m_wl_ready,
-    output wire [  `THM_AW-1:0] m_wl_addr,
-    output wire [  `THM_DW-1:0] m_wl_data,
-    output wire [  `THM_SW-1:0] m_wl_strb,
-    output wire                 m_wl_last,
-    output wire [          1:0] m_wl_ctx,
+    output wire                     m_wl_valid,
+    input  wire                     m_wl_ready,
+    output wire [      `THM_AW-1:0] m_wl_addr,
+    output wire [      `THM_DW-1:0] m_wl_data,
+    output wire [      `THM_SW-1:0] m_wl_strb,
+    output wire                     m_wl_last,
+    output wire [              1:0] m_wl_ctx,
     // statistics records (write source 2)
-    output wire                 m_ws_valid,
-    input  wire                 m_ws_ready,
-    output wire [  `THM_AW-1:0] m_ws_addr,
-    output wire [  `THM_DW-1:0] m_ws_data,
-    output wire [  `THM_SW-1:0] m_ws_strb,
-    output wire                 m_ws_last,
-    output wire [          1:0] m_ws_ctx,
+    output wire                     m_ws_valid,
+    input  wire                     m_ws_ready,
+    output wire [      `THM_AW-1:0] m_ws_addr,
+    output wire [      `THM_DW-1:0] m_ws_data,
+    output wire [      `THM_SW-1:0] m_ws_strb,
+    output wire                     m_ws_last,
+    output wire [              1:0] m_ws_ctx,
     // retire reports
-    output wire                 m_ret_valid,
-    input  wire                 m_ret_ready,
-    output wire [          1:0] m_ret_ctx,
-    output wire                 m_ret_last,
-    output wire                 m_ret_err,
-    output wire [         15:0] m_ret_tasks,
-    output wire [         15:0] m_ret_flagged,
-    output wire [         31:0] m_ret_llr_sat,
-    output wire [         31:0] m_ret_hhy_sat,
-    output wire [        127:0] m_ret_sinr,
-    output wire [          7:0] m_perf_mul
+    output wire                     m_ret_valid,
+    input  wire                     m_ret_ready,
+    output wire [              1:0] m_ret_ctx,
+    output wire                     m_ret_last,
+    output wire                     m_ret_err,
+    output wire [             15:0] m_ret_tasks,
+    output wire [             15:0] m_ret_flagged,
+    output wire [`THM_CPL_COVW-1:0] m_ret_cov,
+    output wire [             31:0] m_ret_llr_sat,
+    output wire [             31:0] m_ret_hhy_sat,
+    output wire [            127:0] m_ret_sinr,
+    output wire [              7:0] m_perf_mul
 );
 
   // --------------------------------------------------------------------------
@@ -72,6 +73,7 @@ module thm_pack (
   reg                   last_reg;
   reg                   err_reg;
   reg                   flag_reg;
+  reg                   cflag_reg;
   reg     [        1:0] occ_reg;
   reg     [        8:0] prb_reg;
   reg     [        7:0] nre_reg;
@@ -248,6 +250,7 @@ module thm_pack (
     if (tok_take) begin
       err_reg       <= s_tok_data[`THM_TK_ERR];
       flag_reg      <= tok_flag;
+      cflag_reg     <= s_tok_data[`THM_SK_CFLAG];
       occ_reg       <= s_tok_data[`THM_TK_OCC];
       prb_reg       <= s_tok_data[`THM_TK_PRB];
       nre_reg       <= s_tok_data[`THM_TK_NRE];
@@ -299,7 +302,8 @@ module thm_pack (
     2'd0,
     bexp_reg,
     nre_reg,
-    3'd0,
+    2'd0,
+    cflag_reg,
     err_reg,
     flag_reg,
     occ_reg,
@@ -325,6 +329,7 @@ module thm_pack (
       .s_last       (last_reg),
       .s_err        (err_reg),
       .s_flag       (flag_reg),
+      .s_cflag      (cflag_reg),
       .s_llr_sat    (llr_sat_reg),
       .s_hhy_sat    (fsat_reg),
       .s_db         (db_reg),
@@ -335,6 +340,7 @@ module thm_pack (
       .m_ret_err    (m_ret_err),
       .m_ret_tasks  (m_ret_tasks),
       .m_ret_flagged(m_ret_flagged),
+      .m_ret_cov    (m_ret_cov),
       .m_ret_llr_sat(m_ret_llr_sat),
       .m_ret_hhy_sat(m_ret_hhy_sat),
       .m_ret_sinr   (m_ret_sinr)

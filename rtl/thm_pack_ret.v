@@ -1,31 +1,35 @@
 // ============================================================================
 // thm_pack_ret.v : per-job sums, mean SINR and retire reports
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_pack_ret (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire                     clk,
+    input  wire                     rst_n,
     // retired task
-    input  wire         s_valid,
-    output wire         s_ready,
-    input  wire [  1:0] s_ctx,
-    input  wire         s_first,
-    input  wire         s_last,
-    input  wire         s_err,
-    input  wire         s_flag,
-    input  wire [ 15:0] s_llr_sat,
-    input  wire [ 15:0] s_hhy_sat,
-    input  wire [127:0] s_db,
+    input  wire                     s_valid,
+    output wire                     s_ready,
+    input  wire [              1:0] s_ctx,
+    input  wire                     s_first,
+    input  wire                     s_last,
+    input  wire                     s_err,
+    input  wire                     s_flag,
+    input  wire                     s_cflag,
+    input  wire [             15:0] s_llr_sat,
+    input  wire [             15:0] s_hhy_sat,
+    input  wire [            127:0] s_db,
     // report
-    output wire         m_ret_valid,
-    input  wire         m_ret_ready,
-    output wire [  1:0] m_ret_ctx,
-    output wire         m_ret_last,
-    output wire         m_ret_err,
-    output wire [ 15:0] m_ret_tasks,
-    output wire [ 15:0] m_ret_flagged,
-    output wire [ 31:0] m_ret_llr_sat,
-    output wire [ 31:0] m_ret_hhy_sat,
-    output wire [127:0] m_ret_sinr
+    output wire                     m_ret_valid,
+    input  wire                     m_ret_ready,
+    output wire [              1:0] m_ret_ctx,
+    output wire                     m_ret_last,
+    output wire                     m_ret_err,
+    output wire [             15:0] m_ret_tasks,
+    output wire [             15:0] m_ret_flagged,
+    output wire [`THM_CPL_COVW-1:0] m_ret_cov,
+    output wire [             31:0] m_ret_llr_sat,
+    output wire [             31:0] m_ret_hhy_sat,
+    output wire [            127:0] m_ret_sinr
 );
 
   // --------------------------------------------------------------------------
@@ -42,36 +46,39 @@ module thm_pack_ret (
   // A job has at most 1,092 tasks, so a SINR sum of 16-bit terms fits 27 bits.
   localparam SW = 27;
 
-  reg  [     2:0] state_reg;
-  reg  [     3:0] step_reg;
+  reg  [              2:0] state_reg;
+  reg  [              3:0] step_reg;
 
   // --------------------------------------------------------------------------
   // Sums per context
   // --------------------------------------------------------------------------
-  reg  [    15:0] tasks_sum                                                [0:3];
-  reg  [    15:0] flagged_sum                                              [0:3];
-  reg  [    31:0] llr_sum                                                  [0:3];
-  reg  [    31:0] hhy_sum                                                  [0:3];
-  reg  [    15:0] count_sum                                                [0:3];
-  reg  [8*SW-1:0] sinr_sum                                                 [0:3];
+  reg  [             15:0] tasks_sum                                                     [0:3];
+  reg  [             15:0] flagged_sum                                                   [0:3];
+  reg  [`THM_CPL_COVW-1:0] cov_sum                                                       [0:3];
+  reg  [             31:0] llr_sum                                                       [0:3];
+  reg  [             31:0] hhy_sum                                                       [0:3];
+  reg  [             15:0] count_sum                                                     [0:3];
+  reg  [         8*SW-1:0] sinr_sum                                                      [0:3];
 
-  reg  [     1:0] ctx_reg;
-  reg             last_reg;
-  reg             err_reg;
+  reg  [              1:0] ctx_reg;
+  reg                      last_reg;
+  reg                      err_reg;
 
-  reg  [    15:0] tasks_reg;
-  reg  [    15:0] flagged_reg;
-  reg  [    31:0] llr_reg;
-  reg  [    31:0] hhy_reg;
-  reg  [    15:0] count_reg;
-  reg  [8*SW-1:0] sinr_reg;
+  reg  [             15:0] tasks_reg;
+  reg  [             15:0] flagged_reg;
+  reg  [`THM_CPL_COVW-1:0] cov_reg;
+  reg  [             31:0] llr_reg;
+  reg  [             31:0] hhy_reg;
+  reg  [             15:0] count_reg;
+  reg  [         8*SW-1:0] sinr_reg;
 
-  wire [    15:0] tasks_base = s_first ? 16'd0 : tasks_sum[ctx_reg];
-  wire [    15:0] flagged_base = s_first ? 16'd0 : flagged_sum[ctx_reg];
-  wire [    31:0] llr_base = s_first ? 32'd0 : llr_sum[ctx_reg];
-  wire [    31:0] hhy_base = s_first ? 32'd0 : hhy_sum[ctx_reg];
-  wire [    15:0] count_base = s_first ? 16'd0 : count_sum[ctx_reg];
-  wire [8*SW-1:0] sinr_base = s_first ? {8 * SW{1'b0}} : sinr_sum[ctx_reg];
+  wire [             15:0] tasks_base = s_first ? 16'd0 : tasks_sum[ctx_reg];
+  wire [             15:0] flagged_base = s_first ? 16'd0 : flagged_sum[ctx_reg];
+  wire [`THM_CPL_COVW-1:0] cov_base = s_first ? {`THM_CPL_COVW{1'b0}} : cov_sum[ctx_reg];
+  wire [             31:0] llr_base = s_first ? 32'd0 : llr_sum[ctx_reg];
+  wire [             31:0] hhy_base = s_first ? 32'd0 : hhy_sum[ctx_reg];
+  wire [             15:0] count_base = s_first ? 16'd0 : count_sum[ctx_reg];
+  wire [         8*SW-1:0] sinr_base = s_first ? {8 * SW{1'b0}} : sinr_sum[ctx_reg];
 
   // --------------------------------------------------------------------------
   // Control
@@ -127,6 +134,7 @@ module thm_pack_ret (
     if (state_reg == R_SUM) begin
       tasks_reg   <= tasks_base + 16'd1;
       flagged_reg <= flagged_base + {15'd0, s_flag};
+      cov_reg     <= cov_base + {{(`THM_CPL_COVW - 1) {1'b0}}, s_cflag};
       llr_reg     <= llr_base + {16'd0, s_llr_sat};
       hhy_reg     <= hhy_base + {16'd0, s_hhy_sat};
       count_reg   <= count_base + {15'd0, !s_flag};
@@ -141,6 +149,7 @@ module thm_pack_ret (
     if (state_reg == R_LOAD) begin
       tasks_sum[ctx_reg]   <= tasks_reg;
       flagged_sum[ctx_reg] <= flagged_reg;
+      cov_sum[ctx_reg]     <= cov_reg;
       llr_sum[ctx_reg]     <= llr_reg;
       hhy_sum[ctx_reg]     <= hhy_reg;
       count_sum[ctx_reg]   <= count_reg;
@@ -205,6 +214,7 @@ module thm_pack_ret (
   assign m_ret_err     = err_reg;
   assign m_ret_tasks   = tasks_reg;
   assign m_ret_flagged = flagged_reg;
+  assign m_ret_cov     = cov_reg;
   assign m_ret_llr_sat = llr_reg;
   assign m_ret_hhy_sat = hhy_reg;
   assign m_ret_sinr    = mean_reg;

@@ -74,6 +74,7 @@ module thm_seq (
     input  wire                          s_ret_err,
     input  wire [                  15:0] s_ret_tasks,
     input  wire [                  15:0] s_ret_flagged,
+    input  wire [     `THM_CPL_COVW-1:0] s_ret_cov,
     input  wire [                  31:0] s_ret_llr_sat,
     input  wire [                  31:0] s_ret_hhy_sat,
     input  wire [                 127:0] s_ret_sinr,
@@ -81,56 +82,57 @@ module thm_seq (
 );
 
   genvar ring;
-  integer               c;
+  integer                     c;
 
   // --------------------------------------------------------------------------
   // Context records
   // --------------------------------------------------------------------------
-  reg     [        2:0] rec_status                             [0:3];
-  reg                   rec_pass                               [0:3];
-  reg                   rec_irc                                [0:3];
-  reg     [        3:0] rec_nl                                 [0:3];
-  reg     [       15:0] rec_qm                                 [0:3];
-  reg     [        6:0] rec_bpr                                [0:3];
-  reg     [       15:0] rec_floor                              [0:3];
-  reg     [        2:0] rec_nrng                               [0:3];
-  reg     [       71:0] rec_first                              [0:3];
-  reg     [       71:0] rec_last                               [0:3];
-  reg     [       55:0] rec_symmask                            [0:3];
-  reg     [       15:0] rec_q0                                 [0:3];
-  reg     [       15:0] rec_nsym                               [0:3];
-  reg     [        1:0] rec_omax                               [0:3];
-  reg     [`THM_AW-1:0] rec_chan                               [0:3];
-  reg     [`THM_AW-1:0] rec_mf                                 [0:3];
-  reg     [`THM_AW-1:0] rec_aux                                [0:3];
-  reg     [`THM_AW-1:0] rec_llr                                [0:3];
-  reg     [`THM_AW-1:0] rec_stat                               [0:3];
-  reg     [       31:0] rec_tag                                [0:3];
-  reg     [       15:0] rec_index                              [0:3];
+  reg     [              2:0] rec_status                             [0:3];
+  reg                         rec_pass                               [0:3];
+  reg                         rec_irc                                [0:3];
+  reg     [              3:0] rec_nl                                 [0:3];
+  reg     [             15:0] rec_qm                                 [0:3];
+  reg     [              6:0] rec_bpr                                [0:3];
+  reg     [             15:0] rec_floor                              [0:3];
+  reg     [              2:0] rec_nrng                               [0:3];
+  reg     [             71:0] rec_first                              [0:3];
+  reg     [             71:0] rec_last                               [0:3];
+  reg     [             55:0] rec_symmask                            [0:3];
+  reg     [             15:0] rec_q0                                 [0:3];
+  reg     [             15:0] rec_nsym                               [0:3];
+  reg     [              1:0] rec_omax                               [0:3];
+  reg     [      `THM_AW-1:0] rec_chan                               [0:3];
+  reg     [      `THM_AW-1:0] rec_mf                                 [0:3];
+  reg     [      `THM_AW-1:0] rec_aux                                [0:3];
+  reg     [      `THM_AW-1:0] rec_llr                                [0:3];
+  reg     [      `THM_AW-1:0] rec_stat                               [0:3];
+  reg     [             31:0] rec_tag                                [0:3];
+  reg     [             15:0] rec_index                              [0:3];
 
   // Running job sums
-  reg     [       15:0] sum_flagged                            [0:3];
-  reg     [       31:0] sum_llr_sat                            [0:3];
-  reg     [       31:0] sum_hhy_sat                            [0:3];
-  reg     [      127:0] sum_sinr                               [0:3];
+  reg     [             15:0] sum_flagged                            [0:3];
+  reg     [`THM_CPL_COVW-1:0] sum_cov                                [0:3];
+  reg     [             31:0] sum_llr_sat                            [0:3];
+  reg     [             31:0] sum_hhy_sat                            [0:3];
+  reg     [            127:0] sum_sinr                               [0:3];
 
   // --------------------------------------------------------------------------
   // Context flags
   // --------------------------------------------------------------------------
-  reg     [        3:0] busy_reg;
-  reg     [        3:0] decoded_reg;
-  reg     [        3:0] taken_reg;
-  reg     [        3:0] issue_done_reg;
-  reg     [        3:0] rerr_reg;
-  reg     [        3:0] werr_reg;
-  reg     [        3:0] abort_reg;
-  reg     [       15:0] issued_reg                             [0:3];
-  reg     [       15:0] retired_reg                            [0:3];
+  reg     [              3:0] busy_reg;
+  reg     [              3:0] decoded_reg;
+  reg     [              3:0] taken_reg;
+  reg     [              3:0] issue_done_reg;
+  reg     [              3:0] rerr_reg;
+  reg     [              3:0] werr_reg;
+  reg     [              3:0] abort_reg;
+  reg     [             15:0] issued_reg                             [0:3];
+  reg     [             15:0] retired_reg                            [0:3];
 
   // A write error may be reported in the cycle that its context's busy flag
   // falls, so that cycle does not count as drained.
-  wire    [        3:0] stop = rerr_reg | werr_reg | abort_reg;
-  reg     [        3:0] drained;
+  wire    [              3:0] stop = rerr_reg | werr_reg | abort_reg;
+  reg     [              3:0] drained;
 
   always @(*) begin
     for (c = 0; c < 4; c = c + 1) begin
@@ -444,15 +446,16 @@ module thm_seq (
   // --------------------------------------------------------------------------
   // Completion entries
   // --------------------------------------------------------------------------
-  wire [  1:0] cand;
-  wire [  3:0] cand_ctx;
-  wire [ 63:0] cand_tag;
-  wire [ 31:0] cand_index;
-  wire [  5:0] cand_status;
-  wire [ 31:0] cand_tasks;
-  wire [ 31:0] cand_flagged;
-  wire [ 63:0] cand_llr_sat;
-  wire [ 63:0] cand_hhy_sat;
+  wire [1:0] cand;
+  wire [3:0] cand_ctx;
+  wire [63:0] cand_tag;
+  wire [31:0] cand_index;
+  wire [5:0] cand_status;
+  wire [31:0] cand_tasks;
+  wire [31:0] cand_flagged;
+  wire [2*`THM_CPL_COVW-1:0] cand_cov;
+  wire [63:0] cand_llr_sat;
+  wire [63:0] cand_hhy_sat;
   wire [255:0] cand_sinr;
 
   generate
@@ -464,16 +467,17 @@ module thm_seq (
                           werr_reg[ctx] ? `THM_ST_WRITE_ERR : `THM_ST_DONE;
       wire skip = skip_pending[ring];
 
-      assign cand[ring]                = skip || drained[ctx];
-      assign cand_ctx[2*ring+:2]       = ctx;
-      assign cand_tag[32*ring+:32]     = skip ? 32'd0 : rec_tag[ctx];
-      assign cand_index[16*ring+:16]   = skip ? ring_head[16*ring+:16] : rec_index[ctx];
-      assign cand_status[3*ring+:3]    = skip ? `THM_ST_ABORTED : status;
-      assign cand_tasks[16*ring+:16]   = skip ? 16'd0 : retired_reg[ctx];
+      assign cand[ring] = skip || drained[ctx];
+      assign cand_ctx[2*ring+:2] = ctx;
+      assign cand_tag[32*ring+:32] = skip ? 32'd0 : rec_tag[ctx];
+      assign cand_index[16*ring+:16] = skip ? ring_head[16*ring+:16] : rec_index[ctx];
+      assign cand_status[3*ring+:3] = skip ? `THM_ST_ABORTED : status;
+      assign cand_tasks[16*ring+:16] = skip ? 16'd0 : retired_reg[ctx];
       assign cand_flagged[16*ring+:16] = skip ? 16'd0 : sum_flagged[ctx];
+      assign cand_cov[`THM_CPL_COVW*ring+:`THM_CPL_COVW] = skip ? {`THM_CPL_COVW{1'b0}} : sum_cov[ctx];
       assign cand_llr_sat[32*ring+:32] = skip ? 32'd0 : sum_llr_sat[ctx];
       assign cand_hhy_sat[32*ring+:32] = skip ? 32'd0 : sum_hhy_sat[ctx];
-      assign cand_sinr[128*ring+:128]  = skip ? 128'd0 : sum_sinr[ctx];
+      assign cand_sinr[128*ring+:128] = skip ? 128'd0 : sum_sinr[ctx];
     end
   endgenerate
 
@@ -492,6 +496,7 @@ module thm_seq (
       .cand_status (cand_status),
       .cand_tasks  (cand_tasks),
       .cand_flagged(cand_flagged),
+      .cand_cov    (cand_cov),
       .cand_llr_sat(cand_llr_sat),
       .cand_hhy_sat(cand_hhy_sat),
       .cand_sinr   (cand_sinr),
@@ -579,12 +584,14 @@ module thm_seq (
   always @(posedge clk) begin
     if (fetch_start) begin
       sum_flagged[fetch_ctx] <= 16'd0;
+      sum_cov[fetch_ctx]     <= {`THM_CPL_COVW{1'b0}};
       sum_llr_sat[fetch_ctx] <= 32'd0;
       sum_hhy_sat[fetch_ctx] <= 32'd0;
       sum_sinr[fetch_ctx]    <= 128'd0;
     end
     if (s_ret_valid) begin
       sum_flagged[s_ret_ctx] <= s_ret_flagged;
+      sum_cov[s_ret_ctx]     <= s_ret_cov;
       sum_llr_sat[s_ret_ctx] <= s_ret_llr_sat;
       sum_hhy_sat[s_ret_ctx] <= s_ret_hhy_sat;
       sum_sinr[s_ret_ctx]    <= s_ret_sinr;

@@ -4,42 +4,43 @@
 `include "thm_defs.vh"
 
 module thm_seq_cpl (
-    input  wire               clk,
-    input  wire               rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // configuration
-    input  wire [`THM_AW-1:0] cfg_cbase,
-    input  wire [       15:0] cfg_csize,
-    input  wire [       15:0] cfg_chead,
-    input  wire               cfg_creset,
-    input  wire               cfg_cpl_hold,
+    input  wire [        `THM_AW-1:0] cfg_cbase,
+    input  wire [               15:0] cfg_csize,
+    input  wire [               15:0] cfg_chead,
+    input  wire                       cfg_creset,
+    input  wire                       cfg_cpl_hold,
     // entries offered by the rings, ring r in slice r
-    input  wire [        1:0] cand,
-    input  wire [        3:0] cand_ctx,
-    input  wire [       63:0] cand_tag,
-    input  wire [       31:0] cand_index,
-    input  wire [        5:0] cand_status,
-    input  wire [       31:0] cand_tasks,
-    input  wire [       31:0] cand_flagged,
-    input  wire [       63:0] cand_llr_sat,
-    input  wire [       63:0] cand_hhy_sat,
-    input  wire [      255:0] cand_sinr,
-    output wire               done,
-    output wire               done_ring,
+    input  wire [                1:0] cand,
+    input  wire [                3:0] cand_ctx,
+    input  wire [               63:0] cand_tag,
+    input  wire [               31:0] cand_index,
+    input  wire [                5:0] cand_status,
+    input  wire [               31:0] cand_tasks,
+    input  wire [               31:0] cand_flagged,
+    input  wire [2*`THM_CPL_COVW-1:0] cand_cov,
+    input  wire [               63:0] cand_llr_sat,
+    input  wire [               63:0] cand_hhy_sat,
+    input  wire [              255:0] cand_sinr,
+    output wire                       done,
+    output wire                       done_ring,
     // completion write
-    output wire               m_cw_valid,
-    input  wire               m_cw_ready,
-    output wire [`THM_AW-1:0] m_cw_addr,
-    output wire [`THM_DW-1:0] m_cw_data,
-    output wire [`THM_SW-1:0] m_cw_strb,
-    output wire               m_cw_last,
-    output wire [        1:0] m_cw_ctx,
-    output reg  [`THM_AW-1:0] m_cbnd_lo,
-    output reg  [`THM_AW-1:0] m_cbnd_hi,
-    input  wire               s_cpl_done,
-    input  wire               s_cpl_fail,
-    output wire [       15:0] st_ctail,
-    output wire               ev_cpl_ok,
-    output wire               ev_cpl_fail
+    output wire                       m_cw_valid,
+    input  wire                       m_cw_ready,
+    output wire [        `THM_AW-1:0] m_cw_addr,
+    output wire [        `THM_DW-1:0] m_cw_data,
+    output wire [        `THM_SW-1:0] m_cw_strb,
+    output wire                       m_cw_last,
+    output wire [                1:0] m_cw_ctx,
+    output reg  [        `THM_AW-1:0] m_cbnd_lo,
+    output reg  [        `THM_AW-1:0] m_cbnd_hi,
+    input  wire                       s_cpl_done,
+    input  wire                       s_cpl_fail,
+    output wire [               15:0] st_ctail,
+    output wire                       ev_cpl_ok,
+    output wire                       ev_cpl_fail
 );
 
   // --------------------------------------------------------------------------
@@ -51,33 +52,34 @@ module thm_seq_cpl (
   localparam CW_FAIL = 3'd3;
   localparam CW_HOLD = 3'd4;
 
-  reg  [        2:0] state_reg;
-  reg  [        2:0] state_next;
-  reg  [       15:0] ctail_reg;
-  reg                last_ring_reg;
-  reg                ring_reg;
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg [15:0] ctail_reg;
+  reg last_ring_reg;
+  reg ring_reg;
 
   // Entry fields
-  reg  [        1:0] ctx_reg;
-  reg  [       31:0] tag_reg;
-  reg  [       15:0] index_reg;
-  reg  [        2:0] status_reg;
-  reg  [       15:0] tasks_reg;
-  reg  [       15:0] flagged_reg;
-  reg  [       31:0] llr_sat_reg;
-  reg  [       31:0] hhy_sat_reg;
-  reg  [      127:0] sinr_reg;
-  reg  [`THM_AW-1:0] addr_reg;
+  reg [1:0] ctx_reg;
+  reg [31:0] tag_reg;
+  reg [15:0] index_reg;
+  reg [2:0] status_reg;
+  reg [15:0] tasks_reg;
+  reg [15:0] flagged_reg;
+  reg [`THM_CPL_COVW-1:0] cov_reg;
+  reg [31:0] llr_sat_reg;
+  reg [31:0] hhy_sat_reg;
+  reg [127:0] sinr_reg;
+  reg [`THM_AW-1:0] addr_reg;
 
   // --------------------------------------------------------------------------
   // Ring full test
   // --------------------------------------------------------------------------
-  wire [       15:0] ctail_inc = ctail_reg + 16'd1;
-  wire [       15:0] ctail_next = (ctail_inc == cfg_csize) ? 16'd0 : ctail_inc;
-  wire               full = (cfg_csize == 16'd0) || (ctail_next == cfg_chead);
+  wire [15:0] ctail_inc = ctail_reg + 16'd1;
+  wire [15:0] ctail_next = (ctail_inc == cfg_csize) ? 16'd0 : ctail_inc;
+  wire full = (cfg_csize == 16'd0) || (ctail_next == cfg_chead);
 
-  wire               pick = (cand == 2'b10) || ((cand == 2'b11) && !last_ring_reg);
-  wire               start = (state_reg == CW_IDLE) && (cand != 2'b00) && !full && !cfg_cpl_hold;
+  wire pick = (cand == 2'b10) || ((cand == 2'b11) && !last_ring_reg);
+  wire start = (state_reg == CW_IDLE) && (cand != 2'b00) && !full && !cfg_cpl_hold;
 
   always @(*) begin
     state_next = state_reg;
@@ -135,6 +137,7 @@ module thm_seq_cpl (
       status_reg  <= cand_status[3*pick+:3];
       tasks_reg   <= cand_tasks[16*pick+:16];
       flagged_reg <= cand_flagged[16*pick+:16];
+      cov_reg     <= cand_cov[`THM_CPL_COVW*pick+:`THM_CPL_COVW];
       llr_sat_reg <= cand_llr_sat[32*pick+:32];
       hhy_sat_reg <= cand_hhy_sat[32*pick+:32];
       sinr_reg    <= cand_sinr[128*pick+:128];
@@ -153,7 +156,8 @@ module thm_seq_cpl (
   assign m_cw_valid = (state_reg == CW_SEND);
   assign m_cw_addr = addr_reg;
   assign m_cw_data = {
-    224'd0,
+    {(224 - `THM_CPL_COVW) {1'b0}},
+    cov_reg,
     sinr_reg,
     hhy_sat_reg,
     llr_sat_reg,

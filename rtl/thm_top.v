@@ -97,141 +97,142 @@ module thm_top (
   // Nets between units
   // --------------------------------------------------------------------------
   // Registers and sequencer
-  wire                cfg_enable;
-  wire [        79:0] cfg_rbase;
-  wire [        31:0] cfg_rsize;
-  wire [        31:0] cfg_rtail;
-  wire [         1:0] cfg_rreset;
-  wire [        39:0] cfg_cbase;
-  wire [        15:0] cfg_csize;
-  wire [        15:0] cfg_chead;
-  wire                cfg_creset;
-  wire [         1:0] cfg_abort;
-  wire                cfg_cpl_hold;
-  wire [        31:0] st_rhead;
-  wire [        15:0] st_ctail;
-  wire [         1:0] st_ring_active;
-  wire [         1:0] st_abort_busy;
-  wire                st_busy;
-  wire                ev_cpl_ok;
-  wire                ev_cpl_fail;
-  wire                ev_task;
+  wire                     cfg_enable;
+  wire [             79:0] cfg_rbase;
+  wire [             31:0] cfg_rsize;
+  wire [             31:0] cfg_rtail;
+  wire [              1:0] cfg_rreset;
+  wire [             39:0] cfg_cbase;
+  wire [             15:0] cfg_csize;
+  wire [             15:0] cfg_chead;
+  wire                     cfg_creset;
+  wire [              1:0] cfg_abort;
+  wire                     cfg_cpl_hold;
+  wire [             31:0] st_rhead;
+  wire [             15:0] st_ctail;
+  wire [              1:0] st_ring_active;
+  wire [              1:0] st_abort_busy;
+  wire                     st_busy;
+  wire                     ev_cpl_ok;
+  wire                     ev_cpl_fail;
+  wire                     ev_task;
 
   // DMA read side
-  wire [     NRS-1:0] rcmd_valid;
-  wire [     NRS-1:0] rcmd_ready;
-  wire [  NRS*AW-1:0] rcmd_addr;
-  wire [NRS*LENW-1:0] rcmd_len;
-  wire [   NRS*2-1:0] rcmd_ctx;
-  wire [     NRD-1:0] rdat_valid;
-  wire [     NRD-1:0] rdat_ready;
-  wire [  NRD*DW-1:0] rdat_data;
-  wire [     NRD-1:0] rdat_err;
-  wire [     NRD-1:0] rdat_last;
+  wire [          NRS-1:0] rcmd_valid;
+  wire [          NRS-1:0] rcmd_ready;
+  wire [       NRS*AW-1:0] rcmd_addr;
+  wire [     NRS*LENW-1:0] rcmd_len;
+  wire [        NRS*2-1:0] rcmd_ctx;
+  wire [          NRD-1:0] rdat_valid;
+  wire [          NRD-1:0] rdat_ready;
+  wire [       NRD*DW-1:0] rdat_data;
+  wire [          NRD-1:0] rdat_err;
+  wire [          NRD-1:0] rdat_last;
 
   // DMA write side
-  wire [     NWS-1:0] wr_valid;
-  wire [     NWS-1:0] wr_ready;
-  wire [  NWS*AW-1:0] wr_addr;
-  wire [  NWS*DW-1:0] wr_data;
-  wire [  NWS*SW-1:0] wr_strb;
-  wire [     NWS-1:0] wr_last;
-  wire [   NWS*2-1:0] wr_ctx;
-  wire                bnd_valid;
-  wire [         1:0] bnd_ctx;
-  wire [         1:0] bnd_buf;
-  wire [      AW-1:0] bnd_lo;
-  wire [      AW-1:0] bnd_hi;
-  wire [      AW-1:0] cbnd_lo;
-  wire [      AW-1:0] cbnd_hi;
-  wire [         3:0] ctx_wbusy;
-  wire                wev_valid;
-  wire [         1:0] wev_ctx;
-  wire                rev_valid;
-  wire [         1:0] rev_ctx;
-  wire                cpl_done;
-  wire                cpl_fail;
-  wire [         5:0] perf_ids;
+  wire [          NWS-1:0] wr_valid;
+  wire [          NWS-1:0] wr_ready;
+  wire [       NWS*AW-1:0] wr_addr;
+  wire [       NWS*DW-1:0] wr_data;
+  wire [       NWS*SW-1:0] wr_strb;
+  wire [          NWS-1:0] wr_last;
+  wire [        NWS*2-1:0] wr_ctx;
+  wire                     bnd_valid;
+  wire [              1:0] bnd_ctx;
+  wire [              1:0] bnd_buf;
+  wire [           AW-1:0] bnd_lo;
+  wire [           AW-1:0] bnd_hi;
+  wire [           AW-1:0] cbnd_lo;
+  wire [           AW-1:0] cbnd_hi;
+  wire [              3:0] ctx_wbusy;
+  wire                     wev_valid;
+  wire [              1:0] wev_ctx;
+  wire                     rev_valid;
+  wire [              1:0] rev_ctx;
+  wire                     cpl_done;
+  wire                     cpl_fail;
+  wire [              5:0] perf_ids;
 
   // Token path
-  wire                seq_tok_valid;
-  wire                seq_tok_ready;
-  wire [     TKW-1:0] seq_tok_data;
-  wire [        63:0] floor_data;
-  wire                map_tok_valid;
-  wire                map_tok_ready;
-  wire [     TKW-1:0] map_tok_data;
-  wire                gram_valid;
-  wire                gram_ready;
-  wire [        47:0] gram_data;
-  wire                gram_last;
-  wire [     TKW-1:0] gram_tok;
-  wire [        23:0] gram_n0;
-  wire [         5:0] gram_bexp;
-  wire                var_valid;
-  wire                var_ready;
-  wire [       127:0] var_data;
-  wire                par_we;
-  wire [         1:0] par_set;
-  wire [         6:0] par_addr;
-  wire [        35:0] par_data;
-  wire                pfree;
-  wire                ldl_tok_valid;
-  wire                ldl_tok_ready;
-  wire [     SKW-1:0] ldl_tok_data;
-  wire                sub_tok_valid;
-  wire                sub_tok_ready;
-  wire [     SKW-1:0] sub_tok_data;
-  wire                dmp_tok_valid;
-  wire                dmp_tok_ready;
-  wire [     SKW-1:0] dmp_tok_data;
+  wire                     seq_tok_valid;
+  wire                     seq_tok_ready;
+  wire [          TKW-1:0] seq_tok_data;
+  wire [             63:0] floor_data;
+  wire                     map_tok_valid;
+  wire                     map_tok_ready;
+  wire [          TKW-1:0] map_tok_data;
+  wire                     gram_valid;
+  wire                     gram_ready;
+  wire [             47:0] gram_data;
+  wire                     gram_last;
+  wire [          TKW-1:0] gram_tok;
+  wire [             23:0] gram_n0;
+  wire [              5:0] gram_bexp;
+  wire                     var_valid;
+  wire                     var_ready;
+  wire [            127:0] var_data;
+  wire                     par_we;
+  wire [              1:0] par_set;
+  wire [              6:0] par_addr;
+  wire [             35:0] par_data;
+  wire                     pfree;
+  wire                     ldl_tok_valid;
+  wire                     ldl_tok_ready;
+  wire [          SKW-1:0] ldl_tok_data;
+  wire                     sub_tok_valid;
+  wire                     sub_tok_ready;
+  wire [          SKW-1:0] sub_tok_data;
+  wire                     dmp_tok_valid;
+  wire                     dmp_tok_ready;
+  wire [          SKW-1:0] dmp_tok_data;
 
   // Data streams between units
-  wire                seg_wr_valid;
-  wire                seg_wr_ready;
-  wire [     REW-1:0] seg_wr_data;
-  wire                seg_rd_valid;
-  wire                seg_rd_ready;
-  wire [     REW-1:0] seg_rd_data;
-  wire                mu_valid;
-  wire                mu_ready;
-  wire [     REW-1:0] mu_data;
-  wire                x_valid;
-  wire                x_ready;
-  wire [     REW-1:0] x_data;
-  wire                llr_valid;
-  wire                llr_ready;
-  wire [       255:0] llr_data;
-  wire [         5:0] llr_cnt;
-  wire                llr_last;
-  wire [        15:0] llr_sat;
-  wire                fsat_valid;
-  wire                fsat_ready;
-  wire [        15:0] fsat_data;
-  wire                ret_valid;
-  wire                ret_ready;
-  wire [         1:0] ret_ctx;
-  wire                ret_last;
-  wire                ret_err;
-  wire [        15:0] ret_tasks;
-  wire [        15:0] ret_flagged;
-  wire [        31:0] ret_llr_sat;
-  wire [        31:0] ret_hhy_sat;
-  wire [       127:0] ret_sinr;
+  wire                     seg_wr_valid;
+  wire                     seg_wr_ready;
+  wire [          REW-1:0] seg_wr_data;
+  wire                     seg_rd_valid;
+  wire                     seg_rd_ready;
+  wire [          REW-1:0] seg_rd_data;
+  wire                     mu_valid;
+  wire                     mu_ready;
+  wire [          REW-1:0] mu_data;
+  wire                     x_valid;
+  wire                     x_ready;
+  wire [          REW-1:0] x_data;
+  wire                     llr_valid;
+  wire                     llr_ready;
+  wire [            255:0] llr_data;
+  wire [              5:0] llr_cnt;
+  wire                     llr_last;
+  wire [             15:0] llr_sat;
+  wire                     fsat_valid;
+  wire                     fsat_ready;
+  wire [             15:0] fsat_data;
+  wire                     ret_valid;
+  wire                     ret_ready;
+  wire [              1:0] ret_ctx;
+  wire                     ret_last;
+  wire                     ret_err;
+  wire [             15:0] ret_tasks;
+  wire [             15:0] ret_flagged;
+  wire [`THM_CPL_COVW-1:0] ret_cov;
+  wire [             31:0] ret_llr_sat;
+  wire [             31:0] ret_hhy_sat;
+  wire [            127:0] ret_sinr;
 
   // Performance
-  wire [         7:0] mul_mfg;
-  wire [         6:0] mul_sub;
-  wire [         3:0] mul_ldl;
-  wire [         4:0] mul_map;
-  wire [         3:0] mul_dmp;
-  wire [         7:0] mul_pack;
-  wire [         5:0] lanes_mfg;
-  wire [         5:0] lanes_sub;
-  reg  [         9:0] perf_mul_reg;
-  reg  [         5:0] perf_alanes_reg;
-  reg  [         5:0] perf_blanes_reg;
-  reg  [         5:0] perf_ids_reg;
+  wire [              7:0] mul_mfg;
+  wire [              6:0] mul_sub;
+  wire [              3:0] mul_ldl;
+  wire [              4:0] mul_map;
+  wire [              3:0] mul_dmp;
+  wire [              7:0] mul_pack;
+  wire [              5:0] lanes_mfg;
+  wire [              5:0] lanes_sub;
+  reg  [              9:0] perf_mul_reg;
+  reg  [              5:0] perf_alanes_reg;
+  reg  [              5:0] perf_blanes_reg;
+  reg  [              5:0] perf_ids_reg;
 
   // --------------------------------------------------------------------------
   // Registers and rings
@@ -350,6 +351,7 @@ module thm_top (
       .s_ret_err     (ret_err),
       .s_ret_tasks   (ret_tasks),
       .s_ret_flagged (ret_flagged),
+      .s_ret_cov     (ret_cov),
       .s_ret_llr_sat (ret_llr_sat),
       .s_ret_hhy_sat (ret_hhy_sat),
       .s_ret_sinr    (ret_sinr),
@@ -579,6 +581,7 @@ module thm_top (
       .m_ret_err    (ret_err),
       .m_ret_tasks  (ret_tasks),
       .m_ret_flagged(ret_flagged),
+      .m_ret_cov    (ret_cov),
       .m_ret_llr_sat(ret_llr_sat),
       .m_ret_hhy_sat(ret_hhy_sat),
       .m_ret_sinr   (ret_sinr),

@@ -6,6 +6,8 @@ module thm_pack_chk (
     input logic         rst_n,
     input logic         s_tok_valid,
     input logic         s_tok_ready,
+    input logic         s_tok_flag,
+    input logic         s_tok_cflag,
     input logic         s_llr_valid,
     input logic         s_llr_ready,
     input logic [  5:0] s_llr_cnt,
@@ -100,6 +102,10 @@ module thm_pack_chk (
       s_tok_valid && s_tok_ready |-> !s_llr_ready)
   else $error("LLR beat taken while waiting for a token");
 
+  a_tok_cflag :
+  assert property (@(posedge clk) disable iff (in_reset) s_tok_valid && s_tok_cflag |-> s_tok_flag)
+  else $error("covariance flag without FLAG on a Solve token");
+
 endmodule
 
 bind thm_pack thm_pack_chk u_pack_chk (
@@ -107,6 +113,8 @@ bind thm_pack thm_pack_chk u_pack_chk (
     .rst_n      (rst_n),
     .s_tok_valid(s_tok_valid),
     .s_tok_ready(s_tok_ready),
+    .s_tok_flag (s_tok_data[`THM_SK_FLAG]),
+    .s_tok_cflag(s_tok_data[`THM_SK_CFLAG]),
     .s_llr_valid(s_llr_valid),
     .s_llr_ready(s_llr_ready),
     .s_llr_cnt  (s_llr_cnt),

@@ -9,9 +9,10 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top thm_pack_ret_fv thm_pack_ret.v thm_pack_ret_fv.sv
+read_slang -I. --top thm_pack_ret_fv thm_pack_ret.v thm_pack_ret_fv.sv
 prep -top thm_pack_ret_fv
 
 [files]
+../../rtl/thm_defs.vh
 ../../rtl/thm_pack_ret.v
 thm_pack_ret_fv.sv

@@ -38,6 +38,7 @@ module thm_pack_ret_fv (
       .s_last       (s_last),
       .s_err        (s_err),
       .s_flag       (s_flag),
+      .s_cflag      (1'b0),
       .s_llr_sat    (s_llr_sat),
       .s_hhy_sat    (16'd0),
       .s_db         (128'd0),

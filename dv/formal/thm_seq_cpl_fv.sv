@@ -47,6 +47,7 @@ module thm_seq_cpl_fv (
       .cand_status (cand_status),
       .cand_tasks  (32'd0),
       .cand_flagged(32'd0),
+      .cand_cov    ({(2 * `THM_CPL_COVW) {1'b0}}),
       .cand_llr_sat(64'd0),
       .cand_hhy_sat(64'd0),
       .cand_sinr   (256'd0),

@@ -108,6 +108,7 @@ module thm_seq_fv (
       .s_ret_err     (s_ret_err),
       .s_ret_tasks   (16'd0),
       .s_ret_flagged (16'd0),
+      .s_ret_cov     ({`THM_CPL_COVW{1'b0}}),
       .s_ret_llr_sat (32'd0),
       .s_ret_hhy_sat (32'd0),
       .s_ret_sinr    (128'd0),

@@ -36,11 +36,12 @@ SOLVE_FIELDS = {
     "pset":  (196, 2),
     "flag":  (198, 1),
     "bexp":  (519, 6),
+    "cflag": (525, 1),
 }
 SINRM_LOW = 199
 SINRE_LOW = 327
 DB_LOW = 391
-SOLVE_BITS = 525
+SOLVE_BITS = 526
 
 QM_BITS = (2, 4, 6, 8)
 

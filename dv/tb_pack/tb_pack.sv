@@ -48,6 +48,7 @@ module tb_pack;
   logic                 m_ret_err;
   logic [         15:0] m_ret_tasks;
   logic [         15:0] m_ret_flagged;
+  logic [`THM_CPL_COVW-1:0] m_ret_cov;
   logic [         31:0] m_ret_llr_sat;
   logic [         31:0] m_ret_hhy_sat;
   logic [        127:0] m_ret_sinr;
@@ -89,6 +90,7 @@ module tb_pack;
       .m_ret_err    (m_ret_err),
       .m_ret_tasks  (m_ret_tasks),
       .m_ret_flagged(m_ret_flagged),
+      .m_ret_cov    (m_ret_cov),
       .m_ret_llr_sat(m_ret_llr_sat),
       .m_ret_hhy_sat(m_ret_hhy_sat),
       .m_ret_sinr   (m_ret_sinr),
@@ -112,6 +114,8 @@ module tb_pack;
   logic                 eerr     [NTASK];
   logic [         15:0] etasks   [NTASK];
   logic [         15:0] eflagged [NTASK];
+  logic [`THM_CPL_COVW-1:0] ecov [NTASK];
+  int                   cov_tasks = 0;
   logic [         31:0] ellr     [NTASK];
   logic [         31:0] ehhy     [NTASK];
   logic [        127:0] esinr    [NTASK];
@@ -144,6 +148,7 @@ module tb_pack;
     logic [39:0] next_sta[4];
     longint tasks   [4];
     longint flagged [4];
+    longint covs    [4];
     longint lsum    [4];
     longint hsum    [4];
     longint count   [4];
@@ -160,6 +165,7 @@ module tb_pack;
       int nsym;
       int bpr;
       logic flag;
+      logic cflag;
       logic err;
       logic [127:0] db;
       // Context, and a new job when its last one ended
@@ -173,6 +179,7 @@ module tb_pack;
         next_sta[c] = {8'h1, region[31:0]} + 40'(32 * $urandom_range(0, 1));
         tasks[c]    = 0;
         flagged[c]  = 0;
+        covs[c]     = 0;
         lsum[c]     = 0;
         hsum[c]     = 0;
         count[c]    = 0;
@@ -183,6 +190,8 @@ module tb_pack;
       bpr  = 0;
       for (int l = 0; l < nl; l++) bpr += 2 * $urandom_range(1, 4);
       flag = ($urandom_range(0, 4) == 0);
+      // A covariance flag always comes with FLAG
+      cflag = flag && ($urandom_range(0, 1) == 0);
       err  = ($urandom_range(0, 9) == 0);
       db   = {$urandom, $urandom, $urandom, $urandom};
 
@@ -201,6 +210,7 @@ module tb_pack;
       tok[`THM_TK_LLRA]  = next_llr[c];
       tok[`THM_TK_STA]   = next_sta[c];
       tok[`THM_SK_FLAG]  = flag;
+      tok[`THM_SK_CFLAG] = cflag;
       tok[`THM_SK_DB]    = db;
       tok[`THM_SK_BEXP]  = 6'($urandom);
       tok[`THM_SK_SINRM] = {$urandom, $urandom, $urandom, $urandom};
@@ -216,6 +226,8 @@ module tb_pack;
       // Running sums of the job
       tasks[c]++;
       flagged[c] += flag;
+      covs[c]    += cflag;
+      cov_tasks  += cflag;
       lsum[c]    += lsat_of[t];
       hsum[c]    += fsat_of[t];
       if (!flag) begin
@@ -227,6 +239,7 @@ module tb_pack;
       eerr[t]     = err;
       etasks[t]   = 16'(tasks[c]);
       eflagged[t] = 16'(flagged[c]);
+      ecov[t]     = `THM_CPL_COVW'(covs[c]);
       ellr[t]     = 32'(lsum[c]);
       ehhy[t]     = 32'(hsum[c]);
       for (int l = 0; l < 8; l++) esinr[t][16*l+:16] = mean_of(ssum[c][l], count[c]);
@@ -400,6 +413,7 @@ module tb_pack;
         rec[10:9]   = tok[`THM_TK_OCC];
         rec[11]     = tok[`THM_SK_FLAG];
         rec[12]     = tok[`THM_TK_ERR];
+        rec[`THM_STAT_COV] = tok[`THM_SK_CFLAG];
         rec[23:16]  = tok[`THM_TK_NRE];
         rec[29:24]  = tok[`THM_SK_BEXP];
         rec[47:32]  = lsat_of[ws_task];
@@ -428,7 +442,7 @@ module tb_pack;
         t = ret_task;
         if (wl_task <= t || ws_task <= t) fail($sformatf("task %0d retired before its beats", t));
         if (m_ret_ctx != ectx[t] || m_ret_last != elast[t] || m_ret_err != eerr[t] ||
-            m_ret_tasks != etasks[t] || m_ret_flagged != eflagged[t] ||
+            m_ret_tasks != etasks[t] || m_ret_flagged != eflagged[t] || m_ret_cov != ecov[t] ||
             m_ret_llr_sat != ellr[t] || m_ret_hhy_sat != ehhy[t] || m_ret_sinr != esinr[t]) begin
           fail($sformatf("task %0d report: ctx %0d tasks %0d sinr %h, expected ctx %0d tasks %0d sinr %h",
                          t, m_ret_ctx, m_ret_tasks, m_ret_sinr, ectx[t], etasks[t], esinr[t]));
@@ -499,6 +513,13 @@ module tb_pack;
       end
     end
     failed += other_errors;
+    if (cov_tasks == 0) begin
+      fail("no task carried a covariance flag");
+      failed++;
+    end else begin
+      $display("covariance-flagged tasks: %0d of %0d", cov_tasks, NTASK);
+      passed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pack failed");
     $finish;
