@@ -24,7 +24,7 @@ The units and their top modules are listed in the table below.
    Unit                           Top module       Function
    =============================  ===============  ==========================================================
    Registers and rings            ``thm_regs``     AXI4-Lite registers, ring pointers, interrupt, counters
-   DMA                            ``thm_dma``      AXI4 manager, six read streams, four write sources
+   DMA                            ``thm_dma``      AXI4 manager, seven read streams, four write sources
    Task sequencer                 ``thm_seq``      descriptor fetch and checks, task split, fetch commands,
                                                    in-order retire, completion entries, abort
    Soft-symbol mapper             ``thm_map``      prescan variances, mean symbols for Solve
@@ -117,8 +117,9 @@ after the read, so no read data is held anywhere. A single-port flop array
 never reads an address at or past its depth.
 
 The instances are listed in the table below, with the macros that the
-wrapper picks for each. The block holds 56 macros, 2 in the segment buffer
-and 54 in the DMA (``make pnr``).
+wrapper picks for each. The block of release 1.0 held 56 macros, 2 in the
+segment buffer and 54 in the DMA (``make pnr``). The COV ring banks add six
+by the same rule, which ``make pnr`` has not measured yet.
 
 .. table:: RAM instances
 
@@ -131,6 +132,7 @@ and 54 in the DMA (``make pnr``).
    Y ring banks (2)              sp       76 x 514      two 256x256, one 256x32
    PRI1 and PRI2 ring banks (4)  sp       98 x 514      two 256x256, one 256x32
    HHY ring banks (2)            sp       53 x 514      two 64x256, one 64x21
+   COV ring banks (2)            sp       18 x 514      two 64x256, one 64x21
    MF and LLR gather buffers     1r1w     32 x 576      nine 64x64 register files
    STAT and CPL gather buffers   1r1w     2 x 576       none (flops)
    ============================  =======  ============  ===================================
@@ -164,7 +166,8 @@ units.
    Receive ring of Y                           ``thm_dma``     152    beat
    Receive rings of PRI1 and PRI2              ``thm_dma``     196    beat
    Receive ring of HHY                         ``thm_dma``     106    beat
-   Reader FIFO, each of seven readers          ``thm_dma``     3      beat
+   Receive ring of COV                         ``thm_dma``     36     beat
+   Reader FIFO, each of eight readers          ``thm_dma``     3      beat
    Solve queue of feedback tasks               ``thm_map``     8      task
    mu toward array B                           ``thm_map``     8      RE
    Task ring of array A                        ``thm_mfg``     4      task
@@ -260,6 +263,8 @@ The Solve token adds the fields of the table below.
    SINRE     8x8     SINR exponent per layer, signed
    DB        8x16    SINR in dB per layer, s7.8
    BEXP      6       block exponent
+   CFLAG     1       FLAG was caused by the covariance of an IRC segment, set
+                     only with FLAG
    ========  ======  ================================================================
 
 2.3 Vectors of one RE
@@ -272,7 +277,7 @@ formats are those of the arithmetic chapter.
 2.4 DMA read streams
 --------------------
 
-The DMA has six read streams, each with its own command queue and receive
+The DMA has seven read streams, each with its own command queue and receive
 buffer. The sequencer fills every command queue. The streams and their
 readers are listed in the table below.
 
@@ -282,11 +287,13 @@ readers are listed in the table below.
    Index   Stream       Reader (reader index)             Command per task
    ======  ===========  ================================  =====================================
    0       DESC         ``thm_seq`` (0)                   128 bytes per descriptor
-   1       CHAN         ``thm_mfg`` (1)                   64 (NL + 1) bytes
+   1       CHAN         ``thm_mfg`` (1)                   64 (NL + 1) bytes, 384 (the whitened
+                                                          Gram record) on IRC feedback tasks
    2       Y            ``thm_mfg`` (2)                   768 bytes per data symbol (first pass)
    3       PRI1         ``thm_map`` (3)                   NRE x BPR bytes (feedback)
    4       PRI2         ``thm_map`` (4), ``thm_dmp`` (5)  NRE x BPR bytes (feedback)
    5       HHY          ``thm_sub`` (6)                   NRE x 32 bytes (feedback)
+   6       COV          ``thm_ldl`` (7)                   576 bytes (IRC first pass)
    ======  ===========  ================================  =====================================
 
 A command is an address, a length in bytes of 1 to 65,535 and a context. The
@@ -299,11 +306,13 @@ The demapper reads PRI2 up to one task's priors (144 beats) behind the
 mapper, so the PRI2 receive buffer must hold at least that lag plus one
 burst, 160 beats, or the pipeline deadlocks.
 
-The command ports are flattened vectors: ``s_rcmd_valid[5:0]``,
-``s_rcmd_ready[5:0]``, ``s_rcmd_addr[6*40-1:0]``, ``s_rcmd_len[6*16-1:0]``
-and ``s_rcmd_ctx[6*2-1:0]``, stream i in slice i. The reader ports are
-``m_rdat_valid[6:0]``, ``m_rdat_ready[6:0]``, ``m_rdat_data[7*512-1:0]``,
-``m_rdat_err[6:0]`` and ``m_rdat_last[6:0]``, reader j in slice j.
+The command ports are flattened vectors: ``s_rcmd_valid[6:0]``,
+``s_rcmd_ready[6:0]``, ``s_rcmd_addr[7*40-1:0]``, ``s_rcmd_len[7*16-1:0]``
+and ``s_rcmd_ctx[7*2-1:0]``, stream i in slice i. The reader ports are
+``m_rdat_valid[7:0]``, ``m_rdat_ready[7:0]``, ``m_rdat_data[8*512-1:0]``,
+``m_rdat_err[7:0]`` and ``m_rdat_last[7:0]``, reader j in slice j. Until
+the LDL unit takes reader 7, the top holds its ready high and drops its
+beats.
 
 2.5 DMA write sources
 ---------------------
@@ -371,7 +380,7 @@ table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
    =============  ================================================================================
    thm_regs       ``s_axil_*``, ``irq``, configuration outputs ``cfg_*``, status inputs ``st_*``
                   and event inputs ``ev_*`` to and from ``thm_seq``, performance inputs ``perf_*``
-   thm_seq        ``cfg_*``, ``st_*``, ``ev_*``, ``m_rcmd_*`` (all six streams), ``s_desc_*`` (reader 0),
+   thm_seq        ``cfg_*``, ``st_*``, ``ev_*``, ``m_rcmd_*`` (all seven streams), ``s_desc_*`` (reader 0),
                   ``m_bnd_*``, ``m_cbnd_*``, ``m_cw_*`` (write source 3), DMA reports
                   ``s_ctx_wbusy``, ``s_wev_*``, ``s_rev_*``, ``s_cpl_done``, ``s_cpl_fail``,
                   ``m_tok_*`` to ``thm_map``, ``s_ret_*`` from ``thm_pack``, ``m_floor``
@@ -441,7 +450,7 @@ The payloads of the streams between arithmetic units are given below.
 ``m_ret`` (``thm_pack`` to ``thm_seq``)
    One beat per task in order, with ``ctx``, ``last``, ``err`` and the job's
    running sums up to and including the task (``tasks[15:0]``,
-   ``flagged[15:0]``, ``llr_sat[31:0]``, ``hhy_sat[31:0]`` and
+   ``flagged[15:0]``, ``cov[15:0]`` (tasks with CFLAG), ``llr_sat[31:0]``, ``hhy_sat[31:0]`` and
    ``sinr[127:0]``, the mean SINR per layer in s7.8). The sums are valid on
    every beat, because a job stopped by an error completes after a task
    that is not its last.

@@ -327,8 +327,9 @@ lanes.
 
 The last term of an IRC first pass is Whiten, 256 NL + 8 NL (NL + 1) lane
 operations, which is 2,624 at NL = 8. The change of a task is its array A
-less its array B cycles in quarters, formed per occasion by a shift-add
-over the bits of NSYM in eighths and halved, rounding down. At NL = 8 and
+less its array B cycles in quarters. A table on NL gives the cycles of one
+data symbol in eighths, and a shift-add over the bits of NSYM forms the
+task's share, which is halved with rounding down. At NL = 8 and
 72 REs the changes are 576 and -1,152 quarters, equal to the fixed counts
 of the first release, so the reference slot issues in the same order.
 

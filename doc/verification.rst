@@ -351,7 +351,10 @@ named.
 The segment buffer, packer, DMA and RAM wrapper testbenches make their own
 traffic and need no vector set. The DMA testbench's case ``w_rate`` writes
 one 16-beat MF burst while ``m_axi_wready`` is held high, and it passes
-only if the burst leaves on W in 16 consecutive cycles.
+only if the burst leaves on W in 16 consecutive cycles. Its case ``irc``
+paces the COV reader at one record every 288 cycles against a memory of
+600 cycles of latency and passes only if the reader never waits for a beat
+from its first record to its last.
 
 ``make test`` runs the unit tests listed in the table below. Each test is
 also a make target of its own, ``run-<test>``.
@@ -493,7 +496,17 @@ the 600-cycle latency of the reference slot and random response order.
                            idle after use, writes without strobes, the coalescing timer
                            against refused and unstrobed ``C_HEAD`` writes, and
                            ``CTRL.ENABLE`` cleared during an abort of ring 1
+   irc_desc_errors         IRC descriptors that fail on the IRC strides or on a buffer their
+                           pass uses, each size one byte short of the IRC need and the CHAN
+                           sizes of the first two at or above the need without IRC, two IRC
+                           feedback descriptors whose failing check is not CHAN although their
+                           CHAN buffer is misaligned and empty, then a good job without IRC
    ======================  ======================================================================
+
+No top-level case runs an IRC job that passes its checks, because the
+top-level model and the RTL of this branch carry no IRC data path. An IRC
+feedback descriptor without a CHAN buffer that passes the checks is
+therefore not yet run at the top.
 
 ``reg_rules`` makes its register accesses from ``dv/tb_top/tb_top_regs.svh``,
 because most of its checks depend on port timing, and its register program
@@ -780,7 +793,7 @@ table below. Free inputs cover any behaviour of the units they stand for.
    Proof             Cut away or free
    ================  ==============================================================================
    thm_segbuf        the two RAMs are one-word abstract RAMs at free addresses
-   thm_dma_rd        the six read streams are free request sources, with ring depths of 2 to 4 so
+   thm_dma_rd        the seven read streams are free request sources, with ring depths of 2 to 4 so
                      that every wrap is reached. One ID chosen freely is followed from its grant to
                      its last beat, so the properties hold for every ID. The slave answers the
                      watched ID within its open burst and any other ID only while the table holds
@@ -1193,6 +1206,7 @@ table below. A variant is named by its own name, a case by the case.
    read error on priors for Solve and Demap         ``c_rdat_err_pri2_mu``,         read_err_streams
                                                     ``c_rdat_err_pri2_dmp``
    read error on H^H y                              ``c_rdat_err_hhy``              read_err_streams
+   read error on the covariance half                ``c_rdat_err_cov``              excluded: no top case runs IRC
    all 32 read IDs in use                           ``cg_ids``                      feedback_small, abort_feedback
    a burst cut at a 4 KB boundary, read and write   ``cg_boundary``                 every case but irq_coalesce
    each burst length, 1 to 16 beats, read and       ``cg_burst``, cross             job_mix, abort_feedback

@@ -151,72 +151,73 @@ module thm_seq_gen #(
   // Per data symbol (12 REs), in eighth cycles: Filter takes 4 cycles an RE
   // on array A, and Solve NL (NL + 1) lane operations an RE on the first
   // pass and NL (2 NL + 1) on the feedback pass over 32 lanes of array B.
-  reg [ 5:0] tri_nl;
-  reg [ 7:0] fb_ops;
-  reg [ 4:0] gram_cycles;
-  reg [10:0] whiten_quarters;
+  // Whiten takes 256 NL + 8 NL (NL + 1) lane operations of array B.
+  reg signed [15:0] first_per_sym;
+  reg signed [15:0] fb_per_sym;
+  reg        [ 4:0] gram_cycles;
+  reg        [10:0] whiten_quarters;
 
   always @(*) begin
     case (job_nl)
       4'd1: begin
-        tri_nl          = 6'd1;
-        fb_ops          = 8'd3;
+        first_per_sym   = 16'sd378;
+        fb_per_sym      = -16'sd9;
         gram_cycles     = 5'd4;
         whiten_quarters = 11'd34;
       end
       4'd2: begin
-        tri_nl          = 6'd3;
-        fb_ops          = 8'd10;
+        first_per_sym   = 16'sd366;
+        fb_per_sym      = -16'sd30;
         gram_cycles     = 5'd6;
         whiten_quarters = 11'd70;
       end
       4'd3: begin
-        tri_nl          = 6'd6;
-        fb_ops          = 8'd21;
+        first_per_sym   = 16'sd348;
+        fb_per_sym      = -16'sd63;
         gram_cycles     = 5'd10;
         whiten_quarters = 11'd108;
       end
       4'd4: begin
-        tri_nl          = 6'd10;
-        fb_ops          = 8'd36;
+        first_per_sym   = 16'sd324;
+        fb_per_sym      = -16'sd108;
         gram_cycles     = 5'd10;
         whiten_quarters = 11'd148;
       end
       4'd5: begin
-        tri_nl          = 6'd15;
-        fb_ops          = 8'd55;
+        first_per_sym   = 16'sd294;
+        fb_per_sym      = -16'sd165;
         gram_cycles     = 5'd14;
         whiten_quarters = 11'd190;
       end
       4'd6: begin
-        tri_nl          = 6'd21;
-        fb_ops          = 8'd78;
+        first_per_sym   = 16'sd258;
+        fb_per_sym      = -16'sd234;
         gram_cycles     = 5'd14;
         whiten_quarters = 11'd234;
       end
       4'd7: begin
-        tri_nl          = 6'd28;
-        fb_ops          = 8'd105;
+        first_per_sym   = 16'sd216;
+        fb_per_sym      = -16'sd315;
         gram_cycles     = 5'd18;
         whiten_quarters = 11'd280;
       end
       default: begin
-        tri_nl          = 6'd36;
-        fb_ops          = 8'd136;
+        first_per_sym   = 16'sd168;
+        fb_per_sym      = -16'sd408;
         gram_cycles     = 5'd18;
         whiten_quarters = 11'd328;
       end
     endcase
   end
 
-  wire        [15:0] first_b_eighths = {8'd0, tri_nl, 2'd0} + {9'd0, tri_nl, 1'b0};
-  wire        [15:0] fb_b_eighths = {7'd0, fb_ops, 1'b0} + {8'd0, fb_ops};
-  wire signed [15:0] first_per_sym = 16'sd384 - $signed(first_b_eighths);
-  wire signed [15:0] fb_per_sym = -$signed(fb_b_eighths);
+  // The change is formed from the occasion's NSYM as it stands, so it is
+  // final in every cycle of the task's offer.
   wire signed [15:0] per_sym = job_pass ? fb_per_sym : first_per_sym;
+  wire signed [15:0] sym_low = (nsym[0] ? per_sym : 16'sd0) + (nsym[1] ? per_sym <<< 1 : 16'sd0);
+  wire signed [15:0] sym_high = (nsym[2] ? per_sym <<< 2 : 16'sd0) + (nsym[3] ? per_sym <<< 3 : 16'sd0);
+  wire signed [15:0] sym_eighths = sym_low + sym_high;
   wire signed [15:0] gram_quarters = $signed({9'd0, gram_cycles, 2'd0});
   wire signed [15:0] whiten_change = -$signed({5'd0, whiten_quarters});
-  reg signed  [15:0] sym_eighths_reg;
 
   // Whiten adds to array B on an IRC first pass, and an IRC task has no Gram
   // on array A
@@ -241,19 +242,17 @@ module thm_seq_gen #(
           sta_reg  <= job_stat;
         end
         G_OCC: begin
-          sym_eighths_reg <= 16'sd0;
-          rng_reg         <= 3'd0;
-          prb_reg         <= job_first[8:0];
-          seg_occ_reg     <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
-          bytes_reg       <= 14'd0;
+          rng_reg     <= 3'd0;
+          prb_reg     <= job_first[8:0];
+          seg_occ_reg <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
+          bytes_reg   <= 14'd0;
           if (nsym == 4'd0) begin
             occ_reg <= occ_reg + 2'd1;
           end
         end
         G_MUL: begin
           if (nsym[step_reg[1:0]]) begin
-            bytes_reg       <= bytes_reg + ({3'd0, bpr12} << step_reg[1:0]);
-            sym_eighths_reg <= sym_eighths_reg + (per_sym <<< step_reg[1:0]);
+            bytes_reg <= bytes_reg + ({3'd0, bpr12} << step_reg[1:0]);
           end
         end
         G_OFFER: begin
@@ -282,7 +281,7 @@ module thm_seq_gen #(
   // Balance change of the task
   always @(posedge clk) begin
     if (state_reg == G_ADDR) begin
-      task_change <= (sym_eighths_reg >>> 1) + task_fixed;
+      task_change <= (sym_eighths >>> 1) + task_fixed;
     end
   end
 

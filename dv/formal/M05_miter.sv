@@ -10,6 +10,7 @@ module thm_seq_gen_miter (
     input wire [        2:0] job_status,
     input wire               job_stop,
     input wire               job_pass,
+    input wire               job_irc,
     input wire [        3:0] job_nl,
     input wire [       15:0] job_qm,
     input wire [        6:0] job_bpr,
@@ -47,6 +48,7 @@ module thm_seq_gen_miter (
       .job_status (job_status),
       .job_stop   (job_stop),
       .job_pass   (job_pass),
+      .job_irc    (job_irc),
       .job_nl     (job_nl),
       .job_qm     (job_qm),
       .job_bpr    (job_bpr),
@@ -79,6 +81,7 @@ module thm_seq_gen_miter (
       .job_status (job_status),
       .job_stop   (job_stop),
       .job_pass   (job_pass),
+      .job_irc    (job_irc),
       .job_nl     (job_nl),
       .job_qm     (job_qm),
       .job_bpr    (job_bpr),
@@ -117,7 +120,8 @@ module thm_seq_gen_miter (
   // can change only in a cycle where the generator is idle.
   always @(posedge clk)
     if (!init && $past(gold_state) != G_IDLE && gold_state != G_IDLE)
-      assume (job_pass == $past(job_pass) && job_nsym == $past(job_nsym));
+      assume (job_pass == $past(job_pass) && job_irc == $past(job_irc) && job_nl == $past(job_nl) &&
+              job_nsym == $past(job_nsym));
 
   // Walk, offers and the balance change of every offered task. The walk
   // registers are the same logic on both sides, and asserting them equal
