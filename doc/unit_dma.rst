@@ -297,12 +297,14 @@ neither does.
 
 A beat whose address does not follow the open burst, or whose context
 differs from it, is held with ``s_wr_ready`` low while the open burst is
-closed. On an IRC first-pass task the MF source sends the six beats of the
-whitened Gram record, at 4,992 bytes into the task's segment of 5,376,
-ahead of the task's RE beats and without ``last``. The first RE beat never
-follows the record, so the record is closed as a burst of its own. This takes one cycle when the burst queue has room. The beat is
-then taken as the first beat of a new burst. A source can queue four closed
+closed. This takes one cycle when the burst queue has room. The beat is then
+taken as the first beat of a new burst. A source can queue four closed
 bursts.
+
+On an IRC first-pass task the MF source sends the six beats of the whitened
+Gram record, at 4,992 bytes into the task's segment of 5,376, ahead of the
+task's RE beats and without ``last``. The first RE beat never follows the
+record, so the record is closed as a burst of its own.
 
 4.2 Bounds
 ----------

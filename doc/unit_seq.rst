@@ -177,13 +177,13 @@ range and BPR the sum of Qm over the layers below NL.
    ============  ===============================================================
 
 Every check of interface section 5.1 is applied, with the buffer size
-compared against its need for the buffers that the pass uses. The IRC bit
-is descriptor word 1 bit 1. An IRC feedback pass uses no CHAN buffer, so
-its CHAN base and size are neither aligned nor compared. An IRC job's last
+compared against its need for the buffers that the pass uses. The IRC bit is
+descriptor word 1 bit 1. An IRC feedback pass uses no CHAN buffer, so its
+CHAN base and size are neither aligned nor compared. An IRC job's last
 segment is read (CHAN) or written (MF) to its end, because the covariance
-half is read whole and the whitened Gram record closes the segment. The check
-order has no effect on the result. A job that fails gets DESC_ERR, loads no
-bounds and issues no task.
+half is read whole and the whitened Gram record closes the segment. The
+check order has no effect on the result. A job that fails gets DESC_ERR,
+loads no bounds and issues no task.
 
 4.3 Bounds
 ----------
@@ -251,19 +251,19 @@ first task, goes from ``G_IDLE`` to ``G_END`` and issues nothing.
 5.2 Read commands
 -----------------
 
-Each task pushes its read commands into the DMA's command queues, one command
-at a time in the order of the table below, and then writes its token into a
-queue of four tokens that drives ``m_tok``. The issue stage waits only for
-command queue space and for room in the token queue, never for read data, so
-the commands of later tasks run up to four tasks ahead of the token that
-``thm_map`` takes. This lead lets the prescan of a feedback task find its
-priors already requested. The address, length and context registers are
+Each task pushes its read commands into the DMA's command queues, one
+command at a time in the order of the table below, and then writes its token
+into a queue of four tokens that drives ``m_tok``. The issue stage waits
+only for command queue space and for room in the token queue, never for read
+data, so the commands of later tasks run up to four tasks ahead of the token
+that ``thm_map`` takes. This lead lets the prescan of a feedback task find
+its priors already requested. The address, length and context registers are
 shared by the five streams, and only the valid of the stream in turn is
 high. The token carries ERR as 0 and the QM codes of layers at or above NL
 as 0. Its IRC bit is the job's and its RANK field is ``q0[o]``, from which
-array A places the whitened Gram record of an IRC first-pass task. BPR reaches 64 for eight layers of 256-QAM. The unit keeps it in 7
-bits, and the token's 6-bit BPR field carries BPR modulo 64. No unit reads
-that field.
+array A places the whitened Gram record of an IRC first-pass task. BPR
+reaches 64 for eight layers of 256-QAM. The unit keeps it in 7 bits, and the
+token's 6-bit BPR field carries BPR modulo 64. No unit reads that field.
 
 .. table:: Read commands of a task
 
@@ -329,9 +329,11 @@ The last term of an IRC first pass is Whiten, 256 NL + 8 NL (NL + 1) lane
 operations, which is 2,624 at NL = 8. The change of a task is its array A
 less its array B cycles in quarters. A table on NL gives the cycles of one
 data symbol in eighths, and a shift-add over the bits of NSYM forms the
-task's share, which is halved with rounding down. At NL = 8 and
-72 REs the changes are 576 and -1,152 quarters, equal to the fixed counts
-of the first release, so the reference slot issues in the same order.
+task's share, which is halved with rounding down. At NL = 8 and 72 REs the
+changes are 576 and -1,152 quarters, equal to the fixed counts of the first
+release, so the reference slot issues in the same order. Its last completion
+came at 187,999, 188,155 and 188,313 cycles on seeds 1 to 3, the figures of
+the first release (``make slot-seeds``).
 
 The balance is 16 bits, updated on every issued task and saturated to the
 range -16,384 to 16,383. With a positive balance the ring whose task has the
@@ -377,10 +379,10 @@ low, and one entry is in flight at a time.
 
 The entry is one beat at ``C_BASE + 64 C_TAIL`` with all strobes and
 ``last``, laid out as in interface section 6.4. Word 2 holds the retired
-count, which is also the tasks completed. Word 9 holds the job's
-covariance-flagged segments, the running count of ``s_ret_cov``. STATUS is the lowest non-zero
-code among the context's marks (ABORTED, DESC_ERR, FETCH_ERR, READ_ERR,
-WRITE_ERR), or DONE.
+count, which is also the tasks completed. Word 9 holds the job's covariance-
+flagged segments, the running count of ``s_ret_cov``. STATUS is the lowest
+non-zero code among the context's marks (ABORTED, DESC_ERR, FETCH_ERR,
+READ_ERR, WRITE_ERR), or DONE.
 
 The writer's states are listed in the table below.
 
