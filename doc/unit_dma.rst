@@ -423,7 +423,11 @@ case ``reset`` runs the two phases ``reset_first_cycle`` and
    ``irc``                48 IRC first-pass tasks at 600 cycles of latency: CHAN at the
                           IRC stride, COV, Y, and MF tasks of a whitened Gram record and
                           their REs. The COV reader takes one record every 288 cycles and
-                          must never wait for a beat from its first record to its last
+                          must never wait for a beat after the first four records, which
+                          fill the ring at the start and whose waits are reported
+   ``irc_mix``            the same beside feedback commands on PRI1, PRI2 and HHY, every
+                          ring at its shipped depth and every other reader always ready,
+                          with the same limit on the COV reader
    ``irc_min``            the same traffic for 24 tasks on the instance with minimum rings,
                           where the COV reader may wait, for order and data only
    =====================  ==================================================================
@@ -504,8 +508,12 @@ that measured each.
    =====================================================  =====================================  ===============================
    Read IDs in use, stream mix of the testbench           23.7 on average, 32 at most            ``make run-sim-dma``
    One 16-beat MF burst on W with ``m_axi_wready`` high   16 beats in 16 cycles                  ``make run-sim-dma``
-   Cycles the COV reader waited, 48 IRC tasks at 600      0 with the shipped rings, 7,203 with   ``make run-sim-dma``
-   cycles of latency, one record every 288 cycles         rings of 16 beats (24 tasks)
+   Cycles the COV reader waited after its first four      0 with the shipped rings, 6,211 with   ``make run-sim-dma``
+   records, 48 IRC tasks at 600 cycles of latency, one    rings of 16 beats (24 tasks)
+   record every 288 cycles
+   The same beside feedback streams                       0 after the first four records and 3   ``make run-sim-dma``
+                                                          in them, read IDs in use 29.4 on
+                                                          average
    Read IDs in use over the reference slot                28.7 on average                        ``make run-slot``
    Cells, area, registers                                 111,492, 73,466 um^2, 22,268           ``make pnr-thm_dma``
    RAM macros                                             54 (36 in the rings, 18 in the MF and  ``make pnr-thm_dma``

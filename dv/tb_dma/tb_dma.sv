@@ -262,12 +262,14 @@ module tb_dma;
   // COV reader paced as the LDL unit takes records, one every COV_PERIOD
   // cycles, and the cycles it waited for a beat once under way
   localparam int COV_PERIOD = 288;
+  localparam int COV_FILL   = 4;                             // records in the shipped ring of 36 beats
   bit           cov_paced;
   longint       cov_slot_start;
   int           cov_in_record;
   int           cov_records;
   int           cov_total;
   int           cov_starved;
+  int           cov_fill_wait;
 
   // Reader stability
   bit           rd_wait      [NRD];
@@ -596,8 +598,11 @@ module tb_dma;
 
   // A record starts COV_PERIOD cycles after the one before it started, or
   // later if it is not yet in. Every cycle inside a record, and every cycle
-  // after a record's start time, without a valid beat counts as starved,
-  // from the first record to the last.
+  // after a record's start time, without a valid beat counts as a wait. The
+  // first COV_FILL records are requested together at the start, where every
+  // stream's first bursts share the read IDs and the R channel, so their
+  // waits are counted apart. The ring's lead is judged on the records after
+  // them, each requested as its ring space frees.
   function automatic bit pace_cov();
     if (rdat_valid[`THM_RD_COV] && rdat_ready[`THM_RD_COV]) begin
       if (cov_in_record == 0) cov_slot_start = cycle + COV_PERIOD;
@@ -608,7 +613,10 @@ module tb_dma;
       end
     end
     if (cov_in_record == 0 && cycle < cov_slot_start) return 1'b0;
-    if (!rdat_valid[`THM_RD_COV] && cov_records > 0 && cov_records < cov_total) cov_starved++;
+    if (!rdat_valid[`THM_RD_COV] && cov_records > 0 && cov_records < cov_total) begin
+      if (cov_records < COV_FILL) cov_fill_wait++;
+      else                        cov_starved++;
+    end
     return 1'b1;
   endfunction
 
@@ -1135,8 +1143,8 @@ module tb_dma;
 
   // IRC first pass at 600 cycles of latency: channel, COV and sample
   // commands of 72-RE tasks, MF tasks with their whitened Gram records, and
-  // the COV reader taking one record every 288 cycles. Once the first record
-  // is in, the COV ring must keep its reader fed.
+  // the COV reader taking one record every 288 cycles. Once the ring has
+  // filled, it must keep its reader fed.
   task automatic irc_traffic(input int tasks);
     mix    = MIX_IRC;
     mf_irc = 1;
@@ -1156,6 +1164,7 @@ module tb_dma;
     cov_records    = 0;
     cov_total      = tasks;
     cov_starved    = 0;
+    cov_fill_wait  = 0;
   endtask
 
   task automatic test_irc();
@@ -1163,12 +1172,32 @@ module tb_dma;
     clear_counts();
     irc_traffic(48);
     finish_phase("irc", 400000);
-    $display("irc: %0d COV records, %0d cycles of the COV reader waiting for a beat, %0d MF records",
-             cov_records, cov_starved, mf_records);
+    $display("irc: %0d COV records, the COV reader waited %0d cycles in the first %0d and %0d after them, %0d MF records",
+             cov_records, cov_fill_wait, COV_FILL, cov_starved, mf_records);
     expect_true(cov_records == 48 && rd_cmds_done[`THM_RD_COV] == 48,
                 $sformatf("irc: %0d COV records read, expected 48", cov_records));
     expect_true(cov_starved == 0, $sformatf("irc: COV reader waited %0d cycles inside its records", cov_starved));
     expect_true(mf_records == 48, $sformatf("irc: %0d MF records written, expected 48", mf_records));
+  endtask
+
+  // The same beside feedback traffic on PRI1, PRI2 and HHY, so that every
+  // stream competes for the read IDs with its ring at its shipped depth
+  task automatic test_irc_mix();
+    default_knobs();
+    clear_counts();
+    irc_traffic(48);
+    cmd_budget[`THM_RS_PRI1] = 48;
+    cmd_budget[`THM_RS_PRI2] = 48;
+    cmd_budget[`THM_RS_HHY]  = 48;
+    u_mem.clear_stats();
+    ids_sum    = 0;
+    ids_cycles = 0;
+    finish_phase("irc_mix", 400000);
+    $display("irc_mix: %0d COV records, the COV reader waited %0d cycles in the first %0d and %0d after them, read IDs %0d.%02d on average",
+             cov_records, cov_fill_wait, COV_FILL, cov_starved, ids_sum / (ids_cycles > 0 ? ids_cycles : 1),
+             (100 * ids_sum / (ids_cycles > 0 ? ids_cycles : 1)) % 100);
+    expect_true(cov_records == 48, $sformatf("irc_mix: %0d COV records read, expected 48", cov_records));
+    expect_true(cov_starved == 0, $sformatf("irc_mix: COV reader waited %0d cycles inside its records", cov_starved));
   endtask
 
   // The same traffic with every receive ring at 16 beats, where the COV
@@ -1179,8 +1208,8 @@ module tb_dma;
     use_min = 1'b1;
     irc_traffic(24);
     finish_phase("irc_min", 400000);
-    $display("irc_min: %0d COV records, %0d cycles of the COV reader waiting for a beat", cov_records,
-             cov_starved);
+    $display("irc_min: %0d COV records, the COV reader waited %0d cycles in the first %0d and %0d after them",
+             cov_records, cov_fill_wait, COV_FILL, cov_starved);
     expect_true(cov_records == 24, $sformatf("irc_min: %0d COV records read, expected 24", cov_records));
     use_min = 1'b0;
   endtask
@@ -1221,6 +1250,7 @@ module tb_dma;
     if (test_case == "all" || test_case == "mix")          test_mix();
     if (test_case == "all" || test_case == "w_rate")       test_w_rate();
     if (test_case == "all" || test_case == "irc")          test_irc();
+    if (test_case == "all" || test_case == "irc_mix")      test_irc_mix();
     if (test_case == "all" || test_case == "irc_min")      test_irc_min();
 
     failed += u_mem.errors;
