@@ -54,7 +54,8 @@
 `define THM_RS_PRI1         3       // priors for the prescan
 `define THM_RS_PRI2         4       // priors for Solve and Demap
 `define THM_RS_HHY          5       // matched-filter store (feedback)
-`define THM_NRS             6
+`define THM_RS_COV          6       // covariance half of an IRC channel record
+`define THM_NRS             7
 // readers of the read streams (stream 4 has two)
 `define THM_RD_DESC         0
 `define THM_RD_CHAN         1
@@ -63,7 +64,8 @@
 `define THM_RD_PRI2_MU      4       // mapper, Solve side
 `define THM_RD_PRI2_DMP     5       // demapper
 `define THM_RD_HHY          6
-`define THM_NRD             7
+`define THM_RD_COV          7
+`define THM_NRD             8
 
 // write sources of the DMA
 `define THM_WS_MF           0       // matched-filter store
@@ -212,7 +214,9 @@
 `define THM_TK_LLRA         150:111 // output LLR address of the first byte
 `define THM_TK_LLRA_OFS     116:111 // its byte offset within a 64-byte beat
 `define THM_TK_STA          190:151 // statistics record address
-`define THM_TK_W            191
+`define THM_TK_IRC          191     // interference rejection combining
+`define THM_TK_RANK         195:192 // rank of the first data symbol, 0 to 11
+`define THM_TK_W            196
 
 // field widths of the task token
 `define THM_OCCW            2       // DMRS occasion
@@ -222,18 +226,23 @@
 `define THM_QMW             16      // 2-bit code per layer, layer l at 2l
 `define THM_BPRW            6       // LLR bytes per RE
 `define THM_SEQW            16      // task index within its job
+`define THM_RANKW           4       // rank of a data symbol, 0 to 11
 
 // ----------------------------------------------------------------------------
 // Solve token: task token plus the terms that travel from Factor onward
 // ----------------------------------------------------------------------------
-`define THM_SK_TASK         190:0
-`define THM_SK_PSET         192:191 // parameter set in array B
-`define THM_SK_FLAG         193     // segment flagged by the LDL unit
-`define THM_SK_SINRM        321:194 // SINR mantissa per layer, u1.15, layer l at 16l
-`define THM_SK_SINRE        385:322 // SINR exponent per layer, signed, layer l at 8l
-`define THM_SK_DB           513:386 // SINR in dB per layer, s7.8
-`define THM_SK_BEXP         519:514 // block exponent
-`define THM_SK_W            520
+`define THM_SK_TASK         195:0
+`define THM_SK_PSET         197:196 // parameter set in array B
+`define THM_SK_FLAG         198     // segment flagged by the LDL unit
+`define THM_SK_SINRM        326:199 // SINR mantissa per layer, u1.15, layer l at 16l
+`define THM_SK_SINRE        390:327 // SINR exponent per layer, signed, layer l at 8l
+`define THM_SK_DB           518:391 // SINR in dB per layer, s7.8
+`define THM_SK_BEXP         524:519 // block exponent
+`define THM_SK_CFLAG        525     // FLAG caused by the covariance
+`define THM_SK_W            526
+`define THM_SK_SINRM_LO     199     // low bits of the per-layer fields
+`define THM_SK_SINRE_LO     327
+`define THM_SK_DB_LO        391
 
 // ----------------------------------------------------------------------------
 // Descriptor and completion codes
@@ -257,5 +266,13 @@
 `define THM_JSATW           32      // saturation count of a job
 `define THM_SEQ_BYTESW      14      // LLR bytes of a task
 `define THM_SEQ_BALW        16      // balance change, quarter cycles
+
+// ----------------------------------------------------------------------------
+// Interference rejection combining
+// ----------------------------------------------------------------------------
+`define THM_DESC_IRC        33      // IRC bit of descriptor beat 0 (word 1 bit 1)
+`define THM_COV_LEN         16'd576 // bytes of the covariance half of a record
+`define THM_WREC_LEN        16'd384 // bytes of a whitened Gram record
+`define THM_STAT_COV        13      // COV_FLAG in word 0 of a statistics record
 
 `endif

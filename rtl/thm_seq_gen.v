@@ -14,6 +14,7 @@ module thm_seq_gen #(
     input  wire [            `THM_STW-1:0] job_status,
     input  wire                            job_stop,
     input  wire                            job_pass,
+    input  wire                            job_irc,
     input  wire [            `THM_NLW-1:0] job_nl,
     input  wire [            `THM_QMW-1:0] job_qm,
     input  wire [          `THM_JBPRW-1:0] job_bpr,
@@ -36,6 +37,8 @@ module thm_seq_gen #(
     input  wire                            grant,
     output wire [           `THM_CTXW-1:0] task_ctx,
     output wire                            task_pass,
+    output wire                            task_irc,
+    output wire [          `THM_RANKW-1:0] task_rank,
     output wire                            task_first,
     output wire                            task_last,
     output wire [           `THM_OCCW-1:0] task_occ,
@@ -50,6 +53,7 @@ module thm_seq_gen #(
     output wire [     `THM_SEQ_BYTESW-1:0] task_bytes,
     output reg  [       `THM_SEQ_BALW-1:0] task_change,
     output wire [             `THM_AW-1:0] task_chan,
+    output wire [             `THM_AW-1:0] task_cova,
     output wire [             `THM_AW-1:0] task_ya,
     output wire [             `THM_AW-1:0] task_pria,
     output wire [             `THM_AW-1:0] task_mfa,
@@ -80,6 +84,7 @@ module thm_seq_gen #(
   reg  [       10:0] seg_reg;
   reg  [       13:0] bytes_reg;
   reg  [`THM_AW-1:0] chan_reg;
+  reg  [`THM_AW-1:0] cova_reg;
   reg  [`THM_AW-1:0] mfa_reg;
   reg  [`THM_AW-1:0] ya_reg;
   reg  [`THM_AW-1:0] pria_reg;
@@ -97,6 +102,7 @@ module thm_seq_gen #(
   wire [       10:0] bpr12 = {1'b0, job_bpr, 3'd0} + {2'b00, job_bpr, 2'd0};
   wire               start_ok = (job_status == `THM_ST_DONE) && !job_stop;
   wire [        7:0] nre = {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
+  wire               addr_step = (state_reg == G_ADDR);
 
   // --------------------------------------------------------------------------
   // Control
@@ -138,6 +144,84 @@ module thm_seq_gen #(
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Balance change in quarter cycles, array A less array B
+  // --------------------------------------------------------------------------
+  // Per data symbol (12 REs), in eighth cycles: Filter takes 4 cycles an RE
+  // on array A, and Solve NL (NL + 1) lane operations an RE on the first
+  // pass and NL (2 NL + 1) on the feedback pass over 32 lanes of array B.
+  // Whiten takes 256 NL + 8 NL (NL + 1) lane operations of array B.
+  reg signed [15:0] first_per_sym;
+  reg signed [15:0] fb_per_sym;
+  reg        [ 4:0] gram_cycles;
+  reg        [10:0] whiten_quarters;
+
+  always @(*) begin
+    case (job_nl)
+      4'd1: begin
+        first_per_sym   = 16'sd378;
+        fb_per_sym      = -16'sd9;
+        gram_cycles     = 5'd4;
+        whiten_quarters = 11'd34;
+      end
+      4'd2: begin
+        first_per_sym   = 16'sd366;
+        fb_per_sym      = -16'sd30;
+        gram_cycles     = 5'd6;
+        whiten_quarters = 11'd70;
+      end
+      4'd3: begin
+        first_per_sym   = 16'sd348;
+        fb_per_sym      = -16'sd63;
+        gram_cycles     = 5'd10;
+        whiten_quarters = 11'd108;
+      end
+      4'd4: begin
+        first_per_sym   = 16'sd324;
+        fb_per_sym      = -16'sd108;
+        gram_cycles     = 5'd10;
+        whiten_quarters = 11'd148;
+      end
+      4'd5: begin
+        first_per_sym   = 16'sd294;
+        fb_per_sym      = -16'sd165;
+        gram_cycles     = 5'd14;
+        whiten_quarters = 11'd190;
+      end
+      4'd6: begin
+        first_per_sym   = 16'sd258;
+        fb_per_sym      = -16'sd234;
+        gram_cycles     = 5'd14;
+        whiten_quarters = 11'd234;
+      end
+      4'd7: begin
+        first_per_sym   = 16'sd216;
+        fb_per_sym      = -16'sd315;
+        gram_cycles     = 5'd18;
+        whiten_quarters = 11'd280;
+      end
+      default: begin
+        first_per_sym   = 16'sd168;
+        fb_per_sym      = -16'sd408;
+        gram_cycles     = 5'd18;
+        whiten_quarters = 11'd328;
+      end
+    endcase
+  end
+
+  // The change is formed from the occasion's NSYM as it stands, so it is
+  // final in every cycle of the task's offer.
+  wire signed [15:0] per_sym = job_pass ? fb_per_sym : first_per_sym;
+  wire signed [15:0] sym_low = (nsym[0] ? per_sym : 16'sd0) + (nsym[1] ? per_sym <<< 1 : 16'sd0);
+  wire signed [15:0] sym_high = (nsym[2] ? per_sym <<< 2 : 16'sd0) + (nsym[3] ? per_sym <<< 3 : 16'sd0);
+  wire signed [15:0] sym_eighths = sym_low + sym_high;
+  wire signed [15:0] gram_quarters = $signed({9'd0, gram_cycles, 2'd0});
+  wire signed [15:0] whiten_change = -$signed({5'd0, whiten_quarters});
+
+  // Whiten adds to array B on an IRC first pass, and an IRC task has no Gram
+  // on array A
+  wire signed [15:0] task_fixed = !job_irc ? gram_quarters : job_pass ? 16'sd0 : whiten_change;
 
   // --------------------------------------------------------------------------
   // Walk over occasions, ranges and PRBs
@@ -194,39 +278,44 @@ module thm_seq_gen #(
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Balance change in quarter cycles, array A less array B
-  // --------------------------------------------------------------------------
+  // Balance change of the task
   always @(posedge clk) begin
     if (state_reg == G_ADDR) begin
-      if (job_pass) begin
-        task_change <= 16'd72 - {4'd0, nre, 4'd0} - {8'd0, nre};
-      end else begin
-        task_change <= {5'd0, nre, 3'd0};
-      end
+      task_change <= (sym_eighths >>> 1) + task_fixed;
     end
   end
 
   // --------------------------------------------------------------------------
   // Task addresses, one add a cycle
   // --------------------------------------------------------------------------
+  // An IRC segment takes 1,152 bytes of CHAN and 5,376 of MF, and an IRC
+  // feedback task reads its whitened Gram record through CHAN.
+  localparam [`THM_AW-1:0] WREC_OFFSET = 40'd4992;
+  localparam [`THM_AW-1:0] COV_OFFSET = 40'd576;
+
   always @(posedge clk) begin
-    if (state_reg == G_ADDR) begin
+    if (addr_step) begin
       case (step_reg)
         3'd0: seg_reg <= seg_occ_reg + {2'd0, prb_reg};
         3'd1: begin
-          chan_reg <= job_chan + {20'd0, seg_reg, 9'd0};
+          chan_reg <= job_chan + (job_irc ? {19'd0, seg_reg, 10'd0} : {20'd0, seg_reg, 9'd0});
           mfa_reg  <= job_mf + {17'd0, seg_reg, 12'd0};
           ya_reg   <= job_aux + {22'd0, prb_reg, 9'd0};
         end
         3'd2: begin
-          chan_reg <= chan_reg + {23'd0, seg_reg, 6'd0};
-          mfa_reg  <= mfa_reg + {20'd0, seg_reg, 9'd0};
+          chan_reg <= chan_reg + (job_irc ? {22'd0, seg_reg, 7'd0} : {23'd0, seg_reg, 6'd0});
+          mfa_reg  <= mfa_reg + (job_irc ? {19'd0, seg_reg, 10'd0} : {20'd0, seg_reg, 9'd0});
           ya_reg   <= ya_reg + {23'd0, prb_reg, 8'd0};
         end
-        3'd3: mfa_reg <= mfa_reg + {21'd0, seg_reg, 8'd0};
-        3'd4: mfa_reg <= mfa_reg + {22'd0, seg_reg, 7'd0};
-        3'd5: mfa_reg <= mfa_reg + {28'd0, q0, 8'd0};
+        3'd3: begin
+          mfa_reg  <= mfa_reg + {21'd0, seg_reg, 8'd0};
+          cova_reg <= chan_reg + COV_OFFSET;
+        end
+        3'd4: if (!job_irc) mfa_reg <= mfa_reg + {22'd0, seg_reg, 7'd0};
+        3'd5: begin
+          mfa_reg <= mfa_reg + {28'd0, q0, 8'd0};
+          if (job_irc && job_pass) chan_reg <= mfa_reg + WREC_OFFSET;
+        end
         default: mfa_reg <= mfa_reg + {29'd0, q0, 7'd0};
       endcase
     end
@@ -241,6 +330,8 @@ module thm_seq_gen #(
   assign offer        = (state_reg == G_OFFER) && !job_stop;
   assign task_ctx     = {RING[0], slot_reg};
   assign task_pass    = job_pass;
+  assign task_irc     = job_irc;
+  assign task_rank    = q0;
   assign task_first   = (seq_reg == 16'd0);
   assign task_last    = is_last;
   assign task_occ     = occ_reg;
@@ -255,6 +346,7 @@ module thm_seq_gen #(
   assign task_symmask = job_symmask[14*occ_reg+:14];
   assign task_bytes   = bytes_reg;
   assign task_chan    = chan_reg;
+  assign task_cova    = cova_reg;
   assign task_ya      = ya_reg;
   assign task_pria    = pria_reg;
   assign task_mfa     = mfa_reg;

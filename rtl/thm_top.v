@@ -215,6 +215,7 @@ module thm_top (
   wire                             ret_err;
   wire [          `THM_TASKSW-1:0] ret_tasks;
   wire [          `THM_TASKSW-1:0] ret_flagged;
+  wire [          `THM_TASKSW-1:0] ret_cov;
   wire [           `THM_JSATW-1:0] ret_llr_sat;
   wire [           `THM_JSATW-1:0] ret_hhy_sat;
   wire [     `THM_NL*`THM_DBW-1:0] ret_sinr;
@@ -350,6 +351,7 @@ module thm_top (
       .s_ret_err     (ret_err),
       .s_ret_tasks   (ret_tasks),
       .s_ret_flagged (ret_flagged),
+      .s_ret_cov     (ret_cov),
       .s_ret_llr_sat (ret_llr_sat),
       .s_ret_hhy_sat (ret_hhy_sat),
       .s_ret_sinr    (ret_sinr),
@@ -579,6 +581,7 @@ module thm_top (
       .m_ret_err    (ret_err),
       .m_ret_tasks  (ret_tasks),
       .m_ret_flagged(ret_flagged),
+      .m_ret_cov    (ret_cov),
       .m_ret_llr_sat(ret_llr_sat),
       .m_ret_hhy_sat(ret_hhy_sat),
       .m_ret_sinr   (ret_sinr),
@@ -657,6 +660,16 @@ module thm_top (
       .m_cpl_fail   (cpl_fail),
       .m_perf_ids   (perf_ids)
   );
+
+  // COV beats have no reader here, so they are taken and dropped
+  assign rdat_ready[`THM_RD_COV] = 1'b1;
+
+  wire unused_cov = ^{
+    rdat_valid[`THM_RD_COV],
+    rdat_data[`THM_RD_COV*DW+:DW],
+    rdat_err[`THM_RD_COV],
+    rdat_last[`THM_RD_COV]
+  };
 
   // --------------------------------------------------------------------------
   // Performance sums
