@@ -501,8 +501,6 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
         job["status"] = ST_DESC_ERR
         job["cpl"] = completion_entry(desc["tag"], index, ring, ST_DESC_ERR, JobSums())
         return job
-    if desc["irc"]:
-        raise NotImplementedError("the IRC data path is not modelled here: job %d of ring %d" % (index, ring))
 
     sums = JobSums()
     status = ST_DONE

@@ -453,7 +453,7 @@ def case_irc_desc_buffers(case):
         desc = case.descriptor(tag[0], pass_, (2, 4), ranges, DMRS_2_11, (0, 13), good, floor=floor, irc=irc)
         for name, base_delta, size_delta in change or []:
             base, size = desc[name]
-            desc[name] = (base + base_delta, size + size_delta)
+            desc[name] = (base + base_delta, 0 if size_delta is None else size + size_delta)
         case.submit(0, desc)
         return desc
 
@@ -464,10 +464,10 @@ def case_irc_desc_buffers(case):
     submit(0, [("chan", 0, plain["chan"][1] - irc["chan"][1])])
     submit(0, [("mf", 0, -1)])
     submit(0, [("chan", 32, 0)])
-    submit(1, [("mf", 0, -1), ("chan", 8, -irc["chan"][1])])
+    submit(1, [("mf", 0, -1), ("chan", 8, None)])
     submit(1, [("mf", 16, 0)])
     submit(1, [("prior", 0, -1)])
-    submit(1, [("chan", 8, -irc["chan"][1])], floor=0)
+    submit(1, [("chan", 8, None)], floor=0)
     submit(0, irc=0)
     case.doorbell(0)
     case.wait_completions(case.next_index[0])
