@@ -283,11 +283,8 @@ table below.
    ``m_perf_lanes``    out    6      lanes busy in the cycle
    ``s_wset_we``       in     1      whitening set word write
    ``s_wset_set``      in     WI     set, 0 or 1
-   ``s_wset_addr``     in     WA     16 i + j for row i, column j
+   ``s_wset_addr``     in     WA     word 0 to 136, word 136 last
    ``s_wset_data``     in     WD
-   ``s_wset_done``     in     1      pulse, the set is complete
-   ``s_wset_exp``      in     WE     exponent of the set, with ``done``
-   ``s_wset_flag``     in     1      covariance flag, with ``done``
    ``m_wfree``         out    1      pulse, one whitening set released
    ``s_wh_valid``      in     1      one column of H, from array A's loader
    ``s_wh_ready``      out    1
@@ -298,7 +295,8 @@ table below.
    ``m_wx_ready``      in     1
    ``m_wx_data``       out    HC     X column or T~_w entry (bits 47 to 0)
    ``m_wx_last``       out    1      last T~_w entry of the task
-   ``m_wx_xexp``       out    XE     exponent of X
+   ``m_wx_xexp``       out    XE     k_x, X = X~ 2^-k_x
+   ``m_wx_sat``        out    XS     saturated components of X~
    ``m_wx_n0``         out    24     N0~_w, u1.22
    ``m_wx_bexp``       out    6      block exponent s_w
    ``m_wx_flag``       out    1      covariance flag of the task
@@ -315,12 +313,12 @@ listed in the table below.
    WI      ``THM_WSET_IW``      1
    WA      ``THM_WSET_AW``      8
    WD      ``THM_WSET_DW``      36
-   WE      ``THM_WEXPW``        8
    HC      ``THM_HCOLW``        512
    XE      ``THM_XEXPW``        6
+   XS      ``THM_XSATW``        9
    ======  ===================  =====
 
-``m_wx_xexp``, ``m_wx_n0``, ``m_wx_bexp`` and ``m_wx_flag`` are stable for
+``m_wx_xexp``, ``m_wx_sat``, ``m_wx_n0``, ``m_wx_bexp`` and ``m_wx_flag`` are stable for
 the whole transfer of a task, from its first X column to its last T~_w
 entry.
 
@@ -335,11 +333,9 @@ two.
 
 On an IRC first-pass task the LDL unit factors the covariance R = L_R D_R
 L_R^H into one of two whitening sets, and array B applies it to the task's
-channel H (arithmetic chapter). A whitening set is a 16 by 16 grid of
-words. The word at address 16 i + j holds L_R,ij for i > j and the D_R^-1
-mantissa of row j for i = 0. The other addresses are not used. The
-exponent and the covariance flag of the set are given with
-``s_wset_done``, which must follow the last word of the set.
+channel H. The 137 words of a set and the arithmetic of Whiten are given
+in the arithmetic chapter, sections 10.4 and 10.5. Word 136 (k_x, xsh and
+the covariance flag) is written last, and its write completes the set.
 
 The sets are used in the order 0, 1, 0 and so on. The LDL unit writes a
 set only while it holds a free one, and both are free after reset. Array B
