@@ -19,7 +19,7 @@ VL_WAIV := rtl/lint.vlt
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
               ldl.pivot_edge ldl.pivot_low \
-              sub sub.single_layer sub.identical_columns sub.floor_variance \
+              sub sub.single_layer sub.identical_columns sub.floor_variance sub.irc \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
 SELF_UNITS := segbuf pack dma ram
@@ -47,7 +47,7 @@ VAR_stalls_abort          := abort_feedback +STALL=20
 
 # Units and top-level cases run again on the RAM macro models, whose read
 # data is unknown after a cycle without a read
-MACRO_UNITS := ram dma segbuf
+MACRO_UNITS := ram dma segbuf sub
 MACRO_CASES := single_qpsk mixed_noncontig feedback_small
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \

@@ -57,4 +57,5 @@ rtl/thm_sub.v
 rtl/thm_sub_group.v
 rtl/thm_sub_lane.v
 rtl/thm_sub_par.v
+rtl/thm_sub_whiten.v
 rtl/thm_top.v

@@ -45,7 +45,30 @@ module thm_sub #(
     output reg  [ `THM_REW-1:0] m_x_data,
     // Activity
     output reg  [          6:0] m_perf_mul,
-    output reg  [          5:0] m_perf_lanes
+    output reg  [          5:0] m_perf_lanes,
+
+    // Whitening sets
+    input  wire                    s_wset_we,
+    input  wire [`THM_WSET_IW-1:0] s_wset_set,
+    input  wire [`THM_WSET_AW-1:0] s_wset_addr,
+    input  wire [`THM_WSET_DW-1:0] s_wset_data,
+    output wire                    m_wfree,
+    // H columns and task slots from array A
+    input  wire                    s_wh_valid,
+    output wire                    s_wh_ready,
+    input  wire [  `THM_HCOLW-1:0] s_wh_data,
+    input  wire                    s_wh_last,
+    input  wire                    s_wslot,
+    // X~ and T~_w to array A
+    output wire                    m_wx_valid,
+    input  wire                    m_wx_ready,
+    output wire [  `THM_HCOLW-1:0] m_wx_data,
+    output wire                    m_wx_last,
+    output wire [  `THM_XEXPW-1:0] m_wx_xexp,
+    output wire [  `THM_XSATW-1:0] m_wx_sat,
+    output wire [     `THM_TW-1:0] m_wx_n0,
+    output wire [  `THM_BEXPW-1:0] m_wx_bexp,
+    output wire                    m_wx_flag
 );
 
   localparam GROUPS = 8;
@@ -236,6 +259,56 @@ module thm_sub #(
   end
 
   // --------------------------------------------------------------------------
+  // Whiten
+  // --------------------------------------------------------------------------
+  wire [    GROUPS-1:0] wh_steal;
+  wire [           3:0] wh_lane;
+  wire [           3:0] wh_first;
+  wire [           1:0] wh_kind;
+  wire                  wh_pass;
+  wire [         143:0] wh_a;
+  wire [ GROUPS*36-1:0] wh_b;
+  wire [GROUPS*144-1:0] wh_init;
+  wire [GROUPS*144-1:0] wh_res;
+  wire [  GROUPS*8-1:0] wh_satf;
+  wire [GROUPS*320-1:0] wh_acc;
+
+  thm_sub_whiten u_whiten (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_wset_we  (s_wset_we),
+      .s_wset_set (s_wset_set),
+      .s_wset_addr(s_wset_addr),
+      .s_wset_data(s_wset_data),
+      .m_wfree    (m_wfree),
+      .s_wh_valid (s_wh_valid),
+      .s_wh_ready (s_wh_ready),
+      .s_wh_data  (s_wh_data),
+      .s_wh_last  (s_wh_last),
+      .s_wslot    (s_wslot),
+      .m_wx_valid (m_wx_valid),
+      .m_wx_ready (m_wx_ready),
+      .m_wx_data  (m_wx_data),
+      .m_wx_last  (m_wx_last),
+      .m_wx_xexp  (m_wx_xexp),
+      .m_wx_sat   (m_wx_sat),
+      .m_wx_n0    (m_wx_n0),
+      .m_wx_bexp  (m_wx_bexp),
+      .m_wx_flag  (m_wx_flag),
+      .op_group   (wh_steal),
+      .op_lane    (wh_lane),
+      .op_first   (wh_first),
+      .op_kind    (wh_kind),
+      .op_pass    (wh_pass),
+      .op_a       (wh_a),
+      .op_b       (wh_b),
+      .op_init    (wh_init),
+      .res_word   (wh_res),
+      .res_sat    (wh_satf),
+      .res_acc    (wh_acc)
+  );
+
+  // --------------------------------------------------------------------------
   // Groups and parameter sets
   // --------------------------------------------------------------------------
   wire [     GROUPS-1:0] fin_valid;
@@ -253,6 +326,7 @@ module thm_sub #(
   wire [   GROUPS*2-1:0] x_tlast;
   wire [GROUPS*1024-1:0] x_data;
   wire [     GROUPS-1:0] perf_valid;
+  wire [   GROUPS*3-1:0] perf_lanes;
   wire [     GROUPS-1:0] perf_real;
   reg                    out_slot;
   reg  [     GROUPS-1:0] x_free;
@@ -274,7 +348,9 @@ module thm_sub #(
   genvar g;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      thm_sub_group u_group (
+      thm_sub_group #(
+          .INDEX(g)
+      ) u_group (
           .clk       (clk),
           .rst_n     (rst_n),
           .turn      (turn_reg),
@@ -300,7 +376,19 @@ module thm_sub #(
           .x_slot    (out_slot),
           .x_free    (x_free[g]),
           .x_data    (x_data[1024*g+:1024]),
+          .wh_steal  (wh_steal[g]),
+          .wh_lane   (wh_lane),
+          .wh_first  (wh_first),
+          .wh_kind   (wh_kind),
+          .wh_pass   (wh_pass),
+          .wh_a      (wh_a),
+          .wh_b      (wh_b[36*g+:36]),
+          .wh_init   (wh_init[144*g+:144]),
+          .wh_res    (wh_res[144*g+:144]),
+          .wh_satf   (wh_satf[8*g+:8]),
+          .wh_acc    (wh_acc[320*g+:320]),
           .perf_valid(perf_valid[g]),
+          .perf_lanes(perf_lanes[3*g+:3]),
           .perf_real (perf_real[g])
       );
     end
@@ -460,8 +548,10 @@ module thm_sub #(
     lane_sum = 6'd0;
     for (gi = 0; gi < GROUPS; gi = gi + 1) begin
       if (perf_valid[gi]) begin
-        mul_sum  = mul_sum + (perf_real[gi] ? 7'd8 : 7'd12);
-        lane_sum = lane_sum + 6'd4;
+        mul_sum  = mul_sum + (perf_real[gi] ? {3'd0, perf_lanes[3*gi+:3], 1'b0} :
+                                              {3'd0, perf_lanes[3*gi+:3], 1'b0} +
+                                              {4'd0, perf_lanes[3*gi+:3]});
+        lane_sum = lane_sum + {3'd0, perf_lanes[3*gi+:3]};
       end
     end
   end

@@ -1,7 +1,9 @@
 // ============================================================================
 // thm_sub_group.v : array B lane group, two slot programs
 // ============================================================================
-module thm_sub_group (
+module thm_sub_group #(
+    parameter INDEX = 0
+) (
     input  wire          clk,
     input  wire          rst_n,
     input  wire          turn,
@@ -31,8 +33,21 @@ module thm_sub_group (
     input  wire          x_slot,
     input  wire          x_free,
     output wire [1023:0] x_data,
+    // Whiten operation of cycle 0
+    input  wire          wh_steal,
+    input  wire [   3:0] wh_lane,
+    input  wire [   3:0] wh_first,
+    input  wire [   1:0] wh_kind,
+    input  wire          wh_pass,
+    input  wire [ 143:0] wh_a,
+    input  wire [  35:0] wh_b,
+    input  wire [ 143:0] wh_init,
+    output wire [ 143:0] wh_res,
+    output wire [   7:0] wh_satf,
+    output wire [ 319:0] wh_acc,
     // activity
     output reg           perf_valid,
+    output reg  [   2:0] perf_lanes,
     output reg           perf_real
 );
 
@@ -41,6 +56,9 @@ module thm_sub_group (
   localparam KIND_SCL = 3'd2;
   localparam KIND_BCK = 3'd3;
   localparam KIND_BIA = 3'd4;
+
+  localparam KIND_WSCL = 2'd1;
+  localparam KIND_WTW = 2'd3;
 
   localparam XS_FREE = 2'd0;
   localparam XS_FILL = 2'd1;
@@ -253,7 +271,9 @@ module thm_sub_group (
   wire byp_src = byp_reg[turn] && src_is_val && (op_src == byp_idx_reg[turn]);
   wire byp_init = byp_reg[turn] && op_reads_init && (op_init == byp_idx_reg[turn]);
   wire x_block = (cur_kind == KIND_BIA) && (term == 3'd0) && (xs_reg[turn] != XS_FREE);
-  wire issue = cur_active && !hazard && !x_block;
+  // A Whiten operation takes the turn, and the slot passes over it as it
+  // does on a hazard.
+  wire issue = cur_active && !hazard && !x_block && !wh_steal;
 
   assign want      = !cur_active || (issue && op_end);
   assign fin_valid = issue && op_end;
@@ -373,36 +393,73 @@ module thm_sub_group (
   // --------------------------------------------------------------------------
   // Issue registers, shared by the four lanes
   // --------------------------------------------------------------------------
-  reg        iss_valid;
-  reg        iss_slot;
-  reg [17:0] iss_a_re;
-  reg [17:0] iss_a_im;
-  reg        iss_conj;
-  reg        iss_src_mu;
-  reg [ 2:0] iss_src;
-  reg [ 2:0] iss_init;
-  reg [ 2:0] iss_kind;
-  reg        iss_first;
-  reg        iss_last;
-  reg        iss_sub;
-  reg        iss_high;
-  reg [ 5:0] iss_shift;
-  reg        iss_dest_x;
-  reg [ 2:0] iss_dest;
-  reg        iss_byp_src;
-  reg        iss_byp_init;
-  reg        load_valid;
-  reg        load_slot;
+  reg         iss_valid;
+  reg         iss_slot;
+  reg [ 17:0] iss_a_re;
+  reg [ 17:0] iss_a_im;
+  reg         iss_conj;
+  reg         iss_src_mu;
+  reg [  2:0] iss_src;
+  reg [  2:0] iss_init;
+  reg [  2:0] iss_kind;
+  reg         iss_first;
+  reg         iss_last;
+  reg         iss_sub;
+  reg         iss_high;
+  reg [  5:0] iss_shift;
+  reg         iss_dest_x;
+  reg [  2:0] iss_dest;
+  reg         iss_byp_src;
+  reg         iss_byp_init;
+  reg         load_valid;
+  reg         load_slot;
+  reg         iss_wh;
+  reg [  1:0] iss_wkind;
+  reg [  3:0] iss_wfirst;
+  reg [143:0] iss_wa;
+  reg [ 35:0] iss_wb;
+  reg [143:0] iss_winit;
+
+  // Lanes of a Gram row below its diagonal do no useful work
+  localparam [8:0] ROWS_WIDE = (9'd1 << (INDEX + 1)) - 9'd1;
+  localparam [7:0] GROUP_ROWS = ROWS_WIDE[7:0];
+
+  reg [3:0] wh_use;
+  reg [2:0] wh_count;
+
+  always @(*) begin
+    wh_use   = wh_lane;
+    wh_count = 3'd0;
+    for (s = 0; s < 4; s = s + 1) begin
+      if (wh_kind == KIND_WTW && !GROUP_ROWS[{wh_pass, s[1:0]}]) begin
+        wh_use[s] = 1'b0;
+      end
+      wh_count = wh_count + {2'd0, wh_use[s]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       iss_valid  <= 1'b0;
       load_valid <= 1'b0;
       perf_valid <= 1'b0;
+      iss_wh     <= 1'b0;
     end else begin
       iss_valid  <= issue;
       load_valid <= grant;
-      perf_valid <= issue;
+      perf_valid <= issue || (wh_steal && wh_use != 4'd0);
+      iss_wh     <= wh_steal;
+    end
+  end
+
+  always @(posedge clk) begin
+    perf_lanes <= wh_steal ? wh_count : 3'd4;
+    iss_wkind  <= wh_kind;
+    iss_wfirst <= wh_first;
+    iss_wb     <= wh_b;
+    iss_winit  <= wh_init;
+    for (s = 0; s < 4; s = s + 1) begin
+      iss_wa[36*s+:36] <= (wh_steal && wh_use[s]) ? wh_a[36*s+:36] : 36'd0;
     end
   end
 
@@ -429,7 +486,7 @@ module thm_sub_group (
     iss_byp_src  <= byp_src;
     iss_byp_init <= byp_init;
     load_slot    <= turn;
-    perf_real    <= op_real;
+    perf_real    <= wh_steal ? (wh_kind == KIND_WSCL) : op_real;
   end
 
   // --------------------------------------------------------------------------
@@ -463,7 +520,16 @@ module thm_sub_group (
           .load_hhy    (load_hhy[256*g+:256]),
           .load_mu     (load_mu[256*g+:256]),
           .x_slot      (x_slot),
-          .x_data      (x_data[256*g+:256])
+          .x_data      (x_data[256*g+:256]),
+          .iss_wh      (iss_wh),
+          .iss_wkind   (iss_wkind),
+          .iss_wfirst  (iss_wfirst[g]),
+          .iss_wa      (iss_wa[36*g+:36]),
+          .iss_wb      (iss_wb),
+          .iss_winit   (iss_winit[36*g+:36]),
+          .wh_res      (wh_res[36*g+:36]),
+          .wh_satf     (wh_satf[2*g+:2]),
+          .wh_acc      (wh_acc[80*g+:80])
       );
     end
   endgenerate

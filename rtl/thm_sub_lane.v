@@ -30,13 +30,27 @@ module thm_sub_lane (
     input  wire [255:0] load_mu,
     // x read
     input  wire         x_slot,
-    output wire [255:0] x_data
+    output wire [255:0] x_data,
+    // Whiten operation
+    input  wire         iss_wh,
+    input  wire [  1:0] iss_wkind,
+    input  wire         iss_wfirst,
+    input  wire [ 35:0] iss_wa,
+    input  wire [ 35:0] iss_wb,
+    input  wire [ 35:0] iss_winit,
+    output wire [ 35:0] wh_res,
+    output wire [  1:0] wh_satf,
+    output wire [ 79:0] wh_acc
 );
 
   localparam KIND_TMU = 3'd0;
   localparam KIND_FWD = 3'd1;
   localparam KIND_SCL = 3'd2;
   localparam KIND_BCK = 3'd3;
+
+  localparam WKIND_SCL = 2'd1;
+  localparam WKIND_BCK = 2'd2;
+  localparam WKIND_TW = 2'd3;
 
   localparam DW = 18;
   localparam PW = 38;
@@ -63,6 +77,17 @@ module thm_sub_lane (
   wire signed [DW-1:0] b_re = iss_src_mu ? {{2{src_mu[15]}}, src_mu[15:0]} : src_val[17:0];
   wire signed [DW-1:0] b_im = iss_src_mu ? {{2{src_mu[31]}}, src_mu[31:16]} : src_val[35:18];
 
+  // Whiten takes the multiplier in its own cycles. Scaling multiplies the
+  // row's own word, the other steps the word that the group sends to all
+  // four lanes.
+  wire [35:0] wh_b = (iss_wkind == WKIND_SCL) ? iss_winit : iss_wb;
+  wire mac_conj = iss_wh ? (iss_wkind == WKIND_BCK || iss_wkind == WKIND_TW) : iss_conj;
+  wire signed [DW-1:0] mac_a_re = iss_wh ? iss_wa[17:0] : iss_a_re;
+  wire signed [  DW-1:0] mac_a_im = iss_wh ? ((iss_wkind == WKIND_SCL) ? 18'd0 : iss_wa[35:18]) :
+                                             iss_a_im;
+  wire signed [DW-1:0] mac_b_re = iss_wh ? wh_b[17:0] : b_re;
+  wire signed [DW-1:0] mac_b_im = iss_wh ? wh_b[35:18] : b_im;
+
   genvar g;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_x
@@ -70,12 +95,32 @@ module thm_sub_lane (
     end
   endgenerate
 
+  // Whiten stages
+  reg                    s1_wh;
+  reg         [     1:0] s1_wkind;
+  reg                    s1_wfirst;
+  reg                    s1_whigh;
+  reg         [    35:0] s1_winit;
+  reg                    s2_wh;
+  reg         [     1:0] s2_wkind;
+  reg                    s2_wfirst;
+  reg         [ACCW-1:0] s2_wterm_re;
+  reg         [ACCW-1:0] s2_wterm_im;
+  reg                    s3_wh;
+  reg         [     1:0] s3_wkind;
+  reg                    s3_wfirst;
+  reg         [ACCW-1:0] s3_wterm_re;
+  reg         [ACCW-1:0] s3_wterm_im;
+  reg         [     1:0] s4_wkind;
+  reg         [ACCW-1:0] wacc_re;
+  reg         [ACCW-1:0] wacc_im;
+
   // --------------------------------------------------------------------------
   // MAC
   // --------------------------------------------------------------------------
-  wire                 p_valid;
-  wire signed [PW-1:0] p_re;
-  wire signed [PW-1:0] p_im;
+  wire                   p_valid;
+  wire signed [  PW-1:0] p_re;
+  wire signed [  PW-1:0] p_im;
 
   thm_cmac #(
       .AW(DW),
@@ -84,11 +129,11 @@ module thm_sub_lane (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(iss_valid),
-      .s_conj (iss_conj),
-      .s_a_re (iss_a_re),
-      .s_a_im (iss_a_im),
-      .s_b_re (b_re),
-      .s_b_im (b_im),
+      .s_conj (mac_conj),
+      .s_a_re (mac_a_re),
+      .s_a_im (mac_a_im),
+      .s_b_re (mac_b_re),
+      .s_b_im (mac_b_im),
       .m_valid(p_valid),
       .m_p_re (p_re),
       .m_p_im (p_im)
@@ -224,8 +269,8 @@ module thm_sub_lane (
   always @(posedge clk) begin
     base_re    <= s2_first ? s2_init_re : acc_new_re;
     base_im    <= s2_first ? s2_init_im : acc_new_im;
-    acc_new_re <= split_add(base_re, {{(ACCW - PW) {p_re[PW-1]}}, p_re});
-    acc_new_im <= split_add(base_im, {{(ACCW - PW) {p_im[PW-1]}}, p_im});
+    acc_new_re <= split_add(base_re, s3_wh ? {ACCW{1'b0}} : {{(ACCW - PW) {p_re[PW-1]}}, p_re});
+    acc_new_im <= split_add(base_im, s3_wh ? {ACCW{1'b0}} : {{(ACCW - PW) {p_im[PW-1]}}, p_im});
   end
 
   reg        s4_valid;
@@ -372,5 +417,89 @@ module thm_sub_lane (
       x_reg[{s5_slot, s5_dest}] <= {res_im, res_re};
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Whiten sums
+  // --------------------------------------------------------------------------
+  // Substitution sums subtract their products and are kept inverted, as the
+  // slot sums are. Scaling uses the sign term of section 2.2, and a Gram sum
+  // is kept exact for the normalization after it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_wh <= 1'b0;
+      s2_wh <= 1'b0;
+      s3_wh <= 1'b0;
+    end else begin
+      s1_wh <= iss_wh;
+      s2_wh <= s1_wh;
+      s3_wh <= s2_wh;
+    end
+  end
+
+  function [ACCW-1:0] wh_term;
+    input [1:0] kind;
+    input high;
+    input [17:0] init;
+    reg [ACCW-1:0] init_ext;
+    begin
+      init_ext = {{(ACCW - 18) {init[17]}}, init};
+      case (kind)
+        WKIND_SCL: wh_term = (high ? (init_ext << 18) : {ACCW{1'b0}}) | (ONE << 15);
+        WKIND_TW:  wh_term = {ACCW{1'b0}};
+        default:   wh_term = ~((init_ext << 11) | (ONE << 10));
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    s1_wkind    <= iss_wkind;
+    s1_wfirst   <= iss_wfirst;
+    s1_whigh    <= iss_wa[17];
+    s1_winit    <= iss_winit;
+    s2_wkind    <= s1_wkind;
+    s2_wfirst   <= s1_wfirst;
+    s2_wterm_re <= wh_term(s1_wkind, s1_whigh, s1_winit[17:0]);
+    s2_wterm_im <= wh_term(s1_wkind, s1_whigh, s1_winit[35:18]);
+    s3_wkind    <= s2_wkind;
+    s3_wfirst   <= s2_wfirst;
+    s3_wterm_re <= s2_wterm_re;
+    s3_wterm_im <= s2_wterm_im;
+    s4_wkind    <= s3_wkind;
+    if (s3_wh) begin
+      wacc_re <= split_add(s3_wfirst ? s3_wterm_re : wacc_re, {{(ACCW - PW) {p_re[PW-1]}}, p_re});
+      wacc_im <= split_add(s3_wfirst ? s3_wterm_im : wacc_im, {{(ACCW - PW) {p_im[PW-1]}}, p_im});
+    end
+  end
+
+  wire wh_inv = (s4_wkind != WKIND_SCL);
+
+  // Rounded word with its saturation in bit 18. Scaling shifts by 16 and
+  // keeps two guard bits, the substitutions shift by 11.
+  function [18:0] wh_sat;
+    input [ACCW-1:0] acc;
+    input inv;
+    input scale;
+    reg [17:0] limit;
+    reg [17:0] bits;
+    reg fits;
+    begin
+      limit = (acc[ACCW-1] ^ inv) ? 18'h20000 : 18'h1ffff;
+      if (scale) begin
+        fits = (&acc[ACCW-1:33]) || !(|acc[ACCW-1:33]);
+        bits = acc[33:16];
+      end else begin
+        fits = (&acc[ACCW-1:28]) || !(|acc[ACCW-1:28]);
+        bits = acc[28:11];
+      end
+      wh_sat = fits ? {1'b0, bits ^ {18{inv}}} : {1'b1, limit};
+    end
+  endfunction
+
+  wire [18:0] wh_re = wh_sat(wacc_re, wh_inv, !wh_inv);
+  wire [18:0] wh_im = wh_sat(wacc_im, wh_inv, !wh_inv);
+
+  assign wh_res  = {wh_im[17:0], wh_re[17:0]};
+  assign wh_satf = {wh_im[18], wh_re[18]};
+  assign wh_acc  = {wacc_im, wacc_re};
 
 endmodule

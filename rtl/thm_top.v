@@ -477,6 +477,21 @@ module thm_top (
   // --------------------------------------------------------------------------
   // Substitution and cancellation array
   // --------------------------------------------------------------------------
+  // Whiten is not joined to the LDL unit and array A yet. Its inputs are held
+  // idle, so it never starts and its outputs stay low.
+  // verilator lint_off UNUSEDSIGNAL
+  wire                  sub_wfree;
+  wire                  sub_wh_ready;
+  wire                  sub_wx_valid;
+  wire [`THM_HCOLW-1:0] sub_wx_data;
+  wire                  sub_wx_last;
+  wire [`THM_XEXPW-1:0] sub_wx_xexp;
+  wire [`THM_XSATW-1:0] sub_wx_sat;
+  wire [   `THM_TW-1:0] sub_wx_n0;
+  wire [`THM_BEXPW-1:0] sub_wx_bexp;
+  wire                  sub_wx_flag;
+  // verilator lint_on UNUSEDSIGNAL
+
   thm_sub #(
       .SETS(PSETS)
   ) u_sub (
@@ -508,7 +523,26 @@ module thm_top (
       .m_x_ready   (x_ready),
       .m_x_data    (x_data),
       .m_perf_mul  (mul_sub),
-      .m_perf_lanes(lanes_sub)
+      .m_perf_lanes(lanes_sub),
+      .s_wset_we   (1'b0),
+      .s_wset_set  ({`THM_WSET_IW{1'b0}}),
+      .s_wset_addr ({`THM_WSET_AW{1'b0}}),
+      .s_wset_data ({`THM_WSET_DW{1'b0}}),
+      .m_wfree     (sub_wfree),
+      .s_wh_valid  (1'b0),
+      .s_wh_ready  (sub_wh_ready),
+      .s_wh_data   ({`THM_HCOLW{1'b0}}),
+      .s_wh_last   (1'b0),
+      .s_wslot     (1'b0),
+      .m_wx_valid  (sub_wx_valid),
+      .m_wx_ready  (1'b1),
+      .m_wx_data   (sub_wx_data),
+      .m_wx_last   (sub_wx_last),
+      .m_wx_xexp   (sub_wx_xexp),
+      .m_wx_sat    (sub_wx_sat),
+      .m_wx_n0     (sub_wx_n0),
+      .m_wx_bexp   (sub_wx_bexp),
+      .m_wx_flag   (sub_wx_flag)
   );
 
   // --------------------------------------------------------------------------

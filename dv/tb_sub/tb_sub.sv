@@ -46,6 +46,25 @@ module tb_sub;
   logic [ `THM_REW-1:0] m_x_data;
   logic [          6:0] m_perf_mul;
   logic [          5:0] m_perf_lanes;
+  logic                    s_wset_we = 1'b0;
+  logic [`THM_WSET_IW-1:0] s_wset_set = '0;
+  logic [`THM_WSET_AW-1:0] s_wset_addr = '0;
+  logic [`THM_WSET_DW-1:0] s_wset_data = '0;
+  logic                    m_wfree;
+  logic                    s_wh_valid = 1'b0;
+  logic                    s_wh_ready;
+  logic [  `THM_HCOLW-1:0] s_wh_data = '0;
+  logic                    s_wh_last = 1'b0;
+  logic                    s_wslot = 1'b0;
+  logic                    m_wx_valid;
+  logic                    m_wx_ready = 1'b0;
+  logic [  `THM_HCOLW-1:0] m_wx_data;
+  logic                    m_wx_last;
+  logic [  `THM_XEXPW-1:0] m_wx_xexp;
+  logic [  `THM_XSATW-1:0] m_wx_sat;
+  logic [     `THM_TW-1:0] m_wx_n0;
+  logic [  `THM_BEXPW-1:0] m_wx_bexp;
+  logic                    m_wx_flag;
 
   thm_sub #(
       .SETS(SETS)
@@ -78,7 +97,26 @@ module tb_sub;
       .m_x_ready   (m_x_ready),
       .m_x_data    (m_x_data),
       .m_perf_mul  (m_perf_mul),
-      .m_perf_lanes(m_perf_lanes)
+      .m_perf_lanes(m_perf_lanes),
+      .s_wset_we   (s_wset_we),
+      .s_wset_set  (s_wset_set),
+      .s_wset_addr (s_wset_addr),
+      .s_wset_data (s_wset_data),
+      .m_wfree     (m_wfree),
+      .s_wh_valid  (s_wh_valid),
+      .s_wh_ready  (s_wh_ready),
+      .s_wh_data   (s_wh_data),
+      .s_wh_last   (s_wh_last),
+      .s_wslot     (s_wslot),
+      .m_wx_valid  (m_wx_valid),
+      .m_wx_ready  (m_wx_ready),
+      .m_wx_data   (m_wx_data),
+      .m_wx_last   (m_wx_last),
+      .m_wx_xexp   (m_wx_xexp),
+      .m_wx_sat    (m_wx_sat),
+      .m_wx_n0     (m_wx_n0),
+      .m_wx_bexp   (m_wx_bexp),
+      .m_wx_flag   (m_wx_flag)
   );
 
   // --------------------------------------------------------------------------
@@ -154,8 +192,37 @@ module tb_sub;
   endtask
 
   // --------------------------------------------------------------------------
+  // Whiten tasks
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  last;
+    logic [`THM_XEXPW-1:0] xexp;
+    logic [`THM_XSATW-1:0] sat;
+    logic [`THM_TW-1:0]    n0;
+    logic [`THM_BEXPW-1:0] bexp;
+    logic                  flag;
+  } wside_t;
+
+  int                    nwh;
+  int                    wh_nl    [];
+  int                    wx_base  [];
+  int                    wx_count [];
+  wside_t                wside_v  [];
+  logic [          35:0] wset_v   [$];
+  logic [`THM_HCOLW-1:0] hcol_v   [$];
+  logic [`THM_HCOLW-1:0] wx_v     [$];
+
+  // --------------------------------------------------------------------------
   // Run state
   // --------------------------------------------------------------------------
+  int                     wseq         [ $];
+  int                     wfree_sets;
+  int                     wx_done;
+  int                     wtask_errors [];
+  longint                 wx_done_cycle[];
+  longint                 solve_done_cycle[];
+  longint                 wh_lanes;
+  longint                 wh_muls;
   int                     seq          [ $];
   int                     nstress;
   bit                     stop;
@@ -179,6 +246,96 @@ module tb_sub;
   longint                 ops_seen;
   longint                 last_x_cycle;
 
+  // The model's Whiten vectors, where the set has them. The testbench's
+  // reference must agree with every block.
+  task automatic read_whiten(string dir);
+    int fin;
+    int fout;
+    int n;
+    int count;
+    int count_out;
+    int nl;
+    int bad = 0;
+    logic [`THM_TK_W-1:0] tok;
+    logic [`THM_TK_W-1:0] tok_out;
+    logic [35:0] word;
+    logic [`THM_HCOLW-1:0] beat;
+    logic [47:0] entry;
+    logic [7:0] kx;
+    logic [7:0] bexp;
+    logic [23:0] n0;
+    logic [3:0] flag;
+    logic [15:0] sat_count;
+    wside_t side;
+    fin = $fopen({dir, "/whiten_in.txt"}, "r");
+    if (fin == 0) return;
+    fout = $fopen({dir, "/whiten_out.txt"}, "r");
+    if (fout == 0) $fatal(1, "whiten_in.txt without whiten_out.txt in %s", dir);
+    n = $fscanf(fin, "%h", count);
+    expect_fields(n, 1, "the task count of whiten_in.txt");
+    n = $fscanf(fout, "%h", count_out);
+    expect_fields(n, 1, "the task count of whiten_out.txt");
+    if (count != count_out) $fatal(1, "Whiten vector files disagree on the task count");
+    if (count == 0) $fatal(1, "no Whiten task in %s", dir);
+    for (int t = 0; t < count; t++) begin
+      int w = nwh;
+      n = $fscanf(fin, "%h", tok);
+      expect_fields(n, 1, "a Whiten input token");
+      n = $fscanf(fout, "%h %h %h %h %h %h", tok_out, kx, bexp, n0, flag, sat_count);
+      expect_fields(n, 6, "a Whiten output header");
+      if (tok != tok_out) $fatal(1, "Whiten task %0d: input and output tokens differ", t);
+      nl = int'(tok[`THM_TK_NL]);
+      wh_nl    = new[w + 1] (wh_nl);
+      wx_base  = new[w + 1] (wx_base);
+      wx_count = new[w + 1] (wx_count);
+      wside_v  = new[w + 1] (wside_v);
+      wh_nl[w] = nl;
+      for (int a = 0; a < 137; a++) begin
+        n = $fscanf(fin, "%h", word);
+        expect_fields(n, 1, "a whitening set word");
+        wset_v.push_back(word);
+      end
+      for (int c = 0; c < 8; c++) begin
+        beat = '0;
+        if (c < nl) begin
+          n = $fscanf(fin, "%h", beat);
+          expect_fields(n, 1, "a column of H");
+        end
+        hcol_v.push_back(beat);
+      end
+      // the reference appends its own beats, which are then replaced
+      whiten_expect(w);
+      side      = wside_v[w];
+      side.xexp = `THM_XEXPW'(kx);
+      side.bexp = `THM_BEXPW'(bexp);
+      side.n0   = n0;
+      side.flag = flag[0];
+      side.sat  = `THM_XSATW'(sat_count);
+      if (side !== wside_v[w] || 32'(sat_count) != 32'(wside_v[w].sat)) bad++;
+      wside_v[w] = side;
+      for (int b = 0; b < wx_count[w]; b++) begin
+        if (b < nl) begin
+          n = $fscanf(fout, "%h", beat);
+          expect_fields(n, 1, "a column of X~");
+        end else begin
+          n = $fscanf(fout, "%h", entry);
+          expect_fields(n, 1, "an entry of T~_w");
+          beat = {{(`THM_HCOLW - 48) {1'b0}}, entry};
+        end
+        if (wx_v[wx_base[w]+b] !== beat) bad++;
+        wx_v[wx_base[w]+b] = beat;
+      end
+      nwh++;
+    end
+    $fclose(fin);
+    $fclose(fout);
+    $display("%0d Whiten tasks read from %s", count, dir);
+    if (bad != 0) begin
+      $error("Whiten reference differs from the model in %0d fields", bad);
+      errors++;
+    end
+  endtask
+
   // Handshakes are sampled at the rising edge and acted on at the falling
   // edge, where every driver of the testbench changes its signals.
   bit                     tok_in_fire;
@@ -190,6 +347,11 @@ module tb_sub;
   bit                     x_fire;
   logic   [`THM_SK_W-1:0] tok_out_data;
   logic   [ `THM_REW-1:0] x_out_data;
+  bit                     wh_fire;
+  bit                     wfree_seen;
+  bit                     wx_fire;
+  logic [`THM_HCOLW-1:0]  wx_out_data;
+  wside_t                 wx_out_side;
 
   always @(posedge clk) begin
     cycle        <= cycle + 1;
@@ -204,6 +366,11 @@ module tb_sub;
     x_fire       <= m_x_valid && m_x_ready;
     tok_out_data <= m_tok_data;
     x_out_data   <= m_x_data;
+    wh_fire      <= s_wh_valid && s_wh_ready;
+    wfree_seen   <= m_wfree;
+    wx_fire      <= m_wx_valid && m_wx_ready;
+    wx_out_data  <= m_wx_data;
+    wx_out_side  <= '{m_wx_last, m_wx_xexp, m_wx_sat, m_wx_n0, m_wx_bexp, m_wx_flag};
   end
 
   function automatic logic [`THM_SK_W-1:0] seq_token(int pos);
@@ -290,6 +457,92 @@ module tb_sub;
     end
   endtask
 
+  // Whitening set of each Whiten task, word 136 last
+  task automatic drive_wset();
+    for (int pos = 0; pos < wseq.size() && !stop; pos++) begin
+      int w = wseq[pos];
+      while (wfree_sets == 0 && !stop) @(negedge clk);
+      if (stop) break;
+      wfree_sets--;
+      for (int a = 0; a < 137 && !stop; a++) begin
+        s_wset_we = 1'b0;
+        repeat (gap()) @(negedge clk);
+        s_wset_we   = 1'b1;
+        s_wset_set  = `THM_WSET_IW'(pos % 2);
+        s_wset_addr = `THM_WSET_AW'(a);
+        s_wset_data = wset_v[137*w+a];
+        @(negedge clk);
+      end
+      s_wset_we = 1'b0;
+    end
+  endtask
+
+  task automatic drive_wh();
+    for (int pos = 0; pos < wseq.size() && !stop; pos++) begin
+      int w = wseq[pos];
+      for (int c = 0; c < wh_nl[w] && !stop; c++) begin
+        s_wh_valid = 1'b0;
+        repeat (gap()) @(negedge clk);
+        s_wh_valid = 1'b1;
+        s_wh_data  = hcol_v[8*w+c];
+        s_wh_last  = (c == wh_nl[w] - 1);
+        do @(negedge clk); while (!wh_fire && !stop);
+      end
+      s_wh_valid = 1'b0;
+      s_wh_last  = 1'b0;
+    end
+  endtask
+
+  // Array A's two task slots, each given again once its task has left
+  task automatic drive_wslot();
+    int given = 0;
+    while (!stop && given < wseq.size()) begin
+      if (given < wx_done + 2) begin
+        repeat (gap()) @(negedge clk);
+        s_wslot = 1'b1;
+        given++;
+      end
+      @(negedge clk);
+      s_wslot = 1'b0;
+    end
+    s_wslot = 1'b0;
+  endtask
+
+  task automatic watch_wx();
+    int pos = 0;
+    int beat = 0;
+    while (!stop) begin
+      m_wx_ready = ($urandom % 100) < ready_pct;
+      @(negedge clk);
+      if (wfree_seen) wfree_sets++;
+      if (wx_fire) begin
+        if (pos >= wseq.size()) begin
+          $error("Whiten output beyond the end of the run");
+          errors++;
+        end else begin
+          int w = wseq[pos];
+          wside_t side = wside_v[w];
+          side.last = (beat == wx_count[w] - 1);
+          if (wx_out_data !== wx_v[wx_base[w]+beat] || wx_out_side !== side) begin
+            if (wtask_errors[pos] < 4) begin
+              $error("Whiten task %0d (NL %0d) beat %0d: %h %p, expected %h %p", pos, wh_nl[w],
+                     beat, wx_out_data[255:0], wx_out_side, wx_v[wx_base[w]+beat][255:0], side);
+            end
+            wtask_errors[pos]++;
+          end
+          beat++;
+          if (beat == wx_count[w]) begin
+            wx_done_cycle[pos] = cycle;
+            beat = 0;
+            pos++;
+            wx_done = pos;
+          end
+        end
+      end
+    end
+    m_wx_ready = 1'b0;
+  endtask
+
   // Output checks, with backpressure
   task automatic watch_outputs();
     int pos = 0;
@@ -345,6 +598,7 @@ module tb_sub;
           end
           r++;
           if (r == nre_v[t]) begin
+            solve_done_cycle[xpos] = cycle;
             r = 0;
             xpos++;
           end
@@ -392,11 +646,20 @@ module tb_sub;
     x_total   = 0;
     foreach (seq[i]) x_total += nre_v[seq[i]];
     task_errors = new[seq.size()];
+    solve_done_cycle = new[seq.size()];
+    wfree_sets = 2;
+    wx_done = 0;
+    wtask_errors = new[wseq.size()];
+    wx_done_cycle = new[wseq.size()];
     lanes_expected = 0;
     muls_expected  = 0;
     foreach (seq[i]) begin
       lanes_expected += longint'(nre_v[seq[i]]) * re_lanes(seq[i]);
       muls_expected  += longint'(nre_v[seq[i]]) * re_muls(seq[i]);
+    end
+    foreach (wseq[i]) begin
+      lanes_expected += wh_task_lanes(wseq[i]);
+      muls_expected  += wh_task_muls(wseq[i]);
     end
     @(negedge clk);
     start       = cycle;
@@ -408,15 +671,20 @@ module tb_sub;
       drive_hhy();
       drive_mu();
       watch_outputs();
+      drive_wset();
+      drive_wh();
+      drive_wslot();
+      watch_wx();
       begin
-        while (!(x_seen == x_total && tok_seen == seq.size())) begin
+        while (!(x_seen == x_total && tok_seen == seq.size() && wx_done == wseq.size())) begin
           @(negedge clk);
           if (cut != 0 && cycle - start >= cut) begin
             rst_n = 1'b0;
             break;
           end
           if (cycle - start > limit) begin
-            $error("watchdog: %0d of %0d x after %0d cycles", x_seen, x_total, cycle - start);
+            $error("watchdog: %0d of %0d x and %0d of %0d Whiten tasks after %0d cycles", x_seen,
+                   x_total, wx_done, wseq.size(), cycle - start);
             errors++;
             break;
           end
@@ -430,6 +698,9 @@ module tb_sub;
     s_hhy_valid = 1'b0;
     s_mu_valid  = 1'b0;
     s_par_we    = 1'b0;
+    s_wset_we   = 1'b0;
+    s_wh_valid  = 1'b0;
+    s_wslot     = 1'b0;
 
     // A run cut by a reset leaves no exact count
     if (cut == 0) begin
@@ -511,6 +782,15 @@ module tb_sub;
     passed += seq.size() - bad;
     failed += bad;
     $display("%s: %0d tasks, %0d with errors", name, seq.size(), bad);
+    if (wseq.size() != 0) begin
+      bad = 0;
+      foreach (wtask_errors[i]) begin
+        if (wtask_errors[i] != 0 || i >= wx_done) bad++;
+      end
+      passed += wseq.size() - bad;
+      failed += bad;
+      $display("%s: %0d Whiten tasks, %0d with errors", name, wseq.size(), bad);
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -695,6 +975,220 @@ module tb_sub;
   endtask
 
   // --------------------------------------------------------------------------
+  // Reference arithmetic of Whiten, checked against the model's vectors
+  // --------------------------------------------------------------------------
+  function automatic longint h_comp(int w, int n, int c, bit im);
+    logic [`THM_HCOLW-1:0] col = hcol_v[8*w+c];
+    return longint'($signed(col[32*n+(im?16:0)+:16]));
+  endfunction
+
+  function automatic int wh_task_lanes(int w);
+    int nl = wh_nl[w];
+    if (wset_v[137*w+136][10]) return 0;
+    return nl * 256 + 8 * nl * (nl + 1);
+  endfunction
+
+  function automatic int wh_task_muls(int w);
+    int nl = wh_nl[w];
+    if (wset_v[137*w+136][10]) return 0;
+    return 3 * (nl * 240 + 8 * nl * (nl + 1)) + 2 * 16 * nl;
+  endfunction
+
+  function automatic longint shl(longint v, int n);
+    if (n >= 0) return v <<< n;
+    return rnd(v, -n);
+  endfunction
+
+  function automatic longint sat_count_of(longint v, int width, inout int count);
+    longint limited = sat(v, width);
+    if (limited != v) count++;
+    return limited;
+  endfunction
+
+  // Expected beats and side fields of Whiten task w
+  task automatic whiten_expect(int w);
+    int nl = wh_nl[w];
+    logic [35:0] scale = wset_v[137*w+136];
+    bit flag = scale[10];
+    int kx = int'(scale[5:0]);
+    int xsh = int'(scale[9:6]);
+    longint x_re[16][8], x_im[16][8];
+    longint a_re[16], a_im[16];
+    longint acc_re, acc_im, l_re, l_im, g, t_re, t_im, gmax;
+    int sat_count = 0;
+    int sw = 0;
+    logic [`THM_HCOLW-1:0] beat;
+    wside_t side;
+    for (int c = 0; c < 8; c++) begin
+      for (int n = 0; n < 16; n++) begin
+        x_re[n][c] = 0;
+        x_im[n][c] = 0;
+      end
+    end
+    for (int c = 0; c < nl && !flag; c++) begin
+      // forward substitution
+      a_re[0] = h_comp(w, 0, c, 0);
+      a_im[0] = h_comp(w, 0, c, 1);
+      for (int i = 1; i < 16; i++) begin
+        acc_re = h_comp(w, i, c, 0) <<< 11;
+        acc_im = h_comp(w, i, c, 1) <<< 11;
+        for (int j = 0; j < i; j++) begin
+          l_re = comp(wset_v[137*w+i*(i-1)/2+j], 0);
+          l_im = comp(wset_v[137*w+i*(i-1)/2+j], 1);
+          acc_re -= l_re * a_re[j] - l_im * a_im[j];
+          acc_im -= l_re * a_im[j] + l_im * a_re[j];
+        end
+        a_re[i] = sat_count_of(rnd(acc_re, 11), 18, sat_count);
+        a_im[i] = sat_count_of(rnd(acc_im, 11), 18, sat_count);
+      end
+      // scaling, with two guard bits
+      for (int j = 0; j < 16; j++) begin
+        g = longint'(wset_v[137*w+120+j][17:0]);
+        a_re[j] = sat_count_of(rnd(g * a_re[j], 16), 18, sat_count);
+        a_im[j] = sat_count_of(rnd(g * a_im[j], 16), 18, sat_count);
+      end
+      // back substitution
+      for (int i = 14; i >= 0; i--) begin
+        acc_re = a_re[i] <<< 11;
+        acc_im = a_im[i] <<< 11;
+        for (int j = i + 1; j < 16; j++) begin
+          l_re = comp(wset_v[137*w+j*(j-1)/2+i], 0);
+          l_im = comp(wset_v[137*w+j*(j-1)/2+i], 1);
+          acc_re -= l_re * a_re[j] + l_im * a_im[j];
+          acc_im -= l_re * a_im[j] - l_im * a_re[j];
+        end
+        a_re[i] = sat_count_of(rnd(acc_re, 11), 18, sat_count);
+        a_im[i] = sat_count_of(rnd(acc_im, 11), 18, sat_count);
+      end
+      // output rounding
+      for (int n = 0; n < 16; n++) begin
+        x_re[n][c] = sat_count_of(rnd(a_re[n], xsh), 16, sat_count);
+        x_im[n][c] = sat_count_of(rnd(a_im[n], xsh), 16, sat_count);
+      end
+    end
+    wx_base[w]  = wx_v.size();
+    wx_count[w] = nl + nl * (nl + 1) / 2;
+    for (int c = 0; c < nl; c++) begin
+      beat = '0;
+      for (int n = 0; n < 16; n++) begin
+        beat[32*n+:16]    = 16'(x_re[n][c]);
+        beat[32*n+16+:16] = 16'(x_im[n][c]);
+      end
+      wx_v.push_back(beat);
+    end
+    // Gram and block exponent
+    gmax = longint'(1) <<< kx;
+    for (int k = 0; k < nl; k++) begin
+      t_re = 0;
+      for (int n = 0; n < 16; n++) begin
+        t_re += h_comp(w, n, k, 0) * x_re[n][k] + h_comp(w, n, k, 1) * x_im[n][k];
+      end
+      if (t_re > gmax) gmax = t_re;
+    end
+    while ((longint'(1) <<< (sw + 1)) <= gmax) sw++;
+    for (int i = 0; i < nl; i++) begin
+      for (int j = i; j < nl; j++) begin
+        t_re = 0;
+        t_im = 0;
+        for (int n = 0; n < 16; n++) begin
+          t_re += h_comp(w, n, i, 0) * x_re[n][j] + h_comp(w, n, i, 1) * x_im[n][j];
+          t_im += h_comp(w, n, i, 0) * x_im[n][j] - h_comp(w, n, i, 1) * x_re[n][j];
+        end
+        if (i == j) t_im = 0;
+        beat = '0;
+        beat[23:0]  = 24'(sat(shl(t_re, 22 - sw), 24));
+        beat[47:24] = 24'(sat(shl(t_im, 22 - sw), 24));
+        wx_v.push_back(beat);
+      end
+    end
+    side.last = 1'b0;
+    side.xexp = `THM_XEXPW'(kx);
+    side.sat  = `THM_XSATW'(sat_count);
+    side.n0   = `THM_TW'(sat(shl(longint'(1) <<< kx, 22 - sw), 25));
+    side.bexp = `THM_BEXPW'(sw);
+    side.flag = flag;
+    wside_v[w] = side;
+  endtask
+
+  function automatic logic [35:0] random_l_word(int scale);
+    logic [17:0] re = 18'($signed(18'($urandom)) >>> scale);
+    logic [17:0] im = 18'($signed(18'($urandom)) >>> scale);
+    return {im, re};
+  endfunction
+
+  // Random Whiten tasks, NL 0 drawn at random. Most sets have small L_R
+  // entries, so that X~ is not all saturated, and a few span the full range.
+  task automatic add_whiten(int count, int layers, int flag_pct);
+    for (int i = 0; i < count; i++) begin
+      int w = nwh;
+      int nl = (layers != 0) ? layers : 1 + $urandom % 8;
+      int scale = ($urandom % 8 == 0) ? 0 : 5 + $urandom % 6;
+      bit flag = ($urandom % 100) < flag_pct;
+      logic [`THM_HCOLW-1:0] col;
+      logic [35:0] word;
+      wh_nl = new[w + 1] (wh_nl);
+      wx_base = new[w + 1] (wx_base);
+      wx_count = new[w + 1] (wx_count);
+      wside_v = new[w + 1] (wside_v);
+      wh_nl[w] = nl;
+      for (int a = 0; a < 137; a++) begin
+        word = '0;
+        if (!flag) begin
+          if (a < 120) word = random_l_word(scale);
+          else if (a < 136) word = {18'd0, 18'($urandom) >> ($urandom % 4)};
+          else word = {26'd0, 4'($urandom % 16), 6'($urandom % 46)};
+        end else if (a == 136) begin
+          word = 36'h400;
+        end
+        wset_v.push_back(word);
+      end
+      for (int c = 0; c < 8; c++) begin
+        col = '0;
+        if (c < nl) begin
+          for (int n = 0; n < 16; n++) begin
+            col[32*n+:16]    = 16'($signed(16'($urandom)) >>> ($urandom % 10));
+            col[32*n+16+:16] = 16'($signed(16'($urandom)) >>> ($urandom % 10));
+          end
+        end
+        hcol_v.push_back(col);
+      end
+      whiten_expect(w);
+      nwh++;
+    end
+  endtask
+
+  // One Whiten and one first-pass Solve of 72 REs per IRC task, at 8 layers,
+  // measured over the middle half of the tasks
+  task automatic measure_irc(int tasks);
+    int base = ntask + nstress;
+    int wbase = nwh;
+    longint first;
+    longint last;
+    add_stress(tasks, 8, 0, 72);
+    add_whiten(tasks, 8, 0);
+    seq.delete();
+    wseq.delete();
+    for (int i = 0; i < tasks; i++) begin
+      seq.push_back(base + i);
+      wseq.push_back(wbase + i);
+    end
+    gap_pct   = 0;
+    ready_pct = 100;
+    reset_unit();
+    run(0, 200000);
+    check_run("IRC first pass, 72 REs");
+    first = (wx_done_cycle[tasks/4] > solve_done_cycle[tasks/4]) ? wx_done_cycle[tasks/4] :
+                                                                  solve_done_cycle[tasks/4];
+    last = (wx_done_cycle[3*tasks/4] > solve_done_cycle[3*tasks/4]) ? wx_done_cycle[3*tasks/4] :
+                                                                      solve_done_cycle[3*tasks/4];
+    $display("IRC first pass, 72 REs, 8 layers: %0.1f cycles per task of Whiten and Solve",
+             real'(last - first) / real'(3 * tasks / 4 - tasks / 4));
+    $display("IRC first pass: Whiten task %0d left at cycle %0d, Solve task %0d at cycle %0d",
+             3 * tasks / 4, wx_done_cycle[3*tasks/4], 3 * tasks / 4, solve_done_cycle[3*tasks/4]);
+    wseq.delete();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test
   // --------------------------------------------------------------------------
   initial begin
@@ -713,6 +1207,7 @@ module tb_sub;
     errors = 0;
     passed = 0;
     failed = 0;
+    read_whiten(dir);
 
     // all tasks with gaps and backpressure, cut by a reset
     for (int t = 0; t < ntask; t++) seq.push_back(t);
@@ -754,6 +1249,23 @@ module tb_sub;
     measure("both passes alternating, 72 REs", 6, 6, 72, 1'b0);
     measure("first pass, 36, 72 and 144 REs", 6, 0, 0, 1'b1);
     measure("both passes alternating, 36, 72 and 144 REs", 6, 6, 0, 1'b0);
+
+    // Whiten beside Solve, with gaps and backpressure
+    if (!$test$plusargs("NO_WHITEN")) begin
+      add_whiten(32, 0, 10);
+      if (nwh == 32) $display("no Whiten vectors in %s, Whiten runs on the random tasks alone", dir);
+      seq.delete();
+      wseq.delete();
+      for (int t = 0; t < ntask; t++) seq.push_back(t);
+      for (int w = 0; w < nwh; w++) wseq.push_back(w);
+      gap_pct   = 20;
+      ready_pct = 70;
+      reset_unit();
+      run(0, 2000000);
+      check_run("Whiten beside Solve");
+      wseq.delete();
+      measure_irc(24);
+    end
 
     failed += errors;
     if (passed == 0) begin

@@ -1,0 +1,869 @@
+// ============================================================================
+// thm_sub_whiten.v : array B whitening sets, Whiten program and output
+// ============================================================================
+`include "thm_defs.vh"
+
+module thm_sub_whiten (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // Whitening set writes from the LDL unit
+    input  wire                    s_wset_we,
+    input  wire [`THM_WSET_IW-1:0] s_wset_set,
+    input  wire [`THM_WSET_AW-1:0] s_wset_addr,
+    input  wire [`THM_WSET_DW-1:0] s_wset_data,
+    output reg                     m_wfree,
+    // H columns from array A's loader
+    input  wire                    s_wh_valid,
+    output wire                    s_wh_ready,
+    input  wire [  `THM_HCOLW-1:0] s_wh_data,
+    input  wire                    s_wh_last,
+    input  wire                    s_wslot,
+    // X~ and T~_w to array A
+    output reg                     m_wx_valid,
+    input  wire                    m_wx_ready,
+    output reg  [  `THM_HCOLW-1:0] m_wx_data,
+    output reg                     m_wx_last,
+    output reg  [  `THM_XEXPW-1:0] m_wx_xexp,
+    output reg  [  `THM_XSATW-1:0] m_wx_sat,
+    output reg  [     `THM_TW-1:0] m_wx_n0,
+    output reg  [  `THM_BEXPW-1:0] m_wx_bexp,
+    output reg                     m_wx_flag,
+    // Operation of cycle 0 to the groups
+    output reg  [             7:0] op_group,
+    output reg  [             3:0] op_lane,
+    output reg  [             3:0] op_first,
+    output reg  [             1:0] op_kind,
+    output reg                     op_pass,
+    output reg  [        4*36-1:0] op_a,
+    output reg  [        8*36-1:0] op_b,
+    output reg  [       32*36-1:0] op_init,
+    // Results of cycle 5 from the lanes, lane l of group g at 4 g + l
+    input  wire [       32*36-1:0] res_word,
+    input  wire [        32*2-1:0] res_sat,
+    input  wire [       32*80-1:0] res_acc
+);
+
+  localparam KIND_FWD = 2'd0;
+  localparam KIND_SCL = 2'd1;
+  localparam KIND_BCK = 2'd2;
+  localparam KIND_TW = 2'd3;
+
+  localparam PH_IDLE = 3'd0;
+  localparam PH_FWD = 3'd1;
+  localparam PH_SCL = 3'd2;
+  localparam PH_BCK = 3'd3;
+  localparam PH_TW = 3'd4;
+  localparam PH_DRAIN = 3'd5;
+  localparam PH_NORM = 3'd6;
+  localparam PH_OUT = 3'd7;
+
+  localparam [`THM_WSET_AW-1:0] ADDR_DM = 8'd120;
+  localparam [`THM_WSET_AW-1:0] ADDR_SCALE = 8'd136;
+
+  integer g;
+  integer l;
+  integer k;
+  integer n;
+
+  // --------------------------------------------------------------------------
+  // Whitening set banks
+  // --------------------------------------------------------------------------
+  // L_R,ij is held in bank (i + j) mod 4 at {set, i, j / 4}, and dmR_j in
+  // bank j mod 4 at {set, 0, j / 4}. Four rows of one column, four columns of
+  // one row and four consecutive dmR each lie in four different banks, so
+  // every operation reads its four words in one cycle.
+  function [3:0] l_row;
+    input [6:0] addr;
+    begin
+      if (addr >= 7'd105) l_row = 4'd15;
+      else if (addr >= 7'd91) l_row = 4'd14;
+      else if (addr >= 7'd78) l_row = 4'd13;
+      else if (addr >= 7'd66) l_row = 4'd12;
+      else if (addr >= 7'd55) l_row = 4'd11;
+      else if (addr >= 7'd45) l_row = 4'd10;
+      else if (addr >= 7'd36) l_row = 4'd9;
+      else if (addr >= 7'd28) l_row = 4'd8;
+      else if (addr >= 7'd21) l_row = 4'd7;
+      else if (addr >= 7'd15) l_row = 4'd6;
+      else if (addr >= 7'd10) l_row = 4'd5;
+      else if (addr >= 7'd6) l_row = 4'd4;
+      else if (addr >= 7'd3) l_row = 4'd3;
+      else if (addr >= 7'd1) l_row = 4'd2;
+      else l_row = 4'd1;
+    end
+  endfunction
+
+  // First word of L_R row i, modulo 16
+  function [3:0] l_base;
+    input [3:0] row;
+    case (row)
+      4'd2:    l_base = 4'd1;
+      4'd3:    l_base = 4'd3;
+      4'd4:    l_base = 4'd6;
+      4'd5:    l_base = 4'd10;
+      4'd6:    l_base = 4'd15;
+      4'd7:    l_base = 4'd5;
+      4'd8:    l_base = 4'd12;
+      4'd9:    l_base = 4'd4;
+      4'd10:   l_base = 4'd13;
+      4'd11:   l_base = 4'd7;
+      4'd12:   l_base = 4'd2;
+      4'd13:   l_base = 4'd14;
+      4'd14:   l_base = 4'd11;
+      4'd15:   l_base = 4'd9;
+      default: l_base = 4'd0;
+    endcase
+  endfunction
+
+  wire        wr_dm = s_wset_addr >= ADDR_DM && s_wset_addr < ADDR_SCALE;
+  wire        wr_l = s_wset_addr < ADDR_DM;
+  wire [ 3:0] wr_lrow = l_row(s_wset_addr[6:0]);
+  wire [ 3:0] wr_lcol = s_wset_addr[3:0] - l_base(wr_lrow);
+  wire [ 3:0] wr_dmcol = s_wset_addr[3:0] - ADDR_DM[3:0];
+  wire [ 3:0] wr_row = wr_dm ? 4'd0 : wr_lrow;
+  wire [ 3:0] wr_col = wr_dm ? wr_dmcol : wr_lcol;
+  wire [ 1:0] wr_bank = wr_row[1:0] + wr_col[1:0];
+  wire [ 6:0] wr_baddr = {s_wset_set, wr_row, wr_col[3:2]};
+  wire        wr_word = s_wset_we && (wr_dm || wr_l);
+
+  reg  [ 3:0] rd_en;
+  reg  [ 6:0] rd_addr                                                    [0:3];
+  wire [35:0] rd_data                                                    [0:3];
+
+  genvar b;
+  generate
+    for (b = 0; b < 4; b = b + 1) begin : g_bank
+      thm_ram_1r1w #(
+          .DEPTH(128),
+          .WIDTH(36),
+          .ADDRW(7)
+      ) u_bank (
+          .clk  (clk),
+          .we   (wr_word && wr_bank == b[1:0]),
+          .waddr(wr_baddr),
+          .wdata(s_wset_data),
+          .re   (rd_en[b]),
+          .raddr(rd_addr[b]),
+          .rdata(rd_data[b])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Set state, in set order
+  // --------------------------------------------------------------------------
+  reg  [1:0] set_ready;
+  reg  [5:0] set_kx                                            [0:1];
+  reg  [3:0] set_xsh                                           [0:1];
+  reg  [1:0] set_flag;
+  reg        use_set;
+  reg        cur_set;
+  reg  [5:0] cur_kx;
+  reg  [3:0] cur_xsh;
+  reg        cur_flag;
+  reg  [3:0] cur_nl;
+  reg        release_set;
+
+  wire       wr_scale = s_wset_we && s_wset_addr == ADDR_SCALE;
+
+  always @(posedge clk) begin
+    if (wr_scale) begin
+      set_kx[s_wset_set]   <= s_wset_data[5:0];
+      set_xsh[s_wset_set]  <= s_wset_data[9:6];
+      set_flag[s_wset_set] <= s_wset_data[10];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // H buffer and task slots
+  // --------------------------------------------------------------------------
+  reg [`THM_HCOLW-1:0] h_col     [0:7];
+  reg [           2:0] h_count;
+  reg                  h_full;
+  reg [           3:0] h_nl;
+  reg [           1:0] slots;
+  reg                  h_release;
+  reg                  start;
+
+  assign s_wh_ready = !h_full;
+
+  wire h_take = s_wh_valid && s_wh_ready;
+
+  always @(posedge clk) begin
+    if (h_take) begin
+      h_col[h_count] <= s_wh_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_count <= 3'd0;
+      h_full  <= 1'b0;
+      h_nl    <= 4'd0;
+      slots   <= 2'd0;
+    end else begin
+      if (h_take) begin
+        h_count <= s_wh_last ? 3'd0 : h_count + 3'd1;
+        if (s_wh_last) begin
+          h_full <= 1'b1;
+          h_nl   <= {1'b0, h_count} + 4'd1;
+        end
+      end else if (h_release) begin
+        h_full <= 1'b0;
+      end
+      slots <= slots + (s_wslot ? 2'd1 : 2'd0) - (start ? 2'd1 : 2'd0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Program state
+  // --------------------------------------------------------------------------
+  reg [ 2:0] phase;
+  reg [ 3:0] blk;
+  reg [ 3:0] term;
+  reg [15:0] pend      [0:4];
+
+  // Four lanes of the operation at the decision cycle
+  reg        dec_valid;
+  reg [ 1:0] dec_kind;
+  reg [ 3:0] dec_lane;
+  reg [ 3:0] dec_first;
+  reg [ 3:0] dec_last;
+  reg [ 3:0] dec_row   [0:3];
+  reg [ 3:0] dec_brow;
+  reg [15:0] dec_reads;
+  reg [15:0] dec_dest;
+  reg [ 1:0] dec_rot;
+  reg        dec_end;
+  reg [ 4:0] lane_row;
+  reg [ 3:0] low_term;
+  reg [ 3:0] bank_row;
+  reg [ 1:0] bank_lane;
+
+  always @(*) begin
+    dec_valid = 1'b0;
+    dec_kind  = KIND_FWD;
+    dec_lane  = 4'd0;
+    dec_first = 4'd0;
+    dec_last  = 4'd0;
+    dec_brow  = term;
+    dec_reads = 16'd0;
+    dec_dest  = 16'd0;
+    dec_rot   = 2'd0;
+    dec_end   = 1'b0;
+    low_term  = 4'd0;
+    lane_row  = 5'd0;
+    for (l = 0; l < 4; l = l + 1) begin
+      dec_row[l] = 4'd0;
+    end
+    case (phase)
+      PH_FWD: begin
+        dec_valid = 1'b1;
+        dec_kind  = KIND_FWD;
+        dec_rot   = blk[1:0] + term[1:0];
+        dec_reads = 16'd1 << term;
+        for (l = 0; l < 4; l = l + 1) begin
+          lane_row   = {1'b0, blk} + l[4:0];
+          dec_row[l] = lane_row[3:0];
+          if (!lane_row[4] && {1'b0, term} < lane_row) begin
+            dec_lane[l]  = 1'b1;
+            dec_first[l] = (term == 4'd0);
+            dec_last[l]  = ({1'b0, term} + 5'd1 == lane_row);
+          end
+          if (dec_last[l]) begin
+            dec_dest = dec_dest | (16'd1 << lane_row[3:0]);
+          end
+        end
+        dec_end = (blk == 4'd13) ? (term == 4'd14) : (term == blk + 4'd2);
+      end
+      PH_SCL: begin
+        dec_valid = 1'b1;
+        dec_kind  = KIND_SCL;
+        dec_lane  = 4'hf;
+        dec_first = 4'hf;
+        dec_last  = 4'hf;
+        dec_reads = 16'hf << {blk[1:0], 2'b00};
+        dec_dest  = dec_reads;
+        for (l = 0; l < 4; l = l + 1) begin
+          dec_row[l] = {blk[1:0], l[1:0]};
+        end
+        dec_end = (blk == 4'd3);
+      end
+      PH_BCK: begin
+        dec_valid = 1'b1;
+        dec_kind  = KIND_BCK;
+        dec_rot   = blk[1:0] + term[1:0];
+        dec_reads = 16'd1 << term;
+        for (l = 0; l < 4; l = l + 1) begin
+          lane_row   = {1'b0, blk} - l[4:0];
+          dec_row[l] = lane_row[3:0];
+          if (!lane_row[4] && {1'b0, term} > lane_row) begin
+            dec_lane[l]  = 1'b1;
+            dec_first[l] = (term == 4'd15);
+            dec_last[l]  = (lane_row + 5'd1 == {1'b0, term});
+          end
+          if (dec_first[l]) begin
+            dec_reads = dec_reads | (16'd1 << lane_row[3:0]);
+          end
+          if (dec_last[l]) begin
+            dec_dest = dec_dest | (16'd1 << lane_row[3:0]);
+          end
+        end
+        low_term = (blk == 4'd2) ? 4'd1 : blk - 4'd2;
+        dec_end  = (term == low_term);
+      end
+      PH_TW: begin
+        dec_valid = 1'b1;
+        dec_kind  = KIND_TW;
+        dec_first = (term == 4'd0) ? 4'hf : 4'd0;
+        dec_last  = (term == 4'd15) ? 4'hf : 4'd0;
+        dec_reads = 16'd1 << term;
+        for (l = 0; l < 4; l = l + 1) begin
+          dec_lane[l] = ({1'b0, blk[0], l[1:0]} < cur_nl);
+        end
+        dec_end = (term == 4'd15);
+      end
+      default: ;
+    endcase
+  end
+
+  wire [15:0] pending = pend[0] | pend[1] | pend[2] | pend[3] | pend[4];
+  wire        issue = dec_valid && !(|(dec_reads & pending));
+
+  // Bank reads of the decision cycle
+  always @(*) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      rd_en[k]   = issue;
+      bank_row   = 4'd0;
+      bank_lane  = 2'd0;
+      rd_addr[k] = 7'd0;
+      case (dec_kind)
+        KIND_FWD: begin
+          bank_lane  = k[1:0] - dec_rot;
+          bank_row   = blk + {2'd0, bank_lane};
+          rd_addr[k] = {cur_set, bank_row, term[3:2]};
+        end
+        KIND_BCK: begin
+          bank_lane  = dec_rot - k[1:0];
+          bank_row   = blk - {2'd0, bank_lane};
+          rd_addr[k] = {cur_set, term, bank_row[3:2]};
+        end
+        KIND_SCL: begin
+          rd_addr[k] = {cur_set, 4'd0, blk[1:0]};
+        end
+        default: rd_en[k] = 1'b0;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Program sequence
+  // --------------------------------------------------------------------------
+  reg [4:0] pipe_valid;
+  reg       out_done;
+  reg [3:0] norm_step;
+
+  always @(*) begin
+    start = (phase == PH_IDLE) && set_ready[use_set] && h_full && (slots != 2'd0);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase       <= PH_IDLE;
+      blk         <= 4'd0;
+      term        <= 4'd0;
+      use_set     <= 1'b0;
+      cur_set     <= 1'b0;
+      set_ready   <= 2'd0;
+      release_set <= 1'b0;
+      h_release   <= 1'b0;
+      m_wfree     <= 1'b0;
+      for (k = 0; k < 5; k = k + 1) begin
+        pend[k] <= 16'd0;
+      end
+    end else begin
+      release_set <= 1'b0;
+      h_release   <= 1'b0;
+      m_wfree     <= release_set;
+      if (wr_scale) begin
+        set_ready[s_wset_set] <= 1'b1;
+      end
+      if (release_set) begin
+        set_ready[cur_set] <= 1'b0;
+      end
+      pend[0] <= issue ? dec_dest : 16'd0;
+      for (k = 1; k < 5; k = k + 1) begin
+        pend[k] <= pend[k-1];
+      end
+      case (phase)
+        PH_IDLE: begin
+          if (start) begin
+            use_set <= !use_set;
+            cur_set <= use_set;
+            if (set_flag[use_set]) begin
+              phase       <= PH_DRAIN;
+              release_set <= 1'b1;
+              h_release   <= 1'b1;
+            end else begin
+              phase <= PH_FWD;
+              blk   <= 4'd1;
+              term  <= 4'd0;
+            end
+          end
+        end
+        PH_FWD: begin
+          if (issue) begin
+            term <= term + 4'd1;
+            if (dec_end) begin
+              term <= 4'd0;
+              blk  <= blk + 4'd4;
+              if (blk == 4'd13) begin
+                phase <= PH_SCL;
+                blk   <= 4'd0;
+              end
+            end
+          end
+        end
+        PH_SCL: begin
+          if (issue) begin
+            blk <= blk + 4'd1;
+            if (dec_end) begin
+              phase <= PH_BCK;
+              blk   <= 4'd14;
+              term  <= 4'd15;
+            end
+          end
+        end
+        PH_BCK: begin
+          if (issue) begin
+            term <= term - 4'd1;
+            if (dec_end) begin
+              term <= 4'd15;
+              blk  <= blk - 4'd4;
+              if (blk == 4'd2) begin
+                phase       <= PH_TW;
+                blk         <= 4'd0;
+                term        <= 4'd0;
+                release_set <= 1'b1;
+              end
+            end
+          end
+        end
+        PH_TW: begin
+          if (issue) begin
+            term <= term + 4'd1;
+            if (dec_end) begin
+              if (blk == 4'd0 && cur_nl > 4'd4) begin
+                blk <= 4'd1;
+              end else begin
+                phase     <= PH_DRAIN;
+                h_release <= 1'b1;
+              end
+            end
+          end
+        end
+        PH_DRAIN: begin
+          if (pipe_valid == 5'd0) begin
+            phase <= PH_NORM;
+          end
+        end
+        PH_NORM: begin
+          if (norm_step == cur_nl) begin
+            phase <= PH_OUT;
+          end
+        end
+        default: begin
+          if (out_done) begin
+            phase <= PH_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      cur_kx   <= set_kx[use_set];
+      cur_xsh  <= set_xsh[use_set];
+      cur_flag <= set_flag[use_set];
+      cur_nl   <= h_nl;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cycle 0: operands of the operation
+  // --------------------------------------------------------------------------
+  reg       c0_valid;
+  reg [1:0] c0_kind;
+  reg [3:0] c0_lane;
+  reg [3:0] c0_first;
+  reg [3:0] c0_last;
+  reg [3:0] c0_row   [0:3];
+  reg [3:0] c0_brow;
+  reg [1:0] c0_rot;
+  reg       c0_pass;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c0_valid <= 1'b0;
+    end else begin
+      c0_valid <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    c0_kind  <= dec_kind;
+    c0_lane  <= dec_lane;
+    c0_first <= dec_first;
+    c0_last  <= dec_last;
+    c0_brow  <= dec_brow;
+    c0_rot   <= dec_rot;
+    c0_pass  <= blk[0];
+    for (l = 0; l < 4; l = l + 1) begin
+      c0_row[l] <= dec_row[l];
+    end
+  end
+
+  // X store, 16 rows of eight columns. Whiten runs the same operation on
+  // every column, so a row is read and written for all columns at once.
+  reg [35:0] xs[0:127];
+
+  // X~ = sat_16(rnd(z, xsh)), kept in the store as an 18-bit word, with the
+  // saturation in bit 18
+  function [18:0] x_round;
+    input [17:0] z;
+    input [3:0] shift;
+    reg [18:0] sum;
+    reg [18:0] half;
+    reg [18:0] shifted;
+    begin
+      half    = (shift == 4'd0) ? 19'd0 : (19'd1 << (shift - 4'd1));
+      sum     = {z[17], z} + half;
+      shifted = $signed(sum) >>> shift;
+      if (shifted[18:15] == 4'b0000 || shifted[18:15] == 4'b1111) begin
+        x_round = {1'b0, {2{shifted[15]}}, shifted[15:0]};
+      end else begin
+        x_round = shifted[18] ? 19'h78000 : 19'h47fff;
+      end
+    end
+  endfunction
+
+  reg [35:0] b_word;
+  reg [18:0] x_re;
+  reg [18:0] x_im;
+  reg [35:0] h_word;
+  reg [31:0] h_entry;
+  reg [1:0] a_bank;
+  reg [4:0] row_sat;
+  reg [`THM_XSATW-1:0] sat_count;
+
+  always @(*) begin
+    op_group = 8'd0;
+    op_lane  = c0_lane;
+    op_first = c0_first;
+    op_kind  = c0_kind;
+    op_pass  = c0_pass;
+    op_a     = {4 * 36{1'b0}};
+    op_b     = {8 * 36{1'b0}};
+    op_init  = {32 * 36{1'b0}};
+    row_sat  = 5'd0;
+    for (g = 0; g < 8; g = g + 1) begin
+      if (c0_valid && g < cur_nl && (c0_kind != KIND_TW || g >= {c0_pass, 2'b00})) begin
+        op_group[g] = 1'b1;
+      end
+      b_word = xs[{c0_brow, g[2:0]}];
+      x_re   = x_round(b_word[17:0], cur_xsh);
+      x_im   = x_round(b_word[35:18], cur_xsh);
+      if (c0_kind == KIND_TW && !c0_pass) begin
+        b_word = {x_im[17:0], x_re[17:0]};
+        if (g < cur_nl) begin
+          row_sat = row_sat + {4'd0, x_re[18]} + {4'd0, x_im[18]};
+        end
+      end
+      op_b[36*g+:36] = b_word;
+      for (l = 0; l < 4; l = l + 1) begin
+        op_init[36*(4*g+l)+:36] = xs[{c0_row[l], g[2:0]}];
+      end
+    end
+    for (l = 0; l < 4; l = l + 1) begin
+      case (c0_kind)
+        KIND_FWD: a_bank = c0_rot + l[1:0];
+        KIND_BCK: a_bank = c0_rot - l[1:0];
+        default:  a_bank = l[1:0];
+      endcase
+      h_entry = h_col[{c0_pass, l[1:0]}][32*c0_brow+:32];
+      h_word = {{2{h_entry[31]}}, h_entry[31:16], {2{h_entry[15]}}, h_entry[15:0]};
+      op_a[36*l+:36] = (c0_kind == KIND_TW) ? h_word : rd_data[a_bank];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cycles 1 to 5 and the store writes
+  // --------------------------------------------------------------------------
+  reg [1:0] p_kind[1:5];
+  reg [3:0] p_last[1:5];
+  reg [3:0] p_row [1:5] [0:3];
+  reg       p_pass[1:5];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid <= 5'd0;
+    end else begin
+      pipe_valid <= {pipe_valid[3:0], c0_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    p_kind[1] <= c0_kind;
+    p_last[1] <= c0_last;
+    p_pass[1] <= c0_pass;
+    for (l = 0; l < 4; l = l + 1) begin
+      p_row[1][l] <= c0_row[l];
+    end
+    for (k = 2; k < 6; k = k + 1) begin
+      p_kind[k] <= p_kind[k-1];
+      p_last[k] <= p_last[k-1];
+      p_pass[k] <= p_pass[k-1];
+      for (l = 0; l < 4; l = l + 1) begin
+        p_row[k][l] <= p_row[k-1][l];
+      end
+    end
+  end
+
+  // T_w sums, entry (i, j) with i = 4 p + l of lane l in group j
+  reg [79:0] tw[0:63];
+
+  always @(posedge clk) begin
+    if (start) begin
+      for (g = 0; g < 8; g = g + 1) begin
+        for (n = 0; n < 16; n = n + 1) begin
+          xs[{
+            n[3:0], g[2:0]
+          }] <= {
+            {2{h_col[g][32*n+31]}},
+            h_col[g][32*n+16+:16],
+            {2{h_col[g][32*n+15]}},
+            h_col[g][32*n+:16]
+          };
+        end
+      end
+    end else begin
+      if (c0_valid && c0_kind == KIND_TW && !c0_pass) begin
+        for (g = 0; g < 8; g = g + 1) begin
+          xs[{c0_brow, g[2:0]}] <= op_b[36*g+:36];
+        end
+      end
+      if (pipe_valid[4] && p_kind[5] != KIND_TW) begin
+        for (l = 0; l < 4; l = l + 1) begin
+          if (p_last[5][l]) begin
+            for (g = 0; g < 8; g = g + 1) begin
+              xs[{p_row[5][l], g[2:0]}] <= res_word[36*(4*g+l)+:36];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_valid[4] && p_kind[5] == KIND_TW && p_last[5][0]) begin
+      for (g = 0; g < 8; g = g + 1) begin
+        for (l = 0; l < 4; l = l + 1) begin
+          tw[{p_pass[5], l[1:0], g[2:0]}] <= res_acc[80*(4*g+l)+:80];
+        end
+      end
+    end
+  end
+
+  // Saturations of w, v and z written in cycle 5, and of X~ in cycle 0
+  reg [6:0] res_count;
+
+  always @(*) begin
+    res_count = 7'd0;
+    for (g = 0; g < 8; g = g + 1) begin
+      for (l = 0; l < 4; l = l + 1) begin
+        if (pipe_valid[4] && p_kind[5] != KIND_TW && p_last[5][l] && g < cur_nl) begin
+          res_count = res_count + {6'd0, res_sat[2*(4*g+l)]} + {6'd0, res_sat[2*(4*g+l)+1]};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      sat_count <= {`THM_XSATW{1'b0}};
+    end else begin
+      sat_count <= sat_count + {{(`THM_XSATW - 7) {1'b0}}, res_count} +
+                   ((c0_valid && c0_kind == KIND_TW && !c0_pass) ?
+                    {{(`THM_XSATW - 5) {1'b0}}, row_sat} : {`THM_XSATW{1'b0}});
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Block exponent, one diagonal entry a cycle
+  // --------------------------------------------------------------------------
+  reg [47:0] g_max;
+  reg [ 6:0] n0_exp;
+  reg [ 5:0] s_w;
+  reg [39:0] diag;
+
+  always @(*) begin
+    diag = tw[{norm_step[2], norm_step[1:0], norm_step[2:0]}][39:0];
+    if (cur_flag) begin
+      diag = 40'd0;
+    end
+  end
+
+  function [5:0] msb48;
+    input [47:0] v;
+    integer i;
+    begin
+      msb48 = 6'd0;
+      for (i = 0; i < 48; i = i + 1) begin
+        if (v[i]) msb48 = i[5:0];
+      end
+    end
+  endfunction
+
+  wire norm_compare = (phase == PH_NORM) && (norm_step < cur_nl);
+
+  always @(posedge clk) begin
+    if (phase == PH_DRAIN) begin
+      norm_step <= 4'd0;
+      g_max     <= 48'd1 << cur_kx;
+    end else if (norm_compare) begin
+      norm_step <= norm_step + 4'd1;
+      if ($signed({{8{diag[39]}}, diag}) > $signed(g_max)) begin
+        g_max <= {{8{diag[39]}}, diag};
+      end
+    end
+    if (phase == PH_NORM) begin
+      s_w <= msb48(g_max);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output: X~ columns, then T~_w entries row-major
+  // --------------------------------------------------------------------------
+  // sat_24(shl(v, 22 - s)) of a 40-bit sum
+  function [23:0] t_norm;
+    input [39:0] v;
+    input [5:0] s;
+    reg [63:0] wide;
+    reg [63:0] half;
+    begin
+      if (s <= 6'd22) begin
+        wide = {{24{v[39]}}, v} << (6'd22 - s);
+      end else begin
+        half = 64'd1 << (s - 6'd23);
+        wide = $signed({{24{v[39]}}, v} + half) >>> (s - 6'd22);
+      end
+      if (&wide[63:23] || !(|wide[63:23])) begin
+        t_norm = wide[23:0];
+      end else begin
+        t_norm = wide[63] ? 24'h800000 : 24'h7fffff;
+      end
+    end
+  endfunction
+
+  reg [           3:0] out_col;
+  reg [           2:0] out_i;
+  reg [           2:0] out_j;
+  reg                  out_t;
+  reg                  out_started;
+  reg [          79:0] t_sum;
+  reg [`THM_HCOLW-1:0] x_beat;
+
+  // N0~_w = usat_24(shl(2^k_x, 22 - s_w)), where s_w is at least k_x
+  always @(*) begin
+    n0_exp = {1'b0, cur_kx} + 7'd22 - {1'b0, s_w};
+  end
+
+  wire out_room = !m_wx_valid || m_wx_ready;
+  wire out_open = (phase == PH_OUT) && !out_started && !out_done && !m_wx_valid;
+  wire out_beat = (phase == PH_OUT) && out_started && !out_done && out_room;
+  wire t_last = ({1'b0, out_i} == cur_nl - 4'd1);
+
+  always @(*) begin
+    t_sum = tw[{out_i[2], out_i[1:0], out_j}];
+    if (out_i == out_j) begin
+      t_sum[79:40] = 40'd0;
+    end
+    for (n = 0; n < 16; n = n + 1) begin
+      x_beat[32*n+:32] = {xs[{n[3:0], out_col[2:0]}][33:18], xs[{n[3:0], out_col[2:0]}][15:0]};
+    end
+    if (cur_flag) begin
+      x_beat = {`THM_HCOLW{1'b0}};
+      t_sum  = 80'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_wx_valid  <= 1'b0;
+      out_started <= 1'b0;
+      out_done    <= 1'b0;
+      out_t       <= 1'b0;
+      out_col     <= 4'd0;
+      out_i       <= 3'd0;
+      out_j       <= 3'd0;
+    end else begin
+      out_done <= 1'b0;
+      if (m_wx_ready) begin
+        m_wx_valid <= 1'b0;
+      end
+      if (out_open) begin
+        out_started <= 1'b1;
+        out_t       <= 1'b0;
+        out_col     <= 4'd0;
+        out_i       <= 3'd0;
+        out_j       <= 3'd0;
+      end
+      if (out_beat) begin
+        m_wx_valid <= 1'b1;
+        if (!out_t) begin
+          out_col <= out_col + 4'd1;
+          if (out_col + 4'd1 == cur_nl) begin
+            out_t <= 1'b1;
+          end
+        end else begin
+          out_j <= out_j + 3'd1;
+          if ({1'b0, out_j} + 4'd1 == cur_nl) begin
+            out_i <= out_i + 3'd1;
+            out_j <= out_i + 3'd1;
+            if (t_last) begin
+              out_started <= 1'b0;
+              out_done    <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_beat) begin
+      if (!out_t) begin
+        m_wx_data <= x_beat;
+        m_wx_last <= 1'b0;
+      end else begin
+        m_wx_data <= {
+          {(`THM_HCOLW - 48) {1'b0}}, t_norm(t_sum[79:40], s_w), t_norm(t_sum[39:0], s_w)
+        };
+        m_wx_last <= t_last && ({1'b0, out_j} + 4'd1 == cur_nl);
+      end
+    end
+    if (out_open) begin
+      m_wx_xexp <= cur_kx;
+      m_wx_sat  <= sat_count;
+      m_wx_bexp <= s_w;
+      m_wx_flag <= cur_flag;
+      if (!n0_exp[6]) begin
+        m_wx_n0 <= 24'd1 << n0_exp[4:0];
+      end else begin
+        m_wx_n0 <= (n0_exp == 7'h7f) ? 24'd1 : 24'd0;
+      end
+    end
+  end
+
+endmodule
