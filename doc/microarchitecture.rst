@@ -133,6 +133,7 @@ and 54 in the DMA (``make pnr``).
    HHY ring banks (2)            sp       53 x 514      two 64x256, one 64x21
    MF and LLR gather buffers     1r1w     32 x 576      nine 64x64 register files
    STAT and CPL gather buffers   1r1w     2 x 576       none (flops)
+   Whitening set banks (4)       1r1w     128 x 36      one 128x64 register file
    ============================  =======  ============  ===================================
 
 Array B's parameter sets are not in this table. They are held in flops

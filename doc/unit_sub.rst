@@ -351,3 +351,72 @@ each of its task slots that it gives to the next Whiten, in task order, and
 array B counts these pulses. Whiten starts when its whitening set is
 complete, its H has arrived and a slot is counted. Its X columns and
 T~_w entries then leave on ``m_wx``, X first.
+
+6.3 Program
+-----------
+
+Whiten runs one operation on every column of H at once. Group g holds
+column g for g < NL, and its four lanes form four rows of the column in
+lock-step. The group sends each lane the same b operand (the word of the
+column that the step reads) and a parameter word of the lane's own row.
+The steps are listed in the table below.
+
+.. table:: Whiten steps
+
+   ===========  ==========================  ==============================  ==========
+   Step         Lanes                       a, b                            Operations
+   ===========  ==========================  ==============================  ==========
+   Forward      rows 1 to 4, 5 to 8, 9 to   LR_ij, w_j                      39
+                12 and 13 to 15, terms j
+                ascending
+   Scaling      rows 4q to 4q + 3           dmR_j, the lane's own w_j       4
+   Back         rows 14 to 11, 10 to 7,     conj(LR_ji), z_j                39
+                6 to 3 and 2 to 0, terms j
+                descending
+   Gram         T_w,ij for i = 4p to        conj(H_ni), X~_nj               16 or 32
+                4p + 3 in group j, n = 0
+                to 15
+   ===========  ==========================  ==============================  ==========
+
+The whitening set is held in four banks (``thm_ram_1r1w``, 128 words of 36
+bits each), with L_R,ij in bank (i + j) mod 4 and dmR_j in bank j mod 4,
+so that the four words of an operation come from four banks in one cycle.
+The column words are held in an X store of 16 rows by 8 columns of 36 bits
+in flops, because each operation reads five rows and the last step of an
+operation writes up to four. It is loaded from H when Whiten starts, and
+each result overwrites its row, as in section 2.4. The first pass of the
+Gram step rounds each row to X~ as it reads it and writes X~ back. The
+exact Gram sums are held in a store of 64 entries of 80 bits until the
+normalization.
+
+An operation that reads a row waits until six cycles after the operation
+that wrote it, because Whiten has no bypass. The forward and back steps
+are therefore set by the latency of their last row, not by their
+operation count.
+
+6.4 Priority
+------------
+
+Once started, a Whiten operation takes the turn of every group that it
+uses, and the slot in turn passes over it as on a hazard (section 2.3), so
+Solve runs in every other cycle of those groups. Groups at or above NL,
+and groups below 4p in Gram pass p, are not taken. A Whiten operation has
+its own accumulator in each lane, and the slot's sum is carried on in the
+cycle that it takes. Each lane counts in ``m_perf_lanes`` only where its
+operation contributes to the result.
+
+6.5 Output and rate
+-------------------
+
+After the Gram step the unit forms s_w from the diagonal, one entry a
+cycle, and sends the X~ columns and the T~_w entries on ``m_wx``. The next
+Whiten starts after the last beat. A flagged set skips the four steps and
+gives the outputs of the arithmetic chapter, section 10.6.
+
+The unit testbench sends 24 IRC first-pass tasks of 72 REs at 8 layers, a
+Whiten and a first-pass Solve for each, without gaps or backpressure, and
+measures the period over the middle half. ``make run-sim-sub`` gives 301.0
+cycles per task, above array A's 288, so Whiten limits an IRC first pass.
+The lane work of the task is 244 cycles. The rest is the latency of one
+Whiten (its dependent rows, the normalization and 44 output beats), which
+no second task overlaps.
