@@ -409,14 +409,16 @@ operation contributes to the result.
 -------------------
 
 After the Gram step the unit forms s_w from the diagonal, one entry a
-cycle, and sends the X~ columns and the T~_w entries on ``m_wx``. The next
-Whiten starts after the last beat. A flagged set skips the four steps and
-gives the outputs of the arithmetic chapter, section 10.6.
+cycle, and sends the X~ columns on ``m_wx``. The next Whiten may start
+after the last column, because the X store is then free. The T~_w entries
+follow from the Gram store while it runs, and its own Gram step waits
+until the last of them has been sent. A flagged set skips the four steps
+and gives the outputs of the arithmetic chapter, section 10.6.
 
 The unit testbench sends 24 IRC first-pass tasks of 72 REs at 8 layers, a
 Whiten and a first-pass Solve for each, without gaps or backpressure, and
-measures the period over the middle half. ``make run-sim-sub`` gives 301.0
-cycles per task, above array A's 288, so Whiten limits an IRC first pass.
-The lane work of the task is 244 cycles. The rest is the latency of one
-Whiten (its dependent rows, the normalization and 44 output beats), which
-no second task overlaps.
+measures the period over the middle half. ``make run-sim-sub`` gives 271.0
+cycles per task, below array A's 288. The lane work of the task is 244
+cycles. A Whiten operation takes a whole group, and the lanes that it
+leaves idle (rows of a block past their last term, Gram rows below the
+diagonal) cost about 24 cycles more, which sets a floor of about 268.

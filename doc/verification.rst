@@ -475,6 +475,8 @@ listed in the table below.
    Array B           ``m_perf_lanes``  NRE NL (NL + 1), plus NRE NL^2 on feedback      exact, at most 32 a cycle
    Array B           ``m_perf_mul``    NRE (3 NL^2 + NL), plus 3 NRE NL^2 on feedback  exact, two or three per lane
                                                                                        in every cycle
+   Array B, Whiten   ``m_perf_lanes``  256 NL + 8 NL (NL + 1), none on a flagged set   exact, with the Solve counts
+   Array B, Whiten   ``m_perf_mul``    752 NL + 24 NL (NL + 1), none on a flagged set  exact, with the Solve counts
    LDL unit          ``m_perf_mul``    9 NL + 3 NL (NL - 1) + NL (NL - 1)(NL - 2)      exact, at most 8 a cycle
                                        and NL (NL - 1)/2, plus NL + 16 on feedback
    Mapper, demapper  ``m_perf_mul``    unit chapter, section 6                         exact
@@ -494,6 +496,7 @@ printed and not checked, because its chapter gives no limit for them.
    Array A  15 tasks, one first-pass to two feedback, repeated              1,710 issue cycles without a gap
    Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
    Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
+   Array B  24 IRC first-pass tasks of 72 REs, a Whiten and a Solve each    288 cycles a task (array A's Filter)
    =======  ==============================================================  ====================================
 
 3.2 Top-level tests
@@ -760,6 +763,7 @@ The runs on the macro models are listed in the table below.
    ``macros-ram``                  both wrappers on every macro type
    ``macros-dma``                  receive rings and gather buffers under the DMA unit test
    ``macros-segbuf``               segment buffer banks under its unit test
+   ``macros-sub``                  whitening set banks under array B's unit test
    ``macros-top-single_qpsk``      top-level case ``single_qpsk``
    ``macros-top-mixed_noncontig``  top-level case ``mixed_noncontig``
    ``macros-top-feedback_small``   top-level case ``feedback_small``

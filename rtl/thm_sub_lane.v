@@ -48,6 +48,10 @@ module thm_sub_lane (
   localparam KIND_SCL = 3'd2;
   localparam KIND_BCK = 3'd3;
 
+  // Fraction bits of L_R, and the shift of Whiten's scaling step
+  localparam LR_FRAC = 10;
+  localparam V_SHIFT = 17;
+
   localparam WKIND_SCL = 2'd1;
   localparam WKIND_BCK = 2'd2;
   localparam WKIND_TW = 2'd3;
@@ -444,9 +448,9 @@ module thm_sub_lane (
     begin
       init_ext = {{(ACCW - 18) {init[17]}}, init};
       case (kind)
-        WKIND_SCL: wh_term = (high ? (init_ext << 18) : {ACCW{1'b0}}) | (ONE << 15);
+        WKIND_SCL: wh_term = (high ? (init_ext << 18) : {ACCW{1'b0}}) | (ONE << (V_SHIFT - 1));
         WKIND_TW:  wh_term = {ACCW{1'b0}};
-        default:   wh_term = ~((init_ext << 11) | (ONE << 10));
+        default:   wh_term = ~((init_ext << LR_FRAC) | (ONE << (LR_FRAC - 1)));
       endcase
     end
   endfunction
@@ -473,8 +477,7 @@ module thm_sub_lane (
 
   wire wh_inv = (s4_wkind != WKIND_SCL);
 
-  // Rounded word with its saturation in bit 18. Scaling shifts by 16 and
-  // keeps two guard bits, the substitutions shift by 11.
+  // Rounded word with its saturation in bit 18
   function [18:0] wh_sat;
     input [ACCW-1:0] acc;
     input inv;
@@ -485,11 +488,11 @@ module thm_sub_lane (
     begin
       limit = (acc[ACCW-1] ^ inv) ? 18'h20000 : 18'h1ffff;
       if (scale) begin
-        fits = (&acc[ACCW-1:33]) || !(|acc[ACCW-1:33]);
-        bits = acc[33:16];
+        fits = (&acc[ACCW-1:V_SHIFT+17]) || !(|acc[ACCW-1:V_SHIFT+17]);
+        bits = acc[V_SHIFT+17:V_SHIFT];
       end else begin
-        fits = (&acc[ACCW-1:28]) || !(|acc[ACCW-1:28]);
-        bits = acc[28:11];
+        fits = (&acc[ACCW-1:LR_FRAC+17]) || !(|acc[ACCW-1:LR_FRAC+17]);
+        bits = acc[LR_FRAC+17:LR_FRAC];
       end
       wh_sat = fits ? {1'b0, bits ^ {18{inv}}} : {1'b1, limit};
     end

@@ -222,6 +222,7 @@ module thm_sub_whiten (
   reg [ 3:0] blk;
   reg [ 3:0] term;
   reg [15:0] pend      [0:4];
+  reg        t_active;
 
   // Four lanes of the operation at the decision cycle
   reg        dec_valid;
@@ -313,7 +314,7 @@ module thm_sub_whiten (
         dec_end  = (term == low_term);
       end
       PH_TW: begin
-        dec_valid = 1'b1;
+        dec_valid = !t_active;
         dec_kind  = KIND_TW;
         dec_first = (term == 4'd0) ? 4'hf : 4'd0;
         dec_last  = (term == 4'd15) ? 4'hf : 4'd0;
@@ -463,7 +464,7 @@ module thm_sub_whiten (
           end
         end
         PH_DRAIN: begin
-          if (pipe_valid == 5'd0) begin
+          if (pipe_valid == 5'd0 && !t_active) begin
             phase <= PH_NORM;
           end
         end
@@ -769,8 +770,9 @@ module thm_sub_whiten (
   reg [           3:0] out_col;
   reg [           2:0] out_i;
   reg [           2:0] out_j;
-  reg                  out_t;
   reg                  out_started;
+  reg [           3:0] t_nl;
+  reg                  t_flag;
   reg [          79:0] t_sum;
   reg [`THM_HCOLW-1:0] x_beat;
 
@@ -779,22 +781,29 @@ module thm_sub_whiten (
     n0_exp = {1'b0, cur_kx} + 7'd22 - {1'b0, s_w};
   end
 
+  // The X~ columns leave first, and the next Whiten may start after them.
+  // The T~_w entries follow from the Gram store while it runs, and its own
+  // Gram step waits for the last of them.
   wire out_room = !m_wx_valid || m_wx_ready;
-  wire out_open = (phase == PH_OUT) && !out_started && !out_done && !m_wx_valid;
-  wire out_beat = (phase == PH_OUT) && out_started && !out_done && out_room;
-  wire t_last = ({1'b0, out_i} == cur_nl - 4'd1);
+  wire out_open = (phase == PH_OUT) && !out_started && !out_done && !t_active && !m_wx_valid;
+  wire x_beat_go = (phase == PH_OUT) && out_started && out_room;
+  wire x_last = (out_col + 4'd1 == cur_nl);
+  wire t_beat_go = t_active && out_room;
+  wire t_last = ({1'b0, out_i} == t_nl - 4'd1) && ({1'b0, out_j} + 4'd1 == t_nl);
 
   always @(*) begin
     t_sum = tw[{out_i[2], out_i[1:0], out_j}];
     if (out_i == out_j) begin
       t_sum[79:40] = 40'd0;
     end
+    if (t_flag) begin
+      t_sum = 80'd0;
+    end
     for (n = 0; n < 16; n = n + 1) begin
       x_beat[32*n+:32] = {xs[{n[3:0], out_col[2:0]}][33:18], xs[{n[3:0], out_col[2:0]}][15:0]};
     end
     if (cur_flag) begin
       x_beat = {`THM_HCOLW{1'b0}};
-      t_sum  = 80'd0;
     end
   end
 
@@ -803,7 +812,7 @@ module thm_sub_whiten (
       m_wx_valid  <= 1'b0;
       out_started <= 1'b0;
       out_done    <= 1'b0;
-      out_t       <= 1'b0;
+      t_active    <= 1'b0;
       out_col     <= 4'd0;
       out_i       <= 3'd0;
       out_j       <= 3'd0;
@@ -814,44 +823,47 @@ module thm_sub_whiten (
       end
       if (out_open) begin
         out_started <= 1'b1;
-        out_t       <= 1'b0;
         out_col     <= 4'd0;
-        out_i       <= 3'd0;
-        out_j       <= 3'd0;
       end
-      if (out_beat) begin
+      if (x_beat_go) begin
         m_wx_valid <= 1'b1;
-        if (!out_t) begin
-          out_col <= out_col + 4'd1;
-          if (out_col + 4'd1 == cur_nl) begin
-            out_t <= 1'b1;
-          end
-        end else begin
-          out_j <= out_j + 3'd1;
-          if ({1'b0, out_j} + 4'd1 == cur_nl) begin
-            out_i <= out_i + 3'd1;
-            out_j <= out_i + 3'd1;
-            if (t_last) begin
-              out_started <= 1'b0;
-              out_done    <= 1'b1;
-            end
-          end
+        out_col    <= out_col + 4'd1;
+        if (x_last) begin
+          out_started <= 1'b0;
+          out_done    <= 1'b1;
+          t_active    <= 1'b1;
+          out_i       <= 3'd0;
+          out_j       <= 3'd0;
+        end
+      end
+      if (t_beat_go) begin
+        m_wx_valid <= 1'b1;
+        out_j      <= out_j + 3'd1;
+        if ({1'b0, out_j} + 4'd1 == t_nl) begin
+          out_i <= out_i + 3'd1;
+          out_j <= out_i + 3'd1;
+        end
+        if (t_last) begin
+          t_active <= 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (out_beat) begin
-      if (!out_t) begin
-        m_wx_data <= x_beat;
-        m_wx_last <= 1'b0;
-      end else begin
-        m_wx_data <= {
-          {(`THM_HCOLW - 48) {1'b0}}, t_norm(t_sum[79:40], s_w), t_norm(t_sum[39:0], s_w)
-        };
-        m_wx_last <= t_last && ({1'b0, out_j} + 4'd1 == cur_nl);
-      end
+    if (x_beat_go && x_last) begin
+      t_nl   <= cur_nl;
+      t_flag <= cur_flag;
+    end
+    if (x_beat_go) begin
+      m_wx_data <= x_beat;
+      m_wx_last <= 1'b0;
+    end
+    if (t_beat_go) begin
+      m_wx_data <= {
+        {(`THM_HCOLW - 48) {1'b0}}, t_norm(t_sum[79:40], s_w), t_norm(t_sum[39:0], s_w)
+      };
+      m_wx_last <= t_last;
     end
     if (out_open) begin
       m_wx_xexp <= cur_kx;

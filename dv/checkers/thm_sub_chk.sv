@@ -40,7 +40,31 @@ module thm_sub_chk #(
     input logic [          1:0] otq_count,
     input logic [          4:0] credit,
     input logic                 x_beat,
-    input logic                 hhy_task_end
+    input logic                 hhy_task_end,
+    // Whiten
+    input logic                    s_wset_we,
+    input logic [`THM_WSET_IW-1:0] s_wset_set,
+    input logic [`THM_WSET_AW-1:0] s_wset_addr,
+    input logic                    m_wfree,
+    input logic                    s_wh_valid,
+    input logic                    s_wh_ready,
+    input logic [  `THM_HCOLW-1:0] s_wh_data,
+    input logic                    s_wh_last,
+    input logic                    s_wslot,
+    input logic                    m_wx_valid,
+    input logic                    m_wx_ready,
+    input logic [  `THM_HCOLW-1:0] m_wx_data,
+    input logic                    m_wx_last,
+    input logic [  `THM_XEXPW-1:0] m_wx_xexp,
+    input logic [  `THM_XSATW-1:0] m_wx_sat,
+    input logic [     `THM_TW-1:0] m_wx_n0,
+    input logic [  `THM_BEXPW-1:0] m_wx_bexp,
+    input logic                    m_wx_flag,
+    input logic [             2:0] wh_count,
+    input logic [             1:0] wh_slots,
+    input logic [             7:0] wh_steal,
+    input logic [             3:0] wh_nl,
+    input logic                    wh_start
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -124,6 +148,58 @@ module thm_sub_chk #(
   a_write_free_set :
   assert property (@(posedge clk) disable iff (in_reset)
       s_par_we |-> 32'(s_par_set) < SETS && !(held[s_par_set] && !(m_pfree && free_ptr == s_par_set)));
+
+  // --------------------------------------------------------------------------
+  // Whiten: set hand-off, H columns, task slots and output
+  // --------------------------------------------------------------------------
+  a_wh_stable :
+  assert property (p_hold(s_wh_valid, s_wh_ready, {s_wh_last, s_wh_data}));
+  a_wx_stable :
+  assert property (p_hold(m_wx_valid, m_wx_ready, {
+    m_wx_last, m_wx_data, m_wx_xexp, m_wx_sat, m_wx_n0, m_wx_bexp, m_wx_flag
+  }));
+
+  logic [1:0] wset_held;
+  logic       wfree_ptr;
+  logic       wx_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wset_held <= '0;
+      wfree_ptr <= 1'b0;
+      wx_open   <= 1'b0;
+    end else begin
+      if (s_wset_we && s_wset_addr == `THM_WSET_AW'(136)) begin
+        wset_held[s_wset_set] <= 1'b1;
+      end
+      if (m_wfree) begin
+        wset_held[wfree_ptr] <= 1'b0;
+        wfree_ptr <= !wfree_ptr;
+      end
+      if (m_wx_valid && m_wx_ready) begin
+        wx_open <= !m_wx_last;
+      end
+    end
+  end
+
+  a_wset_write_free :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_wset_we |-> !wset_held[s_wset_set] && s_wset_addr <= `THM_WSET_AW'(136));
+  a_wfree_held :
+  assert property (@(posedge clk) disable iff (in_reset) m_wfree |-> wset_held[wfree_ptr]);
+  a_wh_columns :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_wh_valid && s_wh_ready && wh_count == 3'd7 |-> s_wh_last);
+  a_wslot_room :
+  assert property (@(posedge clk) disable iff (in_reset) s_wslot |-> wh_slots != 2'd3);
+  a_wslot_held :
+  assert property (@(posedge clk) disable iff (in_reset) wh_start |-> wh_slots != 2'd0);
+  a_steal_columns :
+  assert property (@(posedge clk) disable iff (in_reset)
+      wh_steal != 8'd0 |-> (wh_steal >> wh_nl) == 8'd0);
+  a_wx_side_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      wx_open |-> $stable({m_wx_xexp, m_wx_sat, m_wx_n0, m_wx_bexp, m_wx_flag}));
 
   genvar g;
   generate
@@ -213,7 +289,30 @@ bind thm_sub thm_sub_chk #(
     .otq_count   (otq_count),
     .credit      (credit),
     .x_beat      (x_beat),
-    .hhy_task_end(re_count + {5'd0, hhy_count} + 8'd2 == task_nre)
+    .hhy_task_end(re_count + {5'd0, hhy_count} + 8'd2 == task_nre),
+    .s_wset_we   (s_wset_we),
+    .s_wset_set  (s_wset_set),
+    .s_wset_addr (s_wset_addr),
+    .m_wfree     (m_wfree),
+    .s_wh_valid  (s_wh_valid),
+    .s_wh_ready  (s_wh_ready),
+    .s_wh_data   (s_wh_data),
+    .s_wh_last   (s_wh_last),
+    .s_wslot     (s_wslot),
+    .m_wx_valid  (m_wx_valid),
+    .m_wx_ready  (m_wx_ready),
+    .m_wx_data   (m_wx_data),
+    .m_wx_last   (m_wx_last),
+    .m_wx_xexp   (m_wx_xexp),
+    .m_wx_sat    (m_wx_sat),
+    .m_wx_n0     (m_wx_n0),
+    .m_wx_bexp   (m_wx_bexp),
+    .m_wx_flag   (m_wx_flag),
+    .wh_count    (u_whiten.h_count),
+    .wh_slots    (u_whiten.slots),
+    .wh_steal    (wh_steal),
+    .wh_nl       (u_whiten.cur_nl),
+    .wh_start    (u_whiten.start)
 );
 
 bind thm_sub_group thm_sub_group_chk u_thm_sub_group_chk (

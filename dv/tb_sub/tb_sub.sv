@@ -1030,35 +1030,35 @@ module tb_sub;
       a_re[0] = h_comp(w, 0, c, 0);
       a_im[0] = h_comp(w, 0, c, 1);
       for (int i = 1; i < 16; i++) begin
-        acc_re = h_comp(w, i, c, 0) <<< 11;
-        acc_im = h_comp(w, i, c, 1) <<< 11;
+        acc_re = h_comp(w, i, c, 0) <<< 10;
+        acc_im = h_comp(w, i, c, 1) <<< 10;
         for (int j = 0; j < i; j++) begin
           l_re = comp(wset_v[137*w+i*(i-1)/2+j], 0);
           l_im = comp(wset_v[137*w+i*(i-1)/2+j], 1);
           acc_re -= l_re * a_re[j] - l_im * a_im[j];
           acc_im -= l_re * a_im[j] + l_im * a_re[j];
         end
-        a_re[i] = sat_count_of(rnd(acc_re, 11), 18, sat_count);
-        a_im[i] = sat_count_of(rnd(acc_im, 11), 18, sat_count);
+        a_re[i] = sat_count_of(rnd(acc_re, 10), 18, sat_count);
+        a_im[i] = sat_count_of(rnd(acc_im, 10), 18, sat_count);
       end
-      // scaling, with two guard bits
+      // scaling, with one guard bit
       for (int j = 0; j < 16; j++) begin
         g = longint'(wset_v[137*w+120+j][17:0]);
-        a_re[j] = sat_count_of(rnd(g * a_re[j], 16), 18, sat_count);
-        a_im[j] = sat_count_of(rnd(g * a_im[j], 16), 18, sat_count);
+        a_re[j] = sat_count_of(rnd(g * a_re[j], 17), 18, sat_count);
+        a_im[j] = sat_count_of(rnd(g * a_im[j], 17), 18, sat_count);
       end
       // back substitution
       for (int i = 14; i >= 0; i--) begin
-        acc_re = a_re[i] <<< 11;
-        acc_im = a_im[i] <<< 11;
+        acc_re = a_re[i] <<< 10;
+        acc_im = a_im[i] <<< 10;
         for (int j = i + 1; j < 16; j++) begin
           l_re = comp(wset_v[137*w+j*(j-1)/2+i], 0);
           l_im = comp(wset_v[137*w+j*(j-1)/2+i], 1);
           acc_re -= l_re * a_re[j] + l_im * a_im[j];
           acc_im -= l_re * a_im[j] - l_im * a_re[j];
         end
-        a_re[i] = sat_count_of(rnd(acc_re, 11), 18, sat_count);
-        a_im[i] = sat_count_of(rnd(acc_im, 11), 18, sat_count);
+        a_re[i] = sat_count_of(rnd(acc_re, 10), 18, sat_count);
+        a_im[i] = sat_count_of(rnd(acc_im, 10), 18, sat_count);
       end
       // output rounding
       for (int n = 0; n < 16; n++) begin
@@ -1185,6 +1185,11 @@ module tb_sub;
              real'(last - first) / real'(3 * tasks / 4 - tasks / 4));
     $display("IRC first pass: Whiten task %0d left at cycle %0d, Solve task %0d at cycle %0d",
              3 * tasks / 4, wx_done_cycle[3*tasks/4], 3 * tasks / 4, solve_done_cycle[3*tasks/4]);
+    // Array A's Filter of the task takes 288 cycles, and array B must not be slower
+    if (last - first > longint'(288 * (3 * tasks / 4 - tasks / 4))) begin
+      $error("IRC first pass: array B slower than 288 cycles a task");
+      errors++;
+    end
     wseq.delete();
   endtask
 
