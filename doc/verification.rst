@@ -877,9 +877,10 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      rung once at the start. At most three tasks are in the pipeline, which
                      retires them in issue order. Ring resets are not driven
    thm_pset          every arithmetic and progress submodule of the LDL unit (thm_ldl_fprog,
-                     iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store
-                     and groups are cut, so their outputs are free. thm_ldl_pset, thm_ldl_writer,
-                     the control of both units and array B's set release run as built
+                     iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store,
+                     groups and Whiten operations are cut, so their outputs are free. Whiten's
+                     inputs are held idle. thm_ldl_pset, thm_ldl_writer, the control of both
+                     units and array B's set release run as built
    ================  ==============================================================================
 
 At most 32 reads are outstanding because an ID is never reissued while

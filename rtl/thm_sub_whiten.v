@@ -527,7 +527,9 @@ module thm_sub_whiten (
 
   // X store, 16 rows of eight columns. Whiten runs the same operation on
   // every column, so a row is read and written for all columns at once.
-  reg [35:0] xs[0:127];
+  // Both stores are plain vectors of flops, not memories, because several
+  // words of each are read and written in one cycle.
+  reg [128*36-1:0] xs;
 
   // X~ = sat_16(rnd(z, xsh)), kept in the store as an 18-bit word, with the
   // saturation in bit 18
@@ -572,7 +574,7 @@ module thm_sub_whiten (
       if (c0_valid && g < cur_nl && (c0_kind != KIND_TW || g >= {c0_pass, 2'b00})) begin
         op_group[g] = 1'b1;
       end
-      b_word = xs[{c0_brow, g[2:0]}];
+      b_word = xs[36*{c0_brow, g[2:0]}+:36];
       x_re   = x_round(b_word[17:0], cur_xsh);
       x_im   = x_round(b_word[35:18], cur_xsh);
       if (c0_kind == KIND_TW && !c0_pass) begin
@@ -583,7 +585,7 @@ module thm_sub_whiten (
       end
       op_b[36*g+:36] = b_word;
       for (l = 0; l < 4; l = l + 1) begin
-        op_init[36*(4*g+l)+:36] = xs[{c0_row[l], g[2:0]}];
+        op_init[36*(4*g+l)+:36] = xs[36*{c0_row[l], g[2:0]}+:36];
       end
     end
     for (l = 0; l < 4; l = l + 1) begin
@@ -632,15 +634,13 @@ module thm_sub_whiten (
   end
 
   // T_w sums, entry (i, j) with i = 4 p + l of lane l in group j
-  reg [79:0] tw[0:63];
+  reg [64*80-1:0] tw;
 
   always @(posedge clk) begin
     if (start) begin
       for (g = 0; g < 8; g = g + 1) begin
         for (n = 0; n < 16; n = n + 1) begin
-          xs[{
-            n[3:0], g[2:0]
-          }] <= {
+          xs[36*{n[3:0], g[2:0]}+:36] <= {
             {2{h_col[g][32*n+31]}},
             h_col[g][32*n+16+:16],
             {2{h_col[g][32*n+15]}},
@@ -651,14 +651,14 @@ module thm_sub_whiten (
     end else begin
       if (c0_valid && c0_kind == KIND_TW && !c0_pass) begin
         for (g = 0; g < 8; g = g + 1) begin
-          xs[{c0_brow, g[2:0]}] <= op_b[36*g+:36];
+          xs[36*{c0_brow, g[2:0]}+:36] <= op_b[36*g+:36];
         end
       end
       if (pipe_valid[4] && p_kind[5] != KIND_TW) begin
         for (l = 0; l < 4; l = l + 1) begin
           if (p_last[5][l]) begin
             for (g = 0; g < 8; g = g + 1) begin
-              xs[{p_row[5][l], g[2:0]}] <= res_word[36*(4*g+l)+:36];
+              xs[36*{p_row[5][l], g[2:0]}+:36] <= res_word[36*(4*g+l)+:36];
             end
           end
         end
@@ -670,7 +670,7 @@ module thm_sub_whiten (
     if (pipe_valid[4] && p_kind[5] == KIND_TW && p_last[5][0]) begin
       for (g = 0; g < 8; g = g + 1) begin
         for (l = 0; l < 4; l = l + 1) begin
-          tw[{p_pass[5], l[1:0], g[2:0]}] <= res_acc[80*(4*g+l)+:80];
+          tw[80*{p_pass[5], l[1:0], g[2:0]}+:80] <= res_acc[80*(4*g+l)+:80];
         end
       end
     end
@@ -709,7 +709,7 @@ module thm_sub_whiten (
   reg [39:0] diag;
 
   always @(*) begin
-    diag = tw[{norm_step[2], norm_step[1:0], norm_step[2:0]}][39:0];
+    diag = tw[80*{norm_step[2], norm_step[1:0], norm_step[2:0]}+:40];
     if (cur_flag) begin
       diag = 40'd0;
     end
@@ -792,7 +792,7 @@ module thm_sub_whiten (
   wire t_last = ({1'b0, out_i} == t_nl - 4'd1) && ({1'b0, out_j} + 4'd1 == t_nl);
 
   always @(*) begin
-    t_sum = tw[{out_i[2], out_i[1:0], out_j}];
+    t_sum = tw[80*{out_i[2], out_i[1:0], out_j}+:80];
     if (out_i == out_j) begin
       t_sum[79:40] = 40'd0;
     end
@@ -800,7 +800,7 @@ module thm_sub_whiten (
       t_sum = 80'd0;
     end
     for (n = 0; n < 16; n = n + 1) begin
-      x_beat[32*n+:32] = {xs[{n[3:0], out_col[2:0]}][33:18], xs[{n[3:0], out_col[2:0]}][15:0]};
+      x_beat[32*n+:32] = {xs[36*{n[3:0], out_col[2:0]}+18+:16], xs[36*{n[3:0], out_col[2:0]}+:16]};
     end
     if (cur_flag) begin
       x_beat = {`THM_HCOLW{1'b0}};

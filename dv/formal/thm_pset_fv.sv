@@ -99,7 +99,26 @@ module thm_pset_fv (
       .m_x_ready   (m_x_ready),
       .m_x_data    (),
       .m_perf_mul  (),
-      .m_perf_lanes()
+      .m_perf_lanes(),
+      .s_wset_we   (1'b0),
+      .s_wset_set  ({`THM_WSET_IW{1'b0}}),
+      .s_wset_addr ({`THM_WSET_AW{1'b0}}),
+      .s_wset_data ({`THM_WSET_DW{1'b0}}),
+      .m_wfree     (),
+      .s_wh_valid  (1'b0),
+      .s_wh_ready  (),
+      .s_wh_data   ({`THM_HCOLW{1'b0}}),
+      .s_wh_last   (1'b0),
+      .s_wslot     (1'b0),
+      .m_wx_valid  (),
+      .m_wx_ready  (1'b1),
+      .m_wx_data   (),
+      .m_wx_last   (),
+      .m_wx_xexp   (),
+      .m_wx_sat    (),
+      .m_wx_n0     (),
+      .m_wx_bexp   (),
+      .m_wx_flag   ()
   );
 
   // --------------------------------------------------------------------------
