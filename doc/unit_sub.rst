@@ -422,3 +422,25 @@ cycles per task, below array A's 288. The lane work of the task is 244
 cycles. A Whiten operation takes a whole group, and the lanes that it
 leaves idle (rows of a block past their last term, Gram rows below the
 diagonal) cost about 24 cycles more, which sets a floor of about 268.
+
+6.6 Cost
+--------
+
+Synthesis of the unit with four parameter sets gives the figures in the
+table below (``make synth``), beside those of the unit without Whiten. The
+registers added are mostly the X store (4,608), the Gram store (5,120),
+the H buffer (4,096) and each lane's Whiten stages and accumulator. The
+latest path runs from the X store's row select through the rounding to X~
+into the saturation count.
+
+.. table:: Synthesis of thm_sub
+
+   ==============================  ===========  ============
+   Figure                          Without      With Whiten
+   ==============================  ===========  ============
+   Cells                           495,107      601,534
+   Registers                       94,313       119,111
+   Area (um^2)                     71,788       87,986
+   Slack by ideal wires            +573 ps      +180 ps
+   Period by layout estimate       1,266 ps     2,137 ps
+   ==============================  ===========  ============
