@@ -409,6 +409,8 @@ named.
    sub     single_layer            NL = 1
    sub     identical_columns       flagged sets (x = mu)
    sub     floor_variance          feedback tasks at the variance floor
+   sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
+                                   arbitrary whitening set, flagged sets (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
                                    SINR terms, x over its whole range, random priors including
                                    -128, flagged tokens and clamped layers
@@ -452,6 +454,12 @@ also a make target of its own, ``run-<test>``.
    ``sets3-ldl``, ``sets3-sub``        the random set of the LDL unit and array B built with three
                                        parameter sets
    ==================================  ===========================================================
+
+Array B's testbench runs the Whiten tasks of a set beside its Solve tasks
+in the run cut by a reset and in the runs with and without gaps. It then
+runs 32 random Whiten tasks of its own, full-range sets among them, and
+checks them against its own reference of the arithmetic chapter, section
+10.5, which must agree with the model on every Whiten block of the set.
 
 Every unit testbench fails a run when a vector file does not read as
 section 2 describes, such as a ``$fscanf`` that returns fewer fields than

@@ -1214,14 +1214,17 @@ module tb_sub;
     failed = 0;
     read_whiten(dir);
 
-    // all tasks with gaps and backpressure, cut by a reset
+    // all tasks with gaps and backpressure, cut by a reset, and the model's
+    // Whiten tasks beside them where the set has them
     for (int t = 0; t < ntask; t++) seq.push_back(t);
+    for (int w = 0; w < nwh; w++) wseq.push_back(w);
     if (!$value$plusargs("GAP=%d", gap_pct)) gap_pct = 30;
     if (!$value$plusargs("READY=%d", ready_pct)) ready_pct = 60;
     reset_unit();
     cut = 500 + $urandom % 3000;
     run(cut, 1000000);
-    $display("reset after %0d cycles, with %0d REs of x out", cut, x_seen);
+    $display("reset after %0d cycles, with %0d REs of x and %0d Whiten tasks out", cut, x_seen,
+             wx_done);
     reset_unit();
 
     // all tasks again from the reset
@@ -1234,6 +1237,7 @@ module tb_sub;
     reset_unit();
     run(0, 2000000);
     check_run("full rate");
+    wseq.delete();
 
     // full-range sets and inputs
     check_reference();
