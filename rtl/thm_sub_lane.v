@@ -108,13 +108,13 @@ module thm_sub_lane (
   reg                    s2_wh;
   reg         [     1:0] s2_wkind;
   reg                    s2_wfirst;
-  reg         [ACCW-1:0] s2_wterm_re;
-  reg         [ACCW-1:0] s2_wterm_im;
+  reg                    s2_whigh;
+  reg         [    35:0] s2_winit;
   reg                    s3_wh;
   reg         [     1:0] s3_wkind;
   reg                    s3_wfirst;
-  reg         [ACCW-1:0] s3_wterm_re;
-  reg         [ACCW-1:0] s3_wterm_im;
+  reg                    s3_whigh;
+  reg         [    35:0] s3_winit;
   reg         [     1:0] s4_wkind;
   reg         [ACCW-1:0] wacc_re;
   reg         [ACCW-1:0] wacc_im;
@@ -455,23 +455,28 @@ module thm_sub_lane (
     end
   endfunction
 
+  // The initial term is only wiring, inversion and a select, so it is formed
+  // in the accumulate stage and the word travels instead of the 40-bit term.
+  wire [ACCW-1:0] wterm_re = wh_term(s3_wkind, s3_whigh, s3_winit[17:0]);
+  wire [ACCW-1:0] wterm_im = wh_term(s3_wkind, s3_whigh, s3_winit[35:18]);
+
   always @(posedge clk) begin
-    s1_wkind    <= iss_wkind;
-    s1_wfirst   <= iss_wfirst;
-    s1_whigh    <= iss_wa[17];
-    s1_winit    <= iss_winit;
-    s2_wkind    <= s1_wkind;
-    s2_wfirst   <= s1_wfirst;
-    s2_wterm_re <= wh_term(s1_wkind, s1_whigh, s1_winit[17:0]);
-    s2_wterm_im <= wh_term(s1_wkind, s1_whigh, s1_winit[35:18]);
-    s3_wkind    <= s2_wkind;
-    s3_wfirst   <= s2_wfirst;
-    s3_wterm_re <= s2_wterm_re;
-    s3_wterm_im <= s2_wterm_im;
-    s4_wkind    <= s3_wkind;
+    s1_wkind  <= iss_wkind;
+    s1_wfirst <= iss_wfirst;
+    s1_whigh  <= iss_wa[17];
+    s1_winit  <= iss_winit;
+    s2_wkind  <= s1_wkind;
+    s2_wfirst <= s1_wfirst;
+    s2_whigh  <= s1_whigh;
+    s2_winit  <= s1_winit;
+    s3_wkind  <= s2_wkind;
+    s3_wfirst <= s2_wfirst;
+    s3_whigh  <= s2_whigh;
+    s3_winit  <= s2_winit;
+    s4_wkind  <= s3_wkind;
     if (s3_wh) begin
-      wacc_re <= split_add(s3_wfirst ? s3_wterm_re : wacc_re, {{(ACCW - PW) {p_re[PW-1]}}, p_re});
-      wacc_im <= split_add(s3_wfirst ? s3_wterm_im : wacc_im, {{(ACCW - PW) {p_im[PW-1]}}, p_im});
+      wacc_re <= split_add(s3_wfirst ? wterm_re : wacc_re, {{(ACCW - PW) {p_re[PW-1]}}, p_re});
+      wacc_im <= split_add(s3_wfirst ? wterm_im : wacc_im, {{(ACCW - PW) {p_im[PW-1]}}, p_im});
     end
   end
 

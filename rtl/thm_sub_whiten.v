@@ -40,7 +40,10 @@ module thm_sub_whiten (
     // Results of cycle 5 from the lanes, lane l of group g at 4 g + l
     input  wire [       32*36-1:0] res_word,
     input  wire [        32*2-1:0] res_sat,
+    // The lanes of Gram rows below the diagonal are never kept
+    // verilator lint_off UNUSEDSIGNAL
     input  wire [       32*80-1:0] res_acc
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam KIND_FWD = 2'd0;
@@ -634,7 +637,29 @@ module thm_sub_whiten (
   end
 
   // T_w sums, entry (i, j) with i = 4 p + l of lane l in group j
-  reg [64*80-1:0] tw;
+  wire [36*80-1:0] tw;
+
+  // Entry (i, j) of the upper triangle, row-major. The stores select an
+  // entry by comparing this index with each of theirs, so that elaboration
+  // sees every read stay inside the 36 entries.
+  function [5:0] tri_index;
+    input [2:0] i;
+    input [2:0] j;
+    reg [5:0] row_base;
+    begin
+      case (i)
+        3'd0:    row_base = 6'd0;
+        3'd1:    row_base = 6'd7;
+        3'd2:    row_base = 6'd13;
+        3'd3:    row_base = 6'd18;
+        3'd4:    row_base = 6'd22;
+        3'd5:    row_base = 6'd25;
+        3'd6:    row_base = 6'd27;
+        default: row_base = 6'd28;
+      endcase
+      tri_index = row_base + {3'd0, j};
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (start) begin
@@ -666,15 +691,30 @@ module thm_sub_whiten (
     end
   end
 
-  always @(posedge clk) begin
-    if (pipe_valid[4] && p_kind[5] == KIND_TW && p_last[5][0]) begin
-      for (g = 0; g < 8; g = g + 1) begin
-        for (l = 0; l < 4; l = l + 1) begin
-          tw[80*{p_pass[5], l[1:0], g[2:0]}+:80] <= res_acc[80*(4*g+l)+:80];
+  // Entry (i, j) comes from lane i mod 4 of group j in Gram pass i / 4
+  wire tw_write = pipe_valid[4] && p_kind[5] == KIND_TW && p_last[5][0];
+
+  genvar ti;
+  genvar tj;
+  generate
+    for (ti = 0; ti < 8; ti = ti + 1) begin : g_tw_row
+      for (tj = ti; tj < 8; tj = tj + 1) begin : g_tw_col
+        localparam [2:0] ROW = ti;
+        localparam [2:0] COL = tj;
+        localparam [5:0] ENTRY = tri_index(ROW, COL);
+        localparam integer LANE = 4 * tj + ti % 4;
+        reg [79:0] sum;
+
+        always @(posedge clk) begin
+          if (tw_write && p_pass[5] == ROW[2]) begin
+            sum <= res_acc[80*LANE+:80];
+          end
         end
+
+        assign tw[80*ENTRY+:80] = sum;
       end
     end
-  end
+  endgenerate
 
   // Saturations of w, v and z written in cycle 5, and of X~ in cycle 0
   reg [6:0] res_count;
@@ -709,7 +749,12 @@ module thm_sub_whiten (
   reg [39:0] diag;
 
   always @(*) begin
-    diag = tw[80*{norm_step[2], norm_step[1:0], norm_step[2:0]}+:40];
+    diag = tw[39:0];
+    for (k = 1; k < 36; k = k + 1) begin
+      if (tri_index(norm_step[2:0], norm_step[2:0]) == k[5:0]) begin
+        diag = tw[80*k+:40];
+      end
+    end
     if (cur_flag) begin
       diag = 40'd0;
     end
@@ -792,7 +837,12 @@ module thm_sub_whiten (
   wire t_last = ({1'b0, out_i} == t_nl - 4'd1) && ({1'b0, out_j} + 4'd1 == t_nl);
 
   always @(*) begin
-    t_sum = tw[80*{out_i[2], out_i[1:0], out_j}+:80];
+    t_sum = tw[79:0];
+    for (k = 1; k < 36; k = k + 1) begin
+      if (tri_index(out_i, out_j) == k[5:0]) begin
+        t_sum = tw[80*k+:80];
+      end
+    end
     if (out_i == out_j) begin
       t_sum[79:40] = 40'd0;
     end
