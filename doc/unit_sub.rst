@@ -296,7 +296,7 @@ table below.
    ``m_wx_data``       out    HC     X column or T~_w entry (bits 47 to 0)
    ``m_wx_last``       out    1      last T~_w entry of the task
    ``m_wx_xexp``       out    XE     k_x, X = X~ 2^-k_x
-   ``m_wx_sat``        out    XS     saturated components of X~
+   ``m_wx_sat``        out    XS     saturations of w, v, z and X~
    ``m_wx_n0``         out    24     N0~_w, u1.22
    ``m_wx_bexp``       out    6      block exponent s_w
    ``m_wx_flag``       out    1      covariance flag of the task
@@ -315,7 +315,7 @@ listed in the table below.
    WD      ``THM_WSET_DW``      36
    HC      ``THM_HCOLW``        512
    XE      ``THM_XEXPW``        6
-   XS      ``THM_XSATW``        9
+   XS      ``THM_XSATW``        10
    ======  ===================  =====
 
 ``m_wx_xexp``, ``m_wx_sat``, ``m_wx_n0``, ``m_wx_bexp`` and ``m_wx_flag`` are stable for
@@ -359,12 +359,13 @@ Whiten runs one operation on every column of H at once. Group g holds
 column g for g < NL, and its four lanes form four rows of the column in
 lock-step. The group sends each lane the same b operand (the word of the
 column that the step reads) and a parameter word of the lane's own row.
-The steps are listed in the table below.
+The steps are listed in the table below, with the cycles that each takes
+from a group.
 
 .. table:: Whiten steps
 
    ===========  ==========================  ==============================  ==========
-   Step         Lanes                       a, b                            Operations
+   Step         Lanes                       a, b                            Cycles
    ===========  ==========================  ==============================  ==========
    Forward      rows 1 to 4, 5 to 8, 9 to   LR_ij, w_j                      39
                 12 and 13 to 15, terms j
@@ -386,8 +387,8 @@ in flops, because each operation reads five rows and the last step of an
 operation writes up to four. It is loaded from H when Whiten starts, and
 each result overwrites its row, as in section 2.4. The first pass of the
 Gram step rounds each row to X~ as it reads it and writes X~ back. The
-exact Gram sums are held in a store of 64 entries of 80 bits until the
-normalization.
+exact Gram sums are held in a store of 36 entries of 80 bits, one for
+each entry of the upper triangle, until the normalization.
 
 An operation that reads a row waits until six cycles after the operation
 that wrote it, because Whiten has no bypass. The forward and back steps
@@ -398,8 +399,8 @@ operation count.
 ------------
 
 Once started, a Whiten operation takes the turn of every group that it
-uses, and the slot in turn passes over it as on a hazard (section 2.3), so
-Solve runs in every other cycle of those groups. Groups at or above NL,
+uses, and the slot in turn passes over it as on a hazard (section 2.3).
+Solve takes every cycle that Whiten leaves. Groups at or above NL,
 and groups below 4p in Gram pass p, are not taken. A Whiten operation has
 its own accumulator in each lane, and the slot's sum is carried on in the
 cycle that it takes. Each lane counts in ``m_perf_lanes`` only where its

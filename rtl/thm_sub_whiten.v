@@ -730,13 +730,19 @@ module thm_sub_whiten (
     end
   end
 
+  // The counts of a cycle are registered before they are added, to keep the
+  // rounding of a row and the add in separate cycles.
+  reg [6:0] res_count_reg;
+  reg [4:0] row_sat_reg;
+
   always @(posedge clk) begin
+    res_count_reg <= res_count;
+    row_sat_reg   <= (c0_valid && c0_kind == KIND_TW && !c0_pass) ? row_sat : 5'd0;
     if (start) begin
       sat_count <= {`THM_XSATW{1'b0}};
     end else begin
-      sat_count <= sat_count + {{(`THM_XSATW - 7) {1'b0}}, res_count} +
-                   ((c0_valid && c0_kind == KIND_TW && !c0_pass) ?
-                    {{(`THM_XSATW - 5) {1'b0}}, row_sat} : {`THM_XSATW{1'b0}});
+      sat_count <= sat_count + {{(`THM_XSATW - 7) {1'b0}}, res_count_reg} +
+                   {{(`THM_XSATW - 5) {1'b0}}, row_sat_reg};
     end
   end
 
