@@ -429,19 +429,19 @@ diagonal) cost about 24 cycles more, which sets a floor of about 268.
 
 Synthesis of the unit with four parameter sets gives the figures in the
 table below (``make synth``), beside those of the unit without Whiten. The
-registers added are mostly the X store (4,608), the Gram store (5,120),
+registers added are mostly the X store (4,608), the Gram store (2,880),
 the H buffer (4,096) and each lane's Whiten stages and accumulator. The
-latest path runs from the X store's row select through the rounding to X~
-into the saturation count.
+saturation flags of the lanes are registered before they are counted, and
+the latest path is then the MAC post-add of a lane, as without Whiten.
 
 .. table:: Synthesis of thm_sub
 
    ==============================  ===========  ============
    Figure                          Without      With Whiten
    ==============================  ===========  ============
-   Cells                           495,107      601,534
-   Registers                       94,313       119,111
-   Area (um^2)                     71,788       87,986
-   Slack by ideal wires            +573 ps      +180 ps
-   Period by layout estimate       1,266 ps     2,137 ps
+   Cells                           495,107      603,638
+   Registers                       94,313       116,091
+   Area (um^2)                     71,788       88,187
+   Slack by ideal wires            +573 ps      +621 ps
+   Period by layout estimate       1,266 ps     1,584 ps
    ==============================  ===========  ============

@@ -716,17 +716,25 @@ module thm_sub_whiten (
     end
   endgenerate
 
-  // Saturations of w, v and z written in cycle 5, and of X~ in cycle 0
-  reg [6:0] res_count;
+  // Saturations of w, v and z written in cycle 5, and of X~ in cycle 0. The
+  // flags of cycle 5 are registered before they are counted, because they
+  // come from every lane of the array.
+  reg [63:0] res_flags;
+  reg [ 6:0] res_count;
+
+  always @(posedge clk) begin
+    for (g = 0; g < 8; g = g + 1) begin
+      for (l = 0; l < 4; l = l + 1) begin
+        res_flags[2*(4*g+l)+:2] <= (pipe_valid[4] && p_kind[5] != KIND_TW && p_last[5][l] &&
+                                    g < cur_nl) ? res_sat[2*(4*g+l)+:2] : 2'b00;
+      end
+    end
+  end
 
   always @(*) begin
     res_count = 7'd0;
-    for (g = 0; g < 8; g = g + 1) begin
-      for (l = 0; l < 4; l = l + 1) begin
-        if (pipe_valid[4] && p_kind[5] != KIND_TW && p_last[5][l] && g < cur_nl) begin
-          res_count = res_count + {6'd0, res_sat[2*(4*g+l)]} + {6'd0, res_sat[2*(4*g+l)+1]};
-        end
-      end
+    for (k = 0; k < 64; k = k + 1) begin
+      res_count = res_count + {6'd0, res_flags[k]};
     end
   end
 
