@@ -281,7 +281,167 @@ table below.
    ``m_x_data``        out    256
    ``m_perf_mul``      out    7      real multipliers busy in the cycle
    ``m_perf_lanes``    out    6      lanes busy in the cycle
+   ``s_wset_we``       in     1      whitening set word write
+   ``s_wset_set``      in     WI     set, 0 or 1
+   ``s_wset_addr``     in     WA     word 0 to 136, word 136 last
+   ``s_wset_data``     in     WD
+   ``m_wfree``         out    1      pulse, one whitening set released
+   ``s_wh_valid``      in     1      one column of H, from array A's loader
+   ``s_wh_ready``      out    1
+   ``s_wh_data``       in     HC     stream n in bits 32n + 31 to 32n
+   ``s_wh_last``       in     1      column NL - 1
+   ``s_wslot``         in     1      pulse, array A gives a task slot
+   ``m_wx_valid``      out    1      X columns, then T~_w entries
+   ``m_wx_ready``      in     1
+   ``m_wx_data``       out    HC     X column or T~_w entry (bits 47 to 0)
+   ``m_wx_last``       out    1      last T~_w entry of the task
+   ``m_wx_xexp``       out    XE     k_x, X = X~ 2^-k_x
+   ``m_wx_sat``        out    XS     saturations of w, v, z and X~
+   ``m_wx_n0``         out    24     N0~_w, u1.22
+   ``m_wx_bexp``       out    6      block exponent s_w
+   ``m_wx_flag``       out    1      covariance flag of the task
    ==================  =====  =====  ==========================================
+
+The widths of the whitening ports are named in ``rtl/thm_defs.vh`` and
+listed in the table below.
+
+.. table:: Widths of the whitening ports
+
+   ======  ===================  =====
+   Width   Macro                Bits
+   ======  ===================  =====
+   WI      ``THM_WSET_IW``      1
+   WA      ``THM_WSET_AW``      8
+   WD      ``THM_WSET_DW``      36
+   HC      ``THM_HCOLW``        512
+   XE      ``THM_XEXPW``        6
+   XS      ``THM_XSATW``        10
+   ======  ===================  =====
+
+``m_wx_xexp``, ``m_wx_sat``, ``m_wx_n0``, ``m_wx_bexp`` and ``m_wx_flag`` are stable for
+the whole transfer of a task, from its first X column to its last T~_w
+entry.
 
 A complex operation counts three multipliers and a real one (scaling, bias)
 two.
+
+6 Whitening
+===========
+
+6.1 Whitening sets
+------------------
+
+On an IRC first-pass task the LDL unit factors the covariance R = L_R D_R
+L_R^H into one of two whitening sets, and array B applies it to the task's
+channel H. The 137 words of a set and the arithmetic of Whiten are given
+in the arithmetic chapter, sections 10.4 and 10.5. Word 136 (k_x, xsh and
+the covariance flag) is written last, and its write completes the set.
+
+The sets are used in the order 0, 1, 0 and so on. The LDL unit writes a
+set only while it holds a free one, and both are free after reset. Array B
+pulses ``m_wfree`` once for each set it releases, in the same order, after
+the last read of the set by the task's Whiten.
+
+6.2 Task slots and inputs
+-------------------------
+
+Whiten takes the task's H columns on ``s_wh``, NL beats with ``last`` on
+column NL - 1, and holds one task's H. Array A pulses ``s_wslot`` once for
+each of its task slots that it gives to the next Whiten, in task order, and
+array B counts these pulses. Whiten starts when its whitening set is
+complete, its H has arrived and a slot is counted. Its X columns and
+T~_w entries then leave on ``m_wx``, X first.
+
+6.3 Program
+-----------
+
+Whiten runs one operation on every column of H at once. Group g holds
+column g for g < NL, and its four lanes form four rows of the column in
+lock-step. The group sends each lane the same b operand (the word of the
+column that the step reads) and a parameter word of the lane's own row.
+The steps are listed in the table below, with the cycles that each takes
+from a group.
+
+.. table:: Whiten steps
+
+   ===========  ==========================  ==============================  ==========
+   Step         Lanes                       a, b                            Cycles
+   ===========  ==========================  ==============================  ==========
+   Forward      rows 1 to 4, 5 to 8, 9 to   LR_ij, w_j                      39
+                12 and 13 to 15, terms j
+                ascending
+   Scaling      rows 4q to 4q + 3           dmR_j, the lane's own w_j       4
+   Back         rows 14 to 11, 10 to 7,     conj(LR_ji), z_j                39
+                6 to 3 and 2 to 0, terms j
+                descending
+   Gram         T_w,ij for i = 4p to        conj(H_ni), X~_nj               16 or 32
+                4p + 3 in group j, n = 0
+                to 15
+   ===========  ==========================  ==============================  ==========
+
+The whitening set is held in four banks (``thm_ram_1r1w``, 128 words of 36
+bits each), with L_R,ij in bank (i + j) mod 4 and dmR_j in bank j mod 4,
+so that the four words of an operation come from four banks in one cycle.
+The column words are held in an X store of 16 rows by 8 columns of 36 bits
+in flops, because each operation reads five rows and the last step of an
+operation writes up to four. It is loaded from H when Whiten starts, and
+each result overwrites its row, as in section 2.4. The first pass of the
+Gram step rounds each row to X~ as it reads it and writes X~ back. The
+exact Gram sums are held in a store of 36 entries of 80 bits, one for
+each entry of the upper triangle, until the normalization.
+
+An operation that reads a row waits until six cycles after the operation
+that wrote it, because Whiten has no bypass. The forward and back steps
+are therefore set by the latency of their last row, not by their
+operation count.
+
+6.4 Priority
+------------
+
+Once started, a Whiten operation takes the turn of every group that it
+uses, and the slot in turn passes over it as on a hazard (section 2.3).
+Solve takes every cycle that Whiten leaves. Groups at or above NL,
+and groups below 4p in Gram pass p, are not taken. A Whiten operation has
+its own accumulator in each lane, and the slot's sum is carried on in the
+cycle that it takes. Each lane counts in ``m_perf_lanes`` only where its
+operation contributes to the result.
+
+6.5 Output and rate
+-------------------
+
+After the Gram step the unit forms s_w from the diagonal, one entry a
+cycle, and sends the X~ columns on ``m_wx``. The next Whiten may start
+after the last column, because the X store is then free. The T~_w entries
+follow from the Gram store while it runs, and its own Gram step waits
+until the last of them has been sent. A flagged set skips the four steps
+and gives the outputs of the arithmetic chapter, section 10.6.
+
+The unit testbench sends 24 IRC first-pass tasks of 72 REs at 8 layers, a
+Whiten and a first-pass Solve for each, without gaps or backpressure, and
+measures the period over the middle half. ``make run-sim-sub`` gives 271.0
+cycles per task, below array A's 288. The lane work of the task is 244
+cycles. A Whiten operation takes a whole group, and the lanes that it
+leaves idle (rows of a block past their last term, Gram rows below the
+diagonal) cost about 24 cycles more, which sets a floor of about 268.
+
+6.6 Cost
+--------
+
+Synthesis of the unit with four parameter sets gives the figures in the
+table below (``make synth``), beside those of the unit without Whiten. The
+registers added are mostly the X store (4,608), the Gram store (2,880),
+the H buffer (4,096) and each lane's Whiten stages and accumulator. The
+saturation flags of the lanes are registered before they are counted, and
+the latest path is then the MAC post-add of a lane, as without Whiten.
+
+.. table:: Synthesis of thm_sub
+
+   ==============================  ===========  ============
+   Figure                          Without      With Whiten
+   ==============================  ===========  ============
+   Cells                           495,107      603,638
+   Registers                       94,313       116,091
+   Area (um^2)                     71,788       88,187
+   Slack by ideal wires            +573 ps      +621 ps
+   Period by layout estimate       1,266 ps     1,584 ps
+   ==============================  ===========  ============

@@ -420,6 +420,8 @@ named.
    sub     single_layer            NL = 1
    sub     identical_columns       flagged sets (x = mu)
    sub     floor_variance          feedback tasks at the variance floor
+   sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
+                                   arbitrary whitening set, flagged sets (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
                                    SINR terms, x over its whole range, random priors including
                                    -128, flagged tokens and clamped layers
@@ -467,6 +469,12 @@ also a make target of its own, ``run-<test>``.
                                        parameter sets
    ==================================  ===========================================================
 
+Array B's testbench runs the Whiten tasks of a set beside its Solve tasks
+in the run cut by a reset and in the runs with and without gaps. It then
+runs 32 random Whiten tasks of its own, full-range sets among them, and
+checks them against its own reference of the arithmetic chapter, section
+10.5, which must agree with the model on every Whiten block of the set.
+
 Every unit testbench fails a run when a vector file does not read as
 section 2 describes, such as a ``$fscanf`` that returns fewer fields than
 it asks for, a header of zero tasks, or a run that ends with no task
@@ -489,6 +497,8 @@ listed in the table below.
    Array B           ``m_perf_lanes``  NRE NL (NL + 1), plus NRE NL^2 on feedback      exact, at most 32 a cycle
    Array B           ``m_perf_mul``    NRE (3 NL^2 + NL), plus 3 NRE NL^2 on feedback  exact, two or three per lane
                                                                                        in every cycle
+   Array B, Whiten   ``m_perf_lanes``  256 NL + 8 NL (NL + 1), none on a flagged set   exact, with the Solve counts
+   Array B, Whiten   ``m_perf_mul``    752 NL + 24 NL (NL + 1), none on a flagged set  exact, with the Solve counts
    LDL unit          ``m_perf_mul``    9 NL + 3 NL (NL - 1) + NL (NL - 1)(NL - 2)      exact, at most 8 a cycle
                                        and NL (NL - 1)/2, plus NL + 16 on feedback
    Mapper, demapper  ``m_perf_mul``    unit chapter, section 6                         exact
@@ -508,6 +518,7 @@ printed and not checked, because its chapter gives no limit for them.
    Array A  15 tasks, one first-pass to two feedback, repeated              1,710 issue cycles without a gap
    Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
    Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
+   Array B  24 IRC first-pass tasks of 72 REs, a Whiten and a Solve each    288 cycles a task (array A's Filter)
    =======  ==============================================================  ====================================
 
 3.2 Top-level tests
@@ -924,6 +935,7 @@ The runs on the macro models are listed in the table below.
    ``macros-ram``                  both wrappers on every macro type
    ``macros-dma``                  receive rings and gather buffers under the DMA unit test
    ``macros-segbuf``               segment buffer banks under its unit test
+   ``macros-sub``                  whitening set banks under array B's unit test
    ``macros-top-single_qpsk``      top-level case ``single_qpsk``
    ``macros-top-mixed_noncontig``  top-level case ``mixed_noncontig``
    ``macros-top-feedback_small``   top-level case ``feedback_small``
@@ -1037,9 +1049,10 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      rung once at the start. At most three tasks are in the pipeline, which
                      retires them in issue order. Ring resets are not driven
    thm_pset          every arithmetic and progress submodule of the LDL unit (thm_ldl_fprog,
-                     iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store
-                     and groups are cut, so their outputs are free. thm_ldl_pset, thm_ldl_writer,
-                     the control of both units and array B's set release run as built
+                     iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store,
+                     groups and Whiten operations are cut, so their outputs are free. Whiten's
+                     inputs are held idle. thm_ldl_pset, thm_ldl_writer, the control of both
+                     units and array B's set release run as built
    ================  ==============================================================================
 
 At most 32 reads are outstanding because an ID is never reissued while

@@ -153,6 +153,12 @@
 `define THM_SUB_OPW         3       // operation kind
 `define THM_SUB_SHIFTW      6       // lane output shift
 `define THM_PARHW           18      // parameter word, one half
+`define THM_SUB_GROUPS      8       // lane groups
+`define THM_SUB_LCNTW       3       // lanes of a group busy in a cycle
+`define THM_WH_KINDW        2       // Whiten operation kind
+`define THM_WH_OPW          36      // Whiten operand or result, I in [17:0]
+`define THM_WH_SATW         2       // saturation flags of a Whiten result
+`define THM_WH_ACCW         80      // Whiten accumulator, I in [39:0]
 
 // array A
 `define THM_MFG_MULW        8       // multipliers busy in a cycle
@@ -243,6 +249,16 @@
 `define THM_SK_SINRM_LO     199     // low bits of the per-layer fields
 `define THM_SK_SINRE_LO     327
 `define THM_SK_DB_LO        391
+
+// ----------------------------------------------------------------------------
+// Whitening (interference rejection combining)
+// ----------------------------------------------------------------------------
+`define THM_WSET_IW         1       // whitening set index
+`define THM_WSET_AW         8       // word address, 0 to 136
+`define THM_WSET_DW         36      // one word, I in [17:0], Q in [35:18]
+`define THM_HCOLW           512     // one column of H or X, stream n at 32n
+`define THM_XEXPW           6       // k_x, the exponent of X
+`define THM_XSATW           10      // saturated components of w, v, z and X~ in a task
 
 // ----------------------------------------------------------------------------
 // Descriptor and completion codes
