@@ -179,6 +179,9 @@ def mfg_task(task, chan, samples):
 
 
 def gen_mfg(args, rng):
+    if args.case in IRC_CASES:
+        gen_mfg_irc(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.2)
     files = {name: VectorFile(args.out, name) for name in ("mfg_in.txt", "mfg_gram.txt", "mfg_hhy.txt")}
     for index in range(args.count):
@@ -204,6 +207,98 @@ def gen_mfg(args, rng):
         files["mfg_hhy.txt"].transaction(
             fields((fsat, 16), (len(hhy), 8)),
             *[hexfield(pack_vector(re, im), 256) for re, im in hhy])
+    for handle in files.values():
+        handle.write()
+
+
+# -----------------------------------------------------------------------------
+# Array A in IRC mode
+# -----------------------------------------------------------------------------
+
+IRC_MF_STRIDE = 5376
+IRC_RECORD = 4992
+MFG_IRC_KINDS = ("plain", "plain_feedback", "whiten", "whiten_flagged", "record", "record_flagged")
+MFG_IRC_SHARES = (0.15, 0.1, 0.4, 0.1, 0.15, 0.1)
+
+
+def mfg_irc_task(rng, source, kind):
+    """A task of the given kind with its RANK field, and for an IRC task
+    the IRC bit, the MF address of the IRC stride and its record address."""
+    task = source.next(feedback=kind in ("plain_feedback", "record", "record_flagged"))
+    rank = int(rng.integers(0, 13 - task["nsym"]))
+    segment = (task["mfa"] - source.job["mf_base"]) // 4992
+    task["rank"] = rank
+    if kind in ("plain", "plain_feedback"):
+        task["mfa"] = source.job["mf_base"] + 4992 * segment + 384 * rank
+        return task, None
+    task["irc"] = 1
+    record = source.job["mf_base"] + IRC_MF_STRIDE * segment + IRC_RECORD
+    task["mfa"] = record - IRC_RECORD + 384 * rank
+    return task, record
+
+
+def gen_mfg_irc(args, rng):
+    """Array A on tasks with and without IRC. For an IRC first-pass task the
+    vectors hold Whiten's answer (X~, T~_w and its side values) for the
+    testbench's stand-in of array B, and the whitened Gram record that
+    array A writes ahead of G y. A flagged kind fails a COV beat, which
+    zeroes R."""
+    source = TaskSource(rng, feedback_share=0.0)
+    names = ("mfg_in.txt", "mfg_gram.txt", "mfg_hhy.txt", "mfg_irc.txt")
+    files = {name: VectorFile(args.out, name) for name in names}
+    for index in range(args.count):
+        pick = index if index < len(MFG_IRC_KINDS) else int(rng.choice(len(MFG_IRC_KINDS), p=MFG_IRC_SHARES))
+        kind = MFG_IRC_KINDS[pick]
+        task, record = mfg_irc_task(rng, source, kind)
+        nl = task["nl"]
+        irc_lines = []
+        cflag = 0
+
+        if record is None:
+            segment = random_segment(rng, task)
+            chan = [(0, beat) for beat in channel_beats(segment, nl)]
+            samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
+            out, s, n0t, entries, hhy, fsat = mfg_task(task, chan, samples)
+        else:
+            segment = irc_segment(rng, task)
+            if kind.endswith("flagged"):
+                segment["cov_err"] = True
+            chan = [(0, beat) for beat in channel_beats(segment, nl)]
+            samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
+            front = thm_model.irc_front_task(nl, irc_channel_bytes(segment, nl),
+                                             [beat.to_bytes(64, "little") for _, beat in samples],
+                                             segment["cov_err"])
+            white = front["white"]
+            beats = [int.from_bytes(front["record"][64 * k:64 * k + 64], "little") for k in range(6)]
+            out = dict(task)
+            s, n0t, cflag = front["bexp"], front["n0t"], front["cflag"]
+            entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j]))
+                       for i in range(nl) for j in range(i, nl)]
+            if task["pass"]:
+                chan = [(0, beat) for beat in beats]
+                hhy, fsat = [], 0
+            else:
+                hhy = [(front["b_re"][r], front["b_im"][r]) for r in range(task["nre"])]
+                fsat = front["fsat"]
+                if int(white["xsat"]) >> 9:
+                    raise SystemExit("task %d: %d Whiten saturations pass the 9 bits of the port"
+                                     % (index, int(white["xsat"])))
+                irc_lines = ([fields((int(front["wset"]["kx"]), 6), (int(white["xsat"]), 9), (n0t, 24), (s, 6),
+                                     (cflag, 1))] +
+                             [hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])] +
+                             [fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries] +
+                             [hexfield(record, 40)] + [hexfield(beat, 512) for beat in beats])
+
+        files["mfg_in.txt"].transaction(
+            hexfield(pack_token(task), TOKEN_BITS),
+            *[fields((err, 1), (beat, 512)) for err, beat in chan + samples])
+        files["mfg_gram.txt"].transaction(
+            fields((pack_token(out), TOKEN_BITS), (s, 6), (n0t, 24)),
+            *[fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries])
+        files["mfg_hhy.txt"].transaction(
+            fields((fsat, 16), (len(hhy), 8)),
+            *[hexfield(pack_vector(re, im), 256) for re, im in hhy])
+        files["mfg_irc.txt"].transaction(fields((pick, 4), (cflag, 1)), *irc_lines)
     for handle in files.values():
         handle.write()
 
@@ -461,7 +556,7 @@ def gen_sub(args, rng):
 # -----------------------------------------------------------------------------
 
 IRC_CASES = ("irc", "irc_pivot_edge")
-IRC_UNITS = {"irc": ("ldl", "sub"), "irc_pivot_edge": ("ldl",)}
+IRC_UNITS = {"irc": ("ldl", "sub", "mfg"), "irc_pivot_edge": ("ldl",)}
 
 
 def irc_segment(rng, task):
