@@ -16,7 +16,7 @@ VL_WAIV := rtl/lint.vlt
 # Test lists
 # ----------------------------------------------------------------------------
 # Unit vector sets are unit.case; a bare unit name is the random set
-VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err \
+VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err mfg.irc \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
               ldl.pivot_edge ldl.pivot_low \
               sub sub.single_layer sub.identical_columns sub.floor_variance \

@@ -123,6 +123,24 @@
 `define THM_SK_DB_LO        391
 
 // ----------------------------------------------------------------------------
+// Whitening (interference rejection combining)
+// ----------------------------------------------------------------------------
+`define THM_WSETS           2       // whitening sets in array B
+`define THM_WSET_IW         1       // whitening set index
+`define THM_WSET_AW         8       // word address, 0 to 136
+`define THM_WSET_DW         36      // one word, I in [17:0], Q in [35:18]
+`define THM_HCOLW           512     // one column of H or X, stream n at 32n
+`define THM_XEXPW           6       // k_x, the exponent of X
+`define THM_XSATW           9       // saturated components of X~ in a task
+`define THM_TWW             48      // one entry of T~_w, I in [23:0]
+
+// whitened Gram record in the matched-filter store
+`define THM_WREC_BEATS      6       // beats of a record
+`define THM_WREC_OFS        78      // beat offset of the record in a segment
+`define THM_WREC_RANK       6       // beats of one data symbol's REs
+`define THM_FSATW           16      // H^H y saturation count of a task
+
+// ----------------------------------------------------------------------------
 // Descriptor and completion codes
 // ----------------------------------------------------------------------------
 `define THM_ST_DONE         3'd0

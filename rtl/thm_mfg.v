@@ -38,6 +38,7 @@ module thm_mfg (
     output wire [ `THM_TK_W-1:0] m_gram_tok,
     output wire [   `THM_TW-1:0] m_gram_n0,
     output wire [`THM_BEXPW-1:0] m_gram_bexp,
+    output wire                  m_gram_cflag,
     // H^H y to the segment buffer
     output wire                  m_seg_valid,
     input  wire                  m_seg_ready,
@@ -54,6 +55,27 @@ module thm_mfg (
     output wire                  m_fsat_valid,
     input  wire                  m_fsat_ready,
     output wire [          15:0] m_fsat_data,
+    // H columns to array B's Whiten
+    output wire                  m_wh_valid,
+    input  wire                  m_wh_ready,
+    output wire [`THM_HCOLW-1:0] m_wh_data,
+    output wire                  m_wh_last,
+    output wire                  m_wslot,
+    // X columns, then T~_w entries, from Whiten
+    input  wire                  s_wx_valid,
+    output wire                  s_wx_ready,
+    input  wire [`THM_HCOLW-1:0] s_wx_data,
+    // The entries are counted from NL, and the bound checker compares the
+    // last flag with that count. Filter takes s_w alone, and the record
+    // carries no k_x.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                  s_wx_last,
+    input  wire [`THM_XEXPW-1:0] s_wx_xexp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`THM_XSATW-1:0] s_wx_sat,
+    input  wire [   `THM_TW-1:0] s_wx_n0,
+    input  wire [`THM_BEXPW-1:0] s_wx_bexp,
+    input  wire                  s_wx_flag,
     // Performance
     output wire [           7:0] m_perf_mul,
     output wire [           5:0] m_perf_lanes
@@ -61,7 +83,9 @@ module thm_mfg (
 
   localparam TKW = `THM_TK_W;
   localparam AW = 37;
-  localparam TAGW = 12;
+  localparam TAGW = 13;
+  localparam [3:0] REC_FINAL = `THM_WREC_BEATS - 1;
+  localparam [6:0] REC_OFS = `THM_WREC_OFS;
   localparam RE_DEPTH = 8;
 
   localparam [2:0] ROUND_DIAG = 3'd0;
@@ -93,15 +117,20 @@ module thm_mfg (
   // Task ring
   // ==========================================================================
   reg     [3:0] fb_reg;
+  reg     [3:0] irc_reg;
   reg     [3:0] err_reg;
   reg     [3:0] wdone_reg;
+  reg     [3:0] tready_reg;
+  reg     [3:0] fready_reg;
+  reg     [3:0] xready_reg;
+  reg     [3:0] slot_mem;
 
   // Task pointers with a wrap bit
   reg     [2:0] alloc_ptr_reg;
   reg     [2:0] load_ptr_reg;
   reg     [2:0] arr_ptr_reg;
-  reg     [2:0] gdone_ptr_reg;
-  reg     [2:0] fdone_ptr_reg;
+  reg     [2:0] tb_ptr_reg;
+  reg     [2:0] wx_ptr_reg;
   reg     [2:0] gram_ptr_reg;
   reg     [2:0] fsat_ptr_reg;
   reg     [2:0] free_ptr_reg;
@@ -132,30 +161,107 @@ module thm_mfg (
   // ==========================================================================
   // Channel loader
   // ==========================================================================
+  // A task loads H into a free slot, passes H of an IRC first-pass task
+  // to Whiten, or writes the whitened Gram record of an IRC feedback task
+  // into its T~ bank. An IRC task claims its T~ bank before its first beat.
   reg  [3:0] ld_beat_reg;
+  reg  [1:0] slot_busy_reg;
+  reg        slot_next_reg;
+  reg        wslot_reg;
 
   wire [1:0] ld_idx = load_ptr_reg[1:0];
-  wire [2:0] ld_ahead = load_ptr_reg - arr_ptr_reg;
-  wire       ld_active = (load_ptr_reg != alloc_ptr_reg) && (ld_ahead < 3'd2);
-  wire       ch_fire = s_ch_valid && ld_active;
-  wire       ch_end = ch_fire && (ld_beat_reg == {1'b0, last_mem[ld_idx]} + 4'd1);
+  wire       ld_irc = irc_reg[ld_idx];
+  wire       ld_record = ld_irc && fb_reg[ld_idx];
+  wire       ld_whiten = ld_irc && !fb_reg[ld_idx];
+  wire       ld_start = (ld_beat_reg == 4'd0);
+  wire [2:0] ld_tlead = load_ptr_reg - gram_ptr_reg;
+  wire       ld_bank_ok = (tb_ptr_reg == load_ptr_reg) && (ld_tlead < 3'd3);
+  wire       ld_slot_ok = ld_record || !slot_busy_reg[slot_next_reg];
+  wire       ld_claim_ok = ld_slot_ok && (!ld_irc || ld_bank_ok);
+  wire       ld_active = (load_ptr_reg != alloc_ptr_reg) && (!ld_start || ld_claim_ok);
+  wire       ld_pass = ld_whiten && !ld_start;
+  wire       ld_hold = ld_pass && !m_wh_ready;
+  wire       ch_fire = s_ch_valid && ld_active && !ld_hold;
+  wire [3:0] ld_final = ld_record ? REC_FINAL : {1'b0, last_mem[ld_idx]} + 4'd1;
+  wire       ch_end = ch_fire && (ld_beat_reg == ld_final);
   wire [2:0] ld_col = ld_beat_reg[2:0] - 3'd1;
+  wire       ld_claim = ch_fire && ld_start;
+  wire       slot_claim = ld_claim && !ld_record;
+  wire       ld_slot = slot_mem[ld_idx];
+  wire       ld_h = ch_fire && !ld_start && !ld_irc;
 
-  assign s_ch_ready = ld_active;
+  assign s_ch_ready = ld_active && !ld_hold;
+  assign m_wh_valid = s_ch_valid && ld_active && ld_pass;
+  assign m_wh_data  = s_ch_data;
+  assign m_wh_last  = (ld_beat_reg == ld_final);
+  assign m_wslot    = wslot_reg;
 
   reg [511:0] h0_mem[0:7];
   reg [511:0] h1_mem[0:7];
 
   always @(posedge clk) begin
-    if (ch_fire) begin
-      if (ld_beat_reg == 4'd0) begin
-        n0_mem[ld_idx] <= s_ch_data[20:0];
-      end else if (!ld_idx[0]) begin
-        h0_mem[ld_col] <= s_ch_data;
+    if (ch_fire && ld_start) begin
+      n0_mem[ld_idx] <= s_ch_data[20:0];
+    end
+  end
+
+  // ==========================================================================
+  // Whiten output
+  // ==========================================================================
+  // X columns go to the task's slot and T~_w entries to its T~ bank, both
+  // claimed by the loader before H left, so Whiten never waits on array A.
+  reg  [2:0] wx_col_reg;
+  reg        wx_xdone_reg;
+  reg  [2:0] wx_row_reg;
+  reg  [2:0] wx_ent_reg;
+
+  wire [1:0] wx_idx = wx_ptr_reg[1:0];
+  wire [2:0] wx_last = last_mem[wx_idx];
+  wire       wx_here = (wx_ptr_reg != alloc_ptr_reg);
+  wire       wx_whiten = irc_reg[wx_idx] && !fb_reg[wx_idx];
+  wire       wx_claimed = (wx_ptr_reg != load_ptr_reg) || !ld_start;
+  wire       wx_open = wx_here && wx_whiten && wx_claimed;
+  wire       wx_skip = wx_here && !wx_whiten && (wx_ptr_reg != load_ptr_reg);
+  wire       wx_fire = s_wx_valid && wx_open;
+  wire       wx_x = wx_fire && !wx_xdone_reg;
+  wire       wx_t = wx_fire && wx_xdone_reg;
+  wire       wx_end = wx_t && (wx_row_reg == wx_last) && (wx_ent_reg == wx_last);
+  wire       wx_slot = slot_mem[wx_idx];
+
+  assign s_wx_ready = wx_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wx_col_reg   <= 3'd0;
+      wx_xdone_reg <= 1'b0;
+      wx_row_reg   <= 3'd0;
+      wx_ent_reg   <= 3'd0;
+    end else if (wx_x) begin
+      wx_col_reg <= wx_col_reg + 3'd1;
+      if (wx_col_reg == wx_last) begin
+        wx_col_reg   <= 3'd0;
+        wx_xdone_reg <= 1'b1;
+      end
+    end else if (wx_t) begin
+      if (wx_end) begin
+        wx_xdone_reg <= 1'b0;
+        wx_row_reg   <= 3'd0;
+        wx_ent_reg   <= 3'd0;
+      end else if (wx_ent_reg == wx_last) begin
+        wx_row_reg <= wx_row_reg + 3'd1;
+        wx_ent_reg <= wx_row_reg + 3'd1;
       end else begin
-        h1_mem[ld_col] <= s_ch_data;
+        wx_ent_reg <= wx_ent_reg + 3'd1;
       end
     end
+  end
+
+  // Slot writes: H from the loader, X from Whiten
+  always @(posedge clk) begin
+    if (ld_h && !ld_slot) h0_mem[ld_col] <= s_ch_data;
+    if (ld_h && ld_slot) h1_mem[ld_col] <= s_ch_data;
+    if (wx_x && !wx_slot) h0_mem[wx_col_reg] <= s_wx_data;
+    if (wx_x && wx_slot) h1_mem[wx_col_reg] <= s_wx_data;
   end
 
   // ==========================================================================
@@ -169,9 +275,12 @@ module thm_mfg (
   wire [1:0] arr_idx = arr_ptr_reg[1:0];
   wire [2:0] arr_last = last_mem[arr_idx];
   wire       arr_fb = fb_reg[arr_idx];
+  wire       arr_irc = irc_reg[arr_idx];
   wire [7:0] arr_nre = tok_mem[arr_idx][`THM_TK_NRE];
   wire [2:0] arr_lead = arr_ptr_reg - gram_ptr_reg;
-  wire       gram_ok = (arr_ptr_reg != load_ptr_reg) && (arr_lead < 3'd3);
+  wire       arr_loaded = (arr_ptr_reg != load_ptr_reg);
+  wire       gram_ok = arr_loaded && (arr_lead < 3'd3);
+  wire       whiten_ok = arr_loaded && xready_reg[arr_idx];
 
   // RE buffer room, pipeline included
   wire [3:0] re_occ;
@@ -179,8 +288,13 @@ module thm_mfg (
   wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, re_inflight};
   wire       y_ok = s_y_valid && (re_claim < RE_DEPTH);
 
-  wire       gram_wait = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0) && !gram_ok;
-  wire       filt_wait = filt_reg && (cyc_reg == 2'd0) && !y_ok;
+  // An IRC first-pass task starts in Filter, and an IRC feedback task
+  // leaves the array without an operation.
+  wire       at_bound = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0);
+  wire       filt_now = filt_reg || (at_bound && arr_irc && !arr_fb && whiten_ok);
+  wire       skip = at_bound && arr_irc && arr_fb && arr_loaded;
+  wire       gram_wait = at_bound && (arr_irc ? !filt_now : !gram_ok);
+  wire       filt_wait = filt_now && (cyc_reg == 2'd0) && !y_ok;
   wire       go = !gram_wait && !filt_wait;
 
   // A round runs when one of its entries lies inside the task's layers
@@ -200,10 +314,10 @@ module thm_mfg (
 
   wire [2:0] round_after = next_round(round_reg, arr_last);
   wire       round_end = (round_reg == ROUND_HALF) ? (cyc_reg == 2'd1) : (cyc_reg == 2'd3);
-  wire       gram_end = !filt_reg && round_end && (round_after == ROUND_END);
-  wire       re_end = filt_reg && (cyc_reg == 2'd3);
-  wire       task_end = filt_reg ? (re_end && (re_reg == arr_nre - 8'd1)) : (gram_end && arr_fb);
-  wire       re_start = go && filt_reg && (cyc_reg == 2'd0);
+  wire       gram_end = !filt_now && round_end && (round_after == ROUND_END);
+  wire       re_end = filt_now && (cyc_reg == 2'd3);
+  wire       task_end = filt_now ? (re_end && (re_reg == arr_nre - 8'd1)) : (gram_end && arr_fb);
+  wire       re_start = go && filt_now && (cyc_reg == 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -212,7 +326,8 @@ module thm_mfg (
       cyc_reg   <= 2'd0;
       re_reg    <= 8'd0;
     end else if (go) begin
-      cyc_reg <= cyc_reg + 2'd1;
+      cyc_reg  <= cyc_reg + 2'd1;
+      filt_reg <= filt_now;
       if (task_end) begin
         filt_reg  <= 1'b0;
         round_reg <= ROUND_DIAG;
@@ -221,7 +336,7 @@ module thm_mfg (
       end else if (gram_end) begin
         filt_reg <= 1'b1;
         cyc_reg  <= 2'd0;
-      end else if (!filt_reg && round_end) begin
+      end else if (!filt_now && round_end) begin
         round_reg <= round_after;
         cyc_reg   <= 2'd0;
       end else if (re_end) begin
@@ -230,14 +345,17 @@ module thm_mfg (
     end
   end
 
-  // T~ bank of each task, three in turn
-  wire       gram_start = go && !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0);
+  // T~ bank of each task, three in turn and claimed in task order, by Gram
+  // or by the loader of an IRC task
+  wire       gram_start = go && !filt_now && at_bound;
+  wire       bank_claim = gram_start || (ld_claim && ld_irc);
+  wire [1:0] claim_idx = gram_start ? arr_idx : ld_idx;
   reg  [1:0] tbank_next_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tbank_next_reg <= 2'd0;
-    end else if (gram_start) begin
+    end else if (bank_claim) begin
       tbank_next_reg <= (tbank_next_reg == 2'd2) ? 2'd0 : tbank_next_reg + 2'd1;
     end
   end
@@ -245,8 +363,8 @@ module thm_mfg (
   reg [1:0] tbank_mem[0:3];
 
   always @(posedge clk) begin
-    if (gram_start) begin
-      tbank_mem[arr_idx] <= tbank_next_reg;
+    if (bank_claim) begin
+      tbank_mem[claim_idx] <= tbank_next_reg;
     end
   end
 
@@ -270,18 +388,19 @@ module thm_mfg (
 
   assign iss_layer  = 8'hFF >> (~arr_last);
 
-  assign lane_valid = {8{go}} & (filt_reg ? iss_layer : iss_active);
+  assign lane_valid = {8{go}} & (filt_now ? iss_layer : iss_active);
   assign s_y_ready  = go && re_end;
 
-  wire [1:0] quarter_odd = (!filt_reg && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
+  wire [1:0] quarter_odd = (!filt_now && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
   wire [TAGW-1:0] iss_tag = {
+    go && at_bound && filt_now,
     arr_idx,
-    go && task_end && filt_reg,
+    go && task_end && filt_now,
     go && gram_end,
-    go && (filt_reg ? re_end : round_end),
+    go && (filt_now ? re_end : round_end),
     cyc_reg,
     round_reg,
-    filt_reg,
+    filt_now,
     go
   };
 
@@ -315,7 +434,7 @@ module thm_mfg (
 
   generate
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_bank
-      assign h_bank[512*gi+:512] = arr_idx[0] ? h1_mem[gi] : h0_mem[gi];
+      assign h_bank[512*gi+:512] = slot_mem[arr_idx] ? h1_mem[gi] : h0_mem[gi];
     end
   endgenerate
 
@@ -357,7 +476,7 @@ module thm_mfg (
       .s_h           (h_bank),
       .s_y           (s_y_data),
       .s_valid       (lane_valid),
-      .s_filter      (filt_reg),
+      .s_filter      (filt_now),
       .s_quarter_even(cyc_reg),
       .s_quarter_odd (quarter_odd),
       .s_colb        (iss_colb),
@@ -386,42 +505,72 @@ module thm_mfg (
   wire [         1:0] gr_idx = gram_ptr_reg[1:0];
   wire [         1:0] gr_bank = tbank_mem[gr_idx];
   wire [         5:0] gr_index;
+  wire [         1:0] head_task;
+  wire [         2:0] rec_beat;
+  wire [ `THM_DW-1:0] rec_data;
+  wire                rec_we = ch_fire && ld_record;
+  wire [         1:0] rec_bank = ld_start ? tbank_next_reg : tbank_mem[ld_idx];
 
   thm_mfg_tstore #(
       .AW  (AW),
       .TAGW(TAGW)
   ) u_tstore (
-      .clk        (clk),
-      .tag6       (tag_reg[6]),
-      .tag7       (tag_reg[7]),
-      .tag8       (tag_reg[8]),
-      .tag10      (tag_reg[10]),
-      .tag11      (tag_reg[11]),
-      .tag13      (tag_reg[13]),
-      .last6      (last_mem[idx6]),
-      .n0_word6   (n0_mem[idx6]),
-      .n0_word8   (n0_mem[idx8]),
-      .last13     (last13),
-      .bank13     (tbank_mem[idx13]),
-      .acc_re     (acc_re),
-      .comb_re    (comb_re),
-      .comb_im    (comb_im),
-      .re_push    (re_push),
-      .re_word    (re_word),
-      .sat_count  (sat_count),
-      .gr_idx     (gr_idx),
-      .gr_bank    (gr_bank),
-      .gr_index   (gr_index),
-      .m_gram_data(m_gram_data),
-      .m_gram_n0  (m_gram_n0),
-      .m_gram_bexp(m_gram_bexp)
+      .clk         (clk),
+      .tag6        (tag_reg[6]),
+      .tag7        (tag_reg[7]),
+      .tag8        (tag_reg[8]),
+      .tag10       (tag_reg[10]),
+      .tag11       (tag_reg[11]),
+      .tag13       (tag_reg[13]),
+      .last6       (last_mem[idx6]),
+      .n0_word6    (n0_mem[idx6]),
+      .n0_word8    (n0_mem[idx8]),
+      .last13      (last13),
+      .bank13      (tbank_mem[idx13]),
+      .acc_re      (acc_re),
+      .comb_re     (comb_re),
+      .comb_im     (comb_im),
+      .re_push     (re_push),
+      .re_word     (re_word),
+      .sat_count   (sat_count),
+      .gr_idx      (gr_idx),
+      .gr_bank     (gr_bank),
+      .gr_index    (gr_index),
+      .rec_we      (rec_we),
+      .rec_idx     (ld_idx),
+      .rec_bank    (rec_bank),
+      .rec_beat    (ld_beat_reg[2:0]),
+      .rec_data    (s_ch_data),
+      .ent_we      (wx_t),
+      .ent_bank    (tbank_mem[wx_idx]),
+      .ent_index   (row_offset(wx_row_reg) + {3'd0, wx_ent_reg}),
+      .ent_data    (s_wx_data[`THM_TWW-1:0]),
+      .side_we     (wx_end),
+      .side_idx    (wx_idx),
+      .side_n0     (s_wx_n0),
+      .side_bexp   (s_wx_bexp),
+      .side_flag   (s_wx_flag),
+      .rd_bank     (tbank_mem[head_task]),
+      .rd_idx      (head_task),
+      .rd_beat     (rec_beat),
+      .rd_last     (last_mem[head_task]),
+      .rd_data     (rec_data),
+      .m_gram_data (m_gram_data),
+      .m_gram_n0   (m_gram_n0),
+      .m_gram_bexp (m_gram_bexp),
+      .m_gram_cflag(m_gram_cflag)
   );
 
   // ==========================================================================
   // RE buffer and store
   // ==========================================================================
-  wire [1:0] head_task;
-  wire       wr_done;
+  wire               wr_done;
+
+  // Record address, segment base plus 4,992 bytes
+  wire [        3:0] head_rank = tok_mem[head_task][`THM_TK_RANK];
+  wire [        6:0] rec_offset = REC_OFS - ({1'b0, head_rank, 2'b00} + {2'b00, head_rank, 1'b0});
+  wire [`THM_AW-1:0] head_mfa = tok_mem[head_task][`THM_TK_MFA];
+  wire [`THM_AW-1:0] head_rec_addr = head_mfa + {{(`THM_AW - 13) {1'b0}}, rec_offset, 6'd0};
 
   thm_mfg_rebuf #(
       .RE_DEPTH(RE_DEPTH)
@@ -437,7 +586,11 @@ module thm_mfg (
       .re_inflight(re_inflight),
       .head_task  (head_task),
       .head_ctx   (tok_mem[head_task][`THM_TK_CTX]),
-      .head_mfa   (tok_mem[head_task][`THM_TK_MFA]),
+      .head_mfa   (head_mfa),
+      .head_irc   (irc_reg[head_task]),
+      .head_rec   (head_rec_addr),
+      .rec_beat   (rec_beat),
+      .rec_data   (rec_data),
       .wr_done    (wr_done),
       .m_seg_valid(m_seg_valid),
       .m_seg_ready(m_seg_ready),
@@ -477,7 +630,7 @@ module thm_mfg (
   assign gr_index = row_offset(gr_row_reg) + {3'd0, gr_col_reg};
   wire gram_fire = m_gram_valid && m_gram_ready;
 
-  assign m_gram_valid = (gram_ptr_reg != gdone_ptr_reg) && (gram_ptr_reg != arr_ptr_reg);
+  assign m_gram_valid = tready_reg[gr_idx] && (gram_ptr_reg != arr_ptr_reg);
   assign m_gram_last  = (gr_row_reg == gr_last_row);
 
   localparam [TKW-1:0] ERR_MASK = {{(TKW - 1) {1'b0}}, 1'b1} << `THM_TK_ERR;
@@ -506,7 +659,7 @@ module thm_mfg (
   // ==========================================================================
   wire fsat_fire = m_fsat_valid && m_fsat_ready;
 
-  assign m_fsat_valid = (fsat_ptr_reg != fdone_ptr_reg);
+  assign m_fsat_valid = fready_reg[fsat_ptr_reg[1:0]] && (fsat_ptr_reg != alloc_ptr_reg);
   assign m_fsat_data  = fsat_mem[fsat_ptr_reg[1:0]];
 
   // ==========================================================================
@@ -518,12 +671,15 @@ module thm_mfg (
   wire gdone_step = wr_gram && tag_reg[13][T_GLAST];
   wire fdone_step = (gdone_step && fb_reg[idx13]) || (wr_filt && tag_reg[13][T_RLAST]);
 
+  // Whiten's X~ saturations join the count of its task
   always @(posedge clk) begin
     for (fsat_index = 0; fsat_index < 4; fsat_index = fsat_index + 1) begin
       if (tok_fire && (alloc_idx == fsat_index[1:0])) begin
         fsat_mem[fsat_index] <= 16'd0;
       end else if (wr_filt && (idx13 == fsat_index[1:0])) begin
         fsat_mem[fsat_index] <= fsat_mem[fsat_index] + {13'd0, sat_count};
+      end else if (wx_end && (wx_idx == fsat_index[1:0])) begin
+        fsat_mem[fsat_index] <= fsat_mem[fsat_index] + {{(16 - `THM_XSATW) {1'b0}}, s_wx_sat};
       end
     end
   end
@@ -533,15 +689,23 @@ module thm_mfg (
       alloc_ptr_reg <= 3'd0;
       load_ptr_reg  <= 3'd0;
       arr_ptr_reg   <= 3'd0;
-      gdone_ptr_reg <= 3'd0;
-      fdone_ptr_reg <= 3'd0;
+      tb_ptr_reg    <= 3'd0;
+      wx_ptr_reg    <= 3'd0;
       gram_ptr_reg  <= 3'd0;
       fsat_ptr_reg  <= 3'd0;
       free_ptr_reg  <= 3'd0;
       ld_beat_reg   <= 4'd0;
       err_reg       <= 4'd0;
       fb_reg        <= 4'd0;
+      irc_reg       <= 4'd0;
       wdone_reg     <= 4'd0;
+      tready_reg    <= 4'd0;
+      fready_reg    <= 4'd0;
+      xready_reg    <= 4'd0;
+      slot_mem      <= 4'd0;
+      slot_busy_reg <= 2'd0;
+      slot_next_reg <= 1'b0;
+      wslot_reg     <= 1'b0;
     end else begin
       if (tok_fire) begin
         alloc_ptr_reg <= alloc_ptr_reg + 3'd1;
@@ -552,14 +716,24 @@ module thm_mfg (
       if (ch_end) begin
         load_ptr_reg <= load_ptr_reg + 3'd1;
       end
-      if (go && task_end) begin
+      if ((go && task_end) || skip) begin
         arr_ptr_reg <= arr_ptr_reg + 3'd1;
       end
-      if (gdone_step) begin
-        gdone_ptr_reg <= gdone_ptr_reg + 3'd1;
+      if (bank_claim) begin
+        tb_ptr_reg <= tb_ptr_reg + 3'd1;
       end
-      if (fdone_step) begin
-        fdone_ptr_reg <= fdone_ptr_reg + 3'd1;
+      if (wx_end || wx_skip) begin
+        wx_ptr_reg <= wx_ptr_reg + 3'd1;
+      end
+
+      // Slots, claimed in task order and freed by the end of their task
+      wslot_reg <= slot_claim && ld_whiten;
+      if (go && task_end) begin
+        slot_busy_reg[slot_mem[arr_idx]] <= 1'b0;
+      end
+      if (slot_claim) begin
+        slot_busy_reg[slot_next_reg] <= 1'b1;
+        slot_next_reg                <= !slot_next_reg;
       end
       if (gram_fire && m_gram_last) begin
         gram_ptr_reg <= gram_ptr_reg + 3'd1;
@@ -574,10 +748,27 @@ module thm_mfg (
       // Error and store-done flags
       for (flag_index = 0; flag_index < 4; flag_index = flag_index + 1) begin
         if (tok_fire && (alloc_idx == flag_index[1:0])) begin
-          fb_reg[flag_index]    <= s_tok_data[`THM_TK_PASS];
-          err_reg[flag_index]   <= s_tok_data[`THM_TK_ERR];
-          wdone_reg[flag_index] <= s_tok_data[`THM_TK_PASS];
+          fb_reg[flag_index]     <= s_tok_data[`THM_TK_PASS];
+          irc_reg[flag_index]    <= s_tok_data[`THM_TK_IRC];
+          err_reg[flag_index]    <= s_tok_data[`THM_TK_ERR];
+          wdone_reg[flag_index]  <= s_tok_data[`THM_TK_PASS];
+          tready_reg[flag_index] <= 1'b0;
+          fready_reg[flag_index] <= 1'b0;
+          xready_reg[flag_index] <= 1'b0;
         end else begin
+          if (slot_claim && (ld_idx == flag_index[1:0])) begin
+            slot_mem[flag_index] <= slot_next_reg;
+          end
+          if ((gdone_step && (idx13 == flag_index[1:0])) || (wx_end && (wx_idx == flag_index[1:0])) ||
+              (ch_end && ld_record && (ld_idx == flag_index[1:0]))) begin
+            tready_reg[flag_index] <= 1'b1;
+          end
+          if ((fdone_step && (idx13 == flag_index[1:0])) || (skip && (arr_idx == flag_index[1:0]))) begin
+            fready_reg[flag_index] <= 1'b1;
+          end
+          if (wx_end && (wx_idx == flag_index[1:0])) begin
+            xready_reg[flag_index] <= 1'b1;
+          end
           if ((ch_fire && s_ch_err && (ld_idx == flag_index[1:0])) || (s_y_ready && s_y_valid && s_y_err && (arr_idx == flag_index[1:0]))) begin
             err_reg[flag_index] <= 1'b1;
           end

@@ -20,6 +20,10 @@ module thm_mfg_rebuf #(
     output wire [         1:0] head_task,
     input  wire [         1:0] head_ctx,
     input  wire [ `THM_AW-1:0] head_mfa,
+    input  wire                head_irc,
+    input  wire [ `THM_AW-1:0] head_rec,
+    output wire [         2:0] rec_beat,
+    input  wire [ `THM_DW-1:0] rec_data,
     output wire                wr_done,
     // H^H y to the segment buffer
     output wire                m_seg_valid,
@@ -34,6 +38,8 @@ module thm_mfg_rebuf #(
     output wire                m_wr_last,
     output wire [         1:0] m_wr_ctx
 );
+
+  localparam [2:0] REC_FINAL = `THM_WREC_BEATS - 1;
 
   // ==========================================================================
   // RE buffer
@@ -67,30 +73,41 @@ module thm_mfg_rebuf #(
   assign m_seg_valid = (occ_seg != 4'd0);
   assign m_seg_data  = rf_mem[rf_sptr_reg[2:0]];
 
-  // Store side, two REs a beat
-  reg  [`THM_AW-1:0] wr_addr_reg;
-  reg                wr_first_reg;
+  // Store side, two REs a beat. The whitened Gram record of an IRC task
+  // goes ahead of the task's first RE beat, so the stream keeps task order.
+  reg [`THM_AW-1:0] wr_addr_reg;
+  reg wr_first_reg;
+  reg rec_sent_reg;
+  reg [2:0] rec_beat_reg;
 
-  wire [        2:0] head = rf_mptr_reg[2:0];
-  wire [        2:0] head_next = head + 3'd1;
-  wire               head_last = rf_last[head];
-  wire               st_valid;
-  wire               st_ready;
+  wire [2:0] head = rf_mptr_reg[2:0];
+  wire [2:0] head_next = head + 3'd1;
+  wire head_last = rf_last[head];
+  wire st_valid;
+  wire st_ready;
   wire [`THM_DW-1:0] st_data;
   wire [`THM_SW-1:0] st_strb;
-  wire               st_last;
-  wire [        1:0] st_ctx;
+  wire st_last;
+  wire [1:0] st_ctx;
   wire [`THM_AW-1:0] st_addr;
-  wire               wr_fire = st_valid && st_ready;
+  wire wr_fire = st_valid && st_ready;
+  wire rec_phase = (occ_mf != 4'd0) && wr_first_reg && head_irc && !rec_sent_reg;
+  wire re_fire = wr_fire && !rec_phase;
+  wire re_valid = (occ_mf != 4'd0) && (head_last || (occ_mf >= 4'd2));
+  wire pair_last = head_last || rf_last[head_next];
+  wire [`THM_AW-1:0] re_addr = wr_first_reg ? head_mfa : wr_addr_reg;
+  wire [`THM_DW-1:0] re_data = head_last ? {{`THM_REW{1'b0}}, rf_mem[head]} : {rf_mem[head_next], rf_mem[head]};
+  wire [`THM_SW-1:0] re_strb = head_last ? {{(`THM_SW / 2) {1'b0}}, {(`THM_SW / 2) {1'b1}}} : {`THM_SW{1'b1}};
 
-  assign st_valid = (occ_mf != 4'd0) && (head_last || (occ_mf >= 4'd2));
-  assign st_data = head_last ? {{`THM_REW{1'b0}}, rf_mem[head]} : {rf_mem[head_next], rf_mem[head]};
-  assign st_strb = head_last ? {{(`THM_SW / 2) {1'b0}}, {(`THM_SW / 2) {1'b1}}} : {`THM_SW{1'b1}};
-  assign st_last = head_last || rf_last[head_next];
+  assign st_valid = rec_phase || re_valid;
+  assign st_data = rec_phase ? rec_data : re_data;
+  assign st_strb = rec_phase ? {`THM_SW{1'b1}} : re_strb;
+  assign st_last = !rec_phase && pair_last;
   assign st_ctx = head_ctx;
-  assign st_addr = wr_first_reg ? head_mfa : wr_addr_reg;
+  assign st_addr = !rec_phase ? re_addr : ((rec_beat_reg == 3'd0) ? head_rec : wr_addr_reg);
   assign head_task = rf_task[head];
-  assign wr_done = wr_fire && st_last;
+  assign wr_done = re_fire && pair_last;
+  assign rec_beat = rec_beat_reg;
 
   always @(posedge clk) begin
     if (wr_fire) begin
@@ -121,6 +138,8 @@ module thm_mfg_rebuf #(
       rf_sptr_reg  <= 4'd0;
       rf_mptr_reg  <= 4'd0;
       wr_first_reg <= 1'b1;
+      rec_sent_reg <= 1'b0;
+      rec_beat_reg <= 3'd0;
       inflight_reg <= 4'd0;
     end else begin
       if (re_push) begin
@@ -129,9 +148,14 @@ module thm_mfg_rebuf #(
       if (seg_fire) begin
         rf_sptr_reg <= rf_sptr_reg + 4'd1;
       end
-      if (wr_fire) begin
+      if (re_fire) begin
         rf_mptr_reg  <= rf_mptr_reg + (head_last ? 4'd1 : 4'd2);
-        wr_first_reg <= st_last;
+        wr_first_reg <= pair_last;
+        if (pair_last) rec_sent_reg <= 1'b0;
+      end
+      if (wr_fire && rec_phase) begin
+        rec_beat_reg <= (rec_beat_reg == REC_FINAL) ? 3'd0 : rec_beat_reg + 3'd1;
+        if (rec_beat_reg == REC_FINAL) rec_sent_reg <= 1'b1;
       end
       case ({
         re_start, re_push

@@ -5,7 +5,7 @@
 
 module thm_mfg_tstore #(
     parameter AW   = 37,
-    parameter TAGW = 12
+    parameter TAGW = 13
 ) (
     input  wire                  clk,
     // Stage tags
@@ -33,9 +33,32 @@ module thm_mfg_tstore #(
     input  wire [           1:0] gr_idx,
     input  wire [           1:0] gr_bank,
     input  wire [           5:0] gr_index,
+    // Whitened Gram record beats from the loader
+    input  wire                  rec_we,
+    input  wire [           1:0] rec_idx,
+    input  wire [           1:0] rec_bank,
+    input  wire [           2:0] rec_beat,
+    input  wire [   `THM_DW-1:0] rec_data,
+    // T~_w entries and side values from Whiten
+    input  wire                  ent_we,
+    input  wire [           1:0] ent_bank,
+    input  wire [           5:0] ent_index,
+    input  wire [  `THM_TWW-1:0] ent_data,
+    input  wire                  side_we,
+    input  wire [           1:0] side_idx,
+    input  wire [   `THM_TW-1:0] side_n0,
+    input  wire [`THM_BEXPW-1:0] side_bexp,
+    input  wire                  side_flag,
+    // Record beats toward the store
+    input  wire [           1:0] rd_bank,
+    input  wire [           1:0] rd_idx,
+    input  wire [           2:0] rd_beat,
+    input  wire [           2:0] rd_last,
+    output reg  [   `THM_DW-1:0] rd_data,
     output reg  [          47:0] m_gram_data,
     output wire [   `THM_TW-1:0] m_gram_n0,
-    output wire [`THM_BEXPW-1:0] m_gram_bexp
+    output wire [`THM_BEXPW-1:0] m_gram_bexp,
+    output wire                  m_gram_cflag
 );
 
   localparam [5:0] T_LAST = 6'd35;
@@ -47,17 +70,20 @@ module thm_mfg_tstore #(
   localparam T_ROUND = 2;
   localparam T_CYC = 5;
   localparam T_TASK = 10;
+  localparam T_XLOAD = 12;
 
   localparam [2:0] ROUND_DIAG = 3'd0;
 
   integer k;
+  integer e;
   genvar gi;
 
   // Table instances leave their unused outputs open
   // verilator lint_off PINCONNECTEMPTY
 
-  reg [ 5:0] bexp_mem[0:3];
-  reg [23:0] n0n_mem [0:3];
+  reg [ 5:0] bexp_mem [0:3];
+  reg [23:0] n0n_mem  [0:3];
+  reg        cflag_mem[0:3];
 
   // Last cycle of a diagonal round
   function is_diag_final;
@@ -115,9 +141,15 @@ module thm_mfg_tstore #(
   wire [5:0] max67 = larger(msb_reg[36+:6], msb_reg[42+:6]);
   wire [5:0] exp_next = larger(larger(larger(max01, max23), larger(max45, max67)), msb_reg[48+:6]);
 
+  // Filter of an IRC task takes s_w from its first operation on, which
+  // reaches the shift stage in the cycle after this one.
+  wire [1:0] idx10 = tag10[T_TASK+:2];
+
   always @(posedge clk) begin
     if (is_diag_final(tag7)) begin
       exp_reg <= exp_next;
+    end else if (tag10[T_VALID] && tag10[T_XLOAD]) begin
+      exp_reg <= bexp_mem[idx10];
     end
   end
 
@@ -144,7 +176,20 @@ module thm_mfg_tstore #(
       bexp_mem[idx8] <= exp_reg;
     end
     if (is_diag_final(tag10)) begin
-      n0n_mem[tag10[T_TASK+:2]] <= n0_norm[24] ? 24'hFFFFFF : n0_norm[23:0];
+      n0n_mem[tag10[T_TASK+:2]]   <= n0_norm[24] ? 24'hFFFFFF : n0_norm[23:0];
+      cflag_mem[tag10[T_TASK+:2]] <= 1'b0;
+    end
+
+    // Side values of IRC tasks
+    if (side_we) begin
+      bexp_mem[side_idx]  <= side_bexp;
+      n0n_mem[side_idx]   <= side_n0;
+      cflag_mem[side_idx] <= side_flag;
+    end
+    if (rec_we && (rec_beat == 3'd4)) begin
+      n0n_mem[rec_idx]   <= rec_data[256+:`THM_TW];
+      bexp_mem[rec_idx]  <= rec_data[288+:`THM_BEXPW];
+      cflag_mem[rec_idx] <= rec_data[296];
     end
   end
 
@@ -252,6 +297,19 @@ module thm_mfg_tstore #(
     if (tval1 && (bank13 == 2'd0)) t0_mem[tidx1] <= {norm_im[1], norm_re[1]};
     if (tval1 && (bank13 == 2'd1)) t1_mem[tidx1] <= {norm_im[1], norm_re[1]};
     if (tval1 && (bank13 == 2'd2)) t2_mem[tidx1] <= {norm_im[1], norm_re[1]};
+
+    // Entry m of the record sits in bits 64m + 63 to 64m of its beat m / 8
+    for (e = 0; e < 36; e = e + 1) begin
+      if (rec_we && ({29'd0, rec_beat} == e / 8)) begin
+        if (rec_bank == 2'd0) t0_mem[e] <= {rec_data[64*(e%8)+32+:24], rec_data[64*(e%8)+:24]};
+        if (rec_bank == 2'd1) t1_mem[e] <= {rec_data[64*(e%8)+32+:24], rec_data[64*(e%8)+:24]};
+        if (rec_bank == 2'd2) t2_mem[e] <= {rec_data[64*(e%8)+32+:24], rec_data[64*(e%8)+:24]};
+      end
+    end
+
+    if (ent_we && (ent_bank == 2'd0)) t0_mem[ent_index] <= ent_data;
+    if (ent_we && (ent_bank == 2'd1)) t1_mem[ent_index] <= ent_data;
+    if (ent_we && (ent_bank == 2'd2)) t2_mem[ent_index] <= ent_data;
   end
 
   // The fourth pair goes straight into the RE buffer with the other three
@@ -289,8 +347,52 @@ module thm_mfg_tstore #(
     endcase
   end
 
-  assign m_gram_n0   = n0n_mem[gr_idx];
-  assign m_gram_bexp = bexp_mem[gr_idx];
+  assign m_gram_n0    = n0n_mem[gr_idx];
+  assign m_gram_bexp  = bexp_mem[gr_idx];
+  assign m_gram_cflag = cflag_mem[gr_idx];
+
+  // ==========================================================================
+  // Whitened Gram record read
+  // ==========================================================================
+  // Entries sign-extended to 32 bits, N0~_w, s_w and the flag in beat 4,
+  // beat 5 zero. A bank keeps the entries of an earlier task beyond NL, so
+  // those are cleared.
+  function [2:0] column_of;
+    input integer index;
+    integer row;
+    integer rest;
+    begin
+      rest = index;
+      column_of = 3'd0;
+      for (row = 0; row < 8; row = row + 1) begin
+        if ((rest >= 0) && (rest < 8 - row)) column_of = row[2:0] + rest[2:0];
+        rest = rest - (8 - row);
+      end
+    end
+  endfunction
+
+  reg [47:0] rd_entry;
+
+  always @(*) begin
+    rd_data = {`THM_DW{1'b0}};
+    for (e = 0; e < 36; e = e + 1) begin
+      case (rd_bank)
+        2'd0:    rd_entry = t0_mem[e];
+        2'd1:    rd_entry = t1_mem[e];
+        default: rd_entry = t2_mem[e];
+      endcase
+      if (({29'd0, rd_beat} == e / 8) && (column_of(e) <= rd_last)) begin
+        rd_data[64*(e%8)+:64] = {
+          {8{rd_entry[47]}}, rd_entry[47:24], {8{rd_entry[23]}}, rd_entry[23:0]
+        };
+      end
+    end
+    if (rd_beat == 3'd4) begin
+      rd_data[256+:`THM_TW]    = n0n_mem[rd_idx];
+      rd_data[288+:`THM_BEXPW] = bexp_mem[rd_idx];
+      rd_data[296]             = cflag_mem[rd_idx];
+    end
+  end
 
   // verilator lint_on PINCONNECTEMPTY
 

@@ -391,6 +391,15 @@ module thm_top (
   // --------------------------------------------------------------------------
   // Matched-filter and Gram array
   // --------------------------------------------------------------------------
+  // Whitening ports of array A, tied until the IRC path is joined
+  wire                  gram_cflag;
+  wire                  wh_valid;
+  wire [`THM_HCOLW-1:0] wh_data;
+  wire                  wh_last;
+  wire                  wslot;
+  wire                  wx_ready;
+  wire                  unused_whiten = ^{gram_cflag, wh_valid, wh_data, wh_last, wslot, wx_ready};
+
   thm_mfg u_mfg (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -414,6 +423,7 @@ module thm_top (
       .m_gram_tok  (gram_tok),
       .m_gram_n0   (gram_n0),
       .m_gram_bexp (gram_bexp),
+      .m_gram_cflag(gram_cflag),
       .m_seg_valid (seg_wr_valid),
       .m_seg_ready (seg_wr_ready),
       .m_seg_data  (seg_wr_data),
@@ -427,6 +437,20 @@ module thm_top (
       .m_fsat_valid(fsat_valid),
       .m_fsat_ready(fsat_ready),
       .m_fsat_data (fsat_data),
+      .m_wh_valid  (wh_valid),
+      .m_wh_ready  (1'b0),
+      .m_wh_data   (wh_data),
+      .m_wh_last   (wh_last),
+      .m_wslot     (wslot),
+      .s_wx_valid  (1'b0),
+      .s_wx_ready  (wx_ready),
+      .s_wx_data   ({`THM_HCOLW{1'b0}}),
+      .s_wx_last   (1'b0),
+      .s_wx_xexp   ({`THM_XEXPW{1'b0}}),
+      .s_wx_sat    ({`THM_XSATW{1'b0}}),
+      .s_wx_n0     ({`THM_TW{1'b0}}),
+      .s_wx_bexp   ({`THM_BEXPW{1'b0}}),
+      .s_wx_flag   (1'b0),
       .m_perf_mul  (mul_mfg),
       .m_perf_lanes(lanes_mfg)
   );
@@ -679,5 +703,6 @@ module thm_top (
 
   // Protection attributes are not used
   wire unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
 
 endmodule

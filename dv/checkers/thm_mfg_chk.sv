@@ -26,6 +26,7 @@ module thm_mfg_chk (
     input logic [ `THM_TK_W-1:0] m_gram_tok,
     input logic [   `THM_TW-1:0] m_gram_n0,
     input logic [`THM_BEXPW-1:0] m_gram_bexp,
+    input logic                  m_gram_cflag,
     input logic                  m_seg_valid,
     input logic                  m_seg_ready,
     input logic [  `THM_REW-1:0] m_seg_data,
@@ -41,6 +42,20 @@ module thm_mfg_chk (
     input logic [          15:0] m_fsat_data,
     input logic [           7:0] m_perf_mul,
     input logic [           5:0] m_perf_lanes,
+    input logic                  m_wh_valid,
+    input logic                  m_wh_ready,
+    input logic [`THM_HCOLW-1:0] m_wh_data,
+    input logic                  m_wh_last,
+    input logic                  m_wslot,
+    input logic                  s_wx_valid,
+    input logic                  s_wx_ready,
+    input logic [`THM_HCOLW-1:0] s_wx_data,
+    input logic                  s_wx_last,
+    input logic [`THM_XEXPW-1:0] s_wx_xexp,
+    input logic [`THM_XSATW-1:0] s_wx_sat,
+    input logic [   `THM_TW-1:0] s_wx_n0,
+    input logic [`THM_BEXPW-1:0] s_wx_bexp,
+    input logic                  s_wx_flag,
     // internal taps
     input logic                  chk_ch_end,
     input logic [           3:0] chk_re_occ,
@@ -50,7 +65,15 @@ module thm_mfg_chk (
     input logic [           2:0] chk_load_ptr,
     input logic [           2:0] chk_arr_ptr,
     input logic [           2:0] chk_gram_ptr,
-    input logic [           2:0] chk_free_ptr
+    input logic [           2:0] chk_free_ptr,
+    input logic [           2:0] chk_tb_ptr,
+    input logic [           2:0] chk_wx_ptr,
+    input logic                  chk_gram_start,
+    input logic                  chk_slot_claim,
+    input logic                  chk_slot_free,
+    input logic [           7:0] chk_lane_valid,
+    input logic                  chk_wx_end,
+    input logic                  chk_skip
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -103,6 +126,28 @@ module thm_mfg_chk (
       $stable(
       {m_wr_addr, m_wr_data, m_wr_strb, m_wr_last, m_wr_ctx}
   ));
+  a_wh_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+    m_wh_valid && !m_wh_ready |=> m_wh_valid && $stable(
+      {m_wh_data, m_wh_last}
+  ));
+  a_wx_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+    s_wx_valid && !s_wx_ready |=> s_wx_valid && $stable(
+      {s_wx_data, s_wx_last}
+  ));
+  logic in_wx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_wx <= 1'b0;
+    else if (s_wx_valid && s_wx_ready) in_wx <= !s_wx_last;
+  end
+
+  a_wx_side :
+  assert property (@(posedge clk) disable iff (in_reset)
+    in_wx || (s_wx_valid && !s_wx_ready) |=> $stable(
+      {s_wx_xexp, s_wx_sat, s_wx_n0, s_wx_bexp, s_wx_flag}
+  ));
   a_fsat_stable :
   assert property (@(posedge clk) disable iff (in_reset)
     m_fsat_valid && !m_fsat_ready |=> m_fsat_valid && $stable(
@@ -114,6 +159,12 @@ module thm_mfg_chk (
   // --------------------------------------------------------------------------
   a_ch_last :
   assert property (@(posedge clk) disable iff (in_reset) ch_fire |-> s_ch_last == chk_ch_end);
+  a_wh_last :
+  assert property (@(posedge clk) disable iff (in_reset)
+    m_wh_valid && m_wh_ready |-> m_wh_last == chk_ch_end && ch_fire);
+  a_wx_last :
+  assert property (@(posedge clk) disable iff (in_reset)
+    s_wx_valid && s_wx_ready |-> s_wx_last == chk_wx_end);
   a_wr_aligned :
   assert property (@(posedge clk) disable iff (in_reset) m_wr_valid |-> m_wr_addr[5:0] == 6'd0);
   a_wr_strb :
@@ -143,10 +194,24 @@ module thm_mfg_chk (
   a_ring_order :
   assert property (@(posedge clk) disable iff (in_reset)
     used <= 3'd4 && loaded <= used && issued <= loaded && sent <= issued);
-  a_channel_banks :
-  assert property (@(posedge clk) disable iff (in_reset) 3'(chk_load_ptr - chk_arr_ptr) <= 3'd2);
   a_gram_banks :
   assert property (@(posedge clk) disable iff (in_reset) 3'(chk_arr_ptr - chk_gram_ptr) <= 3'd3);
+
+  // Slots and T~ banks are claimed in task order, never past their count
+  wire [2:0] claimed = chk_tb_ptr - chk_free_ptr;
+  wire [2:0] whitened = chk_wx_ptr - chk_free_ptr;
+
+  a_slot_claim :
+  assert property (@(posedge clk) disable iff (in_reset) chk_slot_claim |-> chk_slot_free);
+  a_bank_order :
+  assert property (@(posedge clk) disable iff (in_reset) chk_gram_start |-> chk_tb_ptr == chk_arr_ptr);
+  a_bank_count :
+  assert property (@(posedge clk) disable iff (in_reset)
+    3'(chk_tb_ptr - chk_gram_ptr) <= 3'd3 && claimed <= used && sent <= claimed);
+  a_whiten_order :
+  assert property (@(posedge clk) disable iff (in_reset) whitened <= loaded);
+  a_skip_issue :
+  assert property (@(posedge clk) disable iff (in_reset) chk_skip |-> chk_lane_valid == 8'd0);
 
   // --------------------------------------------------------------------------
   // One Gram transfer and one saturation beat per token, in order
@@ -157,7 +222,7 @@ module thm_mfg_chk (
   logic [    3:0] fsat_count;
   logic           in_gram;
   logic [TKW-1:0] held_tok;
-  logic [   29:0] held_side;
+  logic [   30:0] held_side;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -179,7 +244,7 @@ module thm_mfg_chk (
       if (gram_fire) begin
         in_gram   <= !m_gram_last;
         held_tok  <= m_gram_tok;
-        held_side <= {m_gram_n0, m_gram_bexp};
+        held_side <= {m_gram_n0, m_gram_bexp, m_gram_cflag};
       end
     end
   end
@@ -193,7 +258,7 @@ module thm_mfg_chk (
     m_gram_valid && tok_q[gram_count[2:0]][`THM_TK_ERR] |-> m_gram_tok[`THM_TK_ERR]);
   a_gram_side :
   assert property (@(posedge clk) disable iff (in_reset)
-    m_gram_valid && in_gram |-> m_gram_tok == held_tok && {m_gram_n0, m_gram_bexp} == held_side);
+    m_gram_valid && in_gram |-> m_gram_tok == held_tok && {m_gram_n0, m_gram_bexp, m_gram_cflag} == held_side);
   a_fsat_order :
   assert property (@(posedge clk) disable iff (in_reset) m_fsat_valid |-> fsat_count != tok_count);
   a_tok_room :
@@ -225,6 +290,7 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .m_gram_tok   (m_gram_tok),
     .m_gram_n0    (m_gram_n0),
     .m_gram_bexp  (m_gram_bexp),
+    .m_gram_cflag (m_gram_cflag),
     .m_seg_valid  (m_seg_valid),
     .m_seg_ready  (m_seg_ready),
     .m_seg_data   (m_seg_data),
@@ -240,6 +306,20 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .m_fsat_data  (m_fsat_data),
     .m_perf_mul   (m_perf_mul),
     .m_perf_lanes (m_perf_lanes),
+    .m_wh_valid   (m_wh_valid),
+    .m_wh_ready   (m_wh_ready),
+    .m_wh_data    (m_wh_data),
+    .m_wh_last    (m_wh_last),
+    .m_wslot      (m_wslot),
+    .s_wx_valid   (s_wx_valid),
+    .s_wx_ready   (s_wx_ready),
+    .s_wx_data    (s_wx_data),
+    .s_wx_last    (s_wx_last),
+    .s_wx_xexp    (s_wx_xexp),
+    .s_wx_sat     (s_wx_sat),
+    .s_wx_n0      (s_wx_n0),
+    .s_wx_bexp    (s_wx_bexp),
+    .s_wx_flag    (s_wx_flag),
     .chk_ch_end   (ch_end),
     .chk_re_occ   (re_occ),
     .chk_inflight (re_inflight),
@@ -248,7 +328,15 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_load_ptr (load_ptr_reg),
     .chk_arr_ptr  (arr_ptr_reg),
     .chk_gram_ptr (gram_ptr_reg),
-    .chk_free_ptr (free_ptr_reg)
+    .chk_free_ptr (free_ptr_reg),
+    .chk_tb_ptr   (tb_ptr_reg),
+    .chk_wx_ptr   (wx_ptr_reg),
+    .chk_gram_start(gram_start),
+    .chk_slot_claim(slot_claim),
+    .chk_slot_free(!slot_busy_reg[slot_next_reg]),
+    .chk_lane_valid(lane_valid),
+    .chk_wx_end   (wx_end),
+    .chk_skip     (skip)
 );
 
 // ============================================================================

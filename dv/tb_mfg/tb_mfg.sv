@@ -36,6 +36,7 @@ module tb_mfg;
   logic [TKW-1:0] m_gram_tok;
   logic [   23:0] m_gram_n0;
   logic [    5:0] m_gram_bexp;
+  logic           m_gram_cflag;
   logic           m_seg_valid;
   logic           m_seg_ready;
   logic [  255:0] m_seg_data;
@@ -51,6 +52,21 @@ module tb_mfg;
   logic [   15:0] m_fsat_data;
   logic [    7:0] m_perf_mul;
   logic [    5:0] m_perf_lanes;
+
+  logic                  m_wh_valid;
+  logic                  m_wh_ready;
+  logic [`THM_HCOLW-1:0] m_wh_data;
+  logic                  m_wh_last;
+  logic                  m_wslot;
+  logic                  s_wx_valid;
+  logic                  s_wx_ready;
+  logic [`THM_HCOLW-1:0] s_wx_data;
+  logic                  s_wx_last;
+  logic [`THM_XEXPW-1:0] s_wx_xexp;
+  logic [`THM_XSATW-1:0] s_wx_sat;
+  logic [   `THM_TW-1:0] s_wx_n0;
+  logic [`THM_BEXPW-1:0] s_wx_bexp;
+  logic                  s_wx_flag;
 
   thm_mfg u_dut (
       .clk         (clk),
@@ -75,6 +91,7 @@ module tb_mfg;
       .m_gram_tok  (m_gram_tok),
       .m_gram_n0   (m_gram_n0),
       .m_gram_bexp (m_gram_bexp),
+      .m_gram_cflag(m_gram_cflag),
       .m_seg_valid (m_seg_valid),
       .m_seg_ready (m_seg_ready),
       .m_seg_data  (m_seg_data),
@@ -88,6 +105,20 @@ module tb_mfg;
       .m_fsat_valid(m_fsat_valid),
       .m_fsat_ready(m_fsat_ready),
       .m_fsat_data (m_fsat_data),
+      .m_wh_valid  (m_wh_valid),
+      .m_wh_ready  (m_wh_ready),
+      .m_wh_data   (m_wh_data),
+      .m_wh_last   (m_wh_last),
+      .m_wslot     (m_wslot),
+      .s_wx_valid  (s_wx_valid),
+      .s_wx_ready  (s_wx_ready),
+      .s_wx_data   (s_wx_data),
+      .s_wx_last   (s_wx_last),
+      .s_wx_xexp   (s_wx_xexp),
+      .s_wx_sat    (s_wx_sat),
+      .s_wx_n0     (s_wx_n0),
+      .s_wx_bexp   (s_wx_bexp),
+      .s_wx_flag   (s_wx_flag),
       .m_perf_mul  (m_perf_mul),
       .m_perf_lanes(m_perf_lanes)
   );
@@ -111,9 +142,19 @@ module tb_mfg;
   logic [   63:0] exp_wstrb  [$];
   logic           exp_wlast  [$];
   logic [    1:0] exp_wctx   [$];
+  logic           exp_cflag  [$];
   longint         exp_lanes;
   bit             check_gram;
   bit             check_hhy;
+
+  // Whiten responder: per IRC first-pass task, its H columns as expected on
+  // m_wh, and its X columns and T~_w entries with their side values
+  logic [  511:0] wh_exp     [$];
+  int             wh_count   [$];
+  logic [  511:0] wx_beats   [$];
+  int             wx_count   [$];
+  logic [   45:0] wx_side    [$];  // k_x, X~ saturations, N0~_w, s_w, flag
+  int             wx_delay;
 
   int             passed = 0;
   int             failed = 0;
@@ -138,14 +179,34 @@ module tb_mfg;
     exp_wstrb.delete();
     exp_wlast.delete();
     exp_wctx.delete();
+    exp_cflag.delete();
+    wh_exp.delete();
+    wh_count.delete();
+    wx_beats.delete();
+    wx_count.delete();
+    wx_side.delete();
     exp_lanes = 0;
   endtask
 
   // Lane products of one task: 16 streams for every Gram entry of the upper
-  // triangle, and 16 streams for every layer of every RE in Filter
-  function automatic longint task_lanes(input int nl, input int nre, input bit feedback);
-    return 64'(16 * nl * (nl + 1) / 2) + (feedback ? 64'd0 : 64'(16 * nl * nre));
+  // triangle, and 16 streams for every layer of every RE in Filter. An IRC
+  // task has no Gram, and an IRC feedback task no operation at all.
+  function automatic longint task_lanes(input int nl, input int nre, input bit feedback,
+                                        input bit irc = 1'b0);
+    return (irc ? 64'd0 : 64'(16 * nl * (nl + 1) / 2)) + (feedback ? 64'd0 : 64'(16 * nl * nre));
   endfunction
+
+  // Whitened Gram record of an IRC first-pass task, ahead of its REs
+  task automatic add_record(input logic [TKW-1:0] tok, input logic [39:0] addr,
+                            input logic [511:0] beats[$]);
+    for (int b = 0; b < `THM_WREC_BEATS; b++) begin
+      exp_waddr.push_back(40'(addr + 40'(64 * b)));
+      exp_wctx.push_back(tok[`THM_TK_CTX]);
+      exp_wdata.push_back(beats[b]);
+      exp_wstrb.push_back({64{1'b1}});
+      exp_wlast.push_back(1'b0);
+    end
+  endtask
 
   // Store beats of a first-pass task, two REs a beat
   task automatic add_store(input logic [TKW-1:0] tok, input logic [255:0] vecs[$]);
@@ -176,8 +237,18 @@ module tb_mfg;
   // inject_pct is the share of tasks given a failed read on one of their
   // beats. The beat keeps its data, so only the token's ERR bit changes.
   task automatic load_vectors(input string dir, input int inject_pct);
-    int fin, fgram, fhhy;
-    int ntask, n2, n3, code;
+    int fin, fgram, fhhy, firc;
+    int ntask, n2, n3, n4, code;
+    logic [3:0] kind;
+    logic [0:0] cflag;
+    logic [5:0] side_xexp;
+    logic [8:0] side_sat;
+    logic [23:0] side_n0;
+    logic [5:0] side_bexp;
+    logic [0:0] side_flag;
+    logic [39:0] rec_addr;
+    logic [511:0] rec_beats[$];
+    int nch;
     logic [TKW-1:0] tok;
     logic [TKW-1:0] gtok;
     logic [    5:0] bexp;
@@ -210,6 +281,14 @@ module tb_mfg;
     if (n2 != ntask || n3 != ntask) begin
       $fatal(1, "vector files disagree on the task count");
     end
+
+    // The IRC set has a fourth file
+    firc = $fopen({dir, "/mfg_irc.txt"}, "r");
+    if (firc != 0) begin
+      code = $fscanf(firc, "%h", n4);
+      expect_fields(code, 1, "the task count of mfg_irc.txt");
+      if (n4 != ntask) $fatal(1, "mfg_irc.txt disagrees on the task count");
+    end
     if (ntask == 0) $fatal(1, "no task in %s", dir);
 
     for (int i = 0; i < ntask; i++) begin
@@ -220,10 +299,13 @@ module tb_mfg;
       ch_at = in_ch.size();
       y_at  = in_y.size();
       in_tok.push_back(tok);
-      for (int b = 0; b <= nl; b++) begin
+      nch = (tok[`THM_TK_IRC] && tok[`THM_TK_PASS]) ? `THM_WREC_BEATS : nl + 1;
+      if (tok[`THM_TK_IRC] && !tok[`THM_TK_PASS]) wh_count.push_back(nl);
+      for (int b = 0; b < nch; b++) begin
         code = $fscanf(fin, "%h %h", err, beat);
         expect_fields(code, 2, "a channel beat");
-        in_ch.push_back({b == nl, err, beat});
+        in_ch.push_back({b == nch - 1, err, beat});
+        if (tok[`THM_TK_IRC] && !tok[`THM_TK_PASS] && b > 0) wh_exp.push_back(beat);
       end
       if (!tok[`THM_TK_PASS]) begin
         y_first.push_back(in_y.size());
@@ -248,12 +330,46 @@ module tb_mfg;
       exp_gtok.push_back(gtok);
       exp_side.push_back({n0, bexp});
       exp_gcount.push_back(nl * (nl + 1) / 2);
-      exp_lanes += task_lanes(nl, nre, tok[`THM_TK_PASS]);
+      exp_lanes += task_lanes(nl, nre, tok[`THM_TK_PASS], tok[`THM_TK_IRC]);
       for (int e = 0; e < nl * (nl + 1) / 2; e++) begin
         code = $fscanf(fgram, "%h", t);
         expect_fields(code, 1, "a Gram entry");
         exp_t.push_back(t);
       end
+
+      // Kind, covariance flag and Whiten's answer
+      cflag = 1'b0;
+      rec_beats.delete();
+      if (firc != 0) begin
+        code = $fscanf(firc, "%h %h", kind, cflag);
+        expect_fields(code, 2, "the kind of an IRC task");
+        if (tok[`THM_TK_IRC] && !tok[`THM_TK_PASS]) begin
+          code = $fscanf(firc, "%h %h %h %h %h", side_xexp, side_sat, side_n0, side_bexp, side_flag);
+          expect_fields(code, 5, "the side values of Whiten");
+          wx_side.push_back({side_xexp, side_sat, side_n0, side_bexp, side_flag});
+          wx_count.push_back(nl + nl * (nl + 1) / 2);
+          for (int b = 0; b < nl; b++) begin
+            code = $fscanf(firc, "%h", beat);
+            expect_fields(code, 1, "an X column");
+            wx_beats.push_back(beat);
+          end
+          for (int e = 0; e < nl * (nl + 1) / 2; e++) begin
+            code = $fscanf(firc, "%h", t);
+            expect_fields(code, 1, "a T~_w entry");
+            wx_beats.push_back({464'd0, t});
+          end
+          code = $fscanf(firc, "%h", rec_addr);
+          expect_fields(code, 1, "a record address");
+          for (int b = 0; b < `THM_WREC_BEATS; b++) begin
+            code = $fscanf(firc, "%h", beat);
+            expect_fields(code, 1, "a record beat");
+            rec_beats.push_back(beat);
+          end
+        end
+      end else if (tok[`THM_TK_IRC]) begin
+        $fatal(1, "IRC task without mfg_irc.txt");
+      end
+      exp_cflag.push_back(cflag);
 
       code = $fscanf(fhhy, "%h %h", fsat, nvec);
       expect_fields(code, 2, "a saturation count");
@@ -266,12 +382,14 @@ module tb_mfg;
         vecs.push_back(vec);
       end
       if (!tok[`THM_TK_PASS]) begin
+        if (tok[`THM_TK_IRC]) add_record(tok, rec_addr, rec_beats);
         add_store(tok, vecs);
       end
     end
     $fclose(fin);
     $fclose(fgram);
     $fclose(fhhy);
+    if (firc != 0) $fclose(firc);
     $display("loaded %0d tasks, %0d sample beats, %0d Gram entries", ntask, in_y.size(),
              exp_t.size());
   endtask
@@ -295,6 +413,7 @@ module tb_mfg;
       end
       tok[`THM_TK_PASS] = (period != 0) && (i % period >= first_pass);
       tok[`THM_TK_ERR]  = 1'b0;
+      tok[`THM_TK_IRC]  = 1'b0;
       tok[`THM_TK_NL]   = 4'd8;
       tok[`THM_TK_NSYM] = 4'd6;
       tok[`THM_TK_NRE]  = 8'd72;
@@ -303,6 +422,7 @@ module tb_mfg;
       exp_gtok.push_back(tok);
       exp_side.push_back('0);
       exp_gcount.push_back(36);
+      exp_cflag.push_back(1'b0);
       exp_lanes += task_lanes(8, 72, tok[`THM_TK_PASS]);
       exp_fsat.push_back('0);
       for (int b = 0; b <= 8; b++) begin
@@ -311,6 +431,78 @@ module tb_mfg;
         in_ch.push_back({b == 8, 1'b0, beat});
       end
       if (tok[`THM_TK_PASS]) continue;
+      y_first.push_back(in_y.size());
+      vecs.delete();
+      for (int r = 0; r < 72; r++) begin
+        for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
+        in_y.push_back({r % 12 == 11, 1'b0, beat});
+        exp_vec.push_back('0);
+        vecs.push_back('0);
+      end
+      add_store(tok, vecs);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // IRC rate set of 72-RE tasks at NL = 8, values not checked. Task i is an
+  // IRC first-pass task when i is even or others is 0, and otherwise an IRC
+  // feedback task (others 1) or a first-pass task without IRC (others 2).
+  // --------------------------------------------------------------------------
+  task automatic make_irc_rate_set(input int ntask, input int others);
+    logic [TKW-1:0] tok;
+    logic [  255:0] vecs     [$];
+    logic [  511:0] beat;
+    logic [  511:0] rec_beats[$];
+    logic [   39:0] rec_addr;
+    bit irc, feedback;
+
+    clear_sets();
+    check_gram = 1'b0;
+    check_hhy  = 1'b0;
+    for (int i = 0; i < ntask; i++) begin
+      irc      = (others != 2) || (i % 2 == 0);
+      feedback = (others == 1) && (i % 2 == 1);
+      tok      = '0;
+      for (int w = 0; w < TKW; w += 32) tok[w+:32] = $urandom;
+      tok[`THM_TK_PASS] = feedback;
+      tok[`THM_TK_IRC]  = irc;
+      tok[`THM_TK_ERR]  = 1'b0;
+      tok[`THM_TK_NL]   = 4'd8;
+      tok[`THM_TK_NSYM] = 4'd6;
+      tok[`THM_TK_NRE]  = 8'd72;
+      tok[`THM_TK_RANK] = 4'($urandom_range(0, 6));
+      tok[`THM_TK_MFA]  = {8'($urandom_range(0, 255)), 26'($urandom_range(0, (1 << 26) - 1)), 6'd0};
+      rec_addr          = 40'(tok[`THM_TK_MFA] - 40'(384 * tok[`THM_TK_RANK]) + 40'd4992);
+      in_tok.push_back(tok);
+      exp_gtok.push_back(tok);
+      exp_side.push_back('0);
+      exp_cflag.push_back(1'b0);
+      exp_gcount.push_back(36);
+      exp_lanes += task_lanes(8, 72, feedback, irc);
+      exp_fsat.push_back('0);
+
+      // Channel record, or the whitened Gram record of a feedback task
+      for (int b = 0; b < ((irc && feedback) ? `THM_WREC_BEATS : 9); b++) begin
+        for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
+        in_ch.push_back({b == ((irc && feedback) ? `THM_WREC_BEATS - 1 : 8), 1'b0, beat});
+        if (irc && !feedback && b > 0) wh_exp.push_back(beat);
+      end
+      if (feedback) continue;
+
+      // Whiten's answer
+      rec_beats.delete();
+      if (irc) begin
+        wh_count.push_back(8);
+        wx_count.push_back(8 + 36);
+        wx_side.push_back({6'($urandom), 9'($urandom), 24'($urandom), 6'($urandom_range(0, 46)), 1'b0});
+        for (int b = 0; b < 8 + 36; b++) begin
+          for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
+          wx_beats.push_back(b < 8 ? beat : {464'd0, beat[47:0]});
+        end
+        for (int b = 0; b < `THM_WREC_BEATS; b++) rec_beats.push_back('0);
+        add_record(tok, rec_addr, rec_beats);
+      end
+
       y_first.push_back(in_y.size());
       vecs.delete();
       for (int r = 0; r < 72; r++) begin
@@ -345,6 +537,7 @@ module tb_mfg;
       end
       tok[`THM_TK_PASS] = 1'b0;
       tok[`THM_TK_ERR]  = 1'b0;
+      tok[`THM_TK_IRC]  = 1'b0;
       tok[`THM_TK_NL]   = 4'(nl);
       tok[`THM_TK_NRE]  = 8'(nre);
       tok[`THM_TK_MFA]  = {8'($urandom_range(0, 255)), 26'($urandom_range(0, (1 << 26) - 1)), 6'd0};
@@ -352,6 +545,7 @@ module tb_mfg;
       exp_gtok.push_back(tok);
       exp_side.push_back('0);
       exp_gcount.push_back(nl * (nl + 1) / 2);
+      exp_cflag.push_back(1'b0);
       exp_lanes += task_lanes(nl, nre, 1'b0);
       exp_fsat.push_back('0);
       for (int b = 0; b <= nl; b++) begin
@@ -387,6 +581,7 @@ module tb_mfg;
     for (int w = 0; w < TKW; w += 32) tok[w+:32] = $urandom;
     tok[`THM_TK_PASS] = 1'b0;
     tok[`THM_TK_ERR] = 1'b0;
+    tok[`THM_TK_IRC] = 1'b0;
     tok[`THM_TK_NL] = 4'(nl);
     tok[`THM_TK_NRE] = 8'(nre);
     tok[`THM_TK_MFA] = {8'($urandom_range(0, 255)), 26'($urandom_range(0, (1 << 26) - 1)), 6'd0};
@@ -395,6 +590,7 @@ module tb_mfg;
     exp_gtok.push_back(tok);
     exp_side.push_back({24'd0, full_scale ? 6'd35 : 6'd4});
     exp_gcount.push_back(nl * (nl + 1) / 2);
+    exp_cflag.push_back(1'b0);
     exp_lanes += task_lanes(nl, nre, 1'b0);
     for (int e = 0; e < nl * (nl + 1) / 2; e++) exp_t.push_back(48'h000000_400000);
     exp_fsat.push_back(full_scale ? 16'd0 : 16'(2 * nl * nre));
@@ -495,6 +691,88 @@ module tb_mfg;
   end
 
   // --------------------------------------------------------------------------
+  // Whiten responder
+  // --------------------------------------------------------------------------
+  // It holds one task's H, as array B does, and answers wx_delay cycles after
+  // both the task's last H column and its slot pulse.
+  int wh_task, wh_col, wh_pos;
+  int wx_task, wx_beat, wx_pos;
+  int slot_count;
+  bit wx_active;
+  longint wx_start_at;
+  longint wh_done_at[$];
+  longint slot_at[$];
+  longint wx_first_at[$];
+  longint wx_done_at[$];
+
+  always @(posedge clk) begin
+    if (!rst_n || !run) begin
+      m_wh_ready <= 1'b0;
+      s_wx_valid <= 1'b0;
+      wh_task = 0;
+      wh_col = 0;
+      wh_pos = 0;
+      wx_task = 0;
+      wx_beat = 0;
+      wx_pos = 0;
+      slot_count = 0;
+      wx_active = 1'b0;
+      wh_done_at.delete();
+      slot_at.delete();
+      wx_first_at.delete();
+      wx_done_at.delete();
+    end else begin
+      if (m_wslot) begin
+        slot_count++;
+        slot_at.push_back(cycle);
+      end
+
+      if (m_wh_valid && m_wh_ready) begin
+        if (wh_task >= wh_count.size()) begin
+          check(1'b0, "extra H column");
+        end else begin
+          check(m_wh_data == wh_exp[wh_pos], "H column to Whiten");
+          check(m_wh_last == (wh_col == wh_count[wh_task] - 1), "H last");
+          wh_pos++;
+          if (wh_col == wh_count[wh_task] - 1) begin
+            wh_col = 0;
+            wh_task++;
+            wh_done_at.push_back(cycle);
+          end else begin
+            wh_col++;
+          end
+        end
+      end
+      m_wh_ready <= (wh_task == wx_task) && chance(ready_pct);
+
+      if (s_wx_valid && s_wx_ready) begin
+        if (wx_beat == 0) wx_first_at.push_back(cycle);
+        wx_pos++;
+        wx_beat++;
+        if (wx_beat == wx_count[wx_task]) begin
+          wx_done_at.push_back(cycle);
+          wx_beat = 0;
+          wx_task++;
+          wx_active = 1'b0;
+        end
+      end
+      if (!wx_active && wx_task < wh_task && slot_count > wx_task) begin
+        wx_active   = 1'b1;
+        wx_start_at = ((wh_done_at[wx_task] > slot_at[wx_task]) ? wh_done_at[wx_task] : slot_at[wx_task]) +
+            longint'(wx_delay);
+        {s_wx_xexp, s_wx_sat, s_wx_n0, s_wx_bexp, s_wx_flag} <= wx_side[wx_task];
+      end
+      if (!s_wx_valid || s_wx_ready) begin
+        s_wx_valid <= wx_active && (cycle >= wx_start_at) && !chance(gap_pct);
+        if (wx_active) begin
+          s_wx_data <= wx_beats[wx_pos];
+          s_wx_last <= (wx_beat == wx_count[wx_task] - 1);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Monitors
   // --------------------------------------------------------------------------
   int g_task, g_entry, g_flat, f_task, s_pos, w_pos;
@@ -534,6 +812,7 @@ module tb_mfg;
           if (check_gram) begin
             check(m_gram_data == exp_t[g_flat], "Gram entry");
             check({m_gram_n0, m_gram_bexp} == exp_side[g_task], "Gram N0 and exponent");
+            check(m_gram_cflag == exp_cflag[g_task], "Gram covariance flag");
           end
           check(m_gram_last == (g_entry == exp_gcount[g_task] - 1), "Gram last");
           g_flat++;
@@ -640,6 +919,22 @@ module tb_mfg;
     check(busy_last - busy_first + 1 <= issue_cycles, "gaps in the issue of the mix");
   endtask
 
+  // Array A's idle cycles between its first and last issue. A limit below
+  // zero reports the figure without a check.
+  task automatic report_idle(input string name, input longint issue_cycles, input int limit);
+    longint idle;
+    idle = busy_last - busy_first + 1 - busy_count;
+    $display("%s: array issued in %0d of %0d cycles, %0d idle cycles between tasks%s", name,
+             busy_count, busy_last - busy_first + 1, idle, (limit < 0) ? " (not checked)" : "");
+    check(busy_count == issue_cycles, "issue cycles of the IRC set");
+    if (limit >= 0) check(idle <= longint'(limit), "idle cycles of the IRC set");
+  endtask
+
+  // Whiten answer delays of the IRC rate runs, and the longest that Filter
+  // of the task before covers
+  localparam int IRC_DELAYS[3] = '{120, 200, 300};
+  localparam int IRC_DELAY_HELD = 200;
+
   string  vec_dir;
   int     seed;
   longint rate_cycles;
@@ -716,6 +1011,30 @@ module tb_mfg;
     restart(3);
     run_to_end("mixed rate set, one first-pass task to two feedback tasks");
     check_mix("one first-pass task to two feedback tasks", 5 * 306 + 10 * 18);
+
+    // IRC first-pass tasks, Whiten answering a stated time after its H and
+    // slot. Array A must not idle between tasks while Whiten ends within the
+    // Filter of the task before.
+    foreach (IRC_DELAYS[d]) begin
+      wx_delay = IRC_DELAYS[d];
+      make_irc_rate_set(12, 0);
+      restart(3);
+      run_to_end($sformatf("IRC rate set, Whiten answering after %0d cycles", wx_delay));
+      report_idle($sformatf("IRC first-pass tasks, Whiten answering after %0d cycles", wx_delay),
+                  12 * 288, (wx_delay <= IRC_DELAY_HELD) ? 0 : -1);
+    end
+
+    // IRC first-pass tasks between IRC feedback tasks, each of which passes
+    // the array in one cycle, and between first-pass tasks without IRC
+    wx_delay = IRC_DELAYS[0];
+    make_irc_rate_set(12, 1);
+    restart(3);
+    run_to_end("IRC first-pass and IRC feedback tasks");
+    report_idle("IRC first-pass and IRC feedback tasks", 6 * 288, 6);
+    make_irc_rate_set(12, 2);
+    restart(3);
+    run_to_end("IRC first-pass tasks and first-pass tasks without IRC");
+    report_idle("IRC first-pass tasks and first-pass tasks without IRC", 6 * 288 + 6 * 306, 0);
 
     if (passed == 0) begin
       $error("no check was made");
