@@ -381,7 +381,8 @@ table below. Widths follow ``rtl/thm_defs.vh``. Every stream has
                   ``m_perf_mul``
    thm_mfg        ``s_tok_*``, ``s_ch_*`` (reader 1), ``s_y_*`` (reader 2), ``m_gram_*`` to
                   ``thm_ldl``, ``m_seg_*`` to ``thm_segbuf``, ``m_wr_*`` (write source 0),
-                  ``m_fsat_*`` to ``thm_pack``, ``m_perf_mul``, ``m_perf_lanes``
+                  ``m_fsat_*`` to ``thm_pack``, ``m_wh_*`` and ``m_wslot`` to ``thm_sub``,
+                  ``s_wx_*`` from ``thm_sub``, ``m_perf_mul``, ``m_perf_lanes``
    thm_ldl        ``s_gram_*``, ``s_var_*``, ``m_par_*`` and ``s_pfree`` with ``thm_sub``,
                   ``m_tok_*`` (Solve token) to ``thm_sub``, ``m_perf_mul``
    thm_sub        ``s_tok_*``, ``s_par_*``, ``m_pfree``, ``s_seg_*`` from ``thm_segbuf``,
@@ -403,8 +404,10 @@ The payloads of the streams between arithmetic units are given below.
    One beat per upper-triangle entry of T, row-major (i = 0 to NL - 1, j = i
    to NL - 1), ``data[23:0]`` the in-phase and ``data[47:24]`` the
    quadrature part in s1.22, ``last`` on the final entry. ``tok``
-   (task token), ``n0`` (normalized N0, u1.22 in 24 bits) and ``bexp`` are
-   stable for the whole transfer. Every task has a transfer.
+   (task token), ``n0`` (normalized N0, u1.22 in 24 bits), ``bexp`` and
+   ``cflag`` (covariance flag) are stable for the whole transfer. Every task
+   has a transfer. On an IRC task the entries, ``n0``, ``bexp`` and
+   ``cflag`` are T~_w, N0~_w, s_w and the flag of the whitened Gram record.
 
 ``m_var`` (``thm_map`` to ``thm_ldl``)
    One beat per feedback task in order, 8 x 16 bits, layer l in bits 16l + 15

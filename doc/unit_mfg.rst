@@ -17,6 +17,11 @@ segment buffer and, two REs per beat, to the matched-filter store. The
 arithmetic is that of the arithmetic chapter, section 4. ``thm_segbuf``
 carries H^H y~ from Filter to Solve.
 
+On tasks of an IRC job array A is the hub of the whitening data. Its
+channel loader passes H to array B's Whiten, its operand store takes the
+X and T~_w that Whiten returns, Filter forms G y = X^H y with the block
+exponent s_w, and the Gram output carries T~_w in place of T~ (section 3.8).
+
 2 Ports
 =======
 
@@ -49,6 +54,7 @@ microarchitecture chapter, section 2.1.
    ``m_gram_tok``        out    191     task token, ERR updated
    ``m_gram_n0``         out    24      N0~, u1.22
    ``m_gram_bexp``       out    6       block exponent
+   ``m_gram_cflag``      out    1       covariance flag, 0 on a task without IRC
    ``m_seg_valid``       out    1       H^H y~ of one RE to ``thm_segbuf``
    ``m_seg_ready``       in     1
    ``m_seg_data``        out    256
@@ -62,13 +68,31 @@ microarchitecture chapter, section 2.1.
    ``m_fsat_valid``      out    1       H^H y saturation count to ``thm_pack``
    ``m_fsat_ready``      in     1
    ``m_fsat_data``       out    16      0 for a feedback task
+   ``m_wh_valid``        out    1       H columns to Whiten in ``thm_sub``
+   ``m_wh_ready``        in     1
+   ``m_wh_data``         out    HC      column l of H, stream n in bits 32n + 31 to 32n
+   ``m_wh_last``         out    1       column NL - 1
+   ``m_wslot``           out    1       pulse, a slot is given to the next Whiten
+   ``s_wx_valid``        in     1       X columns, then T~_w entries, from Whiten
+   ``s_wx_ready``        out    1
+   ``s_wx_data``         in     HC      X~ column, or T~_w entry in bits 47 to 0
+   ``s_wx_last``         in     1       final T~_w entry of the task
+   ``s_wx_xexp``         in     XE      k_x, not used
+   ``s_wx_sat``          in     XS      saturated components of X~
+   ``s_wx_n0``           in     24      N0~_w, u1.22
+   ``s_wx_bexp``         in     6       block exponent s_w
+   ``s_wx_flag``         in     1       covariance flag
    ``m_perf_mul``        out    8       real multipliers busy, three per lane
    ``m_perf_lanes``      out    6       lanes busy (section 3.7)
    ====================  =====  ======  ===============================================
 
-The token, N0~ and block exponent on ``m_gram`` are stable for the whole
-transfer of a task. ``m_gram`` and ``m_fsat`` carry exactly one transfer
-per task in task order.
+HC (``THM_HCOLW``, 512), XE (``THM_XEXPW``, 6) and XS (``THM_XSATW``, 9)
+are the widths named in ``rtl/thm_defs.vh``. The token, N0~, block
+exponent and covariance flag on ``m_gram`` are stable for the whole
+transfer of a task, and so are the side values of ``s_wx`` from the first
+X column of a task to its last T~_w entry. ``m_gram`` and ``m_fsat`` carry
+exactly one transfer per task in task order, and ``m_wh``, ``m_wslot`` and
+``s_wx`` one per IRC first-pass task.
 
 3 Structure
 ===========
@@ -93,16 +117,21 @@ The unit is built from the modules in the table below.
 -------------------------------
 
 A ring of four task entries holds the token, the N0 word, the error flag,
-the block exponent, N0~ and the saturation count of every task between its
-token and its last output. Two channel banks of 8 columns by 16 streams
-(4,096 bits each, flops) hold H, and the bank is chosen by the parity of the
-task. The channel record of task k + 1 is loaded while array A runs task k.
-A bank is loaded only after array A has issued the last operation of the
-task that used it before.
+the block exponent, N0~, the covariance flag and the saturation count of
+every task between its token and its last output. Two channel banks of 8
+columns by 16 streams (4,096 bits each, flops) are the task slots of the
+operand store. A slot holds the H of a task without IRC or the X~ of an IRC
+first-pass task, and an IRC feedback task takes none. The loader claims the
+next slot in turn with the first channel beat of a task, and the slot is
+freed when array A has issued the last operation of that task. The
+channel record of task k + 1 is therefore loaded while array A runs task k,
+and with a task that takes no slot in between it may run further ahead.
 
 Three T~ banks of 36 entries, taken in turn, hold the normalized Gram
-entries until ``m_gram`` has sent them. Gram of task k starts only when the
-T~ bank of task k - 3 has been sent in full.
+entries until ``m_gram`` has sent them. They are claimed in task order,
+by the start of Gram on a task without IRC and by the first channel beat
+on an IRC task. A task claims a bank only when the bank of the task three
+before it has been sent in full.
 
 The ERR bit of the token is set when the token arrives with it or any
 channel or sample beat of the task has ``err`` set. Because the last sample
@@ -236,10 +265,97 @@ last issue (``make run-sim-mfg``). A repeated mix of one first-pass task
 and two feedback tasks issues in 1,710 of 1,710 cycles. Both runs fail on
 any cycle without an issue.
 
+The rates of tasks in IRC jobs are given in section 3.8.
+
 ``m_perf_lanes`` is the number of lanes whose product left the post-add
 stage of ``thm_cmac`` in the previous cycle, and ``m_perf_mul`` is three
 times that. Both outputs are registered. Idle lanes of entries or layers at
 or above NL are not counted.
+
+3.8 Interference rejection combining
+------------------------------------
+
+The IRC and PASS bits of the token select how a task passes the unit, as
+listed in the table below.
+
+.. table:: Tasks of IRC jobs in array A
+
+   ==================  ===================================  ===================  ==============================
+   Task                Channel loader                       Array                ``m_gram``
+   ==================  ===================================  ===================  ==============================
+   without IRC         H into a slot                        Gram, then Filter    T~, N0~, s, flag 0
+                                                            on a first pass
+   IRC first pass      beat 0 dropped, H to ``m_wh``        Filter with X~, s_w  T~_w, N0~_w, s_w and flag
+                                                                                 from Whiten
+   IRC feedback        whitened Gram record into the T~     none                 T~_w, N0~_w, s_w and flag
+                       bank                                                      from the record
+   ==================  ===================================  ===================  ==============================
+
+On an IRC first-pass task the loader claims a slot and a T~ bank with the
+N0 beat, which it takes and ignores, pulses ``m_wslot`` in the next cycle
+and passes the NL columns of H to ``m_wh``, holding ``s_ch`` while
+``m_wh_ready`` is low. The slot of task k - 1 is freed when array A issues
+the last operation of that task, so H of task k + 1 leaves while array A
+filters task k. Whiten returns the NL columns of X~ on ``s_wx``, which are
+written into the slot, and then the NL (NL + 1) / 2 entries of T~_w in the
+order of ``m_gram``, which are written into the task's T~ bank. N0~_w,
+s_w and the covariance flag are stored with the last entry, and the X~
+saturations are added to the task's H^H y saturation count. Both buffers
+are claimed before H leaves, so once the first X column of a task has been
+taken ``s_wx_ready`` stays high to the task's last entry.
+
+Filter of an IRC first-pass task starts when the task's last T~_w entry has
+been taken, with no Gram before it, and runs as in section 3.4 with the
+slot's X~ as its first operands. The exponent register takes s_w when the
+task's first operation reaches stage t + 10, so every RE is normalized as
+b~ = sat_16(shl(X^H y, 12 - s_w)). The ERR bit and the start of the
+``m_gram`` transfer follow section 3.1.
+
+An IRC feedback task reads its whitened Gram record on ``s_ch``, six beats
+in the layout of the interface chapter, section 6.2. Beat b writes entries
+8b to 8b + 7 into the task's T~ bank in the cycle that it is taken, and
+beat 4 also gives N0~_w, s_w and the flag. Array A issues no operation for
+the task, which leaves the issue stage in one cycle. Its ``m_gram``
+transfer starts when the record is in and the tasks before it have been
+sent, and its ``m_fsat`` count is 0.
+
+The whitened Gram record of an IRC first-pass task goes on ``m_wr`` as six
+beats ahead of the task's first RE beat, so the matched-filter stream
+stays in task order. The record lies at MFA + 64 (78 - 6 q), where q is the
+token's RANK field, which is the segment's base plus 4,992 bytes. Every
+strobe of the six beats is set and ``m_wr_last`` is low on all of them. The
+RE beats follow from MFA as in section 3.6, with ``m_wr_last`` on the
+task's final beat. Entries of layers at or above NL are written as zero,
+because a bank keeps the entries of an earlier task. The record is never
+contiguous with the RE beat that follows it, so the DMA closes its burst
+at the address change, and it lies inside the job's MF buffer.
+
+An IRC first-pass task of NRE REs occupies array A for 4 NRE cycles, 288
+for 72 REs, and an IRC feedback task for none. Tasks without IRC keep the
+rates of section 3.7. The unit testbench answers each
+Whiten a stated number of cycles after the later of the task's last H
+column and its slot pulse, and counts array A's idle cycles between its
+first and last issue (``make run-sim-mfg``). The results are listed in
+the table below, for 72-RE tasks at NL = 8.
+
+.. table:: Idle cycles of array A on IRC tasks
+
+   ===================================================  ========  ============  ===========
+   Tasks                                                Answer    Issue cycles  Idle cycles
+                                                        (cycles)
+   ===================================================  ========  ============  ===========
+   12 IRC first-pass                                    120       3,456         0
+   12 IRC first-pass                                    200       3,456         0
+   12 IRC first-pass                                    300       3,456         715
+   6 IRC first-pass, each followed by an IRC feedback   120       1,728         5
+   6 IRC first-pass, each followed by one without IRC   120       3,564         0
+   ===================================================  ========  ============  ===========
+
+The runs at 120 and 200 cycles fail on any idle cycle, and the mix with
+IRC feedback tasks on more than one per feedback task. The run at 300
+cycles is reported without a limit. Whiten's 2,624 lane operations take 82
+cycles of array B, so an answer within 200 cycles leaves Filter as the
+bound at 288 cycles per task.
 
 4 Segment buffer
 ================
@@ -277,8 +393,8 @@ FIFOs.
 5 Verification
 ==============
 
-The testbench ``dv/tb_mfg`` reads ``mfg_in.txt``, ``mfg_gram.txt`` and
-``mfg_hhy.txt`` from ``+VEC``, drives the tokens, channel beats and sample
+The testbench ``dv/tb_mfg`` reads ``mfg_in.txt``, ``mfg_gram.txt``,
+``mfg_hhy.txt`` and, in the IRC set, ``mfg_irc.txt`` from ``+VEC``, drives the tokens, channel beats and sample
 beats with random valid gaps and holds every output with random ready and
 occasional long stalls. It compares ``m_gram`` (entries, token, N0~ and
 block exponent), ``m_fsat``, ``m_seg`` and ``m_wr`` with the model's
@@ -298,7 +414,20 @@ values. The sets that it runs are listed in the table below.
    Rate                twelve first-pass tasks of 72 REs at NL = 8, then a repeated
                        mix of two first-pass tasks and one feedback task, every
                        input valid and every output ready
+   IRC vectors         ``mfg.irc``: tasks without IRC, IRC first-pass tasks with and
+                       without the covariance flag and IRC feedback tasks with and
+                       without it, through the model vector phases above
+   IRC rate            the runs of section 3.8, values not checked
    ==================  ==============================================================
+
+On IRC sets the testbench also compares the H columns on ``m_wh`` with the
+channel record, the covariance flag on ``m_gram`` and the record beats on
+``m_wr`` with the model's values. A Whiten responder stands in for array B.
+It holds one task's H, as array B does, and answers with the X~ columns,
+T~_w entries and side values of the vector file. The ``mfg.irc`` vectors
+take X~ from a whitening in double precision of a random covariance, and
+every value that array A forms from it comes from the model's functions
+(``dv/model/vectors.py``).
 
 ``dv/tb_segbuf`` checks ``thm_segbuf`` against a queue with random gaps on
 both sides, a full ring, reset in the middle of a run, a bursty reader and

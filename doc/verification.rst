@@ -366,6 +366,35 @@ set.
 
 The header of every file is its block count.
 
+2.10 IRC set of array A (mfg, case irc)
+---------------------------------------
+
+The case ``irc`` of array A adds ``mfg_irc.txt`` to the three files of
+section 2.2 and mixes six kinds of task: first-pass and feedback tasks
+without IRC, IRC first-pass tasks, and IRC feedback tasks, the two IRC
+kinds also with a failed COV beat, which zeroes R and raises the
+covariance flag. The segments of IRC tasks are drawn as for the case
+``irc`` of the LDL unit, and their values come from the model's first-pass
+chain (``irc.first_pass``).
+
+In ``mfg_in.txt`` the channel record of an IRC first-pass task is its first
+NL + 1 beats, as without IRC, and that of an IRC feedback task is the six
+beats of its whitened Gram record. The Gram block in ``mfg_gram.txt`` holds
+T~_w, N0~_w and s_w on IRC tasks, and ``mfg_hhy.txt`` holds G y~ and a count
+that includes the Whiten saturations.
+
+The first line of a block of ``mfg_irc.txt`` is ``kind cflag``, with the
+kind (1 digit, 0 to 5 in the order above, the flagged kinds after their
+unflagged ones) and the covariance flag that ``m_gram`` must carry. On an
+IRC first-pass task the line ``kx sat n0 bexp flag`` follows, with k_x (2
+digits), the Whiten saturations (3 digits), N0~_w (6 digits), s_w (2
+digits) and the flag, as Whiten sends them on ``s_wx``. NL lines of
+``beat`` follow, the columns of X~ packed as H, then NL (NL + 1) / 2 lines
+of ``t``, the entries of T~_w in the order of ``m_gram``. The block ends
+with the record address (10 digits) and the six beats of the whitened Gram
+record, which are expected on write source 0 at that address ahead of the
+task's RE beats.
+
 3 Test plan
 ===========
 
@@ -392,6 +421,8 @@ named.
                                    H^H y saturation counts
    mfg     read_err                channel or sample beats with ``err``, zero data, token ERR
    mfg     faded                   every segment faded, block exponent set by N0
+   mfg     irc                     IRC first-pass and feedback tasks among tasks without IRC,
+                                   covariance flag on both IRC kinds, Whiten answers (section 2.10)
    ldl     random                  both passes, variances of 0 (taken as 1 LSB) and 1 LSB, prior term
                                    limit, SINR and dB terms
    ldl     identical_columns       pivot threshold, flagged all-zero sets, and first a pair at
