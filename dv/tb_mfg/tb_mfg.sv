@@ -904,6 +904,8 @@ module tb_mfg;
     end
     repeat (50) @(posedge clk);
     check(!m_gram_valid && !m_fsat_valid && !m_seg_valid && !m_wr_valid, "idle after the set");
+    check(slot_count == wh_count.size() && wh_task == wh_count.size() && wx_task == wx_count.size(),
+          "slots, H columns and Whiten answers of the set");
     $display("%s: done in %0d cycles, %0d lane products, expected %0d", name, cycle - start,
              lane_sum, exp_lanes);
     check(lane_sum == exp_lanes, "lane products of the set");
