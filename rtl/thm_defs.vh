@@ -137,8 +137,6 @@
 // whitened Gram record in the matched-filter store
 `define THM_WREC_BEATS      6       // beats of a record
 `define THM_WREC_OFS        78      // beat offset of the record in a segment
-`define THM_WREC_RANK       6       // beats of one data symbol's REs
-`define THM_FSATW           16      // H^H y saturation count of a task
 
 // ----------------------------------------------------------------------------
 // Descriptor and completion codes
