@@ -280,10 +280,10 @@ def gen_mfg_irc(args, rng):
             else:
                 hhy = [(front["b_re"][r], front["b_im"][r]) for r in range(task["nre"])]
                 fsat = front["fsat"]
-                if int(white["xsat"]) >> 9:
-                    raise SystemExit("task %d: %d Whiten saturations pass the 9 bits of the port"
+                if int(white["xsat"]) >> 10:
+                    raise SystemExit("task %d: %d Whiten saturations pass the 10 bits of the port"
                                      % (index, int(white["xsat"])))
-                irc_lines = ([fields((int(front["wset"]["kx"]), 6), (int(white["xsat"]), 9), (n0t, 24), (s, 6),
+                irc_lines = ([fields((int(front["wset"]["kx"]), 6), (int(white["xsat"]), 10), (n0t, 24), (s, 6),
                                      (cflag, 1))] +
                              [hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])] +
                              [fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries] +
