@@ -78,7 +78,7 @@ microarchitecture chapter, section 2.1.
    ``s_wx_data``         in     HC      X~ column, or T~_w entry in bits 47 to 0
    ``s_wx_last``         in     1       final T~_w entry of the task
    ``s_wx_xexp``         in     XE      k_x, not used
-   ``s_wx_sat``          in     XS      saturated components of X~
+   ``s_wx_sat``          in     XS      saturated components of w, v, z and X~
    ``s_wx_n0``           in     24      N0~_w, u1.22
    ``s_wx_bexp``         in     6       block exponent s_w
    ``s_wx_flag``         in     1       covariance flag
@@ -86,7 +86,7 @@ microarchitecture chapter, section 2.1.
    ``m_perf_lanes``      out    6       lanes busy (section 3.7)
    ====================  =====  ======  ===============================================
 
-HC (``THM_HCOLW``, 512), XE (``THM_XEXPW``, 6) and XS (``THM_XSATW``, 9)
+HC (``THM_HCOLW``, 512), XE (``THM_XEXPW``, 6) and XS (``THM_XSATW``, 10)
 are the widths named in ``rtl/thm_defs.vh``. The token, N0~, block
 exponent and covariance flag on ``m_gram`` are stable for the whole
 transfer of a task, and so are the side values of ``s_wx`` from the first
@@ -299,8 +299,8 @@ the last operation of that task, so H of task k + 1 leaves while array A
 filters task k. Whiten returns the NL columns of X~ on ``s_wx``, which are
 written into the slot, and then the NL (NL + 1) / 2 entries of T~_w in the
 order of ``m_gram``, which are written into the task's T~ bank. N0~_w,
-s_w and the covariance flag are stored with the last entry, and the X~
-saturations are added to the task's H^H y saturation count. Both buffers
+s_w and the covariance flag are stored with the last entry, and Whiten's
+saturation count is added to the task's H^H y saturation count. Both buffers
 are claimed before H leaves, so once the first X column of a task has been
 taken ``s_wx_ready`` stays high to the task's last entry.
 

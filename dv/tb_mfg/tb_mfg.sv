@@ -153,7 +153,7 @@ module tb_mfg;
   int             wh_count   [$];
   logic [  511:0] wx_beats   [$];
   int             wx_count   [$];
-  logic [   45:0] wx_side    [$];  // k_x, X~ saturations, N0~_w, s_w, flag
+  logic [   46:0] wx_side    [$];  // k_x, Whiten saturations, N0~_w, s_w, flag
   int             wx_delay;
 
   int             passed = 0;
@@ -242,7 +242,7 @@ module tb_mfg;
     logic [3:0] kind;
     logic [0:0] cflag;
     logic [5:0] side_xexp;
-    logic [8:0] side_sat;
+    logic [9:0] side_sat;
     logic [23:0] side_n0;
     logic [5:0] side_bexp;
     logic [0:0] side_flag;
@@ -494,7 +494,7 @@ module tb_mfg;
       if (irc) begin
         wh_count.push_back(8);
         wx_count.push_back(8 + 36);
-        wx_side.push_back({6'($urandom), 9'($urandom), 24'($urandom), 6'($urandom_range(0, 46)), 1'b0});
+        wx_side.push_back({6'($urandom), 10'($urandom), 24'($urandom), 6'($urandom_range(0, 46)), 1'b0});
         for (int b = 0; b < 8 + 36; b++) begin
           for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
           wx_beats.push_back(b < 8 ? beat : {464'd0, beat[47:0]});
