@@ -312,10 +312,13 @@ b~ = sat_16(shl(X^H y, 12 - s_w)). The ERR bit and the start of the
 ``m_gram`` transfer follow section 3.1.
 
 An IRC feedback task reads its whitened Gram record on ``s_ch``, six beats
-in the layout of the interface chapter, section 6.2. Beat b writes entries
-8b to 8b + 7 into the task's T~ bank in the cycle that it is taken, and
-beat 4 also gives N0~_w, s_w and the flag. Array A issues no operation for
-the task, which leaves the issue stage in one cycle. Its ``m_gram``
+in the layout of the interface chapter, section 6.2. The loader holds beat
+b while it writes entries 8b to 8b + 7 into the task's T~ bank, one a
+cycle, and takes N0~_w, s_w and the flag with beat 4, so a record takes 37
+cycles of the loader. The bank has one write port besides that of Gram,
+which Whiten's entries hold from the last X column of their task to its
+last entry. Array A issues no operation for the task, which leaves the
+issue stage in one cycle. Its ``m_gram``
 transfer starts when the record is in and the tasks before it have been
 sent, and its ``m_fsat`` count is 0.
 
@@ -356,6 +359,13 @@ IRC feedback tasks on more than one per feedback task. The run at 300
 cycles is reported without a limit. Whiten's 2,624 lane operations take 82
 cycles of array B, so an answer within 200 cycles leaves Filter as the
 bound at 288 cycles per task.
+
+Synthesis of the unit gives 184,362 cells, 31,597 of them registers, and
+26,711 um^2, against 178,939 cells, 31,522 registers and 25,502 um^2
+without the IRC routing (``make synth``). Most of the difference is the
+second write port and the record read of the T~ banks. The worst slack,
++389 ps by ideal wires, is on the path from ``m_wh_ready`` through the
+loader to ``s_ch_ready``, because H passes to Whiten without a register.
 
 4 Segment buffer
 ================

@@ -86,6 +86,7 @@ module thm_mfg (
   localparam TAGW = 13;
   localparam [3:0] REC_FINAL = `THM_WREC_BEATS - 1;
   localparam [6:0] REC_OFS = `THM_WREC_OFS;
+  localparam [3:0] REC_ENTRY_BEATS = 4'd5;
   localparam RE_DEPTH = 8;
 
   localparam [2:0] ROUND_DIAG = 3'd0;
@@ -164,7 +165,14 @@ module thm_mfg (
   // A task loads H into a free slot, passes H of an IRC first-pass task
   // to Whiten, or writes the whitened Gram record of an IRC feedback task
   // into its T~ bank. An IRC task claims its T~ bank before its first beat.
+  // A record beat is held while its entries go into the bank one a cycle,
+  // through the port that Whiten's entries hold while they are due. The
+  // port is yielded whatever s_wx_valid, to keep it off the path to
+  // s_ch_ready.
   reg  [3:0] ld_beat_reg;
+  reg  [2:0] ld_sub_reg;
+  wire       wx_t;
+  wire       wx_entries;
   reg  [1:0] slot_busy_reg;
   reg        slot_next_reg;
   reg        wslot_reg;
@@ -180,7 +188,11 @@ module thm_mfg (
   wire       ld_claim_ok = ld_slot_ok && (!ld_irc || ld_bank_ok);
   wire       ld_active = (load_ptr_reg != alloc_ptr_reg) && (!ld_start || ld_claim_ok);
   wire       ld_pass = ld_whiten && !ld_start;
-  wire       ld_hold = ld_pass && !m_wh_ready;
+  wire       ld_entries = ld_record && (ld_beat_reg < REC_ENTRY_BEATS);
+  wire [2:0] ld_sub_last = (ld_beat_reg == REC_ENTRY_BEATS - 4'd1) ? 3'd3 : 3'd7;
+  wire       ld_ent_we = s_ch_valid && ld_active && ld_entries && !wx_entries;
+  wire       ld_ent_done = ld_entries && !wx_entries && (ld_sub_reg == ld_sub_last);
+  wire       ld_hold = (ld_pass && !m_wh_ready) || (ld_entries && !ld_ent_done);
   wire       ch_fire = s_ch_valid && ld_active && !ld_hold;
   wire [3:0] ld_final = ld_record ? REC_FINAL : {1'b0, last_mem[ld_idx]} + 4'd1;
   wire       ch_end = ch_fire && (ld_beat_reg == ld_final);
@@ -224,11 +236,12 @@ module thm_mfg (
   wire       wx_skip = wx_here && !wx_whiten && (wx_ptr_reg != load_ptr_reg);
   wire       wx_fire = s_wx_valid && wx_open;
   wire       wx_x = wx_fire && !wx_xdone_reg;
-  wire       wx_t = wx_fire && wx_xdone_reg;
   wire       wx_end = wx_t && (wx_row_reg == wx_last) && (wx_ent_reg == wx_last);
   wire       wx_slot = slot_mem[wx_idx];
 
   assign s_wx_ready = wx_open;
+  assign wx_t       = wx_fire && wx_xdone_reg;
+  assign wx_entries = wx_open && wx_xdone_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -508,8 +521,13 @@ module thm_mfg (
   wire [         1:0] head_task;
   wire [         2:0] rec_beat;
   wire [ `THM_DW-1:0] rec_data;
-  wire                rec_we = ch_fire && ld_record;
+  wire                rec_we = ch_fire && ld_record && (ld_beat_reg == REC_ENTRY_BEATS - 4'd1);
   wire [         1:0] rec_bank = ld_start ? tbank_next_reg : tbank_mem[ld_idx];
+  // The sign extension of a record entry is not stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        63:0] rec_entry = s_ch_data[64*ld_sub_reg+:64];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         5:0] rec_index = {ld_beat_reg[2:0], ld_sub_reg};
 
   thm_mfg_tstore #(
       .AW  (AW),
@@ -538,13 +556,13 @@ module thm_mfg (
       .gr_index    (gr_index),
       .rec_we      (rec_we),
       .rec_idx     (ld_idx),
-      .rec_bank    (rec_bank),
-      .rec_beat    (ld_beat_reg[2:0]),
-      .rec_data    (s_ch_data),
-      .ent_we      (wx_t),
-      .ent_bank    (tbank_mem[wx_idx]),
-      .ent_index   (row_offset(wx_row_reg) + {3'd0, wx_ent_reg}),
-      .ent_data    (s_wx_data[`THM_TWW-1:0]),
+      .rec_n0      (s_ch_data[256+:`THM_TW]),
+      .rec_bexp    (s_ch_data[288+:`THM_BEXPW]),
+      .rec_flag    (s_ch_data[296]),
+      .ent_we      (wx_t || ld_ent_we),
+      .ent_bank    (wx_t ? tbank_mem[wx_idx] : rec_bank),
+      .ent_index   (wx_t ? row_offset(wx_row_reg) + {3'd0, wx_ent_reg} : rec_index),
+      .ent_data    (wx_t ? s_wx_data[`THM_TWW-1:0] : {rec_entry[32+:24], rec_entry[0+:24]}),
       .side_we     (wx_end),
       .side_idx    (wx_idx),
       .side_n0     (s_wx_n0),
@@ -695,6 +713,7 @@ module thm_mfg (
       fsat_ptr_reg  <= 3'd0;
       free_ptr_reg  <= 3'd0;
       ld_beat_reg   <= 4'd0;
+      ld_sub_reg    <= 3'd0;
       err_reg       <= 4'd0;
       fb_reg        <= 4'd0;
       irc_reg       <= 4'd0;
@@ -712,6 +731,9 @@ module thm_mfg (
       end
       if (ch_fire) begin
         ld_beat_reg <= ch_end ? 4'd0 : ld_beat_reg + 4'd1;
+      end
+      if (ld_ent_we) begin
+        ld_sub_reg <= ld_ent_done ? 3'd0 : ld_sub_reg + 3'd1;
       end
       if (ch_end) begin
         load_ptr_reg <= load_ptr_reg + 3'd1;

@@ -33,13 +33,13 @@ module thm_mfg_tstore #(
     input  wire [           1:0] gr_idx,
     input  wire [           1:0] gr_bank,
     input  wire [           5:0] gr_index,
-    // Whitened Gram record beats from the loader
+    // Side values of a whitened Gram record, from its beat 4
     input  wire                  rec_we,
     input  wire [           1:0] rec_idx,
-    input  wire [           1:0] rec_bank,
-    input  wire [           2:0] rec_beat,
-    input  wire [   `THM_DW-1:0] rec_data,
-    // T~_w entries and side values from Whiten
+    input  wire [   `THM_TW-1:0] rec_n0,
+    input  wire [`THM_BEXPW-1:0] rec_bexp,
+    input  wire                  rec_flag,
+    // T~_w entries of Whiten or of a record, and Whiten's side values
     input  wire                  ent_we,
     input  wire [           1:0] ent_bank,
     input  wire [           5:0] ent_index,
@@ -186,10 +186,10 @@ module thm_mfg_tstore #(
       n0n_mem[side_idx]   <= side_n0;
       cflag_mem[side_idx] <= side_flag;
     end
-    if (rec_we && (rec_beat == 3'd4)) begin
-      n0n_mem[rec_idx]   <= rec_data[256+:`THM_TW];
-      bexp_mem[rec_idx]  <= rec_data[288+:`THM_BEXPW];
-      cflag_mem[rec_idx] <= rec_data[296];
+    if (rec_we) begin
+      n0n_mem[rec_idx]   <= rec_n0;
+      bexp_mem[rec_idx]  <= rec_bexp;
+      cflag_mem[rec_idx] <= rec_flag;
     end
   end
 
@@ -297,15 +297,6 @@ module thm_mfg_tstore #(
     if (tval1 && (bank13 == 2'd0)) t0_mem[tidx1] <= {norm_im[1], norm_re[1]};
     if (tval1 && (bank13 == 2'd1)) t1_mem[tidx1] <= {norm_im[1], norm_re[1]};
     if (tval1 && (bank13 == 2'd2)) t2_mem[tidx1] <= {norm_im[1], norm_re[1]};
-
-    // Entry m of the record sits in bits 64m + 63 to 64m of its beat m / 8
-    for (e = 0; e < 36; e = e + 1) begin
-      if (rec_we && ({29'd0, rec_beat} == e / 8)) begin
-        if (rec_bank == 2'd0) t0_mem[e] <= {rec_data[64*(e%8)+32+:24], rec_data[64*(e%8)+:24]};
-        if (rec_bank == 2'd1) t1_mem[e] <= {rec_data[64*(e%8)+32+:24], rec_data[64*(e%8)+:24]};
-        if (rec_bank == 2'd2) t2_mem[e] <= {rec_data[64*(e%8)+32+:24], rec_data[64*(e%8)+:24]};
-      end
-    end
 
     if (ent_we && (ent_bank == 2'd0)) t0_mem[ent_index] <= ent_data;
     if (ent_we && (ent_bank == 2'd1)) t1_mem[ent_index] <= ent_data;
