@@ -34,7 +34,7 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
               feedback_saturated feedback_only read_err reset_rerun abort_feedback identical_columns \
               rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4 job_mix read_err_streams abort_modes irq_coalesce \
               identical_columns_n0 rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4 rnd_err_abort_1 rnd_err_abort_2 \
-              reg_rules
+              reg_rules abort_bound
 
 # Top-level variants: name, case and plusargs
 TOP_VARIANTS := reset_in_traffic reset_pulse completion_ring_full completion_write_fail write_fault \
@@ -64,7 +64,7 @@ all: lint elab test
 
 # The checks of every change; the tests run last, so their summary closes
 # the output
-ci: lint elab vectors model-check accuracy mutants coverage formal test
+ci: lint elab vectors model-check accuracy accuracy-low-beta mutants coverage formal test
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -233,7 +233,8 @@ COV_POINT_SOURCES := dv/tb_top/tb_top_cov.sv dv/checkers/thm_dma_chk.sv
 # Top-level cases and variants measured
 COV_TOP_CASES    := single_qpsk mixed_noncontig desc_errors feedback_small abort_feedback \
                     read_err reset_rerun feedback_saturated job_mix read_err_streams abort_modes irq_coalesce \
-                    rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4 rnd_err_abort_1 rnd_err_abort_2 reg_rules
+                    rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4 rnd_err_abort_1 rnd_err_abort_2 reg_rules \
+                    abort_bound
 COV_TOP_VARIANTS := reset_in_traffic reset_pulse completion_ring_full completion_write_fail write_fault \
                     stalls_abort
 
@@ -292,6 +293,17 @@ ACC_JOBS ?= 0
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
+
+# Feedback pass with the priors of one layer at a time saturated, at the
+# smallest variance floor and an SNR that put that layer's beta near 0.002
+.PHONY: accuracy-low-beta
+accuracy-low-beta:
+	@status=0; \
+	for qm in 2 4 6 8; do \
+	  $(PYTHON) dv/model/accuracy.py --saturated --channels 500 --snr 5 --floor 1 --qm $$qm \
+	    --seed 1 --jobs $(JOBS) || status=1; \
+	done; \
+	exit $$status
 
 # The models against independent references, and vector files read back
 .PHONY: model-check
@@ -405,6 +417,41 @@ eq-%:
 	@$(call eq_run,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$*,$(PNR_DIR)/$*/eq) \
 	  > $(PNR_DIR)/$*/eq.log 2>&1; echo $$? > $(PNR_DIR)/$*/eq.status; \
 	  $(PNR_CHECK) eq $(PNR_DIR)/$*
+
+# ----------------------------------------------------------------------------
+# Equivalence with the release
+# ----------------------------------------------------------------------------
+# A unit of release 1.0 is synthesized from its own RTL at the top's
+# parameters, and that netlist is proved equal to the present RTL of the
+# unit. The word-level references of both are compared too, and identical
+# references show the same logic without a proof.
+RELEASE     ?= 56f30f0
+RELEASE_DIR := $(BUILD)/release
+EQREL_DIR   := $(BUILD)/eq-release
+
+$(RELEASE_DIR)/.done:
+	@rm -rf $(RELEASE_DIR) && mkdir -p $(RELEASE_DIR)
+	git archive $(RELEASE) rtl syn tools | tar -x -C $(RELEASE_DIR)
+	@touch $@
+
+eq-release-%: $(RELEASE_DIR)/.done
+	@rm -rf $(EQREL_DIR)/$* && mkdir -p $(EQREL_DIR)/$*
+	@echo "synthesis of $* at the release"
+	@cd $(RELEASE_DIR) && \
+	  $(call synth_run,rtl/thm.f,$*,$(abspath $(EQREL_DIR)/$*/release),$(UNIT_PARAMS_$*)) \
+	  > $(abspath $(EQREL_DIR)/$*/synth.log) 2>&1 || \
+	  { echo "synthesis of $* failed, see $(EQREL_DIR)/$*/synth.log"; exit 1; }
+	@echo "reference of $*"
+	@$(call ref_run,$(RTL_F),$*,$(EQREL_DIR)/$*/present,$(UNIT_PARAMS_$*)) > $(EQREL_DIR)/$*/ref.log 2>&1 || \
+	  { echo "reference of $* failed, see $(EQREL_DIR)/$*/ref.log"; exit 1; }
+	@if cmp -s $(EQREL_DIR)/$*/release/$*.ref.v $(EQREL_DIR)/$*/present/$*.ref.v; then \
+	  echo "references of $*: identical"; else echo "references of $*: different"; fi
+	@echo "equivalence of $* with the release"
+	@status=0; \
+	$(call eq_release_run,$(EQREL_DIR)/$*/present,$(EQREL_DIR)/$*/release,$*,$(EQREL_DIR)/$*/eq) \
+	  > $(EQREL_DIR)/$*/eq.log 2>&1 || status=$$?; \
+	echo "equivalence of $* with the release: $$(cat $(EQREL_DIR)/$*/eq/result.txt 2>/dev/null || echo not run)"; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Netlist runs

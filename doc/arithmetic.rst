@@ -195,10 +195,11 @@ states. Priors use the same format.
 The accuracy targets of the requirements (the SINR of x within 0.1 dB of
 double precision per layer, and at most 0.1% of the bits whose float LLR
 magnitude exceeds 2 changing sign) hold for the whole detector. The
-model's check (``dv/model/selfcheck.py``) holds the LDL unit's own terms
-tighter, with the reported SINR within 0.01 dB and beta within 10^-4 of
-double precision with the same prior terms. Each width is the smallest
-that meets every limit with a factor of two to spare.
+model's check (``dv/model/selfcheck.py``, run by ``make model-check``)
+holds the LDL unit's own terms tighter, with the reported SINR within 0.01
+dB and beta within 10^-4 of double precision with the same prior terms.
+Each width is the smallest that meets every limit with a factor of two to
+spare.
 
 The binding limit is beta = 1 - p_k (A^-1)_kk. The prior term is N0~ rounded
 into W, and its absolute error, multiplied by (A^-1)_kk, goes straight into
@@ -223,13 +224,14 @@ moves with F, because the parameter set's own formats and array B set it.
    22    32     1.8 10^-5     0.0005 dB       0.0053, 0.0042
    ====  =====  ============  ==============  ================
 
-F = 19 is the smallest with beta inside half its limit, so W is s9.19. The
-integer part of W is kept at 9 bits, because a_kk = Tw_kk + p_k reaches 258
-and the flag on the range of t and V relies on it. beta takes 21 fraction
-bits, which give the same error as 24 at F = 19 (4.6 and 4.7 10^-5 by the
-model's check) and
-keep the shift of its product (emin - 2) positive for every unflagged
-segment.
+F = 19 is the smallest with beta inside half its limit, so W is s9.19.
+The prior term is limited to just below 16, so a_kk = Tw_kk + p_k stays
+below 18 and no longer sets the integer part of W. That part is kept at 9
+bits, the range on which the flags of t, V, q and S are defined (LDL
+chapter, section 2.6), because a narrower W would change which segments
+are flagged. beta takes 21 fraction bits, which give the same error as 24
+at F = 19 (4.6 and 4.7 10^-5 by the model's check) and keep the shift of
+its product (emin - 2) positive for every unflagged segment.
 
 The widths of the unit that follow from W are listed in the table below.
 
@@ -244,7 +246,7 @@ The widths of the unit that follow from W are listed in the table below.
    post-add sums                 60      two 30 by 30 products and a rounding constant
    accumulator                   61      seven complex products and the initial term
    Tw (stored T~)                21      s1.19
-   prior term p                  27      u8.19, below 256
+   prior term p                  23      u4.19, below 16
    q, S                          28      u9.19, larger values flag the segment
    beta                          23      s1.21, saturated below -2^22
    den                           52      24-bit N0~ times 28-bit S
@@ -252,6 +254,52 @@ The widths of the unit that follow from W are listed in the table below.
    reciprocal input              52      den
    ============================  ======  ============================================
 
+A layer whose prior is nearly certain sets the limit of the prior term.
+Its beta = 1 - p_k (A^-1)_kk is small, and one LSB of S_k (2^(eD-19) in
+(A^-1)_kk) moves beta by p_k 2^(eD-19). The D^-1 mantissa of the same layer
+shares the task exponent emin with the smaller pivots, so dm_k also loses
+bits as p_k grows. With a limit of 256, one LSB of S_k moved beta by
+about 10^-3 for the usual eD of 1, against a beta near 0.002. The run below
+then put both SINR figures 0.76 to 1.01 dB away from a double-precision
+model with the same limit, clamped about 4 % of the saturated layers and
+changed the sign of up to 0.6 % of the strong LLRs. With the limit at 16,
+one LSB of S_k moves beta by about 6 10^-5, and such a layer is equalized
+as if its variance were N0~ / 16.
+
+``make accuracy-low-beta`` runs the feedback pass with the priors of one
+layer at a time saturated to the transmitted bits, the other layers'
+priors as in the accuracy run, at 5 dB SNR and a VAR_FLOOR of 1. Each
+modulation is run over 500 channels for each of the eight layers, 4,000
+channels per modulation. The double-precision model takes the block's own
+segment variances and no limit on the prior term, so the error of the
+limit counts against the targets. The run passes only if the SINR of x
+and the reported SINR of every layer are within 0.1 dB of that model,
+averaged over the channels, no layer is clamped on beta and at most 0.1 %
+of the strong LLRs change sign. The results are listed in the table below.
+The SINR figures are the largest magnitude over the layers of fixed less
+double, in dB. Beta is the median over the channels of the saturated
+layer.
+
+.. table:: Layers with saturated priors against double precision without a limit (``make accuracy-low-beta``)
+
+   ==========  =====  ======  =========  =============  =======  ===============
+   Modulation  Beta   Beta    SINR of x  Reported SINR  Clamped  Sign changes
+               fixed  double
+   ==========  =====  ======  =========  =============  =======  ===============
+   QPSK        0.034  0.0018  0.0042     0.0167         0        0 of 4,607,938
+   16-QAM      0.034  0.0018  0.0039     0.0168         0        0 of 9,044,583
+   64-QAM      0.034  0.0018  0.0028     0.0167         0        0 of 11,091,439
+   256-QAM     0.034  0.0018  0.0026     0.0168         0        0 of 10,298,579
+   ==========  =====  ======  =========  =============  =======  ===============
+
+The worst reported SINR is that of the other layers, because the block
+treats the saturated layer as if its variance were N0~ / 16, where the
+unlimited model takes the mapper's variance. The run also
+prints, for information, the same figures against the double-precision
+model with the same limit, which leaves the arithmetic alone to differ.
+There, the beta of the saturated layer is within 3.2 10^-4 of double
+precision, the SINR of x within 0.0042 dB and the reported SINR within
+0.0023 dB, and no strong LLR changes sign.
 
 10 Interference rejection combining
 ===================================
@@ -336,9 +384,10 @@ The covariance flag is raised when any of these holds:
 Because d_j >= 64 gives e_j >= 6 and a pivot never exceeds the largest
 diagonal entry by more than a rounding step, eDR lies in 0 to 13, k_x in 0
 to 45 and xsh in 1 to 14. The shift of step 4 of the factorization is
-therefore at least 5. 2^k_x is the smallest pivot of R in y LSB
-squared to within a factor of two, and the whitened domain is scaled so
-that this noise level is one unit.
+therefore at least 5. Where k >= 0, 2^k_x is the smallest pivot of R in
+y LSB squared to within a factor of two, and the whitened domain is scaled
+so that this noise level is one unit. A smaller R (noise below one LSB
+squared) keeps k_x = 0 and scales X down by xsh instead.
 
 10.4 Whitening set
 ------------------
@@ -386,9 +435,8 @@ whitening set of the task:
 
 Each sum is formed exactly and rounded once. Every component of w, v, z
 and X~ that saturates adds one to the task's H^H y saturation count. The
-normalization of step 7
-runs in array B after its sums, and T~_w, N0~_w and s_w travel with X~ to
-array A's operand store. X~ of layers at or above NL and T~_w entries of
+normalization of step 7 runs in array B after its sums, and T~_w, N0~_w
+and s_w travel with X~ to array A's operand store. X~ of layers at or above NL and T~_w entries of
 those layers are zero. X = X~ 2^-k_x approximates R^-1 H in units of the
 inverse y LSB, so T_w 2^-k_x approximates H^H R^-1 H and 2^k_x is the unit
 noise of the whitened domain.
@@ -416,8 +464,8 @@ double-precision model whitens with the Cholesky factor of the same 16-bit
 R record, so the record's own rounding is not counted against the design.
 
 The integer bits of L_R follow from theta_R. A pivot above theta_R bounds
-|l_ij| below (2 / theta_R)^(1/2) = 2^7, so s7.10 holds every L_R entry of an
-unflagged segment and leaves 10 fraction bits. The guard bit of Whiten's
+the magnitude of l_ij below (2 / theta_R)^(1/2) = 2^7, so s7.10 holds
+every L_R entry of an unflagged segment and leaves 10 fraction bits. The guard bit of Whiten's
 scaling step sets the precision of v in the directions of strong
 interference, where the pivots are large. Each row of the table below was
 measured with ``dv/model/accuracy.py --irc --channels 1000 --seed 1`` and

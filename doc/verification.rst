@@ -40,7 +40,8 @@ The modules are listed in the table below.
    ``top_cases.py``      top-level cases and their files
    ``random_jobs.py``    random job mixes (``rnd_mix_N``) and the identical-column cases
    ``random_errors.py``  error mixes (``rnd_err_N``) and abort mixes (``rnd_err_abort_N``)
-   ``reg_rules.py``      jobs and posted descriptors of the register-rules case
+   ``reg_rules.py``      jobs, posted descriptors, field reads and interrupt timing of the
+                         register-rules case
    ``readback.py``       re-reads unit vector files by the rules of section 2
    ``selfcheck.py``      independent checks of the models, py3gpp included
    ``accuracy.py``       fixed-point against double-precision accuracy
@@ -251,6 +252,14 @@ addresses take 3 digits and data 8 digits.
    3     read register ``addr`` and compare with ``data``
    4     hold ``rst_n`` low for ``data`` cycles, then match ``top_exp.txt``
          from its first block again
+   8     hold every write response of the memory model
+   9     release the held responses once the next job of the ring whose
+         ``Rn_ABORT`` is at ``addr`` has written every beat it is expected
+         to write, and measure the cycles from the release to the first AW
+         of that job's entry
+   a     as 9, and write one to ``addr`` so that the register port takes it
+         ``data`` cycles (two's complement) from the entry's first AW as the
+         measurement predicts
    ====  =====================================================================
 
 An injected error of kind 1 answers every read of the 64-byte beat at
@@ -303,7 +312,8 @@ order. The covariance program is given by ``cov_in.txt`` and
 ``cov_out.txt``, with one block for each first-pass task. The factor
 program is given by ``ldl_in.txt`` and ``ldl_out.txt`` in the format of
 section 2.3 with one more field at the end of the first line of each
-block, with one block for every task, first-pass and feedback.
+block, with one block for every task, first-pass and feedback. The header
+of every file is its block count.
 
 The first line of a block of ``cov_in.txt`` is ``tok``. The 9 beats of the
 COV command follow, one line of ``err beat`` each, covering bytes 576 to
@@ -313,8 +323,8 @@ is to be reported as failed, and the beat data is then zero already. A
 segment with any failed COV beat is processed with R = 0 in every entry,
 so it is flagged.
 
-The first line of a block of ``cov_out.txt`` is ``tok flag``, the token and
-the covariance flag (1 digit). 137 lines of ``word`` follow, the whitening
+The first line of a block of ``cov_out.txt`` is ``tok flag``, the input
+token unchanged and the covariance flag (1 digit). 137 lines of ``word`` follow, the whitening
 set at addresses 0 to 136 as the arithmetic chapter, section 10.4, gives
 it. The set is compared as written into array B, whichever of its two sets
 the unit selects.
@@ -592,12 +602,16 @@ the 600-cycle latency of the reference slot and random response order.
                            and of ``CTRL.ENABLE`` (section 3.9)
    rnd_err_abort_1,        the error mixes with ring aborts that meet jobs with failed reads
    rnd_err_abort_2         and writes (section 3.9)
+   abort_bound             one short job at a time on ring 0, and ``R0_ABORT`` written on each
+                           cycle from 6 before to 4 after the first AW of the job's entry
    reg_rules               register rules of the interface chapter that no other case reaches:
                            a reset with register responses pending, a doorbell and a
-                           ``C_SIZE`` of 1 while ``C_SIZE`` is below 2, ring 0 resized while
-                           idle after use, writes without strobes, the coalescing timer
-                           against refused and unstrobed ``C_HEAD`` writes, and
-                           ``CTRL.ENABLE`` cleared during an abort of ring 1
+                           ``C_SIZE`` of 1 while ``C_SIZE`` is below 2, ``PERF_CLEAR`` with and
+                           without its strobe, ones written to every register, ring 0 resized
+                           while idle after use, writes without strobes, the coalescing timer
+                           against refused and unstrobed ``C_HEAD`` writes, ``IRQ_COUNT`` and
+                           ``IRQ_TIMER`` written while entries wait, and ``CTRL.ENABLE``
+                           cleared during an abort of ring 1
    ======================  ======================================================================
 
 ``reg_rules`` makes its register accesses from ``dv/tb_top/tb_top_regs.svh``,
@@ -606,26 +620,85 @@ holds only the closing reads. Its nine jobs are first passes of one QPSK
 layer with two tasks each, except the first job of ring 1, which has eight.
 Two descriptors are not in the memory image. The model writes them to
 ``top_post.txt``, and the testbench places them in slot 0 of ring 0 when the
-case reaches them. A reset of 4 cycles comes first, with a register write
-and a register read response pending. The ten outputs gated by ``rst_n``
-must be low in the middle of every cycle of the reset, and a write and a
-read presented as ``rst_n`` rises must both be accepted in the first cycle,
-the read returning the written value. With ``C_SIZE`` at its reset value, a
-``C_SIZE`` write of 1 and a doorbell must be refused with ``ERR.CONFIG`` and
-``ERR.DOORBELL``, and no descriptor may be read. After the rings are
-programmed, ring 0 runs two jobs and is resized while idle. ``R0_HEAD`` and
-``R0_TAIL`` must then read 0, and for 3,000 cycles no descriptor may be read
-in the ring's region and no entry written, before a job posted at slot 0
-runs. Writes without strobes must keep the side effects that the chapter
-gives them, and doorbells and ``C_HEAD`` writes on one byte are judged on
-the merged value. With ``IRQ_TIMER`` at 400 cycles and ``IRQ_COUNT`` out of
-reach, a refused ``C_HEAD`` write 200 cycles after an accepted one must not
-restart the timer, so the interrupt comes 396 to 412 cycles after the
-accepted write. The same write without strobes is accepted and must restart
-the timer. Last, ring 1 is aborted 1,500 cycles after a doorbell of four jobs
-and ``CTRL.ENABLE`` is cleared at once. The abort must finish with four
-entries, ``R1_HEAD`` at 4 and ``R1_ABORT`` at 0, and a fifth descriptor rung
-after it must not be read until ``ENABLE`` is set again.
+case reaches them.
+
+The model also writes ``top_rules.txt`` from the interface chapter. It holds
+the cycles from a handshake to its effect (sections 4.1, 4.5 and 4.7), the
+value to write to each register of the map with the read expected after it,
+and the ``IRQ_COUNT`` values to write over three waiting entries, each with
+whether it must set ``IRQ_STATUS.CPL``. The testbench takes the cycle of
+every register handshake, entry write response and level of ``irq`` in the
+middle of the cycle, adds the cycles of the file, and requires ``irq`` to
+be low from the step's first write up to the expected cycle and high in
+it. Where no rise is expected, ``irq`` must stay low for 64 cycles. So every
+timing check below is exact to the cycle.
+
+The case runs the steps below in order.
+
+* A reset of 4 cycles, with a register write and a register read response
+  pending. The ten outputs gated by ``rst_n`` must be low in the middle of
+  every cycle of the reset, and a write and a read presented as ``rst_n``
+  rises must both be accepted in the first cycle, the read returning the
+  written value.
+* With ``C_SIZE`` at its reset value, a ``C_SIZE`` write of 1 and a doorbell
+  must be refused with ``ERR.CONFIG`` and ``ERR.DOORBELL``, and no
+  descriptor may be read.
+* ``CTRL`` written with ones without the strobe of byte 0 must leave
+  ``CYCLES`` counting, so two reads of ``CYCLES_LO`` differ by exactly the
+  cycles between them. The same write with the strobe makes a read of
+  ``CYCLES_LO`` return exactly the cycles counted since the clear, and
+  ``CTRL`` must read 3 throughout.
+* Every register of the map, in the model's order, is written with all ones
+  and read back whole, so that bits outside the fields must read zero. The
+  index fields that are checked (``Rn_TAIL``, ``C_HEAD``) take ones above
+  the field and zero in it. ``ID`` must read 0x544D0100 and ``MULTS`` 224,
+  and no write may set ``ERR``.
+* After the rings are programmed, ring 0 runs two jobs and is resized while
+  idle. ``R0_HEAD`` and ``R0_TAIL`` must then read 0, and for 3,000 cycles
+  no descriptor may be read in the ring's region and no entry written,
+  before a job posted at slot 0 runs.
+* Writes without strobes must keep the side effects that the chapter gives
+  them, and doorbells and ``C_HEAD`` writes on one byte are judged on the
+  merged value.
+* With ``IRQ_TIMER`` at 400 cycles and ``IRQ_COUNT`` out of reach, a refused
+  ``C_HEAD`` write 200 cycles after an accepted one must not restart the
+  timer, so ``irq`` must rise 403 cycles after the accepted write. The same
+  write without strobes is accepted and must restart the timer.
+* With three entries waiting, ``IRQ_COUNT`` is written with 4, 3, 2, 0 and
+  65,535. The writes of 3, 2 and 0 must raise ``irq`` 2 cycles after the
+  write, and the others must not. ``IRQ_TIMER`` is then written while the
+  timer runs: 50 at a count of about 100 must expire the timer in the next
+  cycle, 20 after that expiry must not expire it again, 150 written over
+  300 at a count of about 100 must expire it at 150, and 0 written at a
+  count of about 100 must keep it from expiring until 100 is written at a
+  count of about 400, which expires it in the next cycle.
+* Ring 1 is aborted 1,500 cycles after a doorbell of four jobs and
+  ``CTRL.ENABLE`` is cleared at once. The abort must finish with four
+  entries, ``R1_HEAD`` at 4 and ``R1_ABORT`` at 0, and a fifth descriptor
+  rung after it must not be read until ``ENABLE`` is set again. With
+  ``IRQ_TIMER`` at 400, ``irq`` must rise 405 cycles after the write
+  response of the first aborted entry. With ``IRQ_COUNT`` then written as
+  5 over four entries, which must not raise ``irq``, the fifth entry must
+  raise it 3 cycles after its write response.
+
+``abort_bound`` places aborts on exact cycles against the interface chapter,
+section 4.6, which lets a job keep its own status when its entry's AW is
+first presented by the cycle after the abort write. Each of its twelve jobs
+is a first pass of one QPSK layer on PRB 10 over symbols 4 to 6, with DMRS
+on symbols 2 and 3, so it has one task. The memory model holds its write
+responses while the job runs, and releases them 64 cycles after the job has
+written every beat. Nothing else is then in flight, so the entry's AW
+follows the release by a fixed delay, which the first round measures. Each
+of the eleven rounds after it writes ``R0_ABORT`` so that the register port
+takes it at an offset of -6 to +4 cycles from the entry's AW as predicted. A
+round fails unless the write is taken on that cycle and finds the job's
+entry not yet written. A round with an offset of 0 or more, whose entry
+cannot depend on the abort, also fails unless the entry's AW comes on the
+predicted cycle, and the offset seen by the placement must equal the one
+that the abort checks of section 3.9 measure with their own monitor. Those
+checks then judge each entry, so that an offset of -1 or more must give the
+job's full run with status DONE, and an offset of -2 or less ABORTED with
+its one task. ``R0_ABORT`` must read zero after each round.
 
 Every register program ends by reading each used ring's ``HEAD`` and the
 ``ERR`` register, and ``abort_feedback`` also reads ``R0_ABORT`` back as
@@ -765,8 +838,18 @@ test``.
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
-Both passed when last run, ``selfcheck.py`` with its 22 checks and
-``readback.py`` on the random ``ldl`` set.
+``selfcheck.py`` also checks the IRC model: its reciprocal and
+factorization against the LDL unit's own on random tasks, X~ 2^-k_x
+against R^-1 H and T~_w against H^H R^-1 H to 2^-8, the unit noise of the
+whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
+layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
+gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
+``selfcheck.py`` and reads back every unit set of ``make vectors``, the IRC
+sets ``ldl.irc``, ``ldl.irc_pivot_edge`` and ``sub.irc``, and the top case
+``single_qpsk``.
+
+Both passed when last run, ``selfcheck.py`` with its 29 checks and
+``readback.py`` on every set that ``make model-check`` reads.
 
 3.7 RAM read data
 -----------------
@@ -983,17 +1066,21 @@ listed below.
   abort and has not completed. These jobs are counted by doorbell, because
   HEAD advances when a descriptor is read, so on a small ring that wraps
   they can outnumber the slots from the first of them to the tail.
-* Such a job may report its full run, but only if its entry's AW was first
-  presented within 8 cycles of the abort. An entry written again after a
-  failed write counts from its first AW, because an entry already being
-  written keeps its own status (interface chapter, section 4.6).
+* Such a job must report its own status if its entry's AW was first
+  presented by the cycle after the abort write, and ABORTED if it was first
+  presented later (interface chapter, section 4.6). The abort write is the
+  cycle in which the register port has accepted both its address and its
+  data. An entry written again after a failed write counts from its first
+  AW.
 * The first n tasks of an aborted job, n being its task count, must have
   written exactly the model's bytes, and no byte of its other tasks may be
   written. This is checked at the entry and again at the end of the run,
   on every beat that no other job writes.
 * A captured descriptor is not read after the abort, one beyond the
   captured tail is not read before the last captured entry is written, and
-  the abort must finish.
+  the abort must finish. A descriptor read is judged by its first AR, and
+  one presented within 8 cycles of the abort write is not judged, because
+  the chapter gives no cycle for the end of descriptor reads.
 * Every job of the other ring, and every descriptor beyond the captured
   tail, must match the model's full run.
 
@@ -1142,10 +1229,11 @@ the writes and entries seen at the ports, with 4 cycles of tolerance each
 way. ``irq`` may rise only after an entry or an ``IRQ_COUNT`` write that
 leaves the unacknowledged count at or above the threshold, or when the
 timer reaches ``IRQ_TIMER``. It must be high after the count crosses the
-threshold and after a timer expiry. A timer whose ``IRQ_TIMER`` was
-written since its last restart may expire at any time, and a threshold
-lowered below the count may set the interrupt or not, because the chapter
-leaves both open. Rises while ``ERR.CPL_WRITE`` is set are not checked.
+threshold, after an ``IRQ_COUNT`` write at or below the count, and after a
+timer expiry. A timer whose ``IRQ_TIMER`` was written since its last
+restart may expire at any time in these checks, because they take the
+timer's start only to within their tolerance. ``reg_rules`` checks such
+writes to the cycle. Rises while ``ERR.CPL_WRITE`` is set are not checked.
 
 The register program and files of these cases extend those of section 2.7.
 Operation 5 writes descriptor ``data`` of ``top_desc.txt`` into memory,
@@ -1250,14 +1338,17 @@ Some points need a definition at the ports. They are listed below.
   when a descriptor has been read whose job has no entry yet. A queued job
   retired unfetched is an entry with status ABORTED and no tasks for a
   descriptor that was never read.
+* The offset of an abort is the cycle of the abort write less the cycle in
+  which the AW of an entry of the same ring is first presented. An entry
+  written again after a failed write counts once, from its first AW.
 * The completion ring is full when an entry leaves ``C_TAIL`` one behind
   ``C_HEAD``.
-* At each rise of ``irq`` the cause is taken from the block's delays as the
-  ports show them. The rise is put down to the count when the entry that
-  reached ``IRQ_COUNT`` had its write response 2 to 4 cycles earlier, and to
-  the timer when it comes 4 to 6 cycles after the timer's start plus
-  ``IRQ_TIMER``. Both means both hold, so the two causes fell within a
-  cycle of each other.
+* At each rise of ``irq`` the cause is taken from the delays of the
+  interface chapter, section 4.5, as the ports show them. The rise is put
+  down to the count when the entry that reached ``IRQ_COUNT`` had its write
+  response 2 to 4 cycles earlier, and to the timer when it comes 4 to 6
+  cycles after the timer's start plus ``IRQ_TIMER``. Both means both hold,
+  so the two causes fell within a cycle of each other.
 
 ``make coverage`` runs ``scripts/cover_check.py`` on the merged data of the
 top-level runs. It fails on any bin or cover property that is not hit unless
@@ -1289,6 +1380,8 @@ table below. A variant is named by its own name, a case by the case.
    abort while fetching                             ``cg_abort``                    abort_modes, irq_coalesce
    abort with tasks in flight                       ``cg_abort``                    abort_modes, abort_feedback
    queued jobs retired unfetched                    ``cg_abort``                    abort_modes, irq_coalesce
+   an abort written on each cycle from 6 before     ``cg_abort_edge``               abort_bound
+   to 4 after an entry's first AW
    the completion ring full                         ``cg_cpl_ring``                 completion_ring_full
    a failed completion write                        ``cg_write_resp``, cross        completion_write_fail
    a write error                                    ``cg_write_resp``, cross        write_fault
@@ -1398,11 +1491,54 @@ took 61 s.
    feedback  sign changes            0 of 46,079,582
    ========  ======================  ==================  =============
 
+``python3 dv/model/accuracy.py --channels 10000 --seed 1 --irc`` runs the
+same comparison in IRC mode, which ``make accuracy`` runs after the first.
+Each channel adds 4 interfering streams, Rayleigh over the 16 receive
+streams with Gaussian symbols, each received 10 dB above N0. R is the exact
+interference-plus-noise covariance written into the 16-bit record with the
+smallest exponent that holds it, and both models take that record. The
+double-precision model whitens H and y with the Cholesky factor of R and
+detects with N0 = 1. The feedback pass of the bit-accurate model reads T~_w,
+N0~_w, s_w and the flag back from the first pass, as the whitened Gram
+record holds them. The default run gives the figures of the table below,
+with every figure within its target. Its condition numbers of R ranged from
+145 to 473, no segment was flagged and no Whiten output saturated. Its last
+run, with ``make accuracy ACC_JOBS=2`` on a shared machine of 8 cores, took
+114 s.
+
+.. table:: IRC accuracy of the default run (seed 1)
+
+   ========  ======================  ==================  =============
+   Pass      Figure                  Worst layer         Double mean
+   ========  ======================  ==================  =============
+   first     SINR of x               -0.0296 dB          31.65 dB
+   first     reported SINR           -0.0003 dB          31.63 dB
+   first     sign changes            15 of 46,045,335
+   feedback  SINR of x               -0.0274 dB          31.65 dB
+   feedback  reported SINR           -0.0003 dB          31.63 dB
+   feedback  sign changes            10 of 46,045,497
+   ========  ======================  ==================  =============
+
+``--inr``, ``--interferers``, ``--lr-frac`` and ``--v-guard`` set the
+interferers and the IRC widths, as used for the error budget and the range
+of R's condition number in the arithmetic chapter, section 10.7.
+
 The script also prints, for information only, the error of the
 fixed-point LLRs against four times the double-precision max-log LLRs
 where the latter are not saturated (1.4 LSB rms on the first pass). Options
 set the SNR, modulation, gain spread, prior reliability, floor and REs per
 channel, so the same figures can be taken at other operating points.
+
+The option ``--saturated`` runs the feedback pass alone, with the priors of
+one layer at a time saturated to the transmitted bits, each layer over its
+own ``--channels`` channels. The double-precision model then takes the
+block's own segment variances and no limit on the prior term. The same
+targets apply to every layer, together with no layer clamped on beta. The
+figures against a double-precision model with the LDL unit's limit are
+printed for information. ``make accuracy-low-beta`` runs it at 5 dB SNR and
+a VAR_FLOOR of 1 over 500 channels a layer for each of the four
+modulations, and fails if any modulation misses a target. Its results are
+given in the arithmetic chapter, section 9.
 
 5 Run times
 ===========
@@ -1424,6 +1560,10 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case reference_slot``         46 s
    ``selfcheck.py``                                 2 s
    ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
+   ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
+   ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
+   ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
+   ``make accuracy-low-beta JOBS=3``                98 s on three processes
    ===============================================  ======================
 
 6 Settled points

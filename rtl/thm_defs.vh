@@ -21,6 +21,9 @@
 `define THM_MAX_RE          144     // REs in the largest segment
 `define THM_NCTX            4       // job contexts (two per ring)
 `define THM_LANES           32      // complex MAC lanes per array
+`define THM_RINGS           2       // descriptor rings
+`define THM_NOCC            4       // DMRS occasions of a job
+`define THM_NRNG            8       // PRB ranges of a job
 
 // ----------------------------------------------------------------------------
 // Memory port
@@ -30,6 +33,19 @@
 `define THM_SW              64      // byte strobes
 `define THM_IDW             5       // AXI ID
 `define THM_LENW            16      // read command length in bytes
+`define THM_AXI_LENW        8       // burst length, beats minus one
+`define THM_AXI_SIZEW       3       // beat size code
+`define THM_AXI_BURSTW      2       // burst type
+`define THM_AXI_CACHEW      4       // cache code
+`define THM_AXI_PROTW       3       // protection code
+`define THM_AXI_RESPW       2       // response code
+`define THM_DMA_BLENW       4       // burst length inside the DMA, beats minus one
+`define THM_DMA_IDSW        6       // read IDs in flight
+
+// register port
+`define THM_AXIL_AW         12      // register byte address
+`define THM_AXIL_DW         32      // register data
+`define THM_AXIL_SW         4       // register byte strobes
 
 // read streams of the DMA
 `define THM_RS_DESC         0
@@ -55,12 +71,14 @@
 `define THM_WS_STAT         2       // statistics records
 `define THM_WS_CPL          3       // completion entries
 `define THM_NWS             4
+`define THM_WSW             2       // write source index
 
 // write buffers checked against bounds, per context
 `define THM_WB_MF           0
 `define THM_WB_LLR          1
 `define THM_WB_STAT         2
 `define THM_NWB             3
+`define THM_WBW             2       // write buffer index
 
 // ----------------------------------------------------------------------------
 // Sample and layer-domain formats
@@ -72,16 +90,107 @@
 `define THM_TF              22
 `define THM_VARW            16      // segment variance, u2.14
 `define THM_LLRW            8       // one LLR
+`define THM_SYMLLRW         64      // LLRs of one layer symbol, bit b at 8b
+`define THM_LLRDW           256     // LLR beat, 32 bytes from byte 0
+`define THM_LLRCW           6       // LLR bytes in a beat, 1 to 32
 `define THM_SINRW           16      // SINR mantissa u1.15
 `define THM_SINREW          8       // SINR exponent, signed
 `define THM_DBW             16      // SINR in dB, s7.8
 `define THM_BEXPW           6       // block exponent
 
 // modulation code of a layer
+`define THM_QMCW            2
 `define THM_QM_2            2'd0
 `define THM_QM_4            2'd1
 `define THM_QM_6            2'd2
 `define THM_QM_8            2'd3
+
+// ----------------------------------------------------------------------------
+// Unit ports
+// ----------------------------------------------------------------------------
+`define THM_NLW             4       // layer count, 1 to 8
+`define THM_LAYERW          3       // layer index
+`define THM_GRAMW           48      // Gram entry, s1.22 each, I in the low half
+`define THM_VARSW           128     // variance per layer, u2.14, layer l at 16l
+`define THM_PSETW           2       // parameter set in array B
+`define THM_PARAW           7       // parameter word address
+`define THM_PARW            36      // parameter word, two 18-bit halves
+`define THM_CTXW            2       // job context, ring in the high bit
+`define THM_SATW            16      // saturation count of a task
+
+// LDL unit
+`define THM_LDL_MULW        4       // multipliers busy in a cycle
+`define THM_LDL_LANES       2       // lanes
+`define THM_LDL_OPW         4       // operation code
+`define THM_LDL_RQW         2       // reciprocal request kind
+`define THM_LDL_BEATW       3       // beat of an operation
+`define THM_LDL_MULTSW      3       // multipliers of one operation
+`define THM_LDL_SHIFTW      5       // lane output shift
+`define THM_LDL_MODEW       2       // lane mode
+`define THM_LDL_INITW       2       // initial-value scale
+`define THM_LDL_LOWS        32      // lower-triangle entries, one bit each
+`define THM_LDL_UPS         64      // upper-triangle entries, one bit each
+`define THM_LDL_LOWAW       5       // lower-triangle entry index
+`define THM_LDL_UPAW        6       // upper-triangle entry index
+`define THM_LDL_WB          29      // factor entry, one component
+`define THM_LDL_TAW         21      // T entry, one component
+`define THM_LDL_BW          23      // bias term beta, s1.21
+`define THM_LDL_DENW        52      // SINR denominator
+`define THM_LDL_PPW         41      // SINR product
+`define THM_RCPW            18      // reciprocal mantissa, u0.18
+`define THM_RCPEW           6       // reciprocal exponent
+`define THM_TABAW           6       // reciprocal and dB table index
+`define THM_TABW            18      // reciprocal and dB table entry
+
+// array B
+`define THM_SUB_MULW        7       // multipliers busy in a cycle
+`define THM_SUB_BUSYW       6       // lanes busy in a cycle
+`define THM_SUB_LANES       4       // lanes of a group
+`define THM_SUB_SLOTS       2       // slot programs of a group
+`define THM_SUB_TAGW        6       // batch tag
+`define THM_SUB_OPW         3       // operation kind
+`define THM_SUB_SHIFTW      6       // lane output shift
+`define THM_PARHW           18      // parameter word, one half
+
+// array A
+`define THM_MFG_MULW        8       // multipliers busy in a cycle
+`define THM_MFG_BUSYW       6       // lanes busy in a cycle
+`define THM_MFG_GROUPS      8       // lane groups
+`define THM_MFG_QUARTERW    2       // quarter of an H row
+`define THM_MFG_ROUNDW      3       // Gram round code
+`define THM_MFG_ENTRYW      6       // Gram entry, row over column
+`define THM_MFG_GRAMAW      6       // T bank entry index
+`define THM_MFG_BANKW       2       // T bank
+`define THM_MFG_TASKW       2       // task slot
+`define THM_MFG_REOCCW      4       // RE buffer count
+`define THM_MFG_SHIFTW      6       // normalization shift
+`define THM_MFG_N0W         21      // N0 word of the channel header
+`define THM_MFG_SATW        3       // saturations of one RE
+
+// demapper
+`define THM_DMP_MULW        4       // multipliers busy in a cycle
+`define THM_DMP_SLOTS       4       // symbol slots of a group
+`define THM_DMP_PREW        5       // LLR byte position of a slot in its group
+`define THM_DMP_SYMW        56      // scaled symbol, I in the low half
+`define THM_DMP_GW          24      // symbol gain
+
+// mapper
+`define THM_MAP_MULW        5       // multipliers busy in a cycle
+`define THM_MAP_LAYERS      2       // layers of the engine a cycle
+`define THM_MAP_LANES       4       // engine lanes
+`define THM_MAP_KINDW       2       // engine operation kind
+`define THM_MAP_TAGW        3       // engine operation tag
+`define THM_MAP_VALW        24      // engine result of one lane
+`define THM_MAP_SRW         24      // sum per layer for the final step
+`define THM_MAP_CMW         18      // variance scale mantissa
+`define THM_MAP_SHIFTW      6       // variance scale shift
+`define THM_MAP_TAUW        16      // soft bit, signed
+`define THM_MAP_MAGW        7       // LLR magnitude
+`define THM_MAP_TANHW       15      // tanh of half an LLR, u0.15
+
+// packer and totals
+`define THM_PACK_MULW       8       // multipliers busy in a cycle
+`define THM_MULW            10      // multipliers busy in a cycle, all units
 
 // ----------------------------------------------------------------------------
 // Task token
@@ -106,6 +215,15 @@
 `define THM_TK_IRC          191     // interference rejection combining
 `define THM_TK_RANK         195:192 // rank of the first data symbol, 0 to 11
 `define THM_TK_W            196
+
+// field widths of the task token
+`define THM_OCCW            2       // DMRS occasion
+`define THM_PRBW            9       // resource block index
+`define THM_NSYMW           4       // data symbols, 1 to 12
+`define THM_NREW            8       // REs, 12 to 144
+`define THM_QMW             16      // 2-bit code per layer, layer l at 2l
+`define THM_BPRW            6       // LLR bytes per RE
+`define THM_SEQW            16      // task index within its job
 
 // ----------------------------------------------------------------------------
 // Solve token: task token plus the terms that travel from Factor onward
@@ -147,5 +265,18 @@
 `define THM_ST_FETCH_ERR    3'd3
 `define THM_ST_READ_ERR     3'd4
 `define THM_ST_WRITE_ERR    3'd5
+`define THM_STW             3       // completion status
+
+// descriptor fields and job sums
+`define THM_RINGW           16      // ring index and size in entries
+`define THM_JTAGW           32      // job tag
+`define THM_JBPRW           7       // LLR bytes per RE of the job
+`define THM_NRNGW           3       // PRB range count
+`define THM_SYMW            14      // symbols of the slot, one bit each
+`define THM_SYMAW           4       // symbol index
+`define THM_TASKSW          16      // tasks of a job
+`define THM_JSATW           32      // saturation count of a job
+`define THM_SEQ_BYTESW      14      // LLR bytes of a task
+`define THM_SEQ_BALW        16      // balance change, quarter cycles
 
 `endif

@@ -4,81 +4,81 @@
 `include "thm_defs.vh"
 
 module thm_mfg (
-    input  wire                  clk,
-    input  wire                  rst_n,
+    input  wire                      clk,
+    input  wire                      rst_n,
     // Task tokens
-    input  wire                  s_tok_valid,
-    output wire                  s_tok_ready,
-    input  wire [ `THM_TK_W-1:0] s_tok_data,
+    input  wire                      s_tok_valid,
+    output wire                      s_tok_ready,
+    input  wire [     `THM_TK_W-1:0] s_tok_data,
     // Channel records, reader 1
-    input  wire                  s_ch_valid,
-    output wire                  s_ch_ready,
-    input  wire [   `THM_DW-1:0] s_ch_data,
-    input  wire                  s_ch_err,
+    input  wire                      s_ch_valid,
+    output wire                      s_ch_ready,
+    input  wire [       `THM_DW-1:0] s_ch_data,
+    input  wire                      s_ch_err,
     // Channel beats are counted from NL, and the bound checker compares the
     // last flag with that count.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                  s_ch_last,
+    input  wire                      s_ch_last,
     /* verilator lint_on UNUSEDSIGNAL */
     // Samples, reader 2
-    input  wire                  s_y_valid,
-    output wire                  s_y_ready,
-    input  wire [   `THM_DW-1:0] s_y_data,
-    input  wire                  s_y_err,
+    input  wire                      s_y_valid,
+    output wire                      s_y_ready,
+    input  wire [       `THM_DW-1:0] s_y_data,
+    input  wire                      s_y_err,
     // Sample beats are counted per RE from the token, so their last flag is
     // not needed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                  s_y_last,
+    input  wire                      s_y_last,
     /* verilator lint_on UNUSEDSIGNAL */
     // Gram entries to the LDL unit
-    output wire                  m_gram_valid,
-    input  wire                  m_gram_ready,
-    output wire [          47:0] m_gram_data,
-    output wire                  m_gram_last,
-    output wire [ `THM_TK_W-1:0] m_gram_tok,
-    output wire [   `THM_TW-1:0] m_gram_n0,
-    output wire [`THM_BEXPW-1:0] m_gram_bexp,
-    output wire                  m_gram_cflag,
+    output wire                      m_gram_valid,
+    input  wire                      m_gram_ready,
+    output wire [    `THM_GRAMW-1:0] m_gram_data,
+    output wire                      m_gram_last,
+    output wire [     `THM_TK_W-1:0] m_gram_tok,
+    output wire [       `THM_TW-1:0] m_gram_n0,
+    output wire [    `THM_BEXPW-1:0] m_gram_bexp,
+    output wire                      m_gram_cflag,
     // H^H y to the segment buffer
-    output wire                  m_seg_valid,
-    input  wire                  m_seg_ready,
-    output wire [  `THM_REW-1:0] m_seg_data,
+    output wire                      m_seg_valid,
+    input  wire                      m_seg_ready,
+    output wire [      `THM_REW-1:0] m_seg_data,
     // Matched-filter store, write source 0
-    output wire                  m_wr_valid,
-    input  wire                  m_wr_ready,
-    output wire [   `THM_AW-1:0] m_wr_addr,
-    output wire [   `THM_DW-1:0] m_wr_data,
-    output wire [   `THM_SW-1:0] m_wr_strb,
-    output wire                  m_wr_last,
-    output wire [           1:0] m_wr_ctx,
+    output wire                      m_wr_valid,
+    input  wire                      m_wr_ready,
+    output wire [       `THM_AW-1:0] m_wr_addr,
+    output wire [       `THM_DW-1:0] m_wr_data,
+    output wire [       `THM_SW-1:0] m_wr_strb,
+    output wire                      m_wr_last,
+    output wire [     `THM_CTXW-1:0] m_wr_ctx,
     // Saturation count to the packer
-    output wire                  m_fsat_valid,
-    input  wire                  m_fsat_ready,
-    output wire [          15:0] m_fsat_data,
+    output wire                      m_fsat_valid,
+    input  wire                      m_fsat_ready,
+    output wire [     `THM_SATW-1:0] m_fsat_data,
     // H columns to array B's Whiten
-    output wire                  m_wh_valid,
-    input  wire                  m_wh_ready,
-    output wire [`THM_HCOLW-1:0] m_wh_data,
-    output wire                  m_wh_last,
-    output wire                  m_wslot,
+    output wire                      m_wh_valid,
+    input  wire                      m_wh_ready,
+    output wire [    `THM_HCOLW-1:0] m_wh_data,
+    output wire                      m_wh_last,
+    output wire                      m_wslot,
     // X columns, then T~_w entries, from Whiten
-    input  wire                  s_wx_valid,
-    output wire                  s_wx_ready,
-    input  wire [`THM_HCOLW-1:0] s_wx_data,
+    input  wire                      s_wx_valid,
+    output wire                      s_wx_ready,
+    input  wire [    `THM_HCOLW-1:0] s_wx_data,
     // The entries are counted from NL, and the bound checker compares the
     // last flag with that count. Filter takes s_w alone, and the record
     // carries no k_x.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                  s_wx_last,
-    input  wire [`THM_XEXPW-1:0] s_wx_xexp,
+    input  wire                      s_wx_last,
+    input  wire [    `THM_XEXPW-1:0] s_wx_xexp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`THM_XSATW-1:0] s_wx_sat,
-    input  wire [   `THM_TW-1:0] s_wx_n0,
-    input  wire [`THM_BEXPW-1:0] s_wx_bexp,
-    input  wire                  s_wx_flag,
+    input  wire [    `THM_XSATW-1:0] s_wx_sat,
+    input  wire [       `THM_TW-1:0] s_wx_n0,
+    input  wire [    `THM_BEXPW-1:0] s_wx_bexp,
+    input  wire                      s_wx_flag,
     // Performance
-    output wire [           7:0] m_perf_mul,
-    output wire [           5:0] m_perf_lanes
+    output wire [ `THM_MFG_MULW-1:0] m_perf_mul,
+    output wire [`THM_MFG_BUSYW-1:0] m_perf_lanes
 );
 
   localparam TKW = `THM_TK_W;
@@ -280,35 +280,35 @@ module thm_mfg (
   // ==========================================================================
   // Issue
   // ==========================================================================
-  reg        filt_reg;
-  reg  [2:0] round_reg;
-  reg  [1:0] cyc_reg;
-  reg  [7:0] re_reg;
+  reg filt_reg;
+  reg [`THM_MFG_ROUNDW-1:0] round_reg;
+  reg [`THM_MFG_QUARTERW-1:0] cyc_reg;
+  reg [7:0] re_reg;
 
   wire [1:0] arr_idx = arr_ptr_reg[1:0];
-  wire [2:0] arr_last = last_mem[arr_idx];
-  wire       arr_fb = fb_reg[arr_idx];
-  wire       arr_irc = irc_reg[arr_idx];
+  wire [`THM_LAYERW-1:0] arr_last = last_mem[arr_idx];
+  wire arr_fb = fb_reg[arr_idx];
+  wire arr_irc = irc_reg[arr_idx];
   wire [7:0] arr_nre = tok_mem[arr_idx][`THM_TK_NRE];
   wire [2:0] arr_lead = arr_ptr_reg - gram_ptr_reg;
-  wire       arr_loaded = (arr_ptr_reg != load_ptr_reg);
-  wire       gram_ok = arr_loaded && (arr_lead < 3'd3);
-  wire       whiten_ok = arr_loaded && xready_reg[arr_idx];
+  wire arr_loaded = (arr_ptr_reg != load_ptr_reg);
+  wire gram_ok = arr_loaded && (arr_lead < 3'd3);
+  wire whiten_ok = arr_loaded && xready_reg[arr_idx];
 
   // RE buffer room, pipeline included
-  wire [3:0] re_occ;
-  wire [3:0] re_inflight;
+  wire [`THM_MFG_REOCCW-1:0] re_occ;
+  wire [`THM_MFG_REOCCW-1:0] re_inflight;
   wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, re_inflight};
-  wire       y_ok = s_y_valid && (re_claim < RE_DEPTH);
+  wire y_ok = s_y_valid && (re_claim < RE_DEPTH);
 
   // An IRC first-pass task starts in Filter, and an IRC feedback task
   // leaves the array without an operation.
-  wire       at_bound = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0);
-  wire       filt_now = filt_reg || (at_bound && arr_irc && !arr_fb && whiten_ok);
-  wire       skip = at_bound && arr_irc && arr_fb && arr_loaded;
-  wire       gram_wait = at_bound && (arr_irc ? !filt_now : !gram_ok);
-  wire       filt_wait = filt_now && (cyc_reg == 2'd0) && !y_ok;
-  wire       go = !gram_wait && !filt_wait;
+  wire at_bound = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0);
+  wire filt_now = filt_reg || (at_bound && arr_irc && !arr_fb && whiten_ok);
+  wire skip = at_bound && arr_irc && arr_fb && arr_loaded;
+  wire gram_wait = at_bound && (arr_irc ? !filt_now : !gram_ok);
+  wire filt_wait = filt_now && (cyc_reg == 2'd0) && !y_ok;
+  wire go = !gram_wait && !filt_wait;
 
   // A round runs when one of its entries lies inside the task's layers
   function [2:0] next_round;
@@ -382,10 +382,10 @@ module thm_mfg (
   end
 
   // Operand control
-  wire [23:0] iss_colb;
-  wire [ 7:0] iss_active;
-  wire [ 7:0] iss_layer;
-  wire [ 7:0] lane_valid;
+  wire [`THM_MFG_GROUPS*`THM_LAYERW-1:0] iss_colb;
+  wire [`THM_MFG_GROUPS-1:0] iss_active;
+  wire [7:0] iss_layer;
+  wire [`THM_MFG_GROUPS-1:0] lane_valid;
 
   thm_mfg_sched u_sched_issue (
       .s_round     (round_reg),
@@ -404,7 +404,7 @@ module thm_mfg (
   assign lane_valid = {8{go}} & (filt_now ? iss_layer : iss_active);
   assign s_y_ready  = go && re_end;
 
-  wire [1:0] quarter_odd = (!filt_now && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
+  wire [`THM_MFG_QUARTERW-1:0] quarter_odd = (!filt_now && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
   wire [TAGW-1:0] iss_tag = {
     go && at_bound && filt_now,
     arr_idx,
@@ -438,12 +438,12 @@ module thm_mfg (
   // ==========================================================================
   // Lanes
   // ==========================================================================
-  wire [  4095:0] h_bank;
-  wire [    31:0] lane_busy;
-  wire [     7:0] comb_rev;
-  wire [8*AW-1:0] acc_re;
-  wire [8*AW-1:0] comb_re;
-  wire [8*AW-1:0] comb_im;
+  wire [`THM_NL*`THM_NR*`THM_CW-1:0] h_bank;
+  wire [`THM_LANES-1:0] lane_busy;
+  wire [`THM_MFG_GROUPS-1:0] comb_rev;
+  wire [`THM_MFG_GROUPS*AW-1:0] acc_re;
+  wire [`THM_MFG_GROUPS*AW-1:0] comb_re;
+  wire [`THM_MFG_GROUPS*AW-1:0] comb_im;
 
   generate
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_bank
@@ -462,10 +462,10 @@ module thm_mfg (
   );
 
   // Accumulate and combine controls, one cycle ahead
-  reg       acc_first_reg;
-  reg       comb_en_reg;
-  reg       comb_half_reg;
-  reg [7:0] comb_rev_reg;
+  reg                       acc_first_reg;
+  reg                       comb_en_reg;
+  reg                       comb_half_reg;
+  reg [`THM_MFG_GROUPS-1:0] comb_rev_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -506,28 +506,28 @@ module thm_mfg (
   // ==========================================================================
   // Block exponent, normalization and T~ banks
   // ==========================================================================
-  wire [         1:0] idx6 = tag_reg[6][T_TASK+:2];
-  wire [         1:0] idx8 = tag_reg[8][T_TASK+:2];
-  wire [         1:0] idx13 = tag_reg[13][T_TASK+:2];
-  wire [         2:0] last13 = last_mem[idx13];
-  wire                wr_gram = tag_reg[13][T_VALID] && !tag_reg[13][T_FILT];
-  wire                wr_filt = tag_reg[13][T_VALID] && tag_reg[13][T_FILT];
-  wire                re_push;
+  wire [1:0] idx6 = tag_reg[6][T_TASK+:2];
+  wire [1:0] idx8 = tag_reg[8][T_TASK+:2];
+  wire [`THM_MFG_TASKW-1:0] idx13 = tag_reg[13][T_TASK+:2];
+  wire [`THM_LAYERW-1:0] last13 = last_mem[idx13];
+  wire wr_gram = tag_reg[13][T_VALID] && !tag_reg[13][T_FILT];
+  wire wr_filt = tag_reg[13][T_VALID] && tag_reg[13][T_FILT];
+  wire re_push;
   wire [`THM_REW-1:0] re_word;
-  wire [         2:0] sat_count;
-  wire [         1:0] gr_idx = gram_ptr_reg[1:0];
-  wire [         1:0] gr_bank = tbank_mem[gr_idx];
-  wire [         5:0] gr_index;
-  wire [         1:0] head_task;
-  wire [         2:0] rec_beat;
-  wire [ `THM_DW-1:0] rec_data;
-  wire                rec_we = ch_fire && ld_record && (ld_beat_reg == REC_ENTRY_BEATS - 4'd1);
-  wire [         1:0] rec_bank = ld_start ? tbank_next_reg : tbank_mem[ld_idx];
+  wire [`THM_MFG_SATW-1:0] sat_count;
+  wire [`THM_MFG_TASKW-1:0] gr_idx = gram_ptr_reg[1:0];
+  wire [`THM_MFG_BANKW-1:0] gr_bank = tbank_mem[gr_idx];
+  wire [`THM_MFG_GRAMAW-1:0] gr_index;
+  wire [`THM_MFG_TASKW-1:0] head_task;
+  wire [2:0] rec_beat;
+  wire [`THM_DW-1:0] rec_data;
+  wire rec_we = ch_fire && ld_record && (ld_beat_reg == REC_ENTRY_BEATS - 4'd1);
+  wire [1:0] rec_bank = ld_start ? tbank_next_reg : tbank_mem[ld_idx];
   // The sign extension of a record entry is not stored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        63:0] rec_entry = s_ch_data[64*ld_sub_reg+:64];
+  wire [63:0] rec_entry = s_ch_data[64*ld_sub_reg+:64];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         5:0] rec_index = {ld_beat_reg[2:0], ld_sub_reg};
+  wire [5:0] rec_index = {ld_beat_reg[2:0], ld_sub_reg};
 
   thm_mfg_tstore #(
       .AW  (AW),

@@ -11,53 +11,53 @@ module thm_regs #(
     input wire rst_n,
 
     // AXI4-Lite subordinate and interrupt
-    input  wire [11:0] s_axil_awaddr,
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    output wire [ 1:0] s_axil_bresp,
-    output wire        s_axil_bvalid,
-    input  wire        s_axil_bready,
-    input  wire [11:0] s_axil_araddr,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    output wire [31:0] s_axil_rdata,
-    output wire [ 1:0] s_axil_rresp,
-    output wire        s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output wire        irq,
+    input  wire [  `THM_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire                      s_axil_awvalid,
+    output wire                      s_axil_awready,
+    input  wire [  `THM_AXIL_DW-1:0] s_axil_wdata,
+    input  wire [  `THM_AXIL_SW-1:0] s_axil_wstrb,
+    input  wire                      s_axil_wvalid,
+    output wire                      s_axil_wready,
+    output wire [`THM_AXI_RESPW-1:0] s_axil_bresp,
+    output wire                      s_axil_bvalid,
+    input  wire                      s_axil_bready,
+    input  wire [  `THM_AXIL_AW-1:0] s_axil_araddr,
+    input  wire                      s_axil_arvalid,
+    output wire                      s_axil_arready,
+    output wire [  `THM_AXIL_DW-1:0] s_axil_rdata,
+    output wire [`THM_AXI_RESPW-1:0] s_axil_rresp,
+    output wire                      s_axil_rvalid,
+    input  wire                      s_axil_rready,
+    output wire                      irq,
 
     // Configuration to the sequencer
-    output wire        cfg_enable,
-    output wire [79:0] cfg_rbase,
-    output wire [31:0] cfg_rsize,
-    output wire [31:0] cfg_rtail,
-    output wire [ 1:0] cfg_rreset,
-    output wire [39:0] cfg_cbase,
-    output wire [15:0] cfg_csize,
-    output wire [15:0] cfg_chead,
-    output wire        cfg_creset,
-    output wire [ 1:0] cfg_abort,
-    output wire        cfg_cpl_hold,
+    output wire                             cfg_enable,
+    output wire [   `THM_RINGS*`THM_AW-1:0] cfg_rbase,
+    output wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rsize,
+    output wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rtail,
+    output wire [           `THM_RINGS-1:0] cfg_rreset,
+    output wire [              `THM_AW-1:0] cfg_cbase,
+    output wire [           `THM_RINGW-1:0] cfg_csize,
+    output wire [           `THM_RINGW-1:0] cfg_chead,
+    output wire                             cfg_creset,
+    output wire [           `THM_RINGS-1:0] cfg_abort,
+    output wire                             cfg_cpl_hold,
 
     // Status from the sequencer
-    input wire [31:0] st_rhead,
-    input wire [15:0] st_ctail,
-    input wire [ 1:0] st_ring_active,
-    input wire [ 1:0] st_abort_busy,
-    input wire        st_busy,
-    input wire        ev_cpl_ok,
-    input wire        ev_cpl_fail,
-    input wire        ev_task,
+    input wire [`THM_RINGS*`THM_RINGW-1:0] st_rhead,
+    input wire [           `THM_RINGW-1:0] st_ctail,
+    input wire [           `THM_RINGS-1:0] st_ring_active,
+    input wire [           `THM_RINGS-1:0] st_abort_busy,
+    input wire                             st_busy,
+    input wire                             ev_cpl_ok,
+    input wire                             ev_cpl_fail,
+    input wire                             ev_task,
 
     // Performance inputs
-    input wire [5:0] perf_alanes,
-    input wire [5:0] perf_blanes,
-    input wire [9:0] perf_mul,
-    input wire [5:0] perf_ids
+    input wire [`THM_MFG_BUSYW-1:0] perf_alanes,
+    input wire [`THM_SUB_BUSYW-1:0] perf_blanes,
+    input wire [`THM_MULW-1:0] perf_mul,
+    input wire [`THM_DMA_IDSW-1:0] perf_ids
 );
 
   // --------------------------------------------------------------------------
@@ -200,7 +200,7 @@ module thm_regs #(
   assign cpl_word_new = merge(cpl_word_old, wr_data, wr_strb);
 
   // Write decode
-  wire [31:0] ctrl_new = merge({29'd0, ctrl_reg}, wr_data, wr_strb);
+  wire [31:0] ctrl_new = merge({30'd0, ctrl_reg[1:0]}, wr_data, wr_strb);
   wire [31:0] irq_en_new = merge({30'd0, irq_en_reg}, wr_data, wr_strb);
   wire [31:0] irq_count_new = merge({16'd0, irq_count_reg}, wr_data, wr_strb);
   wire [31:0] irq_timer_new = merge({8'd0, irq_timer_reg}, wr_data, wr_strb);
@@ -251,7 +251,7 @@ module thm_regs #(
 
       // Control
       if (wr_take && (wr_addr == A_CTRL)) begin
-        ctrl_reg <= ctrl_new[2:0];
+        ctrl_reg <= {w1c_word[2], ctrl_new[1:0]};
       end
       if (wr_take && (wr_addr == A_IRQ_ENABLE)) begin
         irq_en_reg <= irq_en_new[1:0];
@@ -322,10 +322,10 @@ module thm_regs #(
   // --------------------------------------------------------------------------
   // Completion interrupt and coalescing
   // --------------------------------------------------------------------------
-  // The threshold is tested one cycle after the tail moves, so the test sees
-  // the new tail whichever edge the sequencer updates it on.
+  // The threshold is tested one cycle after the tail moves or IRQ_COUNT is
+  // written, so the test sees the new tail and the new threshold.
   reg [15:0] pending_reg;
-  reg cpl_ev_reg;
+  reg count_test_reg;
   reg [23:0] timer_reg;
   reg timer_fired_reg;
   reg pending_zero_reg;
@@ -333,23 +333,23 @@ module thm_regs #(
   wire [16:0] pending_wrap = {1'b0, st_ctail} + {1'b0, csize_reg} - {1'b0, chead_reg};
   wire [15:0] pending_next = (st_ctail >= chead_reg) ? (st_ctail - chead_reg) : pending_wrap[15:0];
   wire [15:0] threshold = (irq_count_reg == 16'd0) ? 16'd1 : irq_count_reg;
-  wire count_hit = cpl_ev_reg && (pending_next >= threshold);
+  wire count_hit = count_test_reg && (pending_next >= threshold);
   wire        timer_hit    = (irq_timer_reg != 24'd0) && !pending_zero_reg && !timer_fired_reg &&
-                             (timer_reg == irq_timer_reg);
+                             (timer_reg >= irq_timer_reg);
   wire timer_restart = chead_wr_reg || (pending_zero_reg && (pending_reg != 16'd0));
   wire wr_irq_status = wr_take && (wr_addr == A_IRQ_STATUS);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg      <= 16'd0;
-      cpl_ev_reg       <= 1'b0;
+      count_test_reg   <= 1'b0;
       timer_reg        <= 24'd0;
       timer_fired_reg  <= 1'b0;
       pending_zero_reg <= 1'b1;
       irq_cpl_reg      <= 1'b0;
     end else begin
       pending_reg      <= pending_next;
-      cpl_ev_reg       <= ev_cpl_ok;
+      count_test_reg   <= ev_cpl_ok || (wr_take && (wr_addr == A_IRQ_COUNT));
       pending_zero_reg <= (pending_reg == 16'd0);
 
       // Timer
@@ -358,7 +358,7 @@ module thm_regs #(
         timer_fired_reg <= 1'b0;
       end else if (timer_hit) begin
         timer_fired_reg <= 1'b1;
-      end else if (!timer_fired_reg) begin
+      end else if (!timer_fired_reg && (timer_reg != 24'hFF_FFFF)) begin
         timer_reg <= timer_reg + 24'd1;
       end
 
