@@ -274,7 +274,7 @@ rule of the microarchitecture chapter, section 2.1.
    ``s_gram_ready``    1      out  Gram entry accepted
    ``s_gram_data``     48     in   T~ entry, in-phase in [23:0], quadrature in [47:24]
    ``s_gram_last``     1      in   last entry of the task
-   ``s_gram_tok``      191    in   task token, stable for the transfer
+   ``s_gram_tok``      196    in   task token, stable for the transfer
    ``s_gram_n0``       24     in   N0~, stable for the transfer
    ``s_gram_bexp``     6      in   block exponent, stable for the transfer
    ``s_var_valid``     1      in   variance beat valid, feedback tasks only
@@ -287,7 +287,7 @@ rule of the microarchitecture chapter, section 2.1.
    ``s_pfree``         1      in   pulse, array B released its oldest set
    ``m_tok_valid``     1      out  Solve token valid
    ``m_tok_ready``     1      in   Solve token accepted
-   ``m_tok_data``      520    out  Solve token
+   ``m_tok_data``      525    out  Solve token
    ``m_perf_mul``      4      out  multipliers taken by the beats and the reciprocal request
                                    of the cycle before, 0 to 8
    ==================  =====  ===  ==========================================================

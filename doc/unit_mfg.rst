@@ -36,7 +36,7 @@ microarchitecture chapter, section 2.1.
    ====================  =====  ======  ===============================================
    ``s_tok_valid``       in     1       task token from ``thm_map``
    ``s_tok_ready``       out    1
-   ``s_tok_data``        in     191     task token
+   ``s_tok_data``        in     196     task token
    ``s_ch_valid``        in     1       channel record beats, DMA reader 1
    ``s_ch_ready``        out    1
    ``s_ch_data``         in     512
@@ -51,7 +51,7 @@ microarchitecture chapter, section 2.1.
    ``m_gram_ready``      in     1
    ``m_gram_data``       out    48      T~_ij, in-phase in bits 23 to 0
    ``m_gram_last``       out    1       final entry of the task
-   ``m_gram_tok``        out    191     task token, ERR updated
+   ``m_gram_tok``        out    196     task token, ERR updated
    ``m_gram_n0``         out    24      N0~, u1.22
    ``m_gram_bexp``       out    6       block exponent
    ``m_gram_cflag``      out    1       covariance flag, 0 on a task without IRC

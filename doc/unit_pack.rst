@@ -38,7 +38,7 @@ stream follows the handshake rule of the microarchitecture chapter, section
    ====================  =====  ======  ==============================================
    Signal                Dir    Width   Description
    ====================  =====  ======  ==============================================
-   ``s_tok_*``           in     520     Solve token of the task
+   ``s_tok_*``           in     525     Solve token of the task
    ``s_llr_data``        in     256     ``cnt`` bytes from byte 0
    ``s_llr_cnt``         in     6       bytes in the beat, 1 to 32
    ``s_llr_last``        in     1       final beat of the task

@@ -77,7 +77,7 @@ register-side signals follow the microarchitecture chapter, section 2.7.
    ``s_rev_valid/ctx``   in     1+2     read error of a context
    ``s_cpl_done``        in     1       completion write answered OKAY
    ``s_cpl_fail``        in     1       completion write answered otherwise
-   ``m_tok_*``           out    191     task token to ``thm_map``
+   ``m_tok_*``           out    196     task token to ``thm_map``
    ``s_ret_*``           in             retire report of ``thm_pack``
    ``m_floor``           out    64      VAR_FLOOR of context c at 16c
    ====================  =====  ======  ==============================================

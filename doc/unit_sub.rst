@@ -256,7 +256,7 @@ table below.
    ==================  =====  =====  ==========================================
    ``s_tok_valid``     in     1      Solve token from ``thm_ldl``
    ``s_tok_ready``     out    1
-   ``s_tok_data``      in     520    Solve token, PSET names the set
+   ``s_tok_data``      in     525    Solve token, PSET names the set
    ``s_par_we``        in     1      parameter word write
    ``s_par_set``       in     2
    ``s_par_addr``      in     7      word 0 to 79
@@ -275,7 +275,7 @@ table below.
    ``s_mu_data``       in     256
    ``m_tok_valid``     out    1      Solve token to ``thm_dmp``
    ``m_tok_ready``     in     1
-   ``m_tok_data``      out    520
+   ``m_tok_data``      out    525
    ``m_x_valid``       out    1      x of one RE, in RE order
    ``m_x_ready``       in     1
    ``m_x_data``        out    256
