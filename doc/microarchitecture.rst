@@ -392,7 +392,8 @@ Every stream has ``_valid`` and ``_ready``.
                   ``m_perf_mul``
    thm_mfg        ``s_tok_*``, ``s_ch_*`` (reader 1), ``s_y_*`` (reader 2), ``m_gram_*`` to
                   ``thm_ldl``, ``m_seg_*`` to ``thm_segbuf``, ``m_wr_*`` (write source 0),
-                  ``m_fsat_*`` to ``thm_pack``, ``m_perf_mul``, ``m_perf_lanes``
+                  ``m_fsat_*`` to ``thm_pack``, ``m_wh_*`` and ``m_wslot`` to ``thm_sub``,
+                  ``s_wx_*`` from ``thm_sub``, ``m_perf_mul``, ``m_perf_lanes``
    thm_ldl        ``s_gram_*``, ``s_var_*``, ``m_par_*`` and ``s_pfree`` with ``thm_sub``,
                   ``m_tok_*`` (Solve token) to ``thm_sub``, ``m_perf_mul``
    thm_sub        ``s_tok_*``, ``s_par_*``, ``m_pfree``, ``s_seg_*`` from ``thm_segbuf``,
@@ -415,9 +416,11 @@ The payloads of the streams between arithmetic units are given below.
    to NL - 1). ``data`` is a ``THM_GRAMW`` word of 48 bits, with the
    in-phase part in bits 23 to 0 and the quadrature part in bits 47 to 24,
    each in s1.22 (``THM_TW``). ``last`` marks the final entry. ``tok``
-   (task token), ``n0`` (normalized N0, u1.22 in ``THM_TW`` bits) and
-   ``bexp`` (``THM_BEXPW``) are stable for the whole transfer. Every task
-   has a transfer.
+   (task token), ``n0`` (normalized N0, u1.22 in ``THM_TW`` bits), ``bexp``
+   (``THM_BEXPW``) and ``cflag`` (covariance flag) are stable for the whole
+   transfer. Every task has a transfer. On an IRC task the entries, ``n0``,
+   ``bexp`` and ``cflag`` are T~_w, N0~_w, s_w and the flag of the whitened
+   Gram record.
 
 ``m_var`` (``thm_map`` to ``thm_ldl``)
    One beat per feedback task in order, a ``THM_VARSW`` word of 8 x 16 bits
