@@ -11,6 +11,10 @@ rtl/thm_dmp_term.v
 rtl/thm_fifo.v
 rtl/thm_ldl.v
 rtl/thm_ldl_db_table.v
+rtl/thm_ldl_cov.v
+rtl/thm_ldl_cov_ctx.v
+rtl/thm_ldl_cov_issue.v
+rtl/thm_ldl_cov_prog.v
 rtl/thm_ldl_factor_store.v
 rtl/thm_ldl_fprog.v
 rtl/thm_ldl_input.v

@@ -84,6 +84,14 @@
 `define THM_QM_8            2'd3
 
 // ----------------------------------------------------------------------------
+// Interference rejection combining
+// ----------------------------------------------------------------------------
+`define THM_COV_BEATS       9       // COV beats of one record
+`define THM_COV_ENTRIES     136     // upper triangle of R, row-major
+`define THM_COV_EXPW        5       // R's exponent, bits [4:0] of word 136
+`define THM_LDL_MULW        5       // busy multipliers of the LDL unit
+
+// ----------------------------------------------------------------------------
 // Task token
 // ----------------------------------------------------------------------------
 `define THM_TK_CTX          1:0     // job context, ring in bit 1
@@ -116,6 +124,18 @@
 `define THM_SK_DB           513:386 // SINR in dB per layer, s7.8
 `define THM_SK_BEXP         519:514 // block exponent
 `define THM_SK_W            520
+
+// ----------------------------------------------------------------------------
+// Whitening (interference rejection combining)
+// ----------------------------------------------------------------------------
+`define THM_WSETS           2       // whitening sets in array B
+`define THM_WSET_IW         1       // whitening set index
+`define THM_WSET_AW         8       // word address, 0 to 136
+`define THM_WSET_DW         36      // one word, I in [17:0], Q in [35:18]
+`define THM_HCOLW           512     // one column of H or X, stream n at 32n
+`define THM_XEXPW           6       // k_x, the exponent of X
+`define THM_XSATW           9       // saturated components of X~ in a task
+`define THM_TWW             48      // one entry of T~_w, I in [23:0]
 
 // ----------------------------------------------------------------------------
 // Descriptor and completion codes

@@ -6,31 +6,48 @@
 module thm_ldl #(
     parameter SETS = 3
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  s_gram_valid,
-    output wire                  s_gram_ready,
-    input  wire [          47:0] s_gram_data,
-    input  wire                  s_gram_last,
-    input  wire [ `THM_TK_W-1:0] s_gram_tok,
-    input  wire [          23:0] s_gram_n0,
-    input  wire [`THM_BEXPW-1:0] s_gram_bexp,
-    input  wire                  s_var_valid,
-    output wire                  s_var_ready,
-    input  wire [         127:0] s_var_data,
-    output wire                  m_par_we,
-    output wire [           1:0] m_par_set,
-    output wire [           6:0] m_par_addr,
-    output wire [          35:0] m_par_data,
-    input  wire                  s_pfree,
-    output wire                  m_tok_valid,
-    input  wire                  m_tok_ready,
-    output wire [ `THM_SK_W-1:0] m_tok_data,
-    output reg  [           3:0] m_perf_mul
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     s_gram_valid,
+    output wire                     s_gram_ready,
+    input  wire [             47:0] s_gram_data,
+    input  wire                     s_gram_last,
+    input  wire [    `THM_TK_W-1:0] s_gram_tok,
+    input  wire [             23:0] s_gram_n0,
+    input  wire [   `THM_BEXPW-1:0] s_gram_bexp,
+    input  wire                     s_gram_cflag,
+    input  wire                     s_var_valid,
+    output wire                     s_var_ready,
+    input  wire [            127:0] s_var_data,
+    output wire                     m_par_we,
+    output wire [              1:0] m_par_set,
+    output wire [              6:0] m_par_addr,
+    output wire [             35:0] m_par_data,
+    input  wire                     s_pfree,
+    output wire                     m_tok_valid,
+    input  wire                     m_tok_ready,
+    output wire [    `THM_SK_W-1:0] m_tok_data,
+    output wire                     m_tok_cflag,
+    input  wire                     s_cov_valid,
+    output wire                     s_cov_ready,
+    input  wire [      `THM_DW-1:0] s_cov_data,
+    input  wire                     s_cov_err,
+    input  wire                     s_cov_last,
+    output wire                     m_wset_we,
+    output wire [ `THM_WSET_IW-1:0] m_wset_set,
+    output wire [ `THM_WSET_AW-1:0] m_wset_addr,
+    output wire [ `THM_WSET_DW-1:0] m_wset_data,
+    input  wire                     s_wfree,
+    output reg  [`THM_LDL_MULW-1:0] m_perf_mul
 );
 
-  // tag and word widths
+  `include "thm_ldl_ops.vh"
+
+  // tag and word widths, lanes
   localparam TAGW = 10;
+  localparam CTAGW = TAGW + 3;
+  localparam LANES = 6;
+  localparam SHARED = 2;
   localparam WB = 29;
   localparam IW = 30;
   localparam ACCW = 61;
@@ -87,6 +104,22 @@ module thm_ldl #(
       .m_in_row     (in_row),
       .m_in_col     (in_col)
   );
+
+  // The covariance flag of an IRC task arrives with T~_w and flags the
+  // segment whatever its own pivots
+  reg f_cflag_reg;
+  reg t_cflag_reg;
+
+  always @(posedge clk) begin
+    if (gram_fire && !f_active) begin
+      f_cflag_reg <= s_gram_cflag;
+    end
+    if (handoff) begin
+      t_cflag_reg <= f_cflag_reg;
+    end
+  end
+
+  assign m_tok_cflag = t_cflag_reg;
 
   // ==========================================================================
   // Tail context
@@ -185,29 +218,30 @@ module thm_ldl #(
   // ==========================================================================
   // Issue
   // ==========================================================================
-  wire [63:0] ta_valid;
-  wire [ 7:0] r_valid;
-  wire [31:0] t_valid;
-  wire [31:0] l_valid;
-  wire [31:0] v_valid;
-  wire        tdm_valid;
-  wire [31:0] tq_valid;
-  wire        q_waiting;
-  wire        late;
-  wire [ 7:0] s_valid;
-  wire [ 7:0] beta_valid;
-  wire [ 7:0] rd_valid;
-  wire [ 7:0] rb_valid;
-  wire [ 7:0] pp_valid;
+  wire [      63:0] ta_valid;
+  wire [       7:0] r_valid;
+  wire [      31:0] t_valid;
+  wire [      31:0] l_valid;
+  wire [      31:0] v_valid;
+  wire              tdm_valid;
+  wire [      31:0] tq_valid;
+  wire              q_waiting;
+  wire              late;
+  wire [       7:0] s_valid;
+  wire [       7:0] beta_valid;
+  wire [       7:0] rd_valid;
+  wire [       7:0] rb_valid;
+  wire [       7:0] pp_valid;
 
-  wire [ 1:0] lane_issue;
-  wire [ 7:0] lane_kind;
-  wire [ 5:0] lane_row;
-  wire [ 5:0] lane_cidx;
-  wire [ 5:0] lane_beat;
-  wire [ 1:0] lane_last;
-  wire [ 1:0] lane_zero;
-  wire [ 5:0] lane_mults;
+  wire [SHARED-1:0] lent_free;
+  wire [       1:0] lane_issue;
+  wire [       7:0] lane_kind;
+  wire [       5:0] lane_row;
+  wire [       5:0] lane_cidx;
+  wire [       5:0] lane_beat;
+  wire [       1:0] lane_last;
+  wire [       1:0] lane_zero;
+  wire [       5:0] lane_mults;
 
   thm_ldl_issue u_issue (
       .clk         (clk),
@@ -250,7 +284,8 @@ module thm_ldl #(
       .m_last      (lane_last),
       .m_zero      (lane_zero),
       .m_mults     (lane_mults),
-      .m_q_waiting (q_waiting)
+      .m_q_waiting (q_waiting),
+      .m_lent_free (lent_free)
   );
 
   // ==========================================================================
@@ -282,6 +317,7 @@ module thm_ldl #(
   wire [ACCW-1:0] wb1_im;
 
   wire            retire_f_flag;
+  wire            f_flag_in = retire_f_flag | (f_active & f_cflag_reg);
   wire            retire_t_flag;
   wire [     7:0] p_new;
   wire [    31:0] t_new;
@@ -375,7 +411,7 @@ module thm_ldl #(
       .m_re_only      (op_re_only),
       .m_neg          (op_neg),
       .s_done         (lane_done),
-      .s_f_flag       (retire_f_flag),
+      .s_f_flag       (f_flag_in),
       .s_t_flag       (retire_t_flag),
       .s_p_set        (p_new),
       .s_t_set        (t_new),
@@ -438,54 +474,203 @@ module thm_ldl #(
   );
 
   // ==========================================================================
+  // Covariance program
+  // ==========================================================================
+  wire [      LANES-1:0] cov_issue;
+  wire [CTAGW*LANES-1:0] cov_tag;
+  wire [      LANES-1:0] cov_first;
+  wire [      LANES-1:0] cov_last;
+  wire [    2*LANES-1:0] cov_mode;
+  wire [      LANES-1:0] cov_re_only;
+  wire [      LANES-1:0] cov_neg;
+  wire [    2*LANES-1:0] cov_init_scale;
+  wire [   WB*LANES-1:0] cov_a_re;
+  wire [   WB*LANES-1:0] cov_a_im;
+  wire [   WB*LANES-1:0] cov_b_re;
+  wire [   WB*LANES-1:0] cov_b_im;
+  wire [   IW*LANES-1:0] cov_init_re;
+  wire [   IW*LANES-1:0] cov_init_im;
+  wire [    5*LANES-1:0] cov_shift;
+  wire [    2*LANES-1:0] cov_mults;
+  wire [      LANES-1:0] cov_done;
+  wire [CTAGW*LANES-1:0] all_tag;
+  wire [ ACCW*LANES-1:0] all_re;
+  wire [ ACCW*LANES-1:0] all_im;
+  wire                   cov_pivot;
+  wire [         WB-1:0] cov_pivot_value;
+  wire [            4:0] cov_pivot_tag;
+  wire                   cov_pivot_taken;
+  wire                   cov_recip_valid;
+  wire [            4:0] cov_recip_tag;
+
+  thm_ldl_cov #(
+      .LANES (LANES),
+      .SHARED(SHARED),
+      .TAGW  (CTAGW),
+      .WB    (WB),
+      .IW    (IW),
+      .ACCW  (ACCW)
+  ) u_cov (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_cov_valid  (s_cov_valid),
+      .s_cov_ready  (s_cov_ready),
+      .s_cov_data   (s_cov_data),
+      .s_cov_err    (s_cov_err),
+      .s_cov_last   (s_cov_last),
+      .m_wset_we    (m_wset_we),
+      .m_wset_set   (m_wset_set),
+      .m_wset_addr  (m_wset_addr),
+      .m_wset_data  (m_wset_data),
+      .s_wfree      (s_wfree),
+      .s_lent_free  (lent_free),
+      .m_issue      (cov_issue),
+      .m_tag        (cov_tag),
+      .m_first      (cov_first),
+      .m_last       (cov_last),
+      .m_mode       (cov_mode),
+      .m_re_only    (cov_re_only),
+      .m_neg        (cov_neg),
+      .m_init_scale (cov_init_scale),
+      .m_a_re       (cov_a_re),
+      .m_a_im       (cov_a_im),
+      .m_b_re       (cov_b_re),
+      .m_b_im       (cov_b_im),
+      .m_init_re    (cov_init_re),
+      .m_init_im    (cov_init_im),
+      .m_shift      (cov_shift),
+      .m_mults      (cov_mults),
+      .s_done       (cov_done),
+      .s_tag        (all_tag),
+      .s_re         (all_re),
+      .s_im         (all_im),
+      .m_pivot      (cov_pivot),
+      .m_pivot_value(cov_pivot_value),
+      .m_pivot_tag  (cov_pivot_tag),
+      .s_pivot_taken(cov_pivot_taken),
+      .s_recip_valid(cov_recip_valid),
+      .s_recip_tag  (cov_recip_tag),
+      .s_recip_r    (recip_r),
+      .s_recip_e    (recip_e)
+  );
+
+  // ==========================================================================
   // Lanes
   // ==========================================================================
+  // Lanes 0 and 1 serve the factor, inverse and tail programs and lend a
+  // free cycle to a covariance l entry. The other lanes belong to the
+  // covariance program.
   genvar lane;
 
   generate
-    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
-      wire [TAGW-1:0] tag;
-      wire [ACCW-1:0] re;
-      wire [ACCW-1:0] im;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [CTAGW-1:0] tag;
+      wire [ ACCW-1:0] re;
+      wire [ ACCW-1:0] im;
+      wire             done;
+
+      wire             valid;
+      wire             first;
+      wire             last;
+      wire [      1:0] mode;
+      wire             conj;
+      wire             re_only;
+      wire             neg;
+      wire [      4:0] shift;
+      wire [   WB-1:0] a_re;
+      wire [   WB-1:0] a_im;
+      wire [   WB-1:0] b_re;
+      wire [   WB-1:0] b_im;
+      wire [   IW-1:0] init_re;
+      wire [   IW-1:0] init_im;
+      wire [      1:0] init_scale;
+      wire [CTAGW-1:0] in_tag;
+
+      if (lane < SHARED) begin : g_shared
+        wire cov = cov_issue[lane];
+
+        assign valid = lane_issue[lane] | cov;
+        assign first = cov ? cov_first[lane] : (lane_beat[3*lane+:3] == 3'd0);
+        assign last = cov ? cov_last[lane] : lane_last[lane];
+        assign mode = cov ? cov_mode[2*lane+:2] : op_mode[2*lane+:2];
+        assign conj = cov | op_conj[lane];
+        assign re_only = cov ? cov_re_only[lane] : op_re_only[lane];
+        assign neg = cov ? cov_neg[lane] : op_neg[lane];
+        assign shift = cov ? cov_shift[5*lane+:5] : op_shift[5*lane+:5];
+        assign a_re = cov ? cov_a_re[WB*lane+:WB] : op_a_re[WB*lane+:WB];
+        assign a_im = cov ? cov_a_im[WB*lane+:WB] : op_a_im[WB*lane+:WB];
+        assign b_re = cov ? cov_b_re[WB*lane+:WB] : op_b_re[WB*lane+:WB];
+        assign b_im = cov ? cov_b_im[WB*lane+:WB] : op_b_im[WB*lane+:WB];
+        assign init_re = cov ? cov_init_re[IW*lane+:IW] : op_init_re[IW*lane+:IW];
+        assign init_im = cov ? cov_init_im[IW*lane+:IW] : op_init_im[IW*lane+:IW];
+        assign init_scale = cov ? cov_init_scale[2*lane+:2] : op_init_scale[2*lane+:2];
+        assign in_tag = cov ? cov_tag[CTAGW*lane+:CTAGW] :
+            {3'b000, lane_kind[4*lane+:4], lane_row[3*lane+:3], lane_cidx[3*lane+:3]};
+      end else begin : g_own
+        assign valid      = cov_issue[lane];
+        assign first      = cov_first[lane];
+        assign last       = cov_last[lane];
+        assign mode       = cov_mode[2*lane+:2];
+        assign conj       = 1'b1;
+        assign re_only    = cov_re_only[lane];
+        assign neg        = cov_neg[lane];
+        assign shift      = cov_shift[5*lane+:5];
+        assign a_re       = cov_a_re[WB*lane+:WB];
+        assign a_im       = cov_a_im[WB*lane+:WB];
+        assign b_re       = cov_b_re[WB*lane+:WB];
+        assign b_im       = cov_b_im[WB*lane+:WB];
+        assign init_re    = cov_init_re[IW*lane+:IW];
+        assign init_im    = cov_init_im[IW*lane+:IW];
+        assign init_scale = cov_init_scale[2*lane+:2];
+        assign in_tag     = cov_tag[CTAGW*lane+:CTAGW];
+      end
 
       thm_ldl_lane #(
-          .TAGW(TAGW),
+          .TAGW(CTAGW),
           .OW  (WB),
           .IW  (IW),
           .ACCW(ACCW)
       ) u_lane (
           .clk         (clk),
           .rst_n       (rst_n),
-          .s_valid     (lane_issue[lane]),
-          .s_first     (lane_beat[3*lane+:3] == 3'd0),
-          .s_last      (lane_last[lane]),
-          .s_mode      (op_mode[2*lane+:2]),
-          .s_conj      (op_conj[lane]),
-          .s_re_only   (op_re_only[lane]),
-          .s_neg       (op_neg[lane]),
-          .s_shift     (op_shift[5*lane+:5]),
-          .s_a_re      (op_a_re[WB*lane+:WB]),
-          .s_a_im      (op_a_im[WB*lane+:WB]),
-          .s_b_re      (op_b_re[WB*lane+:WB]),
-          .s_b_im      (op_b_im[WB*lane+:WB]),
-          .s_init_re   (op_init_re[IW*lane+:IW]),
-          .s_init_im   (op_init_im[IW*lane+:IW]),
-          .s_init_scale(op_init_scale[2*lane+:2]),
-          .s_tag       ({lane_kind[4*lane+:4], lane_row[3*lane+:3], lane_cidx[3*lane+:3]}),
-          .m_valid     (lane_done[lane]),
+          .s_valid     (valid),
+          .s_first     (first),
+          .s_last      (last),
+          .s_mode      (mode),
+          .s_conj      (conj),
+          .s_re_only   (re_only),
+          .s_neg       (neg),
+          .s_shift     (shift),
+          .s_a_re      (a_re),
+          .s_a_im      (a_im),
+          .s_b_re      (b_re),
+          .s_b_im      (b_im),
+          .s_init_re   (init_re),
+          .s_init_im   (init_im),
+          .s_init_scale(init_scale),
+          .s_tag       (in_tag),
+          .m_valid     (done),
           .m_tag       (tag),
           .m_re        (re),
           .m_im        (im)
       );
 
+      // covariance kinds sit above every kind of the other programs
+      assign cov_done[lane]             = done & (tag[9:6] >= OP_CD);
+      assign all_tag[CTAGW*lane+:CTAGW] = tag;
+      assign all_re[ACCW*lane+:ACCW]    = re;
+      assign all_im[ACCW*lane+:ACCW]    = im;
+
       if (lane == 0) begin : g_out0
-        assign lane0_tag = tag;
-        assign lane0_re  = re;
-        assign lane0_im  = im;
-      end else begin : g_out1
-        assign lane1_tag = tag;
-        assign lane1_re  = re;
-        assign lane1_im  = im;
+        assign lane_done[0] = done & (tag[9:6] < OP_CD);
+        assign lane0_tag    = tag[TAGW-1:0];
+        assign lane0_re     = re;
+        assign lane0_im     = im;
+      end else if (lane == 1) begin : g_out1
+        assign lane_done[1] = done & (tag[9:6] < OP_CD);
+        assign lane1_tag    = tag[TAGW-1:0];
+        assign lane1_re     = re;
+        assign lane1_im     = im;
       end
     end
   endgenerate
@@ -546,7 +731,13 @@ module thm_ldl #(
       .m_kind       (recip_kind),
       .m_layer      (recip_layer),
       .m_r          (recip_r),
-      .m_e          (recip_e)
+      .m_e          (recip_e),
+      .s_cov_pivot  (cov_pivot),
+      .s_cov_value  (cov_pivot_value),
+      .s_cov_tag    (cov_pivot_tag),
+      .m_cov_taken  (cov_pivot_taken),
+      .m_cov_valid  (cov_recip_valid),
+      .m_cov_tag    (cov_recip_tag)
   );
 
   // ==========================================================================
@@ -661,11 +852,21 @@ module thm_ldl #(
   // ==========================================================================
   // Multiplier activity
   // ==========================================================================
+  reg     [`THM_LDL_MULW-1:0] mul_sum;
+  integer                     count;
+
+  always @(*) begin
+    mul_sum = {2'b00, lane_mults[2:0]} + {2'b00, lane_mults[5:3]} + (recip_busy ? 5'd2 : 5'd0);
+    for (count = 0; count < LANES; count = count + 1) begin
+      mul_sum = mul_sum + {3'b000, cov_mults[2*count+:2]};
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_perf_mul <= 4'd0;
+      m_perf_mul <= {`THM_LDL_MULW{1'b0}};
     end else begin
-      m_perf_mul <= {1'b0, lane_mults[2:0]} + {1'b0, lane_mults[5:3]} + (recip_busy ? 4'd2 : 4'd0);
+      m_perf_mul <= mul_sum;
     end
   end
 

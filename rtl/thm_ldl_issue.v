@@ -42,7 +42,8 @@ module thm_ldl_issue (
     output wire [ 1:0] m_last,
     output wire [ 1:0] m_zero,
     output wire [ 5:0] m_mults,
-    output wire        m_q_waiting
+    output wire        m_q_waiting,
+    output wire [ 1:0] m_lent_free
 );
 
   `include "thm_ldl_ops.vh"
@@ -339,6 +340,7 @@ module thm_ldl_issue (
       end
 
       assign lane_busy[lane]    = busy_reg;
+      assign m_lent_free[lane]  = ~busy_reg & ~load;
       assign lane_q[lane]       = busy_reg & (kind_reg == OP_Q);
       assign m_issue[lane]      = issue;
       assign m_kind[4*lane+:4]  = kind;

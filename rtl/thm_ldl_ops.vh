@@ -6,8 +6,10 @@
   // --------------------------------------------------------------------------
   // Operations
   // --------------------------------------------------------------------------
-  // The operand choice takes every code from OP_S up from the tail store,
-  // so the tail operations must keep the highest codes.
+  // The operand choice takes the codes from OP_S to OP_M from the tail
+  // store, so the tail operations must keep the codes above the factor's.
+  // The covariance operations come above them and reach lanes 0 and 1 only
+  // through the covariance operand path.
   localparam [3:0] OP_P = 4'd0;
   localparam [3:0] OP_D = 4'd1;
   localparam [3:0] OP_T = 4'd2;
@@ -18,6 +20,9 @@
   localparam [3:0] OP_B = 4'd7;
   localparam [3:0] OP_N = 4'd8;
   localparam [3:0] OP_M = 4'd9;
+  localparam [3:0] OP_CD = 4'd10;
+  localparam [3:0] OP_CT = 4'd11;
+  localparam [3:0] OP_CL = 4'd12;
 
   // --------------------------------------------------------------------------
   // Lane modes and initial-value scales
@@ -77,5 +82,32 @@
         default: base = 6'd0;
       endcase
       up_index = base + {3'd0, col};
+    end
+  endfunction
+
+  // lower triangle of R, 120 entries in 128
+  function [6:0] cov_index;
+    input [3:0] row;
+    input [3:0] col;
+    reg [6:0] base;
+    begin
+      case (row)
+        4'd2: base = 7'd1;
+        4'd3: base = 7'd3;
+        4'd4: base = 7'd6;
+        4'd5: base = 7'd10;
+        4'd6: base = 7'd15;
+        4'd7: base = 7'd21;
+        4'd8: base = 7'd28;
+        4'd9: base = 7'd36;
+        4'd10: base = 7'd45;
+        4'd11: base = 7'd55;
+        4'd12: base = 7'd66;
+        4'd13: base = 7'd78;
+        4'd14: base = 7'd91;
+        4'd15: base = 7'd105;
+        default: base = 7'd0;
+      endcase
+      cov_index = base + {3'd0, col};
     end
   endfunction

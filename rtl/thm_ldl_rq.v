@@ -13,12 +13,18 @@ module thm_ldl_rq (
     input  wire [15:0] s_var_pick,
     input  wire [51:0] s_den_pick,
     input  wire [22:0] s_beta_pick,
+    input  wire        s_cov_pivot,
+    input  wire [28:0] s_cov_value,
+    input  wire [ 4:0] s_cov_tag,
+    output wire        m_cov_taken,
     output wire        m_busy,
     output wire        m_valid,
     output wire [ 1:0] m_kind,
     output wire [ 2:0] m_layer,
     output wire [17:0] m_r,
-    output wire [ 5:0] m_e
+    output wire [ 5:0] m_e,
+    output wire        m_cov_valid,
+    output wire [ 4:0] m_cov_tag
 );
 
   localparam NLMAX = 8;
@@ -76,6 +82,12 @@ module thm_ldl_rq (
     pick_mask = (pick && !bypass) ? (8'd1 << m_pick_layer) : 8'd0;
   end
 
+  // A covariance pivot takes the cycles that the factor and tail requests
+  // leave, because those serve the older task.
+  wire cov_pick = s_cov_pivot & ~bypass & ~pick;
+
+  assign m_cov_taken = cov_pick;
+
   // Zero and negative inputs belong to flagged or clamped cases. They are
   // replaced by 1 so that the result stays defined.
   reg [XW-1:0] pick_x;
@@ -106,7 +118,7 @@ module thm_ldl_rq (
       den_pend_reg  <= {NLMAX{1'b0}};
       beta_pend_reg <= {NLMAX{1'b0}};
     end else begin
-      rq_valid_reg <= pick | bypass;
+      rq_valid_reg <= pick | bypass | cov_pick;
       sig_pend_reg  <= (sig_pend_reg & ~((pick_kind == RQ_SIG) ? pick_mask : 8'd0)) |
           (s_var ? 8'hff : 8'd0);
       den_pend_reg <= (den_pend_reg & ~((pick_kind == RQ_DEN) ? pick_mask : 8'd0)) | s_den;
@@ -122,6 +134,8 @@ module thm_ldl_rq (
   always @(posedge clk) begin
     if (bypass) begin
       rq_x_reg <= pivot_low ? {{(XW - 29) {1'b0}}, PIVOT_MIN} : {{(XW - 29) {1'b0}}, s_pivot_value};
+    end else if (cov_pick) begin
+      rq_x_reg <= {{(XW - 29) {1'b0}}, s_cov_value};
     end else begin
       rq_x_reg <= pick_x;
     end
@@ -140,6 +154,8 @@ module thm_ldl_rq (
   // ==========================================================================
   // Reciprocal
   // ==========================================================================
+  wire recip_valid;
+
   thm_recip #(
       .XW(XW),
       .EW(6)
@@ -148,29 +164,49 @@ module thm_ldl_rq (
       .rst_n  (rst_n),
       .s_valid(rq_valid_reg),
       .s_x    (rq_x_reg),
-      .m_valid(m_valid),
+      .m_valid(recip_valid),
       .m_r    (m_r),
       .m_e    (m_e)
   );
 
+  // covariance results carry a tag of their own, context and pivot
+  reg [5:0] cov_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cov_tag_reg <= 6'd0;
+    end else begin
+      cov_tag_reg <= {cov_pick, s_cov_tag};
+    end
+  end
+
   reg [4:0] tag_reg[0:RECIP_STAGES-1];
+  reg [5:0] ctag_reg[0:RECIP_STAGES-1];
   integer stage;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (stage = 0; stage < RECIP_STAGES; stage = stage + 1) begin
-        tag_reg[stage] <= 5'd0;
+        tag_reg[stage]  <= 5'd0;
+        ctag_reg[stage] <= 6'd0;
       end
     end else begin
-      tag_reg[0] <= rq_tag_reg;
+      tag_reg[0]  <= rq_tag_reg;
+      ctag_reg[0] <= cov_tag_reg;
       for (stage = 1; stage < RECIP_STAGES; stage = stage + 1) begin
-        tag_reg[stage] <= tag_reg[stage-1];
+        tag_reg[stage]  <= tag_reg[stage-1];
+        ctag_reg[stage] <= ctag_reg[stage-1];
       end
     end
   end
 
-  assign m_kind  = tag_reg[RECIP_STAGES-1][4:3];
-  assign m_layer = tag_reg[RECIP_STAGES-1][2:0];
-  assign m_busy  = rq_valid_reg;
+  wire cov_result = ctag_reg[RECIP_STAGES-1][5];
+
+  assign m_valid     = recip_valid & ~cov_result;
+  assign m_kind      = tag_reg[RECIP_STAGES-1][4:3];
+  assign m_layer     = tag_reg[RECIP_STAGES-1][2:0];
+  assign m_busy      = rq_valid_reg;
+  assign m_cov_valid = recip_valid & cov_result;
+  assign m_cov_tag   = ctag_reg[RECIP_STAGES-1][4:0];
 
 endmodule

@@ -316,7 +316,7 @@ module thm_ldl_store #(
 
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_operand
-      wire tail = s_lane_kind[4*lane+:4] >= OP_S;
+      wire tail = (s_lane_kind[4*lane+:4] >= OP_S) && (s_lane_kind[4*lane+:4] <= OP_M);
       wire zero = s_lane_zero[lane];
 
       assign m_a_re[WB*lane+:WB] = zero ? {WB{1'b0}} :

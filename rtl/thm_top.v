@@ -87,7 +87,7 @@ module thm_top (
   // Multipliers counted in MBUSY
   localparam MULTS_MFG = 96;
   localparam MULTS_SUB = 96;
-  localparam MULTS_LDL = 8;
+  localparam MULTS_LDL = 20;
   localparam MULTS_MAP = 16;
   localparam MULTS_DMP = 8;
   localparam MULTS_PACK = 0;
@@ -222,7 +222,7 @@ module thm_top (
   // Performance
   wire [         7:0] mul_mfg;
   wire [         6:0] mul_sub;
-  wire [         3:0] mul_ldl;
+  wire [         4:0] mul_ldl;
   wire [         4:0] mul_map;
   wire [         3:0] mul_dmp;
   wire [         7:0] mul_pack;
@@ -448,6 +448,16 @@ module thm_top (
   // --------------------------------------------------------------------------
   // LDL unit
   // --------------------------------------------------------------------------
+  // The COV stream, array B's whitening port and the covariance flag of the
+  // Gram transfer are not joined yet, so the covariance program stays idle.
+  wire ldl_tok_cflag;
+  wire cov_ready;
+  wire wset_we;
+  wire [`THM_WSET_IW-1:0] wset_set;
+  wire [`THM_WSET_AW-1:0] wset_addr;
+  wire [`THM_WSET_DW-1:0] wset_data;
+  wire unused_cov = ^{ldl_tok_cflag, cov_ready, wset_we, wset_set, wset_addr, wset_data};
+
   thm_ldl #(
       .SETS(PSETS)
   ) u_ldl (
@@ -471,6 +481,18 @@ module thm_top (
       .m_tok_valid (ldl_tok_valid),
       .m_tok_ready (ldl_tok_ready),
       .m_tok_data  (ldl_tok_data),
+      .s_gram_cflag(1'b0),
+      .m_tok_cflag (ldl_tok_cflag),
+      .s_cov_valid (1'b0),
+      .s_cov_ready (cov_ready),
+      .s_cov_data  ({`THM_DW{1'b0}}),
+      .s_cov_err   (1'b0),
+      .s_cov_last  (1'b0),
+      .m_wset_we   (wset_we),
+      .m_wset_set  (wset_set),
+      .m_wset_addr (wset_addr),
+      .m_wset_data (wset_data),
+      .s_wfree     (1'b0),
       .m_perf_mul  (mul_ldl)
   );
 
@@ -669,7 +691,7 @@ module thm_top (
       perf_blanes_reg <= 6'd0;
       perf_ids_reg    <= 6'd0;
     end else begin
-      perf_mul_reg    <= {2'b00, mul_mfg} + {3'b000, mul_sub} + {6'd0, mul_ldl} +
+      perf_mul_reg    <= {2'b00, mul_mfg} + {3'b000, mul_sub} + {5'd0, mul_ldl} +
                          {5'd0, mul_map} + {6'd0, mul_dmp} + {2'b00, mul_pack};
       perf_alanes_reg <= lanes_mfg;
       perf_blanes_reg <= lanes_sub;

@@ -265,3 +265,175 @@ bind thm_ldl_pset thm_ldl_set_chk #(
     .acquire(m_acquire),
     .s_pfree(s_pfree)
 );
+
+// ============================================================================
+// Covariance program
+// ============================================================================
+module thm_ldl_cov_chk #(
+    parameter int LANES  = 6,
+    parameter int SHARED = 2,
+    parameter int TAGW   = 13,
+    parameter int ACCW   = 61
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     s_cov_valid,
+    input logic                     s_cov_ready,
+    input logic [      `THM_DW-1:0] s_cov_data,
+    input logic                     s_cov_err,
+    input logic                     s_cov_last,
+    input logic                     m_wset_we,
+    input logic [ `THM_WSET_IW-1:0] m_wset_set,
+    input logic [ `THM_WSET_AW-1:0] m_wset_addr,
+    input logic [ `THM_WSET_DW-1:0] m_wset_data,
+    input logic                     s_wfree,
+    input logic [       SHARED-1:0] s_lent_free,
+    input logic [        LANES-1:0] m_issue,
+    input logic [        LANES-1:0] s_done,
+    input logic [   TAGW*LANES-1:0] s_tag,
+    input logic [   ACCW*LANES-1:0] s_re
+);
+
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  localparam logic [3:0] OP_CD = 4'd10;
+  localparam int LAST_WORD = 136;
+  localparam logic signed [ACCW-1:0] PIVOT_MIN = 61'sd256 <<< 19;
+
+  // --------------------------------------------------------------------------
+  // COV stream
+  // --------------------------------------------------------------------------
+  logic [3:0] beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat <= 4'd0;
+    end else if (s_cov_valid && s_cov_ready) begin
+      beat <= (beat == 4'(`THM_COV_BEATS - 1)) ? 4'd0 : beat + 4'd1;
+    end
+  end
+
+  cov_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_cov_valid && !s_cov_ready |=> s_cov_valid && $stable(
+      s_cov_data
+  ) && $stable(
+      s_cov_err
+  ) && $stable(
+      s_cov_last
+  ));
+
+  cov_last :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_cov_valid |-> s_cov_last == (beat == 4'(`THM_COV_BEATS - 1)));
+
+  // --------------------------------------------------------------------------
+  // Whitening sets
+  // --------------------------------------------------------------------------
+  // A set passes to array B with its word 136, the sets go round in turn,
+  // and array B releases them in the same order.
+  logic [`THM_WSET_IW-1:0] done_set;
+  logic [`THM_WSET_IW-1:0] free_set;
+  logic [ `THM_WSETS-1:0] in_use;
+  logic [             1:0] held;
+  wire                     set_done = m_wset_we && m_wset_addr == 8'(LAST_WORD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_set <= '0;
+      free_set <= '0;
+      in_use   <= '0;
+      held     <= 2'd0;
+    end else begin
+      if (set_done) done_set <= done_set + 1'b1;
+      if (s_wfree) free_set <= free_set + 1'b1;
+      in_use <= (in_use | (set_done ? (`THM_WSETS'(1) << m_wset_set) : '0)) &
+          ~(s_wfree ? (`THM_WSETS'(1) << free_set) : '0);
+      held <= held + {1'b0, set_done} - {1'b0, s_wfree};
+    end
+  end
+
+  wset_free :
+  assert property (@(posedge clk) disable iff (in_reset) m_wset_we |-> !in_use[m_wset_set]);
+
+  wset_addr :
+  assert property (@(posedge clk) disable iff (in_reset) m_wset_we |-> m_wset_addr <= 8'(LAST_WORD));
+
+  wset_order :
+  assert property (@(posedge clk) disable iff (in_reset) set_done |-> m_wset_set == done_set);
+
+  wfree_bound :
+  assert property (@(posedge clk) disable iff (in_reset) s_wfree |-> held != 2'd0);
+
+  // --------------------------------------------------------------------------
+  // Lanes lent by the factor program
+  // --------------------------------------------------------------------------
+  for (genvar lane = 0; lane < SHARED; lane++) begin : g_lent
+    lent_priority :
+    assert property (@(posedge clk) disable iff (in_reset) m_issue[lane] |-> s_lent_free[lane]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Covariance pivot invariant
+  // --------------------------------------------------------------------------
+  // Tracks the pivots of each context independently of the unit's flag
+  // logic. The contexts complete their sets in turn.
+  logic [1:0] low;
+  logic [1:0] low_new;
+  logic       done_ctx;
+
+  always_comb begin
+    low_new = 2'b00;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (s_done[lane] && s_tag[TAGW*lane+6+:4] == OP_CD &&
+          $signed(s_re[ACCW*lane+:ACCW]) < PIVOT_MIN) begin
+        low_new[s_tag[TAGW*lane+TAGW-1]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low      <= 2'b00;
+      done_ctx <= 1'b0;
+    end else begin
+      low <= (low | low_new) & ~(set_done ? (2'b01 << done_ctx) : 2'b00);
+      if (set_done) done_ctx <= ~done_ctx;
+    end
+  end
+
+  cov_pivot_flagged :
+  assert property (@(posedge clk) disable iff (in_reset)
+      set_done && low[done_ctx] |-> m_wset_data[10]);
+
+endmodule
+
+bind thm_ldl_cov thm_ldl_cov_chk #(
+    .LANES (LANES),
+    .SHARED(SHARED),
+    .TAGW  (TAGW),
+    .ACCW  (ACCW)
+) u_ldl_cov_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_cov_valid(s_cov_valid),
+    .s_cov_ready(s_cov_ready),
+    .s_cov_data (s_cov_data),
+    .s_cov_err  (s_cov_err),
+    .s_cov_last (s_cov_last),
+    .m_wset_we  (m_wset_we),
+    .m_wset_set (m_wset_set),
+    .m_wset_addr(m_wset_addr),
+    .m_wset_data(m_wset_data),
+    .s_wfree    (s_wfree),
+    .s_lent_free(s_lent_free),
+    .m_issue    (m_issue),
+    .s_done     (s_done),
+    .s_tag      (s_tag),
+    .s_re       (s_re)
+);

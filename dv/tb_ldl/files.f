@@ -2,6 +2,10 @@
 rtl/thm_recip_table.v
 rtl/thm_recip.v
 rtl/thm_ldl_db_table.v
+rtl/thm_ldl_cov.v
+rtl/thm_ldl_cov_ctx.v
+rtl/thm_ldl_cov_issue.v
+rtl/thm_ldl_cov_prog.v
 rtl/thm_ldl_lane.v
 rtl/thm_ldl_sinr.v
 rtl/thm_ldl_factor_store.v

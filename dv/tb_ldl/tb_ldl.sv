@@ -13,6 +13,10 @@ module tb_ldl;
   localparam MAXT = 512;
   localparam WATCHDOG = 200000;
   localparam TOKEN_BOUND = 1000;
+  localparam MAXC = 512;
+  localparam WORDS = 137;
+  localparam COV_MULTS = 2192;
+  localparam MULTS = 20;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -38,7 +42,19 @@ module tb_ldl;
   logic                  m_tok_valid;
   logic                  m_tok_ready;
   logic [ `THM_SK_W-1:0] m_tok_data;
-  logic [           3:0] m_perf_mul;
+  logic [           4:0] m_perf_mul;
+  logic                  s_gram_cflag;
+  logic                  m_tok_cflag;
+  logic                  s_cov_valid;
+  logic                  s_cov_ready;
+  logic [   `THM_DW-1:0] s_cov_data;
+  logic                  s_cov_err;
+  logic                  s_cov_last;
+  logic                  m_wset_we;
+  logic [`THM_WSET_IW-1:0] m_wset_set;
+  logic [`THM_WSET_AW-1:0] m_wset_addr;
+  logic [`THM_WSET_DW-1:0] m_wset_data;
+  logic                  s_wfree;
 
   always #5 clk = ~clk;
 
@@ -65,6 +81,18 @@ module tb_ldl;
       .m_tok_valid (m_tok_valid),
       .m_tok_ready (m_tok_ready),
       .m_tok_data  (m_tok_data),
+      .s_gram_cflag(s_gram_cflag),
+      .m_tok_cflag (m_tok_cflag),
+      .s_cov_valid (s_cov_valid),
+      .s_cov_ready (s_cov_ready),
+      .s_cov_data  (s_cov_data),
+      .s_cov_err   (s_cov_err),
+      .s_cov_last  (s_cov_last),
+      .m_wset_we   (m_wset_we),
+      .m_wset_set  (m_wset_set),
+      .m_wset_addr (m_wset_addr),
+      .m_wset_data (m_wset_data),
+      .s_wfree     (s_wfree),
       .m_perf_mul  (m_perf_mul)
   );
 
@@ -80,7 +108,23 @@ module tb_ldl;
   logic  [`THM_SK_W-1:0] exp_stok   [MAXT];
   logic  [         35:0] exp_word   [MAXT] [80];
 
+  logic                  in_cflag   [MAXT];
+  logic                  exp_cflag  [MAXT];
+
+  // covariance records and whitening sets
+  int                    ncov;
+  logic  [`THM_TK_W-1:0] cov_tok    [MAXC];
+  logic                  cov_err    [MAXC] [`THM_COV_BEATS];
+  logic  [  `THM_DW-1:0] cov_beat   [MAXC] [`THM_COV_BEATS];
+  logic                  cov_flag   [MAXC];
+  logic  [         35:0] cov_word   [MAXC] [WORDS];
+
   string                 vec_dir;
+  string                 cov_dir;
+  bit                    irc;
+  bit                    cov_on;
+  bit                    cov_cycle;
+  bit                    cov_pair;
   int                    seed;
   int                    perf_tail;
   int                    ii_limit;
@@ -108,6 +152,7 @@ module tb_ldl;
     logic [47:0] beat;
     logic [`THM_SK_W-1:0] stok;
     logic [35:0] word;
+    logic [3:0] flag_field;
     fd_in  = $fopen({vec_dir, "/ldl_in.txt"}, "r");
     fd_out = $fopen({vec_dir, "/ldl_out.txt"}, "r");
     if (fd_in == 0 || fd_out == 0) begin
@@ -121,8 +166,15 @@ module tb_ldl;
       $fatal(1, "vector task counts %0d and %0d", ntask, count);
     end
     for (int t = 0; t < ntask; t++) begin
-      code = $fscanf(fd_in, "%h %h %h %h", tok, bexp, n0, var_word);
-      expect_fields(code, 4, "a task header");
+      if (irc) begin
+        code = $fscanf(fd_in, "%h %h %h %h %h", tok, bexp, n0, var_word, flag_field);
+        expect_fields(code, 5, "a task header");
+        in_cflag[t] = flag_field[0];
+      end else begin
+        code = $fscanf(fd_in, "%h %h %h %h", tok, bexp, n0, var_word);
+        expect_fields(code, 4, "a task header");
+        in_cflag[t] = 1'b0;
+      end
       in_tok[t]  = tok;
       in_bexp[t] = bexp;
       in_n0[t]   = n0;
@@ -133,13 +185,69 @@ module tb_ldl;
         expect_fields(code, 1, "a Gram entry");
         in_beat[t][b] = beat;
       end
-      code = $fscanf(fd_out, "%h", stok);
-      expect_fields(code, 1, "a Solve token");
+      if (irc) begin
+        code = $fscanf(fd_out, "%h %h", stok, flag_field);
+        expect_fields(code, 2, "a Solve token and its covariance flag");
+        exp_cflag[t] = flag_field[0];
+      end else begin
+        code = $fscanf(fd_out, "%h", stok);
+        expect_fields(code, 1, "a Solve token");
+        exp_cflag[t] = 1'b0;
+      end
       exp_stok[t] = stok;
       for (int a = 0; a < 80; a++) begin
         code = $fscanf(fd_out, "%h", word);
         expect_fields(code, 1, "a parameter word");
         exp_word[t][a] = word;
+      end
+    end
+    $fclose(fd_in);
+    $fclose(fd_out);
+  endtask
+
+  // One block per first-pass task: the token, the 9 COV beats with their
+  // read errors, then the flag and the 137 words of the whitening set.
+  task automatic load_cov_vectors();
+    int fd_in;
+    int fd_out;
+    int count;
+    int code;
+    logic [`THM_TK_W-1:0] tok;
+    logic [`THM_TK_W-1:0] tok_out;
+    logic [3:0] err;
+    logic [`THM_DW-1:0] beat;
+    logic [3:0] flag;
+    logic [35:0] word;
+    fd_in  = $fopen({cov_dir, "/cov_in.txt"}, "r");
+    fd_out = $fopen({cov_dir, "/cov_out.txt"}, "r");
+    if (fd_in == 0 || fd_out == 0) begin
+      $fatal(1, "cannot open covariance vectors in %s", cov_dir);
+    end
+    code = $fscanf(fd_in, "%h", ncov);
+    expect_fields(code, 1, "the record count of cov_in.txt");
+    code = $fscanf(fd_out, "%h", count);
+    expect_fields(code, 1, "the record count of cov_out.txt");
+    if (ncov != count || ncov > MAXC || ncov == 0) begin
+      $fatal(1, "covariance record counts %0d and %0d", ncov, count);
+    end
+    for (int r = 0; r < ncov; r++) begin
+      code = $fscanf(fd_in, "%h", tok);
+      expect_fields(code, 1, "a record token");
+      cov_tok[r] = tok;
+      for (int b = 0; b < `THM_COV_BEATS; b++) begin
+        code = $fscanf(fd_in, "%h %h", err, beat);
+        expect_fields(code, 2, "a COV beat");
+        cov_err[r][b]  = err[0];
+        cov_beat[r][b] = beat;
+      end
+      code = $fscanf(fd_out, "%h %h", tok_out, flag);
+      expect_fields(code, 2, "a whitening set header");
+      if (tok_out !== tok) $fatal(1, "record %0d: tokens of cov_in.txt and cov_out.txt differ", r);
+      cov_flag[r] = flag[0];
+      for (int a = 0; a < WORDS; a++) begin
+        code = $fscanf(fd_out, "%h", word);
+        expect_fields(code, 1, "a whitening word");
+        cov_word[r][a] = word;
       end
     end
     $fclose(fd_in);
@@ -185,8 +293,8 @@ module tb_ldl;
       mul_total <= 0;
     end else begin
       mul_total <= mul_total + longint'(m_perf_mul);
-      if (m_perf_mul > 4'd8) begin
-        $error("%0d multipliers busy, the unit has 8", m_perf_mul);
+      if (m_perf_mul > 5'(MULTS)) begin
+        $error("%0d multipliers busy, the unit has %0d", m_perf_mul, MULTS);
         failed++;
       end
     end
@@ -267,6 +375,10 @@ module tb_ldl;
       $error("task %0d: Solve token mismatch\n  got %h\n  exp %h", t, stok, expected);
       bad++;
     end
+    if (m_tok_cflag !== exp_cflag[t]) begin
+      $error("task %0d: covariance cause %b, expected %b", t, m_tok_cflag, exp_cflag[t]);
+      bad++;
+    end
     for (int a = 0; a < 80; a++) begin
       if (set_copy[pset][a] !== exp_word[t][a]) begin
         if (bad < 6) begin
@@ -304,6 +416,131 @@ module tb_ldl;
   end
 
   // --------------------------------------------------------------------------
+  // Covariance records and whitening sets
+  // --------------------------------------------------------------------------
+  // Records go out in order and are counted from the start of the run, the
+  // record of count c being c modulo ncov. After a reset the records from
+  // the first one without a checked set are sent again. cov_cycle sends the
+  // records again and again until the Gram tasks are done, to load the
+  // unit during the interval run.
+  int          cov_check = 0;
+  int          cov_count_from = 0;
+  int          cov_send = 0;
+  int          cov_beat_index = 0;
+  bit          cov_stop = 1'b0;
+  logic [35:0] wset_copy       [`THM_WSETS] [WORDS];
+  bit          wset_busy       [`THM_WSETS];
+  int          wfree_queue     [         $];
+  int          wset_next = 0;
+  int          wset_cycle      [         $];
+
+  function automatic bit cov_more();
+    if (!cov_on) return 1'b0;
+    if (cov_beat_index != 0) return 1'b1;
+    return cov_cycle ? !cov_stop : (cov_send < ncov);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_cov_valid    <= 1'b0;
+      cov_send       = cov_check;
+      cov_beat_index = 0;
+    end else begin
+      if (s_cov_valid && s_cov_ready) begin
+        if (cov_beat_index == `THM_COV_BEATS - 1) begin
+          cov_beat_index = 0;
+          cov_send++;
+        end else begin
+          cov_beat_index++;
+        end
+      end
+      if (!s_cov_valid || s_cov_ready) begin
+        if (cov_more() && (perf_mode || $urandom_range(0, 3) != 0)) begin
+          s_cov_valid <= 1'b1;
+          s_cov_data  <= cov_beat[cov_send%ncov][cov_beat_index];
+          s_cov_err   <= cov_err[cov_send%ncov][cov_beat_index];
+          s_cov_last  <= (cov_beat_index == `THM_COV_BEATS - 1);
+        end else begin
+          s_cov_valid <= 1'b0;
+          s_cov_data  <= 'x;
+          s_cov_err   <= 1'bx;
+          s_cov_last  <= 1'bx;
+        end
+      end
+    end
+  end
+
+  // A set is complete with its word 136, which the unit writes last
+  task automatic check_set(int count, int set);
+    int bad;
+    int r;
+    bad = 0;
+    r   = count % ncov;
+    if (set != wset_next) begin
+      $error("record %0d: whitening set %0d, expected %0d", count, set, wset_next);
+      bad++;
+    end
+    wset_next = (wset_next + 1) % `THM_WSETS;
+    if (wset_copy[set][WORDS-1][10] !== cov_flag[r]) begin
+      $error("record %0d (vector %0d): covariance flag %b, expected %b", count, r,
+             wset_copy[set][WORDS-1][10], cov_flag[r]);
+      bad++;
+    end
+    for (int a = 0; a < WORDS; a++) begin
+      if (wset_copy[set][a] !== cov_word[r][a]) begin
+        if (bad < 6) begin
+          $error("record %0d (vector %0d): whitening word %0d got %h exp %h", count, r, a,
+                 wset_copy[set][a], cov_word[r][a]);
+        end
+        bad++;
+      end
+    end
+    if (bad == 0) begin
+      passed++;
+    end else begin
+      failed++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && m_wset_we) begin
+      if (int'(m_wset_set) >= `THM_WSETS || int'(m_wset_addr) >= WORDS) begin
+        $error("whitening write to set %0d word %0d", m_wset_set, m_wset_addr);
+        failed++;
+      end else begin
+        if (wset_busy[m_wset_set]) begin
+          $error("whitening set %0d written while array B holds it", m_wset_set);
+          failed++;
+        end
+        wset_copy[m_wset_set][m_wset_addr] = m_wset_data;
+        if (int'(m_wset_addr) == WORDS - 1) begin
+          check_set(cov_check, int'(m_wset_set));
+          cov_check++;
+          wset_busy[m_wset_set] = 1'b1;
+          wfree_queue.push_back(int'(m_wset_set));
+          if (perf_mode && !cov_stop) wset_cycle.push_back(cycle);
+        end
+      end
+    end
+  end
+
+  // whitening set release, in order, after a random delay
+  initial begin
+    s_wfree = 1'b0;
+    forever begin
+      @(posedge clk);
+      s_wfree <= 1'b0;
+      if (wfree_queue.size() != 0 && rst_n) begin
+        if (perf_mode || $urandom_range(0, 7) == 0) begin
+          wset_busy[wfree_queue[0]] = 1'b0;
+          void'(wfree_queue.pop_front());
+          s_wfree <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Drivers
   // --------------------------------------------------------------------------
   // Inputs change just after the falling edge, and a transfer is taken
@@ -315,9 +552,14 @@ module tb_ldl;
     end
   endtask
 
+  // In the pipeline the T~_w of an IRC task follows its whitening set, so
+  // with cov_pair the Gram entries of task t wait for set t.
   task automatic send_gram(int t);
     int nbeats;
     nbeats = task_nl(t) * (task_nl(t) + 1) / 2;
+    if (cov_pair) begin
+      while (cov_check <= t) @(negedge clk);
+    end
     for (int b = 0; b < nbeats; b++) begin
       idle_gap();
       s_gram_valid = 1'b1;
@@ -326,6 +568,7 @@ module tb_ldl;
       s_gram_tok   = in_tok[t];
       s_gram_n0    = in_n0[t];
       s_gram_bexp  = in_bexp[t];
+      s_gram_cflag = in_cflag[t];
       #1;
       while (!s_gram_ready) begin
         @(negedge clk);
@@ -364,6 +607,12 @@ module tb_ldl;
       set_busy[s] = 1'b0;
     end
     next_pset = 0;
+    wfree_queue.delete();
+    for (int s = 0; s < `THM_WSETS; s++) begin
+      wset_busy[s] = 1'b0;
+    end
+    wset_next = 0;
+    cov_count_from = cov_check;
     rst_n = 1'b1;
     @(negedge clk);
   endtask
@@ -380,8 +629,9 @@ module tb_ldl;
   task automatic mul_check();
     longint expected = 0;
     for (int t = count_from; t < ntask; t++) expected += mul_expected(t);
-    $display("multiplier products of tasks %0d to %0d: %0d, expected %0d", count_from, ntask - 1,
-             mul_total, expected);
+    expected += longint'(cov_check - cov_count_from) * COV_MULTS;
+    $display("multiplier products of tasks %0d to %0d and of %0d records: %0d, expected %0d",
+             count_from, ntask - 1, cov_check - cov_count_from, mul_total, expected);
     if (mul_total != expected) begin
       $error("multiplier products %0d, expected %0d", mul_total, expected);
       failed++;
@@ -406,7 +656,16 @@ module tb_ldl;
       perf_tail = 0;
     end
     void'($urandom(seed));
+    irc = $test$plusargs("IRC");
+    cov_cycle = $value$plusargs("COVVEC=%s", cov_dir);
+    if (!cov_cycle && irc) cov_dir = vec_dir;
+    cov_on = irc || cov_cycle;
+    cov_pair = cov_cycle && $test$plusargs("PAIR");
     load_vectors();
+    if (cov_on) begin
+      load_cov_vectors();
+      $display("%0d covariance records from %s%s", ncov, cov_dir, cov_cycle ? ", sent in turn" : "");
+    end
     $display("%0d tasks, %0d parameter sets", ntask, SETS);
     perf_first = ntask - perf_tail;
     reset_task = (perf_first >= 8) ? perf_first / 2 : -1;
@@ -419,6 +678,7 @@ module tb_ldl;
     s_gram_bexp  = '0;
     s_var_valid  = 1'b0;
     s_var_data   = '0;
+    s_gram_cflag = 1'b0;
     apply_reset(5);
 
     // random tasks, with a reset in the middle of one of them
@@ -427,6 +687,9 @@ module tb_ldl;
         var_driver(0, reset_task);
         for (int t = 0; t <= reset_task; t++) send_gram(t);
       join
+      // The covariance records slow the factor program, so with them the
+      // reset waits for the tasks before its own.
+      if (cov_on) wait (next_check >= reset_task);
       repeat ($urandom_range(3, 60)) @(negedge clk);
       if (next_check == reset_task) begin
         apply_reset($urandom_range(1, 4));
@@ -449,6 +712,10 @@ module tb_ldl;
       for (int t = perf_first; t < ntask; t++) send_gram(t);
     join
     wait (next_check == ntask);
+    cov_stop = 1'b1;
+    if (cov_on) begin
+      wait (cov_beat_index == 0 && cov_check == cov_send && (cov_cycle || cov_check == ncov));
+    end
     repeat (10) @(posedge clk);
 
     if (perf_tail > 2) begin
@@ -471,9 +738,26 @@ module tb_ldl;
         failed++;
         $error("mean initiation interval %0d cycles, above %0d", ii_sum / ii_count, ii_limit);
       end
+      if (cov_on) begin
+        // the first set of the window follows a set of the random part
+        if (wset_cycle.size() < 3) begin
+          failed++;
+          $error("%0d whitening sets in the interval window", wset_cycle.size());
+        end else begin
+          ii_sum = wset_cycle[wset_cycle.size()-1] - wset_cycle[1];
+          ii_count = wset_cycle.size() - 2;
+          $display("whitening set interval: mean %0d cycles over %0d sets", ii_sum / ii_count,
+                   ii_count);
+          if ($value$plusargs("II_MAX=%d", ii_limit) && (ii_sum / ii_count > ii_limit)) begin
+            failed++;
+            $error("mean whitening set interval %0d cycles, above %0d", ii_sum / ii_count,
+                   ii_limit);
+          end
+        end
+      end
       if (mul_cycles > 0) begin
-        $display("multipliers busy: %0d.%02d of 8 on average", mul_sum / mul_cycles,
-                 (mul_sum * 100 / mul_cycles) % 100);
+        $display("multipliers busy: %0d.%02d of %0d on average", mul_sum / mul_cycles,
+                 (mul_sum * 100 / mul_cycles) % 100, MULTS);
       end
     end
 

@@ -158,7 +158,7 @@ module tb_top;
   localparam logic [11:0] REG_MULTS      = 12'h12C;
 
   // Real multipliers counted in MBUSY
-  localparam int          MULTIPLIERS    = 224;
+  localparam int          MULTIPLIERS    = 236;
 
   // ==========================================================================
   // Test state
