@@ -18,11 +18,11 @@ VL_WAIV := rtl/lint.vlt
 # Unit vector sets are unit.case; a bare unit name is the random set
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
-              ldl.pivot_edge ldl.pivot_low \
+              ldl.pivot_edge ldl.pivot_low ldl.irc ldl.irc_pivot_edge \
               sub sub.single_layer sub.identical_columns sub.floor_variance \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
-# IRC sets are read back by the model check until their testbenches read them
+# IRC sets, which the model check also reads back
 IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge sub.irc
 SELF_UNITS := segbuf pack dma ram
 VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
@@ -54,7 +54,7 @@ MACRO_CASES := single_qpsk mixed_noncontig feedback_small
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
               sign-dmp sign-dmp.saturated_priors $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl \
-              sets3-ldl sets3-sub
+              interval-ldl-irc sets3-ldl sets3-sub
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
@@ -117,7 +117,8 @@ $(BUILD)/vec/%/.done:
 	  --count $(VEC_COUNT) --out $(dir $@)
 	@touch $@
 
-VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/vec/$(1))
+VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/vec/$(1) \
+  $(if $(filter irc%,$(call set_case,$(1))),+IRC))
 
 # Unit test under the simulator
 run-sim-%:
@@ -127,6 +128,13 @@ run-sim-%:
 run-interval-ldl:
 	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
 	  +PERFTAIL=24 +II_MAX=160)
+
+# LDL interval on IRC first-pass tasks at NL = 8, at most 250 cycles: the
+# covariance records of the irc set in turn, each task's Gram entries after
+# its whitening set
+run-interval-ldl-irc:
+	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
+	  +COVVEC=$(BUILD)/vec/ldl.irc +PAIR +PERFTAIL=24 +II_MAX=250)
 
 # LDL unit and array B at three parameter sets, the other build that their
 # chapters allow. Every other run builds four, as the top does.
@@ -259,9 +267,11 @@ $(COV_DIR)/data/$(1).dat: $(COV_DIR)/$(2)/sim $(4)
 	@mv $$@.part $$@
 endef
 
-$(foreach s,$(VEC_SETS),$(eval $(call cov_run,$(s),$(call set_unit,$(s)),+VEC=$(BUILD)/vec/$(s),$(BUILD)/vec/$(s)/.done)))
+$(foreach s,$(VEC_SETS),$(eval $(call cov_run,$(s),$(call set_unit,$(s)),$(call VEC_ARG,$(s)),$(BUILD)/vec/$(s)/.done)))
 $(foreach u,$(SELF_UNITS),$(eval $(call cov_run,$(u),$(u))))
 $(eval $(call cov_run,interval-ldl,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +PERFTAIL=24 +II_MAX=160,$(BUILD)/vec/ldl.full_layers/.done))
+$(eval $(call cov_run,interval-ldl-irc,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +COVVEC=$(BUILD)/vec/ldl.irc \
+  +PAIR +PERFTAIL=24 +II_MAX=250,$(BUILD)/vec/ldl.full_layers/.done $(BUILD)/vec/ldl.irc/.done))
 $(eval $(call cov_run,macros-ram,ram_macros))
 $(foreach c,$(COV_TOP_CASES),$(eval $(call cov_run,top-$(c),top,+CASE=$(c) +VEC=$(BUILD)/top/$(c),$(BUILD)/top/$(c)/.done)))
 $(foreach v,$(COV_TOP_VARIANTS),$(eval $(call cov_run,var-$(v),top,+CASE=$(firstword $(VAR_$(v))) \

@@ -77,12 +77,12 @@ module thm_ldl_cov_ctx #(
   localparam LOW_USED = 120;
   localparam WF = WB - 10;
 
-  // pivot threshold, and the limits of W and of rnd(l, 8) in s6.11
-  localparam signed [ACCW-1:0] PIVOT_MIN = 256;
+  // pivot threshold theta_R, and the limits of W and of rnd(l, 9) in s7.10
+  localparam signed [ACCW-1:0] PIVOT_MIN = 64;
   localparam signed [ACCW-1:0] W_MAX = (1 << (WB - 1)) - 1;
   localparam signed [ACCW-1:0] W_MIN = -(1 << (WB - 1));
-  localparam signed [ACCW-1:0] L_HIGH = (1 << 25) - (1 << 7);
-  localparam signed [ACCW-1:0] L_LOW = -(1 << 25) - (1 << 7);
+  localparam signed [ACCW-1:0] L_HIGH = (1 << 26) - (1 << 8);
+  localparam signed [ACCW-1:0] L_LOW = -(1 << 26) - (1 << 8);
 
   // width of an entry of R shifted into W before its range check
   localparam CW = 17 + WF;
@@ -702,8 +702,8 @@ module thm_ldl_cov_ctx #(
     reg signed [31:0] re_r;
     reg signed [31:0] im_r;
     begin
-      re_r   = ($signed({{(32 - WB) {re[WB-1]}}, re}) + 32'sd128) >>> 8;
-      im_r   = ($signed({{(32 - WB) {im[WB-1]}}, im}) + 32'sd128) >>> 8;
+      re_r   = ($signed({{(32 - WB) {re[WB-1]}}, re}) + 32'sd256) >>> 9;
+      im_r   = ($signed({{(32 - WB) {im[WB-1]}}, im}) + 32'sd256) >>> 9;
       pack_l = {sat18(im_r), sat18(re_r)};
     end
   endfunction

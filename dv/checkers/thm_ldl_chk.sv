@@ -303,7 +303,8 @@ module thm_ldl_cov_chk #(
 
   localparam logic [3:0] OP_CD = 4'd10;
   localparam int LAST_WORD = 136;
-  localparam logic signed [ACCW-1:0] PIVOT_MIN = 61'sd256 <<< 19;
+  // theta_R, 2^-13 in s9.19
+  localparam logic signed [ACCW-1:0] PIVOT_MIN = 61'sd64 <<< 19;
 
   // --------------------------------------------------------------------------
   // COV stream
