@@ -345,7 +345,7 @@ SYNTH_DIR   := $(BUILD)/synth
 # Parameters that thm_top gives its units
 UNIT_PARAMS_thm_ldl  := SETS=4
 UNIT_PARAMS_thm_sub  := SETS=4
-UNIT_PARAMS_thm_regs := MULTS=224
+UNIT_PARAMS_thm_regs := MULTS=236
 
 # Every unit runs, and the target fails if any of them fails
 synth:

@@ -102,36 +102,28 @@ module thm_ldl_cov_ctx #(
   // ==========================================================================
   // Upper triangle order of the record
   // ==========================================================================
-  // entry n of the row-major upper triangle sits in row up_row(n)
-  function integer up_row;
-    input integer n;
-    integer row;
-    integer base;
+  // entry (row, col) of the row-major upper triangle, col >= row
+  function integer up_entry;
+    input integer row;
+    input integer col;
     begin
-      up_row = 0;
-      base   = 0;
-      for (row = 0; row < N; row = row + 1) begin
-        if (n >= base) begin
-          up_row = row;
-        end
-        base = base + N - row;
-      end
+      up_entry = N * row - row * (row - 1) / 2 + col - row;
     end
   endfunction
 
-  function integer up_col;
-    input integer n;
-    integer row;
-    integer base;
+  function integer up_beat;
+    input integer row;
+    input integer col;
     begin
-      up_col = 0;
-      base   = 0;
-      for (row = 0; row < N; row = row + 1) begin
-        if (n >= base && n < base + N - row) begin
-          up_col = row + n - base;
-        end
-        base = base + N - row;
-      end
+      up_beat = up_entry(row, col) / 16;
+    end
+  endfunction
+
+  function integer up_word;
+    input integer row;
+    input integer col;
+    begin
+      up_word = up_entry(row, col) % 16;
     end
   endfunction
 
@@ -284,19 +276,17 @@ module thm_ldl_cov_ctx #(
   // record is stored as it arrives and shifted in place once it is all in,
   // the entries of one beat a cycle.
   reg signed [15:0] beat_max;
-  integer           entry;
+  integer           diag_index;
 
   always @(*) begin
     beat_max = (s_load_beat == 4'd0) ? $signed(s_load_data[15:0]) : gmax_reg;
-    for (entry = 0; entry < `THM_COV_ENTRIES; entry = entry + 1) begin
-      if ({28'd0, s_load_beat} == entry / 16 && up_row(
-              entry
-          ) == up_col(
-              entry
+    for (diag_index = 0; diag_index < N; diag_index = diag_index + 1) begin
+      if ({28'd0, s_load_beat} == up_beat(
+              diag_index, diag_index
           ) && $signed(
-              s_load_data[32*(entry%16)+:16]
+              s_load_data[32*up_word(diag_index, diag_index)+:16]
           ) > beat_max) begin
-        beat_max = s_load_data[32*(entry%16)+:16];
+        beat_max = s_load_data[32*up_word(diag_index, diag_index)+:16];
       end
     end
   end
@@ -341,6 +331,8 @@ module thm_ldl_cov_ctx #(
   reg signed [CW-1:0] shifted_re;
   reg signed [CW-1:0] shifted_im;
   integer             w;
+  integer             conv_row;
+  integer             conv_col;
 
   function signed [WB-1:0] sat_c;
     input signed [CW-1:0] value;
@@ -360,13 +352,15 @@ module thm_ldl_cov_ctx #(
       conv_in_re[w] = {WB{1'b0}};
       conv_in_im[w] = {WB{1'b0}};
     end
-    for (entry = 0; entry < `THM_COV_ENTRIES; entry = entry + 1) begin
-      if ({28'd0, conv_reg} == entry / 16) begin
-        if (up_row(entry) == up_col(entry)) begin
-          conv_in_re[entry%16] = diag[up_row(entry)];
-        end else begin
-          conv_in_re[entry%16] = ta_re[low_of(up_col(entry), up_row(entry))];
-          conv_in_im[entry%16] = ta_im[low_of(up_col(entry), up_row(entry))];
+    for (conv_row = 0; conv_row < N; conv_row = conv_row + 1) begin
+      for (conv_col = conv_row; conv_col < N; conv_col = conv_col + 1) begin
+        if ({28'd0, conv_reg} == up_beat(conv_row, conv_col)) begin
+          if (conv_col == conv_row) begin
+            conv_in_re[up_word(conv_row, conv_col)] = diag[conv_row];
+          end else begin
+            conv_in_re[up_word(conv_row, conv_col)] = ta_re[low_of(conv_col, conv_row)];
+            conv_in_im[up_word(conv_row, conv_col)] = ta_im[low_of(conv_col, conv_row)];
+          end
         end
       end
     end
@@ -392,24 +386,39 @@ module thm_ldl_cov_ctx #(
   // lower entries hold conj(R) until their t is written over them.
   integer result;
 
+  integer load_row;
+  integer load_col;
+
   always @(posedge clk) begin
     if (s_load) begin
-      for (entry = 0; entry < `THM_COV_ENTRIES; entry = entry + 1) begin
-        if ({28'd0, s_load_beat} == entry / 16) begin
-          if (up_row(entry) == up_col(entry)) begin
-            diag[up_row(entry)] <=
-                raw({s_load_data[32*(entry%16)+15], s_load_data[32*(entry%16)+:16]});
-          end else begin
-            ta_re[low_of(
-                up_col(entry), up_row(entry)
-            )] <= raw(
-                {s_load_data[32*(entry%16)+15], s_load_data[32*(entry%16)+:16]}
-            );
-            ta_im[low_of(
-                up_col(entry), up_row(entry)
-            )] <= -raw(
-                {s_load_data[32*(entry%16)+31], s_load_data[32*(entry%16)+16+:16]}
-            );
+      for (load_row = 0; load_row < N; load_row = load_row + 1) begin
+        for (load_col = load_row; load_col < N; load_col = load_col + 1) begin
+          if ({28'd0, s_load_beat} == up_beat(load_row, load_col)) begin
+            if (load_col == load_row) begin
+              diag[load_row] <= raw(
+                  {
+                    s_load_data[32*up_word(load_row, load_col)+15],
+                    s_load_data[32*up_word(load_row, load_col)+:16]
+                  }
+              );
+            end else begin
+              ta_re[low_of(
+                  load_col, load_row
+              )] <= raw(
+                  {
+                    s_load_data[32*up_word(load_row, load_col)+15],
+                    s_load_data[32*up_word(load_row, load_col)+:16]
+                  }
+              );
+              ta_im[low_of(
+                  load_col, load_row
+              )] <= -raw(
+                  {
+                    s_load_data[32*up_word(load_row, load_col)+31],
+                    s_load_data[32*up_word(load_row, load_col)+16+:16]
+                  }
+              );
+            end
           end
         end
       end
@@ -418,13 +427,15 @@ module thm_ldl_cov_ctx #(
       end
     end
     if (state_reg == CX_CONV) begin
-      for (entry = 0; entry < `THM_COV_ENTRIES; entry = entry + 1) begin
-        if ({28'd0, conv_reg} == entry / 16) begin
-          if (up_row(entry) == up_col(entry)) begin
-            diag[up_row(entry)] <= conv_out_re[entry%16];
-          end else begin
-            ta_re[low_of(up_col(entry), up_row(entry))] <= conv_out_re[entry%16];
-            ta_im[low_of(up_col(entry), up_row(entry))] <= conv_out_im[entry%16];
+      for (load_row = 0; load_row < N; load_row = load_row + 1) begin
+        for (load_col = load_row; load_col < N; load_col = load_col + 1) begin
+          if ({28'd0, conv_reg} == up_beat(load_row, load_col)) begin
+            if (load_col == load_row) begin
+              diag[load_row] <= conv_out_re[up_word(load_row, load_col)];
+            end else begin
+              ta_re[low_of(load_col, load_row)] <= conv_out_re[up_word(load_row, load_col)];
+              ta_im[low_of(load_col, load_row)] <= conv_out_im[up_word(load_row, load_col)];
+            end
           end
         end
       end
@@ -772,8 +783,10 @@ module thm_ldl_cov_ctx #(
           18'd0, round_down(r_val[ws_index_reg[3:0]], e_val[ws_index_reg[3:0]] - emin_reg)
         };
       end
+      // Word 136 completes the set for array B, so it waits until this
+      // context is the older one
       WS_EXP: begin
-        word      = prog_done;
+        word      = prog_done & s_oldest;
         word_addr = ADDR_EXP;
         word_data = flag_reg ? {25'd0, 1'b1, 10'd0} : {25'd0, 1'b0, scale_xsh, scale_kx};
       end

@@ -65,6 +65,18 @@ module thm_pset_fv (
       .m_tok_valid (tok_valid),
       .m_tok_ready (tok_ready),
       .m_tok_data  (tok_data),
+      .s_gram_cflag(1'b0),
+      .m_tok_cflag (),
+      .s_cov_valid (1'b0),
+      .s_cov_ready (),
+      .s_cov_data  ('0),
+      .s_cov_err   (1'b0),
+      .s_cov_last  (1'b0),
+      .m_wset_we   (),
+      .m_wset_set  (),
+      .m_wset_addr (),
+      .m_wset_data (),
+      .s_wfree     (1'b0),
       .m_perf_mul  ()
   );
 

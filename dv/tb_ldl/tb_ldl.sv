@@ -433,6 +433,10 @@ module tb_ldl;
   int          wfree_queue     [         $];
   int          wset_next = 0;
   int          wset_cycle      [         $];
+  int          cov_start       [      int];
+  longint      cov_latency_sum = 0;
+  int          cov_latency_count = 0;
+  int          cov_latency_max = 0;
 
   function automatic bit cov_more();
     if (!cov_on) return 1'b0;
@@ -447,6 +451,7 @@ module tb_ldl;
       cov_beat_index = 0;
     end else begin
       if (s_cov_valid && s_cov_ready) begin
+        if (cov_beat_index == 0) cov_start[cov_send] = cycle;
         if (cov_beat_index == `THM_COV_BEATS - 1) begin
           cov_beat_index = 0;
           cov_send++;
@@ -518,7 +523,14 @@ module tb_ldl;
           cov_check++;
           wset_busy[m_wset_set] = 1'b1;
           wfree_queue.push_back(int'(m_wset_set));
-          if (perf_mode && !cov_stop) wset_cycle.push_back(cycle);
+          if (perf_mode && !cov_stop) begin
+            wset_cycle.push_back(cycle);
+            cov_latency_sum += cycle - cov_start[cov_check-1];
+            cov_latency_count++;
+            if (cycle - cov_start[cov_check-1] > cov_latency_max) begin
+              cov_latency_max = cycle - cov_start[cov_check-1];
+            end
+          end
         end
       end
     end
@@ -748,6 +760,8 @@ module tb_ldl;
           ii_count = wset_cycle.size() - 2;
           $display("whitening set interval: mean %0d cycles over %0d sets", ii_sum / ii_count,
                    ii_count);
+          $display("record latency, first beat to word 136: mean %0d, max %0d cycles",
+                   cov_latency_sum / cov_latency_count, cov_latency_max);
           if ($value$plusargs("II_MAX=%d", ii_limit) && (ii_sum / ii_count > ii_limit)) begin
             failed++;
             $error("mean whitening set interval %0d cycles, above %0d", ii_sum / ii_count,
