@@ -16,6 +16,13 @@ A = L D L^H, computes the diagonal of A^-1 from L^-1 and D^-1, and derives
 the bias correction and the post-equalization SINR of every layer. It writes
 the task's parameter set into array B and sends the Solve token.
 
+On an IRC first-pass task the unit also runs its covariance program. It
+receives the segment's covariance R and exponent e_R on the COV stream,
+factors R = L_R D_R L_R^H and writes the whitening set into one of the two
+whitening sets of array B (arithmetic chapter, section 10). The factor
+program later receives T~_w and N0~_w of the same task in place of T~ and
+N0~, together with the covariance flag, and is otherwise unchanged.
+
 2 Arithmetic
 ============
 
@@ -233,7 +240,25 @@ below.
    BEXP    block exponent of the Gram transfer
    ======  ================================================================
 
-2.11 Precision
+2.11 Covariance program
+-----------------------
+
+The covariance program follows the arithmetic chapter, sections 10.3 and
+10.4, with the working word, reciprocal and sums of sections 2.1 and 2.4.
+A pivot below theta_R (64 in W) is raised to 64 before its reciprocal is
+formed, so e_j is at least 6 and the shift of l_ij is at least 5. The
+whitening words of a flagged segment are those of the arithmetic chapter,
+section 10.4, whatever the values formed.
+
+A record with a failed COV beat is flagged. The DMA has zeroed the beat,
+and the model processes such a record as R = 0, which is flagged by g_R = 0
+and gives the same words.
+
+A Gram transfer with ``s_gram_cflag`` set gives the outputs of a flagged
+segment (section 2.6) whatever the task's own pivots. ``m_tok_cflag`` goes
+with the task's Solve token and names the covariance as the cause of FLAG.
+
+2.12 Precision
 --------------
 
 The model's own check (``python3 dv/model/selfcheck.py``, which no make
@@ -261,7 +286,9 @@ section 9, covers the whole detector.
 The unit has one parameter, ``SETS``, the number of parameter sets in array
 B (3 or 4, default 3). The ports of ``thm_ldl`` besides ``clk`` and
 ``rst_n`` are listed in the table below. The streams follow the handshake
-rule of the microarchitecture chapter, section 2.1.
+rule of the microarchitecture chapter, section 2.1. The widths of the new
+IRC ports are named in ``rtl/thm_defs.vh`` (``THM_DW``, ``THM_WSET_IW``,
+``THM_WSET_AW``, ``THM_WSET_DW`` and ``THM_LDL_MULW``).
 
 .. table:: Ports
 
@@ -275,6 +302,7 @@ rule of the microarchitecture chapter, section 2.1.
    ``s_gram_tok``      191    in   task token, stable for the transfer
    ``s_gram_n0``       24     in   N0~, stable for the transfer
    ``s_gram_bexp``     6      in   block exponent, stable for the transfer
+   ``s_gram_cflag``    1      in   covariance flag, stable for the transfer
    ``s_var_valid``     1      in   variance beat valid, feedback tasks only
    ``s_var_ready``     1      out  variance beat accepted
    ``s_var_data``      128    in   u2.14 variance of layer l in [16l+15:16l]
@@ -286,8 +314,19 @@ rule of the microarchitecture chapter, section 2.1.
    ``m_tok_valid``     1      out  Solve token valid
    ``m_tok_ready``     1      in   Solve token accepted
    ``m_tok_data``      520    out  Solve token
-   ``m_perf_mul``      4      out  multipliers taken by the beats and the reciprocal request
-                                   of the cycle before, 0 to 8
+   ``m_tok_cflag``     1      out  covariance flag of the token's task, the cause of FLAG
+   ``s_cov_valid``     1      in   COV beat valid, IRC first-pass tasks only
+   ``s_cov_ready``     1      out  COV beat accepted
+   ``s_cov_data``      512    in   beat b of the record, entry 16b + w of R in [32w+31:32w]
+   ``s_cov_err``       1      in   the beat's read failed and its data is zero
+   ``s_cov_last``      1      in   last beat of the record, checked but not used
+   ``m_wset_we``       1      out  whitening word write
+   ``m_wset_set``      1      out  whitening set
+   ``m_wset_addr``     8      out  word address, 0 to 136, word 136 last
+   ``m_wset_data``     36     out  word
+   ``s_wfree``         1      in   pulse, array B released its oldest whitening set
+   ``m_perf_mul``      5      out  multipliers taken by the beats and the reciprocal request
+                                   of the cycle before, 0 to 20
    ==================  =====  ===  ==========================================================
 
 4 Structure
@@ -322,6 +361,12 @@ The module files are listed in the table below.
    ``thm_ldl_token``         SINR results of the tail task and the Solve token
    ``thm_ldl_sinr``          SINR mantissa, exponent and dB of one layer
    ``thm_ldl_db_table``      dB table G, generated
+   ``thm_ldl_cov``           covariance program, record input, whitening sets and their
+                             write port
+   ``thm_ldl_cov_ctx``       one covariance context, R, t, l, pivot reciprocals, flag and
+                             whitening words
+   ``thm_ldl_cov_prog``      chain and t programs of one covariance context
+   ``thm_ldl_cov_issue``     covariance operand readiness, lane choice and lane state
    ``thm_recip``             reciprocal (arithmetic chapter, section 6)
    ``thm_recip_table``       reciprocal seed table, generated
    ========================  =============================================================
@@ -343,7 +388,9 @@ from them in the same cycle.
 4.2 Lanes
 ---------
 
-The arithmetic runs on two lanes. A lane forms a complex product with three
+The arithmetic runs on six lanes. Lanes 0 and 1 serve the factor, inverse
+and tail programs, and lanes 2 to 5 the covariance program (section 4.7).
+A lane forms a complex product with three
 real multiplies and five adds, the form that the requirements take from
 "Efficient VLSI Architectures for Matrix Inversion in Soft-Input
 Soft-Output MMSE MIMO Detectors" (section IV.B):
@@ -372,7 +419,7 @@ their own.
    =====  ==============  ======================================================
 
 An operation is one sum of section 2 (one entry of p, d, t, l, V, q, S,
-beta, den or P), issued as one beat per product. Its initial term enters the
+beta, den or P, or one d, t or l of R), issued as one beat per product. Its initial term enters the
 accumulator on the first beat, scaled to the products' binary point with
 the rounding constant of the final shift. The result leaves in the cycle of
 the last accumulation. A write-back shift by 19 (d, t, V, q) or 18 (S) is
@@ -387,9 +434,10 @@ the table below.
    ==============  ===========  =================================================
    Mode            Multipliers  Operations
    ==============  ===========  =================================================
-   complex         3            t (a conj(b)), V (a b)
-   real part       2            d (Re(a conj(b))), q (squared magnitude, a conj(a))
-   scale           2            l (a complex entry times a real reciprocal)
+   complex         3            t and t of R (a conj(b)), V (a b)
+   real part       2            d and d of R (Re(a conj(b))), q (squared magnitude,
+                                a conj(a))
+   scale           2            l and l of R (a complex entry times a real reciprocal)
    real            1            p, S, beta, den and P
    ==============  ===========  =================================================
 
@@ -399,7 +447,7 @@ conj(a), one entry of q a beat, and leaves the second multiplier idle.
 A multiplier is counted once however many partial products form it, as
 each 30 by 30 product of a lane is. The reciprocal has two, M C (as two 18
 by 9 partial products) and C E (18 by 19 bits), and both work once for each
-request. With the six of the lanes the unit has eight multipliers.
+request. With the eighteen of the lanes the unit has 20 multipliers.
 ``m_perf_mul`` adds two in the cycle a request enters the reciprocal.
 
 4.3 Reciprocal
@@ -421,6 +469,9 @@ layer goes first. The eight variance reciprocals of a feedback task are
 requested as soon as its variance beat arrives. The beat is held until the
 task's prior terms are formed, and the next beat is accepted from then on,
 so a feedback task's reciprocals are ready when its Gram entries start.
+
+Covariance pivots take the cycles that the factor pivots and the waiting
+requests leave (section 4.7).
 
 4.4 Programs and hand-off
 -------------------------
@@ -506,6 +557,66 @@ The multiply of stage 4 has the stage to itself. The rounding constant of
 section 2.8 enters the sum of stage 5 as a third operand, so the latency is
 five cycles.
 
+4.7 Covariance program
+----------------------
+
+The covariance program has two contexts. Each holds the 136 entries of R and
+t, the 120 entries of l, the pivot reciprocals and the flag of one segment,
+about 15,000 bits in flops, because the six lanes read them in any cycle.
+One context factors a segment while the other loads and starts the next,
+because one segment takes longer than the interval. Records fill the
+contexts in turn, and the contexts start, take their whitening sets and
+complete them in the same turn, which is task order.
+
+A record is 9 beats of 512 bits. Word n of the 144 words holds entry n of
+R's upper triangle in row-major order, (0,0), (0,1) to (0,15), (1,1) to
+(15,15), as 16-bit I/Q with the in-phase part in the low half, and word 136
+holds e_R in bits 4 to 0. The quadrature part of a diagonal entry and words
+137 to 143 are not used. ``s_cov_ready`` is high while the context that
+takes the next record is free. The context stores the entries as they
+arrive and tracks g_R. Once the record is in, it shifts the entries into W
+in place, the 16 entries of one beat a cycle, and checks each against the
+range of W. Column 0 of t, conj(R) of row 0, is valid from then on.
+
+Each context runs two programs, and every entry carries a valid bit as in
+section 4.4. The chain program issues d_0 and then, for each column j, the
+pivot d_(j+1) and the l entries of column j. The t program issues the t
+entries of columns 1 to 14, row by row. Every t and d has as many beats as
+terms, up to 15.
+
+A free lane takes the heads of the chain programs first, the older
+context's first, and then the heads of the t programs. A d and the first t
+of a column lead to the next pivot, so they are taken as soon as they are
+reached and wait in their lane for their last operand. Any other t is taken
+once all of its operands are in, and an l once its operands are in, so
+neither holds a lane idle. Operations that may wait hold at most three of
+the four lanes of the program, and d_(j+1) is taken only after the first t
+of column j, on which it waits through l(j+1, j). The operation that a
+waiting one needs therefore always finds a lane. The covariance program
+also takes a free cycle of lane 0 or 1 for an l, which issues in the cycle
+it is taken, so the factor program never finds these lanes held.
+
+A covariance pivot goes to the reciprocal in the cycle it is formed when no
+factor pivot and no waiting request of the factor or tail programs takes
+that cycle, and waits in its context otherwise. The l operations use its
+result in the cycle it arrives. The pivot chain of R is then the
+reciprocal, one l and the last beat of d, 15 cycles a pivot.
+
+A context takes the next whitening set when it starts, before its first
+operation, and only while array B has released one. Both sets are free
+after reset, and they are used in the order 0, 1, 0 and so on. The context
+writes the L_R words in column order as the l entries are formed, then the
+16 dmR words once every pivot reciprocal is in, and then word 136. A
+flagged set writes words 0 to 135 again as zero before word 136. The older
+context has the write port when both have a word. Word 136 completes a set
+for array B, and a context writes it only when it is the older one.
+
+Each program takes its tasks in order. The factor program serves the older
+task and has lanes 0 and 1 and the reciprocal first. Each buffer that the
+unit writes in array B is reserved before the operation that writes it
+starts, in task order: a parameter set when a factor task starts (section
+4.5) and a whitening set when a covariance context starts.
+
 5 Timing and results
 ====================
 
@@ -577,8 +688,20 @@ NL = 8 the mean is 158 cycles and the largest 166, against a limit of 160
 on the mean. A first-pass task takes 159 cycles and a feedback task 158,
 with single intervals of 151 and 166 where the pass changes. The interval
 at NL = 8 is bound by the pivot chain and the V and q entries of the last
-row. At NL = 8 the eight multipliers are busy 3.92 of 8 on average (49%,
-``m_perf_mul``).
+row. At NL = 8 the factor program keeps 3.92 of the 20 multipliers busy on
+average (20%, ``m_perf_mul``). The covariance program adds nothing to these
+tasks.
+
+On IRC first-pass tasks the interval is measured with the covariance
+records of the ``irc`` set sent in turn beside the NL = 8 tasks of the
+``full_layers`` set, the Gram entries of each task held until its
+whitening set is complete, as in the pipeline, and every set released at
+once (``make run-interval-ldl-irc``). The whitening sets come every 226
+cycles on average and the Solve tokens every 235, against a limit of 250
+on the mean. A record takes 456 cycles on average from its first beat to
+word 136, and 603 at most, so the two contexts overlap. The 20 multipliers
+are busy 12.22 of 20 on average. The covariance program is bound by its
+lanes.
 
 The intervals at smaller NL are not measured. Every task writes its 80
 parameter words through one port, so no interval is shorter than 80
@@ -599,6 +722,21 @@ again after a reset. A run fails when a token comes more than 1,000 cycles
 after its task's last Gram entry, or when the vectors are not done within
 200,000 cycles.
 
+On an IRC set (plusarg ``+IRC``, given by the make targets to the sets
+``irc`` and ``irc_pivot_edge``) the testbench also reads the covariance
+records and whitening sets of the verification chapter, section 2.8. It
+drives the COV stream with random pauses, keeps a copy of both whitening
+sets from ``m_wset``, and compares each set and its flag with the expected
+values bit for bit when its word 136 is written. It checks that the sets go
+round in turn and that none is written while array B holds it, releases
+each after a random delay, and compares ``m_tok_cflag`` with the cause of
+each factor task. After a reset the records from the first one without a
+complete set are sent again. The multipliers of every record, 2,192, are
+checked with those of the tasks. The plusarg ``+COVVEC`` takes the records
+of another set and sends them in turn until the Gram tasks are done, and
+``+PAIR`` holds the Gram entries of each task until its whitening set is
+complete, as the interval run does.
+
 The runs of the unit are listed in the table below. The vector sets are
 described in the verification chapter, section 3.1.
 
@@ -613,6 +751,9 @@ described in the verification chapter, section 3.1.
    ``make run-rnd-ldl``            random set from a random two-state start of the unit
    ``make run-interval-ldl``       ``full_layers`` set, intervals of its last 24 tasks, mean
                                    at most 160 cycles
+   ``make run-interval-ldl-irc``   ``full_layers`` set with the records of the ``irc`` set,
+                                   intervals of the tokens and whitening sets of its last 24
+                                   tasks, means at most 250 cycles
    ==============================  ==========================================================
 
 The vectors come from the bit-accurate model (``dv/model/vectors.py``). The
@@ -623,10 +764,17 @@ the model forms exactly that pivot and flags the task exactly when the
 pivot is 255, and the testbench compares FLAG and the whole set of every
 task. The ``pivot_low`` set forms a second pivot of -1, 0 or 1 from two
 identical columns with N0~ = 0, and its generator stops unless the model
-forms that pivot and flags the task.
+forms that pivot and flags the task. The ``irc_pivot_edge`` set holds
+first-pass records in which one pivot of R is 63, 64 or 65 in W (one LSB
+below, at and above theta_R), and its generator stops unless the model
+forms that pivot and flags the record exactly when the pivot is 63. The
+``irc`` set holds random records with failed COV beats, rank-deficient R
+and R = N0 I among them, and first-pass and feedback tasks whose
+covariance flags the factor program must pass on.
 
 The bound checkers of ``dv/checkers/thm_ldl_chk.sv`` hold the assertions
-listed in the table below. The last three are bound to ``thm_ldl_pset``.
+listed in the table below. The three ``a_set`` assertions are bound to
+``thm_ldl_pset``, and the last eight to ``thm_ldl_cov``.
 
 .. table:: Assertions
 
@@ -649,6 +797,15 @@ listed in the table below. The last three are bound to ``thm_ldl_pset``.
    ``a_set_credit_range``    the free sets never exceed SETS
    ``a_set_acquire_credit``  a set is taken only when one is free
    ``a_set_pfree_room``      a release never raises the free sets above SETS
+   ``cov_stable``            a stalled COV beat does not change
+   ``cov_last``              ``s_cov_last`` marks the ninth beat of a record and no other
+   ``wset_free``             no whitening word is written to a set that array B holds
+   ``wset_addr``             whitening word addresses stay within 0 to 136
+   ``wset_order``            sets are completed in turn, 0, 1, 0
+   ``wfree_bound``           array B never releases more whitening sets than it holds
+   ``lent_priority``         a covariance operation issues on lane 0 or 1 only in a cycle
+                             that the factor lanes leave free
+   ``cov_pivot_flagged``     a record with a pivot of R below 2^-13 completes with its flag
    ========================  ===============================================================
 
 The proof ``thm_pset`` of ``make formal`` takes the LDL unit with array B,
