@@ -390,10 +390,10 @@ from them in the same cycle.
 
 The arithmetic runs on six lanes. Lanes 0 and 1 serve the factor, inverse
 and tail programs, and lanes 2 to 5 the covariance program (section 4.7).
-A lane forms a complex product with three
-real multiplies and five adds, the form that the requirements take from
-"Efficient VLSI Architectures for Matrix Inversion in Soft-Input
-Soft-Output MMSE MIMO Detectors" (section IV.B):
+A lane forms a complex product with three real multiplies and five adds,
+the form that the requirements take from "Efficient VLSI Architectures for
+Matrix Inversion in Soft-Input Soft-Output MMSE MIMO Detectors" (section
+IV.B):
 
 * k1 = b_re (a_re + a_im), k2 = a_re (b_im - b_re), k3 = a_im (b_re + b_im)
 * re = k1 - k3 and im = k1 + k2
@@ -419,9 +419,9 @@ their own.
    =====  ==============  ======================================================
 
 An operation is one sum of section 2 (one entry of p, d, t, l, V, q, S,
-beta, den or P, or one d, t or l of R), issued as one beat per product. Its initial term enters the
-accumulator on the first beat, scaled to the products' binary point with
-the rounding constant of the final shift. The result leaves in the cycle of
+beta, den or P, or one d, t or l of R), issued as one beat per product. Its
+initial term enters the accumulator on the first beat, scaled to the
+products' binary point with the rounding constant of the final shift. The result leaves in the cycle of
 the last accumulation. A write-back shift by 19 (d, t, V, q) or 18 (S) is
 wiring, so a dependent operation can issue five cycles after the beat it
 depends on.
@@ -600,7 +600,8 @@ A covariance pivot goes to the reciprocal in the cycle it is formed when no
 factor pivot and no waiting request of the factor or tail programs takes
 that cycle, and waits in its context otherwise. The l operations use its
 result in the cycle it arrives. The pivot chain of R is then the
-reciprocal, one l and the last beat of d, 15 cycles a pivot.
+reciprocal, one l and the last beat of d, 15 cycles a pivot when the lanes
+are free.
 
 A context takes the next whitening set when it starts, before its first
 operation, and only while array B has released one. Both sets are free
