@@ -91,6 +91,32 @@ module thm_ldl_cov #(
     end
   end
 
+  // A beat is registered before it reaches its context, because the
+  // largest diagonal entry is searched over it in the next cycle. Its
+  // context still counts as free, so it takes the beat.
+  reg               load_reg;
+  reg               load_ctx_reg;
+  reg [        3:0] load_beat_reg;
+  reg [`THM_DW-1:0] load_data_reg;
+  reg               load_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_reg <= 1'b0;
+    end else begin
+      load_reg <= cov_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cov_fire) begin
+      load_ctx_reg  <= in_ctx_reg;
+      load_beat_reg <= beat_reg;
+      load_data_reg <= s_cov_data;
+      load_err_reg  <= s_cov_err;
+    end
+  end
+
   // ==========================================================================
   // Whitening sets
   // ==========================================================================
@@ -188,10 +214,10 @@ module thm_ldl_cov #(
       ) u_ctx (
           .clk            (clk),
           .rst_n          (rst_n),
-          .s_load         (cov_fire && in_ctx_reg == c),
-          .s_load_beat    (beat_reg),
-          .s_load_data    (s_cov_data),
-          .s_load_err     (s_cov_err),
+          .s_load         (load_reg && load_ctx_reg == c),
+          .s_load_beat    (load_beat_reg),
+          .s_load_data    (load_data_reg),
+          .s_load_err     (load_err_reg),
           .m_free         (ctx_free[c]),
           .m_loaded       (ctx_loaded[c]),
           .s_oldest       (old_ctx_reg == c),
