@@ -607,12 +607,16 @@ module thm_ldl_cov_ctx #(
     end
   endgenerate
 
+  // A lent lane takes the l at the head of the chain program and issues it
+  // in the cycle it is taken, so its operands are read from the head's
+  // place in that cycle, beside the choice of the lane.
+  wire [6:0] chain_index = cov_index(m_chain_row, m_chain_col);
+  wire signed [WB-1:0] chain_a_re = ta_re[chain_index];
+  wire signed [WB-1:0] chain_a_im = ta_im[chain_index];
+
   // Lanes below SHARED are lent by the factor program for l entries only
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_operand
-      wire       [   3:0] row = s_lane_row[4*lane+:4];
-      wire       [   3:0] col = s_lane_col[4*lane+:4];
-
       reg signed [WB-1:0] a_re;
       reg signed [WB-1:0] a_im;
       reg signed [WB-1:0] b_re;
@@ -620,23 +624,24 @@ module thm_ldl_cov_ctx #(
       reg signed [IW-1:0] init_re;
       reg signed [IW-1:0] init_im;
       reg        [   4:0] shift;
-      reg        [   6:0] ia;
 
       if (lane < SHARED) begin : g_shared
         always @(*) begin
-          ia      = cov_index(row, col);
-          a_re    = ta_re[ia];
-          a_im    = ta_im[ia];
-          b_re    = {{(WB - 18) {1'b0}}, r_col[18*col+:18]};
+          a_re    = chain_a_re;
+          a_im    = chain_a_im;
+          b_re    = {{(WB - 18) {1'b0}}, r_col[18*m_chain_col+:18]};
           b_im    = {WB{1'b0}};
           init_re = {IW{1'b0}};
           init_im = {IW{1'b0}};
-          shift   = e_col[5*col+:5];
+          shift   = e_col[5*m_chain_col+:5];
         end
       end else begin : g_own
         wire [3:0] kind = s_lane_kind[4*lane+:4];
+        wire [3:0] row = s_lane_row[4*lane+:4];
+        wire [3:0] col = s_lane_col[4*lane+:4];
         wire [3:0] beat = s_lane_beat[4*lane+:4];
         wire       zero = s_lane_zero[lane];
+        reg  [6:0] ia;
         reg  [6:0] ib;
 
         always @(*) begin
@@ -686,7 +691,13 @@ module thm_ldl_cov_ctx #(
   endgenerate
 
   // lent lanes take l entries alone, which need neither kind nor beat
-  wire unused_lent = ^{s_lane_kind[4*SHARED-1:0], s_lane_beat[4*SHARED-1:0], s_lane_zero[SHARED-1:0]};
+  wire unused_lent = ^{
+    s_lane_kind[4*SHARED-1:0],
+    s_lane_row[4*SHARED-1:0],
+    s_lane_col[4*SHARED-1:0],
+    s_lane_beat[4*SHARED-1:0],
+    s_lane_zero[SHARED-1:0]
+  };
 
   // ==========================================================================
   // Whitening words
