@@ -111,13 +111,13 @@ module thm_ldl_cov_issue #(
   // ==========================================================================
   // Heads
   // ==========================================================================
-  // Heads in priority order: the chain programs of the older and the newer
-  // context, then their t programs. A head that may wait in its lane (d,
+  // Heads 0 and 1 are the chain programs of contexts 0 and 1, and heads 2
+  // and 3 their t programs. A head that may wait in its lane (d,
   // and the first t of a column, which leads to the next pivot) is taken
   // as soon as it is reached. Any other t is taken once all its operands
   // are in, and an l once its operands are in, so neither holds a lane
   // idle.
-  wire [ 3:0] head_ctx = {~s_old, s_old, ~s_old, s_old};
+  wire [ 3:0] head_ctx = 4'b1010;
   wire [ 3:0] head_pending;
   wire [ 3:0] head_ready;
   wire [ 3:0] head_wait;
@@ -178,6 +178,7 @@ module thm_ldl_cov_issue #(
   reg     [2*LANES-1:0] load_head;
   reg     [  LANES-1:0] claimed;
   reg     [        3:0] take;
+  reg     [        1:0] pick;
   reg                   found;
   wire    [  LANES-1:0] lane_wait;
   integer               waiting;
@@ -198,20 +199,23 @@ module thm_ldl_cov_issue #(
         waiting = waiting + 1;
       end
     end
+    // the chain heads first, then the t heads, the older context first
+    pick = 2'd0;
     for (pass = 0; pass < 4; pass = pass + 1) begin
       found = 1'b0;
-      if (head_pending[pass] && head_ready[pass] && (!head_wait[pass] || waiting < LANES - SHARED - 1)) begin
+      pick  = {pass[1], pass[0] ^ s_old};
+      if (head_pending[pick] && head_ready[pick] && (!head_wait[pick] || waiting < LANES - SHARED - 1)) begin
         for (step = 0; step < LANES; step = step + 1) begin
           lane_index = (step + SHARED) % LANES;
           if (!found && !claimed[lane_index] && !lane_busy[lane_index] &&
               (lane_index >= SHARED ? 1'b1 :
-               (s_lent_free[lane_index%SHARED] && head_short[pass]))) begin
+               (s_lent_free[lane_index%SHARED] && head_short[pick]))) begin
             found                      = 1'b1;
             claimed[lane_index]        = 1'b1;
             load[lane_index]           = 1'b1;
-            load_head[2*lane_index+:2] = pass[1:0];
-            take[pass]                 = 1'b1;
-            if (head_wait[pass]) begin
+            load_head[2*lane_index+:2] = pick;
+            take[pick]                 = 1'b1;
+            if (head_wait[pick]) begin
               waiting = waiting + 1;
             end
           end
@@ -220,10 +224,8 @@ module thm_ldl_cov_issue #(
     end
   end
 
-  assign m_chain_take[0] = (take[0] && !s_old) || (take[1] && s_old);
-  assign m_chain_take[1] = (take[0] && s_old) || (take[1] && !s_old);
-  assign m_t_take[0]     = (take[2] && !s_old) || (take[3] && s_old);
-  assign m_t_take[1]     = (take[2] && s_old) || (take[3] && !s_old);
+  assign m_chain_take = take[1:0];
+  assign m_t_take     = take[3:2];
 
   // ==========================================================================
   // Lane state
