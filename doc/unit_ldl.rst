@@ -593,8 +593,10 @@ neither holds a lane idle. Operations that may wait hold at most three of
 the four lanes of the program, and d_(j+1) is taken only after the first t
 of column j, on which it waits through l(j+1, j). The operation that a
 waiting one needs therefore always finds a lane. The covariance program
-also takes a free cycle of lane 0 or 1 for an l, which issues in the cycle
-it is taken, so the factor program never finds these lanes held.
+also takes a free cycle of lane 0 or 1 for the l at the head of a chain
+program. The l issues in the cycle it is taken, so the factor program never
+finds these lanes held, and its operands are read from the head's place
+beside the choice of the lane.
 
 A covariance pivot goes to the reciprocal in the cycle it is formed when no
 factor pivot and no waiting request of the factor or tail programs takes

@@ -852,13 +852,32 @@ module thm_ldl #(
   // ==========================================================================
   // Multiplier activity
   // ==========================================================================
+  // The counts of each lane are registered before they are summed, because
+  // the lane choice leaves no time for the sum in its cycle. The count
+  // therefore follows the work by two cycles.
+  reg     [              5:0] fac_mults_reg;
+  reg     [      2*LANES-1:0] cov_mults_reg;
+  reg                         recip_busy_reg;
   reg     [`THM_LDL_MULW-1:0] mul_sum;
   integer                     count;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fac_mults_reg  <= 6'd0;
+      cov_mults_reg  <= {(2 * LANES) {1'b0}};
+      recip_busy_reg <= 1'b0;
+    end else begin
+      fac_mults_reg  <= lane_mults;
+      cov_mults_reg  <= cov_mults;
+      recip_busy_reg <= recip_busy;
+    end
+  end
+
   always @(*) begin
-    mul_sum = {2'b00, lane_mults[2:0]} + {2'b00, lane_mults[5:3]} + (recip_busy ? 5'd2 : 5'd0);
+    mul_sum = {2'b00, fac_mults_reg[2:0]} + {2'b00, fac_mults_reg[5:3]} +
+        (recip_busy_reg ? 5'd2 : 5'd0);
     for (count = 0; count < LANES; count = count + 1) begin
-      mul_sum = mul_sum + {3'b000, cov_mults[2*count+:2]};
+      mul_sum = mul_sum + {3'b000, cov_mults_reg[2*count+:2]};
     end
   end
 
