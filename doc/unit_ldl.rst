@@ -326,7 +326,7 @@ IRC ports are named in ``rtl/thm_defs.vh`` (``THM_DW``, ``THM_WSET_IW``,
    ``m_wset_data``     36     out  word
    ``s_wfree``         1      in   pulse, array B released its oldest whitening set
    ``m_perf_mul``      5      out  multipliers taken by the beats and the reciprocal request
-                                   of the cycle before, 0 to 20
+                                   of two cycles before, 0 to 20
    ==================  =====  ===  ==========================================================
 
 4 Structure
@@ -448,7 +448,9 @@ A multiplier is counted once however many partial products form it, as
 each 30 by 30 product of a lane is. The reciprocal has two, M C (as two 18
 by 9 partial products) and C E (18 by 19 bits), and both work once for each
 request. With the eighteen of the lanes the unit has 20 multipliers.
-``m_perf_mul`` adds two in the cycle a request enters the reciprocal.
+``m_perf_mul`` adds two for a request that enters the reciprocal. The
+count of each lane is registered before the sum, because the lane choice
+leaves no time for the sum in its cycle.
 
 4.3 Reciprocal
 --------------
@@ -639,33 +641,38 @@ in flops.
 
 The results of the unit synthesized alone at the slow corner with four
 parameter sets, as the top builds it (``make synth``), are listed in the
-table below.
+table below, beside those of the unit before the covariance program was
+added.
 
 .. table:: Synthesis of the unit alone
 
-   ==========================  ===============
-   Figure                      Result
-   ==========================  ===============
-   cells                       99,924
-   registers                   15,144
-   area (um^2)                 14,108
-   slack, ideal wires          +580 ps
-   slack, layout estimate      +1,015 ps
-   ==========================  ===============
+   ==========================  ===============  =====================
+   Figure                      Result           Without covariance
+   ==========================  ===============  =====================
+   cells                       498,471          99,924
+   registers                   51,041           15,144
+   area (um^2)                 68,430           14,108
+   slack, ideal wires          +68 ps           +580 ps
+   slack, layout estimate      +505 ps          +1,015 ps
+   ==========================  ===============  =====================
 
-The worst path by ideal wires runs from the data input of the Gram port
-into the T store. By the layout estimate the worst path of the unit is the
-pre-add stage of a lane, whose operand bits each drive several adders. In
-the synthesis of the whole design (``make synth-top``), the worst path by
-ideal wires lies outside the unit, with 212 ps to spare, and by the layout
-estimate the whole design meets the clock with 931 ps to spare.
+The covariance program accounts for the growth. Its two contexts hold about
+30,000 register bits, and their R, t and l entries are read through wide
+multiplexers for the operands of the six lanes, which make up most of the
+cells. The worst path by ideal wires runs from the chain program of a
+context through the lane choice and the read of R and t into the operand
+register of a covariance lane. By the layout estimate the worst path runs
+from the chain program into the operands of lane 1. The synthesis of the
+whole design (``make synth-top``) has not been run with the covariance
+program.
 
-The unit is laid out alone with four parameter sets, as the top builds it
-(``make pnr-thm_ldl eq-thm_ldl``). The results are listed in the table
-below. Slacks are in ps, and the total negative slack is zero at both
-corners.
+The unit was laid out alone with four parameter sets, as the top builds it
+(``make pnr-thm_ldl eq-thm_ldl``), before the covariance program was added,
+and has not been laid out again since. The results of that layout are
+listed in the table below. Slacks are in ps, and the total negative slack
+was zero at both corners.
 
-.. table:: Layout of the unit alone
+.. table:: Layout of the unit without the covariance program
 
    ==========================  ===============
    Figure                      Result
