@@ -303,7 +303,8 @@ order. The covariance program is given by ``cov_in.txt`` and
 ``cov_out.txt``, with one block for each first-pass task. The factor
 program is given by ``ldl_in.txt`` and ``ldl_out.txt`` in the format of
 section 2.3 with one more field at the end of the first line of each
-block, with one block for every task, first-pass and feedback.
+block, with one block for every task, first-pass and feedback. The header
+of every file is its block count.
 
 The first line of a block of ``cov_in.txt`` is ``tok``. The 9 beats of the
 COV command follow, one line of ``err beat`` each, covering bytes 576 to
@@ -313,8 +314,8 @@ is to be reported as failed, and the beat data is then zero already. A
 segment with any failed COV beat is processed with R = 0 in every entry,
 so it is flagged.
 
-The first line of a block of ``cov_out.txt`` is ``tok flag``, the token and
-the covariance flag (1 digit). 137 lines of ``word`` follow, the whitening
+The first line of a block of ``cov_out.txt`` is ``tok flag``, the input
+token unchanged and the covariance flag (1 digit). 137 lines of ``word`` follow, the whitening
 set at addresses 0 to 136 as the arithmetic chapter, section 10.4, gives
 it. The set is compared as written into array B, whichever of its two sets
 the unit selects.
@@ -734,8 +735,18 @@ test``.
   jobs from the doorbells of the register program and runs them on the
   memory image.
 
-Both passed when last run, ``selfcheck.py`` with its 22 checks and
-``readback.py`` on the random ``ldl`` set.
+``selfcheck.py`` also checks the IRC model: its reciprocal and
+factorization against the LDL unit's own on random tasks, X~ 2^-k_x
+against R^-1 H and T~_w against H^H R^-1 H to 2^-8, the unit noise of the
+whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
+layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
+gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
+``selfcheck.py`` and reads back every unit set of ``make vectors``, the IRC
+sets ``ldl.irc``, ``ldl.irc_pivot_edge`` and ``sub.irc``, and the top case
+``single_qpsk``.
+
+Both passed when last run, ``selfcheck.py`` with its 29 checks and
+``readback.py`` on every set that ``make model-check`` reads.
 
 3.7 RAM read data
 -----------------
@@ -1367,6 +1378,38 @@ took 61 s.
    feedback  sign changes            0 of 46,079,582
    ========  ======================  ==================  =============
 
+``python3 dv/model/accuracy.py --channels 10000 --seed 1 --irc`` runs the
+same comparison in IRC mode, which ``make accuracy`` runs after the first.
+Each channel adds 4 interfering streams, Rayleigh over the 16 receive
+streams with Gaussian symbols, each received 10 dB above N0. R is the exact
+interference-plus-noise covariance written into the 16-bit record with the
+smallest exponent that holds it, and both models take that record. The
+double-precision model whitens H and y with the Cholesky factor of R and
+detects with N0 = 1. The feedback pass of the bit-accurate model reads T~_w,
+N0~_w, s_w and the flag back from the first pass, as the whitened Gram
+record holds them. The default run gives the figures of the table below,
+with every figure within its target. Its condition numbers of R ranged from
+145 to 473, no segment was flagged and no Whiten output saturated. Its last
+run, with ``make accuracy ACC_JOBS=2`` on a shared machine of 8 cores, took
+114 s.
+
+.. table:: IRC accuracy of the default run (seed 1)
+
+   ========  ======================  ==================  =============
+   Pass      Figure                  Worst layer         Double mean
+   ========  ======================  ==================  =============
+   first     SINR of x               -0.0296 dB          31.65 dB
+   first     reported SINR           -0.0003 dB          31.63 dB
+   first     sign changes            15 of 46,045,335
+   feedback  SINR of x               -0.0274 dB          31.65 dB
+   feedback  reported SINR           -0.0003 dB          31.63 dB
+   feedback  sign changes            10 of 46,045,497
+   ========  ======================  ==================  =============
+
+``--inr``, ``--interferers``, ``--lr-frac`` and ``--v-guard`` set the
+interferers and the IRC widths, as used for the error budget and the range
+of R's condition number in the arithmetic chapter, section 10.7.
+
 The script also prints, for information only, the error of the
 fixed-point LLRs against four times the double-precision max-log LLRs
 where the latter are not saturated (1.4 LSB rms on the first pass). Options
@@ -1393,6 +1436,9 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case reference_slot``         46 s
    ``selfcheck.py``                                 2 s
    ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
+   ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
+   ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
+   ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
    ===============================================  ======================
 
 6 Settled points
