@@ -707,10 +707,10 @@ records of the ``irc`` set sent in turn beside the NL = 8 tasks of the
 ``full_layers`` set, the Gram entries of each task held until its
 whitening set is complete, as in the pipeline, and every set released at
 once (``make run-interval-ldl-irc``). The whitening sets come every 226
-cycles on average and the Solve tokens every 235, against a limit of 250
+cycles on average and the Solve tokens every 236, against a limit of 250
 on the mean. A record takes 456 cycles on average from its first beat to
 word 136, and 603 at most, so the two contexts overlap. The 20 multipliers
-are busy 12.22 of 20 on average. The covariance program is bound by its
+are busy 12.19 of 20 on average. The covariance program is bound by its
 lanes.
 
 The intervals at smaller NL are not measured. Every task writes its 80

@@ -762,7 +762,7 @@ module thm_ldl_cov_ctx #(
   endfunction
 
   // k = sR + e_R - eDR with eDR = 19 - emin, k_x = max(k, 0) and
-  // xsh = 2 + max(-k, 0)
+  // xsh = 1 + max(-k, 0)
   wire signed [6:0] scale_k = $signed(
       {3'd0, shift_r}
   ) + $signed(
@@ -771,7 +771,7 @@ module thm_ldl_cov_ctx #(
       {1'd0, emin_reg}
   );
   wire [5:0] scale_kx = scale_k[6] ? 6'd0 : scale_k[5:0];
-  wire [3:0] scale_xsh = scale_k[6] ? 4'd2 - scale_k[3:0] : 4'd2;
+  wire [3:0] scale_xsh = scale_k[6] ? 4'd1 - scale_k[3:0] : 4'd1;
 
   reg word;
   reg [`THM_WSET_AW-1:0] word_addr;
