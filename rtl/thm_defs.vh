@@ -121,7 +121,7 @@
 `define THM_SATW            16      // saturation count of a task
 
 // LDL unit
-`define THM_LDL_MULW        4       // multipliers busy in a cycle
+`define THM_LDL_MULW        5       // multipliers busy in a cycle
 `define THM_LDL_LANES       2       // lanes
 `define THM_LDL_OPW         4       // operation code
 `define THM_LDL_RQW         2       // reciprocal request kind
@@ -199,6 +199,14 @@
 // packer and totals
 `define THM_PACK_MULW       8       // multipliers busy in a cycle
 `define THM_MULW            10      // multipliers busy in a cycle, all units
+
+// ----------------------------------------------------------------------------
+// Interference rejection combining
+// ----------------------------------------------------------------------------
+`define THM_COV_BEATS       9       // COV beats of one record
+`define THM_COV_ENTRIES     136     // upper triangle of R, row-major
+`define THM_COV_EXPW        5       // R's exponent, bits [4:0] of word 136
+`define THM_LDL_CTAGW       5       // covariance pivot, context and index
 
 // ----------------------------------------------------------------------------
 // Task token
