@@ -26,7 +26,7 @@ module thm_ldl #(
     input  wire                     s_pfree,
     output wire                     m_tok_valid,
     input  wire                     m_tok_ready,
-    output wire [    `THM_SK_W-1:0] m_tok_data,
+    output reg  [    `THM_SK_W-1:0] m_tok_data,
     output wire                     m_tok_cflag,
     input  wire                     s_cov_valid,
     output wire                     s_cov_ready,
@@ -474,6 +474,66 @@ module thm_ldl #(
   );
 
   // ==========================================================================
+  // COV read errors
+  // ==========================================================================
+  // A failed COV beat zeroes R, which flags the segment, and it must also set
+  // ERR in the Solve token of its task. One bit per record is queued in task
+  // order and taken by the token of the next IRC first-pass task. Records are
+  // held back while the queue is full.
+  localparam ERRQ = 8;
+
+  wire                 cov_valid;
+  wire                 cov_ready;
+  wire [`THM_SK_W-1:0] tok_data;
+  reg  [     ERRQ-1:0] err_queue_reg;
+  reg  [          2:0] err_head_reg;
+  reg  [          2:0] err_tail_reg;
+  reg  [          3:0] err_count_reg;
+  reg                  err_record_reg;
+
+  wire                 err_full = err_count_reg == ERRQ[3:0];
+  wire                 cov_fire = cov_valid && cov_ready;
+  wire                 err_push = cov_fire && s_cov_last;
+  wire                 tok_first_irc = tok_data[`THM_TK_IRC] && !tok_data[`THM_TK_PASS];
+  wire                 err_pop = m_tok_valid && m_tok_ready && tok_first_irc;
+
+  assign cov_valid   = s_cov_valid && !err_full;
+  assign s_cov_ready = cov_ready && !err_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_head_reg   <= 3'd0;
+      err_tail_reg   <= 3'd0;
+      err_count_reg  <= 4'd0;
+      err_record_reg <= 1'b0;
+    end else begin
+      if (cov_fire) begin
+        err_record_reg <= s_cov_last ? 1'b0 : (err_record_reg | s_cov_err);
+      end
+      if (err_push) begin
+        err_tail_reg <= err_tail_reg + 3'd1;
+      end
+      if (err_pop) begin
+        err_head_reg <= err_head_reg + 3'd1;
+      end
+      err_count_reg <= err_count_reg + {3'd0, err_push} - {3'd0, err_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (err_push) begin
+      err_queue_reg[err_tail_reg] <= err_record_reg | s_cov_err;
+    end
+  end
+
+  always @(*) begin
+    m_tok_data = tok_data;
+    if (tok_first_irc && err_count_reg != 4'd0 && err_queue_reg[err_head_reg]) begin
+      m_tok_data[`THM_TK_ERR] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Covariance program
   // ==========================================================================
   wire [         LANES-1:0] cov_issue;
@@ -513,8 +573,8 @@ module thm_ldl #(
   ) u_cov (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_cov_valid  (s_cov_valid),
-      .s_cov_ready  (s_cov_ready),
+      .s_cov_valid  (cov_valid),
+      .s_cov_ready  (cov_ready),
       .s_cov_data   (s_cov_data),
       .s_cov_err    (s_cov_err),
       .s_cov_last   (s_cov_last),
@@ -845,7 +905,7 @@ module thm_ldl #(
       .s_sinr_beta    (sinr_beta),
       .m_tok_valid    (m_tok_valid),
       .m_tok_ready    (m_tok_ready),
-      .m_tok_data     (m_tok_data),
+      .m_tok_data     (tok_data),
       .m_fire         (token_fire)
   );
 

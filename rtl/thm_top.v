@@ -178,13 +178,37 @@ module thm_top (
   wire                             pfree;
   wire                             ldl_tok_valid;
   wire                             ldl_tok_ready;
-  wire [                  SKW-1:0] ldl_tok_data;
+  wire [                  SKW-1:0] ldl_tok_raw;
+  wire                             ldl_tok_cflag;
+  reg  [                  SKW-1:0] ldl_tok_data;
   wire                             sub_tok_valid;
   wire                             sub_tok_ready;
   wire [                  SKW-1:0] sub_tok_data;
   wire                             dmp_tok_valid;
   wire                             dmp_tok_ready;
   wire [                  SKW-1:0] dmp_tok_data;
+
+  // Whitening
+  wire                             gram_cflag;
+  wire                             wset_we;
+  wire [         `THM_WSET_IW-1:0] wset_set;
+  wire [         `THM_WSET_AW-1:0] wset_addr;
+  wire [         `THM_WSET_DW-1:0] wset_data;
+  wire                             wfree;
+  wire                             wh_valid;
+  wire                             wh_ready;
+  wire [           `THM_HCOLW-1:0] wh_data;
+  wire                             wh_last;
+  wire                             wslot;
+  wire                             wx_valid;
+  wire                             wx_ready;
+  wire [           `THM_HCOLW-1:0] wx_data;
+  wire                             wx_last;
+  wire [           `THM_XEXPW-1:0] wx_xexp;
+  wire [           `THM_XSATW-1:0] wx_sat;
+  wire [              `THM_TW-1:0] wx_n0;
+  wire [           `THM_BEXPW-1:0] wx_bexp;
+  wire                             wx_flag;
 
   // Data streams between units
   wire                             seg_wr_valid;
@@ -393,15 +417,6 @@ module thm_top (
   // --------------------------------------------------------------------------
   // Matched-filter and Gram array
   // --------------------------------------------------------------------------
-  // Whitening ports of array A, tied until the IRC path is joined
-  wire                  gram_cflag;
-  wire                  wh_valid;
-  wire [`THM_HCOLW-1:0] wh_data;
-  wire                  wh_last;
-  wire                  wslot;
-  wire                  wx_ready;
-  wire                  unused_whiten = ^{gram_cflag, wh_valid, wh_data, wh_last, wslot, wx_ready};
-
   thm_mfg u_mfg (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -440,19 +455,19 @@ module thm_top (
       .m_fsat_ready(fsat_ready),
       .m_fsat_data (fsat_data),
       .m_wh_valid  (wh_valid),
-      .m_wh_ready  (1'b0),
+      .m_wh_ready  (wh_ready),
       .m_wh_data   (wh_data),
       .m_wh_last   (wh_last),
       .m_wslot     (wslot),
-      .s_wx_valid  (1'b0),
+      .s_wx_valid  (wx_valid),
       .s_wx_ready  (wx_ready),
-      .s_wx_data   ({`THM_HCOLW{1'b0}}),
-      .s_wx_last   (1'b0),
-      .s_wx_xexp   ({`THM_XEXPW{1'b0}}),
-      .s_wx_sat    ({`THM_XSATW{1'b0}}),
-      .s_wx_n0     ({`THM_TW{1'b0}}),
-      .s_wx_bexp   ({`THM_BEXPW{1'b0}}),
-      .s_wx_flag   (1'b0),
+      .s_wx_data   (wx_data),
+      .s_wx_last   (wx_last),
+      .s_wx_xexp   (wx_xexp),
+      .s_wx_sat    (wx_sat),
+      .s_wx_n0     (wx_n0),
+      .s_wx_bexp   (wx_bexp),
+      .s_wx_flag   (wx_flag),
       .m_perf_mul  (mul_mfg),
       .m_perf_lanes(lanes_mfg)
   );
@@ -474,16 +489,6 @@ module thm_top (
   // --------------------------------------------------------------------------
   // LDL unit
   // --------------------------------------------------------------------------
-  // The COV stream, array B's whitening port and the covariance flag of the
-  // Gram transfer are not joined yet, so the covariance program stays idle.
-  wire ldl_tok_cflag;
-  wire cov_ready;
-  wire wset_we;
-  wire [`THM_WSET_IW-1:0] wset_set;
-  wire [`THM_WSET_AW-1:0] wset_addr;
-  wire [`THM_WSET_DW-1:0] wset_data;
-  wire unused_cov = ^{ldl_tok_cflag, cov_ready, wset_we, wset_set, wset_addr, wset_data};
-
   thm_ldl #(
       .SETS(PSETS)
   ) u_ldl (
@@ -506,40 +511,31 @@ module thm_top (
       .s_pfree     (pfree),
       .m_tok_valid (ldl_tok_valid),
       .m_tok_ready (ldl_tok_ready),
-      .m_tok_data  (ldl_tok_data),
-      .s_gram_cflag(1'b0),
+      .m_tok_data  (ldl_tok_raw),
+      .s_gram_cflag(gram_cflag),
       .m_tok_cflag (ldl_tok_cflag),
-      .s_cov_valid (1'b0),
-      .s_cov_ready (cov_ready),
-      .s_cov_data  ({`THM_DW{1'b0}}),
-      .s_cov_err   (1'b0),
-      .s_cov_last  (1'b0),
+      .s_cov_valid (rdat_valid[`THM_RD_COV]),
+      .s_cov_ready (rdat_ready[`THM_RD_COV]),
+      .s_cov_data  (rdat_data[`THM_RD_COV*DW+:DW]),
+      .s_cov_err   (rdat_err[`THM_RD_COV]),
+      .s_cov_last  (rdat_last[`THM_RD_COV]),
       .m_wset_we   (wset_we),
       .m_wset_set  (wset_set),
       .m_wset_addr (wset_addr),
       .m_wset_data (wset_data),
-      .s_wfree     (1'b0),
+      .s_wfree     (wfree),
       .m_perf_mul  (mul_ldl)
   );
+
+  // Covariance flag into the Solve token
+  always @(*) begin
+    ldl_tok_data                = ldl_tok_raw;
+    ldl_tok_data[`THM_SK_CFLAG] = ldl_tok_cflag;
+  end
 
   // --------------------------------------------------------------------------
   // Substitution and cancellation array
   // --------------------------------------------------------------------------
-  // Whiten is not joined to the LDL unit and array A yet. Its inputs are held
-  // idle, so it never starts and its outputs stay low.
-  // verilator lint_off UNUSEDSIGNAL
-  wire                  sub_wfree;
-  wire                  sub_wh_ready;
-  wire                  sub_wx_valid;
-  wire [`THM_HCOLW-1:0] sub_wx_data;
-  wire                  sub_wx_last;
-  wire [`THM_XEXPW-1:0] sub_wx_xexp;
-  wire [`THM_XSATW-1:0] sub_wx_sat;
-  wire [   `THM_TW-1:0] sub_wx_n0;
-  wire [`THM_BEXPW-1:0] sub_wx_bexp;
-  wire                  sub_wx_flag;
-  // verilator lint_on UNUSEDSIGNAL
-
   thm_sub #(
       .SETS(PSETS)
   ) u_sub (
@@ -572,25 +568,25 @@ module thm_top (
       .m_x_data    (x_data),
       .m_perf_mul  (mul_sub),
       .m_perf_lanes(lanes_sub),
-      .s_wset_we   (1'b0),
-      .s_wset_set  ({`THM_WSET_IW{1'b0}}),
-      .s_wset_addr ({`THM_WSET_AW{1'b0}}),
-      .s_wset_data ({`THM_WSET_DW{1'b0}}),
-      .m_wfree     (sub_wfree),
-      .s_wh_valid  (1'b0),
-      .s_wh_ready  (sub_wh_ready),
-      .s_wh_data   ({`THM_HCOLW{1'b0}}),
-      .s_wh_last   (1'b0),
-      .s_wslot     (1'b0),
-      .m_wx_valid  (sub_wx_valid),
-      .m_wx_ready  (1'b1),
-      .m_wx_data   (sub_wx_data),
-      .m_wx_last   (sub_wx_last),
-      .m_wx_xexp   (sub_wx_xexp),
-      .m_wx_sat    (sub_wx_sat),
-      .m_wx_n0     (sub_wx_n0),
-      .m_wx_bexp   (sub_wx_bexp),
-      .m_wx_flag   (sub_wx_flag)
+      .s_wset_we   (wset_we),
+      .s_wset_set  (wset_set),
+      .s_wset_addr (wset_addr),
+      .s_wset_data (wset_data),
+      .m_wfree     (wfree),
+      .s_wh_valid  (wh_valid),
+      .s_wh_ready  (wh_ready),
+      .s_wh_data   (wh_data),
+      .s_wh_last   (wh_last),
+      .s_wslot     (wslot),
+      .m_wx_valid  (wx_valid),
+      .m_wx_ready  (wx_ready),
+      .m_wx_data   (wx_data),
+      .m_wx_last   (wx_last),
+      .m_wx_xexp   (wx_xexp),
+      .m_wx_sat    (wx_sat),
+      .m_wx_n0     (wx_n0),
+      .m_wx_bexp   (wx_bexp),
+      .m_wx_flag   (wx_flag)
   );
 
   // --------------------------------------------------------------------------
@@ -740,16 +736,6 @@ module thm_top (
       .m_cpl_fail   (cpl_fail),
       .m_perf_ids   (perf_ids)
   );
-
-  // COV beats have no reader here, so they are taken and dropped
-  assign rdat_ready[`THM_RD_COV] = 1'b1;
-
-  wire unused_cov_beats = ^{
-    rdat_valid[`THM_RD_COV],
-    rdat_data[`THM_RD_COV*DW+:DW],
-    rdat_err[`THM_RD_COV],
-    rdat_last[`THM_RD_COV]
-  };
 
   // --------------------------------------------------------------------------
   // Performance sums
