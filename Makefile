@@ -36,8 +36,7 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
               identical_columns_n0 rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4 rnd_err_abort_1 rnd_err_abort_2 \
               reg_rules abort_bound irc_desc_buffers
 
-# IRC top-level cases and variants. They run once IRC is joined at the
-# top, and make test leaves them out until then.
+# IRC top-level cases and variants, run by make test and make irc
 IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
                 irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
                 rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
@@ -102,10 +101,10 @@ TOP_VECS  := $(foreach c,$(TOP_CASES) reference_slot,$(BUILD)/top/$(c)/.done)
 
 # Vectors are made once, before the tests that read them run side by side
 vectors:
-	$(MAKE) -j$(JOBS) $(UNIT_VECS) $(TOP_VECS)
+	$(MAKE) -j$(JOBS) $(UNIT_VECS) $(TOP_VECS) $(IRC_VECS)
 
 test: vectors
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS)
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS) $(IRC_TESTS)
 
 unit:
 	$(MAKE) -j$(JOBS) $(UNIT_VECS)

@@ -205,7 +205,7 @@ writes and the checks of section 4.8 ignore them. A write of all ones to
    0x120     ``TASKS``        RO      0            tasks retired while PERF_EN
    0x124     ``IDBUSY_LO``    RO      0            outstanding-read IDs in use, summed per cycle
    0x128     ``IDBUSY_HI``    RO      0
-   0x12C     ``MULTS``        RO      224          number of real multipliers counted in MBUSY
+   0x12C     ``MULTS``        RO      236          number of real multipliers counted in MBUSY
    ========  ===============  ======  ===========  ==================================================
 
 The fields of ``ID`` are listed in the table below. Release 1.0 reads
@@ -361,8 +361,8 @@ cycle after the write is accepted and count from that cycle on.
 clear leaves the counters running (section 4.1). ``MBUSY`` adds, each
 cycle, the number of real multipliers of the whole block that did useful
 work in that cycle. ``MULTS`` gives the number of real multipliers that it
-counts, 96 in each array, 16 in the mapper, 8 in the LDL unit and 8 in the
-demapper. A product formed from several partial products counts as one
+counts, 96 in each array, 16 in the mapper, 20 in the LDL unit and 8 in
+the demapper. A product formed from several partial products counts as one
 multiplier.
 Combined multiplier utilization is ``MBUSY / (MULTS x CYCLES)``. ``ABUSY``
 and ``BBUSY`` add the number of busy complex MAC lanes of each array, so

@@ -624,6 +624,18 @@ unit writes in array B is reserved before the operation that writes it
 starts, in task order: a parameter set when a factor task starts (section
 4.5) and a whitening set when a covariance context starts.
 
+A record with a failed beat is stored as zero, so its segment is flagged
+by the covariance. The unit also sets ERR in the Solve token of that task,
+so that the packer writes READ_ERR in its statistics record. One bit per
+record, the OR of the ``s_cov_err`` of its nine beats, is queued in task
+order when the last beat is taken, and the next Solve token of an IRC
+first-pass task takes the bit at the head. The queue holds 16 records, more
+than the IRC first-pass tasks that can lie between the COV stream and the
+Solve token at the top (two contexts, two whitening sets and the four task
+entries of array A and two tasks of this unit). A record that finds the
+queue full is not queued, which only the unit testbench's covariance runs
+without IRC tokens reach.
+
 5 Timing and results
 ====================
 

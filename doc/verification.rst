@@ -671,7 +671,7 @@ The case runs the steps below in order.
 * Every register of the map, in the model's order, is written with all ones
   and read back whole, so that bits outside the fields must read zero. The
   index fields that are checked (``Rn_TAIL``, ``C_HEAD``) take ones above
-  the field and zero in it. ``ID`` must read 0x544D0100 and ``MULTS`` 224,
+  the field and zero in it. ``ID`` must read 0x544D0100 and ``MULTS`` 236,
   and no write may set ``ERR``.
 * After the rings are programmed, ring 0 runs two jobs and is resized while
   idle. ``R0_HEAD`` and ``R0_TAIL`` must then read 0, and for 3,000 cycles
@@ -766,12 +766,9 @@ The other top-level tests of ``make test`` are listed in the table below.
    ==================================  ===========================================================
 
 The IRC cases of the table below are listed in ``IRC_CASES`` of the
-Makefile and are not run by ``make test``. IRC is not yet joined at the
-top, which does not act on the IRC bit of the descriptor, so every one of
-these cases fails on the present RTL, those that expect a descriptor to
-fail its checks included. They join ``make test`` once IRC is joined at
-the top. Until then ``make irc`` runs them with their variant and the two
-IRC slot runs. Their memory images hold IRC
+Makefile. ``make test`` runs them after the cases of release 1.0, and
+``make irc`` runs them alone with their variant and the two IRC slot runs.
+Their memory images hold IRC
 channel records of 1,152 bytes per segment, with R of the interference
 and noise of the samples (``IrcSlot`` in ``dv/model/irc_cases.py``), and an
 N0 field that IRC mode ignores. Where a case states a property of the

@@ -63,6 +63,8 @@
                                 (THM_RELEASE_MAJOR << THM_ID_MAJOR_SHIFT) | \
                                 (THM_RELEASE_MINOR << THM_ID_MINOR_SHIFT))
 
+#define THM_MULTS_VALUE        236u            /* multipliers counted in MBUSY */
+
 #define THM_CTRL_ENABLE        (1u << 0)
 #define THM_CTRL_PERF_EN       (1u << 1)
 #define THM_CTRL_PERF_CLEAR    (1u << 2)       /* acts only with byte 0 strobed, reads 0 */

@@ -478,45 +478,41 @@ module thm_ldl #(
   // ==========================================================================
   // A failed COV beat zeroes R, which flags the segment, and it must also set
   // ERR in the Solve token of its task. One bit per record is queued in task
-  // order and taken by the token of the next IRC first-pass task. Records are
-  // held back while the queue is full.
-  localparam ERRQ = 8;
+  // order and taken by the token of the next IRC first-pass task. The queue
+  // is deeper than the tasks that lie between the COV stream and the token,
+  // and a record that finds it full is not queued.
+  localparam ERRQ = 16;
 
-  wire                 cov_valid;
-  wire                 cov_ready;
   wire [`THM_SK_W-1:0] tok_data;
-  reg  [     ERRQ-1:0] err_queue_reg;
-  reg  [          2:0] err_head_reg;
-  reg  [          2:0] err_tail_reg;
-  reg  [          3:0] err_count_reg;
-  reg                  err_record_reg;
+  reg [ERRQ-1:0] err_queue_reg;
+  reg [3:0] err_head_reg;
+  reg [3:0] err_tail_reg;
+  reg [4:0] err_count_reg;
+  reg err_record_reg;
 
-  wire                 err_full = err_count_reg == ERRQ[3:0];
-  wire                 cov_fire = cov_valid && cov_ready;
-  wire                 err_push = cov_fire && s_cov_last;
-  wire                 tok_first_irc = tok_data[`THM_TK_IRC] && !tok_data[`THM_TK_PASS];
-  wire                 err_pop = m_tok_valid && m_tok_ready && tok_first_irc;
-
-  assign cov_valid   = s_cov_valid && !err_full;
-  assign s_cov_ready = cov_ready && !err_full;
+  wire err_full = err_count_reg == 5'd16;
+  wire cov_fire = s_cov_valid && s_cov_ready;
+  wire err_push = cov_fire && s_cov_last && !err_full;
+  wire tok_first_irc = tok_data[`THM_TK_IRC] && !tok_data[`THM_TK_PASS];
+  wire err_pop = m_tok_valid && m_tok_ready && tok_first_irc && (err_count_reg != 5'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      err_head_reg   <= 3'd0;
-      err_tail_reg   <= 3'd0;
-      err_count_reg  <= 4'd0;
+      err_head_reg   <= 4'd0;
+      err_tail_reg   <= 4'd0;
+      err_count_reg  <= 5'd0;
       err_record_reg <= 1'b0;
     end else begin
       if (cov_fire) begin
         err_record_reg <= s_cov_last ? 1'b0 : (err_record_reg | s_cov_err);
       end
       if (err_push) begin
-        err_tail_reg <= err_tail_reg + 3'd1;
+        err_tail_reg <= err_tail_reg + 4'd1;
       end
       if (err_pop) begin
-        err_head_reg <= err_head_reg + 3'd1;
+        err_head_reg <= err_head_reg + 4'd1;
       end
-      err_count_reg <= err_count_reg + {3'd0, err_push} - {3'd0, err_pop};
+      err_count_reg <= err_count_reg + {4'd0, err_push} - {4'd0, err_pop};
     end
   end
 
@@ -528,7 +524,7 @@ module thm_ldl #(
 
   always @(*) begin
     m_tok_data = tok_data;
-    if (tok_first_irc && err_count_reg != 4'd0 && err_queue_reg[err_head_reg]) begin
+    if (tok_first_irc && err_count_reg != 5'd0 && err_queue_reg[err_head_reg]) begin
       m_tok_data[`THM_TK_ERR] = 1'b1;
     end
   end
@@ -573,8 +569,8 @@ module thm_ldl #(
   ) u_cov (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_cov_valid  (cov_valid),
-      .s_cov_ready  (cov_ready),
+      .s_cov_valid  (s_cov_valid),
+      .s_cov_ready  (s_cov_ready),
       .s_cov_data   (s_cov_data),
       .s_cov_err    (s_cov_err),
       .s_cov_last   (s_cov_last),

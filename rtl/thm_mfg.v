@@ -120,6 +120,7 @@ module thm_mfg (
   reg     [3:0] fb_reg;
   reg     [3:0] irc_reg;
   reg     [3:0] err_reg;
+  reg     [3:0] rec_err_reg;
   reg     [3:0] wdone_reg;
   reg     [3:0] tready_reg;
   reg     [3:0] fready_reg;
@@ -529,6 +530,19 @@ module thm_mfg (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [5:0] rec_index = {ld_beat_reg[2:0], ld_sub_reg};
 
+  // A failed beat of a whitened Gram record zeroes the whole record, so the
+  // Gram transfer of that task sends zeros in place of the bank's entries.
+  wire [`THM_GRAMW-1:0] store_gram_data;
+  wire [`THM_TW-1:0] store_gram_n0;
+  wire [`THM_BEXPW-1:0] store_gram_bexp;
+  wire store_gram_cflag;
+  wire gram_zero = rec_err_reg[gr_idx];
+
+  assign m_gram_data  = gram_zero ? {`THM_GRAMW{1'b0}} : store_gram_data;
+  assign m_gram_n0    = gram_zero ? {`THM_TW{1'b0}} : store_gram_n0;
+  assign m_gram_bexp  = gram_zero ? {`THM_BEXPW{1'b0}} : store_gram_bexp;
+  assign m_gram_cflag = !gram_zero && store_gram_cflag;
+
   thm_mfg_tstore #(
       .AW  (AW),
       .TAGW(TAGW)
@@ -573,10 +587,10 @@ module thm_mfg (
       .rd_beat     (rec_beat),
       .rd_last     (last_mem[head_task]),
       .rd_data     (rec_data),
-      .m_gram_data (m_gram_data),
-      .m_gram_n0   (m_gram_n0),
-      .m_gram_bexp (m_gram_bexp),
-      .m_gram_cflag(m_gram_cflag)
+      .m_gram_data (store_gram_data),
+      .m_gram_n0   (store_gram_n0),
+      .m_gram_bexp (store_gram_bexp),
+      .m_gram_cflag(store_gram_cflag)
   );
 
   // ==========================================================================
@@ -715,6 +729,7 @@ module thm_mfg (
       ld_beat_reg   <= 4'd0;
       ld_sub_reg    <= 3'd0;
       err_reg       <= 4'd0;
+      rec_err_reg   <= 4'd0;
       fb_reg        <= 4'd0;
       irc_reg       <= 4'd0;
       wdone_reg     <= 4'd0;
@@ -770,13 +785,14 @@ module thm_mfg (
       // Error and store-done flags
       for (flag_index = 0; flag_index < 4; flag_index = flag_index + 1) begin
         if (tok_fire && (alloc_idx == flag_index[1:0])) begin
-          fb_reg[flag_index]     <= s_tok_data[`THM_TK_PASS];
-          irc_reg[flag_index]    <= s_tok_data[`THM_TK_IRC];
-          err_reg[flag_index]    <= s_tok_data[`THM_TK_ERR];
-          wdone_reg[flag_index]  <= s_tok_data[`THM_TK_PASS];
-          tready_reg[flag_index] <= 1'b0;
-          fready_reg[flag_index] <= 1'b0;
-          xready_reg[flag_index] <= 1'b0;
+          fb_reg[flag_index]      <= s_tok_data[`THM_TK_PASS];
+          irc_reg[flag_index]     <= s_tok_data[`THM_TK_IRC];
+          err_reg[flag_index]     <= s_tok_data[`THM_TK_ERR];
+          rec_err_reg[flag_index] <= 1'b0;
+          wdone_reg[flag_index]   <= s_tok_data[`THM_TK_PASS];
+          tready_reg[flag_index]  <= 1'b0;
+          fready_reg[flag_index]  <= 1'b0;
+          xready_reg[flag_index]  <= 1'b0;
         end else begin
           if (slot_claim && (ld_idx == flag_index[1:0])) begin
             slot_mem[flag_index] <= slot_next_reg;
@@ -793,6 +809,9 @@ module thm_mfg (
           end
           if ((ch_fire && s_ch_err && (ld_idx == flag_index[1:0])) || (s_y_ready && s_y_valid && s_y_err && (arr_idx == flag_index[1:0]))) begin
             err_reg[flag_index] <= 1'b1;
+          end
+          if (ch_fire && s_ch_err && ld_record && (ld_idx == flag_index[1:0])) begin
+            rec_err_reg[flag_index] <= 1'b1;
           end
           if (wr_done && (head_task == flag_index[1:0])) begin
             wdone_reg[flag_index] <= 1'b1;

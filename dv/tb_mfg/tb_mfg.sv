@@ -235,7 +235,9 @@ module tb_mfg;
   endtask
 
   // inject_pct is the share of tasks given a failed read on one of their
-  // beats. The beat keeps its data, so only the token's ERR bit changes.
+  // beats. The beat keeps its data, so only the token's ERR bit changes,
+  // except on an IRC feedback task, whose failed record beat zeroes the
+  // whole record.
   task automatic load_vectors(input string dir, input int inject_pct);
     int fin, fgram, fhhy, firc;
     int ntask, n2, n3, n4, code;
@@ -256,6 +258,7 @@ module tb_mfg;
     logic [   15:0] fsat;
     logic [    7:0] nvec;
     logic [    0:0] err;
+    logic           rec_zero;
     logic [  511:0] beat;
     logic [   47:0] t;
     logic [  255:0] vec;
@@ -318,23 +321,25 @@ module tb_mfg;
 
       code = $fscanf(fgram, "%h %h %h", gtok, bexp, n0);
       expect_fields(code, 3, "a Gram token");
+      rec_zero = 1'b0;
       if (chance(inject_pct)) begin
         hit = $urandom_range(0, in_ch.size() + in_y.size() - ch_at - y_at - 1);
         if (hit < in_ch.size() - ch_at) begin
           in_ch[ch_at+hit][512] = 1'b1;
+          rec_zero = tok[`THM_TK_IRC] && tok[`THM_TK_PASS];
         end else begin
           in_y[y_at+hit-(in_ch.size()-ch_at)][512] = 1'b1;
         end
         gtok[`THM_TK_ERR] = 1'b1;
       end
       exp_gtok.push_back(gtok);
-      exp_side.push_back({n0, bexp});
+      exp_side.push_back(rec_zero ? '0 : {n0, bexp});
       exp_gcount.push_back(nl * (nl + 1) / 2);
       exp_lanes += task_lanes(nl, nre, tok[`THM_TK_PASS], tok[`THM_TK_IRC]);
       for (int e = 0; e < nl * (nl + 1) / 2; e++) begin
         code = $fscanf(fgram, "%h", t);
         expect_fields(code, 1, "a Gram entry");
-        exp_t.push_back(t);
+        exp_t.push_back(rec_zero ? '0 : t);
       end
 
       // Kind, covariance flag and Whiten's answer
@@ -369,7 +374,7 @@ module tb_mfg;
       end else if (tok[`THM_TK_IRC]) begin
         $fatal(1, "IRC task without mfg_irc.txt");
       end
-      exp_cflag.push_back(cflag);
+      exp_cflag.push_back(cflag && !rec_zero);
 
       code = $fscanf(fhhy, "%h %h", fsat, nvec);
       expect_fields(code, 2, "a saturation count");

@@ -83,7 +83,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make synth`, `make synth-top` | synthesis of the arithmetic units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
 | `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`) |
-| `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which fail until IRC is joined at the top (outside `make ci`) |
+| `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which `make test` also runs |
 | `make gates-single_qpsk`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test and from unknown state (outside `make ci`) |
 
 ## Measured results
@@ -269,7 +269,7 @@ and no data corruption or hang is known.
 - The sequencer and the register file have no testbench of their own. They
   are tested through the top-level testbench, the register-rules case and
   formal proofs.
-- MULTS reads 224, the sum of the multipliers that the unit chapters count.
+- MULTS reads 236, the sum of the multipliers that the unit chapters count.
   No test counts the multipliers in the RTL (review table entry L-3).
 - `sim-top-abort_bound` fails on this RTL: a job whose completion entry is
   first presented 2 to 4 cycles after the abort write keeps its own status,
