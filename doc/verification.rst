@@ -1510,7 +1510,7 @@ table below. A variant is named by its own name, a case by the case.
    read error on priors for Solve and Demap         ``c_rdat_err_pri2_mu``,         read_err_streams
                                                     ``c_rdat_err_pri2_dmp``
    read error on H^H y                              ``c_rdat_err_hhy``              read_err_streams
-   read error on the covariance half                ``c_rdat_err_cov``              excluded: no top case runs IRC
+   read error on the covariance half                ``c_rdat_err_cov``              irc_cov_read_err (outside the coverage runs)
    all 32 read IDs in use                           ``cg_ids``                      feedback_small, abort_feedback
    a burst cut at a 4 KB boundary, read and write   ``cg_boundary``                 every case but irq_coalesce
    each burst length, 1 to 16 beats, read and       ``cg_burst``, cross             job_mix, abort_feedback

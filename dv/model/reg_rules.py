@@ -61,7 +61,7 @@ TIMING = (
 )
 
 ALL_ONES = 0xFFFFFFFF
-MULTIPLIERS = 96 + 96 + 16 + 8 + 8
+MULTIPLIERS = 96 + 96 + 16 + 20 + 8
 
 # Register map (section 4.2) in the order of the field test: offset, access,
 # bits of the fields, and the read of the fields after the test's write.
