@@ -95,8 +95,10 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 187,999, 188,155 and 188,313 cycles | `make slot-seeds` |
-| Combined multiplier utilization over the slot | 75% | 85.7%, 85.6% and 85.5% of 224 multipliers | `make slot-seeds` |
+| Combined multiplier utilization over the slot | 75% | 81.3%, 81.2% and 81.2% of 236 multipliers | `make slot-seeds` |
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
+| IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,560 cycles | `make run-irc-slot-first` |
+| IRC reference slot, last completion (seed 1) | none | 310,703 cycles | `make run-irc-slot` |
 | Read IDs in use over the slot | 32 | 28.7 on average on each seed | `make slot-seeds` |
 | Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,288 cycles | `make slot-latency` |
 | First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,427 cycles | `make run-sim-top-full_256qam` |
