@@ -35,47 +35,60 @@ module thm_ldl_cov_prog (
   reg [3:0] chain_col_reg;
   reg [3:0] chain_item_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n || s_restart) begin
-      chain_reg      <= CS_D0;
-      chain_col_reg  <= 4'd0;
-      chain_item_reg <= 4'd0;
-    end else if (s_chain_take) begin
-      case (chain_reg)
-        CS_D0:   chain_reg <= CS_DN;
-        CS_DN: begin
-          chain_reg      <= CS_L;
-          chain_item_reg <= chain_col_reg + 4'd1;
-        end
-        CS_L: begin
-          chain_item_reg <= chain_item_reg + 4'd1;
-          if (chain_item_reg == 4'd15) begin
-            chain_reg     <= (chain_col_reg == 4'd14) ? CS_END : CS_DN;
-            chain_col_reg <= chain_col_reg + 4'd1;
-          end
-        end
-        default: chain_reg <= CS_END;
-      endcase
-    end
-  end
+  reg [1:0] chain_next;
+  reg [3:0] chain_col_next;
+  reg [3:0] chain_item_next;
 
   always @(*) begin
-    m_chain_kind = OP_CL;
-    m_chain_row  = chain_item_reg;
-    m_chain_col  = chain_col_reg;
+    chain_next      = chain_reg;
+    chain_col_next  = chain_col_reg;
+    chain_item_next = chain_item_reg;
     case (chain_reg)
-      CS_D0: begin
-        m_chain_kind = OP_CD;
-        m_chain_row  = 4'd0;
-        m_chain_col  = 4'd0;
-      end
+      CS_D0:   chain_next = CS_DN;
       CS_DN: begin
-        m_chain_kind = OP_CD;
-        m_chain_row  = chain_col_reg + 4'd1;
-        m_chain_col  = chain_col_reg + 4'd1;
+        chain_next      = CS_L;
+        chain_item_next = chain_col_reg + 4'd1;
       end
-      default: m_chain_kind = OP_CL;
+      CS_L: begin
+        chain_item_next = chain_item_reg + 4'd1;
+        if (chain_item_reg == 4'd15) begin
+          chain_next     = (chain_col_reg == 4'd14) ? CS_END : CS_DN;
+          chain_col_next = chain_col_reg + 4'd1;
+        end
+      end
+      default: chain_next = CS_END;
     endcase
+  end
+
+  // The operation at the head is registered with the position, because it
+  // starts the lane choice.
+  function [11:0] chain_op;
+    input [1:0] stage;
+    input [3:0] col;
+    input [3:0] item;
+    begin
+      case (stage)
+        CS_D0:   chain_op = {OP_CD, 4'd0, 4'd0};
+        CS_DN:   chain_op = {OP_CD, col + 4'd1, col + 4'd1};
+        default: chain_op = {OP_CL, item, col};
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || s_restart) begin
+      chain_reg                                <= CS_D0;
+      chain_col_reg                            <= 4'd0;
+      chain_item_reg                           <= 4'd0;
+      {m_chain_kind, m_chain_row, m_chain_col} <= chain_op(CS_D0, 4'd0, 4'd0);
+    end else if (s_chain_take) begin
+      chain_reg <= chain_next;
+      chain_col_reg <= chain_col_next;
+      chain_item_reg <= chain_item_next;
+      {m_chain_kind, m_chain_row, m_chain_col} <= chain_op(
+          chain_next, chain_col_next, chain_item_next
+      );
+    end
   end
 
   // ==========================================================================
@@ -86,17 +99,21 @@ module thm_ldl_cov_prog (
   reg [3:0] t_row_reg;
   reg [3:0] t_col_reg;
   reg       t_end_reg;
+  reg       t_first_reg;
 
   always @(posedge clk) begin
     if (!rst_n || s_restart) begin
-      t_row_reg <= 4'd2;
-      t_col_reg <= 4'd1;
-      t_end_reg <= 1'b0;
+      t_row_reg   <= 4'd2;
+      t_col_reg   <= 4'd1;
+      t_end_reg   <= 1'b0;
+      t_first_reg <= 1'b1;
     end else if (s_t_take) begin
-      t_row_reg <= t_row_reg + 4'd1;
+      t_row_reg   <= t_row_reg + 4'd1;
+      t_first_reg <= 1'b0;
       if (t_row_reg == 4'd15) begin
-        t_col_reg <= t_col_reg + 4'd1;
-        t_row_reg <= t_col_reg + 4'd2;
+        t_col_reg   <= t_col_reg + 4'd1;
+        t_row_reg   <= t_col_reg + 4'd2;
+        t_first_reg <= 1'b1;
         if (t_col_reg == 4'd14) begin
           t_end_reg <= 1'b1;
         end
@@ -106,7 +123,7 @@ module thm_ldl_cov_prog (
 
   assign m_t_row         = t_row_reg;
   assign m_t_col         = t_col_reg;
-  assign m_t_first       = t_row_reg == t_col_reg + 4'd1;
+  assign m_t_first       = t_first_reg;
   assign m_t_pending     = s_run & ~t_end_reg;
   assign m_chain_pending = s_run & (chain_reg != CS_END);
   assign m_done          = (chain_reg == CS_END) & t_end_reg;
