@@ -649,20 +649,21 @@ added.
    ==========================  ===============  =====================
    Figure                      Result           Without covariance
    ==========================  ===============  =====================
-   cells                       498,471          99,924
-   registers                   51,041           15,144
-   area (um^2)                 68,430           14,108
-   slack, ideal wires          +68 ps           +580 ps
-   slack, layout estimate      +505 ps          +1,015 ps
+   cells                       496,101          99,924
+   registers                   51,183           15,144
+   area (um^2)                 68,483           14,108
+   slack, ideal wires          +44 ps           +580 ps
+   slack, layout estimate      +511 ps          +1,015 ps
    ==========================  ===============  =====================
 
 The covariance program accounts for the growth. Its two contexts hold about
 30,000 register bits, and their R, t and l entries are read through wide
 multiplexers for the operands of the six lanes, which make up most of the
-cells. The worst path by ideal wires runs from the chain program of a
-context through the lane choice and the read of R and t into the operand
-register of a covariance lane. By the layout estimate the worst path runs
-from the chain program into the operands of lane 1. The synthesis of the
+cells. The worst path by ideal wires runs from the inverse program into the
+initial value of lane 1, through the choice between the factor and the
+covariance operands of that lane. By the layout estimate the worst path
+runs from the head of a chain program through the lane choice and the read
+of l into the operands of a covariance lane. The synthesis of the
 whole design (``make synth-top``) has not been run with the covariance
 program.
 
