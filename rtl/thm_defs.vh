@@ -120,12 +120,14 @@
 // ----------------------------------------------------------------------------
 // Whitening (interference rejection combining)
 // ----------------------------------------------------------------------------
+`define THM_WSETS           2       // whitening sets in array B
 `define THM_WSET_IW         1       // whitening set index
 `define THM_WSET_AW         8       // word address, 0 to 136
 `define THM_WSET_DW         36      // one word, I in [17:0], Q in [35:18]
 `define THM_HCOLW           512     // one column of H or X, stream n at 32n
 `define THM_XEXPW           6       // k_x, the exponent of X
 `define THM_XSATW           10      // saturated components of w, v, z and X~ in a task
+`define THM_TWW             48      // one entry of T~_w, I in [23:0]
 
 // ----------------------------------------------------------------------------
 // Descriptor and completion codes

@@ -155,19 +155,19 @@ module thm_sub_whiten (
   // --------------------------------------------------------------------------
   // Set state, in set order
   // --------------------------------------------------------------------------
-  reg  [1:0] set_ready;
-  reg  [5:0] set_kx                                            [0:1];
-  reg  [3:0] set_xsh                                           [0:1];
-  reg  [1:0] set_flag;
-  reg        use_set;
-  reg        cur_set;
-  reg  [5:0] cur_kx;
-  reg  [3:0] cur_xsh;
-  reg        cur_flag;
-  reg  [3:0] cur_nl;
-  reg        release_set;
+  reg  [`THM_WSETS-1:0] set_ready;
+  reg  [           5:0] set_kx                                            [0:1];
+  reg  [           3:0] set_xsh                                           [0:1];
+  reg  [`THM_WSETS-1:0] set_flag;
+  reg                   use_set;
+  reg                   cur_set;
+  reg  [           5:0] cur_kx;
+  reg  [           3:0] cur_xsh;
+  reg                   cur_flag;
+  reg  [           3:0] cur_nl;
+  reg                   release_set;
 
-  wire       wr_scale = s_wset_we && s_wset_addr == ADDR_SCALE;
+  wire                  wr_scale = s_wset_we && s_wset_addr == ADDR_SCALE;
 
   always @(posedge clk) begin
     if (wr_scale) begin
