@@ -322,6 +322,12 @@ issue stage in one cycle. Its ``m_gram``
 transfer starts when the record is in and the tasks before it have been
 sent, and its ``m_fsat`` count is 0.
 
+A failed beat of the record zeroes the whole record (interface chapter,
+section 7). The entries already written to the bank cannot be taken back,
+so the task is marked when any of its record beats has ``err`` set, and its
+``m_gram`` transfer then sends zero entries, N0~_w and s_w of zero and a
+clear covariance flag. The segment is then flagged by its pivots.
+
 The whitened Gram record of an IRC first-pass task goes on ``m_wr`` as six
 beats ahead of the task's first RE beat, so the matched-filter stream
 stays in task order. The record lies at MFA + 64 (78 - 6 q), where q is the
@@ -417,7 +423,8 @@ values. The sets that it runs are listed in the table below.
    ==================  ==============================================================
    Model vectors       reset at a random point, then the whole set from reset under
                        three mixes of gaps and ready, once with failed reads added to
-                       15 % of the tasks (only the token's ERR bit changes)
+                       15 % of the tasks (only the token's ERR bit changes, but on
+                       an IRC feedback task a failed record beat zeroes the record)
    Extreme values      full-scale H and y, and a small H with full-scale y that
                        saturates every H^H y component, with results in closed form
    Odd RE counts       zero samples, so every RE is zero, to check the half beat
