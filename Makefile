@@ -16,13 +16,13 @@ VL_WAIV := rtl/lint.vlt
 # Test lists
 # ----------------------------------------------------------------------------
 # Unit vector sets are unit.case; a bare unit name is the random set
-VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err \
+VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err mfg.irc \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
-              ldl.pivot_edge ldl.pivot_low \
-              sub sub.single_layer sub.identical_columns sub.floor_variance \
+              ldl.pivot_edge ldl.pivot_low ldl.irc ldl.irc_pivot_edge \
+              sub sub.single_layer sub.identical_columns sub.floor_variance sub.irc \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
-# IRC sets are read back by the model check until their testbenches read them
+# IRC sets, which the model check also reads back
 IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge sub.irc
 SELF_UNITS := segbuf pack dma ram
 VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
@@ -34,10 +34,9 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
               feedback_saturated feedback_only read_err reset_rerun abort_feedback identical_columns \
               rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4 job_mix read_err_streams abort_modes irq_coalesce \
               identical_columns_n0 rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4 rnd_err_abort_1 rnd_err_abort_2 \
-              reg_rules abort_bound
+              reg_rules abort_bound irc_desc_buffers
 
-# IRC top-level cases and variants. They run once IRC is joined at the
-# top, and make test leaves them out until then.
+# IRC top-level cases and variants, run by make test and make irc
 IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
                 irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
                 rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
@@ -57,12 +56,12 @@ VAR_stalls_abort          := abort_feedback +STALL=20
 
 # Units and top-level cases run again on the RAM macro models, whose read
 # data is unknown after a cycle without a read
-MACRO_UNITS := ram dma segbuf
+MACRO_UNITS := ram dma segbuf sub
 MACRO_CASES := single_qpsk mixed_noncontig feedback_small
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
               sign-dmp sign-dmp.saturated_priors $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl \
-              sets3-ldl sets3-sub
+              interval-ldl-irc sets3-ldl sets3-sub
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
@@ -102,10 +101,10 @@ TOP_VECS  := $(foreach c,$(TOP_CASES) reference_slot,$(BUILD)/top/$(c)/.done)
 
 # Vectors are made once, before the tests that read them run side by side
 vectors:
-	$(MAKE) -j$(JOBS) $(UNIT_VECS) $(TOP_VECS)
+	$(MAKE) -j$(JOBS) $(UNIT_VECS) $(TOP_VECS) $(IRC_VECS)
 
 test: vectors
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS)
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS) $(IRC_TESTS)
 
 unit:
 	$(MAKE) -j$(JOBS) $(UNIT_VECS)
@@ -125,7 +124,8 @@ $(BUILD)/vec/%/.done:
 	  --count $(VEC_COUNT) --out $(dir $@)
 	@touch $@
 
-VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/vec/$(1))
+VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/vec/$(1) \
+  $(if $(filter irc%,$(call set_case,$(1))),+IRC))
 
 # Unit test under the simulator
 run-sim-%:
@@ -135,6 +135,13 @@ run-sim-%:
 run-interval-ldl:
 	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
 	  +PERFTAIL=24 +II_MAX=160)
+
+# LDL interval on IRC first-pass tasks at NL = 8, at most 250 cycles: the
+# covariance records of the irc set in turn, each task's Gram entries after
+# its whitening set
+run-interval-ldl-irc:
+	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
+	  +COVVEC=$(BUILD)/vec/ldl.irc +PAIR +PERFTAIL=24 +II_MAX=250)
 
 # LDL unit and array B at three parameter sets, the other build that their
 # chapters allow. Every other run builds four, as the top does.
@@ -290,9 +297,11 @@ $(COV_DIR)/data/$(1).dat: $(COV_DIR)/$(2)/sim $(4)
 	@mv $$@.part $$@
 endef
 
-$(foreach s,$(VEC_SETS),$(eval $(call cov_run,$(s),$(call set_unit,$(s)),+VEC=$(BUILD)/vec/$(s),$(BUILD)/vec/$(s)/.done)))
+$(foreach s,$(VEC_SETS),$(eval $(call cov_run,$(s),$(call set_unit,$(s)),$(call VEC_ARG,$(s)),$(BUILD)/vec/$(s)/.done)))
 $(foreach u,$(SELF_UNITS),$(eval $(call cov_run,$(u),$(u))))
 $(eval $(call cov_run,interval-ldl,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +PERFTAIL=24 +II_MAX=160,$(BUILD)/vec/ldl.full_layers/.done))
+$(eval $(call cov_run,interval-ldl-irc,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +COVVEC=$(BUILD)/vec/ldl.irc \
+  +PAIR +PERFTAIL=24 +II_MAX=250,$(BUILD)/vec/ldl.full_layers/.done $(BUILD)/vec/ldl.irc/.done))
 $(eval $(call cov_run,macros-ram,ram_macros))
 $(foreach c,$(COV_TOP_CASES),$(eval $(call cov_run,top-$(c),top,+CASE=$(c) +VEC=$(BUILD)/top/$(c),$(BUILD)/top/$(c)/.done)))
 $(foreach v,$(COV_TOP_VARIANTS),$(eval $(call cov_run,var-$(v),top,+CASE=$(firstword $(VAR_$(v))) \
@@ -382,7 +391,7 @@ SYNTH_DIR   := $(BUILD)/synth
 # Parameters that thm_top gives its units
 UNIT_PARAMS_thm_ldl  := SETS=4
 UNIT_PARAMS_thm_sub  := SETS=4
-UNIT_PARAMS_thm_regs := MULTS=224
+UNIT_PARAMS_thm_regs := MULTS=236
 
 # Every unit runs, and the target fails if any of them fails
 synth:

@@ -98,8 +98,8 @@ more than one file is listed in the table below.
    ==========  ======  ================================================================
    Field       Bits    Packing
    ==========  ======  ================================================================
-   ``tok``     191     task token, fields as in ``rtl/thm_defs.vh`` (``THM_TK_*``)
-   ``stok``    520     Solve token, fields as in ``rtl/thm_defs.vh`` (``THM_SK_*``)
+   ``tok``     196     task token, fields as in ``rtl/thm_defs.vh`` (``THM_TK_*``)
+   ``stok``    525     Solve token, fields as in ``rtl/thm_defs.vh`` (``THM_SK_*``)
    ``beat``    512     one 64-byte memory beat, byte i in bits 8i + 7 to 8i, as on
                        ``m_axi_rdata``
    ``vec``     256     one RE of 8 layers (H^H y~, x or mu), layer l in bits 32l + 31
@@ -377,6 +377,35 @@ set.
 
 The header of every file is its block count.
 
+2.10 IRC set of array A (mfg, case irc)
+---------------------------------------
+
+The case ``irc`` of array A adds ``mfg_irc.txt`` to the three files of
+section 2.2 and mixes six kinds of task: first-pass and feedback tasks
+without IRC, IRC first-pass tasks, and IRC feedback tasks, the two IRC
+kinds also with a failed COV beat, which zeroes R and raises the
+covariance flag. The segments of IRC tasks are drawn as for the case
+``irc`` of the LDL unit, and their values come from the model's first-pass
+chain (``irc.first_pass``).
+
+In ``mfg_in.txt`` the channel record of an IRC first-pass task is its first
+NL + 1 beats, as without IRC, and that of an IRC feedback task is the six
+beats of its whitened Gram record. The Gram block in ``mfg_gram.txt`` holds
+T~_w, N0~_w and s_w on IRC tasks, and ``mfg_hhy.txt`` holds G y~ and a count
+that includes the Whiten saturations.
+
+The first line of a block of ``mfg_irc.txt`` is ``kind cflag``, with the
+kind (1 digit, 0 to 5 in the order above, the flagged kinds after their
+unflagged ones) and the covariance flag that ``m_gram`` must carry. On an
+IRC first-pass task the line ``kx sat n0 bexp flag`` follows, with k_x (2
+digits), the Whiten saturations (3 digits), N0~_w (6 digits), s_w (2
+digits) and the flag, as Whiten sends them on ``s_wx``. NL lines of
+``beat`` follow, the columns of X~ packed as H, then NL (NL + 1) / 2 lines
+of ``t``, the entries of T~_w in the order of ``m_gram``. The block ends
+with the record address (10 digits) and the six beats of the whitened Gram
+record, which are expected on write source 0 at that address ahead of the
+task's RE beats.
+
 3 Test plan
 ===========
 
@@ -403,6 +432,8 @@ named.
                                    H^H y saturation counts
    mfg     read_err                channel or sample beats with ``err``, zero data, token ERR
    mfg     faded                   every segment faded, block exponent set by N0
+   mfg     irc                     IRC first-pass and feedback tasks among tasks without IRC,
+                                   covariance flag on both IRC kinds, Whiten answers (section 2.10)
    ldl     random                  both passes, variances of 0 (taken as 1 LSB) and 1 LSB, prior term
                                    limit, SINR and dB terms
    ldl     identical_columns       pivot threshold, flagged all-zero sets, and first a pair at
@@ -420,6 +451,8 @@ named.
    sub     single_layer            NL = 1
    sub     identical_columns       flagged sets (x = mu)
    sub     floor_variance          feedback tasks at the variance floor
+   sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
+                                   arbitrary whitening set, flagged sets (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
                                    SINR terms, x over its whole range, random priors including
                                    -128, flagged tokens and clamped layers
@@ -436,7 +469,10 @@ named.
 The segment buffer, packer, DMA and RAM wrapper testbenches make their own
 traffic and need no vector set. The DMA testbench's case ``w_rate`` writes
 one 16-beat MF burst while ``m_axi_wready`` is held high, and it passes
-only if the burst leaves on W in 16 consecutive cycles.
+only if the burst leaves on W in 16 consecutive cycles. Its case ``irc``
+paces the COV reader at one record every 288 cycles against a memory of
+600 cycles of latency and passes only if the reader never waits for a beat
+from its first record to its last.
 
 ``make test`` runs the unit tests listed in the table below. Each test is
 also a make target of its own, ``run-<test>``.
@@ -464,6 +500,12 @@ also a make target of its own, ``run-<test>``.
                                        parameter sets
    ==================================  ===========================================================
 
+Array B's testbench runs the Whiten tasks of a set beside its Solve tasks
+in the run cut by a reset and in the runs with and without gaps. It then
+runs 32 random Whiten tasks of its own, full-range sets among them, and
+checks them against its own reference of the arithmetic chapter, section
+10.5, which must agree with the model on every Whiten block of the set.
+
 Every unit testbench fails a run when a vector file does not read as
 section 2 describes, such as a ``$fscanf`` that returns fewer fields than
 it asks for, a header of zero tasks, or a run that ends with no task
@@ -486,6 +528,8 @@ listed in the table below.
    Array B           ``m_perf_lanes``  NRE NL (NL + 1), plus NRE NL^2 on feedback      exact, at most 32 a cycle
    Array B           ``m_perf_mul``    NRE (3 NL^2 + NL), plus 3 NRE NL^2 on feedback  exact, two or three per lane
                                                                                        in every cycle
+   Array B, Whiten   ``m_perf_lanes``  256 NL + 8 NL (NL + 1), none on a flagged set   exact, with the Solve counts
+   Array B, Whiten   ``m_perf_mul``    752 NL + 24 NL (NL + 1), none on a flagged set  exact, with the Solve counts
    LDL unit          ``m_perf_mul``    9 NL + 3 NL (NL - 1) + NL (NL - 1)(NL - 2)      exact, at most 8 a cycle
                                        and NL (NL - 1)/2, plus NL + 16 on feedback
    Mapper, demapper  ``m_perf_mul``    unit chapter, section 6                         exact
@@ -505,6 +549,7 @@ printed and not checked, because its chapter gives no limit for them.
    Array A  15 tasks, one first-pass to two feedback, repeated              1,710 issue cycles without a gap
    Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
    Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
+   Array B  24 IRC first-pass tasks of 72 REs, a Whiten and a Solve each    288 cycles a task (array A's Filter)
    =======  ==============================================================  ====================================
 
 3.2 Top-level tests
@@ -582,6 +627,11 @@ the 600-cycle latency of the reference slot and random response order.
                            against refused and unstrobed ``C_HEAD`` writes, ``IRQ_COUNT`` and
                            ``IRQ_TIMER`` written while entries wait, and ``CTRL.ENABLE``
                            cleared during an abort of ring 1
+   irc_desc_buffers        IRC descriptors that fail on the IRC strides or on a buffer their
+                           pass uses, each size one byte short of the IRC need and the CHAN
+                           sizes of the first two at or above the need without IRC, two IRC
+                           feedback descriptors whose failing check is not CHAN although their
+                           CHAN buffer is misaligned and empty, then a good job without IRC
    ======================  ======================================================================
 
 ``reg_rules`` makes its register accesses from ``dv/tb_top/tb_top_regs.svh``,
@@ -621,7 +671,7 @@ The case runs the steps below in order.
 * Every register of the map, in the model's order, is written with all ones
   and read back whole, so that bits outside the fields must read zero. The
   index fields that are checked (``Rn_TAIL``, ``C_HEAD``) take ones above
-  the field and zero in it. ``ID`` must read 0x544D0100 and ``MULTS`` 224,
+  the field and zero in it. ``ID`` must read 0x544D0100 and ``MULTS`` 236,
   and no write may set ``ERR``.
 * After the rings are programmed, ring 0 runs two jobs and is resized while
   idle. ``R0_HEAD`` and ``R0_TAIL`` must then read 0, and for 3,000 cycles
@@ -716,12 +766,9 @@ The other top-level tests of ``make test`` are listed in the table below.
    ==================================  ===========================================================
 
 The IRC cases of the table below are listed in ``IRC_CASES`` of the
-Makefile and are not run by ``make test``. IRC is not yet joined at the
-top, which does not act on the IRC bit of the descriptor, so every one of
-these cases fails on the present RTL, those that expect a descriptor to
-fail its checks included. They join ``make test`` once IRC is joined at
-the top. Until then ``make irc`` runs them with their variant and the two
-IRC slot runs. Their memory images hold IRC
+Makefile. ``make test`` runs them after the cases of release 1.0, and
+``make irc`` runs them alone with their variant and the two IRC slot runs.
+Their memory images hold IRC
 channel records of 1,152 bytes per segment, with R of the interference
 and noise of the samples (``IrcSlot`` in ``dv/model/irc_cases.py``), and an
 N0 field that IRC mode ignores. Where a case states a property of the
@@ -916,6 +963,7 @@ The runs on the macro models are listed in the table below.
    ``macros-ram``                  both wrappers on every macro type
    ``macros-dma``                  receive rings and gather buffers under the DMA unit test
    ``macros-segbuf``               segment buffer banks under its unit test
+   ``macros-sub``                  whitening set banks under array B's unit test
    ``macros-top-single_qpsk``      top-level case ``single_qpsk``
    ``macros-top-mixed_noncontig``  top-level case ``mixed_noncontig``
    ``macros-top-feedback_small``   top-level case ``feedback_small``
@@ -1014,7 +1062,7 @@ table below. Free inputs cover any behaviour of the units they stand for.
    Proof             Cut away or free
    ================  ==============================================================================
    thm_segbuf        the two RAMs are one-word abstract RAMs at free addresses
-   thm_dma_rd        the six read streams are free request sources, with ring depths of 2 to 4 so
+   thm_dma_rd        the seven read streams are free request sources, with ring depths of 2 to 4 so
                      that every wrap is reached. One ID chosen freely is followed from its grant to
                      its last beat, so the properties hold for every ID. The slave answers the
                      watched ID within its open burst and any other ID only while the table holds
@@ -1032,9 +1080,10 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      rung once at the start. At most three tasks are in the pipeline, which
                      retires them in issue order. Ring resets are not driven
    thm_pset          every arithmetic and progress submodule of the LDL unit (thm_ldl_fprog,
-                     iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store
-                     and groups are cut, so their outputs are free. thm_ldl_pset, thm_ldl_writer,
-                     the control of both units and array B's set release run as built
+                     iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store,
+                     groups and Whiten operations are cut, so their outputs are free. Whiten's
+                     inputs are held idle. thm_ldl_pset, thm_ldl_writer, the control of both
+                     units and array B's set release run as built
    ================  ==============================================================================
 
 At most 32 reads are outstanding because an ID is never reissued while
@@ -1464,6 +1513,7 @@ table below. A variant is named by its own name, a case by the case.
    read error on priors for Solve and Demap         ``c_rdat_err_pri2_mu``,         read_err_streams
                                                     ``c_rdat_err_pri2_dmp``
    read error on H^H y                              ``c_rdat_err_hhy``              read_err_streams
+   read error on the covariance half                ``c_rdat_err_cov``              irc_cov_read_err (outside the coverage runs)
    all 32 read IDs in use                           ``cg_ids``                      feedback_small, abort_feedback
    a burst cut at a 4 KB boundary, read and write   ``cg_boundary``                 every case but irq_coalesce
    each burst length, 1 to 16 beats, read and       ``cg_burst``, cross             job_mix, abort_feedback

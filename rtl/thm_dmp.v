@@ -385,7 +385,7 @@ module thm_dmp (
 
   // One token is held. The next one is taken only while the LLRs of the
   // task before it drain, which takes far longer than the handshake.
-  reg [519:0] tok_hold_reg;
+  reg [`THM_SK_W-1:0] tok_hold_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -45,6 +45,7 @@ module thm_pack (
     output wire                        m_ret_err,
     output wire [     `THM_TASKSW-1:0] m_ret_tasks,
     output wire [     `THM_TASKSW-1:0] m_ret_flagged,
+    output wire [     `THM_TASKSW-1:0] m_ret_cov,
     output wire [      `THM_JSATW-1:0] m_ret_llr_sat,
     output wire [      `THM_JSATW-1:0] m_ret_hhy_sat,
     output wire [`THM_NL*`THM_DBW-1:0] m_ret_sinr,
@@ -72,6 +73,7 @@ module thm_pack (
   reg                            last_reg;
   reg                            err_reg;
   reg                            flag_reg;
+  reg                            cflag_reg;
   reg     [                 1:0] occ_reg;
   reg     [                 8:0] prb_reg;
   reg     [                 7:0] nre_reg;
@@ -248,6 +250,7 @@ module thm_pack (
     if (tok_take) begin
       err_reg       <= s_tok_data[`THM_TK_ERR];
       flag_reg      <= tok_flag;
+      cflag_reg     <= s_tok_data[`THM_SK_CFLAG];
       occ_reg       <= s_tok_data[`THM_TK_OCC];
       prb_reg       <= s_tok_data[`THM_TK_PRB];
       nre_reg       <= s_tok_data[`THM_TK_NRE];
@@ -299,7 +302,8 @@ module thm_pack (
     2'd0,
     bexp_reg,
     nre_reg,
-    3'd0,
+    2'd0,
+    cflag_reg,
     err_reg,
     flag_reg,
     occ_reg,
@@ -325,6 +329,7 @@ module thm_pack (
       .s_last       (last_reg),
       .s_err        (err_reg),
       .s_flag       (flag_reg),
+      .s_cflag      (cflag_reg),
       .s_llr_sat    (llr_sat_reg),
       .s_hhy_sat    (fsat_reg),
       .s_db         (db_reg),
@@ -335,6 +340,7 @@ module thm_pack (
       .m_ret_err    (m_ret_err),
       .m_ret_tasks  (m_ret_tasks),
       .m_ret_flagged(m_ret_flagged),
+      .m_ret_cov    (m_ret_cov),
       .m_ret_llr_sat(m_ret_llr_sat),
       .m_ret_hhy_sat(m_ret_hhy_sat),
       .m_ret_sinr   (m_ret_sinr)
@@ -361,6 +367,7 @@ module thm_pack (
   wire unused_ok = &{1'b0, s_tok_data[`THM_SK_SINRE], s_tok_data[`THM_SK_SINRM],
                      s_tok_data[`THM_SK_PSET], s_tok_data[`THM_TK_MFA], s_tok_data[`THM_TK_SEQ],
                      s_tok_data[`THM_TK_BPR], s_tok_data[`THM_TK_QM], s_tok_data[`THM_TK_NSYM],
-                     s_tok_data[`THM_TK_PASS], sta_reg[4:0], tok_llra[5:0]};
+                     s_tok_data[`THM_TK_PASS], s_tok_data[`THM_TK_IRC], s_tok_data[`THM_TK_RANK], sta_reg[4:0],
+                     tok_llra[5:0]};
 
 endmodule

@@ -76,6 +76,7 @@ module thm_seq (
     input  wire                             s_ret_err,
     input  wire [          `THM_TASKSW-1:0] s_ret_tasks,
     input  wire [          `THM_TASKSW-1:0] s_ret_flagged,
+    input  wire [          `THM_TASKSW-1:0] s_ret_cov,
     input  wire [           `THM_JSATW-1:0] s_ret_llr_sat,
     input  wire [           `THM_JSATW-1:0] s_ret_hhy_sat,
     input  wire [     `THM_NL*`THM_DBW-1:0] s_ret_sinr,
@@ -83,55 +84,57 @@ module thm_seq (
 );
 
   genvar ring;
-  integer                 c;
+  integer                   c;
 
   // --------------------------------------------------------------------------
   // Context records
   // --------------------------------------------------------------------------
-  reg     [          2:0] rec_status                             [0:3];
-  reg                     rec_pass                               [0:3];
-  reg     [          3:0] rec_nl                                 [0:3];
-  reg     [         15:0] rec_qm                                 [0:3];
-  reg     [          6:0] rec_bpr                                [0:3];
-  reg     [         15:0] rec_floor                              [0:3];
-  reg     [          2:0] rec_nrng                               [0:3];
-  reg     [         71:0] rec_first                              [0:3];
-  reg     [         71:0] rec_last                               [0:3];
-  reg     [         55:0] rec_symmask                            [0:3];
-  reg     [         15:0] rec_q0                                 [0:3];
-  reg     [         15:0] rec_nsym                               [0:3];
-  reg     [          1:0] rec_omax                               [0:3];
-  reg     [  `THM_AW-1:0] rec_chan                               [0:3];
-  reg     [  `THM_AW-1:0] rec_mf                                 [0:3];
-  reg     [  `THM_AW-1:0] rec_aux                                [0:3];
-  reg     [  `THM_AW-1:0] rec_llr                                [0:3];
-  reg     [  `THM_AW-1:0] rec_stat                               [0:3];
-  reg     [         31:0] rec_tag                                [0:3];
-  reg     [         15:0] rec_index                              [0:3];
+  reg     [            2:0] rec_status                             [0:3];
+  reg                       rec_pass                               [0:3];
+  reg                       rec_irc                                [0:3];
+  reg     [            3:0] rec_nl                                 [0:3];
+  reg     [           15:0] rec_qm                                 [0:3];
+  reg     [            6:0] rec_bpr                                [0:3];
+  reg     [           15:0] rec_floor                              [0:3];
+  reg     [            2:0] rec_nrng                               [0:3];
+  reg     [           71:0] rec_first                              [0:3];
+  reg     [           71:0] rec_last                               [0:3];
+  reg     [           55:0] rec_symmask                            [0:3];
+  reg     [           15:0] rec_q0                                 [0:3];
+  reg     [           15:0] rec_nsym                               [0:3];
+  reg     [            1:0] rec_omax                               [0:3];
+  reg     [    `THM_AW-1:0] rec_chan                               [0:3];
+  reg     [    `THM_AW-1:0] rec_mf                                 [0:3];
+  reg     [    `THM_AW-1:0] rec_aux                                [0:3];
+  reg     [    `THM_AW-1:0] rec_llr                                [0:3];
+  reg     [    `THM_AW-1:0] rec_stat                               [0:3];
+  reg     [           31:0] rec_tag                                [0:3];
+  reg     [           15:0] rec_index                              [0:3];
 
   // Running job sums
-  reg     [         15:0] sum_flagged                            [0:3];
-  reg     [         31:0] sum_llr_sat                            [0:3];
-  reg     [         31:0] sum_hhy_sat                            [0:3];
-  reg     [        127:0] sum_sinr                               [0:3];
+  reg     [           15:0] sum_flagged                            [0:3];
+  reg     [`THM_TASKSW-1:0] sum_cov                                [0:3];
+  reg     [           31:0] sum_llr_sat                            [0:3];
+  reg     [           31:0] sum_hhy_sat                            [0:3];
+  reg     [          127:0] sum_sinr                               [0:3];
 
   // --------------------------------------------------------------------------
   // Context flags
   // --------------------------------------------------------------------------
-  reg     [`THM_NCTX-1:0] busy_reg;
-  reg     [          3:0] decoded_reg;
-  reg     [          3:0] taken_reg;
-  reg     [          3:0] issue_done_reg;
-  reg     [          3:0] rerr_reg;
-  reg     [          3:0] werr_reg;
-  reg     [          3:0] abort_reg;
-  reg     [         15:0] issued_reg                             [0:3];
-  reg     [         15:0] retired_reg                            [0:3];
+  reg     [  `THM_NCTX-1:0] busy_reg;
+  reg     [            3:0] decoded_reg;
+  reg     [            3:0] taken_reg;
+  reg     [            3:0] issue_done_reg;
+  reg     [            3:0] rerr_reg;
+  reg     [            3:0] werr_reg;
+  reg     [            3:0] abort_reg;
+  reg     [           15:0] issued_reg                             [0:3];
+  reg     [           15:0] retired_reg                            [0:3];
 
   // A write error may be reported in the cycle that its context's busy flag
   // falls, so that cycle does not count as drained.
-  wire    [          3:0] stop = rerr_reg | werr_reg | abort_reg;
-  reg     [          3:0] drained;
+  wire    [            3:0] stop = rerr_reg | werr_reg | abort_reg;
+  reg     [            3:0] drained;
 
   always @(*) begin
     for (c = 0; c < 4; c = c + 1) begin
@@ -195,6 +198,7 @@ module thm_seq (
   wire [           `THM_CTXW-1:0] dec_ctx;
   wire [            `THM_STW-1:0] dec_status;
   wire                            dec_pass;
+  wire                            dec_irc;
   wire [            `THM_NLW-1:0] dec_nl;
   wire [            `THM_QMW-1:0] dec_qm;
   wire [          `THM_JBPRW-1:0] dec_bpr;
@@ -244,6 +248,7 @@ module thm_seq (
       .rec_ctx     (dec_ctx),
       .rec_status  (dec_status),
       .rec_pass    (dec_pass),
+      .rec_irc     (dec_irc),
       .rec_nl      (dec_nl),
       .rec_qm      (dec_qm),
       .rec_bpr     (dec_bpr),
@@ -268,6 +273,7 @@ module thm_seq (
     if (dec_we) begin
       rec_status[dec_ctx]  <= dec_status;
       rec_pass[dec_ctx]    <= dec_pass;
+      rec_irc[dec_ctx]     <= dec_irc;
       rec_nl[dec_ctx]      <= dec_nl;
       rec_qm[dec_ctx]      <= dec_qm;
       rec_bpr[dec_ctx]     <= dec_bpr;
@@ -296,6 +302,8 @@ module thm_seq (
   wire [`THM_RINGS-1:0] iss_grant;
   wire [`THM_RINGS*`THM_CTXW-1:0] task_ctx;
   wire [`THM_RINGS-1:0] task_pass;
+  wire [`THM_RINGS-1:0] task_irc;
+  wire [`THM_RINGS*`THM_RANKW-1:0] task_rank;
   wire [`THM_RINGS-1:0] task_first;
   wire [`THM_RINGS-1:0] task_last;
   wire [`THM_RINGS*`THM_OCCW-1:0] task_occ;
@@ -310,6 +318,7 @@ module thm_seq (
   wire [`THM_RINGS*`THM_SEQ_BYTESW-1:0] task_bytes;
   wire [`THM_RINGS*`THM_SEQ_BALW-1:0] task_change;
   wire [`THM_RINGS*`THM_AW-1:0] task_chan;
+  wire [`THM_RINGS*`THM_AW-1:0] task_cova;
   wire [`THM_RINGS*`THM_AW-1:0] task_ya;
   wire [`THM_RINGS*`THM_AW-1:0] task_pria;
   wire [`THM_RINGS*`THM_AW-1:0] task_mfa;
@@ -330,6 +339,7 @@ module thm_seq (
           .job_status  (rec_status[ctx]),
           .job_stop    (stop[ctx]),
           .job_pass    (rec_pass[ctx]),
+          .job_irc     (rec_irc[ctx]),
           .job_nl      (rec_nl[ctx]),
           .job_qm      (rec_qm[ctx]),
           .job_bpr     (rec_bpr[ctx]),
@@ -351,6 +361,8 @@ module thm_seq (
           .grant       (iss_grant[ring]),
           .task_ctx    (task_ctx[2*ring+:2]),
           .task_pass   (task_pass[ring]),
+          .task_irc    (task_irc[ring]),
+          .task_rank   (task_rank[4*ring+:4]),
           .task_first  (task_first[ring]),
           .task_last   (task_last[ring]),
           .task_occ    (task_occ[2*ring+:2]),
@@ -365,6 +377,7 @@ module thm_seq (
           .task_bytes  (task_bytes[14*ring+:14]),
           .task_change (task_change[16*ring+:16]),
           .task_chan   (task_chan[`THM_AW*ring+:`THM_AW]),
+          .task_cova   (task_cova[`THM_AW*ring+:`THM_AW]),
           .task_ya     (task_ya[`THM_AW*ring+:`THM_AW]),
           .task_pria   (task_pria[`THM_AW*ring+:`THM_AW]),
           .task_mfa    (task_mfa[`THM_AW*ring+:`THM_AW]),
@@ -389,6 +402,8 @@ module thm_seq (
       .grant       (iss_grant),
       .task_ctx    (task_ctx),
       .task_pass   (task_pass),
+      .task_irc    (task_irc),
+      .task_rank   (task_rank),
       .task_first  (task_first),
       .task_last   (task_last),
       .task_occ    (task_occ),
@@ -403,6 +418,7 @@ module thm_seq (
       .task_bytes  (task_bytes),
       .task_change (task_change),
       .task_chan   (task_chan),
+      .task_cova   (task_cova),
       .task_ya     (task_ya),
       .task_pria   (task_pria),
       .task_mfa    (task_mfa),
@@ -439,6 +455,7 @@ module thm_seq (
   wire [`THM_RINGS*`THM_STW-1:0] cand_status;
   wire [`THM_RINGS*`THM_TASKSW-1:0] cand_tasks;
   wire [`THM_RINGS*`THM_TASKSW-1:0] cand_flagged;
+  wire [`THM_RINGS*`THM_TASKSW-1:0] cand_cov;
   wire [`THM_RINGS*`THM_JSATW-1:0] cand_llr_sat;
   wire [`THM_RINGS*`THM_JSATW-1:0] cand_hhy_sat;
   wire [`THM_RINGS*`THM_NL*`THM_DBW-1:0] cand_sinr;
@@ -451,16 +468,17 @@ module thm_seq (
                           werr_reg[ctx] ? `THM_ST_WRITE_ERR : `THM_ST_DONE;
       wire skip = skip_pending[ring];
 
-      assign cand[ring]                = skip || drained[ctx];
-      assign cand_ctx[2*ring+:2]       = ctx;
-      assign cand_tag[32*ring+:32]     = skip ? 32'd0 : rec_tag[ctx];
-      assign cand_index[16*ring+:16]   = skip ? ring_head[16*ring+:16] : rec_index[ctx];
-      assign cand_status[3*ring+:3]    = skip ? `THM_ST_ABORTED : status;
-      assign cand_tasks[16*ring+:16]   = skip ? 16'd0 : retired_reg[ctx];
+      assign cand[ring] = skip || drained[ctx];
+      assign cand_ctx[2*ring+:2] = ctx;
+      assign cand_tag[32*ring+:32] = skip ? 32'd0 : rec_tag[ctx];
+      assign cand_index[16*ring+:16] = skip ? ring_head[16*ring+:16] : rec_index[ctx];
+      assign cand_status[3*ring+:3] = skip ? `THM_ST_ABORTED : status;
+      assign cand_tasks[16*ring+:16] = skip ? 16'd0 : retired_reg[ctx];
       assign cand_flagged[16*ring+:16] = skip ? 16'd0 : sum_flagged[ctx];
+      assign cand_cov[`THM_TASKSW*ring+:`THM_TASKSW] = skip ? {`THM_TASKSW{1'b0}} : sum_cov[ctx];
       assign cand_llr_sat[32*ring+:32] = skip ? 32'd0 : sum_llr_sat[ctx];
       assign cand_hhy_sat[32*ring+:32] = skip ? 32'd0 : sum_hhy_sat[ctx];
-      assign cand_sinr[128*ring+:128]  = skip ? 128'd0 : sum_sinr[ctx];
+      assign cand_sinr[128*ring+:128] = skip ? 128'd0 : sum_sinr[ctx];
     end
   endgenerate
 
@@ -479,6 +497,7 @@ module thm_seq (
       .cand_status (cand_status),
       .cand_tasks  (cand_tasks),
       .cand_flagged(cand_flagged),
+      .cand_cov    (cand_cov),
       .cand_llr_sat(cand_llr_sat),
       .cand_hhy_sat(cand_hhy_sat),
       .cand_sinr   (cand_sinr),
@@ -569,12 +588,14 @@ module thm_seq (
   always @(posedge clk) begin
     if (fetch_start) begin
       sum_flagged[fetch_ctx] <= 16'd0;
+      sum_cov[fetch_ctx]     <= {`THM_TASKSW{1'b0}};
       sum_llr_sat[fetch_ctx] <= 32'd0;
       sum_hhy_sat[fetch_ctx] <= 32'd0;
       sum_sinr[fetch_ctx]    <= 128'd0;
     end
     if (s_ret_valid) begin
       sum_flagged[s_ret_ctx] <= s_ret_flagged;
+      sum_cov[s_ret_ctx]     <= s_ret_cov;
       sum_llr_sat[s_ret_ctx] <= s_ret_llr_sat;
       sum_hhy_sat[s_ret_ctx] <= s_ret_hhy_sat;
       sum_sinr[s_ret_ctx]    <= s_ret_sinr;

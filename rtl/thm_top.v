@@ -87,7 +87,7 @@ module thm_top (
   // Multipliers counted in MBUSY
   localparam MULTS_MFG = 96;
   localparam MULTS_SUB = 96;
-  localparam MULTS_LDL = 8;
+  localparam MULTS_LDL = 20;
   localparam MULTS_MAP = 16;
   localparam MULTS_DMP = 8;
   localparam MULTS_PACK = 0;
@@ -180,13 +180,37 @@ module thm_top (
   wire                             pfree;
   wire                             ldl_tok_valid;
   wire                             ldl_tok_ready;
-  wire [                  SKW-1:0] ldl_tok_data;
+  wire [                  SKW-1:0] ldl_tok_raw;
+  wire                             ldl_tok_cflag;
+  reg  [                  SKW-1:0] ldl_tok_data;
   wire                             sub_tok_valid;
   wire                             sub_tok_ready;
   wire [                  SKW-1:0] sub_tok_data;
   wire                             dmp_tok_valid;
   wire                             dmp_tok_ready;
   wire [                  SKW-1:0] dmp_tok_data;
+
+  // Whitening
+  wire                             gram_cflag;
+  wire                             wset_we;
+  wire [         `THM_WSET_IW-1:0] wset_set;
+  wire [         `THM_WSET_AW-1:0] wset_addr;
+  wire [         `THM_WSET_DW-1:0] wset_data;
+  wire                             wfree;
+  wire                             wh_valid;
+  wire                             wh_ready;
+  wire [           `THM_HCOLW-1:0] wh_data;
+  wire                             wh_last;
+  wire                             wslot;
+  wire                             wx_valid;
+  wire                             wx_ready;
+  wire [           `THM_HCOLW-1:0] wx_data;
+  wire                             wx_last;
+  wire [           `THM_XEXPW-1:0] wx_xexp;
+  wire [           `THM_XSATW-1:0] wx_sat;
+  wire [              `THM_TW-1:0] wx_n0;
+  wire [           `THM_BEXPW-1:0] wx_bexp;
+  wire                             wx_flag;
 
   // Data streams between units
   wire                             seg_wr_valid;
@@ -217,6 +241,7 @@ module thm_top (
   wire                             ret_err;
   wire [          `THM_TASKSW-1:0] ret_tasks;
   wire [          `THM_TASKSW-1:0] ret_flagged;
+  wire [          `THM_TASKSW-1:0] ret_cov;
   wire [           `THM_JSATW-1:0] ret_llr_sat;
   wire [           `THM_JSATW-1:0] ret_hhy_sat;
   wire [     `THM_NL*`THM_DBW-1:0] ret_sinr;
@@ -354,6 +379,7 @@ module thm_top (
       .s_ret_err     (ret_err),
       .s_ret_tasks   (ret_tasks),
       .s_ret_flagged (ret_flagged),
+      .s_ret_cov     (ret_cov),
       .s_ret_llr_sat (ret_llr_sat),
       .s_ret_hhy_sat (ret_hhy_sat),
       .s_ret_sinr    (ret_sinr),
@@ -418,6 +444,7 @@ module thm_top (
       .m_gram_tok  (gram_tok),
       .m_gram_n0   (gram_n0),
       .m_gram_bexp (gram_bexp),
+      .m_gram_cflag(gram_cflag),
       .m_seg_valid (seg_wr_valid),
       .m_seg_ready (seg_wr_ready),
       .m_seg_data  (seg_wr_data),
@@ -431,6 +458,20 @@ module thm_top (
       .m_fsat_valid(fsat_valid),
       .m_fsat_ready(fsat_ready),
       .m_fsat_data (fsat_data),
+      .m_wh_valid  (wh_valid),
+      .m_wh_ready  (wh_ready),
+      .m_wh_data   (wh_data),
+      .m_wh_last   (wh_last),
+      .m_wslot     (wslot),
+      .s_wx_valid  (wx_valid),
+      .s_wx_ready  (wx_ready),
+      .s_wx_data   (wx_data),
+      .s_wx_last   (wx_last),
+      .s_wx_xexp   (wx_xexp),
+      .s_wx_sat    (wx_sat),
+      .s_wx_n0     (wx_n0),
+      .s_wx_bexp   (wx_bexp),
+      .s_wx_flag   (wx_flag),
       .m_perf_mul  (mul_mfg),
       .m_perf_lanes(lanes_mfg)
   );
@@ -474,9 +515,27 @@ module thm_top (
       .s_pfree     (pfree),
       .m_tok_valid (ldl_tok_valid),
       .m_tok_ready (ldl_tok_ready),
-      .m_tok_data  (ldl_tok_data),
+      .m_tok_data  (ldl_tok_raw),
+      .s_gram_cflag(gram_cflag),
+      .m_tok_cflag (ldl_tok_cflag),
+      .s_cov_valid (rdat_valid[`THM_RD_COV]),
+      .s_cov_ready (rdat_ready[`THM_RD_COV]),
+      .s_cov_data  (rdat_data[`THM_RD_COV*DW+:DW]),
+      .s_cov_err   (rdat_err[`THM_RD_COV]),
+      .s_cov_last  (rdat_last[`THM_RD_COV]),
+      .m_wset_we   (wset_we),
+      .m_wset_set  (wset_set),
+      .m_wset_addr (wset_addr),
+      .m_wset_data (wset_data),
+      .s_wfree     (wfree),
       .m_perf_mul  (mul_ldl)
   );
+
+  // Covariance flag into the Solve token
+  always @(*) begin
+    ldl_tok_data                = ldl_tok_raw;
+    ldl_tok_data[`THM_SK_CFLAG] = ldl_tok_cflag;
+  end
 
   // --------------------------------------------------------------------------
   // Substitution and cancellation array
@@ -512,7 +571,26 @@ module thm_top (
       .m_x_ready   (x_ready),
       .m_x_data    (x_data),
       .m_perf_mul  (mul_sub),
-      .m_perf_lanes(lanes_sub)
+      .m_perf_lanes(lanes_sub),
+      .s_wset_we   (wset_we),
+      .s_wset_set  (wset_set),
+      .s_wset_addr (wset_addr),
+      .s_wset_data (wset_data),
+      .m_wfree     (wfree),
+      .s_wh_valid  (wh_valid),
+      .s_wh_ready  (wh_ready),
+      .s_wh_data   (wh_data),
+      .s_wh_last   (wh_last),
+      .s_wslot     (wslot),
+      .m_wx_valid  (wx_valid),
+      .m_wx_ready  (wx_ready),
+      .m_wx_data   (wx_data),
+      .m_wx_last   (wx_last),
+      .m_wx_xexp   (wx_xexp),
+      .m_wx_sat    (wx_sat),
+      .m_wx_n0     (wx_n0),
+      .m_wx_bexp   (wx_bexp),
+      .m_wx_flag   (wx_flag)
   );
 
   // --------------------------------------------------------------------------
@@ -583,6 +661,7 @@ module thm_top (
       .m_ret_err    (ret_err),
       .m_ret_tasks  (ret_tasks),
       .m_ret_flagged(ret_flagged),
+      .m_ret_cov    (ret_cov),
       .m_ret_llr_sat(ret_llr_sat),
       .m_ret_hhy_sat(ret_hhy_sat),
       .m_ret_sinr   (ret_sinr),
@@ -675,7 +754,7 @@ module thm_top (
       perf_blanes_reg <= 6'd0;
       perf_ids_reg    <= 6'd0;
     end else begin
-      perf_mul_reg    <= {2'b00, mul_mfg} + {3'b000, mul_sub} + {6'd0, mul_ldl} +
+      perf_mul_reg    <= {2'b00, mul_mfg} + {3'b000, mul_sub} + {5'd0, mul_ldl} +
                          {5'd0, mul_map} + {6'd0, mul_dmp} + {2'b00, mul_pack};
       perf_alanes_reg <= lanes_mfg;
       perf_blanes_reg <= lanes_sub;
@@ -685,5 +764,6 @@ module thm_top (
 
   // Protection attributes are not used
   wire unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
 
 endmodule

@@ -65,6 +65,18 @@ module thm_pset_fv (
       .m_tok_valid (tok_valid),
       .m_tok_ready (tok_ready),
       .m_tok_data  (tok_data),
+      .s_gram_cflag(1'b0),
+      .m_tok_cflag (),
+      .s_cov_valid (1'b0),
+      .s_cov_ready (),
+      .s_cov_data  ('0),
+      .s_cov_err   (1'b0),
+      .s_cov_last  (1'b0),
+      .m_wset_we   (),
+      .m_wset_set  (),
+      .m_wset_addr (),
+      .m_wset_data (),
+      .s_wfree     (1'b0),
       .m_perf_mul  ()
   );
 
@@ -99,7 +111,26 @@ module thm_pset_fv (
       .m_x_ready   (m_x_ready),
       .m_x_data    (),
       .m_perf_mul  (),
-      .m_perf_lanes()
+      .m_perf_lanes(),
+      .s_wset_we   (1'b0),
+      .s_wset_set  ({`THM_WSET_IW{1'b0}}),
+      .s_wset_addr ({`THM_WSET_AW{1'b0}}),
+      .s_wset_data ({`THM_WSET_DW{1'b0}}),
+      .m_wfree     (),
+      .s_wh_valid  (1'b0),
+      .s_wh_ready  (),
+      .s_wh_data   ({`THM_HCOLW{1'b0}}),
+      .s_wh_last   (1'b0),
+      .s_wslot     (1'b0),
+      .m_wx_valid  (),
+      .m_wx_ready  (1'b1),
+      .m_wx_data   (),
+      .m_wx_last   (),
+      .m_wx_xexp   (),
+      .m_wx_sat    (),
+      .m_wx_n0     (),
+      .m_wx_bexp   (),
+      .m_wx_flag   ()
   );
 
   // --------------------------------------------------------------------------

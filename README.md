@@ -89,7 +89,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make synth`, `make synth-top` | synthesis of the arithmetic units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
 | `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). The register file, the LDL unit, the sequencer and the DMA have changed in logic since, so they now fail it by design |
-| `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which fail until IRC is joined at the top (outside `make ci`) |
+| `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which `make test` also runs |
 | `make gates-single_qpsk`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test and from unknown state (outside `make ci`) |
 
 ## Measured results
@@ -101,8 +101,10 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 187,999, 188,155 and 188,313 cycles | `make slot-seeds` |
-| Combined multiplier utilization over the slot | 75% | 85.7%, 85.6% and 85.5% of 224 multipliers | `make slot-seeds` |
+| Combined multiplier utilization over the slot | 75% | 81.3%, 81.2% and 81.2% of 236 multipliers | `make slot-seeds` |
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
+| IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,560 cycles | `make run-irc-slot-first` |
+| IRC reference slot, last completion (seed 1) | none | 310,703 cycles | `make run-irc-slot` |
 | Read IDs in use over the slot | 32 | 28.7 on average on each seed | `make slot-seeds` |
 | Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,288 cycles | `make slot-latency` |
 | First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,427 cycles | `make run-sim-top-full_256qam` |
@@ -303,7 +305,7 @@ and no data corruption or hang is known.
 - The sequencer and the register file have no testbench of their own. They
   are tested through the top-level testbench, the register-rules case and
   formal proofs.
-- MULTS reads 224, the sum of the multipliers that the unit chapters count.
+- MULTS reads 236, the sum of the multipliers that the unit chapters count.
   No test counts the multipliers in the RTL (review table entry L-3).
 - The DMA unit testbench ties the abort input of the completion beat low,
   so the STATUS forced to ABORTED at the completion entry's AW is tested
