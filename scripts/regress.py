@@ -69,8 +69,10 @@ def main():
         lines = open(os.path.join(args.logdir, target + ".log")).read().splitlines()
         print("\n".join(lines[-30:]))
 
-    print("known issues failing: %d" % known_failed)
-    print("%d passed, %d failed" % (passed, failed + known_failed))
+    # A known issue fails its run but not the suite, so the closing line
+    # counts it apart
+    print("known issues failing: %d, listed in %s and not counted as failed below" % (known_failed, args.known))
+    print("%d passed, %d failed" % (passed, failed))
     sys.exit(1 if failed else 0)
 
 
