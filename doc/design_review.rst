@@ -255,8 +255,7 @@ The tests and runs that cover each entry are listed in the table below. A
 test is named as in the test lists of ``make test`` and runs with
 ``make run-<name>``, and a run is named by its make target. The results
 were measured on the RTL of this release. L-7 and IR-7 have no covering
-test. The entries IR-1 to IR-9 are not yet covered, because interference
-rejection combining is not yet built end to end.
+test. The IR entries were measured on the RTL with IRC joined at the top.
 
 .. table:: Covering tests and results
 
@@ -281,7 +280,7 @@ rejection combining is not yet built end to end.
    R-8     ``make slot-seeds`` with the receive rings that ship             met, 187,999 to 188,313 cycles
    R-9     ``sim-dma`` phase ``mix`` (read IDs in use), ``make              23.7 IDs in use on average, slot met up
            slot-latency``                                                   to a mean latency of 662 cycles
-   R-10    ``make slot-seeds`` (every multiplier counted)                   met, 85.5% to 85.7% utilization
+   R-10    ``make slot-seeds`` (every multiplier counted)                   met, 81.2% to 81.3% of 236 multipliers
    R-11    ``sim-segbuf``, ``sim-top-rnd_mix_1`` to ``_4``                  pass
    R-12    ``sim-map``, ``sim-top-feedback_small``,                         pass, 9.3 cycles per RE
            ``sim-top-feedback_only`` (feedback-only rate)
@@ -298,7 +297,7 @@ rejection combining is not yet built end to end.
    L-1     ``sim-ldl.pivot_low`` (pivots of -1, 0 and 1 with a bound on     pass
            the wait for each token), ``sim-top-identical_columns_n0``
    L-2     ``sim-ldl.identical_columns`` (the 40.004 dB pair, not flagged)  pass
-   L-3     ``sim-top-single_qpsk`` (``MULTS`` must read 224, the sum the    pass. No test counts the multipliers
+   L-3     ``sim-top-single_qpsk`` (``MULTS`` must read 236, the sum the    pass. No test counts the multipliers
            chapters count), the busy-count checks of ``sim-mfg``,           in the RTL itself
            ``sim-sub`` and ``sim-ldl``
    L-4     ``sim-dma`` phase ``w_rate``                                     pass, 16 beats in 16 cycles
@@ -307,21 +306,25 @@ rejection combining is not yet built end to end.
    L-6     every ``sim-ldl*`` and ``sim-sub*`` set at four sets,            pass
            ``sets3-ldl`` and ``sets3-sub`` at three
    L-7     None, a change of the microarchitecture chapter only             not tested
-   IR-1    IRC first-pass slot, array A's idle cycles between IRC tasks     not run
-           in the array A unit test
-   IR-2    top case of a singular R through both passes, top case of a      not run
-           COV read error
-   IR-3    reference slot utilization with every multiplier counted,        not run
-           LDL interval runs of both modes, synthesis before and after
-   IR-4    top cases mixing IRC jobs of 144-RE and one-layer tasks          not run
-   IR-5    IRC first-pass slot figure                                       not run
-   IR-6    IRC reference slot figure with the arrays' idle cycles           not run
+   IR-1    ``make run-irc-slot-first``, ``sim-mfg`` (array A's idle         met, 182,560 cycles. No idle cycle of
+           cycles between IRC first-pass tasks)                             array A with Whiten at 200 cycles
+   IR-2    ``sim-top-irc_singular`` (both passes),                          pass
+           ``sim-top-irc_cov_read_err``
+   IR-3    ``make slot-seeds`` with every multiplier counted,               met, 81.3% of 236 multipliers. Intervals
+           ``run-interval-ldl``, ``run-interval-ldl-irc``, ``make synth``   158 and 236 cycles. The LDL unit grew
+                                                                            5 times in cells (README)
+   IR-4    ``sim-top-irc_mixed_rings`` (144-RE and one-layer tasks)         pass
+   IR-5    ``make run-irc-slot-first``, interface chapter section 5.2       met, 182,560 cycles, limit stated
+   IR-6    ``make run-irc-slot``                                            310,703 cycles. Idle cycles of the
+                                                                            arrays not yet reported
    IR-7    None, a change of the interface chapter only                     not tested
-   IR-8    IRC reference slot figure                                        not run
-   IR-9    descriptor check of an IRC feedback job without CHAN             not run
+   IR-8    ``make run-irc-slot``                                            310,703 cycles. The largest feedback
+                                                                            share that fits is not yet stated
+   IR-9    ``sim-top-irc_no_chan``                                          pass
    F-1     ``sim-top-reg_rules`` (each outcome to its exact cycle)          pass, 262 checks
    F-2     ``sim-top-abort_bound`` (abort writes from 6 cycles before       pass at every offset
            to 4 cycles after an entry's first AW), the abort mixes
    F-3     ``make accuracy-low-beta``, ``make accuracy``                    pass, 0.0042 dB worst layer
-   F-4     ``make eq-release-UNIT`` for every unit, ``make unit``           equal, pass
+   F-4     ``make eq-release-UNIT`` for every unit, ``make unit``           equal before the later logic changes,
+                                                                            pass
    ======  ===============================================================  ==========================================

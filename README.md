@@ -15,10 +15,13 @@ ID register reads 0x544D0100 (block code 0x544D, release 1.0), and
 `include/thm_regs.h` carries the same release.
 
 Interference rejection combining (IRC), the first of the later features, is
-specified (`doc/interface.rst` section 5.2, `doc/arithmetic.rst` section
-10) and modelled, with its accuracy run and its top-level cases. It is not
-yet built in the RTL, so the block does not yet detect IRC jobs, and the
-IRC cases of `make irc` fail.
+in the RTL and runs at the top level in both passes (`doc/interface.rst`
+section 5.2, `doc/arithmetic.rst` section 10): a descriptor bit selects it,
+the LDL unit factors each segment's 16 by 16 covariance, array B whitens
+the channel, and array A filters with the whitened channel. Its top-level
+cases run in `make test`. It has not been signed off: its synthesis of the
+whole design, layouts, proofs, mutants and cover points are still to come
+(known issues), so this is not yet release 1.1.
 
 ```
              AXI4-Lite                                       irq
@@ -105,6 +108,9 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
 | IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,560 cycles | `make run-irc-slot-first` |
 | IRC reference slot, last completion (seed 1) | none | 310,703 cycles | `make run-irc-slot` |
+| LDL interval at 8 layers, IRC first-pass tasks with their covariance | 250 cycles | a whitening set every 226 cycles, a token every 236 | `make run-interval-ldl-irc` |
+| Array B, IRC first-pass task of 72 REs at 8 layers, Whiten and Solve | 288 cycles (array A's) | 271.0 cycles | `make run-sim-sub` |
+| Array A idle cycles between 12 IRC first-pass tasks, Whiten answering 200 cycles after H | | 0 | `make run-sim-mfg` |
 | Read IDs in use over the slot | 32 | 28.7 on average on each seed | `make slot-seeds` |
 | Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,288 cycles | `make slot-latency` |
 | First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,427 cycles | `make run-sim-top-full_256qam` |
@@ -120,14 +126,15 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
 | Array B per RE at 8 layers, both passes alternating, 36 to 144 REs | | 3.258 cycles, 99.9% of the lane bound | `make run-sim-sub` |
 | LDL initiation interval at 8 layers | 160 cycles | mean 158, largest 166 | `make run-interval-ldl` |
-| LDL multipliers busy at 8 layers | | 3.92 of 8 | `make run-interval-ldl` |
+| LDL multipliers busy at 8 layers, non-IRC and IRC tasks | | 3.92 and 12.19 of 20 | `make run-interval-ldl`, `make run-interval-ldl-irc` |
 | Read IDs in use, DMA stream mix | 32 | 23.7 on average | `make run-sim-dma` |
 
 The accuracy run covers 10,000 Rayleigh channels of 16 streams by 8 layers
 of 256-QAM at 25 dB SNR, 72 REs each, with Gaussian priors of sigma 2 on
 the feedback pass. Its IRC run adds four Rayleigh interfering streams at
-10 dB each over the noise, and compares the bit-accurate IRC model (not the
-RTL, which has no IRC yet) with the double-precision IRC model.
+10 dB each over the noise, and compares the bit-accurate IRC model with the
+double-precision IRC model. The RTL matches the bit-accurate model in the
+unit and top-level tests.
 
 ### Synthesis
 
@@ -147,6 +154,17 @@ margin to the clock). Both are listed below.
 | `thm_dmp` | 109,537 | 25,116 | 16,143 | +104 ps | +33 ps | `make synth` |
 | `thm_map` | 50,629 | 8,709 | 7,000 | +713 ps | +1,381 ps | `make synth` |
 | `thm_top` | 1,065,525 | 205,251 | 216,242 | +212 ps | +931 ps | `make synth-top` |
+
+The IRC part of arrays A and B and of the LDL unit was synthesized by `make
+synth` on each unit's RTL as its IRC part was finished and tested, before
+the units were joined at the top. The figures are listed below beside the
+release's. The whole design with IRC has not been synthesized yet.
+
+| Module | Release cells, registers, area | With IRC | Slack, ideal wires | Make target |
+|---|---|---|---|---|
+| `thm_mfg` | 178,939, 31,522, 25,502 um^2 | 184,362, 31,597, 26,711 um^2 | +389 ps | `make synth` |
+| `thm_ldl` | 99,924, 15,144, 14,108 um^2 | 496,101, 51,183, 68,483 um^2 | +44 ps | `make synth` |
+| `thm_sub` | 495,107, 94,313, 71,788 um^2 | 603,638, 116,091, 88,187 um^2 | +621 ps | `make synth` |
 
 Each change below was measured before and after it was made, on the RTL of
 its time. The figures of the LDL unit in it were taken with three parameter
@@ -181,11 +199,11 @@ array B, the demapper and the DMA were laid out on RTL whose logic is the
 release's, token for token. The other six units were laid out again on the
 release RTL. Since then every port width has been named, and `make
 eq-release-UNIT` proved each unit's present RTL equal to its release 1.0
-netlist before the logic changes below. Three units changed in logic after
-their layouts and have not been laid out again: the LDL unit (the prior
-term limited to 16), and the sequencer and the DMA (the abort status taken
-at the completion entry's AW). The register file was laid out again after
-its change.
+netlist before the logic changes below. The register file was laid out
+again after its change. Every other unit except the segment buffer and the
+mapper has changed in logic since its layout (the prior-term limit, the
+abort status taken at the completion entry's AW, and IRC) and has not been
+laid out again, so the rows of those units below are the release's.
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -244,12 +262,31 @@ The list below holds every missed target, failing check and feature not
 yet built, one line each with its reason. No test of `make test` fails,
 and no data corruption or hang is known.
 
-- Interference rejection combining is not yet built in the RTL. The
-  interface, arithmetic and verification chapters specify it, the models
-  and `make accuracy` cover it, and the top-level IRC cases are ready, but
-  they all fail (`make irc`), because the block does not yet act on the IRC
-  bit. An IRC descriptor runs as an ordinary job, and its results are not
-  those of IRC. The review entries IR-1 to IR-9 have no covering run yet.
+- IRC is not signed off. The whole design with IRC has not been
+  synthesized or laid out, no formal proof covers the whitening-set or
+  task-slot hand-offs, no mutant row lies on an IRC line, and the IRC
+  cases are not among the coverage runs, so the 28 IRC cover points are
+  excluded and the IRC lines are counted from the unit tests alone.
+- IRC costs far more area than planned. The LDL unit grew from 99,924 to
+  496,101 cells (5 times), because the covariance program's two contexts
+  are held in registers that six lanes read in any cycle, and array B grew
+  by 22% with its Whiten stores (`make synth`). The plan asked for a few
+  shared multipliers (review entry IR-3), and 20 are used, but the operand
+  selection dominates.
+- Array B takes 271 cycles of an IRC first-pass task of 72 REs where the
+  plan gave 244, because a Whiten operation takes a whole lane group. Array
+  A (288) still bounds the task, and the IRC first pass meets the slot.
+- The IRC reference slot takes 310,703 cycles (`make run-irc-slot`). The
+  plan expected it to miss, but the largest feedback share that an IRC slot
+  holds has not been measured or stated yet.
+- `sim-top-rnd_irc_err_10` fails (`dv/known_failures.txt`): its completion
+  ring never fills, which the mix's own stimulus check requires. Its data
+  checks pass.
+- The LDL unit's covariance lane choice has no proof against deadlock, only
+  simulation with the watchdog, and the 16-entry queue of COV read errors
+  rests on a count of tasks in flight. The LDL unit testbench does not check
+  the ERR bit that a failed COV beat sets. The new covariance modules keep
+  some literal port widths.
 - The IRC model meets its accuracy targets for a covariance whose condition
   number is at most 20,000. With four interferers at 27 dB (condition
   numbers up to 246,936) 3 of 1,000 segments were flagged and the figures
