@@ -235,15 +235,17 @@ of two cycles, because the datapath registers have no reset.
 
 ### Verification
 
-`make test` runs 102 unit and top-level tests, and all pass; no test is
-listed as a known failure. The IRC cases of `make irc` are not in it. Line and branch coverage of the RTL over the unit
-and top-level tests is measured by `make coverage`, which fails below 90% or
-on a cover point of the test plan that is not hit and not excluded with its
-reason: 98.8% of 1,456 line points and 98.6% of 1,520 branch points,
-counted once per source location (lowest: the LDL unit at 97.0% of lines,
-the sequencer at 97.0% of branches), and 172 of the 202 cover points of the
-test plan hit, with 30 excluded with their reasons (28 of them are the IRC
-points, which wait for IRC in the RTL). The formal proofs of
+`make test` runs 127 unit and top-level tests, the IRC cases among them.
+126 pass, and `sim-top-rnd_irc_err_10` fails as a known issue listed in
+`dv/known_failures.txt`, which does not fail the target. Line and branch
+coverage of the RTL over the unit and top-level tests is measured by `make
+coverage`, which fails below 90% or on a cover point of the test plan that
+is not hit and not excluded with its reason: 98.5% of 1,753 line points and
+98.1% of 2,072 branch points, counted once per source location (lowest:
+the LDL unit at 96.8% of lines, the sequencer at 92.8% of branches), and
+172 of the 203 cover points of the test plan hit, with 31 excluded with
+their reasons (29 of them are IRC points, whose cases are not yet among the
+coverage runs). The formal proofs of
 `make formal` (FIFO, register slice, segment buffer order, completion
 writer, DMA read IDs, DMA write bounds, packer retire, sequencer ring order,
 parameter-set hand-off on the RTL of the LDL unit and array B) all pass.
