@@ -555,8 +555,8 @@ def gen_sub(args, rng):
 # Interference rejection combining
 # -----------------------------------------------------------------------------
 
-IRC_CASES = ("irc", "irc_pivot_edge")
-IRC_UNITS = {"irc": ("ldl", "sub", "mfg"), "irc_pivot_edge": ("ldl",)}
+IRC_CASES = ("irc", "irc_pivot_edge", "irc_cov_err", "irc_mix")
+IRC_UNITS = {"irc": ("ldl", "sub", "mfg"), "irc_pivot_edge": ("ldl",), "irc_cov_err": ("ldl",), "irc_mix": ("ldl",)}
 
 
 def irc_segment(rng, task):
@@ -650,6 +650,9 @@ def cov_beat_lines(rng, chan, failed):
 
 
 def gen_ldl_irc(args, rng):
+    if args.case in IRC_TOKEN_SETS:
+        IRC_TOKEN_SETS[args.case](args, rng)
+        return
     pivot_edge = args.case == "irc_pivot_edge"
     source = TaskSource(rng, feedback_share=0.0 if pivot_edge else 0.5)
     names = ("cov_in.txt", "cov_out.txt", "ldl_in.txt", "ldl_out.txt")
@@ -692,6 +695,153 @@ def gen_ldl_irc(args, rng):
             *[hexfield(word, 36) for word in pack_pset(result["pset"], nl)])
     for handle in files.values():
         handle.write()
+
+
+# -----------------------------------------------------------------------------
+# LDL sets with IRC tokens
+# -----------------------------------------------------------------------------
+
+# Pivot kinds of ldl_cover.txt: no edge record, then a pivot of R one LSB
+# below, at and above theta_R
+EDGE_NONE = 0
+
+
+class IrcTokenSet:
+    """The four files of an IRC set and ldl_cover.txt, for tasks whose
+    tokens carry the IRC bit where the task is an IRC task. A record whose
+    beats in failed are reported as failed is zeroed there, R = 0 for the
+    model, and its task's Solve token has ERR set."""
+
+    def __init__(self, directory):
+        names = ("cov_in.txt", "cov_out.txt", "ldl_in.txt", "ldl_out.txt", "ldl_cover.txt")
+        self.files = {name: VectorFile(directory, name) for name in names}
+        self.index = 0
+
+    def irc_task(self, rng, task, segment, failed=(), edge=EDGE_NONE):
+        nl = task["nl"]
+        task["irc"] = 1
+        chan = irc_channel_bytes(segment, nl)
+        front = thm_model.irc_front_task(nl, chan, [], bool(failed) or segment["cov_err"])
+        if task["pass"] == 0:
+            beats = [int.from_bytes(chan[COV_OFFSET + 64 * k:COV_OFFSET + 64 * k + 64], "little")
+                     for k in range(9)]
+            self.files["cov_in.txt"].transaction(
+                hexfield(pack_token(task), TOKEN_BITS),
+                *[fields((int(k in failed), 1), (0 if k in failed else beats[k], 512)) for k in range(9)])
+            self.files["cov_out.txt"].transaction(
+                fields((pack_token(task), TOKEN_BITS), (front["cflag"], 1)),
+                *[hexfield(word, 36) for word in pack_wset(front["wset"])])
+        else:
+            front = thm_model.irc_record_task(nl, front["record"])
+        variance = random_variances(rng, nl, "random") if task["pass"] == 1 else None
+        result = irc.factor_task(nl, front["tt_re"], front["tt_im"], front["n0t"], variance, front["cflag"])
+        solved = dict(task)
+        solved["err"] = int(task["err"] or (task["pass"] == 0 and bool(failed)))
+        self.write(task, solved, front["bexp"], front["n0t"], front["tt_re"], front["tt_im"], variance,
+                   front["cflag"], result, edge)
+        return front
+
+    def plain_task(self, rng, task):
+        nl = task["nl"]
+        segment = random_segment(rng, task)
+        _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"], segment["n0_mant"],
+                                                 segment["n0_exp"])
+        variance = random_variances(rng, nl, "random") if task["pass"] == 1 else None
+        result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+        self.write(task, task, int(s), int(n0t), tt_re, tt_im, variance, 0, result, EDGE_NONE)
+
+    def write(self, task, solved, bexp, n0t, tt_re, tt_im, variance, cflag, result, edge):
+        nl = task["nl"]
+        var_word = 0 if variance is None else pack_vector_u16(variance)
+        self.files["ldl_in.txt"].transaction(
+            fields((pack_token(task), TOKEN_BITS), (bexp, 6), (n0t, 24), (var_word, 128), (cflag, 1)),
+            *[fields((int(tt_re[i, j]) & 0xFFFFFF | (int(tt_im[i, j]) & 0xFFFFFF) << 24, 48))
+              for i in range(nl) for j in range(i, nl)])
+        stok = pack_solve_token(solved, solve_fields(result, self.index % PARAMETER_SETS, bexp))
+        self.files["ldl_out.txt"].transaction(
+            fields((stok, SOLVE_BITS), (cflag, 1)),
+            *[hexfield(word, 36) for word in pack_pset(result["pset"], nl)])
+        self.files["ldl_cover.txt"].transaction(hexfield(edge, 4))
+        self.index += 1
+
+    def close(self):
+        for handle in self.files.values():
+            handle.write()
+
+
+def failed_beats(rng):
+    """The first, a middle or the last beat, and now and then a second
+    failed beat"""
+    where = int(rng.choice([0, int(rng.integers(1, 8)), 8]))
+    if rng.random() < 0.2:
+        return tuple(sorted({where, int(rng.integers(0, 9))}))
+    return (where,)
+
+
+# The set opens with a fixed run, so that every point is hit whatever the
+# seed: records failing on their first, a middle and their last beat, a
+# good record between them, an IRC feedback task and a task without IRC,
+# which take no ERR bit, and ERR arriving with the Gram token
+COV_ERR_OPENING = (("first", (0,), 0), ("first", (), 0), ("first", (4,), 0), ("feedback", (), 0),
+                   ("plain", (), 0), ("first", (8,), 0), ("first", (), 1), ("first", (2, 6), 1))
+
+
+def gen_ldl_cov_err(args, rng):
+    """IRC first-pass tasks of which about half have a failed COV beat,
+    among IRC feedback tasks and tasks without IRC"""
+    source = TaskSource(rng, feedback_share=0.0)
+    vectors = IrcTokenSet(args.out)
+    for index in range(args.count):
+        if index < len(COV_ERR_OPENING):
+            kind, failed, err_in = COV_ERR_OPENING[index]
+        else:
+            pick = rng.random()
+            kind = "plain" if pick < 0.15 else "feedback" if pick < 0.35 else "first"
+            failed = failed_beats(rng) if kind == "first" and rng.random() < 0.5 else ()
+            err_in = int(rng.random() < 0.125)
+        task = source.next(feedback=(kind == "feedback"))
+        task["err"] = err_in
+        if kind == "plain":
+            vectors.plain_task(rng, task)
+            continue
+        segment = irc_segment(rng, task)
+        segment["cov_err"] = False
+        front = vectors.irc_task(rng, task, segment, failed)
+        if failed and not front["cflag"]:
+            raise SystemExit("COV error task %d: record with failed beats %s not flagged" % (index, failed))
+    vectors.close()
+
+
+def gen_ldl_irc_mix(args, rng):
+    """Tasks without IRC, random IRC tasks of both passes and first-pass
+    records with a pivot of R at 63, 64 and 65 in W, in a random order"""
+    edges = max(3, 3 * (3 * args.count // 30))
+    plain = (args.count - edges) // 2
+    kinds = ["edge"] * edges + ["plain"] * plain + ["irc"] * (args.count - edges - plain)
+    kinds = [kinds[k] for k in rng.permutation(args.count)]
+    source = TaskSource(rng, feedback_share=0.5)
+    vectors = IrcTokenSet(args.out)
+    edge_count = 0
+    for index, kind in enumerate(kinds):
+        task = source.next(feedback=False) if kind == "edge" else source.next()
+        if kind == "plain":
+            vectors.plain_task(rng, task)
+        elif kind == "irc":
+            segment = irc_segment(rng, task)
+            failed = failed_beats(rng) if segment["cov_err"] else ()
+            vectors.irc_task(rng, task, segment, failed)
+        else:
+            segment, stream, target = irc_pivot_edge_segment(rng, task, edge_count)
+            edge_count += 1
+            front = vectors.irc_task(rng, task, segment, edge=target - irc.COV_THRESHOLD + 2)
+            wset = front["wset"]
+            if wset["d"][stream] != target or bool(wset["flag"]) != (target < irc.COV_THRESHOLD):
+                raise SystemExit("IRC mix task %d: pivot %d, flag %d, intended %d" % (
+                    index, wset["d"][stream], wset["flag"], target))
+    vectors.close()
+
+
+IRC_TOKEN_SETS = {"irc_cov_err": gen_ldl_cov_err, "irc_mix": gen_ldl_irc_mix}
 
 
 def random_wset(rng):
