@@ -119,6 +119,13 @@ module tb_ldl;
   logic                  cov_flag   [MAXC];
   logic  [         35:0] cov_word   [MAXC] [WORDS];
 
+  // records of IRC tokens, one for each IRC first-pass task in task order
+  bit                    irc_tokens;
+  int                    task_record[MAXT];
+  int                    record_task[MAXC];
+  int                    edge_kind  [MAXT];
+  bit                    gram_started[MAXT];
+
   string                 vec_dir;
   string                 cov_dir;
   bit                    irc;
@@ -130,6 +137,8 @@ module tb_ldl;
   int                    ii_limit;
   int                    perf_first;
   int                    reset_task;
+  int                    resume_task = 0;
+  int                    stall_max;
 
   function automatic int task_nl(int t);
     return int'(in_tok[t][`THM_TK_NL]);
@@ -254,6 +263,45 @@ module tb_ldl;
     $fclose(fd_out);
   endtask
 
+  // Where tokens carry the IRC bit, each IRC first-pass task owns the next
+  // record, and ldl_cover.txt gives the pivot kind of each task.
+  task automatic map_records();
+    int fd;
+    int code;
+    int count;
+    int r;
+    logic [3:0] edge_field;
+    irc_tokens = 1'b0;
+    for (int t = 0; t < ntask; t++) begin
+      task_record[t] = -1;
+      if (in_tok[t][`THM_TK_IRC]) irc_tokens = 1'b1;
+    end
+    if (!irc_tokens) return;
+    r = 0;
+    for (int t = 0; t < ntask; t++) begin
+      if (in_tok[t][`THM_TK_IRC] && !in_tok[t][`THM_TK_PASS]) begin
+        if (r >= ncov || cov_tok[r] !== in_tok[t]) begin
+          $fatal(1, "task %0d: the next covariance record is not its own", t);
+        end
+        task_record[t] = r;
+        record_task[r] = t;
+        r++;
+      end
+    end
+    if (r != ncov) $fatal(1, "%0d covariance records for %0d IRC first-pass tasks", ncov, r);
+    fd = $fopen({vec_dir, "/ldl_cover.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/ldl_cover.txt", vec_dir);
+    code = $fscanf(fd, "%h", count);
+    expect_fields(code, 1, "the task count of ldl_cover.txt");
+    if (count != ntask) $fatal(1, "ldl_cover.txt holds %0d tasks, expected %0d", count, ntask);
+    for (int t = 0; t < ntask; t++) begin
+      code = $fscanf(fd, "%h", edge_field);
+      expect_fields(code, 1, "a pivot kind");
+      edge_kind[t] = int'(edge_field);
+    end
+    $fclose(fd);
+  endtask
+
   // --------------------------------------------------------------------------
   // Scoreboard state
   // --------------------------------------------------------------------------
@@ -265,11 +313,14 @@ module tb_ldl;
   logic [35:0] set_copy         [SETS] [80];
   bit          set_busy         [SETS];
   int          free_queue       [   $];
+  int          free_after       [   $];
   int          next_pset = 0;
   int          fire_cycle       [MAXT];
   int          last_gram_cycle  [MAXT];
   bit          gram_sent        [MAXT];
   int          token_wait_max = 0;
+  int          tok_hold = 0;
+  int          wfree_hold = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -352,6 +403,7 @@ module tb_ldl;
       end
       set_busy[m_tok_data[`THM_SK_PSET]] = 1'b1;
       free_queue.push_back(int'(m_tok_data[`THM_SK_PSET]));
+      if (stall_max > 0) free_after.push_back(cycle + int'($urandom_range(0, 16 * stall_max)));
       next_check++;
     end
   end
@@ -371,6 +423,9 @@ module tb_ldl;
       bad++;
     end
     next_pset = (next_pset + 1) % SETS;
+    if (stok[`THM_TK_ERR] !== expected[`THM_TK_ERR]) begin
+      $error("task %0d: ERR %b, expected %b", t, stok[`THM_TK_ERR], expected[`THM_TK_ERR]);
+    end
     if (stok !== expected) begin
       $error("task %0d: Solve token mismatch\n  got %h\n  exp %h", t, stok, expected);
       bad++;
@@ -387,6 +442,7 @@ module tb_ldl;
         bad++;
       end
     end
+    if (irc_tokens) cover_task(t);
     if (bad == 0) begin
       passed++;
     end else begin
@@ -400,19 +456,37 @@ module tb_ldl;
     forever begin
       @(posedge clk);
       s_pfree <= 1'b0;
-      if (free_queue.size() != 0 && rst_n) begin
+      if (free_queue.size() != 0 && rst_n && (stall_max == 0 || cycle >= free_after[0])) begin
         if (perf_mode || $urandom_range(0, 7) == 0) begin
           set_busy[free_queue[0]] = 1'b0;
           void'(free_queue.pop_front());
+          if (stall_max > 0) void'(free_after.pop_front());
           s_pfree <= 1'b1;
         end
       end
     end
   end
 
+  // Bursts of backpressure beside the random ready and delays: up to
+  // +STALL cycles on the token and four times that on the release of a
+  // whitening set. Array B also keeps each parameter set for up to 16 times
+  // +STALL cycles after its token, as it does over the REs of a task, so
+  // that it holds all but one set at times.
+  function automatic int hold_next(int hold, int longest, int odds);
+    if (hold > 0) return hold - 1;
+    return ($urandom_range(1, odds) == 1) ? int'($urandom_range(1, longest)) : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (stall_max > 0 && !perf_mode) begin
+      tok_hold   <= hold_next(tok_hold, stall_max, 16);
+      wfree_hold <= hold_next(wfree_hold, 4 * stall_max, 32);
+    end
+  end
+
   // token backpressure
   always @(posedge clk) begin
-    m_tok_ready <= perf_mode ? 1'b1 : ($urandom_range(0, 3) != 0);
+    m_tok_ready <= perf_mode ? 1'b1 : (tok_hold == 0 && $urandom_range(0, 3) != 0);
   end
 
   // --------------------------------------------------------------------------
@@ -431,6 +505,7 @@ module tb_ldl;
   logic [35:0] wset_copy       [`THM_WSETS] [WORDS];
   bit          wset_busy       [`THM_WSETS];
   int          wfree_queue     [         $];
+  int          wfree_record    [         $];
   int          wset_next = 0;
   int          wset_cycle      [         $];
   int          cov_start       [      int];
@@ -523,6 +598,7 @@ module tb_ldl;
           cov_check++;
           wset_busy[m_wset_set] = 1'b1;
           wfree_queue.push_back(int'(m_wset_set));
+          wfree_record.push_back((cov_check - 1) % ncov);
           if (perf_mode && !cov_stop) begin
             wset_cycle.push_back(cycle);
             cov_latency_sum += cycle - cov_start[cov_check-1];
@@ -536,21 +612,152 @@ module tb_ldl;
     end
   end
 
-  // whitening set release, in order, after a random delay
+  // Whitening set release, in order, after a random delay. With IRC tokens a
+  // set is released only once its task's Gram transfer has begun. Array B
+  // holds it at least that long in the pipeline, and a free-running COV
+  // stream would otherwise fill the unit's queue of record errors.
   initial begin
     s_wfree = 1'b0;
     forever begin
       @(posedge clk);
       s_wfree <= 1'b0;
-      if (wfree_queue.size() != 0 && rst_n) begin
+      if (wfree_queue.size() != 0 && rst_n && wfree_hold == 0 &&
+          (!irc_tokens || gram_started[record_task[wfree_record[0]]])) begin
         if (perf_mode || $urandom_range(0, 7) == 0) begin
           wset_busy[wfree_queue[0]] = 1'b0;
           void'(wfree_queue.pop_front());
+          void'(wfree_record.pop_front());
           s_wfree <= 1'b1;
         end
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Cover points of the sets with IRC tokens
+  // --------------------------------------------------------------------------
+  // A point is due when the vectors hold it outside the task cut by the
+  // reset, and a due point without a hit fails the run. The points of held
+  // outputs are due under +STALL. A word written while array B holds every
+  // other set of its kind shows that no set was free.
+  typedef enum int {
+    ERR_FIRST,
+    ERR_MIDDLE,
+    ERR_LAST,
+    ERR_TWO,
+    ERR_KEPT,
+    IRC_FEEDBACK,
+    PLAIN_TASK,
+    EDGE_BELOW,
+    EDGE_AT,
+    EDGE_ABOVE,
+    PLAIN_TO_IRC,
+    IRC_TO_PLAIN,
+    TOKEN_HELD,
+    PSETS_HELD,
+    WSETS_HELD,
+    POINTS
+  } point_e;
+
+  string point_name[POINTS] = '{
+      "ERR, first COV beat failed",
+      "ERR, a middle COV beat failed",
+      "ERR, last COV beat failed",
+      "ERR, two COV beats failed",
+      "ERR of the Gram token kept",
+      "IRC feedback task",
+      "task without IRC",
+      "pivot of R at 63",
+      "pivot of R at 64",
+      "pivot of R at 65",
+      "IRC first pass after a task without IRC",
+      "task without IRC after an IRC first pass",
+      "Solve token held",
+      "parameter word written, the other sets held",
+      "whitening word written, the other set held"
+  };
+  int point_hits[POINTS];
+  bit point_due[POINTS];
+  bit task_checked[MAXT];
+
+  // 0 without IRC, 1 IRC first pass, 2 IRC feedback
+  function automatic int task_class(int t);
+    if (!in_tok[t][`THM_TK_IRC]) return 0;
+    return in_tok[t][`THM_TK_PASS] ? 2 : 1;
+  endfunction
+
+  function automatic int failed_beats(int r);
+    int count = 0;
+    for (int b = 0; b < `THM_COV_BEATS; b++) count += int'(cov_err[r][b]);
+    return count;
+  endfunction
+
+  task automatic task_points(int t, ref int hits[POINTS]);
+    int r;
+    r = task_record[t];
+    if (r >= 0) begin
+      if (cov_err[r][0]) hits[ERR_FIRST]++;
+      for (int b = 1; b < `THM_COV_BEATS - 1; b++) begin
+        if (cov_err[r][b]) begin
+          hits[ERR_MIDDLE]++;
+          break;
+        end
+      end
+      if (cov_err[r][`THM_COV_BEATS-1]) hits[ERR_LAST]++;
+      if (failed_beats(r) >= 2) hits[ERR_TWO]++;
+    end
+    if (in_tok[t][`THM_TK_ERR]) hits[ERR_KEPT]++;
+    if (task_class(t) == 2) hits[IRC_FEEDBACK]++;
+    if (task_class(t) == 0) hits[PLAIN_TASK]++;
+    if (edge_kind[t] == 1) hits[EDGE_BELOW]++;
+    if (edge_kind[t] == 2) hits[EDGE_AT]++;
+    if (edge_kind[t] == 3) hits[EDGE_ABOVE]++;
+  endtask
+
+  function automatic void pair_points(int earlier, int later, ref int hits[POINTS]);
+    if (task_class(earlier) == 0 && task_class(later) == 1) hits[PLAIN_TO_IRC]++;
+    if (task_class(earlier) == 1 && task_class(later) == 0) hits[IRC_TO_PLAIN]++;
+  endfunction
+
+  task automatic cover_due();
+    int due[POINTS];
+    for (int p = 0; p < POINTS; p++) due[p] = 0;
+    for (int t = 0; t < ntask; t++) begin
+      if (t != reset_task) task_points(t, due);
+      if (t > 0 && t != reset_task && t - 1 != reset_task) pair_points(t - 1, t, due);
+    end
+    for (int p = 0; p < POINTS; p++) begin
+      point_due[p]  = (due[p] != 0);
+      point_hits[p] = 0;
+    end
+    point_due[TOKEN_HELD] = (stall_max > 0);
+    point_due[PSETS_HELD] = (stall_max > 0);
+    point_due[WSETS_HELD] = (stall_max > 0);
+  endtask
+
+  task automatic cover_task(int t);
+    task_points(t, point_hits);
+    if (t > 0 && task_checked[t-1]) pair_points(t - 1, t, point_hits);
+    task_checked[t] = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && irc_tokens) begin
+      if (m_tok_valid && !m_tok_ready) point_hits[TOKEN_HELD]++;
+      if (m_par_we && free_queue.size() == SETS - 1) point_hits[PSETS_HELD]++;
+      if (m_wset_we && wfree_queue.size() == `THM_WSETS - 1) point_hits[WSETS_HELD]++;
+    end
+  end
+
+  task automatic cover_report();
+    for (int p = 0; p < POINTS; p++) begin
+      $display("cover %6d  %s%s", point_hits[p], point_name[p], point_due[p] ? "" : ", not due");
+      if (point_due[p] && point_hits[p] == 0) begin
+        $error("cover point \"%s\" not hit", point_name[p]);
+        failed++;
+      end
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // Drivers
@@ -572,6 +779,10 @@ module tb_ldl;
     if (cov_pair) begin
       while (cov_check <= t) @(negedge clk);
     end
+    if (irc_tokens && task_record[t] >= 0) begin
+      while (cov_check <= task_record[t]) @(negedge clk);
+    end
+    gram_started[t] = 1'b1;
     for (int b = 0; b < nbeats; b++) begin
       idle_gap();
       s_gram_valid = 1'b1;
@@ -613,13 +824,23 @@ module tb_ldl;
     rst_n = 1'b0;
     s_gram_valid = 1'b0;
     s_var_valid = 1'b0;
+    // The unit forgets the records it has taken, so with IRC tokens the
+    // records are sent again from that of the first task after the reset.
+    if (irc_tokens) begin
+      cov_check = 0;
+      for (int t = 0; t < resume_task; t++) begin
+        if (task_record[t] >= 0) cov_check = task_record[t] + 1;
+      end
+    end
     repeat (cycles) @(negedge clk);
     free_queue.delete();
+    free_after.delete();
     for (int s = 0; s < SETS; s++) begin
       set_busy[s] = 1'b0;
     end
     next_pset = 0;
     wfree_queue.delete();
+    wfree_record.delete();
     for (int s = 0; s < `THM_WSETS; s++) begin
       wset_busy[s] = 1'b0;
     end
@@ -667,6 +888,9 @@ module tb_ldl;
     if (!$value$plusargs("PERFTAIL=%d", perf_tail)) begin
       perf_tail = 0;
     end
+    if (!$value$plusargs("STALL=%d", stall_max)) begin
+      stall_max = 0;
+    end
     void'($urandom(seed));
     irc = $test$plusargs("IRC");
     cov_cycle = $value$plusargs("COVVEC=%s", cov_dir);
@@ -678,9 +902,15 @@ module tb_ldl;
       load_cov_vectors();
       $display("%0d covariance records from %s%s", ncov, cov_dir, cov_cycle ? ", sent in turn" : "");
     end
-    $display("%0d tasks, %0d parameter sets", ntask, SETS);
+    if (irc && !cov_cycle) begin
+      map_records();
+    end else begin
+      irc_tokens = 1'b0;
+    end
+    $display("%0d tasks, %0d parameter sets%s", ntask, SETS, irc_tokens ? ", IRC tokens" : "");
     perf_first = ntask - perf_tail;
     reset_task = (perf_first >= 8) ? perf_first / 2 : -1;
+    if (irc_tokens) cover_due();
 
     s_gram_valid = 1'b0;
     s_gram_data  = '0;
@@ -704,6 +934,7 @@ module tb_ldl;
       if (cov_on) wait (next_check >= reset_task);
       repeat ($urandom_range(3, 60)) @(negedge clk);
       if (next_check == reset_task) begin
+        resume_task = reset_task + 1;
         apply_reset($urandom_range(1, 4));
         next_check = reset_task + 1;
         count_from = reset_task + 1;
@@ -776,6 +1007,7 @@ module tb_ldl;
     end
 
     mul_check();
+    if (irc_tokens) cover_report();
 
     $display("longest wait for a token: %0d cycles after the last Gram entry", token_wait_max);
     if (passed == 0) begin
