@@ -18,12 +18,12 @@ VL_WAIV := rtl/lint.vlt
 # Unit vector sets are unit.case; a bare unit name is the random set
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err mfg.irc \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
-              ldl.pivot_edge ldl.pivot_low ldl.irc ldl.irc_pivot_edge \
+              ldl.pivot_edge ldl.pivot_low ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix \
               sub sub.single_layer sub.identical_columns sub.floor_variance sub.irc \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
-IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge sub.irc
+IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc
 SELF_UNITS := segbuf pack dma ram
 VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
 VEC_COUNT  ?= 40
@@ -125,7 +125,12 @@ $(BUILD)/vec/%/.done:
 	@touch $@
 
 VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/vec/$(1) \
-  $(if $(filter irc%,$(call set_case,$(1))),+IRC))
+  $(if $(filter irc%,$(call set_case,$(1))),+IRC) $(SET_ARGS_$(1)))
+
+# Plusargs of single sets: the LDL sets with IRC tokens run with bursts of
+# backpressure on the Solve token and on the release of both kinds of set
+SET_ARGS_ldl.irc_cov_err := +STALL=40
+SET_ARGS_ldl.irc_mix     := +STALL=40
 
 # Unit test under the simulator
 run-sim-%:
