@@ -780,10 +780,11 @@ def failed_beats(rng):
 
 # The set opens with a fixed run, so that every point is hit whatever the
 # seed: records failing on their first, a middle and their last beat, a
-# good record between them, an IRC feedback task and a task without IRC,
-# which take no ERR bit, and ERR arriving with the Gram token
+# good record between them, an IRC feedback task and a task without IRC
+# between IRC first-pass tasks, which take no ERR bit, and ERR arriving
+# with the Gram token
 COV_ERR_OPENING = (("first", (0,), 0), ("first", (), 0), ("first", (4,), 0), ("feedback", (), 0),
-                   ("plain", (), 0), ("first", (8,), 0), ("first", (), 1), ("first", (2, 6), 1))
+                   ("first", (8,), 0), ("plain", (), 0), ("first", (), 1), ("first", (2, 6), 1))
 
 
 def gen_ldl_cov_err(args, rng):
