@@ -751,7 +751,11 @@ module tb_ldl;
 
   task automatic cover_report();
     for (int p = 0; p < POINTS; p++) begin
-      $display("cover %6d  %s%s", point_hits[p], point_name[p], point_due[p] ? "" : ", not due");
+      if (point_due[p]) begin
+        $display("cover %6d  %s", point_hits[p], point_name[p]);
+      end else begin
+        $display("cover %6d  %s, not due", point_hits[p], point_name[p]);
+      end
       if (point_due[p] && point_hits[p] == 0) begin
         $error("cover point \"%s\" not hit", point_name[p]);
         failed++;
