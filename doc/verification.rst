@@ -305,8 +305,8 @@ of 32 entries at 0x1_0000 and 0x1_8000. The error mixes and the variant
 ``completion_ring_full`` use smaller rings at the same places. Data buffers
 lie above 4 GB, so every base uses its high word.
 
-2.8 IRC sets of the LDL unit (ldl, cases irc and irc_pivot_edge)
------------------------------------------------------------------
+2.8 IRC sets of the LDL unit (ldl, cases irc, irc_pivot_edge, irc_cov_err and irc_mix)
+---------------------------------------------------------------------------------------
 
 An IRC set holds four files, and the blocks of every file follow the task
 order. The covariance program is given by ``cov_in.txt`` and
@@ -348,6 +348,27 @@ one pivot of the covariance program is 63, 64 or 65 in W (one LSB below, at
 and above theta_R), in turn. The two streams of that pivot are coupled only
 to each other, the other streams hold a random covariance of moderate
 condition, and every task is a first-pass task.
+
+In the cases ``irc_cov_err`` and ``irc_mix`` the token of an IRC task has
+its IRC bit set, and a task without IRC has no block in the covariance
+files. Each IRC first-pass task owns the next block of ``cov_in.txt``, whose
+token equals its own. The Solve token of an IRC first-pass task whose record
+has a failed beat has ERR set, and every other Solve token keeps the ERR of
+its Gram token. Both cases also write ``ldl_cover.txt``, whose header is the
+task count, with one line ``edge`` per task. ``edge`` is 1, 2 or 3 where the
+task's record has a pivot of R at 63, 64 or 65 in W, and 0 otherwise.
+
+The case ``irc_cov_err`` fails the record of about half of the IRC
+first-pass tasks on its first, a middle or its last beat, and one failure in
+five has a second failed beat. About one task in five is an IRC feedback
+task and one in seven has no IRC, and one task in eight carries ERR in its
+Gram token already. The set opens with eight tasks in a fixed order that
+hold each of these kinds, a task without IRC between two IRC first-pass
+tasks among them. In the case ``irc_mix`` three tenths of the tasks are
+first-pass tasks whose record is built as in the case ``irc_pivot_edge``,
+with pivots of 63, 64 and 65 in turn. The rest are, in equal parts, tasks
+without IRC drawn as the random set and IRC tasks drawn as the case
+``irc``, and the order of all of them is drawn from the seed.
 
 2.9 IRC sets of array B (sub, case irc)
 ---------------------------------------
@@ -446,6 +467,14 @@ named.
    ldl     pivot_low               two identical columns and N0~ = 0 at NL = 2 and 3, whose
                                    second pivot is -1, 0 and 1, both passes
    ldl     full_layers             NL = 8 on every task, both passes, the set of ``interval-ldl``
+   ldl     irc                     IRC tasks of both passes, failed COV beats, R of rank below 16
+                                   and R = N0 I, covariance flags (section 2.8)
+   ldl     irc_pivot_edge          one pivot of R at 63, 64 and 65 (one LSB below, at and above
+                                   theta_R)
+   ldl     irc_cov_err             COV records failing on their first, a middle and their last
+                                   beat, ERR in the Solve token, IRC tokens (section 2.8)
+   ldl     irc_mix                 tasks without IRC, IRC tasks and records of ``irc_pivot_edge``
+                                   in a random order, IRC tokens, bursts of backpressure
    sub     random                  LDL sets of both passes and one task in ten with an arbitrary
                                    set (saturation of every step, bias shifts up to 63)
    sub     single_layer            NL = 1
@@ -505,6 +534,51 @@ in the run cut by a reset and in the runs with and without gaps. It then
 runs 32 random Whiten tasks of its own, full-range sets among them, and
 checks them against its own reference of the arithmetic chapter, section
 10.5, which must agree with the model on every Whiten block of the set.
+
+The LDL testbench takes a set whose tokens carry the IRC bit in the order
+of the pipeline. The Gram entries of an IRC first-pass task wait until the
+task's whitening set is complete, and the set is released only once that
+Gram transfer has begun. After the reset in the middle of the run the
+records are sent again from that of the first task after it. The make
+targets run these sets with ``+STALL=40``. The Solve token is then held in
+bursts of up to 40 cycles and a whitening set in bursts of up to 160
+cycles, and array B keeps each parameter set for a random 0 to 640 cycles
+after its token. Every Solve token is compared whole, ERR included, as are
+its parameter set, its whitening set and ``m_tok_cflag``.
+
+On these sets the testbench also counts the cover points of the table
+below. A point is due when the vectors hold it outside the task that the
+reset discards, and the last three under ``+STALL``. A run in which a due
+point has no hit fails. The last column names the sets that hold a point
+by their construction, where both means ``irc_cov_err`` and ``irc_mix``.
+
+.. table:: Cover points of the LDL testbench
+
+   ==========================================  ===================================================  ============================
+   Point                                       Hit by                                               Sets
+   ==========================================  ===================================================  ============================
+   ERR, first COV beat failed                  a checked task whose record failed on beat 0         ``irc_cov_err``
+   ERR, a middle COV beat failed               a checked task whose record failed on a beat of 1    ``irc_cov_err``
+                                               to 7
+   ERR, last COV beat failed                   a checked task whose record failed on beat 8         ``irc_cov_err``
+   ERR, two COV beats failed                   a checked task whose record failed on two beats or   ``irc_cov_err``
+                                               more
+   ERR of the Gram token kept                  a checked task whose Gram token carries ERR          ``irc_cov_err``
+   IRC feedback task                           a checked IRC feedback task                          ``irc_cov_err``
+   task without IRC                            a checked task without IRC                           both
+   pivot of R at 63, 64 and 65                 a checked task whose record has that pivot, one      ``irc_mix``
+                                               point each
+   IRC first pass after a task without IRC     an IRC first-pass task checked right after a task    ``irc_cov_err``
+                                               without IRC
+   task without IRC after an IRC first pass    a task without IRC checked right after an IRC        ``irc_cov_err``
+                                               first-pass task
+   Solve token held                            a cycle with ``m_tok_valid`` high and                both
+                                               ``m_tok_ready`` low
+   parameter word written, the other sets      a parameter word written while array B holds the     both
+   held                                        three other sets
+   whitening word written, the other set held  a whitening word written while array B holds the     both
+                                               other set
+   ==========================================  ===================================================  ============================
 
 Every unit testbench fails a run when a vector file does not read as
 section 2 describes, such as a ``$fscanf`` that returns fewer fields than
@@ -849,13 +923,13 @@ listed in the table below.
    slot streams in
    IRC: a single layer, R = N0 I, one strong         top ``irc_single_layer``, ``irc_white``,
    interferer, a singular R in both passes           ``irc_interferer``, ``irc_singular``
-   IRC: IRC and plain jobs interleaved on both       top ``irc_mixed_rings``
+   IRC: IRC and plain jobs interleaved on both       top ``irc_mixed_rings``, unit ``ldl.irc_mix``
    rings, 144-RE IRC tasks
    IRC: a feedback pass over its own first pass,     top ``irc_feedback``, ``irc_abort_feedback``
    an abort during an IRC feedback pass while the
    next IRC slot streams in
    IRC: a read error on the COV stream, reset in     top ``irc_cov_read_err``, variant
-   mid-traffic with IRC tasks in every step          ``irc_reset_in_traffic``
+   mid-traffic with IRC tasks in every step          ``irc_reset_in_traffic``, unit ``ldl.irc_cov_err``
    ================================================  ===================================================
 
 The IRC rows are covered once IRC is joined at the top (section 3.2).
@@ -934,8 +1008,8 @@ whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
 layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``selfcheck.py`` and reads back every unit set of ``make vectors``, the IRC
-sets ``ldl.irc``, ``ldl.irc_pivot_edge`` and ``sub.irc``, and the top case
-``single_qpsk``.
+sets ``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``,
+``ldl.irc_mix`` and ``sub.irc``, and the top case ``single_qpsk``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
 ``readback.py`` on every set that ``make model-check`` reads.
@@ -1704,6 +1778,8 @@ those of ``reference_slot`` 35 MB.
    ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
    ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
    ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
+   ``vectors.py ldl --case irc_cov_err``, 40        2.4 s
+   ``vectors.py ldl --case irc_mix``, 40            3.3 s
    ``make accuracy-low-beta JOBS=3``                98 s on three processes
    ===============================================  ======================
 
