@@ -275,6 +275,14 @@ COV_TOP_CASES    := single_qpsk mixed_noncontig desc_errors feedback_small abort
 COV_TOP_VARIANTS := reset_in_traffic reset_pulse completion_ring_full completion_write_fail write_fault \
                     stalls_abort
 
+# IRC cases and variant measured: the directed cases and one mix of each
+# kind. The two slot runs are left out for their length, and rnd_irc_err_10
+# because it fails (dv/known_failures.txt).
+COV_IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
+                    irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
+                    rnd_irc_mix_1 rnd_irc_err_5
+COV_IRC_VARIANTS := irc_reset_in_traffic
+
 # Builds other than one per testbench: testbench and defines
 COV_TB_ram_macros  := ram
 COV_DEF_ram_macros := +define+THM_RAM_MACROS
@@ -303,8 +311,8 @@ $(eval $(call cov_run,interval-ldl,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +PERFTA
 $(eval $(call cov_run,interval-ldl-irc,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +COVVEC=$(BUILD)/vec/ldl.irc \
   +PAIR +PERFTAIL=24 +II_MAX=250,$(BUILD)/vec/ldl.full_layers/.done $(BUILD)/vec/ldl.irc/.done))
 $(eval $(call cov_run,macros-ram,ram_macros))
-$(foreach c,$(COV_TOP_CASES),$(eval $(call cov_run,top-$(c),top,+CASE=$(c) +VEC=$(BUILD)/top/$(c),$(BUILD)/top/$(c)/.done)))
-$(foreach v,$(COV_TOP_VARIANTS),$(eval $(call cov_run,var-$(v),top,+CASE=$(firstword $(VAR_$(v))) \
+$(foreach c,$(COV_TOP_CASES) $(COV_IRC_CASES),$(eval $(call cov_run,top-$(c),top,+CASE=$(c) +VEC=$(BUILD)/top/$(c),$(BUILD)/top/$(c)/.done)))
+$(foreach v,$(COV_TOP_VARIANTS) $(COV_IRC_VARIANTS),$(eval $(call cov_run,var-$(v),top,+CASE=$(firstword $(VAR_$(v))) \
   +VEC=$(BUILD)/top/$(firstword $(VAR_$(v))) $(wordlist 2,9,$(VAR_$(v))),$(BUILD)/top/$(firstword $(VAR_$(v)))/.done)))
 
 # A run that fails leaves no data and fails the target, after the report of
