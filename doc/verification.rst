@@ -1513,7 +1513,7 @@ table below. A variant is named by its own name, a case by the case.
    read error on priors for Solve and Demap         ``c_rdat_err_pri2_mu``,         read_err_streams
                                                     ``c_rdat_err_pri2_dmp``
    read error on H^H y                              ``c_rdat_err_hhy``              read_err_streams
-   read error on the covariance half                ``c_rdat_err_cov``              irc_cov_read_err (outside the coverage runs)
+   read error on the covariance half                ``c_rdat_err_cov``              irc_cov_read_err, rnd_irc_err_5
    all 32 read IDs in use                           ``cg_ids``                      feedback_small, abort_feedback
    a burst cut at a 4 KB boundary, read and write   ``cg_boundary``                 every case but irq_coalesce
    each burst length, 1 to 16 beats, read and       ``cg_burst``, cross             job_mix, abort_feedback
@@ -1526,51 +1526,70 @@ table below. A variant is named by its own name, a case by the case.
    the interrupt by both                            ``cg_irq``                      irq_coalesce
    an ABORTED job after a read error, and after a   ``cg_abort_error``              rnd_err_abort_2
    write error
-   IRC: each step in each IRC mode                  ``cg_irc_step``, model facts    excluded until IRC is joined
-   IRC: mode changes between adjacent tasks         ``cg_irc_change``               excluded until IRC is joined
-   IRC: the covariance flag in each pass            ``cg_irc_flag``                 excluded until IRC is joined
-   IRC: a COV read error and a whitened Gram        ``cg_irc_flag``, model facts    excluded until IRC is joined
-   record read error
+   IRC: each step in each IRC mode                  ``cg_irc_step``, model facts    every IRC case with a job of the mode
+   IRC: mode changes between adjacent tasks         ``cg_irc_change``               irc_mixed_rings, rnd_irc_mix_1,
+                                                                                    rnd_irc_err_5
+   IRC: the covariance flag in each pass            ``cg_irc_flag``                 irc_singular, rnd_irc_err_5
+   IRC: a COV read error and a whitened Gram        ``cg_irc_flag``, model facts    irc_cov_read_err (both),
+   record read error                                                                rnd_irc_err_5 (COV)
    ===============================================  ==============================  ========================================
 
-The IRC points are listed in ``dv/cover_points_excluded.txt`` because the
-IRC cases are not among the coverage runs while IRC is not joined at the
-top. The IRC cases are made to hit them: ``irc_mixed_rings`` the mode
+The IRC cases are made to hit the IRC points: ``irc_mixed_rings`` the mode
 changes, ``irc_singular`` the covariance flag in both passes,
 ``irc_cov_read_err`` both read errors and every IRC case the steps of its
-modes. Whether every mode change is hit depends on how the block
-interleaves the tasks of the two rings, which no run has shown yet.
-Once IRC is joined these cases join the coverage runs and the exclusions
-are removed, because an exclusion whose point is hit fails the check.
+modes. Which mode changes occur depends on how the block interleaves the
+tasks of the two rings. At seed 1 ``irc_mixed_rings`` hits 7 of the 10.
+The change from an IRC first pass to a feedback task without IRC is hit by
+``rnd_irc_mix_1`` alone, and the change from IRC feedback to a first pass
+without IRC by ``rnd_irc_mix_1`` and ``rnd_irc_err_5``.
+
+Two points are excluded with their reasons in
+``dv/cover_points_excluded.txt``: backpressure on R, which the block never
+applies, and backpressure on B, which no run has shown.
 
 3.11 Line and branch coverage
 -----------------------------
 
 ``make coverage`` builds every unit testbench and ``tb_top`` under
 Verilator with line and branch coverage and runs every vector set, the four
-units that make their own traffic, ``interval-ldl``, ``macros-ram``, and
-the top-level cases and variants of the table below. It fails when a run
-fails, when the lines or the branches of the RTL fall below 90%, or when a
-cover point of section 3.10 is missed. A point is counted once per source
-location, whichever instance hits it. ``dv/coverage_exclusions.txt`` holds
-18 points that cannot be reached, each with its reason, such as functions
-that run only at elaboration.
+units that make their own traffic, ``interval-ldl``, ``interval-ldl-irc``,
+``macros-ram``, and the top-level cases and variants of the table below. It
+fails when a run fails, when the lines or the branches of the RTL fall below
+90%, or when a cover point of section 3.10 is missed. A point is counted
+once per source location, whichever instance hits it.
+``dv/coverage_exclusions.txt`` holds 18 points that cannot be reached, each
+with its reason, such as functions that run only at elaboration. None of
+them concerns IRC.
 
 .. table:: Top-level runs of make coverage
 
-   ==========  ====================================================================
-   Kind        Runs
-   ==========  ====================================================================
-   cases       single_qpsk, mixed_noncontig, desc_errors, feedback_small,
-               abort_feedback, read_err, reset_rerun, feedback_saturated, job_mix,
-               read_err_streams, abort_modes, irq_coalesce, rnd_err_1 to rnd_err_4,
-               rnd_err_abort_1, rnd_err_abort_2, reg_rules
-   variants    reset_in_traffic, reset_pulse, completion_ring_full,
-               completion_write_fail, write_fault, stalls_abort
-   ==========  ====================================================================
+   ============  ====================================================================
+   Kind          Runs
+   ============  ====================================================================
+   cases         single_qpsk, mixed_noncontig, desc_errors, feedback_small,
+                 abort_feedback, read_err, reset_rerun, feedback_saturated, job_mix,
+                 read_err_streams, abort_modes, irq_coalesce, rnd_err_1 to rnd_err_4,
+                 rnd_err_abort_1, rnd_err_abort_2, reg_rules, abort_bound
+   variants      reset_in_traffic, reset_pulse, completion_ring_full,
+                 completion_write_fail, write_fault, stalls_abort
+   IRC cases     irc_single_layer, irc_white, irc_interferer, irc_singular,
+                 irc_mixed_rings, irc_feedback, irc_abort_feedback, irc_cov_read_err,
+                 irc_no_chan, irc_desc_errors, irc_reset_traffic, rnd_irc_mix_1,
+                 rnd_irc_err_5
+   IRC variant   irc_reset_in_traffic
+   ============  ====================================================================
 
-The last run of ``make coverage JOBS=2`` gave the figures of the table
-below and passed. It took 10 min 37 s on a machine of 8 cores. The file
+The IRC cases of section 3.2 that are not run here are the two slot runs
+``irc_full_slot`` and ``irc_reference_slot``, which are left out for their
+length, ``rnd_irc_mix_2``, because the IRC points are hit without it, and
+``rnd_irc_err_10``, which fails as a known issue (``dv/known_failures.txt``).
+Because a run that fails fails the target, only cases that pass are measured.
+
+The last run of ``make coverage JOBS=3`` gave the figures of the table
+below and passed, with every one of its 77 runs passing. It took 7 min 42 s
+on a shared machine of 8 cores, after the build of ``tb_top`` (4 min 42 s).
+The 14 IRC runs take 90 s of simulation between them, and the target took
+41 s on three jobs when they were the only runs left to make. The file
 ``build/cov/summary.txt`` lists the figures of every RTL file and unit.
 
 .. table:: Coverage of make coverage
@@ -1578,12 +1597,17 @@ below and passed. It took 10 min 37 s on a machine of 8 cores. The file
    ==================================  ====================================
    Figure                              Result
    ==================================  ====================================
-   lines of the RTL                    98.7% of 1,417
-   branches of the RTL                 98.5% of 1,484
-   lowest unit, lines                  LDL unit, 96.9%
-   lowest unit, branches               sequencer, 96.8%
-   cover points                        161 of 163 hit, 2 excluded
+   lines of the RTL                    98.7% of 1,753
+   branches of the RTL                 99.1% of 2,072
+   lowest unit, lines                  LDL unit, 96.8%
+   lowest unit, branches               shared modules, 98.0%, and of the
+                                       units the sequencer, 98.2%
+   cover points                        201 of 203 hit, 2 excluded
    ==================================  ====================================
+
+Without the IRC runs the same build gave 98.5% of lines and 98.1% of
+branches (the sequencer at 92.8%), and 172 of the 203 cover points were hit
+with 31 excluded.
 
 4 Accuracy
 ==========
