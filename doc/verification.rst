@@ -1155,6 +1155,18 @@ Gram record. Without IRC no further number is drawn, so ``rnd_mix_N`` and
 the error mixes keep their jobs and files. The testbench draws the timing of
 an IRC mix as for the mix of the same number.
 
+The IRC error mixes also hold the completion ring in every phase without
+the reset. After the phase's last doorbell, and its aborts where there are
+any, software idles for 4,000 cycles plus 500 per task of the phase and
+acknowledges no entry, so the ring of at most five entries fills and
+retirement stalls. The random delays of the software alone may never fill
+it, as in ``rnd_irc_err_10`` at testbench seed 1, whose ring held at most
+two entries before the holds were drawn. A completion write fault armed
+before a hold keeps every entry back until the hold ends, which is why
+every such phase holds and not just one. The holds draw no number, and the
+plain error mixes have none. With them, ``rnd_irc_err_5`` fills its ring 5
+times and ``rnd_irc_err_10`` 3 times at testbench seed 1.
+
 The memory model draws a read latency of 40 to 800 cycles with 0 to 128
 cycles of jitter, a write response latency of 2 to 64 cycles, and a stall
 chance of 0 to 25% on each of AR, R, AW, W and B, with stalls of up to 2 to

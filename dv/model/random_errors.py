@@ -17,6 +17,8 @@ PHASES = 4
 SEED_BASE = 1000
 ABORT_SEED_BASE = 2000
 ABORT_CYCLES_PER_TASK = 100
+HOLD_CYCLES = 4000
+HOLD_CYCLES_PER_TASK = 500
 
 # Register program operations beyond those of the other cases
 OP_DESCRIPTOR = 5
@@ -87,7 +89,7 @@ class ErrorMix:
         self.cpl_size = int(rng.integers(3, 6))
         self.tail = [0, 0]
         self.since_reset = 0
-        self.stats = {"wraps": 0, "faults": 0, "aborts": 0}
+        self.stats = {"wraps": 0, "faults": 0, "aborts": 0, "held": 0}
 
     def next_tag(self):
         self.tag += 1
@@ -257,9 +259,10 @@ class ErrorMix:
             case.idle(int(rng.integers(100, 3000)))
             case.write(tc.REG_CTRL, 3)
 
-    def phase(self, reset):
+    def phase(self, reset, hold=False):
         case = self.case
         rng = self.rng
+        first_job = len(self.jobs)
         made = [self.draw_job(int(rng.integers(0, 2)), reset) for _ in range(int(rng.integers(4, 9)))]
         self.ring(made, 2000)
         if reset:
@@ -278,11 +281,25 @@ class ErrorMix:
                 again.append(copy)
             self.ring(again, 1000)
         aborted = self.abort(made) if self.aborts and not reset else []
+        if hold:
+            self.hold(first_job)
         case.wait_completions(self.since_reset)
         for ring in aborted:
             case.read(tc.REG_RING[ring] + REG_ABORT, 0)
         self.sources += [job.source for job in made
                          if job.source is not None and not reset and job.ring not in aborted]
+
+    def hold(self, first_job):
+        """Idles until every job of the phase has completed. Software
+        acknowledges no entry while it idles, and a phase rings at least
+        four jobs, so the completion ring of at most five entries fills and
+        retirement stalls. The random delays of the testbench's software
+        fill it only now and then. A completion write fault armed before
+        the hold keeps every entry back until it ends, which is why each
+        phase without the reset holds."""
+        tasks = sum(len(thm_model.plan_job(job.desc)["tasks"]) for _, _, job in self.jobs[first_job:])
+        self.case.idle(HOLD_CYCLES + HOLD_CYCLES_PER_TASK * tasks)
+        self.stats["held"] += HOLD_CYCLES + HOLD_CYCLES_PER_TASK * tasks
 
     def abort(self, made):
         """Aborts none, one or both rings after the phase's last doorbell, and
@@ -392,8 +409,10 @@ def generate(args, number, aborts=False, irc_share=0.0):
     mix = ErrorMix(case, rng, number, aborts, irc_share)
     mix.setup()
     reset_phase = int(rng.integers(1, PHASES))
+    # The IRC mixes hold the completion ring in every phase without the
+    # reset. The other mixes keep their files.
     for phase in range(PHASES):
-        mix.phase(phase == reset_phase)
+        mix.phase(phase == reset_phase, hold=irc_share > 0 and phase != reset_phase)
     for ring in (0, 1):
         case.read(tc.REG_RING[ring] + tc.REG_HEAD, mix.tail[ring])
     case.read(tc.REG_ERR, 0)
@@ -408,10 +427,10 @@ def generate(args, number, aborts=False, irc_share=0.0):
         print("ring %d slot %d %-9s tasks %2d fault %-12s outcome %s from task %d" % (
             ring, slot, tc.STATUS_NAMES[result["status"]], len(result["tasks"]), job.fault or "-",
             names[kind], first))
-    print("%s: ring sizes %d and %d, completion ring %d, %d jobs, %d tasks, %d faults, %d wraps, %d aborts" % (
+    print("%s: ring sizes %d and %d, completion ring %d, %d jobs, %d tasks, %d faults, %d wraps, %d aborts%s" % (
         args.case, mix.ring_size[0], mix.ring_size[1], mix.cpl_size, len(mix.jobs),
         sum(len(result["tasks"]) for result in results), len(case.faults), mix.stats["wraps"],
-        mix.stats["aborts"]))
+        mix.stats["aborts"], ", ring held %d cycles" % mix.stats["held"] if mix.stats["held"] else ""))
 
 
 def register(name):
