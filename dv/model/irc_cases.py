@@ -418,17 +418,22 @@ def case_irc_full_slot(case):
 
 
 # The IRC first pass over the whole slot on ring 0 and, rung in the same
-# cycle, an IRC feedback job of the previous slot over PRBs 0 to 136
-def case_irc_reference_slot(case):
+# cycle, an IRC feedback job of the previous slot over PRBs 0 to
+# feedback_prbs - 1
+def irc_slot(case, feedback_prbs):
     ranges = [(0, 272)]
     previous = IrcSlot(case.rng, [8] * 8, tc.prbs_of(ranges), tc.DMRS_2_11, snr_db=30.0, spread_db=6.0)
     previous_bases = tc.previous_slot(case, ranges, previous, irc=1)
     current = IrcSlot(case.rng, [8] * 8, tc.prbs_of(ranges), tc.DMRS_2_11, snr_db=30.0, spread_db=6.0)
     first_pass(case, 0, 0x1C0000E1, current, ranges)
-    feedback(case, 1, 0x1C0000E2, previous, [(0, 136)], previous_bases, sigma=3.0)
+    feedback(case, 1, 0x1C0000E2, previous, [(0, feedback_prbs - 1)], previous_bases, sigma=3.0)
     case.doorbell(0)
     case.doorbell(1)
     case.wait_completions(2)
+
+
+def case_irc_reference_slot(case):
+    irc_slot(case, 137)
 
 
 CASES = {
@@ -448,5 +453,10 @@ CASES = {
 }
 
 
-def register(cases):
+def register(cases, name):
+    """Adds the cases of this file. irc_slot_share_N is the IRC slot with
+    its feedback job over N PRBs, for N from 1 to 273."""
     cases.update(CASES)
+    prefix, _, number = name.rpartition("_")
+    if prefix == "irc_slot_share" and number.isdigit() and 1 <= int(number) <= thm_model.NPRB:
+        cases[name] = lambda case: irc_slot(case, int(number))

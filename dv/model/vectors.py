@@ -912,7 +912,7 @@ def main():
             errors(args, rng)
             return
         random_jobs.register(top_cases.CASES, args.case)
-        irc_cases.register(top_cases.CASES)
+        irc_cases.register(top_cases.CASES, args.case)
         top_cases.generate(args, rng)
         return
     if args.case in IRC_CASES:
