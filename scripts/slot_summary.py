@@ -6,13 +6,17 @@ import argparse
 import re
 import sys
 
-CASE = re.compile(r"case reference_slot seed (\d+): latency (\d+)")
+CASE = re.compile(r"case (reference_slot|irc_slot_share_(\d+)) seed (\d+): latency (\d+)")
 SLOT = re.compile(r"slot: (\d+) cycles \(target (\d+)\), multiplier utilization ([\d.]+)%")
 IDS = re.compile(r"lane utilization A [\d.]+% B [\d.]+%, read IDs ([\d.]+)")
 EXIT = re.compile(r"^exit (\d+)$", re.M)
 
 # The memory model adds a uniform jitter of 0 to 64 cycles to every read
 JITTER_MEAN = 32
+
+# Slot of 273 PRBs, DMRS on symbols 2 and 11, so 144 data REs per PRB
+SLOT_PRBS = 273
+RES_PER_PRB = 144
 
 
 def parse(path):
@@ -21,16 +25,58 @@ def parse(path):
     if not (case and slot and code):
         return None
     ids = IDS.findall(text)
-    return {"seed": int(case.group(1)), "latency": int(case.group(2)), "cycles": int(slot.group(1)),
+    return {"seed": int(case.group(3)), "latency": int(case.group(4)),
+            "prbs": int(case.group(2)) if case.group(2) else None, "cycles": int(slot.group(1)),
             "target": int(slot.group(2)), "util": float(slot.group(3)),
             "ids": ids[-1] if ids else "-", "passed": int(code.group(1)) == 0}
+
+
+def share_summary(paths):
+    print("%-6s %5s %6s %6s %9s  %s" % ("seed", "PRBs", "share", "REs", "cycles", "result"))
+    status = 0
+    runs = []
+    for path in paths:
+        run = parse(path)
+        if run is None or run["prbs"] is None:
+            print("%s: no slot result (run did not finish)" % path)
+            status = 1
+            continue
+        within = run["cycles"] <= run["target"]
+        result = "met" if within and run["passed"] else "missed" if not within else "failed"
+        if result == "failed":
+            status = 1
+        print("%-6d %5d %5.1f%% %6d %9d  %s" % (run["seed"], run["prbs"], 100.0 * run["prbs"] / SLOT_PRBS,
+                                                RES_PER_PRB * run["prbs"], run["cycles"], result))
+        runs.append((run["prbs"], run["cycles"], result))
+
+    # The answer stands only when the next larger share of the sweep misses
+    runs.sort()
+    best = None
+    for number, (prbs, cycles, result) in enumerate(runs):
+        if result == "met" and number + 1 < len(runs) and runs[number + 1][2] == "missed":
+            best = number
+    if best is None:
+        print("the sweep does not bracket the largest feedback share that meets the slot target")
+        return 1
+    prbs, cycles, _ = runs[best]
+    above, above_cycles, _ = runs[best + 1]
+    print("largest feedback share meeting the slot target: %d PRBs (%.1f%% of %d), %d REs, %d cycles; "
+          "%d PRBs take %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS, RES_PER_PRB * prbs, cycles,
+                                      above, above_cycles))
+    if any(result == "met" for share, _, result in runs if share > above):
+        print("a larger share of the sweep meets the target again")
+        status = 1
+    return status
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sweep", action="store_true", help="logs of a read latency sweep")
+    parser.add_argument("--share", action="store_true", help="logs of an IRC slot feedback share sweep")
     parser.add_argument("logs", nargs="+")
     args = parser.parse_args()
+    if args.share:
+        sys.exit(share_summary(args.logs))
 
     print("%-6s %8s %13s %9s %11s %9s  %s" % ("seed", "latency", "mean latency", "cycles", "utilization",
                                              "read IDs", "result"))
