@@ -244,27 +244,33 @@ slot-latency:
 	@$(PYTHON) scripts/slot_summary.py --sweep $(SLOT_LATENCIES:%=$(SLOT_DIR)/latency-%.log)
 
 # The IRC slot with its feedback job over PRBs 0 to N - 1, against the slot
-# target at the memory model of irc-slot. The sweep brackets the largest N
-# that meets it, to the PRB, and the summary lists the last completion of
-# each share.
-SHARE_PRBS := 12 20 28 36 43 44 45 46 52 60 68 80 96
+# target at the memory model of irc-slot and on the seeds of slot-seeds. The
+# sweep brackets, to the PRB, the largest N that meets the target at every
+# seed, and the summary lists the last completion of each share and seed.
+SHARE_PRBS  := 12 28 36 42 43 44 45 52 68 96
+SHARE_SEEDS := $(SLOT_SEEDS)
+SHARE_LOGS  := $(foreach n,$(SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(SLOT_DIR)/share-$(n)-seed-$(s).log))
 
 run-irc-slot-share-%:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=irc_slot_share_$* \
 	  +VEC=$(BUILD)/top/irc_slot_share_$* +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=3000000 \
 	  +SLOT_CYCLES=196608)
 
-$(SLOT_DIR)/share-%.log: $(BUILD)/top/irc_slot_share_%/.done
-	@mkdir -p $(@D)
-	-$(MAKE) -s run-irc-slot-share-$* > $@ 2>&1; echo "exit $$?" >> $@
+# One run: $(call share_run,PRBS,SEED)
+define share_run
+$(SLOT_DIR)/share-$(1)-seed-$(2).log: $(BUILD)/top/irc_slot_share_$(1)/.done
+	@mkdir -p $$(@D)
+	-$$(MAKE) -s run-irc-slot-share-$(1) SEED=$(2) > $$@ 2>&1; echo "exit $$$$?" >> $$@
+endef
+$(foreach n,$(SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(eval $(call share_run,$(n),$(s)))))
 
 .SECONDARY: $(SHARE_PRBS:%=$(BUILD)/top/irc_slot_share_%/.done)
 
 .PHONY: irc-slot-share
 irc-slot-share:
-	@rm -f $(SHARE_PRBS:%=$(SLOT_DIR)/share-%.log)
-	@$(MAKE) --no-print-directory -j$(JOBS) $(SHARE_PRBS:%=$(SLOT_DIR)/share-%.log)
-	@$(PYTHON) scripts/slot_summary.py --share $(SHARE_PRBS:%=$(SLOT_DIR)/share-%.log)
+	@rm -f $(SHARE_LOGS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(SHARE_LOGS)
+	@$(PYTHON) scripts/slot_summary.py --share $(SHARE_LOGS)
 
 run-rnd-top-%:
 	$(call sim_run_random,dv/tb_top/files.f,tb_top,$(SEED),thm_top,+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)

@@ -32,9 +32,11 @@ def parse(path):
 
 
 def share_summary(paths):
-    print("%-6s %5s %6s %6s %9s  %s" % ("seed", "PRBs", "share", "REs", "cycles", "result"))
+    """One line per share with its last completion at each seed. A share
+    meets the slot target only if it meets it at every seed."""
+    shares = {}
+    seeds = set()
     status = 0
-    runs = []
     for path in paths:
         run = parse(path)
         if run is None or run["prbs"] is None:
@@ -44,26 +46,42 @@ def share_summary(paths):
         within = run["cycles"] <= run["target"]
         result = "met" if within and run["passed"] else "missed" if not within else "failed"
         if result == "failed":
+            print("%s: within the slot target, but the run failed" % path)
             status = 1
-        print("%-6d %5d %5.1f%% %6d %9d  %s" % (run["seed"], run["prbs"], 100.0 * run["prbs"] / SLOT_PRBS,
-                                                RES_PER_PRB * run["prbs"], run["cycles"], result))
-        runs.append((run["prbs"], run["cycles"], result))
+        shares.setdefault(run["prbs"], {})[run["seed"]] = (run["cycles"], result)
+        seeds.add(run["seed"])
+    seeds = sorted(seeds)
+
+    print("%5s %6s %6s" % ("PRBs", "share", "REs") + "".join(" %9s" % ("seed %d" % seed) for seed in seeds)
+          + " %9s  %s" % ("worst", "result"))
+    rows = []
+    for prbs in sorted(shares):
+        runs = shares[prbs]
+        worst = max(cycles for cycles, _ in runs.values())
+        if len(runs) < len(seeds) or any(result == "failed" for _, result in runs.values()):
+            result = "incomplete"
+            status = 1
+        else:
+            result = "met" if all(result == "met" for _, result in runs.values()) else "missed"
+        print("%5d %5.1f%% %6d" % (prbs, 100.0 * prbs / SLOT_PRBS, RES_PER_PRB * prbs)
+              + "".join(" %9s" % (runs[seed][0] if seed in runs else "-") for seed in seeds)
+              + " %9d  %s" % (worst, result))
+        rows.append((prbs, worst, result))
 
     # The answer stands only when the next larger share of the sweep misses
-    runs.sort()
     best = None
-    for number, (prbs, cycles, result) in enumerate(runs):
-        if result == "met" and number + 1 < len(runs) and runs[number + 1][2] == "missed":
+    for number, (prbs, worst, result) in enumerate(rows):
+        if result == "met" and number + 1 < len(rows) and rows[number + 1][2] == "missed":
             best = number
     if best is None:
         print("the sweep does not bracket the largest feedback share that meets the slot target")
         return 1
-    prbs, cycles, _ = runs[best]
-    above, above_cycles, _ = runs[best + 1]
-    print("largest feedback share meeting the slot target: %d PRBs (%.1f%% of %d), %d REs, %d cycles; "
-          "%d PRBs take %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS, RES_PER_PRB * prbs, cycles,
-                                      above, above_cycles))
-    if any(result == "met" for share, _, result in runs if share > above):
+    prbs, worst, _ = rows[best]
+    above, above_worst, _ = rows[best + 1]
+    print("largest feedback share meeting the slot target at every seed: %d PRBs (%.1f%% of %d), %d REs, "
+          "%d cycles at worst; %d PRBs take up to %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS,
+                                                                RES_PER_PRB * prbs, worst, above, above_worst))
+    if any(result == "met" for share, _, result in rows if share > above):
         print("a larger share of the sweep meets the target again")
         status = 1
     return status
