@@ -507,7 +507,10 @@ The covariance factorization takes one interval of the LDL unit per segment,
 whatever NL or the RE count. An IRC first pass therefore holds the slot's
 rate only up to about 780 segments per slot, which is more than two DMRS
 occasions over 273 PRBs. A job with more segments runs correctly at a lower
-rate.
+rate. Beside an IRC first pass over all 273 PRBs, a slot holds an IRC
+feedback job over at most 43 PRBs (15.8% of the slot, 6,192 REs), measured
+at 600 cycles of read latency on three seeds of the memory model
+(``make irc-slot-share``).
 
 6 Data in memory
 ================

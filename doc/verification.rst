@@ -816,12 +816,45 @@ model, its generator stops unless the model shows it.
    irc_reference_slot      that job and, rung in the same cycle, an IRC feedback job of the
                            previous slot over PRBs 0 to 136, run by ``irc-slot``, which reports
                            its cycles and utilization without a target
+   irc_slot_share_N        the same two jobs with the feedback job over PRBs 0 to N - 1, run by
+                           ``irc-slot-share`` for each N of its sweep against 196,608 cycles
    ======================  ======================================================================
 
 The variant ``irc_reset_in_traffic`` resets ``irc_reset_traffic`` for 4
 cycles 4,000 cycles into the run, when IRC tasks of both passes fill the
 pipeline, and writes a doorbell in the first cycle after it, as
 ``reset_in_traffic`` does.
+
+``make irc-slot-share`` runs ``irc_slot_share_N`` for each N of
+``SHARE_PRBS`` on the testbench seeds 1 to 3, at 600 cycles of read latency
+with 5% stalls, against 196,608 cycles from the first doorbell to the last
+entry. A run that misses fails, and the sweep goes on. ``slot_summary.py
+--share`` lists the last completion of every run. It names the largest
+share that meets the target at every seed, and only when the next larger
+share of the sweep misses at some seed. The sweep is not part of ``make
+test``, and its last run gave the figures of the table below.
+
+.. table:: IRC slot at feedback shares, last completion in cycles
+
+   ====  =====  ======  =======  =======  =======  ======
+   PRBs  Share  REs     Seed 1   Seed 2   Seed 3   Result
+   ====  =====  ======  =======  =======  =======  ======
+   12    4.4%   1,728   185,422  185,221  185,170  met
+   28    10.3%  4,032   188,976  189,203  188,922  met
+   36    13.2%  5,184   190,686  190,800  190,781  met
+   42    15.4%  6,048   194,613  194,495  194,336  met
+   43    15.8%  6,192   195,976  196,407  195,075  met
+   44    16.1%  6,336   196,606  197,427  196,879  missed
+   45    16.5%  6,480   197,985  198,495  198,010  missed
+   52    19.0%  7,488   206,508  206,829  206,542  missed
+   68    24.9%  9,792   226,349  226,251  226,398  missed
+   96    35.2%  13,824  260,595  260,747  260,792  missed
+   ====  =====  ======  =======  =======  =======  ======
+
+Up to 36 PRBs each PRB of feedback adds about 220 cycles to the slot, and
+above 44 PRBs about 1,230 cycles. The largest share that meets the target
+at every seed is 43 PRBs, which the interface chapter states in section
+5.2. 44 PRBs meet it at seed 1 alone, by 2 cycles.
 
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does
