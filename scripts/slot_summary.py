@@ -6,13 +6,17 @@ import argparse
 import re
 import sys
 
-CASE = re.compile(r"case reference_slot seed (\d+): latency (\d+)")
+CASE = re.compile(r"case (reference_slot|irc_slot_share_(\d+)) seed (\d+): latency (\d+)")
 SLOT = re.compile(r"slot: (\d+) cycles \(target (\d+)\), multiplier utilization ([\d.]+)%")
 IDS = re.compile(r"lane utilization A [\d.]+% B [\d.]+%, read IDs ([\d.]+)")
 EXIT = re.compile(r"^exit (\d+)$", re.M)
 
 # The memory model adds a uniform jitter of 0 to 64 cycles to every read
 JITTER_MEAN = 32
+
+# Slot of 273 PRBs, DMRS on symbols 2 and 11, so 144 data REs per PRB
+SLOT_PRBS = 273
+RES_PER_PRB = 144
 
 
 def parse(path):
@@ -21,16 +25,76 @@ def parse(path):
     if not (case and slot and code):
         return None
     ids = IDS.findall(text)
-    return {"seed": int(case.group(1)), "latency": int(case.group(2)), "cycles": int(slot.group(1)),
+    return {"seed": int(case.group(3)), "latency": int(case.group(4)),
+            "prbs": int(case.group(2)) if case.group(2) else None, "cycles": int(slot.group(1)),
             "target": int(slot.group(2)), "util": float(slot.group(3)),
             "ids": ids[-1] if ids else "-", "passed": int(code.group(1)) == 0}
+
+
+def share_summary(paths):
+    """One line per share with its last completion at each seed. A share
+    meets the slot target only if it meets it at every seed."""
+    shares = {}
+    seeds = set()
+    status = 0
+    for path in paths:
+        run = parse(path)
+        if run is None or run["prbs"] is None:
+            print("%s: no slot result (run did not finish)" % path)
+            status = 1
+            continue
+        within = run["cycles"] <= run["target"]
+        result = "met" if within and run["passed"] else "missed" if not within else "failed"
+        if result == "failed":
+            print("%s: within the slot target, but the run failed" % path)
+            status = 1
+        shares.setdefault(run["prbs"], {})[run["seed"]] = (run["cycles"], result)
+        seeds.add(run["seed"])
+    seeds = sorted(seeds)
+
+    print("%5s %6s %6s" % ("PRBs", "share", "REs") + "".join(" %9s" % ("seed %d" % seed) for seed in seeds)
+          + " %9s  %s" % ("worst", "result"))
+    rows = []
+    for prbs in sorted(shares):
+        runs = shares[prbs]
+        worst = max(cycles for cycles, _ in runs.values())
+        if len(runs) < len(seeds) or any(result == "failed" for _, result in runs.values()):
+            result = "incomplete"
+            status = 1
+        else:
+            result = "met" if all(result == "met" for _, result in runs.values()) else "missed"
+        print("%5d %5.1f%% %6d" % (prbs, 100.0 * prbs / SLOT_PRBS, RES_PER_PRB * prbs)
+              + "".join(" %9s" % (runs[seed][0] if seed in runs else "-") for seed in seeds)
+              + " %9d  %s" % (worst, result))
+        rows.append((prbs, worst, result))
+
+    # The answer stands only when the next larger share of the sweep misses
+    best = None
+    for number, (prbs, worst, result) in enumerate(rows):
+        if result == "met" and number + 1 < len(rows) and rows[number + 1][2] == "missed":
+            best = number
+    if best is None:
+        print("the sweep does not bracket the largest feedback share that meets the slot target")
+        return 1
+    prbs, worst, _ = rows[best]
+    above, above_worst, _ = rows[best + 1]
+    print("largest feedback share meeting the slot target at every seed: %d PRBs (%.1f%% of %d), %d REs, "
+          "%d cycles at worst; %d PRBs take up to %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS,
+                                                                RES_PER_PRB * prbs, worst, above, above_worst))
+    if any(result == "met" for share, _, result in rows if share > above):
+        print("a larger share of the sweep meets the target again")
+        status = 1
+    return status
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sweep", action="store_true", help="logs of a read latency sweep")
+    parser.add_argument("--share", action="store_true", help="logs of an IRC slot feedback share sweep")
     parser.add_argument("logs", nargs="+")
     args = parser.parse_args()
+    if args.share:
+        sys.exit(share_summary(args.logs))
 
     print("%-6s %8s %13s %9s %11s %9s  %s" % ("seed", "latency", "mean latency", "cycles", "utilization",
                                              "read IDs", "result"))
