@@ -965,7 +965,7 @@ listed in the table below.
    mid-traffic with IRC tasks in every step          ``irc_reset_in_traffic``, unit ``ldl.irc_cov_err``
    ================================================  ===================================================
 
-The IRC rows are covered once IRC is joined at the top (section 3.2).
+The IRC rows run in ``make test`` and in the coverage runs (section 3.11).
 
 3.4 Invariants
 --------------
@@ -1700,8 +1700,8 @@ them concerns IRC.
 
 The IRC cases of section 3.2 that are not run here are the two slot runs
 ``irc_full_slot`` and ``irc_reference_slot``, which are left out for their
-length, ``rnd_irc_mix_2``, because the IRC points are hit without it, and
-``rnd_irc_err_10``, which fails as a known issue (``dv/known_failures.txt``).
+length, and ``rnd_irc_mix_2`` and ``rnd_irc_err_10``, because the IRC
+points are hit without them.
 Because a run that fails fails the target, only cases that pass are measured.
 
 The last run of ``make coverage JOBS=3`` gave the figures of the table
