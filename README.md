@@ -19,9 +19,10 @@ in the RTL and runs at the top level in both passes (`doc/interface.rst`
 section 5.2, `doc/arithmetic.rst` section 10): a descriptor bit selects it,
 the LDL unit factors each segment's 16 by 16 covariance, array B whitens
 the channel, and array A filters with the whitened channel. Its top-level
-cases run in `make test`. It has not been signed off: its synthesis of the
-whole design, layouts, proofs, mutants and cover points are still to come
-(known issues), so this is not yet release 1.1.
+cases run in `make test` and in the coverage runs, which hit every IRC
+cover point of the test plan. It has not been signed off: the synthesis of
+the whole design with IRC, its layouts, proofs and mutants are still to
+come (known issues), so this is not yet release 1.1.
 
 ```
              AXI4-Lite                                       irq
@@ -108,6 +109,7 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
 | IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,560 cycles | `make run-irc-slot-first` |
 | IRC reference slot, last completion (seed 1) | none | 310,703 cycles | `make run-irc-slot` |
+| IRC slot, largest feedback job beside the full first pass that meets the slot on seeds 1, 2 and 3 | 196,608 cycles | 43 PRBs (15.8% of the slot, 6,192 REs), 196,407 cycles at worst; 44 PRBs take up to 197,427 | `make irc-slot-share` |
 | LDL interval at 8 layers, IRC first-pass tasks with their covariance | 250 cycles | a whitening set every 226 cycles, a token every 236 | `make run-interval-ldl-irc` |
 | Array B, IRC first-pass task of 72 REs at 8 layers, Whiten and Solve | 288 cycles (array A's) | 271.0 cycles | `make run-sim-sub` |
 | Array A idle cycles between 12 IRC first-pass tasks, Whiten answering 200 cycles after H | | 0 | `make run-sim-mfg` |
@@ -266,9 +268,7 @@ and no data corruption or hang is known.
 
 - IRC is not signed off. The whole design with IRC has not been
   synthesized or laid out, no formal proof covers the whitening-set or
-  task-slot hand-offs, no mutant row lies on an IRC line, and the IRC
-  cases are not among the coverage runs, so the 28 IRC cover points are
-  excluded and the IRC lines are counted from the unit tests alone.
+  task-slot hand-offs, and no mutant row lies on an IRC line.
 - IRC costs far more area than planned. The LDL unit grew from 99,924 to
   496,101 cells (5 times), because the covariance program's two contexts
   are held in registers that six lanes read in any cycle, and array B grew
@@ -278,16 +278,23 @@ and no data corruption or hang is known.
 - Array B takes 271 cycles of an IRC first-pass task of 72 REs where the
   plan gave 244, because a Whiten operation takes a whole lane group. Array
   A (288) still bounds the task, and the IRC first pass meets the slot.
-- The IRC reference slot takes 310,703 cycles (`make run-irc-slot`). The
-  plan expected it to miss, but the largest feedback share that an IRC slot
-  holds has not been measured or stated yet.
-- `sim-top-rnd_irc_err_10` fails (`dv/known_failures.txt`): its completion
-  ring never fills, which the mix's own stimulus check requires. Its data
-  checks pass.
+- The IRC reference slot takes 310,703 cycles (`make run-irc-slot`), as
+  the plan expected, because array B cannot do the Whiten and feedback work
+  of a whole slot in it. An IRC slot holds a feedback job of at most 43 PRBs
+  beside its full first pass (`make irc-slot-share`, interface chapter
+  section 5.2).
+- The mode-change cover points from an IRC first pass to a plain feedback
+  pass and from an IRC feedback pass to a plain first pass are hit only by
+  the random mixes `rnd_irc_mix_1` and `rnd_irc_err_5`, so a change of their
+  draws could lose them (the cover-point check would then fail).
+- The plain error mixes `rnd_err_1` and `rnd_err_2` fill the completion ring
+  by the timing of their random acknowledgements, once each. The IRC error
+  mixes now hold acknowledgements after each phase so that the ring fills,
+  but the plain mixes were left as they are, so a change of timing could
+  stop them filling it (their stimulus check would then fail).
 - The LDL unit's covariance lane choice has no proof against deadlock, only
   simulation with the watchdog, and the 16-entry queue of COV read errors
-  rests on a count of tasks in flight. The LDL unit testbench does not check
-  the ERR bit that a failed COV beat sets. The new covariance modules keep
+  rests on a count of tasks in flight. The new covariance modules keep
   some literal port widths.
 - The IRC model meets its accuracy targets for a covariance whose condition
   number is at most 20,000. With four interferers at 27 dB (condition
