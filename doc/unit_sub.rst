@@ -28,14 +28,21 @@ The module files are listed in the table below.
 
 .. table:: Modules
 
-   =================  =========================================================
-   Module             Contents
-   =================  =========================================================
-   ``thm_sub``        task queue, input staging, dispatch, set release, output
-   ``thm_sub_par``    SETS parameter sets and the eight group read ports
-   ``thm_sub_group``  two slot programs, hazard check, four lanes
-   ``thm_sub_lane``   operand storage, MAC lane, accumulators, rounding
-   =================  =========================================================
+   ========================  ==================================================
+   Module                    Contents
+   ========================  ==================================================
+   ``thm_sub``               task queue, input staging, dispatch, set release,
+                             output
+   ``thm_sub_par``           SETS parameter sets and the eight group read ports
+   ``thm_sub_group``         two slot programs, hazard check, four lanes
+   ``thm_sub_lane``          operand storage, MAC lane, accumulators, rounding
+   ``thm_sub_whiten``        Whiten program, whitening set banks, H buffer and
+                             task slots
+   ``thm_sub_whiten_sets``   bank address map, scale words and ready flags of
+                             the whitening sets
+   ``thm_sub_whiten_store``  Whiten operands, X store, Gram store, block
+                             exponent and output
+   ========================  ==================================================
 
 2 Lane program
 ==============

@@ -61,5 +61,7 @@ rtl/thm_sub.v
 rtl/thm_sub_group.v
 rtl/thm_sub_lane.v
 rtl/thm_sub_par.v
+rtl/thm_sub_whiten_sets.v
+rtl/thm_sub_whiten_store.v
 rtl/thm_sub_whiten.v
 rtl/thm_top.v

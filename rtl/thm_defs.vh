@@ -159,6 +159,11 @@
 `define THM_WH_OPW          36      // Whiten operand or result, I in [17:0]
 `define THM_WH_SATW         2       // saturation flags of a Whiten result
 `define THM_WH_ACCW         80      // Whiten accumulator, I in [39:0]
+`define THM_WH_ROWW         4       // row of the X store
+`define THM_WH_XSHW         4       // rounding shift xsh of X~
+`define THM_WH_BANKS        4       // whitening set banks
+`define THM_WH_BANKW        2       // whitening set bank
+`define THM_WH_BANKAW       7       // word address in a bank, set in the top bit
 
 // array A
 `define THM_MFG_MULW        8       // multipliers busy in a cycle

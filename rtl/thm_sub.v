@@ -263,17 +263,17 @@ module thm_sub #(
   // --------------------------------------------------------------------------
   // Whiten
   // --------------------------------------------------------------------------
-  wire [    GROUPS-1:0] wh_steal;
-  wire [           3:0] wh_lane;
-  wire [           3:0] wh_first;
-  wire [           1:0] wh_kind;
-  wire                  wh_pass;
-  wire [         143:0] wh_a;
-  wire [ GROUPS*36-1:0] wh_b;
-  wire [GROUPS*144-1:0] wh_init;
-  wire [GROUPS*144-1:0] wh_res;
-  wire [  GROUPS*8-1:0] wh_satf;
-  wire [GROUPS*320-1:0] wh_acc;
+  wire [                            GROUPS-1:0] wh_steal;
+  wire [                    `THM_SUB_LANES-1:0] wh_lane;
+  wire [                    `THM_SUB_LANES-1:0] wh_first;
+  wire [                     `THM_WH_KINDW-1:0] wh_kind;
+  wire                                          wh_pass;
+  wire [        `THM_SUB_LANES*`THM_WH_OPW-1:0] wh_a;
+  wire [                GROUPS*`THM_WH_OPW-1:0] wh_b;
+  wire [ GROUPS*`THM_SUB_LANES*`THM_WH_OPW-1:0] wh_init;
+  wire [ GROUPS*`THM_SUB_LANES*`THM_WH_OPW-1:0] wh_res;
+  wire [GROUPS*`THM_SUB_LANES*`THM_WH_SATW-1:0] wh_satf;
+  wire [GROUPS*`THM_SUB_LANES*`THM_WH_ACCW-1:0] wh_acc;
 
   thm_sub_whiten u_whiten (
       .clk        (clk),

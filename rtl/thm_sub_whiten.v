@@ -1,5 +1,5 @@
 // ============================================================================
-// thm_sub_whiten.v : array B whitening sets, Whiten program and output
+// thm_sub_whiten.v : array B Whiten program and task admission
 // ============================================================================
 `include "thm_defs.vh"
 
@@ -19,31 +19,28 @@ module thm_sub_whiten (
     input  wire                                   s_wh_last,
     input  wire                                   s_wslot,
     // X~ and T~_w to array A
-    output reg                                    m_wx_valid,
+    output wire                                   m_wx_valid,
     input  wire                                   m_wx_ready,
-    output reg  [                 `THM_HCOLW-1:0] m_wx_data,
-    output reg                                    m_wx_last,
-    output reg  [                 `THM_XEXPW-1:0] m_wx_xexp,
-    output reg  [                 `THM_XSATW-1:0] m_wx_sat,
-    output reg  [                    `THM_TW-1:0] m_wx_n0,
-    output reg  [                 `THM_BEXPW-1:0] m_wx_bexp,
-    output reg                                    m_wx_flag,
+    output wire [                 `THM_HCOLW-1:0] m_wx_data,
+    output wire                                   m_wx_last,
+    output wire [                 `THM_XEXPW-1:0] m_wx_xexp,
+    output wire [                 `THM_XSATW-1:0] m_wx_sat,
+    output wire [                    `THM_TW-1:0] m_wx_n0,
+    output wire [                 `THM_BEXPW-1:0] m_wx_bexp,
+    output wire                                   m_wx_flag,
     // Operation of cycle 0 to the groups
-    output reg  [            `THM_SUB_GROUPS-1:0] op_group,
-    output reg  [             `THM_SUB_LANES-1:0] op_lane,
-    output reg  [             `THM_SUB_LANES-1:0] op_first,
-    output reg  [              `THM_WH_KINDW-1:0] op_kind,
-    output reg                                    op_pass,
-    output reg  [ `THM_SUB_LANES*`THM_WH_OPW-1:0] op_a,
-    output reg  [`THM_SUB_GROUPS*`THM_WH_OPW-1:0] op_b,
-    output reg  [     `THM_LANES*`THM_WH_OPW-1:0] op_init,
+    output wire [            `THM_SUB_GROUPS-1:0] op_group,
+    output wire [             `THM_SUB_LANES-1:0] op_lane,
+    output wire [             `THM_SUB_LANES-1:0] op_first,
+    output wire [              `THM_WH_KINDW-1:0] op_kind,
+    output wire                                   op_pass,
+    output wire [ `THM_SUB_LANES*`THM_WH_OPW-1:0] op_a,
+    output wire [`THM_SUB_GROUPS*`THM_WH_OPW-1:0] op_b,
+    output wire [     `THM_LANES*`THM_WH_OPW-1:0] op_init,
     // Results of cycle 5 from the lanes, lane l of group g at 4 g + l
     input  wire [     `THM_LANES*`THM_WH_OPW-1:0] res_word,
     input  wire [    `THM_LANES*`THM_WH_SATW-1:0] res_sat,
-    // The lanes of Gram rows below the diagonal are never kept
-    // verilator lint_off UNUSEDSIGNAL
     input  wire [    `THM_LANES*`THM_WH_ACCW-1:0] res_acc
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam KIND_FWD = 2'd0;
@@ -60,79 +57,46 @@ module thm_sub_whiten (
   localparam PH_NORM = 3'd6;
   localparam PH_OUT = 3'd7;
 
-  localparam [`THM_WSET_AW-1:0] ADDR_DM = 8'd120;
-  localparam [`THM_WSET_AW-1:0] ADDR_SCALE = 8'd136;
-
-  integer g;
-  integer l;
-  integer k;
-  integer n;
-
   // --------------------------------------------------------------------------
-  // Whitening set banks
+  // Whitening sets
   // --------------------------------------------------------------------------
-  // L_R,ij is held in bank (i + j) mod 4 at {set, i, j / 4}, and dmR_j in
-  // bank j mod 4 at {set, 0, j / 4}. Four rows of one column, four columns of
-  // one row and four consecutive dmR each lie in four different banks, so
-  // every operation reads its four words in one cycle.
-  function [3:0] l_row;
-    input [6:0] addr;
-    begin
-      if (addr >= 7'd105) l_row = 4'd15;
-      else if (addr >= 7'd91) l_row = 4'd14;
-      else if (addr >= 7'd78) l_row = 4'd13;
-      else if (addr >= 7'd66) l_row = 4'd12;
-      else if (addr >= 7'd55) l_row = 4'd11;
-      else if (addr >= 7'd45) l_row = 4'd10;
-      else if (addr >= 7'd36) l_row = 4'd9;
-      else if (addr >= 7'd28) l_row = 4'd8;
-      else if (addr >= 7'd21) l_row = 4'd7;
-      else if (addr >= 7'd15) l_row = 4'd6;
-      else if (addr >= 7'd10) l_row = 4'd5;
-      else if (addr >= 7'd6) l_row = 4'd4;
-      else if (addr >= 7'd3) l_row = 4'd3;
-      else if (addr >= 7'd1) l_row = 4'd2;
-      else l_row = 4'd1;
-    end
-  endfunction
-
-  // First word of L_R row i, modulo 16
-  function [3:0] l_base;
-    input [3:0] row;
-    case (row)
-      4'd2:    l_base = 4'd1;
-      4'd3:    l_base = 4'd3;
-      4'd4:    l_base = 4'd6;
-      4'd5:    l_base = 4'd10;
-      4'd6:    l_base = 4'd15;
-      4'd7:    l_base = 4'd5;
-      4'd8:    l_base = 4'd12;
-      4'd9:    l_base = 4'd4;
-      4'd10:   l_base = 4'd13;
-      4'd11:   l_base = 4'd7;
-      4'd12:   l_base = 4'd2;
-      4'd13:   l_base = 4'd14;
-      4'd14:   l_base = 4'd11;
-      4'd15:   l_base = 4'd9;
-      default: l_base = 4'd0;
-    endcase
-  endfunction
-
-  wire        wr_dm = s_wset_addr >= ADDR_DM && s_wset_addr < ADDR_SCALE;
-  wire        wr_l = s_wset_addr < ADDR_DM;
-  wire [ 3:0] wr_lrow = l_row(s_wset_addr[6:0]);
-  wire [ 3:0] wr_lcol = s_wset_addr[3:0] - l_base(wr_lrow);
-  wire [ 3:0] wr_dmcol = s_wset_addr[3:0] - ADDR_DM[3:0];
-  wire [ 3:0] wr_row = wr_dm ? 4'd0 : wr_lrow;
-  wire [ 3:0] wr_col = wr_dm ? wr_dmcol : wr_lcol;
-  wire [ 1:0] wr_bank = wr_row[1:0] + wr_col[1:0];
-  wire [ 6:0] wr_baddr = {s_wset_set, wr_row, wr_col[3:2]};
-  wire        wr_word = s_wset_we && (wr_dm || wr_l);
-
+  wire [ 3:0] bank_we;
+  wire [ 6:0] bank_waddr;
   reg  [ 3:0] rd_en;
-  reg  [ 6:0] rd_addr                                                    [0:3];
-  wire [35:0] rd_data                                                    [0:3];
+  reg  [ 6:0] rd_addr     [0:3];
+  wire [35:0] rd_data     [0:3];
+  wire        set_ready;
+  wire [ 5:0] set_kx;
+  wire [ 3:0] set_xsh;
+  wire        set_flag;
+  reg         use_set;
+  reg         cur_set;
+  reg  [ 5:0] cur_kx;
+  reg  [ 3:0] cur_xsh;
+  reg         cur_flag;
+  reg  [ 3:0] cur_nl;
+  reg         release_set;
 
+  thm_sub_whiten_sets u_sets (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_wset_we    (s_wset_we),
+      .s_wset_set   (s_wset_set),
+      .s_wset_addr  (s_wset_addr),
+      .s_wset_data  (s_wset_data),
+      .bank_we      (bank_we),
+      .bank_waddr   (bank_waddr),
+      .next_set     (use_set),
+      .next_ready   (set_ready),
+      .next_kx      (set_kx),
+      .next_xsh     (set_xsh),
+      .next_flag    (set_flag),
+      .release_set  (release_set),
+      .release_index(cur_set)
+  );
+
+  // The banks are placed here, not in thm_sub_whiten_sets, to keep their
+  // instance names. The equivalence check pairs macros by name.
   genvar b;
   generate
     for (b = 0; b < 4; b = b + 1) begin : g_bank
@@ -142,8 +106,8 @@ module thm_sub_whiten (
           .ADDRW(7)
       ) u_bank (
           .clk  (clk),
-          .we   (wr_word && wr_bank == b[1:0]),
-          .waddr(wr_baddr),
+          .we   (bank_we[b]),
+          .waddr(bank_waddr),
           .wdata(s_wset_data),
           .re   (rd_en[b]),
           .raddr(rd_addr[b]),
@@ -151,31 +115,6 @@ module thm_sub_whiten (
       );
     end
   endgenerate
-
-  // --------------------------------------------------------------------------
-  // Set state, in set order
-  // --------------------------------------------------------------------------
-  reg  [`THM_WSETS-1:0] set_ready;
-  reg  [           5:0] set_kx                                            [0:1];
-  reg  [           3:0] set_xsh                                           [0:1];
-  reg  [`THM_WSETS-1:0] set_flag;
-  reg                   use_set;
-  reg                   cur_set;
-  reg  [           5:0] cur_kx;
-  reg  [           3:0] cur_xsh;
-  reg                   cur_flag;
-  reg  [           3:0] cur_nl;
-  reg                   release_set;
-
-  wire                  wr_scale = s_wset_we && s_wset_addr == ADDR_SCALE;
-
-  always @(posedge clk) begin
-    if (wr_scale) begin
-      set_kx[s_wset_set]   <= s_wset_data[5:0];
-      set_xsh[s_wset_set]  <= s_wset_data[9:6];
-      set_flag[s_wset_set] <= s_wset_data[10];
-    end
-  end
 
   // --------------------------------------------------------------------------
   // H buffer and task slots
@@ -221,28 +160,31 @@ module thm_sub_whiten (
   // --------------------------------------------------------------------------
   // Program state
   // --------------------------------------------------------------------------
-  reg [ 2:0] phase;
-  reg [ 3:0] blk;
-  reg [ 3:0] term;
-  reg [15:0] pend      [0:4];
-  reg        t_active;
+  integer        l;
+  integer        k;
+
+  reg     [ 2:0] phase;
+  reg     [ 3:0] blk;
+  reg     [ 3:0] term;
+  reg     [15:0] pend      [0:4];
+  wire           t_active;
 
   // Four lanes of the operation at the decision cycle
-  reg        dec_valid;
-  reg [ 1:0] dec_kind;
-  reg [ 3:0] dec_lane;
-  reg [ 3:0] dec_first;
-  reg [ 3:0] dec_last;
-  reg [ 3:0] dec_row   [0:3];
-  reg [ 3:0] dec_brow;
-  reg [15:0] dec_reads;
-  reg [15:0] dec_dest;
-  reg [ 1:0] dec_rot;
-  reg        dec_end;
-  reg [ 4:0] lane_row;
-  reg [ 3:0] low_term;
-  reg [ 3:0] bank_row;
-  reg [ 1:0] bank_lane;
+  reg            dec_valid;
+  reg     [ 1:0] dec_kind;
+  reg     [ 3:0] dec_lane;
+  reg     [ 3:0] dec_first;
+  reg     [ 3:0] dec_last;
+  reg     [ 3:0] dec_row   [0:3];
+  reg     [ 3:0] dec_brow;
+  reg     [15:0] dec_reads;
+  reg     [15:0] dec_dest;
+  reg     [ 1:0] dec_rot;
+  reg            dec_end;
+  reg     [ 4:0] lane_row;
+  reg     [ 3:0] low_term;
+  reg     [ 3:0] bank_row;
+  reg     [ 1:0] bank_lane;
 
   always @(*) begin
     dec_valid = 1'b0;
@@ -363,12 +305,12 @@ module thm_sub_whiten (
   // --------------------------------------------------------------------------
   // Program sequence
   // --------------------------------------------------------------------------
-  reg [4:0] pipe_valid;
-  reg       out_done;
-  reg [3:0] norm_step;
+  wire pipe_idle;
+  wire norm_done;
+  wire out_done;
 
   always @(*) begin
-    start = (phase == PH_IDLE) && set_ready[use_set] && h_full && (slots != 2'd0);
+    start = (phase == PH_IDLE) && set_ready && h_full && (slots != 2'd0);
   end
 
   always @(posedge clk) begin
@@ -378,7 +320,6 @@ module thm_sub_whiten (
       term        <= 4'd0;
       use_set     <= 1'b0;
       cur_set     <= 1'b0;
-      set_ready   <= 2'd0;
       release_set <= 1'b0;
       h_release   <= 1'b0;
       m_wfree     <= 1'b0;
@@ -389,13 +330,7 @@ module thm_sub_whiten (
       release_set <= 1'b0;
       h_release   <= 1'b0;
       m_wfree     <= release_set;
-      if (wr_scale) begin
-        set_ready[s_wset_set] <= 1'b1;
-      end
-      if (release_set) begin
-        set_ready[cur_set] <= 1'b0;
-      end
-      pend[0] <= issue ? dec_dest : 16'd0;
+      pend[0]     <= issue ? dec_dest : 16'd0;
       for (k = 1; k < 5; k = k + 1) begin
         pend[k] <= pend[k-1];
       end
@@ -404,7 +339,7 @@ module thm_sub_whiten (
           if (start) begin
             use_set <= !use_set;
             cur_set <= use_set;
-            if (set_flag[use_set]) begin
+            if (set_flag) begin
               phase       <= PH_DRAIN;
               release_set <= 1'b1;
               h_release   <= 1'b1;
@@ -467,12 +402,12 @@ module thm_sub_whiten (
           end
         end
         PH_DRAIN: begin
-          if (pipe_valid == 5'd0 && !t_active) begin
+          if (pipe_idle && !t_active) begin
             phase <= PH_NORM;
           end
         end
         PH_NORM: begin
-          if (norm_step == cur_nl) begin
+          if (norm_done) begin
             phase <= PH_OUT;
           end
         end
@@ -487,459 +422,71 @@ module thm_sub_whiten (
 
   always @(posedge clk) begin
     if (start) begin
-      cur_kx   <= set_kx[use_set];
-      cur_xsh  <= set_xsh[use_set];
-      cur_flag <= set_flag[use_set];
+      cur_kx   <= set_kx;
+      cur_xsh  <= set_xsh;
+      cur_flag <= set_flag;
       cur_nl   <= h_nl;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Cycle 0: operands of the operation
+  // Operands, stores and output
   // --------------------------------------------------------------------------
-  reg       c0_valid;
-  reg [1:0] c0_kind;
-  reg [3:0] c0_lane;
-  reg [3:0] c0_first;
-  reg [3:0] c0_last;
-  reg [3:0] c0_row   [0:3];
-  reg [3:0] c0_brow;
-  reg [1:0] c0_rot;
-  reg       c0_pass;
+  wire [`THM_NL*`THM_HCOLW-1:0] h_cols;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      c0_valid <= 1'b0;
-    end else begin
-      c0_valid <= issue;
-    end
-  end
-
-  always @(posedge clk) begin
-    c0_kind  <= dec_kind;
-    c0_lane  <= dec_lane;
-    c0_first <= dec_first;
-    c0_last  <= dec_last;
-    c0_brow  <= dec_brow;
-    c0_rot   <= dec_rot;
-    c0_pass  <= blk[0];
-    for (l = 0; l < 4; l = l + 1) begin
-      c0_row[l] <= dec_row[l];
-    end
-  end
-
-  // X store, 16 rows of eight columns. Whiten runs the same operation on
-  // every column, so a row is read and written for all columns at once.
-  // Both stores are plain vectors of flops, not memories, because several
-  // words of each are read and written in one cycle.
-  reg [128*36-1:0] xs;
-
-  // X~ = sat_16(rnd(z, xsh)), kept in the store as an 18-bit word, with the
-  // saturation in bit 18
-  function [18:0] x_round;
-    input [17:0] z;
-    input [3:0] shift;
-    reg [18:0] sum;
-    reg [18:0] half;
-    reg [18:0] shifted;
-    begin
-      half    = (shift == 4'd0) ? 19'd0 : (19'd1 << (shift - 4'd1));
-      sum     = {z[17], z} + half;
-      shifted = $signed(sum) >>> shift;
-      if (shifted[18:15] == 4'b0000 || shifted[18:15] == 4'b1111) begin
-        x_round = {1'b0, {2{shifted[15]}}, shifted[15:0]};
-      end else begin
-        x_round = shifted[18] ? 19'h78000 : 19'h47fff;
-      end
-    end
-  endfunction
-
-  reg [35:0] b_word;
-  reg [18:0] x_re;
-  reg [18:0] x_im;
-  reg [35:0] h_word;
-  reg [31:0] h_entry;
-  reg [1:0] a_bank;
-  reg [4:0] row_sat;
-  reg [`THM_XSATW-1:0] sat_count;
-
-  always @(*) begin
-    op_group = 8'd0;
-    op_lane  = c0_lane;
-    op_first = c0_first;
-    op_kind  = c0_kind;
-    op_pass  = c0_pass;
-    op_a     = {4 * 36{1'b0}};
-    op_b     = {8 * 36{1'b0}};
-    op_init  = {32 * 36{1'b0}};
-    row_sat  = 5'd0;
-    for (g = 0; g < 8; g = g + 1) begin
-      if (c0_valid && g < cur_nl && (c0_kind != KIND_TW || g >= {c0_pass, 2'b00})) begin
-        op_group[g] = 1'b1;
-      end
-      b_word = xs[36*{c0_brow, g[2:0]}+:36];
-      x_re   = x_round(b_word[17:0], cur_xsh);
-      x_im   = x_round(b_word[35:18], cur_xsh);
-      if (c0_kind == KIND_TW && !c0_pass) begin
-        b_word = {x_im[17:0], x_re[17:0]};
-        if (g < cur_nl) begin
-          row_sat = row_sat + {4'd0, x_re[18]} + {4'd0, x_im[18]};
-        end
-      end
-      op_b[36*g+:36] = b_word;
-      for (l = 0; l < 4; l = l + 1) begin
-        op_init[36*(4*g+l)+:36] = xs[36*{c0_row[l], g[2:0]}+:36];
-      end
-    end
-    for (l = 0; l < 4; l = l + 1) begin
-      case (c0_kind)
-        KIND_FWD: a_bank = c0_rot + l[1:0];
-        KIND_BCK: a_bank = c0_rot - l[1:0];
-        default:  a_bank = l[1:0];
-      endcase
-      h_entry = h_col[{c0_pass, l[1:0]}][32*c0_brow+:32];
-      h_word = {{2{h_entry[31]}}, h_entry[31:16], {2{h_entry[15]}}, h_entry[15:0]};
-      op_a[36*l+:36] = (c0_kind == KIND_TW) ? h_word : rd_data[a_bank];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Cycles 1 to 5 and the store writes
-  // --------------------------------------------------------------------------
-  reg [1:0] p_kind[1:5];
-  reg [3:0] p_last[1:5];
-  reg [3:0] p_row [1:5] [0:3];
-  reg       p_pass[1:5];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pipe_valid <= 5'd0;
-    end else begin
-      pipe_valid <= {pipe_valid[3:0], c0_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    p_kind[1] <= c0_kind;
-    p_last[1] <= c0_last;
-    p_pass[1] <= c0_pass;
-    for (l = 0; l < 4; l = l + 1) begin
-      p_row[1][l] <= c0_row[l];
-    end
-    for (k = 2; k < 6; k = k + 1) begin
-      p_kind[k] <= p_kind[k-1];
-      p_last[k] <= p_last[k-1];
-      p_pass[k] <= p_pass[k-1];
-      for (l = 0; l < 4; l = l + 1) begin
-        p_row[k][l] <= p_row[k-1][l];
-      end
-    end
-  end
-
-  // T_w sums, entry (i, j) with i = 4 p + l of lane l in group j
-  wire [36*80-1:0] tw;
-
-  // Entry (i, j) of the upper triangle, row-major. The stores select an
-  // entry by comparing this index with each of theirs, so that elaboration
-  // sees every read stay inside the 36 entries.
-  function [5:0] tri_index;
-    input [2:0] i;
-    input [2:0] j;
-    reg [5:0] row_base;
-    begin
-      case (i)
-        3'd0:    row_base = 6'd0;
-        3'd1:    row_base = 6'd7;
-        3'd2:    row_base = 6'd13;
-        3'd3:    row_base = 6'd18;
-        3'd4:    row_base = 6'd22;
-        3'd5:    row_base = 6'd25;
-        3'd6:    row_base = 6'd27;
-        default: row_base = 6'd28;
-      endcase
-      tri_index = row_base + {3'd0, j};
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (start) begin
-      for (g = 0; g < 8; g = g + 1) begin
-        for (n = 0; n < 16; n = n + 1) begin
-          xs[36*{n[3:0], g[2:0]}+:36] <= {
-            {2{h_col[g][32*n+31]}},
-            h_col[g][32*n+16+:16],
-            {2{h_col[g][32*n+15]}},
-            h_col[g][32*n+:16]
-          };
-        end
-      end
-    end else begin
-      if (c0_valid && c0_kind == KIND_TW && !c0_pass) begin
-        for (g = 0; g < 8; g = g + 1) begin
-          xs[36*{c0_brow, g[2:0]}+:36] <= op_b[36*g+:36];
-        end
-      end
-      if (pipe_valid[4] && p_kind[5] != KIND_TW) begin
-        for (l = 0; l < 4; l = l + 1) begin
-          if (p_last[5][l]) begin
-            for (g = 0; g < 8; g = g + 1) begin
-              xs[36*{p_row[5][l], g[2:0]}+:36] <= res_word[36*(4*g+l)+:36];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Entry (i, j) comes from lane i mod 4 of group j in Gram pass i / 4
-  wire tw_write = pipe_valid[4] && p_kind[5] == KIND_TW && p_last[5][0];
-
-  genvar ti;
-  genvar tj;
+  genvar c;
   generate
-    for (ti = 0; ti < 8; ti = ti + 1) begin : g_tw_row
-      for (tj = ti; tj < 8; tj = tj + 1) begin : g_tw_col
-        localparam [2:0] ROW = ti;
-        localparam [2:0] COL = tj;
-        localparam [5:0] ENTRY = tri_index(ROW, COL);
-        localparam integer LANE = 4 * tj + ti % 4;
-        reg [79:0] sum;
-
-        always @(posedge clk) begin
-          if (tw_write && p_pass[5] == ROW[2]) begin
-            sum <= res_acc[80*LANE+:80];
-          end
-        end
-
-        assign tw[80*ENTRY+:80] = sum;
-      end
+    for (c = 0; c < `THM_NL; c = c + 1) begin : g_h_col
+      assign h_cols[`THM_HCOLW*c+:`THM_HCOLW] = h_col[c];
     end
   endgenerate
 
-  // Saturations of w, v and z written in cycle 5, and of X~ in cycle 0. The
-  // flags of cycle 5 are registered before they are counted, because they
-  // come from every lane of the array.
-  reg [63:0] res_flags;
-  reg [ 6:0] res_count;
-
-  always @(posedge clk) begin
-    for (g = 0; g < 8; g = g + 1) begin
-      for (l = 0; l < 4; l = l + 1) begin
-        res_flags[2*(4*g+l)+:2] <= (pipe_valid[4] && p_kind[5] != KIND_TW && p_last[5][l] &&
-                                    g < cur_nl) ? res_sat[2*(4*g+l)+:2] : 2'b00;
-      end
-    end
-  end
-
-  always @(*) begin
-    res_count = 7'd0;
-    for (k = 0; k < 64; k = k + 1) begin
-      res_count = res_count + {6'd0, res_flags[k]};
-    end
-  end
-
-  // The counts of a cycle are registered before they are added, to keep the
-  // rounding of a row and the add in separate cycles.
-  reg [6:0] res_count_reg;
-  reg [4:0] row_sat_reg;
-
-  always @(posedge clk) begin
-    res_count_reg <= res_count;
-    row_sat_reg   <= (c0_valid && c0_kind == KIND_TW && !c0_pass) ? row_sat : 5'd0;
-    if (start) begin
-      sat_count <= {`THM_XSATW{1'b0}};
-    end else begin
-      sat_count <= sat_count + {{(`THM_XSATW - 7) {1'b0}}, res_count_reg} +
-                   {{(`THM_XSATW - 5) {1'b0}}, row_sat_reg};
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Block exponent, one diagonal entry a cycle
-  // --------------------------------------------------------------------------
-  reg [47:0] g_max;
-  reg [ 6:0] n0_exp;
-  reg [ 5:0] s_w;
-  reg [39:0] diag;
-
-  always @(*) begin
-    diag = tw[39:0];
-    for (k = 1; k < 36; k = k + 1) begin
-      if (tri_index(norm_step[2:0], norm_step[2:0]) == k[5:0]) begin
-        diag = tw[80*k+:40];
-      end
-    end
-    if (cur_flag) begin
-      diag = 40'd0;
-    end
-  end
-
-  function [5:0] msb48;
-    input [47:0] v;
-    integer i;
-    begin
-      msb48 = 6'd0;
-      for (i = 0; i < 48; i = i + 1) begin
-        if (v[i]) msb48 = i[5:0];
-      end
-    end
-  endfunction
-
-  wire norm_compare = (phase == PH_NORM) && (norm_step < cur_nl);
-
-  always @(posedge clk) begin
-    if (phase == PH_DRAIN) begin
-      norm_step <= 4'd0;
-      g_max     <= 48'd1 << cur_kx;
-    end else if (norm_compare) begin
-      norm_step <= norm_step + 4'd1;
-      if ($signed({{8{diag[39]}}, diag}) > $signed(g_max)) begin
-        g_max <= {{8{diag[39]}}, diag};
-      end
-    end
-    if (phase == PH_NORM) begin
-      s_w <= msb48(g_max);
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Output: X~ columns, then T~_w entries row-major
-  // --------------------------------------------------------------------------
-  // sat_24(shl(v, 22 - s)) of a 40-bit sum
-  function [23:0] t_norm;
-    input [39:0] v;
-    input [5:0] s;
-    reg [63:0] wide;
-    reg [63:0] half;
-    begin
-      if (s <= 6'd22) begin
-        wide = {{24{v[39]}}, v} << (6'd22 - s);
-      end else begin
-        half = 64'd1 << (s - 6'd23);
-        wide = $signed({{24{v[39]}}, v} + half) >>> (s - 6'd22);
-      end
-      if (&wide[63:23] || !(|wide[63:23])) begin
-        t_norm = wide[23:0];
-      end else begin
-        t_norm = wide[63] ? 24'h800000 : 24'h7fffff;
-      end
-    end
-  endfunction
-
-  reg [           3:0] out_col;
-  reg [           2:0] out_i;
-  reg [           2:0] out_j;
-  reg                  out_started;
-  reg [           3:0] t_nl;
-  reg                  t_flag;
-  reg [          79:0] t_sum;
-  reg [`THM_HCOLW-1:0] x_beat;
-
-  // N0~_w = usat_24(shl(2^k_x, 22 - s_w)), where s_w is at least k_x
-  always @(*) begin
-    n0_exp = {1'b0, cur_kx} + 7'd22 - {1'b0, s_w};
-  end
-
-  // The X~ columns leave first, and the next Whiten may start after them.
-  // The T~_w entries follow from the Gram store while it runs, and its own
-  // Gram step waits for the last of them.
-  wire out_room = !m_wx_valid || m_wx_ready;
-  wire out_open = (phase == PH_OUT) && !out_started && !out_done && !t_active && !m_wx_valid;
-  wire x_beat_go = (phase == PH_OUT) && out_started && out_room;
-  wire x_last = (out_col + 4'd1 == cur_nl);
-  wire t_beat_go = t_active && out_room;
-  wire t_last = ({1'b0, out_i} == t_nl - 4'd1) && ({1'b0, out_j} + 4'd1 == t_nl);
-
-  always @(*) begin
-    t_sum = tw[79:0];
-    for (k = 1; k < 36; k = k + 1) begin
-      if (tri_index(out_i, out_j) == k[5:0]) begin
-        t_sum = tw[80*k+:80];
-      end
-    end
-    if (out_i == out_j) begin
-      t_sum[79:40] = 40'd0;
-    end
-    if (t_flag) begin
-      t_sum = 80'd0;
-    end
-    for (n = 0; n < 16; n = n + 1) begin
-      x_beat[32*n+:32] = {xs[36*{n[3:0], out_col[2:0]}+18+:16], xs[36*{n[3:0], out_col[2:0]}+:16]};
-    end
-    if (cur_flag) begin
-      x_beat = {`THM_HCOLW{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_wx_valid  <= 1'b0;
-      out_started <= 1'b0;
-      out_done    <= 1'b0;
-      t_active    <= 1'b0;
-      out_col     <= 4'd0;
-      out_i       <= 3'd0;
-      out_j       <= 3'd0;
-    end else begin
-      out_done <= 1'b0;
-      if (m_wx_ready) begin
-        m_wx_valid <= 1'b0;
-      end
-      if (out_open) begin
-        out_started <= 1'b1;
-        out_col     <= 4'd0;
-      end
-      if (x_beat_go) begin
-        m_wx_valid <= 1'b1;
-        out_col    <= out_col + 4'd1;
-        if (x_last) begin
-          out_started <= 1'b0;
-          out_done    <= 1'b1;
-          t_active    <= 1'b1;
-          out_i       <= 3'd0;
-          out_j       <= 3'd0;
-        end
-      end
-      if (t_beat_go) begin
-        m_wx_valid <= 1'b1;
-        out_j      <= out_j + 3'd1;
-        if ({1'b0, out_j} + 4'd1 == t_nl) begin
-          out_i <= out_i + 3'd1;
-          out_j <= out_i + 3'd1;
-        end
-        if (t_last) begin
-          t_active <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (x_beat_go && x_last) begin
-      t_nl   <= cur_nl;
-      t_flag <= cur_flag;
-    end
-    if (x_beat_go) begin
-      m_wx_data <= x_beat;
-      m_wx_last <= 1'b0;
-    end
-    if (t_beat_go) begin
-      m_wx_data <= {
-        {(`THM_HCOLW - 48) {1'b0}}, t_norm(t_sum[79:40], s_w), t_norm(t_sum[39:0], s_w)
-      };
-      m_wx_last <= t_last;
-    end
-    if (out_open) begin
-      m_wx_xexp <= cur_kx;
-      m_wx_sat  <= sat_count;
-      m_wx_bexp <= s_w;
-      m_wx_flag <= cur_flag;
-      if (!n0_exp[6]) begin
-        m_wx_n0 <= 24'd1 << n0_exp[4:0];
-      end else begin
-        m_wx_n0 <= (n0_exp == 7'h7f) ? 24'd1 : 24'd0;
-      end
-    end
-  end
+  thm_sub_whiten_store u_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .h_cols     (h_cols),
+      .issue      (issue),
+      .dec_kind   (dec_kind),
+      .dec_lane   (dec_lane),
+      .dec_first  (dec_first),
+      .dec_last   (dec_last),
+      .dec_rows   ({dec_row[3], dec_row[2], dec_row[1], dec_row[0]}),
+      .dec_brow   (dec_brow),
+      .dec_rot    (dec_rot),
+      .dec_pass   (blk[0]),
+      .rd_data    ({rd_data[3], rd_data[2], rd_data[1], rd_data[0]}),
+      .cur_nl     (cur_nl),
+      .cur_kx     (cur_kx),
+      .cur_xsh    (cur_xsh),
+      .cur_flag   (cur_flag),
+      .drain_phase(phase == PH_DRAIN),
+      .norm_phase (phase == PH_NORM),
+      .out_phase  (phase == PH_OUT),
+      .pipe_idle  (pipe_idle),
+      .norm_done  (norm_done),
+      .out_done   (out_done),
+      .t_active   (t_active),
+      .m_wx_valid (m_wx_valid),
+      .m_wx_ready (m_wx_ready),
+      .m_wx_data  (m_wx_data),
+      .m_wx_last  (m_wx_last),
+      .m_wx_xexp  (m_wx_xexp),
+      .m_wx_sat   (m_wx_sat),
+      .m_wx_n0    (m_wx_n0),
+      .m_wx_bexp  (m_wx_bexp),
+      .m_wx_flag  (m_wx_flag),
+      .op_group   (op_group),
+      .op_lane    (op_lane),
+      .op_first   (op_first),
+      .op_kind    (op_kind),
+      .op_pass    (op_pass),
+      .op_a       (op_a),
+      .op_b       (op_b),
+      .op_init    (op_init),
+      .res_word   (res_word),
+      .res_sat    (res_sat),
+      .res_acc    (res_acc)
+  );
 
 endmodule

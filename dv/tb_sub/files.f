@@ -3,6 +3,8 @@ rtl/thm_cmac.v
 rtl/thm_fifo.v
 rtl/thm_ram_1r1w.v
 rtl/thm_sub_par.v
+rtl/thm_sub_whiten_sets.v
+rtl/thm_sub_whiten_store.v
 rtl/thm_sub_whiten.v
 rtl/thm_sub_lane.v
 rtl/thm_sub_group.v
