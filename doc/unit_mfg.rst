@@ -104,8 +104,10 @@ The unit is built from the modules in the table below.
    ==================  ============================================================
    Module              Function
    ==================  ============================================================
-   ``thm_mfg``         task ring, channel loader, issue, tag pipeline, ring
-                       bookkeeping and performance counts
+   ``thm_mfg``         task ring, channel loader, task slots, Whiten output,
+                       T~ bank claims, Gram output and ring bookkeeping
+   ``thm_mfg_issue``   issue, tag pipeline, lane controls and performance
+                       counts
    ``thm_mfg_sched``   Gram round table (three instances)
    ``thm_mfg_array``   lanes, group sums and combine
    ``thm_mfg_tstore``  block exponent, normalization, T~ banks and Gram read

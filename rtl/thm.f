@@ -38,6 +38,7 @@ rtl/thm_map_tanh_table.v
 rtl/thm_map_unpack.v
 rtl/thm_mfg.v
 rtl/thm_mfg_array.v
+rtl/thm_mfg_issue.v
 rtl/thm_mfg_norm.v
 rtl/thm_mfg_rebuf.v
 rtl/thm_mfg_sched.v

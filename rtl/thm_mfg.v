@@ -89,30 +89,15 @@ module thm_mfg (
   localparam [3:0] REC_ENTRY_BEATS = 4'd5;
   localparam RE_DEPTH = 8;
 
-  localparam [2:0] ROUND_DIAG = 3'd0;
-  localparam [2:0] ROUND_HALF = 3'd1;
-  localparam [2:0] ROUND_R1 = 3'd2;
-  localparam [2:0] ROUND_R2 = 3'd3;
-  localparam [2:0] ROUND_R3 = 3'd4;
-  localparam [2:0] ROUND_END = 3'd7;
-
   // Tag fields
   localparam T_VALID = 0;
   localparam T_FILT = 1;
-  localparam T_FINAL = 7;
   localparam T_GLAST = 8;
-  localparam T_ROUND = 2;
-  localparam T_CYC = 5;
   localparam T_RLAST = 9;
   localparam T_TASK = 10;
 
-  integer       stage;
   integer       fsat_index;
   integer       flag_index;
-  integer       group;
-
-  // Table instances leave their unused outputs open
-  // verilator lint_off PINCONNECTEMPTY
 
   // ==========================================================================
   // Task ring
@@ -281,87 +266,73 @@ module thm_mfg (
   // ==========================================================================
   // Issue
   // ==========================================================================
-  reg filt_reg;
-  reg [`THM_MFG_ROUNDW-1:0] round_reg;
-  reg [`THM_MFG_QUARTERW-1:0] cyc_reg;
-  reg [7:0] re_reg;
+  wire [                        1:0] arr_idx = arr_ptr_reg[1:0];
+  wire [            `THM_LAYERW-1:0] arr_last = last_mem[arr_idx];
+  wire                               arr_fb = fb_reg[arr_idx];
+  wire                               arr_irc = irc_reg[arr_idx];
+  wire [                        7:0] arr_nre = tok_mem[arr_idx][`THM_TK_NRE];
+  wire [                        2:0] arr_lead = arr_ptr_reg - gram_ptr_reg;
+  wire                               arr_loaded = (arr_ptr_reg != load_ptr_reg);
+  wire                               gram_ok = arr_loaded && (arr_lead < 3'd3);
+  wire                               whiten_ok = arr_loaded && xready_reg[arr_idx];
 
-  wire [1:0] arr_idx = arr_ptr_reg[1:0];
-  wire [`THM_LAYERW-1:0] arr_last = last_mem[arr_idx];
-  wire arr_fb = fb_reg[arr_idx];
-  wire arr_irc = irc_reg[arr_idx];
-  wire [7:0] arr_nre = tok_mem[arr_idx][`THM_TK_NRE];
-  wire [2:0] arr_lead = arr_ptr_reg - gram_ptr_reg;
-  wire arr_loaded = (arr_ptr_reg != load_ptr_reg);
-  wire gram_ok = arr_loaded && (arr_lead < 3'd3);
-  wire whiten_ok = arr_loaded && xready_reg[arr_idx];
+  wire [        `THM_MFG_REOCCW-1:0] re_occ;
+  wire [        `THM_MFG_REOCCW-1:0] re_inflight;
+  wire [`THM_NL*`THM_NR*`THM_CW-1:0] h_bank;
+  wire                               task_done;
+  wire                               skip;
+  wire                               gram_start;
+  wire                               re_start;
+  wire [                   TAGW-1:0] tag6;
+  wire [                   TAGW-1:0] tag7;
+  wire [                   TAGW-1:0] tag8;
+  wire [                   TAGW-1:0] tag10;
+  wire [                   TAGW-1:0] tag11;
+  wire [                   TAGW-1:0] tag13;
+  wire [     `THM_MFG_GROUPS*AW-1:0] acc_re;
+  wire [     `THM_MFG_GROUPS*AW-1:0] comb_re;
+  wire [     `THM_MFG_GROUPS*AW-1:0] comb_im;
 
-  // RE buffer room, pipeline included
-  wire [`THM_MFG_REOCCW-1:0] re_occ;
-  wire [`THM_MFG_REOCCW-1:0] re_inflight;
-  wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, re_inflight};
-  wire y_ok = s_y_valid && (re_claim < RE_DEPTH);
-
-  // An IRC first-pass task starts in Filter, and an IRC feedback task
-  // leaves the array without an operation.
-  wire at_bound = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0);
-  wire filt_now = filt_reg || (at_bound && arr_irc && !arr_fb && whiten_ok);
-  wire skip = at_bound && arr_irc && arr_fb && arr_loaded;
-  wire gram_wait = at_bound && (arr_irc ? !filt_now : !gram_ok);
-  wire filt_wait = filt_now && (cyc_reg == 2'd0) && !y_ok;
-  wire go = !gram_wait && !filt_wait;
-
-  // A round runs when one of its entries lies inside the task's layers
-  function [2:0] next_round;
-    input [2:0] round;
-    input [2:0] last;
-    begin
-      case (round)
-        ROUND_DIAG: next_round = (last >= 3'd1) ? ROUND_HALF : ROUND_END;
-        ROUND_HALF: next_round = (last >= 3'd2) ? ROUND_R1 : ROUND_END;
-        ROUND_R1:   next_round = (last >= 3'd4) ? ROUND_R2 : ROUND_END;
-        ROUND_R2:   next_round = (last >= 3'd6) ? ROUND_R3 : ROUND_END;
-        default:    next_round = ROUND_END;
-      endcase
-    end
-  endfunction
-
-  wire [2:0] round_after = next_round(round_reg, arr_last);
-  wire       round_end = (round_reg == ROUND_HALF) ? (cyc_reg == 2'd1) : (cyc_reg == 2'd3);
-  wire       gram_end = !filt_now && round_end && (round_after == ROUND_END);
-  wire       re_end = filt_now && (cyc_reg == 2'd3);
-  wire       task_end = filt_now ? (re_end && (re_reg == arr_nre - 8'd1)) : (gram_end && arr_fb);
-  wire       re_start = go && filt_now && (cyc_reg == 2'd0);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      filt_reg  <= 1'b0;
-      round_reg <= ROUND_DIAG;
-      cyc_reg   <= 2'd0;
-      re_reg    <= 8'd0;
-    end else if (go) begin
-      cyc_reg  <= cyc_reg + 2'd1;
-      filt_reg <= filt_now;
-      if (task_end) begin
-        filt_reg  <= 1'b0;
-        round_reg <= ROUND_DIAG;
-        cyc_reg   <= 2'd0;
-        re_reg    <= 8'd0;
-      end else if (gram_end) begin
-        filt_reg <= 1'b1;
-        cyc_reg  <= 2'd0;
-      end else if (!filt_now && round_end) begin
-        round_reg <= round_after;
-        cyc_reg   <= 2'd0;
-      end else if (re_end) begin
-        re_reg <= re_reg + 8'd1;
-      end
-    end
-  end
+  thm_mfg_issue #(
+      .AW      (AW),
+      .TAGW    (TAGW),
+      .RE_DEPTH(RE_DEPTH)
+  ) u_issue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arr_idx     (arr_idx),
+      .arr_last    (arr_last),
+      .arr_fb      (arr_fb),
+      .arr_irc     (arr_irc),
+      .arr_nre     (arr_nre),
+      .arr_loaded  (arr_loaded),
+      .gram_ok     (gram_ok),
+      .whiten_ok   (whiten_ok),
+      .s_y_valid   (s_y_valid),
+      .s_y_ready   (s_y_ready),
+      .s_y_data    (s_y_data),
+      .re_occ      (re_occ),
+      .re_inflight (re_inflight),
+      .h_bank      (h_bank),
+      .task_done   (task_done),
+      .skip        (skip),
+      .gram_start  (gram_start),
+      .re_start    (re_start),
+      .tag6        (tag6),
+      .tag7        (tag7),
+      .tag8        (tag8),
+      .tag10       (tag10),
+      .tag11       (tag11),
+      .tag13       (tag13),
+      .acc_re      (acc_re),
+      .comb_re     (comb_re),
+      .comb_im     (comb_im),
+      .m_perf_mul  (m_perf_mul),
+      .m_perf_lanes(m_perf_lanes)
+  );
 
   // T~ bank of each task, three in turn and claimed in task order, by Gram
   // or by the loader of an IRC task
-  wire       gram_start = go && !filt_now && at_bound;
   wire       bank_claim = gram_start || (ld_claim && ld_irc);
   wire [1:0] claim_idx = gram_start ? arr_idx : ld_idx;
   reg  [1:0] tbank_next_reg;
@@ -382,69 +353,8 @@ module thm_mfg (
     end
   end
 
-  // Operand control
-  wire [`THM_MFG_GROUPS*`THM_LAYERW-1:0] iss_colb;
-  wire [`THM_MFG_GROUPS-1:0] iss_active;
-  wire [7:0] iss_layer;
-  wire [`THM_MFG_GROUPS-1:0] lane_valid;
-
-  thm_mfg_sched u_sched_issue (
-      .s_round     (round_reg),
-      .s_last_layer(arr_last),
-      .m_colb      (iss_colb),
-      .m_rev       (),
-      .m_active    (iss_active),
-      .m_slot_valid(),
-      .m_slot_index()
-  );
-
+  // Channel bank of the task at the array
   genvar gi;
-
-  assign iss_layer  = 8'hFF >> (~arr_last);
-
-  assign lane_valid = {8{go}} & (filt_now ? iss_layer : iss_active);
-  assign s_y_ready  = go && re_end;
-
-  wire [`THM_MFG_QUARTERW-1:0] quarter_odd = (!filt_now && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
-  wire [TAGW-1:0] iss_tag = {
-    go && at_bound && filt_now,
-    arr_idx,
-    go && task_end && filt_now,
-    go && gram_end,
-    go && (filt_now ? re_end : round_end),
-    cyc_reg,
-    round_reg,
-    filt_now,
-    go
-  };
-
-  // ==========================================================================
-  // Tag pipeline
-  // ==========================================================================
-  reg [TAGW-1:0] tag_reg[1:13];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (stage = 1; stage <= 13; stage = stage + 1) begin
-        tag_reg[stage] <= {TAGW{1'b0}};
-      end
-    end else begin
-      tag_reg[1] <= iss_tag;
-      for (stage = 2; stage <= 13; stage = stage + 1) begin
-        tag_reg[stage] <= tag_reg[stage-1];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Lanes
-  // ==========================================================================
-  wire [`THM_NL*`THM_NR*`THM_CW-1:0] h_bank;
-  wire [`THM_LANES-1:0] lane_busy;
-  wire [`THM_MFG_GROUPS-1:0] comb_rev;
-  wire [`THM_MFG_GROUPS*AW-1:0] acc_re;
-  wire [`THM_MFG_GROUPS*AW-1:0] comb_re;
-  wire [`THM_MFG_GROUPS*AW-1:0] comb_im;
 
   generate
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_bank
@@ -452,67 +362,15 @@ module thm_mfg (
     end
   endgenerate
 
-  thm_mfg_sched u_sched_comb (
-      .s_round     (tag_reg[5][T_ROUND+:3]),
-      .s_last_layer(3'd7),
-      .m_colb      (),
-      .m_rev       (comb_rev),
-      .m_active    (),
-      .m_slot_valid(),
-      .m_slot_index()
-  );
-
-  // Accumulate and combine controls, one cycle ahead
-  reg                       acc_first_reg;
-  reg                       comb_en_reg;
-  reg                       comb_half_reg;
-  reg [`THM_MFG_GROUPS-1:0] comb_rev_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      comb_en_reg <= 1'b0;
-    end else begin
-      comb_en_reg <= tag_reg[5][T_VALID] && tag_reg[5][T_FINAL];
-    end
-  end
-
-  always @(posedge clk) begin
-    acc_first_reg <= (tag_reg[4][T_CYC+:2] == 2'd0);
-    comb_half_reg <= !tag_reg[5][T_FILT] && (tag_reg[5][T_ROUND+:3] == ROUND_HALF);
-    comb_rev_reg  <= tag_reg[5][T_FILT] ? 8'd0 : comb_rev;
-  end
-
-  thm_mfg_array #(
-      .AW(AW)
-  ) u_array (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_h           (h_bank),
-      .s_y           (s_y_data),
-      .s_valid       (lane_valid),
-      .s_filter      (filt_now),
-      .s_quarter_even(cyc_reg),
-      .s_quarter_odd (quarter_odd),
-      .s_colb        (iss_colb),
-      .acc_first     (acc_first_reg),
-      .comb_en       (comb_en_reg),
-      .comb_half     (comb_half_reg),
-      .comb_rev      (comb_rev_reg),
-      .m_busy        (lane_busy),
-      .m_acc_re      (acc_re),
-      .m_comb_re     (comb_re),
-      .m_comb_im     (comb_im)
-  );
-
   // ==========================================================================
   // Block exponent, normalization and T~ banks
   // ==========================================================================
-  wire [1:0] idx6 = tag_reg[6][T_TASK+:2];
-  wire [1:0] idx8 = tag_reg[8][T_TASK+:2];
-  wire [`THM_MFG_TASKW-1:0] idx13 = tag_reg[13][T_TASK+:2];
+  wire [1:0] idx6 = tag6[T_TASK+:2];
+  wire [1:0] idx8 = tag8[T_TASK+:2];
+  wire [`THM_MFG_TASKW-1:0] idx13 = tag13[T_TASK+:2];
   wire [`THM_LAYERW-1:0] last13 = last_mem[idx13];
-  wire wr_gram = tag_reg[13][T_VALID] && !tag_reg[13][T_FILT];
-  wire wr_filt = tag_reg[13][T_VALID] && tag_reg[13][T_FILT];
+  wire wr_gram = tag13[T_VALID] && !tag13[T_FILT];
+  wire wr_filt = tag13[T_VALID] && tag13[T_FILT];
   wire re_push;
   wire [`THM_REW-1:0] re_word;
   wire [`THM_MFG_SATW-1:0] sat_count;
@@ -548,12 +406,12 @@ module thm_mfg (
       .TAGW(TAGW)
   ) u_tstore (
       .clk         (clk),
-      .tag6        (tag_reg[6]),
-      .tag7        (tag_reg[7]),
-      .tag8        (tag_reg[8]),
-      .tag10       (tag_reg[10]),
-      .tag11       (tag_reg[11]),
-      .tag13       (tag_reg[13]),
+      .tag6        (tag6),
+      .tag7        (tag7),
+      .tag8        (tag8),
+      .tag10       (tag10),
+      .tag11       (tag11),
+      .tag13       (tag13),
       .last6       (last_mem[idx6]),
       .n0_word6    (n0_mem[idx6]),
       .n0_word8    (n0_mem[idx8]),
@@ -613,7 +471,7 @@ module thm_mfg (
       .re_push    (re_push),
       .re_word    (re_word),
       .re_task    (idx13),
-      .re_last    (tag_reg[13][T_RLAST]),
+      .re_last    (tag13[T_RLAST]),
       .re_occ     (re_occ),
       .re_inflight(re_inflight),
       .head_task  (head_task),
@@ -700,8 +558,8 @@ module thm_mfg (
   wire [1:0] free_idx = free_ptr_reg[1:0];
   wire free_go = (free_ptr_reg != alloc_ptr_reg) && (gram_ptr_reg != free_ptr_reg) &&
                  (fsat_ptr_reg != free_ptr_reg) && wdone_reg[free_idx];
-  wire gdone_step = wr_gram && tag_reg[13][T_GLAST];
-  wire fdone_step = (gdone_step && fb_reg[idx13]) || (wr_filt && tag_reg[13][T_RLAST]);
+  wire gdone_step = wr_gram && tag13[T_GLAST];
+  wire fdone_step = (gdone_step && fb_reg[idx13]) || (wr_filt && tag13[T_RLAST]);
 
   // Whiten's X~ saturations join the count of its task
   always @(posedge clk) begin
@@ -753,7 +611,7 @@ module thm_mfg (
       if (ch_end) begin
         load_ptr_reg <= load_ptr_reg + 3'd1;
       end
-      if ((go && task_end) || skip) begin
+      if (task_done || skip) begin
         arr_ptr_reg <= arr_ptr_reg + 3'd1;
       end
       if (bank_claim) begin
@@ -765,7 +623,7 @@ module thm_mfg (
 
       // Slots, claimed in task order and freed by the end of their task
       wslot_reg <= slot_claim && ld_whiten;
-      if (go && task_end) begin
+      if (task_done) begin
         slot_busy_reg[slot_mem[arr_idx]] <= 1'b0;
       end
       if (slot_claim) begin
@@ -820,34 +678,5 @@ module thm_mfg (
       end
     end
   end
-
-  // ==========================================================================
-  // Performance
-  // ==========================================================================
-  reg [5:0] perf_lanes_reg;
-  reg [7:0] perf_mul_reg;
-  reg [3:0] busy_groups;
-
-  always @(*) begin
-    busy_groups = 4'd0;
-    for (group = 0; group < 8; group = group + 1) begin
-      busy_groups = busy_groups + {3'd0, lane_busy[4*group]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      perf_lanes_reg <= 6'd0;
-      perf_mul_reg   <= 8'd0;
-    end else begin
-      perf_lanes_reg <= {busy_groups, 2'b00};
-      perf_mul_reg   <= {1'b0, busy_groups, 3'b000} + {2'b00, busy_groups, 2'b00};
-    end
-  end
-
-  assign m_perf_lanes = perf_lanes_reg;
-  assign m_perf_mul   = perf_mul_reg;
-
-  // verilator lint_on PINCONNECTEMPTY
 
 endmodule

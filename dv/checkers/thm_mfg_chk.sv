@@ -334,7 +334,7 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_gram_start(gram_start),
     .chk_slot_claim(slot_claim),
     .chk_slot_free(!slot_busy_reg[slot_next_reg]),
-    .chk_lane_valid(lane_valid),
+    .chk_lane_valid(u_issue.lane_valid),
     .chk_wx_end   (wx_end),
     .chk_skip     (skip)
 );
