@@ -38,7 +38,7 @@ LLR_MAX = 127
 def ldl_batch(tt_re, tt_im, n0t, variance=None, cov_flag=None):
     count = tt_re.shape[0]
     fields = {name: np.zeros((count, NL, NL), dtype=np.int64) for name in ("l_re", "l_im", "tp_re", "tp_im")}
-    for name in ("dm", "gm", "sh"):
+    for name in ("dm", "gm", "sh", "u"):
         fields[name] = np.zeros((count, NL), dtype=np.int64)
     mantissa = np.zeros((count, NL), dtype=np.int64)
     exponent = np.zeros((count, NL), dtype=np.int64)

@@ -87,7 +87,7 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
     """x of every RE of a task.
 
     pset is a dict of the parameter set fields for NL layers: l_re, l_im
-    (..., NL, NL) with L_ij in the strict lower triangle, dm, gm, sh (...,
+    (..., NL, NL) with L_ij in the strict lower triangle, dm, gm, sh, u (...,
     NL) and tp_re, tp_im (..., NL, NL) in the upper triangle. b and mu have
     shape (..., NRE, NL), the leading dimensions matching those of the set.
     mu None selects the first pass."""
@@ -95,6 +95,7 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
     b_im = as_int(b_im)
     nl = b_re.shape[-1]
     feedback = mu_re is not None
+    layer_exp = as_int(pset["u"])[..., None, :]
 
     # right-hand side
     if feedback:
@@ -105,13 +106,13 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
         f_im = f_im[..., None, :, :]
         tm_re = np.sum(f_re * mu_re[..., None, :] - f_im * mu_im[..., None, :], axis=-1)
         tm_im = np.sum(f_re * mu_im[..., None, :] + f_im * mu_re[..., None, :], axis=-1)
-        c_re = sat(rnd(np.left_shift(b_re, 17) - tm_re, 15), B_BITS)
-        c_im = sat(rnd(np.left_shift(b_im, 17) - tm_im, 15), B_BITS)
+        c_re = sat(rnd(np.left_shift(b_re, 17) - tm_re, 15 - layer_exp), B_BITS)
+        c_im = sat(rnd(np.left_shift(b_im, 17) - tm_im, 15 - layer_exp), B_BITS)
     else:
         mu_re = np.zeros_like(b_re)
         mu_im = np.zeros_like(b_im)
-        c_re = shl(b_re, 2)
-        c_im = shl(b_im, 2)
+        c_re = sat(shl(b_re, 2 + layer_exp), B_BITS)
+        c_im = sat(shl(b_im, 2 + layer_exp), B_BITS)
 
     l_re = as_int(pset["l_re"])[..., None, :, :]
     l_im = as_int(pset["l_im"])[..., None, :, :]

@@ -118,7 +118,7 @@ def pack_pset(pset, nl):
             words[i * (i - 1) // 2 + j] = (to_unsigned(pset["l_re"][i][j], 18) |
                                            to_unsigned(pset["l_im"][i][j], 18) << 18)
     for k in range(nl):
-        words[28 + k] = to_unsigned(pset["dm"][k], 18)
+        words[28 + k] = to_unsigned(pset["dm"][k], 18) | to_unsigned(pset["u"][k], 4) << 18
         words[36 + k] = to_unsigned(pset["gm"][k], 18) | to_unsigned(pset["sh"][k], 6) << 18
     for i in range(nl):
         for j in range(i, nl):
@@ -129,7 +129,7 @@ def pack_pset(pset, nl):
 
 def unpack_pset(words, nl):
     pset = {name: np.zeros((nl, nl), dtype=np.int64) for name in ("l_re", "l_im", "tp_re", "tp_im")}
-    for name in ("dm", "gm", "sh"):
+    for name in ("dm", "gm", "sh", "u"):
         pset[name] = np.zeros(nl, dtype=np.int64)
     for i in range(nl):
         for j in range(i):
@@ -138,6 +138,7 @@ def unpack_pset(words, nl):
             pset["l_im"][i, j] = to_signed(word >> 18, 18)
     for k in range(nl):
         pset["dm"][k] = words[28 + k] & 0x3FFFF
+        pset["u"][k] = to_signed(words[28 + k] >> 18, 4)
         pset["gm"][k] = words[36 + k] & 0x3FFFF
         pset["sh"][k] = (words[36 + k] >> 18) & 0x3F
     for i in range(nl):

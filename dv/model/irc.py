@@ -248,7 +248,7 @@ def factor_task(nl, tt_re, tt_im, n0t, variance, cov_flag):
         result["sinre"] = [0] * 8
         result["db"] = [0] * 8
         result["pset"] = {name: [[0] * nl for _ in range(nl)] for name in ("l_re", "l_im", "tp_re", "tp_im")}
-        result["pset"].update({name: [0] * nl for name in ("dm", "gm", "sh")})
+        result["pset"].update({name: [0] * nl for name in ("dm", "gm", "sh", "u")})
     return result
 
 

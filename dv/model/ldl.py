@@ -11,6 +11,9 @@ W_BITS = 29
 IN_SHIFT = 22 - W_FRAC
 PIVOT_THRESHOLD = 1 << (W_FRAC - 11)
 P_LIMIT = (1 << (W_FRAC + 4)) - 1
+LAYER_EXP_MIN = -2
+LAYER_EXP_MAX = 6
+PRIOR_GUARD = 4
 BETA_FRAC = 21
 BETA_ONE = 1 << BETA_FRAC
 BETA_MIN = 1 << (BETA_FRAC - 16)
@@ -117,6 +120,12 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
         for j in range(i):
             a[i][j] = (t_w[j][i][0], -t_w[j][i][1])
 
+    # layer exponents u_k, from the diagonal of A against the largest
+    # first-pass diagonal entry, so that U A U has entries of like size
+    first_max = max(t_w[k][k][0] for k in range(nl)) + rnd(n0t, IN_SHIFT)
+    e_first = msb(max(first_max, 1))
+    layer_exp = [min((e_first - msb(max(a[k][k][0], 1))) >> 1, LAYER_EXP_MAX) for k in range(nl)]
+
     flag = False
     d = [0] * nl
     r = [0] * nl
@@ -147,15 +156,19 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
             t[i][j] = (sat(acc_re, W_BITS), sat(acc_im, W_BITS))
             lw[i][j] = (sat(rnd(t[i][j][0] * r[j], 18 + e[j] - W_FRAC), W_BITS),
                         sat(rnd(t[i][j][1] * r[j], 18 + e[j] - W_FRAC), W_BITS))
+
+    # L' = U L U^-1 must fit its s5.12 word
+    for i in range(nl):
+        for j in range(i):
             for part in lw[i][j]:
-                if not fits(rnd(part, W_FRAC - 12), 18):
+                if not fits(rnd(part, W_FRAC - 12 - layer_exp[i] + layer_exp[j]), 18):
                     flag = True
 
     result = {"flag": int(flag), "sinrm": [0] * 8, "sinre": [0] * 8, "db": [0] * 8,
-              "d": d, "prior": prior}
+              "d": d, "prior": prior, "u": layer_exp}
     zero_set = {"l_re": [[0] * nl for _ in range(nl)], "l_im": [[0] * nl for _ in range(nl)],
                 "tp_re": [[0] * nl for _ in range(nl)], "tp_im": [[0] * nl for _ in range(nl)],
-                "dm": [0] * nl, "gm": [0] * nl, "sh": [0] * nl}
+                "dm": [0] * nl, "gm": [0] * nl, "sh": [0] * nl, "u": [0] * nl}
     if flag:
         result["pset"] = zero_set
         return result
@@ -175,39 +188,51 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
                 flag = True
             v[i][k] = (sat(acc_re, W_BITS), sat(acc_im, W_BITS))
 
-    # D^-1 mantissas and the diagonal of A^-1
-    emin = min(e)
-    dm = [rnd(r[j], e[j] - emin) for j in range(nl)]
+    # D'^-1 = U^-2 D^-1 under one exponent, and the diagonal of A'^-1 from
+    # V' = U V U^-1, without its own term first
+    e_bal = [e[j] + 2 * layer_exp[j] for j in range(nl)]
+    emin = min(e_bal)
+    dm = [rnd(r[j], e_bal[j] - emin) for j in range(nl)]
     exp_d = W_FRAC - emin
+    s_tail = []
     s_diag = []
     for k in range(nl):
-        acc = dm[k] << W_FRAC
+        acc = 0
         for i in range(k + 1, nl):
-            q = rnd(v[i][k][0] ** 2 + v[i][k][1] ** 2, W_FRAC)
+            q = rnd(v[i][k][0] ** 2 + v[i][k][1] ** 2, W_FRAC - 2 * (layer_exp[i] - layer_exp[k]))
             if q >= 1 << (W_BITS - 1):
                 flag = True
             acc += q * dm[i]
-        acc = rnd(acc, 18)
-        if acc >= 1 << (W_BITS - 1):
+        s_tail.append(rnd(acc, 18))
+        s_diag.append(s_tail[k] + 2 * dm[k])
+        if s_diag[k] >= 1 << (W_BITS - 1):
             flag = True
-        s_diag.append(acc)
     if flag:
         result["flag"] = 1
         result["pset"] = zero_set
         return result
 
-    # bias and SINR
+    # bias and SINR, with (A^-1)_kk = 4^u_k (A'^-1)_kk and z_k = 2^u_k z'_k.
+    # The pivot's own term of beta, 1 - p_k / d_k, is formed from the
+    # smaller of p_k and d_k - p_k, so that the error of r_k scales the
+    # smaller part. For a layer whose prior is nearly certain, p_k / d_k
+    # comes close to 1.
     gm = [0] * nl
     sh = [0] * nl
     beta = []
     for k in range(nl):
-        beta_k = BETA_ONE - rnd(prior[k] * s_diag[k], W_FRAC + emin - BETA_FRAC)
+        if 2 * prior[k] <= d[k]:
+            own = BETA_ONE - rnd(prior[k] * r[k], e[k] + 18 - BETA_FRAC)
+        else:
+            own = rnd((d[k] - prior[k]) * r[k], e[k] + 18 - BETA_FRAC)
+        prior_bal = prior[k] << (2 * layer_exp[k] + PRIOR_GUARD)
+        beta_k = own - rnd(prior_bal * s_tail[k], W_FRAC + emin + PRIOR_GUARD - BETA_FRAC)
         beta.append(beta_k)
         if beta_k < BETA_MIN:
             result["db"][k] = DB_CLAMPED
             continue
         rb, eb = recip(beta_k)
-        shift = eb - (BETA_FRAC - 19) - exp_d
+        shift = eb - (BETA_FRAC - 19) - exp_d - layer_exp[k]
         if shift >= 0:
             gm[k], sh[k] = rb, shift
         else:
@@ -223,7 +248,7 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
             if mantissa == 1 << 16:
                 mantissa = 1 << 15
                 n += 1
-            exponent = n + emin - (BETA_FRAC - 4) - ed
+            exponent = n + emin - (BETA_FRAC - 4) - ed - 2 * layer_exp[k]
             if exponent >= 20:
                 mantissa, exponent = 1 << 15, 20
         result["sinrm"][k] = mantissa
@@ -232,11 +257,13 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
 
     # parameter set
     result["pset"] = {
-        "l_re": [[sat(rnd(lw[i][j][0], W_FRAC - 12), 18) if j < i else 0 for j in range(nl)] for i in range(nl)],
-        "l_im": [[sat(rnd(lw[i][j][1], W_FRAC - 12), 18) if j < i else 0 for j in range(nl)] for i in range(nl)],
+        "l_re": [[sat(rnd(lw[i][j][0], W_FRAC - 12 - layer_exp[i] + layer_exp[j]), 18) if j < i else 0
+                  for j in range(nl)] for i in range(nl)],
+        "l_im": [[sat(rnd(lw[i][j][1], W_FRAC - 12 - layer_exp[i] + layer_exp[j]), 18) if j < i else 0
+                  for j in range(nl)] for i in range(nl)],
         "tp_re": [[sat(rnd(t_w[i][j][0], W_FRAC - 16), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
         "tp_im": [[sat(rnd(t_w[i][j][1], W_FRAC - 16), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
-        "dm": dm, "gm": gm, "sh": sh,
+        "dm": dm, "gm": gm, "sh": sh, "u": layer_exp,
     }
-    result.update({"s_diag": s_diag, "emin": emin, "exp_d": exp_d, "beta": beta, "v": v})
+    result.update({"s_diag": s_diag, "s_tail": s_tail, "emin": emin, "exp_d": exp_d, "beta": beta, "v": v})
     return result

@@ -162,14 +162,20 @@ def check_irc_factor(rng):
         t_im = entry(tt_im)
         a_re = np.triu(t_re, 1).T + np.diag(np.diag(t_re) + ldl.rnd(int(n0t), ldl.IN_SHIFT))
         a_im = -np.triu(t_im, 1).T
-        d, _, _, l_re, l_im, flag = irc.factor(a_re, a_im, 12)
+        # the range of L is checked below on the words of U L U^-1
+        d, _, _, l_re, l_im, flag = irc.factor(a_re, a_im, ldl.W_FRAC - ldl.W_BITS)
         compared += 1
+
+        # L words of U L U^-1, whose range also flags the task
+        lower = np.tril(np.ones((nl, nl), dtype=bool), -1)
+        layer_exp = np.array(result["u"])
+        shift = 7 - layer_exp[:, None] + layer_exp[None, :]
+        words = [np.where(lower, fixedpoint.shl(part, -shift), 0) for part in (l_re, l_im)]
+        flag |= any(np.any(fixedpoint.is_sat(word, 18)) for word in words)
         same = list(d) == result["d"] and bool(flag) == bool(result["flag"])
         if same and not flag:
-            lower = np.tril(np.ones((nl, nl), dtype=bool), -1)
-            for mine, theirs in ((l_re, result["pset"]["l_re"]), (l_im, result["pset"]["l_im"])):
-                rounded = fixedpoint.sat(fixedpoint.rnd(mine, 7), 18)
-                same &= np.array_equal(np.where(lower, rounded, 0), np.array(theirs))
+            for mine, theirs in zip(words, (result["pset"]["l_re"], result["pset"]["l_im"])):
+                same &= np.array_equal(mine, np.array(theirs))
         differ += not same
     check("IRC factorization against the factor program", differ == 0, "%d of %d tasks differ" % (differ, compared))
 

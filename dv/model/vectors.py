@@ -531,6 +531,7 @@ def gen_sub(args, rng):
             pset["dm"] = rng.integers(0, 1 << 18, size=nl)
             pset["gm"] = rng.integers(0, 1 << 18, size=nl)
             pset["sh"] = rng.integers(0, 64, size=nl)
+            pset["u"] = rng.integers(ldl.LAYER_EXP_MIN, ldl.LAYER_EXP_MAX + 1, size=nl)
             pset["l_re"] = np.tril(pset["l_re"], -1)
             pset["l_im"] = np.tril(pset["l_im"], -1)
             pset["tp_re"] = np.triu(pset["tp_re"])
