@@ -329,9 +329,22 @@ coverage: vectors
 # ----------------------------------------------------------------------------
 ACC_JOBS ?= 0
 
+# The requirements' runs without and with IRC, then a per-layer gain spread
+# of 20 dB, alone and with the priors of one layer at a time saturated at
+# the low-beta point and at 25 dB
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
+	$(PYTHON) dv/model/accuracy.py --channels 2000 --spread 20 --seed 1 --jobs $(ACC_JOBS)
+	$(PYTHON) dv/model/accuracy.py --channels 1000 --spread 20 --seed 1 --jobs $(ACC_JOBS) --irc
+	@status=0; \
+	for snr in 5 25; do \
+	  for qm in 2 4 6 8; do \
+	    $(PYTHON) dv/model/accuracy.py --saturated --spread 20 --channels 500 --snr $$snr --floor 1 \
+	      --qm $$qm --seed 1 --jobs $(ACC_JOBS) || status=1; \
+	  done; \
+	done; \
+	exit $$status
 
 # Feedback pass with the priors of one layer at a time saturated, at the
 # smallest variance floor and an SNR that put that layer's beta near 0.002

@@ -128,6 +128,8 @@ def double_llrs(x_double, sinr_double, qm, prior_used=None):
 # -----------------------------------------------------------------------------
 
 def run_batch(seed, count, args, saturated=None):
+    arrays.L_FRAC = args.l_frac
+    arrays.V_GUARD = args.solve_guard
     rng = np.random.default_rng(seed)
     totals = {}
     qm = args.qm
@@ -216,6 +218,8 @@ def first_pass(totals, count, args, tt_re, tt_im, n0t, b_re, b_im, h_q, y_q, n0,
 def run_batch_irc(seed, count, args):
     irc.LR_FRAC = args.lr_frac
     irc.V_GUARD = args.v_guard
+    arrays.L_FRAC = args.l_frac
+    arrays.V_GUARD = args.solve_guard
     rng = np.random.default_rng(seed)
     totals = {}
     qm = args.qm
@@ -454,6 +458,10 @@ def main():
                         help="fraction bits of L_R, for the error budget only")
     parser.add_argument("--v-guard", type=int, default=irc.V_GUARD,
                         help="guard bits of Whiten's scaling step, for the error budget only")
+    parser.add_argument("--l-frac", type=int, default=arrays.L_FRAC,
+                        help="fraction bits of L in array B, for the error budget only")
+    parser.add_argument("--solve-guard", type=int, default=arrays.V_GUARD,
+                        help="guard bits of array B's scaling step, for the error budget only")
     parser.add_argument("--saturated", action="store_true",
                         help="feedback pass only, with the priors of one layer at a time saturated, "
                              "each layer over its own --channels channels")
@@ -484,9 +492,11 @@ def main():
             parts = list(pool.map(batch, seeds, sizes, [args] * len(sizes), *extra))
     for part in parts:
         merge(totals, part)
-    print("%d channels of 16 x %d%s, %d-QAM, %.1f dB SNR, %d REs each, prior sigma %.2f, floor %d, seed %d" % (
-        args.channels, NL, " for each layer with saturated priors" if args.saturated else "", 1 << args.qm,
-        args.snr, args.res, args.prior_sigma, args.floor, args.seed))
+    print("%d channels of 16 x %d%s, %d-QAM, %.1f dB SNR, gain spread %.1f dB, %d REs each, prior sigma %.2f, "
+          "floor %d, seed %d" % (args.channels, NL, " for each layer with saturated priors" if args.saturated else "",
+                                 1 << args.qm, args.snr, args.spread, args.res, args.prior_sigma, args.floor,
+                                 args.seed))
+    print("array B: L fraction bits %d, scaling guard bits %d" % (args.l_frac, args.solve_guard))
     if args.irc:
         print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference, "
               "L_R fraction bits %d, guard bits %d" % (args.interferers, args.inr, args.lr_frac, args.v_guard))

@@ -12,6 +12,8 @@ HHY_BITS = 16
 HHY_FRAC = 12
 B_BITS = 18
 X_BITS = 16
+L_FRAC = 12
+V_GUARD = 1
 
 
 # -----------------------------------------------------------------------------
@@ -121,8 +123,8 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
     w_re = np.zeros_like(c_re)
     w_im = np.zeros_like(c_im)
     for i in range(nl):
-        acc_re = np.left_shift(c_re[..., i], 12)
-        acc_im = np.left_shift(c_im[..., i], 12)
+        acc_re = np.left_shift(c_re[..., i], L_FRAC)
+        acc_im = np.left_shift(c_im[..., i], L_FRAC)
         for j in range(i):
             p_re, p_im = cmul(l_re[..., i, j], l_im[..., i, j], w_re[..., j], w_im[..., j])
             acc_re = acc_re - p_re
@@ -131,13 +133,13 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
             w_re[..., 0] = c_re[..., 0]
             w_im[..., 0] = c_im[..., 0]
         else:
-            w_re[..., i] = sat(rnd(acc_re, 12), B_BITS)
-            w_im[..., i] = sat(rnd(acc_im, 12), B_BITS)
+            w_re[..., i] = sat(rnd(acc_re, L_FRAC), B_BITS)
+            w_im[..., i] = sat(rnd(acc_im, L_FRAC), B_BITS)
 
     # scaling
     dm = as_int(pset["dm"])[..., None, :]
-    v_re = sat(rnd(dm * w_re, 18), B_BITS)
-    v_im = sat(rnd(dm * w_im, 18), B_BITS)
+    v_re = sat(rnd(dm * w_re, 18 - V_GUARD), B_BITS)
+    v_im = sat(rnd(dm * w_im, 18 - V_GUARD), B_BITS)
 
     # back substitution
     z_re = np.zeros_like(v_re)
@@ -147,14 +149,14 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
             z_re[..., i] = v_re[..., i]
             z_im[..., i] = v_im[..., i]
             continue
-        acc_re = np.left_shift(v_re[..., i], 12)
-        acc_im = np.left_shift(v_im[..., i], 12)
+        acc_re = np.left_shift(v_re[..., i], L_FRAC)
+        acc_im = np.left_shift(v_im[..., i], L_FRAC)
         for j in range(i + 1, nl):
             p_re, p_im = cmul_conj(l_re[..., j, i], l_im[..., j, i], z_re[..., j], z_im[..., j])
             acc_re = acc_re - p_re
             acc_im = acc_im - p_im
-        z_re[..., i] = sat(rnd(acc_re, 12), B_BITS)
-        z_im[..., i] = sat(rnd(acc_im, 12), B_BITS)
+        z_re[..., i] = sat(rnd(acc_re, L_FRAC), B_BITS)
+        z_im[..., i] = sat(rnd(acc_im, L_FRAC), B_BITS)
 
     # bias correction
     gm = as_int(pset["gm"])[..., None, :]

@@ -4,6 +4,8 @@
 
 import math
 
+import arrays
+
 # Working word W is s9.19 in 29 bits. T~ and N0~ arrive in s1.22 and u1.22
 # and enter W rounded once.
 W_FRAC = 19
@@ -161,7 +163,7 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
     for i in range(nl):
         for j in range(i):
             for part in lw[i][j]:
-                if not fits(rnd(part, W_FRAC - 12 - layer_exp[i] + layer_exp[j]), 18):
+                if not fits(rnd(part, W_FRAC - arrays.L_FRAC - layer_exp[i] + layer_exp[j]), 18):
                     flag = True
 
     result = {"flag": int(flag), "sinrm": [0] * 8, "sinre": [0] * 8, "db": [0] * 8,
@@ -232,7 +234,7 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
             result["db"][k] = DB_CLAMPED
             continue
         rb, eb = recip(beta_k)
-        shift = eb - (BETA_FRAC - 19) - exp_d - layer_exp[k]
+        shift = eb - (BETA_FRAC - 19) - exp_d - layer_exp[k] + arrays.V_GUARD
         if shift >= 0:
             gm[k], sh[k] = rb, shift
         else:
@@ -257,9 +259,9 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
 
     # parameter set
     result["pset"] = {
-        "l_re": [[sat(rnd(lw[i][j][0], W_FRAC - 12 - layer_exp[i] + layer_exp[j]), 18) if j < i else 0
+        "l_re": [[sat(rnd(lw[i][j][0], W_FRAC - arrays.L_FRAC - layer_exp[i] + layer_exp[j]), 18) if j < i else 0
                   for j in range(nl)] for i in range(nl)],
-        "l_im": [[sat(rnd(lw[i][j][1], W_FRAC - 12 - layer_exp[i] + layer_exp[j]), 18) if j < i else 0
+        "l_im": [[sat(rnd(lw[i][j][1], W_FRAC - arrays.L_FRAC - layer_exp[i] + layer_exp[j]), 18) if j < i else 0
                   for j in range(nl)] for i in range(nl)],
         "tp_re": [[sat(rnd(t_w[i][j][0], W_FRAC - 16), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
         "tp_im": [[sat(rnd(t_w[i][j][1], W_FRAC - 16), 18) if j >= i else 0 for j in range(nl)] for i in range(nl)],
