@@ -13,6 +13,7 @@ LR_FRAC = 10
 LR_BITS = 18
 DATA_BITS = 18
 X_BITS = 16
+COLUMN_PEAK = 13
 V_GUARD = 1
 
 # theta_R is a quarter of the factor program's threshold (2^-13 in W), so
@@ -168,6 +169,12 @@ def whiten(wset, h_re, h_im):
 
     count = np.zeros(h_re.shape[:-2], dtype=np.int64)
 
+    # column exponents bring the peak of each column of H to bit 13
+    peak = np.maximum(np.max(np.abs(h_re), axis=-2), np.max(np.abs(h_im), axis=-2))
+    column_exp = np.maximum(COLUMN_PEAK - msb(np.maximum(peak, 1)), 0)[..., None, :]
+    h_col_re = np.left_shift(h_re, column_exp)
+    h_col_im = np.left_shift(h_im, column_exp)
+
     def saturate(value):
         count[...] += is_sat(value, DATA_BITS).astype(np.int64).sum(axis=-1)
         return sat(value, DATA_BITS)
@@ -175,12 +182,12 @@ def whiten(wset, h_re, h_im):
     # forward substitution
     w_re = np.zeros_like(h_re)
     w_im = np.zeros_like(h_im)
-    w_re[..., 0, :] = h_re[..., 0, :]
-    w_im[..., 0, :] = h_im[..., 0, :]
+    w_re[..., 0, :] = h_col_re[..., 0, :]
+    w_im[..., 0, :] = h_col_im[..., 0, :]
     for i in range(1, N_STREAMS):
         p_re, p_im = arrays.cmul(lr_re[..., i, :i, :], lr_im[..., i, :i, :], w_re[..., :i, :], w_im[..., :i, :])
-        acc_re = np.left_shift(h_re[..., i, :], LR_FRAC) - np.sum(p_re, axis=-2)
-        acc_im = np.left_shift(h_im[..., i, :], LR_FRAC) - np.sum(p_im, axis=-2)
+        acc_re = np.left_shift(h_col_re[..., i, :], LR_FRAC) - np.sum(p_re, axis=-2)
+        acc_im = np.left_shift(h_col_im[..., i, :], LR_FRAC) - np.sum(p_im, axis=-2)
         w_re[..., i, :] = saturate(rnd(acc_re, LR_FRAC))
         w_im[..., i, :] = saturate(rnd(acc_im, LR_FRAC))
 
@@ -208,7 +215,7 @@ def whiten(wset, h_re, h_im):
         z_im[..., i, :] = saturate(rnd(acc_im, LR_FRAC))
 
     # output words
-    xsh = as_int(wset["xsh"])[..., None, None]
+    xsh = as_int(wset["xsh"])[..., None, None] + column_exp
     x_re = rnd(z_re, xsh)
     x_im = rnd(z_im, xsh)
     count += (is_sat(x_re, X_BITS).astype(np.int64).sum(axis=(-1, -2)) +
