@@ -18,6 +18,12 @@ substitution. Each layer's output is corrected for bias as x_k = mu_k + z_k
 post-equalization SINR of x_k. On the first pass mu = 0 and Cx = I. On the
 feedback pass mu and Cx come from the prior LLRs.
 
+The layers of a segment commonly differ in power by 10 to 20 dB. The LDL
+unit therefore balances A with a diagonal of powers of two, U = diag(2^u_k),
+and array B solves the balanced system A' = U A U, whose pivots are of like
+size (section 5.1). Every layer then keeps the full width of array B's data
+words.
+
 Every value is a two's complement or unsigned integer with an implied binary
 point. The bit-accurate model in ``dv/model`` fixes every operation and the
 RTL matches it bit for bit. This chapter gives the formats and the
@@ -72,12 +78,14 @@ table below.
    N0~, to LDL         u1.22        24 bits, N0 2^-s (section 4.2)
    H^H y~ (b~)         s3.12        16 bits, to the ring and the store
    sigma^2             u2.14        16 bits, floored segment variance
-   L, to array B       s5.12        18 bits
-   dm, to array B      u0.18        D^-1 mantissa, common task exponent
+   L', to array B      s5.12        18 bits, L' = U L U^-1
+   dm, to array B      u0.18        D'^-1 mantissa, common task exponent
+   u, to array B       s3.0         4 bits, layer exponent, -2 to 6
    gm, to array B      u0.18        bias mantissa
    sh, to array B      u6           bias shift
    T, to array B       s1.16        18 bits
-   array B data        s3.14        18 bits
+   array B data        s3.14        18 bits, c', w, v and z of the balanced
+                                    system
    x, mu               s2.13        16 bits
    SINR                u1.15, s8    mantissa m in [2^15, 2^16) or 0, exponent e,
                                     SINR = m 2^(e-15)
@@ -119,22 +127,83 @@ H^H y saturation count. Layers at or above NL are zero. The common scale
 5 Array B
 =========
 
-Array B computes, for every RE of a task and every layer k < NL, with the
-parameter set of the task (section 7):
+5.1 Balanced system
+-------------------
 
-1. c_k = shl(b~_k, 2) on the first pass. On the feedback pass, c_k =
-   sat_18(rnd(shl(b~_k, 17) - sum over j < NL of T_kj mu_j, 15)), where
-   T_kj is the set's entry for k <= j and its conjugate for k > j.
+The layer exponents u_k of a task (LDL chapter, section 2.3) define U =
+diag(2^u_k) and the balanced matrix A' = U A U. Its factors follow from
+those of A by shifts alone, L' = U L U^-1 (L'_ij = 2^(u_i - u_j) L_ij) and
+D' = U^2 D, so the LDL unit factors A as before and only scales the words
+that it writes. Array B solves A' z' = c' with c' = U c, and z = U z'. In
+exact arithmetic z equals A^-1 c, because U is diagonal.
+
+Every sum of the substitutions stays in one scale. Each term of row i of
+the forward substitution, L'_ij w'_j = 2^u_i L_ij w_j, is in the scale of
+c'_i, and each term of row i of the back substitution, conj(L'_ji) z'_j =
+2^(-u_i) conj(L_ji) z_j, is in the scale of v'_i. A D^-1 exponent of its
+own for each layer would not do this on its own, because the back
+substitution adds z_j of other layers into z_i. The exponents make the
+pivots of A' nearly equal, so D'^-1 loses at most a few bits under one
+common exponent, and the strong layers, whose z carries the smallest noise,
+keep the full width of the data words. The factor 2^u_k of z_k is folded
+into the bias shift sh_k.
+
+5.2 Steps
+---------
+
+Array B computes, for every RE of a task and every layer k < NL, with the
+parameter set of the task (section 7). L_ij below is the word of L'.
+
+1. c_k = sat_18(shl(b~_k, 2 + u_k)) on the first pass. On the feedback
+   pass, c_k = sat_18(rnd(shl(b~_k, 17) - sum over j < NL of T_kj mu_j, 15 -
+   u_k)), where T_kj is the set's entry for k <= j and its conjugate for k >
+   j.
 2. Forward substitution: w_0 = c_0, and w_i = sat_18(rnd(shl(c_i, 12) - sum
    over j < i of L_ij w_j, 12)).
-3. Scaling: v_j = sat_18(rnd(dm_j w_j, 18)) per component.
+3. Scaling: v_j = sat_18(rnd(dm_j w_j, 17)) per component.
 4. Back substitution: z_(NL-1) = v_(NL-1), and z_i = sat_18(rnd(shl(v_i, 12)
    - sum over j > i of conj(L_ji) z_j, 12)).
 5. Bias correction: x_k = sat_16(mu_k + rnd(gm_k z_k, sh_k)) per component,
    with mu = 0 on the first pass.
 
 Each sum is formed exactly and rounded once. The output of layers at or
-above NL is zero.
+above NL is zero. The shift of step 1 is 2 to 8 on the first pass, where
+u_k is never negative, and 9 to 17 on the feedback pass. The scaling step
+keeps one guard bit, so v is at most twice w in magnitude (section 9.3).
+
+5.3 Units and stages that take the layer exponents
+--------------------------------------------------
+
+The layer exponents change the stages listed in the table below. Every
+other stage, and the work of array B per RE, stays as it was. Array B still
+issues 72 operations per RE on the first pass and 136 on the feedback pass
+at NL = 8, so its rates of 2.25 and 4.25 cycles per RE hold.
+
+.. table:: Stages that take the layer exponents
+
+   =========  ===========================  ======================================================
+   Unit       Stage                        Change
+   =========  ===========================  ======================================================
+   LDL        factor task registers        E and u_k once the last diagonal entry of T~ and
+                                           every p_k are in (LDL chapter, section 2.3)
+   LDL        factor writer                L' words rounded by 7 - u_i + u_j, written once u is
+                                           known, and their range flag
+   LDL        inverse program              q' rounded by 19 - 2 (u_i - u_k), issued once u is
+                                           known
+   LDL        hand-off to the tail         dm from the balanced exponents e_j + 2 u_j, p'_k =
+                                           p_k 2^(2 u_k + 4), and d_k and p_k for the own term
+   LDL        tail program                 S'' without its own term, S' = S'' + 2 dm, one
+                                           operation per layer for the own term o_k, beta with
+                                           o_k as its initial term, h less u_k
+   LDL        tail writer                  u_k in bits 21 to 18 of word 28 + k
+   LDL        SINR pipeline, stage 3       exponent less 2 u_k
+   array B    parameter sets               u_k of each layer kept beside the words
+   array B    input staging, first pass    c shifted by 2 + u_k and saturated
+   array B    T mu rounding, feedback      shift 15 - u_k, rounding constant 2^(14 - u_k)
+   array B    scaling rounding             shift 17 in place of 18
+   demapper   none                         x and the SINR keep their formats and scale
+   packer     none                         LLRs and dB values keep their formats
+   =========  ===========================  ======================================================
 
 6 Reciprocal
 ============
@@ -171,9 +240,10 @@ to 0 and the quadrature part in bits 35 to 18.
    =========  ==================================  ==========================================
    Address    Contents                            Bits and format
    =========  ==================================  ==========================================
-   0 to 27    L_ij for i > j, at                  complex, s5.12
+   0 to 27    L'_ij for i > j, at                 complex, s5.12
               i (i - 1) / 2 + j
-   28 to 35   dm_j, at 28 + j                     [17:0] u0.18
+   28 to 35   dm_j and u_j, at 28 + j             [17:0] dm_j in u0.18, [21:18] u_j in
+                                                  two's complement
    36 to 43   bias of layer k, at 36 + k          [17:0] gm_k in u0.18, [23:18] sh_k
    44 to 79   T_ij for i <= j, row-major over     complex, s1.16
               the upper triangle of an 8 by 8
@@ -189,8 +259,11 @@ An LLR is ln(P(b = 0) / P(b = 1)) in units of 1/4, so the integer written is
 4 lambda, rounded and saturated to -127 to 127 as the demapper's chapter
 states. Priors use the same format.
 
-9 Error budget of the LDL unit
-==============================
+9 Error budget
+==============
+
+9.1 Working word of the LDL unit
+--------------------------------
 
 The accuracy targets of the requirements (the SINR of x within 0.1 dB of
 double precision per layer, and at most 0.1% of the bits whose float LLR
@@ -211,6 +284,9 @@ model's check, and the SINR of x is the worst layer of the first and the
 feedback pass over 1,000 channels of the accuracy run
 (``dv/model/accuracy.py --channels 1000 --seed 1``). The SINR of x hardly
 moves with F, because the parameter set's own formats and array B set it.
+The table was measured before the layer exponents of section 5.1, with
+beta formed as 1 - p_k (A^-1)_kk. With them, the F = 19 row reads 4.7
+10^-5, 0.0006 dB and FIRSTX, FEEDX dB.
 
 .. table:: LDL word against its error budget
 
@@ -230,8 +306,8 @@ below 18 and no longer sets the integer part of W. That part is kept at 9
 bits, the range on which the flags of t, V, q and S are defined (LDL
 chapter, section 2.6), because a narrower W would change which segments
 are flagged. beta takes 21 fraction bits, which give the same error as 24
-at F = 19 (4.6 and 4.7 10^-5 by the model's check) and keep the shift of
-its product (emin - 2) positive for every unflagged segment.
+at F = 19 (4.6 and 4.7 10^-5 by the model's check) and keep the shifts of
+its products (e_k - 3 and emin + 2) positive for every unflagged segment.
 
 The widths of the unit that follow from W are listed in the table below.
 
@@ -247,24 +323,32 @@ The widths of the unit that follow from W are listed in the table below.
    accumulator                   61      seven complex products and the initial term
    Tw (stored T~)                21      s1.19
    prior term p                  23      u4.19, below 16
-   q, S                          28      u9.19, larger values flag the segment
+   balanced prior term p'        26      p 2^(2 u + 4), below 2^26
+   E                             5       19 to 21
+   u                             4       two's complement, -2 to 6
+   q, S, S''                     28      u9.19, larger values flag the segment
+   d - p                         24      two's complement, below 2^23 in magnitude
+   own term products             42      24-bit d - p or 23-bit p times 18-bit r
+   p' S''                        54      26 by 28 bits
    beta                          23      s1.21, saturated below -2^22
    den                           52      24-bit N0~ times 28-bit S
    beta rd                       41      22-bit beta times 18-bit rd
    reciprocal input              52      den
    ============================  ======  ============================================
 
+9.2 Priors nearly certain
+-------------------------
+
 A layer whose prior is nearly certain sets the limit of the prior term.
-Its beta = 1 - p_k (A^-1)_kk is small, and one LSB of S_k (2^(eD-19) in
-(A^-1)_kk) moves beta by p_k 2^(eD-19). The D^-1 mantissa of the same layer
-shares the task exponent emin with the smaller pivots, so dm_k also loses
-bits as p_k grows. With a limit of 256, one LSB of S_k moved beta by
-about 10^-3 for the usual eD of 1, against a beta near 0.002. The run below
-then put both SINR figures 0.76 to 1.01 dB away from a double-precision
-model with the same limit, clamped about 4 % of the saturated layers and
-changed the sign of up to 0.6 % of the strong LLRs. With the limit at 16,
-one LSB of S_k moves beta by about 6 10^-5, and such a layer is equalized
-as if its variance were N0~ / 16.
+Its beta = 1 - p_k (A^-1)_kk is small. With a limit of 256, one LSB of S_k
+moved beta by about 10^-3 for the usual eD of 1, against a beta near 0.002,
+and put both SINR figures 0.76 to 1.01 dB away from a double-precision
+model with the same limit. With the limit at 16, such a layer is equalized
+as if its variance were N0~ / 16, and its beta stays near 0.03 when its
+channel is as strong as the others'. The layer exponents give such a layer a
+small u_k and so the full precision of S_k (section 5.1), and the own term
+of beta (LDL chapter, section 2.7) keeps the error of the pivot's
+reciprocal, up to 6.1 10^-5 of 1 / d_k, out of the cancellation.
 
 ``make accuracy-low-beta`` runs the feedback pass with the priors of one
 layer at a time saturated to the transmitted bits, the other layers'
@@ -282,24 +366,99 @@ layer.
 
 .. table:: Layers with saturated priors against double precision without a limit (``make accuracy-low-beta``)
 
-   ==========  =====  ======  =========  =============  =======  ===============
+   ==========  =====  ======  =========  =============  =======  =================
    Modulation  Beta   Beta    SINR of x  Reported SINR  Clamped  Sign changes
                fixed  double
-   ==========  =====  ======  =========  =============  =======  ===============
-   QPSK        0.034  0.0018  0.0042     0.0167         0        0 of 4,607,938
-   16-QAM      0.034  0.0018  0.0039     0.0168         0        0 of 9,044,583
-   64-QAM      0.034  0.0018  0.0028     0.0167         0        0 of 11,091,439
-   256-QAM     0.034  0.0018  0.0026     0.0168         0        0 of 10,298,579
-   ==========  =====  ======  =========  =============  =======  ===============
+   ==========  =====  ======  =========  =============  =======  =================
+   QPSK        0.035  0.0018  0.0012     0.0167         0        0 of 4,607,938
+   16-QAM      0.035  0.0018  0.0011     0.0167         0        0 of 9,044,583
+   64-QAM      0.035  0.0018  0.0015     0.0167         0        0 of 11,091,439
+   256-QAM     0.035  0.0018  0.0012     0.0168         0        0 of 10,298,579
+   ==========  =====  ======  =========  =============  =======  =================
 
 The worst reported SINR is that of the other layers, because the block
 treats the saturated layer as if its variance were N0~ / 16, where the
-unlimited model takes the mapper's variance. The run also
-prints, for information, the same figures against the double-precision
-model with the same limit, which leaves the arithmetic alone to differ.
-There, the beta of the saturated layer is within 3.2 10^-4 of double
-precision, the SINR of x within 0.0042 dB and the reported SINR within
-0.0023 dB, and no strong LLR changes sign.
+unlimited model takes the mapper's variance. The run also prints, for
+information, the same figures against the double-precision model with the
+same limit, which leaves the arithmetic alone to differ. There, the beta of the saturated layer is within 1.1 10^-5 of double
+precision, the SINR of x within 0.0008 dB and the reported SINR within
+0.0001 dB, and no strong LLR changes sign.
+
+9.3 Layer power spread
+----------------------
+
+``dv/model/accuracy.py --spread 20`` draws each layer's gain uniformly in dB
+over a span of 20 dB and scales the gains to a mean power of one. With one
+task exponent for D^-1, which the smallest pivot sets, z of a layer 20 dB
+above the weakest kept about 7 bits. The spread run then missed its target
+on the SINR of x (0.22 dB on the first pass and 0.21 dB on the feedback
+pass, 250 channels), and with one layer's priors saturated at 25 dB that
+layer's SINR of x was 7.8 dB off and 0.13 % of the strong LLRs changed
+sign.
+
+The layer exponents follow from an estimate of the noise of c and z. The
+quantization of c_k weighs against the noise of c_k, N0 T_kk, and that of z
+against the noise of z_k, beta_k N0 (A^-1)_kk. With c' = U c and z' = U^-1
+z, both ratios are balanced when 2^(2 u_k) is proportional to 1 / a_kk,
+for a layer with a weak prior (beta near 1, a_kk near T_kk) and for a
+layer with a nearly certain prior (beta near T_kk / a_kk) alike. E fixes
+the scale so that the strongest first-pass layer has u = 0 and its c keeps
+the range of s3.14. By the Cauchy-Schwarz bound on b~_k, whose magnitude
+is at most (T~_kk)^(1/2) times that of y~, c'_k of a weak layer then stays
+within a factor of 2^(1/2) of the bound of the strongest layer.
+
+The guard bit of the scaling step and the fraction bits of L' were set
+with the runs of the table below. A layer whose prior is saturated at 25
+dB SNR with a weak channel has a beta down to 0.01, and its z carries
+errors of L' and of the rounding of z that 1 / beta magnifies. Each row
+gives the worst layer's SINR of x with ``dv/model/accuracy.py --spread 20
+--seed 1`` and ``--solve-guard`` and ``--l-frac`` as listed: with
+``--saturated --floor 1 --qm 6 --channels 250`` at 25 and 5 dB, and the
+first and the feedback pass of the plain run over 1,000 channels.
+
+.. table:: Array B widths against the spread runs
+
+   ===========  ============  ===========  ===========  ===============
+   Guard bits   L' fraction   Saturated,   Saturated,   Spread, first
+                              25 dB        5 dB         and feedback
+   ===========  ============  ===========  ===========  ===============
+   0            12            0.0950       0.0188       0.0294, 0.0278
+   1            12            0.0684       0.0070       0.0296, 0.0271
+   2            12            0.0627       0.0088       0.0290, 0.0269
+   1            13            0.0456       0.0097       0.0262, 0.0254
+   1            14            0.0393       0.0118       0.0254, 0.0243
+   ===========  ============  ===========  ===========  ===============
+
+One guard bit takes the saturated layer at 25 dB to about two thirds of its
+target. In a probe of the plain spread run over 1,000 channels, the largest
+component of v reached 46,661 of the 131,071 that s3.14 holds (27,805
+without the guard bit). A second guard
+bit gains little. More fraction bits in L' would gain about 0.03 dB, but
+in a probe of 4,000 random tasks (1 to 8 layers, 0 to 25 dB spread, -5 to
+45 dB SNR, both passes) the balanced L' reached only 1.36 in magnitude, so s5.12
+keeps its range, and with it the flag rule on L, for the ill-conditioned
+segments that the range serves.
+
+``make accuracy`` runs the spread over 2,000 channels, over 1,000 channels
+in IRC mode against the double-precision IRC model, and with the priors of
+one layer at a time saturated at 5 and 25 dB SNR over 500 channels a layer
+for each modulation. The results are listed in the table below. The SINR
+figures are the worst layer of fixed less double, in dB, and the saturated
+runs give the worst over the four modulations. No run clamped a layer or
+flagged a segment.
+
+.. table:: Spread runs of ``make accuracy`` (seed 1)
+
+   ========================  ========  =========  =============  ==================
+   Run                       Pass      SINR of x  Reported SINR  Sign changes
+   ========================  ========  =========  =============  ==================
+   spread, 2,000 channels    first     0.0272     0.0025         2 of 9,038,119
+                             feedback  0.0256     0.0025         0 of 9,039,846
+   IRC spread, 1,000         first     0.0645     0.0003         15 of 4,384,707
+                             feedback  0.0617     0.0002         20 of 4,393,982
+   saturated, 5 dB           feedback  0.0078     0.0077         0 of 29,859,328
+   saturated, 25 dB          feedback  0.0696     0.0028         73 of 45,766,904
+   ========================  ========  =========  =============  ==================
 
 10 Interference rejection combining
 ===================================
@@ -321,7 +480,8 @@ Every step after Whiten is the step of sections 4 to 7 with its inputs
 renamed. In particular b~_k = sat_16(shl(sum over n of conj(X_nk) y_n, 12 -
 s_w)) per component, with its saturations counted as in section 4.3, and the
 factor program of the LDL chapter, section 2, runs unchanged on T~_w, N0~_w
-and s_w. The feedback pass reads T~_w, N0~_w, s_w and the covariance flag
+and s_w. The layer exponents therefore come from the diagonal of T~_w and
+from N0~_w, and a spread of the layers' powers is served as in section 9.3. The feedback pass reads T~_w, N0~_w, s_w and the covariance flag
 from the whitened Gram record of the matched-filter store.
 
 10.2 Formats
@@ -344,7 +504,8 @@ the interface chapter, and R_ij here is the integer of the record.
    dmR, to array B     u0.18        D_R^-1 mantissa, common exponent eDR
    k_x                 u6           0 to 45, X = X~ 2^-k_x
    xsh                 u4           1 to 14, output shift of X
-   w (Whiten)          s17.0        18 bits, in H LSB
+   hs (Whiten)         u4           column exponent, 0 to 13
+   w (Whiten)          s17.0        18 bits, in units of 2^-hs_k H LSB
    v, z (Whiten)       s17.0        18 bits, v = 2^(1 - eDR) D_R^-1 w with D_R in W
    X~                  s15.0        16 bits, to array A's operand store
    T_w (exact)         s36.0        per component
@@ -419,14 +580,17 @@ and xsh = 0. Every bit not listed is zero.
 Array B computes, for each column k < NL of H (s15.0) and with the
 whitening set of the task:
 
-1. Forward substitution: w_0 = H_0k, and w_i = sat_18(rnd(shl(H_ik, 10) -
-   sum over j < i of LR_ij w_j, 10)).
+1. Column exponent and forward substitution: with P_k the largest
+   magnitude of any component of column k of H, hs_k = max(13 -
+   msb(max(P_k, 1)), 0). w_0
+   = shl(H_0k, hs_k), and w_i = sat_18(rnd(shl(H_ik, 10 + hs_k) - sum over j
+   < i of LR_ij w_j, 10)).
 2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 17)) per component. The guard bit
    keeps the precision of v in the directions of the large pivots, where
    dmR_j is small.
 3. Back substitution: z_15 = v_15, and z_i = sat_18(rnd(shl(v_i, 10) - sum
    over j > i of conj(LR_ji) z_j, 10)).
-4. Output: X~_ik = sat_16(rnd(z_i, xsh)) per component.
+4. Output: X~_ik = sat_16(rnd(z_i, xsh + hs_k)) per component.
 5. Gram: T_w,ij = sum over n of conj(H_ni) X~_nj, exact, for i <= j < NL.
    A diagonal entry keeps its in-phase part, and its quadrature is zero.
 6. Block exponent: g_w = max(max over k of T_w,kk, 2^k_x), s_w = msb(g_w).
@@ -492,10 +656,25 @@ than 0.001% of the bits.
    ============  ===========  ================  ================
 
 One guard bit is the fewest that keeps every figure within half its
-target. A second guard bit would gain about 0.01 dB, but v of the smallest
+target (the rows were measured before the column exponents of section
+10.5). A second guard bit would gain about 0.01 dB, but v of the smallest
 pivot is up to 2^(1 + guard) w, and the guard bit already limits w to
 2^16 before v saturates. L_R keeps 10 fraction bits, because 9 leave
 little margin at 25 dB.
+
+The column exponents of Whiten's step 1 serve a spread of the layers'
+powers. Without them, a column of H 10 dB below the others kept that many
+fewer bits in w, v and z, and the IRC run with a 20 dB spread
+(``dv/model/accuracy.py --irc --spread 20 --channels 1000 --seed 1``) put
+the SINR of x 0.111 dB (first pass) and 0.108 dB (feedback pass) from the
+double-precision IRC model. The column shift is exact, because R^-1 is
+linear and the output shift takes it back. The peak bit was set with the
+same run and ``--column-peak``, as listed in the table below. Bit 14 lets w
+saturate in a few segments, and bit 13 is used.
+
+.. table:: Column peak of Whiten against the IRC spread run
+
+COLPEAK_TABLE
 
 The widths that follow for the LDL unit and array B are listed in the
 table below.
@@ -511,6 +690,7 @@ table below.
    L_R, lane operand             18      s7.10, range from theta_R
    dmR, lane operand             18      u0.18, as dm
    w, v, z                       18      array B's data word
+   hs                            4       0 to 13, from the peak of one column of H
    forward and back sums         40      fifteen 18 by 18 products, rounded by 10
    X~, lane operand              16      H's own width, so T_w uses H's lane path
    T_w sum                       37      sixteen 16 by 16 complex products, s36.0

@@ -35,7 +35,7 @@ the implied binary point, and the text gives the operations on the
 integers. Indices run over 0 to NL - 1, and j < i for an entry of L.
 
 The working word W is s9.19 in 29 bits, sized by the error budget of the
-arithmetic chapter, section 9. Unless stated otherwise, an entry of A, t, d,
+arithmetic chapter, section 9.1. Unless stated otherwise, an entry of A, t, d,
 L or V is a W word per component.
 
 A product of two complex W words is exact:
@@ -71,13 +71,30 @@ The prior term p_k of layer k is u4.19 in 23 bits:
 p_k is N0~ / sigma_k^2 limited to just below 16. A layer whose prior term
 reaches the limit is equalized as if its variance were N0~ / 16, which
 keeps its beta large enough for the resolution of S_k (arithmetic chapter,
-section 9). Because beta and the SINR below use the same p_k, x stays
+section 9.2). Because beta and the SINR below use the same p_k, x stays
 unbiased. The first-pass term is at most 2 and never reaches the limit.
 
 The entries of A are:
 
 * a_kk = Tw_kk + p_k (real)
 * a_ij = conj(Tw_ji) for i > j
+
+The layer exponents u_k balance A as A' = U A U with U = diag(2^u_k)
+(arithmetic chapter, section 5.1). They are taken from the diagonal of A
+against the largest diagonal entry of the first pass, which both passes
+derive from the same T~ and N0~:
+
+* E = msb(max over k of Tw_kk + rnd(N0~, 3)), or 0 if that sum is 0
+* u_k = min(floor((E - m_k) / 2), 6), with m_k = msb(a_kk), or 0 for a_kk <=
+  0
+
+The block exponent puts the larger of the largest T~_kk and N0~ in [1, 2),
+so E lies in 19 to 21 for any segment with a nonzero T~ or N0~. An
+unflagged segment has a_kk >= d_k >= 256, and a_kk is below 2^24, so u_k lies
+in -2 to 6. On the first pass a_kk never exceeds the largest first-pass
+entry, so u_k >= 0 there. A layer whose prior term is large gets a small or
+negative u_k, which scales its c down and its z up, and a weak layer a large
+one. u_k is known once the last diagonal entry of T~ and every p_k are in.
 
 2.4 Factorization
 -----------------
@@ -96,8 +113,7 @@ III), with t_ij = l_ij d_j. For j = 0 to NL - 1, in order:
 1 / d_j is close to r_j 2^(1 - e_j). A pivot below the threshold of section
 2.6, including a pivot of zero or below, flags the segment and is raised to
 the threshold before its reciprocal is formed. Every pivot therefore has
-e_j >= 8, the shift of step 4 is at least 7, and emin - 2 in section 2.7 is
-at least 6. The l, dm and tail terms of a flagged segment are formed with
+e_j >= 8, and the shift of step 4 is at least 7. The l, dm and tail terms of a flagged segment are formed with
 these values and then discarded, and the task hands off as any other.
 
 2.5 Inverse of L
@@ -109,17 +125,26 @@ NL - 1, in order of i:
 * v_ik = sat_29(rnd(-shl(l_ik, 19) - sum over m = k + 1 to i - 1 of
   cmul(l_im, v_mk), 19)).
 
-The D^-1 mantissas share the task exponent emin = min over j of e_j:
+The balanced pivots d'_j = 4^u_j d_j have the exponents e'_j = e_j + 2 u_j,
+and the D'^-1 mantissas share the task exponent emin = min over j of
+e'_j:
 
-* dm_j = rnd(r_j, e_j - emin), u0.18
-* eD = 19 - emin, and 1 / d_j is close to dm_j 2^(-18) 2^eD
+* dm_j = rnd(r_j, e'_j - emin), u0.18
+* eD = 19 - emin, and 1 / d'_j is close to dm_j 2^(-18) 2^eD
 
-The diagonal of A^-1 = V^H D^-1 V is formed without A^-1:
+e'_j never exceeds E, and is at least 4, so emin lies in 4 to 21 and eD in
+-2 to 15. The diagonal of A'^-1 = V'^H D'^-1 V', with V' = U V U^-1, is
+formed without A'^-1:
 
-* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 19) for i > k
-* S_k = rnd(shl(dm_k, 19) + sum over i > k of q_ik dm_i, 18)
+* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 19 - 2 (u_i - u_k)) for i > k, the
+  squared magnitude of v'_ik, with a shift of 3 to 35
+* S''_k = rnd(sum over i > k of q_ik dm_i, 18), and 0 for k = NL - 1
+* S_k = S''_k + 2 dm_k
 
-S_k is u9.19 in 28 bits and (A^-1)_kk = S_k 2^(-19) 2^eD.
+S_k is u9.19 in 28 bits, (A'^-1)_kk = S_k 2^(-19) 2^eD and (A^-1)_kk =
+4^u_k (A'^-1)_kk. S_k equals rnd(shl(dm_k, 19) + sum over i > k of q_ik
+dm_i, 18), because the first term is a multiple of 2^18. S''_k is kept
+apart for beta (section 2.7).
 
 2.6 Pivot threshold and flag
 ----------------------------
@@ -129,8 +154,9 @@ when any of these holds:
 
 * d_j < 256 for some j, which catches a rounding residue of either sign
   together with a negative or zero pivot
-* rnd(l_ij, 7) lies outside -2^17 to 2^17 - 1 in either component, where L
-  would saturate its s5.12 output
+* rnd(l_ij, 7 - u_i + u_j) lies outside -2^17 to 2^17 - 1 in either
+  component, where L' would saturate its s5.12 word (a shift of -1 is a
+  shift left by one)
 * the rounded sum of step 3 of section 2.4 or of section 2.5 lies outside
   the 29-bit range in either component
 * q_ik >= 2^28 or S_k >= 2^28
@@ -167,29 +193,38 @@ segment's LLRs as zero.
 
 For each layer k < NL of an unflagged segment, with the common scale 2^-s
 cancelled, beta_k = 1 - p_k (A^-1)_kk and SINR_k = beta_k / (N0~
-(A^-1)_kk). They are formed as follows:
+(A^-1)_kk). The first term of (A^-1)_kk is 1 / d_k, and the others form
+S''_k, so beta_k is the pivot's own term o_k = 1 - p_k / d_k less p_k times
+the others. o_k is formed from the smaller of p_k and d_k - p_k, so that the
+error of r_k scales the smaller part. A layer whose prior is nearly certain
+has p_k / d_k close to 1 and beta_k close to 0, where 1 - p_k (A^-1)_kk
+would lose beta in the error of r_k. The terms are formed as follows:
 
-1. beta_k = 2^21 - rnd(p_k S_k, emin - 2), s1.21 (the product is exact, the
-   shift is at least 6).
-2. If beta_k < 2^5 (beta below 2^-16) the layer is clamped: gm_k = 0, sh_k
+1. If 2 p_k <= d_k, o_k = 2^21 - rnd(p_k r_k, e_k - 3), and otherwise o_k =
+   rnd((d_k - p_k) r_k, e_k - 3), in s1.21 (the products are exact and the
+   shift is at least 5).
+2. beta_k = o_k - rnd(p'_k S''_k, emin + 2), with p'_k = p_k 2^(2 u_k + 4)
+   (exact, below 2^26). The product is exact and the shift is at least 6.
+3. If beta_k < 2^5 (beta below 2^-16) the layer is clamped: gm_k = 0, sh_k
    = 0, SINRM = 0, SINRE = 0 and DB = -32768 (-128 dB). Its x equals mu,
-   and its LLRs are zero. Steps 3 to 6 apply to the other layers. The
-   reciprocals and products of steps 3 to 5 are still issued for a clamped
+   and its LLRs are zero. Steps 4 to 7 apply to the other layers. The
+   reciprocals and products of steps 4 to 6 are still issued for a clamped
    layer and their results are discarded, so the unit's busy count does not
    depend on the clamp.
-3. (rb, eb) = recip(beta_k) and h = eb - 2 - eD. If h >= 0 then gm_k = rb
-   and sh_k = h, else gm_k = 2^18 - 1 and sh_k = 0.
-4. den_k = N0~ S_k, exact (52 bits). If den_k = 0 the SINR is clamped as in
-   step 6.
-5. (rd, ed) = recip(den_k), P = beta_k rd, n = msb(P) and m' = rnd(P, n -
+4. (rb, eb) = recip(beta_k) and h = eb - 1 - eD - u_k. If h >= 0 then gm_k
+   = rb and sh_k = h, else gm_k = 2^18 - 1 and sh_k = 0.
+5. den_k = N0~ S_k, exact (52 bits). If den_k = 0 the SINR is clamped as in
+   step 7.
+6. (rd, ed) = recip(den_k), P = beta_k rd, n = msb(P) and m' = rnd(P, n -
    15). If m' = 2^16 then m = 2^15 and n is incremented, else m = m'. The
-   exponent is e = n + emin - 17 - ed.
-6. If den_k = 0 or e >= 20, then m = 2^15 and e = 20 (SINR 2^20, about 60.2
+   exponent is e = n + emin - 17 - ed - 2 u_k.
+7. If den_k = 0 or e >= 20, then m = 2^15 and e = 20 (SINR 2^20, about 60.2
    dB).
 
-Step 3 makes array B's step 5 give x_k = z_k / beta_k in s2.13, with z in
-s3.14 scaled by 2^-eD. The clamp in step 3 limits the gain for a small beta
-together with a small pivot.
+Step 4 makes array B's step 5 give x_k = z_k / beta_k in s2.13, with the z
+of array B in s3.14 scaled by 2^(1 - eD - u_k), which holds the guard bit
+of the scaling step and z = U z'. The clamp in step 4 limits the gain for a
+small beta together with a small pivot.
 
 2.8 SINR in dB
 --------------
@@ -215,11 +250,14 @@ or above NL, and every bit not listed, is zero.
    ==========  ========================================================
    Word        Value
    ==========  ========================================================
-   L_ij        sat_18(rnd(l_ij, 7)) per component, s5.12
-   dm_j        dm_j of section 2.5, u0.18
-   gm_k, sh_k  section 2.7, step 3
+   L'_ij       sat_18(rnd(l_ij, 7 - u_i + u_j)) per component, s5.12
+   dm_j, u_j   dm_j of section 2.5 in u0.18, u_j of section 2.3 in 4 bits
+   gm_k, sh_k  section 2.7, step 4
    T_ij        sat_18(rnd(Tw_ij, 3)) per component, s1.16, both passes
    ==========  ========================================================
+
+The L' words of a task can be written only once u is known, which is after
+the last diagonal entry of T~ has arrived.
 
 2.10 Solve token
 ----------------
@@ -273,8 +311,8 @@ largest errors it reports are listed in the table below.
    ==========================  ==============
    Term                        Largest error
    ==========================  ==============
-   reported SINR               0.0008 dB
-   beta                        4.6 10^-5
+   reported SINR               0.0006 dB
+   beta                        4.7 10^-5
    ==========================  ==============
 
 The error comes mostly from the cancellation in beta = 1 - p_k (A^-1)_kk,

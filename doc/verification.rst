@@ -1612,18 +1612,18 @@ and exits non-zero on any miss or error.
    =======================================================  ===========
 
 The default run gives the figures of the table below, with every figure
-within its target. Its last run, with ``--jobs 2`` on a machine of 8 cores,
-took 61 s.
+within its target. Its last run, with ``make accuracy ACC_JOBS=3`` on a
+shared machine of 8 cores, took 55 s.
 
 .. table:: Accuracy of the default run (seed 1)
 
    ========  ======================  ==================  =============
    Pass      Figure                  Worst layer         Double mean
    ========  ======================  ==================  =============
-   first     SINR of x               -0.0050 dB          34.32 dB
+   first     SINR of x               -0.0047 dB          34.32 dB
    first     reported SINR           +0.0001 dB          34.30 dB
    first     sign changes            0 of 46,079,571
-   feedback  SINR of x               -0.0032 dB          34.32 dB
+   feedback  SINR of x               -0.0030 dB          34.32 dB
    feedback  reported SINR           +0.0001 dB          34.30 dB
    feedback  sign changes            0 of 46,079,582
    ========  ======================  ==================  =============
@@ -1640,25 +1640,36 @@ N0~_w, s_w and the flag back from the first pass, as the whitened Gram
 record holds them. The default run gives the figures of the table below,
 with every figure within its target. Its condition numbers of R ranged from
 145 to 473, no segment was flagged and no Whiten output saturated. Its last
-run, with ``make accuracy ACC_JOBS=2`` on a shared machine of 8 cores, took
-114 s.
+run, with ``make accuracy ACC_JOBS=3`` on a shared machine of 8 cores, took
+69 s.
 
 .. table:: IRC accuracy of the default run (seed 1)
 
    ========  ======================  ==================  =============
    Pass      Figure                  Worst layer         Double mean
    ========  ======================  ==================  =============
-   first     SINR of x               -0.0296 dB          31.65 dB
+   first     SINR of x               -0.0161 dB          31.65 dB
    first     reported SINR           -0.0003 dB          31.63 dB
-   first     sign changes            15 of 46,045,335
-   feedback  SINR of x               -0.0274 dB          31.65 dB
+   first     sign changes            0 of 46,045,335
+   feedback  SINR of x               -0.0139 dB          31.65 dB
    feedback  reported SINR           -0.0003 dB          31.63 dB
-   feedback  sign changes            10 of 46,045,497
+   feedback  sign changes            0 of 46,045,497
    ========  ======================  ==================  =============
 
-``--inr``, ``--interferers``, ``--lr-frac`` and ``--v-guard`` set the
-interferers and the IRC widths, as used for the error budget and the range
-of R's condition number in the arithmetic chapter, section 10.7.
+``make accuracy`` then runs four sets with a per-layer gain spread of 20
+dB (``--spread 20``): 2,000 channels, 1,000 channels in IRC mode, and the
+option ``--saturated`` below at 5 and 25 dB SNR with a VAR_FLOOR of 1 over
+500 channels a layer for each modulation. Every run holds the same targets,
+and the saturated runs also require that no layer is clamped. Their
+figures are given in the arithmetic chapter, section 9.3, and the whole
+target took 4 min 19 s with ``ACC_JOBS=3`` on a shared machine of 8 cores.
+
+``--inr``, ``--interferers``, ``--lr-frac``, ``--v-guard`` and
+``--column-peak`` set the interferers and the IRC widths, as used for the
+error budget and the range of R's condition number in the arithmetic
+chapter, section 10.7. ``--l-frac`` and ``--solve-guard`` set the fraction
+bits of L' and the guard bits of array B's scaling step for the error
+budget of section 9.3.
 
 The script also prints, for information only, the error of the
 fixed-point LLRs against four times the double-precision max-log LLRs
@@ -1675,7 +1686,7 @@ figures against a double-precision model with the LDL unit's limit are
 printed for information. ``make accuracy-low-beta`` runs it at 5 dB SNR and
 a VAR_FLOOR of 1 over 500 channels a layer for each of the four
 modulations, and fails if any modulation misses a target. Its results are
-given in the arithmetic chapter, section 9.
+given in the arithmetic chapter, section 9.2.
 
 5 Run times
 ===========
@@ -1700,11 +1711,12 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case rnd_irc_mix_N``          14 to 16 s
    ``vectors.py top --case irc_full_slot``          26 s
    ``selfcheck.py``                                 2 s
-   ``accuracy.py --channels 10000 --seed 1``        61 s on two processes
-   ``accuracy.py --channels 10000 --seed 1 --irc``  114 s on two processes
+   ``accuracy.py --channels 10000 --seed 1``        55 s on three processes
+   ``accuracy.py --channels 10000 --seed 1 --irc``  69 s on three processes
+   ``make accuracy ACC_JOBS=3``                     4 min 19 s
    ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
    ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
-   ``make accuracy-low-beta JOBS=3``                98 s on three processes
+   ``make accuracy-low-beta JOBS=3``                52 s on three processes
    ===============================================  ======================
 
 6 Settled points
