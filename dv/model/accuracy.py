@@ -218,6 +218,7 @@ def first_pass(totals, count, args, tt_re, tt_im, n0t, b_re, b_im, h_q, y_q, n0,
 def run_batch_irc(seed, count, args):
     irc.LR_FRAC = args.lr_frac
     irc.V_GUARD = args.v_guard
+    irc.COLUMN_PEAK = args.column_peak
     arrays.L_FRAC = args.l_frac
     arrays.V_GUARD = args.solve_guard
     rng = np.random.default_rng(seed)
@@ -458,6 +459,9 @@ def main():
                         help="fraction bits of L_R, for the error budget only")
     parser.add_argument("--v-guard", type=int, default=irc.V_GUARD,
                         help="guard bits of Whiten's scaling step, for the error budget only")
+    parser.add_argument("--column-peak", type=int, default=irc.COLUMN_PEAK,
+                        help="bit that Whiten's column exponents bring the peak of H to, 0 for none, "
+                             "for the error budget only")
     parser.add_argument("--l-frac", type=int, default=arrays.L_FRAC,
                         help="fraction bits of L in array B, for the error budget only")
     parser.add_argument("--solve-guard", type=int, default=arrays.V_GUARD,
@@ -499,7 +503,8 @@ def main():
     print("array B: L fraction bits %d, scaling guard bits %d" % (args.l_frac, args.solve_guard))
     if args.irc:
         print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference, "
-              "L_R fraction bits %d, guard bits %d" % (args.interferers, args.inr, args.lr_frac, args.v_guard))
+              "L_R fraction bits %d, guard bits %d, column peak %d" % (args.interferers, args.inr, args.lr_frac,
+                                                                args.v_guard, args.column_peak))
     failures = report_saturated(totals) if args.saturated else report(totals)
     print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
     return 1 if failures else 0
