@@ -13,7 +13,7 @@ LR_FRAC = 10
 LR_BITS = 18
 DATA_BITS = 18
 X_BITS = 16
-COLUMN_PEAK = 13
+COLUMN_PEAK = 11
 V_GUARD = 1
 
 # theta_R is a quarter of the factor program's threshold (2^-13 in W), so
@@ -169,7 +169,7 @@ def whiten(wset, h_re, h_im):
 
     count = np.zeros(h_re.shape[:-2], dtype=np.int64)
 
-    # column exponents bring the peak of each column of H to bit 13
+    # column exponents bring the peak of each column of H to bit 11
     peak = np.maximum(np.max(np.abs(h_re), axis=-2), np.max(np.abs(h_im), axis=-2))
     column_exp = np.maximum(COLUMN_PEAK - msb(np.maximum(peak, 1)), 0)[..., None, :]
     h_col_re = np.left_shift(h_re, column_exp)
