@@ -140,10 +140,11 @@ exact arithmetic z equals A^-1 c, because U is diagonal.
 Every sum of the substitutions stays in one scale. Each term of row i of
 the forward substitution, L'_ij w'_j = 2^u_i L_ij w_j, is in the scale of
 c'_i, and each term of row i of the back substitution, conj(L'_ji) z'_j =
-2^(-u_i) conj(L_ji) z_j, is in the scale of v'_i. A D^-1 exponent of its
-own for each layer would not do this on its own, because the back
-substitution adds z_j of other layers into z_i. The exponents make the
-pivots of A' nearly equal, so D'^-1 loses at most a few bits under one
+2^(-u_i) conj(L_ji) z_j, is in the scale of v'_i. A separate D^-1 exponent
+for each layer would not keep the sums in one scale, because the back
+substitution adds z_j of other layers into z_i. The exponents bring the
+diagonal entries of A' within a factor of four of each other, and with them
+the pivots of a well-conditioned A', so D'^-1 loses few bits under one
 common exponent, and the strong layers, whose z carries the smallest noise,
 keep the full width of the data words. The factor 2^u_k of z_k is folded
 into the bias shift sh_k.
@@ -167,8 +168,9 @@ parameter set of the task (section 7). L_ij below is the word of L'.
    with mu = 0 on the first pass.
 
 Each sum is formed exactly and rounded once. The output of layers at or
-above NL is zero. The shift of step 1 is 2 to 8 on the first pass, where
-u_k is never negative, and 9 to 17 on the feedback pass. The scaling step
+above NL is zero. The shift of step 1 is 0 to 8 on the first pass (2 to 8
+in every set that the LDL unit writes, where u_k is never negative on the
+first pass) and 9 to 17 on the feedback pass. The scaling step
 keeps one guard bit, so v is at most twice w in magnitude (section 9.3).
 
 5.3 Units and stages that take the layer exponents
@@ -286,7 +288,7 @@ feedback pass over 1,000 channels of the accuracy run
 moves with F, because the parameter set's own formats and array B set it.
 The table was measured before the layer exponents of section 5.1, with
 beta formed as 1 - p_k (A^-1)_kk. With them, the F = 19 row reads 4.7
-10^-5, 0.0006 dB and FIRSTX, FEEDX dB.
+10^-5, 0.0006 dB and 0.0050, 0.0037 dB.
 
 .. table:: LDL word against its error budget
 
@@ -504,7 +506,7 @@ the interface chapter, and R_ij here is the integer of the record.
    dmR, to array B     u0.18        D_R^-1 mantissa, common exponent eDR
    k_x                 u6           0 to 45, X = X~ 2^-k_x
    xsh                 u4           1 to 14, output shift of X
-   hs (Whiten)         u4           column exponent, 0 to 13
+   hs (Whiten)         u4           column exponent, 0 to 11
    w (Whiten)          s17.0        18 bits, in units of 2^-hs_k H LSB
    v, z (Whiten)       s17.0        18 bits, v = 2^(1 - eDR) D_R^-1 w with D_R in W
    X~                  s15.0        16 bits, to array A's operand store
@@ -581,7 +583,7 @@ Array B computes, for each column k < NL of H (s15.0) and with the
 whitening set of the task:
 
 1. Column exponent and forward substitution: with P_k the largest
-   magnitude of any component of column k of H, hs_k = max(13 -
+   magnitude of any component of column k of H, hs_k = max(11 -
    msb(max(P_k, 1)), 0). w_0
    = shl(H_0k, hs_k), and w_i = sat_18(rnd(shl(H_ik, 10 + hs_k) - sum over j
    < i of LR_ij w_j, 10)).
@@ -663,18 +665,30 @@ pivot is up to 2^(1 + guard) w, and the guard bit already limits w to
 little margin at 25 dB.
 
 The column exponents of Whiten's step 1 serve a spread of the layers'
-powers. Without them, a column of H 10 dB below the others kept that many
-fewer bits in w, v and z, and the IRC run with a 20 dB spread
+powers. Without them, a column of H 10 dB below the others kept about 3 bits
+fewer in w, v and z, and the IRC run with a 20 dB spread
 (``dv/model/accuracy.py --irc --spread 20 --channels 1000 --seed 1``) put
 the SINR of x 0.111 dB (first pass) and 0.108 dB (feedback pass) from the
 double-precision IRC model. The column shift is exact, because R^-1 is
-linear and the output shift takes it back. The peak bit was set with the
-same run and ``--column-peak``, as listed in the table below. Bit 14 lets w
-saturate in a few segments, and bit 13 is used.
+linear and the output shift takes it back. The peak bit was set with that
+run and with the run of four interferers at 25 dB (``--irc --inr 25
+--channels 1000 --seed 1``), each with ``--column-peak`` as listed in the
+table below. A higher peak leaves less room for the growth of w in the
+directions of strong interference, and bit 11 is the highest that keeps the
+25 dB run free of saturations.
 
 .. table:: Column peak of Whiten against the IRC spread run
 
-COLPEAK_TABLE
+   ==========  =================  =============  =================  =============
+   Peak bit    Spread run (dB)    Saturations    25 dB run (dB)     Saturations
+               first, feedback                   first, feedback
+   ==========  =================  =============  =================  =============
+   none        0.1114, 0.1082     0              0.0445, 0.0416     0
+   11          0.0766, 0.0742     0              0.0442, 0.0413     0
+   12          0.0707, 0.0684     0              0.0328, 0.0303     1
+   13          0.0645, 0.0617     0              0.4556, 0.4371     29
+   14          0.0904, 0.0885     2              not run
+   ==========  =================  =============  =================  =============
 
 The widths that follow for the LDL unit and array B are listed in the
 table below.
@@ -690,7 +704,7 @@ table below.
    L_R, lane operand             18      s7.10, range from theta_R
    dmR, lane operand             18      u0.18, as dm
    w, v, z                       18      array B's data word
-   hs                            4       0 to 13, from the peak of one column of H
+   hs                            4       0 to 11, from the peak of one column of H
    forward and back sums         40      fifteen 18 by 18 products, rounded by 10
    X~, lane operand              16      H's own width, so T_w uses H's lane path
    T_w sum                       37      sixteen 16 by 16 complex products, s36.0

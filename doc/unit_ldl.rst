@@ -84,7 +84,8 @@ The layer exponents u_k balance A as A' = U A U with U = diag(2^u_k)
 against the largest diagonal entry of the first pass, which both passes
 derive from the same T~ and N0~:
 
-* E = msb(max over k of Tw_kk + rnd(N0~, 3)), or 0 if that sum is 0
+* E = msb(Tw_max + rnd(N0~, 3)), with Tw_max the largest Tw_kk, or 0 if
+  that sum is 0
 * u_k = min(floor((E - m_k) / 2), 6), with m_k = msb(a_kk), or 0 for a_kk <=
   0
 
