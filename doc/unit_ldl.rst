@@ -114,8 +114,9 @@ III), with t_ij = l_ij d_j. For j = 0 to NL - 1, in order:
 1 / d_j is close to r_j 2^(1 - e_j). A pivot below the threshold of section
 2.6, including a pivot of zero or below, flags the segment and is raised to
 the threshold before its reciprocal is formed. Every pivot therefore has
-e_j >= 8, and the shift of step 4 is at least 7. The l, dm and tail terms of a flagged segment are formed with
-these values and then discarded, and the task hands off as any other.
+e_j >= 8, and the shift of step 4 is at least 7. The l, dm and tail terms
+of a flagged segment are formed with these values and then discarded, and
+the task hands off as any other.
 
 2.5 Inverse of L
 ----------------

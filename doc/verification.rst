@@ -1640,20 +1640,19 @@ N0~_w, s_w and the flag back from the first pass, as the whitened Gram
 record holds them. The default run gives the figures of the table below,
 with every figure within its target. Its condition numbers of R ranged from
 145 to 473, no segment was flagged and no Whiten output saturated. Its last
-run, with ``make accuracy ACC_JOBS=3`` on a shared machine of 8 cores, took
-69 s.
+run, with ``--jobs 3`` on a shared machine of 8 cores, took 52 s.
 
 .. table:: IRC accuracy of the default run (seed 1)
 
    ========  ======================  ==================  =============
    Pass      Figure                  Worst layer         Double mean
    ========  ======================  ==================  =============
-   first     SINR of x               -0.0161 dB          31.65 dB
+   first     SINR of x               -0.0292 dB          31.65 dB
    first     reported SINR           -0.0003 dB          31.63 dB
-   first     sign changes            0 of 46,045,335
-   feedback  SINR of x               -0.0139 dB          31.65 dB
+   first     sign changes            12 of 46,045,335
+   feedback  SINR of x               -0.0271 dB          31.65 dB
    feedback  reported SINR           -0.0003 dB          31.63 dB
-   feedback  sign changes            0 of 46,045,497
+   feedback  sign changes            10 of 46,045,497
    ========  ======================  ==================  =============
 
 ``make accuracy`` then runs four sets with a per-layer gain spread of 20
@@ -1712,7 +1711,7 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case irc_full_slot``          26 s
    ``selfcheck.py``                                 2 s
    ``accuracy.py --channels 10000 --seed 1``        55 s on three processes
-   ``accuracy.py --channels 10000 --seed 1 --irc``  69 s on three processes
+   ``accuracy.py --channels 10000 --seed 1 --irc``  52 s on three processes
    ``make accuracy ACC_JOBS=3``                     4 min 19 s
    ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
    ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
