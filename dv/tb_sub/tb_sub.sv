@@ -824,13 +824,14 @@ module tb_sub;
       m_re[k] = pass_v[t] ? longint'($signed(mu[32*k+:16])) : 0;
       m_im[k] = pass_v[t] ? longint'($signed(mu[32*k+16+:16])) : 0;
     end
-    // right-hand side
+    // right-hand side, scaled by the layer exponent
     for (int k = 0; k < nl; k++) begin
+      int u = int'($signed(par_v[80*t+28+k][21:18]));
       acc_re = longint'($signed(b[32*k+:16]));
       acc_im = longint'($signed(b[32*k+16+:16]));
       if (!pass_v[t]) begin
-        c_re[k] = acc_re <<< 2;
-        c_im[k] = acc_im <<< 2;
+        c_re[k] = sat(acc_re <<< (2 + u), 18);
+        c_im[k] = sat(acc_im <<< (2 + u), 18);
         continue;
       end
       acc_re = acc_re <<< 17;
@@ -844,8 +845,8 @@ module tb_sub;
         acc_re -= t_re * m_re[j] - t_im * m_im[j];
         acc_im -= t_re * m_im[j] + t_im * m_re[j];
       end
-      c_re[k] = sat(rnd(acc_re, 15), 18);
-      c_im[k] = sat(rnd(acc_im, 15), 18);
+      c_re[k] = sat(rnd(acc_re, 15 - u), 18);
+      c_im[k] = sat(rnd(acc_im, 15 - u), 18);
     end
     // forward substitution, in place
     for (int i = 1; i < nl; i++) begin
@@ -861,11 +862,11 @@ module tb_sub;
       c_re[i] = sat(rnd(acc_re, 12), 18);
       c_im[i] = sat(rnd(acc_im, 12), 18);
     end
-    // scaling
+    // scaling, with one guard bit
     for (int j = 0; j < nl; j++) begin
       g = longint'(par_v[80*t+28+j][17:0]);
-      v_re[j] = sat(rnd(g * c_re[j], 18), 18);
-      v_im[j] = sat(rnd(g * c_im[j], 18), 18);
+      v_re[j] = sat(rnd(g * c_re[j], 17), 18);
+      v_im[j] = sat(rnd(g * c_im[j], 17), 18);
     end
     // back substitution, in place
     for (int i = nl - 2; i >= 0; i--) begin
@@ -930,7 +931,7 @@ module tb_sub;
         if (a < 28) begin
           if (a < nl * (nl - 1) / 2) word = random_word(1);
         end else if (a < 36) begin
-          if (a - 28 < nl) word = random_word(0);
+          if (a - 28 < nl) word = {14'd0, 4'(-2 + int'($urandom % 9)), random_word(0) [17:0]};
         end else if (a < 44) begin
           if (a - 36 < nl) word = {12'd0, 6'($urandom % 64), random_word(0) [17:0]};
         end else begin
@@ -1026,12 +1027,23 @@ module tb_sub;
       end
     end
     for (int c = 0; c < nl && !flag; c++) begin
+      // column exponent, from the peak of the column
+      longint peak = 1;
+      int hs = 11;
+      for (int n = 0; n < 16; n++) begin
+        for (int im = 0; im < 2; im++) begin
+          longint h = h_comp(w, n, c, 1'(im));
+          if (h < 0) h = -h;
+          if (h > peak) peak = h;
+        end
+      end
+      while (hs > 0 && (peak >>> (11 - hs)) > 1) hs--;
       // forward substitution
-      a_re[0] = h_comp(w, 0, c, 0);
-      a_im[0] = h_comp(w, 0, c, 1);
+      a_re[0] = h_comp(w, 0, c, 0) <<< hs;
+      a_im[0] = h_comp(w, 0, c, 1) <<< hs;
       for (int i = 1; i < 16; i++) begin
-        acc_re = h_comp(w, i, c, 0) <<< 10;
-        acc_im = h_comp(w, i, c, 1) <<< 10;
+        acc_re = h_comp(w, i, c, 0) <<< (10 + hs);
+        acc_im = h_comp(w, i, c, 1) <<< (10 + hs);
         for (int j = 0; j < i; j++) begin
           l_re = comp(wset_v[137*w+i*(i-1)/2+j], 0);
           l_im = comp(wset_v[137*w+i*(i-1)/2+j], 1);
@@ -1062,8 +1074,8 @@ module tb_sub;
       end
       // output rounding
       for (int n = 0; n < 16; n++) begin
-        x_re[n][c] = sat_count_of(rnd(a_re[n], xsh), 16, sat_count);
-        x_im[n][c] = sat_count_of(rnd(a_im[n], xsh), 16, sat_count);
+        x_re[n][c] = sat_count_of(rnd(a_re[n], xsh + hs), 16, sat_count);
+        x_im[n][c] = sat_count_of(rnd(a_im[n], xsh + hs), 16, sat_count);
       end
     end
     wx_base[w]  = wx_v.size();
