@@ -301,15 +301,15 @@ module tb_ldl;
   end
 
   // Multipliers of one task, one beat per product of the sums of the
-  // arithmetic: d, l and q take two a beat, t and V three, p, S, beta, den
-  // and P one, and each reciprocal request two. Every layer forms its tail
+  // arithmetic: d, l and q take two a beat, t and V three, p, S, the own
+  // term of beta, beta, den and P one, and each reciprocal request two. Every layer forms its tail
   // terms and requests its pivot, beta and den reciprocals, clamped or
   // flagged alike, and a feedback task requests all eight variance
   // reciprocals. An operation with no product (d_0, S of the last layer)
   // takes no beat.
   function automatic longint mul_expected(int t);
     longint n = longint'(task_nl(t));
-    return 3 * n * (n - 1) + n * (n - 1) * (n - 2) + n * (n - 1) / 2 + 9 * n +
+    return 3 * n * (n - 1) + n * (n - 1) * (n - 2) + n * (n - 1) / 2 + 10 * n +
         (in_tok[t][`THM_TK_PASS] ? n + 16 : 0);
   endfunction
 
