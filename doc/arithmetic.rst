@@ -456,8 +456,8 @@ flagged a segment.
    ========================  ========  =========  =============  ==================
    spread, 2,000 channels    first     0.0272     0.0025         2 of 9,038,119
                              feedback  0.0256     0.0025         0 of 9,039,846
-   IRC spread, 1,000         first     0.0645     0.0003         15 of 4,384,707
-                             feedback  0.0617     0.0002         20 of 4,393,982
+   IRC spread, 1,000         first     0.0766     0.0003         27 of 4,384,707
+                             feedback  0.0742     0.0003         29 of 4,393,982
    saturated, 5 dB           feedback  0.0078     0.0077         0 of 29,859,328
    saturated, 25 dB          feedback  0.0696     0.0028         73 of 45,766,904
    ========================  ========  =========  =============  ==================

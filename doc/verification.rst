@@ -1613,7 +1613,7 @@ and exits non-zero on any miss or error.
 
 The default run gives the figures of the table below, with every figure
 within its target. Its last run, with ``make accuracy ACC_JOBS=3`` on a
-shared machine of 8 cores, took 55 s.
+shared machine of 8 cores, took 52 s.
 
 .. table:: Accuracy of the default run (seed 1)
 
@@ -1640,7 +1640,8 @@ N0~_w, s_w and the flag back from the first pass, as the whitened Gram
 record holds them. The default run gives the figures of the table below,
 with every figure within its target. Its condition numbers of R ranged from
 145 to 473, no segment was flagged and no Whiten output saturated. Its last
-run, with ``--jobs 3`` on a shared machine of 8 cores, took 52 s.
+run, with ``make accuracy ACC_JOBS=3`` on a shared machine of 8 cores,
+took 56 s.
 
 .. table:: IRC accuracy of the default run (seed 1)
 
@@ -1661,7 +1662,7 @@ option ``--saturated`` below at 5 and 25 dB SNR with a VAR_FLOOR of 1 over
 500 channels a layer for each modulation. Every run holds the same targets,
 and the saturated runs also require that no layer is clamped. Their
 figures are given in the arithmetic chapter, section 9.3, and the whole
-target took 4 min 19 s with ``ACC_JOBS=3`` on a shared machine of 8 cores.
+target took 3 min 55 s with ``ACC_JOBS=3`` on a shared machine of 8 cores.
 
 ``--inr``, ``--interferers``, ``--lr-frac``, ``--v-guard`` and
 ``--column-peak`` set the interferers and the IRC widths, as used for the
@@ -1710,9 +1711,9 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py top --case rnd_irc_mix_N``          14 to 16 s
    ``vectors.py top --case irc_full_slot``          26 s
    ``selfcheck.py``                                 2 s
-   ``accuracy.py --channels 10000 --seed 1``        55 s on three processes
-   ``accuracy.py --channels 10000 --seed 1 --irc``  52 s on three processes
-   ``make accuracy ACC_JOBS=3``                     4 min 19 s
+   ``accuracy.py --channels 10000 --seed 1``        52 s on three processes
+   ``accuracy.py --channels 10000 --seed 1 --irc``  56 s on three processes
+   ``make accuracy ACC_JOBS=3``                     3 min 55 s
    ``vectors.py ldl|sub --case irc --count 40``     2 to 3 s
    ``vectors.py ldl --case irc_pivot_edge``, 40     7 s
    ``make accuracy-low-beta JOBS=3``                52 s on three processes
