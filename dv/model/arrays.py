@@ -12,6 +12,8 @@ HHY_BITS = 16
 HHY_FRAC = 12
 B_BITS = 18
 X_BITS = 16
+L_FRAC = 12
+V_GUARD = 1
 
 
 # -----------------------------------------------------------------------------
@@ -87,7 +89,7 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
     """x of every RE of a task.
 
     pset is a dict of the parameter set fields for NL layers: l_re, l_im
-    (..., NL, NL) with L_ij in the strict lower triangle, dm, gm, sh (...,
+    (..., NL, NL) with L_ij in the strict lower triangle, dm, gm, sh, u (...,
     NL) and tp_re, tp_im (..., NL, NL) in the upper triangle. b and mu have
     shape (..., NRE, NL), the leading dimensions matching those of the set.
     mu None selects the first pass."""
@@ -95,6 +97,7 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
     b_im = as_int(b_im)
     nl = b_re.shape[-1]
     feedback = mu_re is not None
+    layer_exp = as_int(pset["u"])[..., None, :]
 
     # right-hand side
     if feedback:
@@ -105,13 +108,13 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
         f_im = f_im[..., None, :, :]
         tm_re = np.sum(f_re * mu_re[..., None, :] - f_im * mu_im[..., None, :], axis=-1)
         tm_im = np.sum(f_re * mu_im[..., None, :] + f_im * mu_re[..., None, :], axis=-1)
-        c_re = sat(rnd(np.left_shift(b_re, 17) - tm_re, 15), B_BITS)
-        c_im = sat(rnd(np.left_shift(b_im, 17) - tm_im, 15), B_BITS)
+        c_re = sat(rnd(np.left_shift(b_re, 17) - tm_re, 15 - layer_exp), B_BITS)
+        c_im = sat(rnd(np.left_shift(b_im, 17) - tm_im, 15 - layer_exp), B_BITS)
     else:
         mu_re = np.zeros_like(b_re)
         mu_im = np.zeros_like(b_im)
-        c_re = shl(b_re, 2)
-        c_im = shl(b_im, 2)
+        c_re = sat(shl(b_re, 2 + layer_exp), B_BITS)
+        c_im = sat(shl(b_im, 2 + layer_exp), B_BITS)
 
     l_re = as_int(pset["l_re"])[..., None, :, :]
     l_im = as_int(pset["l_im"])[..., None, :, :]
@@ -120,8 +123,8 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
     w_re = np.zeros_like(c_re)
     w_im = np.zeros_like(c_im)
     for i in range(nl):
-        acc_re = np.left_shift(c_re[..., i], 12)
-        acc_im = np.left_shift(c_im[..., i], 12)
+        acc_re = np.left_shift(c_re[..., i], L_FRAC)
+        acc_im = np.left_shift(c_im[..., i], L_FRAC)
         for j in range(i):
             p_re, p_im = cmul(l_re[..., i, j], l_im[..., i, j], w_re[..., j], w_im[..., j])
             acc_re = acc_re - p_re
@@ -130,13 +133,13 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
             w_re[..., 0] = c_re[..., 0]
             w_im[..., 0] = c_im[..., 0]
         else:
-            w_re[..., i] = sat(rnd(acc_re, 12), B_BITS)
-            w_im[..., i] = sat(rnd(acc_im, 12), B_BITS)
+            w_re[..., i] = sat(rnd(acc_re, L_FRAC), B_BITS)
+            w_im[..., i] = sat(rnd(acc_im, L_FRAC), B_BITS)
 
     # scaling
     dm = as_int(pset["dm"])[..., None, :]
-    v_re = sat(rnd(dm * w_re, 18), B_BITS)
-    v_im = sat(rnd(dm * w_im, 18), B_BITS)
+    v_re = sat(rnd(dm * w_re, 18 - V_GUARD), B_BITS)
+    v_im = sat(rnd(dm * w_im, 18 - V_GUARD), B_BITS)
 
     # back substitution
     z_re = np.zeros_like(v_re)
@@ -146,14 +149,14 @@ def array_b(pset, b_re, b_im, mu_re=None, mu_im=None):
             z_re[..., i] = v_re[..., i]
             z_im[..., i] = v_im[..., i]
             continue
-        acc_re = np.left_shift(v_re[..., i], 12)
-        acc_im = np.left_shift(v_im[..., i], 12)
+        acc_re = np.left_shift(v_re[..., i], L_FRAC)
+        acc_im = np.left_shift(v_im[..., i], L_FRAC)
         for j in range(i + 1, nl):
             p_re, p_im = cmul_conj(l_re[..., j, i], l_im[..., j, i], z_re[..., j], z_im[..., j])
             acc_re = acc_re - p_re
             acc_im = acc_im - p_im
-        z_re[..., i] = sat(rnd(acc_re, 12), B_BITS)
-        z_im[..., i] = sat(rnd(acc_im, 12), B_BITS)
+        z_re[..., i] = sat(rnd(acc_re, L_FRAC), B_BITS)
+        z_im[..., i] = sat(rnd(acc_im, L_FRAC), B_BITS)
 
     # bias correction
     gm = as_int(pset["gm"])[..., None, :]
