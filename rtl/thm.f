@@ -19,6 +19,7 @@ rtl/thm_ldl_factor_store.v
 rtl/thm_ldl_fprog.v
 rtl/thm_ldl_input.v
 rtl/thm_ldl_iprog.v
+rtl/thm_ldl_layer_exp.v
 rtl/thm_ldl_issue.v
 rtl/thm_ldl_lane.v
 rtl/thm_ldl_pset.v

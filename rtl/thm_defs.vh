@@ -127,7 +127,7 @@
 `define THM_LDL_RQW         2       // reciprocal request kind
 `define THM_LDL_BEATW       3       // beat of an operation
 `define THM_LDL_MULTSW      3       // multipliers of one operation
-`define THM_LDL_SHIFTW      5       // lane output shift
+`define THM_LDL_SHIFTW      6       // lane output shift
 `define THM_LDL_MODEW       2       // lane mode
 `define THM_LDL_INITW       2       // initial-value scale
 `define THM_LDL_LOWS        32      // lower-triangle entries, one bit each
@@ -137,6 +137,7 @@
 `define THM_LDL_WB          29      // factor entry, one component
 `define THM_LDL_TAW         21      // T entry, one component
 `define THM_LDL_BW          23      // bias term beta, s1.21
+`define THM_LDL_UW          4       // layer exponent u_k, two's complement
 `define THM_LDL_DENW        52      // SINR denominator
 `define THM_LDL_PPW         41      // SINR product
 `define THM_RCPW            18      // reciprocal mantissa, u0.18

@@ -226,6 +226,7 @@ module thm_ldl #(
   wire                                      tdm_valid;
   wire [                 `THM_LDL_LOWS-1:0] tq_valid;
   wire                                      q_waiting;
+  wire                                      u_valid;
   wire                                      late;
   wire [                       `THM_NL-1:0] s_valid;
   wire [                       `THM_NL-1:0] beta_valid;
@@ -273,6 +274,7 @@ module thm_ldl #(
       .s_s_valid   (s_valid),
       .s_beta_valid(beta_valid),
       .s_rd_valid  (rd_valid),
+      .s_u_valid   (u_valid),
       .m_f_take    (f_take),
       .m_v_take    (v_take),
       .m_t_take    (t_take),
@@ -319,6 +321,7 @@ module thm_ldl #(
   wire                                      retire_f_flag;
   wire                                      f_flag_in = retire_f_flag | (f_active & f_cflag_reg);
   wire                                      retire_t_flag;
+  wire                                      fw_flag;
   wire [                       `THM_NL-1:0] p_new;
   wire [                 `THM_LDL_LOWS-1:0] t_new;
   wire [                 `THM_LDL_LOWS-1:0] l_new;
@@ -355,12 +358,15 @@ module thm_ldl #(
   wire [                            BW-1:0] tw_beta;
   wire [                     `THM_RCPW-1:0] tw_rb;
   wire [                    `THM_RCPEW-1:0] tw_eb;
+  wire [                   `THM_LDL_UW-1:0] tw_u;
+  wire [           `THM_NL*`THM_LDL_UW-1:0] f_u;
 
   wire [                   `THM_LAYERW-1:0] sinr_layer;
   wire [                           PPW-1:0] sinr_prod;
   wire [                    `THM_RCPEW-1:0] sinr_eden;
   wire                                      sinr_den_zero;
   wire [                            BW-1:0] sinr_beta;
+  wire [                   `THM_LDL_UW-1:0] sinr_u;
 
   wire                                      f_results;
   wire                                      t_flag;
@@ -448,11 +454,15 @@ module thm_ldl #(
       .m_tw_beta      (tw_beta),
       .m_tw_rb        (tw_rb),
       .m_tw_eb        (tw_eb),
+      .m_tw_u         (tw_u),
+      .m_f_u          (f_u),
+      .m_u_valid      (u_valid),
       .s_sinr_layer   (sinr_layer),
       .m_sinr_prod    (sinr_prod),
       .m_sinr_eden    (sinr_eden),
       .m_sinr_den_zero(sinr_den_zero),
       .m_sinr_beta    (sinr_beta),
+      .m_sinr_u       (sinr_u),
       .m_ta_valid     (ta_valid),
       .m_rs_valid     (rs_valid),
       .m_p_valid      (p_valid),
@@ -632,7 +642,7 @@ module thm_ldl #(
       wire             conj;
       wire             re_only;
       wire             neg;
-      wire [      4:0] shift;
+      wire [      5:0] shift;
       wire [   WB-1:0] a_re;
       wire [   WB-1:0] a_im;
       wire [   WB-1:0] b_re;
@@ -652,7 +662,7 @@ module thm_ldl #(
         assign conj = cov | op_conj[lane];
         assign re_only = cov ? cov_re_only[lane] : op_re_only[lane];
         assign neg = cov ? cov_neg[lane] : op_neg[lane];
-        assign shift = cov ? cov_shift[5*lane+:5] : op_shift[5*lane+:5];
+        assign shift = cov ? {1'b0, cov_shift[5*lane+:5]} : op_shift[6*lane+:6];
         assign a_re = cov ? cov_a_re[WB*lane+:WB] : op_a_re[WB*lane+:WB];
         assign a_im = cov ? cov_a_im[WB*lane+:WB] : op_a_im[WB*lane+:WB];
         assign b_re = cov ? cov_b_re[WB*lane+:WB] : op_b_re[WB*lane+:WB];
@@ -670,7 +680,7 @@ module thm_ldl #(
         assign conj       = 1'b1;
         assign re_only    = cov_re_only[lane];
         assign neg        = cov_neg[lane];
-        assign shift      = cov_shift[5*lane+:5];
+        assign shift      = {1'b0, cov_shift[5*lane+:5]};
         assign a_re       = cov_a_re[WB*lane+:WB];
         assign a_im       = cov_a_im[WB*lane+:WB];
         assign b_re       = cov_b_re[WB*lane+:WB];
@@ -711,19 +721,19 @@ module thm_ldl #(
           .m_im        (im)
       );
 
-      // covariance kinds sit above every kind of the other programs
-      assign cov_done[lane]             = done & (tag[9:6] >= OP_CD);
+      // covariance kinds sit above every kind of the other programs but OP_O
+      assign cov_done[lane]             = done & (tag[9:6] >= OP_CD) & (tag[9:6] != OP_O);
       assign all_tag[CTAGW*lane+:CTAGW] = tag;
       assign all_re[ACCW*lane+:ACCW]    = re;
       assign all_im[ACCW*lane+:ACCW]    = im;
 
       if (lane == 0) begin : g_out0
-        assign lane_done[0] = done & (tag[9:6] < OP_CD);
+        assign lane_done[0] = done & ((tag[9:6] < OP_CD) | (tag[9:6] == OP_O));
         assign lane0_tag    = tag[TAGW-1:0];
         assign lane0_re     = re;
         assign lane0_im     = im;
       end else if (lane == 1) begin : g_out1
-        assign lane_done[1] = done & (tag[9:6] < OP_CD);
+        assign lane_done[1] = done & ((tag[9:6] < OP_CD) | (tag[9:6] == OP_O));
         assign lane1_tag    = tag[TAGW-1:0];
         assign lane1_re     = re;
         assign lane1_im     = im;
@@ -741,6 +751,7 @@ module thm_ldl #(
   ) u_retire (
       .s_done       (lane_done),
       .s_late       (late),
+      .s_l_flag     (fw_flag),
       .s_tag0       (lane0_tag),
       .s_tag1       (lane1_tag),
       .s_re0        (lane0_re),
@@ -865,6 +876,10 @@ module thm_ldl #(
       .s_tw_beta    (tw_beta),
       .s_tw_rb      (tw_rb),
       .s_tw_eb      (tw_eb),
+      .s_tw_u       (tw_u),
+      .s_f_u        (f_u),
+      .s_u_valid    (u_valid),
+      .m_factor_flag(fw_flag),
       .m_factor_done(fw_done),
       .m_tail_done  (tw_done),
       .m_tail_go    (tw_go),
@@ -899,6 +914,7 @@ module thm_ldl #(
       .s_sinr_eden    (sinr_eden),
       .s_sinr_den_zero(sinr_den_zero),
       .s_sinr_beta    (sinr_beta),
+      .s_sinr_u       (sinr_u),
       .m_tok_valid    (m_tok_valid),
       .m_tok_ready    (m_tok_ready),
       .m_tok_data     (tok_data),

@@ -10,7 +10,9 @@ module thm_ldl_factor_store #(
     parameter ACCW = 61,
     parameter TAW  = 21,
     parameter PW   = 23,
-    parameter QW   = 28
+    parameter QW   = 28,
+    parameter OWNW = 25,
+    parameter BW   = 23
 ) (
     input  wire                                             clk,
     input  wire                                             rst_n,
@@ -72,6 +74,9 @@ module thm_ldl_factor_store #(
     output wire        [             `THM_NL*`THM_RCPW-1:0] m_r,
     output wire        [            `THM_NL*`THM_RCPEW-1:0] m_e,
     output wire        [                    `THM_RCPEW-1:0] m_emin,
+    output wire        [           `THM_NL*`THM_LDL_UW-1:0] m_u,
+    output wire                                             m_u_valid,
+    output wire        [                    `THM_NL*BW-1:0] m_own,
     output wire        [              `THM_LDL_LOWS*QW-1:0] m_q,
     output wire        [                 `THM_LDL_LOWS-1:0] m_q_valid,
     output wire                                             m_f_flag,
@@ -90,6 +95,9 @@ module thm_ldl_factor_store #(
   localparam NLMAX = 8;
   localparam LOWS = 32;
   localparam UPS = 64;
+
+  // one in s1.21
+  localparam signed [IW-1:0] BETA_ONE = 2097152;
 
   // ==========================================================================
   // Factor context
@@ -124,6 +132,10 @@ module thm_ldl_factor_store #(
   reg        [ LOWS-1:0] v_valid_reg;
   reg        [   QW-1:0] q_val                                   [ 0:LOWS-1];
   reg        [ LOWS-1:0] q_valid_reg;
+  reg signed [   BW-1:0] o_val                                   [0:NLMAX-1];
+  reg        [NLMAX-1:0] o_valid_reg;
+  reg        [ OWNW-1:0] own_val                                 [0:NLMAX-1];
+  reg        [NLMAX-1:0] own_sel_reg;
   reg                    f_flag_reg;
 
   wire       [      5:0] in_index = up_index(s_in_row, s_in_col);
@@ -171,6 +183,51 @@ module thm_ldl_factor_store #(
   end
 
   // ==========================================================================
+  // Layer exponents
+  // ==========================================================================
+  wire [        `THM_NL*TAW-1:0] diag;
+  wire [            `THM_NL-1:0] diag_valid;
+  wire [         `THM_NL*PW-1:0] p_flat;
+  wire [`THM_NL*`THM_LDL_UW-1:0] layer_u;
+  wire                           u_valid;
+
+  genvar diag_layer;
+
+  generate
+    for (diag_layer = 0; diag_layer < NLMAX; diag_layer = diag_layer + 1) begin : g_diag
+      assign diag[TAW*diag_layer+:TAW] = ta_re[up_index(diag_layer, diag_layer)];
+      assign diag_valid[diag_layer]    = ta_valid_reg[up_index(diag_layer, diag_layer)];
+      assign p_flat[PW*diag_layer+:PW] = p_val[diag_layer];
+    end
+  endgenerate
+
+  thm_ldl_layer_exp #(
+      .TAW(TAW),
+      .PW (PW)
+  ) u_layer_exp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_clear     (s_handoff),
+      .s_nl        (s_f_nl),
+      .s_n0        (s_f_n0),
+      .s_diag      (diag),
+      .s_diag_valid(diag_valid),
+      .s_p         (p_flat),
+      .s_p_valid   (p_valid_reg),
+      .m_u         (layer_u),
+      .m_valid     (u_valid)
+  );
+
+  // q_ik = rnd(|v_ik|^2, 19 - 2 (u_i - u_k)), a shift of 3 to 35
+  function [5:0] q_shift;
+    input [`THM_LDL_UW-1:0] u_row;
+    input [`THM_LDL_UW-1:0] u_col;
+    begin
+      q_shift = 6'd19 - {u_row[`THM_LDL_UW-1], u_row, 1'b0} + {u_col[`THM_LDL_UW-1], u_col, 1'b0};
+    end
+  endfunction
+
+  // ==========================================================================
   // Operands
   // ==========================================================================
   // Operations of the tail program keep the defaults here, because the
@@ -191,7 +248,7 @@ module thm_ldl_factor_store #(
       reg signed [IW-1:0] init_re;
       reg signed [IW-1:0] init_im;
       reg        [   1:0] init_scale;
-      reg        [   4:0] shift;
+      reg        [   5:0] shift;
       reg        [   1:0] mode;
       reg                 conj;
       reg                 re_only;
@@ -211,7 +268,7 @@ module thm_ldl_factor_store #(
         init_re    = {IW{1'b0}};
         init_im    = {IW{1'b0}};
         init_scale = INIT_PLAIN;
-        shift      = 5'd0;
+        shift      = 6'd0;
         mode       = MODE_REAL;
         conj       = 1'b1;
         re_only    = 1'b0;
@@ -225,7 +282,7 @@ module thm_ldl_factor_store #(
           OP_P: begin
             a_re  = {{(WB - 24) {1'b0}}, s_f_n0};
             b_re  = {{(WB - 18) {1'b0}}, rs_val[row]};
-            shift = 5'd7 + {1'b0, es_val[row][3:0]};
+            shift = 6'd7 + {2'b00, es_val[row][3:0]};
           end
           OP_D: begin
             ia = low_index(row, beat);
@@ -271,14 +328,21 @@ module thm_ldl_factor_store #(
             init_scale = INIT_W;
           end
           OP_Q: begin
-            ia         = low_index(row, cidx);
-            a_re       = v_re[ia];
-            a_im       = v_im[ia];
-            b_re       = v_re[ia];
-            b_im       = v_im[ia];
-            mode       = MODE_CPLX;
-            re_only    = 1'b1;
-            init_scale = INIT_W;
+            ia      = low_index(row, cidx);
+            a_re    = v_re[ia];
+            a_im    = v_im[ia];
+            b_re    = v_re[ia];
+            b_im    = v_im[ia];
+            mode    = MODE_CPLX;
+            re_only = 1'b1;
+            shift   = q_shift(layer_u[4*row+:4], layer_u[4*cidx+:4]);
+          end
+          OP_O: begin
+            a_re    = {{(WB - OWNW) {own_val[row][OWNW-1]}}, own_val[row]};
+            b_re    = {{(WB - 18) {1'b0}}, r_val[row]};
+            shift   = e_val[row] - 6'd3;
+            neg     = own_sel_reg[row];
+            init_re = own_sel_reg[row] ? BETA_ONE : {IW{1'b0}};
           end
           OP_L: begin
             ia    = low_index(row, cidx);
@@ -286,7 +350,7 @@ module thm_ldl_factor_store #(
             a_im  = t_im[ia];
             b_re  = {{(WB - 18) {1'b0}}, r_val[cidx]};
             mode  = MODE_SCALE;
-            shift = (e_val[cidx] != 6'd0) ? (e_val[cidx][4:0] - 5'd1) : 5'd0;
+            shift = (e_val[cidx] != 6'd0) ? (e_val[cidx] - 6'd1) : 6'd0;
           end
           default: ;
         endcase
@@ -299,7 +363,7 @@ module thm_ldl_factor_store #(
       assign m_init_re[IW*lane+:IW]  = init_re;
       assign m_init_im[IW*lane+:IW]  = init_im;
       assign m_init_scale[2*lane+:2] = init_scale;
-      assign m_shift[5*lane+:5]      = shift;
+      assign m_shift[6*lane+:6]      = shift;
       assign m_mode[2*lane+:2]       = mode;
       assign m_conj[lane]            = conj;
       assign m_re_only[lane]         = re_only;
@@ -320,6 +384,18 @@ module thm_ldl_factor_store #(
         sat_w = {1'b1, {(WB - 1) {1'b0}}};
       end else begin
         sat_w = value[WB-1:0];
+      end
+    end
+  endfunction
+
+  // the own term saturates below, as beta does
+  function signed [BW-1:0] sat_own;
+    input signed [ACCW-1:0] value;
+    begin
+      if (value < -$signed({{(ACCW - BW) {1'b0}}, 1'b1, {(BW - 1) {1'b0}}})) begin
+        sat_own = {1'b1, {(BW - 1) {1'b0}}};
+      end else begin
+        sat_own = value[BW-1:0];
       end
     end
   endfunction
@@ -382,6 +458,9 @@ module thm_ldl_factor_store #(
 
   wire [LOWS-1:0] vneg_set = (vneg_reg[0] ? (32'd1 << vneg0_index_reg) : 32'd0) |
       (vneg_reg[1] ? (32'd1 << vneg1_index_reg) : 32'd0);
+  wire [NLMAX-1:0] o_set = ((s_done[0] && (s_tag0[9:6] == OP_O)) ? (8'd1 << s_tag0[5:3]) : 8'd0) |
+      ((s_done[1] && (s_tag1[9:6] == OP_O)) ? (8'd1 << s_tag1[5:3]) : 8'd0);
+
   task store_result;
     input [TAGW-1:0] tag;
     input signed [ACCW-1:0] re;
@@ -402,6 +481,7 @@ module thm_ldl_factor_store #(
           l_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
         end
         OP_Q:    q_val[low_index(tag[5:3], tag[2:0])] <= re[QW-1:0];
+        OP_O:    o_val[tag[5:3]] <= sat_own(re);
         default: ;
       endcase
     end
@@ -473,7 +553,7 @@ module thm_ldl_factor_store #(
       l_valid_reg  <= {LOWS{1'b0}};
       v_valid_reg  <= {LOWS{1'b0}};
       q_valid_reg  <= {LOWS{1'b0}};
-      emin_reg     <= 6'h3f;
+      o_valid_reg  <= {NLMAX{1'b0}};
       f_flag_reg   <= 1'b0;
     end else begin
       if (s_gram_fire) begin
@@ -488,11 +568,9 @@ module thm_ldl_factor_store #(
       l_valid_reg <= l_valid_reg | s_l_set;
       v_valid_reg <= v_valid_reg | s_v_set | vneg_set;
       q_valid_reg <= q_valid_reg | s_q_set;
+      o_valid_reg <= o_valid_reg | o_set;
       if (s_recip_valid && s_recip_kind == RQ_D) begin
         r_valid_reg <= r_valid_reg | recip_mask;
-        if (s_recip_e < emin_reg) begin
-          emin_reg <= s_recip_e;
-        end
       end
       if (s_f_flag) begin
         f_flag_reg <= 1'b1;
@@ -525,11 +603,77 @@ module thm_ldl_factor_store #(
     end
   endfunction
 
-  wire [ LOWS-1:0] f_low_mask = low_mask(s_f_nl);
+  wire [LOWS-1:0] f_low_mask = low_mask(s_f_nl);
   wire [NLMAX-1:0] f_layer_mask = ~(8'hff << s_f_nl);
 
-  assign m_f_results = ((l_valid_reg & f_low_mask) == f_low_mask) &&
-      ((r_valid_reg & f_layer_mask) == f_layer_mask);
+  // ==========================================================================
+  // Own term operand and emin
+  // ==========================================================================
+  // The own term of beta takes p_k where 2 p_k <= d_k and d_k - p_k
+  // otherwise. The choice is made in the cycle after the pivot is written.
+  wire [1:0] pivot_done = {s_done[1] && (s_tag1[9:6] == OP_D), s_done[0] && (s_tag0[9:6] == OP_D)};
+  reg own_new_reg;
+  reg [2:0] own_layer_reg;
+  reg signed [WB-1:0] own_pivot_reg;
+
+  wire [PW-1:0] own_prior = p_val[own_layer_reg];
+  wire [OWNW-1:0] own_diff = own_pivot_reg[OWNW-1:0] - {{(OWNW - PW) {1'b0}}, own_prior};
+  wire own_small = $signed({{(WB - PW - 1) {1'b0}}, own_prior, 1'b0}) <= own_pivot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      own_new_reg <= 1'b0;
+    end else begin
+      own_new_reg <= |pivot_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pivot_done[1]) begin
+      own_layer_reg <= s_tag1[5:3];
+      own_pivot_reg <= sat_w(s_re1);
+    end else if (pivot_done[0]) begin
+      own_layer_reg <= s_tag0[5:3];
+      own_pivot_reg <= sat_w(s_re0);
+    end
+    if (own_new_reg) begin
+      own_sel_reg[own_layer_reg] <= own_small;
+      own_val[own_layer_reg] <= own_small ? {{(OWNW - PW) {1'b0}}, own_prior} : own_diff;
+    end
+  end
+
+  // emin = min of e'_k = e_k + 2 u_k, settled a cycle after the last
+  // pivot reciprocal or u, which the hand-off waits for
+  reg     [5:0] emin_next;
+  reg     [5:0] balanced;
+  reg           emin_done_reg;
+  integer       pivot_layer;
+
+  always @(*) begin
+    emin_next = 6'h3f;
+    balanced  = 6'd0;
+    for (pivot_layer = 0; pivot_layer < NLMAX; pivot_layer = pivot_layer + 1) begin
+      balanced = e_val[pivot_layer] + {layer_u[4*pivot_layer+3], layer_u[4*pivot_layer+:4], 1'b0};
+      if (u_valid && r_valid_reg[pivot_layer] && (pivot_layer < s_f_nl) && (balanced < emin_next)) begin
+        emin_next = balanced;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    emin_reg <= emin_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      emin_done_reg <= 1'b0;
+    end else begin
+      emin_done_reg <= u_valid && ((r_valid_reg & f_layer_mask) == f_layer_mask);
+    end
+  end
+
+  assign m_f_results = ((l_valid_reg & f_low_mask) == f_low_mask) && emin_done_reg &&
+      ((o_valid_reg & f_layer_mask) == f_layer_mask);
 
   // ==========================================================================
   // Read ports
@@ -540,7 +684,8 @@ module thm_ldl_factor_store #(
     for (entry = 0; entry < NLMAX; entry = entry + 1) begin : g_layer_out
       assign m_p[PW*entry+:PW] = p_val[entry];
       assign m_r[18*entry+:18] = r_val[entry];
-      assign m_e[6*entry+:6]   = e_val[entry];
+      assign m_e[6*entry+:6] = e_val[entry];
+      assign m_own[BW*entry+:BW] = o_val[entry];
     end
     for (entry = 0; entry < LOWS; entry = entry + 1) begin : g_low_out
       assign m_q[QW*entry+:QW] = q_val[entry];
@@ -555,6 +700,8 @@ module thm_ldl_factor_store #(
   assign m_fw_ta_im = ta_im[s_fw_up];
 
   assign m_emin     = emin_reg;
+  assign m_u        = layer_u;
+  assign m_u_valid  = u_valid;
   assign m_q_valid  = q_valid_reg;
   assign m_f_flag   = f_flag_reg;
 

@@ -33,6 +33,7 @@ module thm_ldl_issue (
     input  wire [                       `THM_NL-1:0] s_s_valid,
     input  wire [                       `THM_NL-1:0] s_beta_valid,
     input  wire [                       `THM_NL-1:0] s_rd_valid,
+    input  wire                                      s_u_valid,
     output wire                                      m_f_take,
     output wire                                      m_v_take,
     output wire                                      m_t_take,
@@ -98,6 +99,7 @@ module thm_ldl_issue (
     input [7:0] s_valid;
     input [7:0] beta_valid;
     input [7:0] rd_valid;
+    input u_valid;
     reg [2:0] term;
     begin
       term = 3'd0;
@@ -113,12 +115,13 @@ module thm_ldl_issue (
           term     = cidx + beat + 3'd1;
           op_ready = l_valid[low_index(row, row-3'd1)] & (zero | v_valid[low_index(term, cidx)]);
         end
-        OP_Q: op_ready = v_valid[low_index(row, cidx)];
+        OP_Q: op_ready = v_valid[low_index(row, cidx)] & u_valid;
         OP_L: op_ready = t_valid[low_index(row, cidx)] & r_valid[cidx];
         OP_S: begin
           term     = row + beat + 3'd1;
           op_ready = tdm_valid & (zero | tq_valid[low_index(term, row)]);
         end
+        OP_O: op_ready = r_valid[row];
         OP_B, OP_N: op_ready = s_valid[row];
         OP_M: op_ready = beta_valid[row] & rd_valid[row];
         default: op_ready = 1'b0;
@@ -164,7 +167,8 @@ module thm_ldl_issue (
       s_tq_valid,
       s_s_valid,
       s_beta_valid,
-      s_rd_valid
+      s_rd_valid,
+      s_u_valid
   ));
   wire v_ready = s_v_pending & op_ready(
       s_v_kind,
@@ -183,7 +187,8 @@ module thm_ldl_issue (
       s_tq_valid,
       s_s_valid,
       s_beta_valid,
-      s_rd_valid
+      s_rd_valid,
+      s_u_valid
   );
   wire t_ready = s_t_pending & op_ready(
       s_t_kind,
@@ -202,38 +207,80 @@ module thm_ldl_issue (
       s_tq_valid,
       s_s_valid,
       s_beta_valid,
-      s_rd_valid
+      s_rd_valid,
+      s_u_valid
   );
+
+  // ==========================================================================
+  // Own terms of beta
+  // ==========================================================================
+  // The own term of a layer can issue once its pivot reciprocal is in. The
+  // taken bits clear with the reciprocal valid bits at the hand-off.
+  reg [`THM_NL-1:0] own_taken_reg;
+  wire [`THM_NL-1:0] own_want = s_r_valid & ~own_taken_reg & ~(8'hff << s_f_nl);
+  reg [2:0] o_row;
+  wire o_ready = |own_want;
+  wire o_take;
+  integer pick;
+
+  always @(*) begin
+    o_row = 3'd0;
+    for (pick = `THM_NL - 1; pick >= 0; pick = pick - 1) begin
+      if (own_want[pick]) begin
+        o_row = pick[2:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_taken_reg <= {`THM_NL{1'b0}};
+    end else begin
+      own_taken_reg <= (own_taken_reg & s_r_valid) | (o_take ? (8'd1 << o_row) : 8'd0);
+    end
+  end
 
   // ==========================================================================
   // Lane choice
   // ==========================================================================
   // The factor program goes first, except that its T operations, which have
   // slack until the next pivot, yield to the inverse program. The tail of
-  // the task before comes last.
+  // the task before comes next, and the own terms take the beats that all
+  // of them leave, which keeps them off the pivot chain. A program takes the
+  // first free lane when no program above it is ready and the second when
+  // exactly one is.
   wire [1:0] lane_busy;
   wire [1:0] lane_q;
 
   wire f_urgent = f_ready & s_f_urgent;
-  wire f_first = f_urgent | (f_ready & ~v_ready);
-  wire v_first = ~f_urgent & v_ready;
-  wire t_first = ~f_ready & ~v_ready & t_ready;
-  wire f_second = f_ready & ~f_first;
-  wire v_second = v_ready & ~v_first & f_first;
-  wire t_second = t_ready & (f_ready ^ v_ready);
+  wire [1:0] f_above = {1'b0, ~f_urgent & v_ready};
+  wire [1:0] v_above = {1'b0, f_urgent};
+  wire [1:0] t_above = {1'b0, f_ready} + {1'b0, v_ready};
+  wire [1:0] o_above = t_above + {1'b0, t_ready};
+  wire f_first = f_ready & (f_above == 2'd0);
+  wire v_first = v_ready & (v_above == 2'd0);
+  wire o_first = o_ready & (o_above == 2'd0);
+  wire t_first = t_ready & (t_above == 2'd0);
+  wire f_second = f_ready & (f_above == 2'd1);
+  wire v_second = v_ready & (v_above == 2'd1);
+  wire o_second = o_ready & (o_above == 2'd1);
+  wire t_second = t_ready & (t_above == 2'd1);
   wire both_free = ~lane_busy[0] & ~lane_busy[1];
   wire only1_free = lane_busy[0] & ~lane_busy[1];
 
   wire lane0_f = ~lane_busy[0] & f_first;
   wire lane0_t = ~lane_busy[0] & t_first;
   wire lane0_v = ~lane_busy[0] & v_first;
+  wire lane0_o = ~lane_busy[0] & o_first;
   wire lane1_f = (only1_free & f_first) | (both_free & f_second);
   wire lane1_t = (only1_free & t_first) | (both_free & t_second);
   wire lane1_v = (only1_free & v_first) | (both_free & v_second);
+  wire lane1_o = (only1_free & o_first) | (both_free & o_second);
 
   assign m_f_take = lane0_f | lane1_f;
   assign m_t_take = lane0_t | lane1_t;
   assign m_v_take = lane0_v | lane1_v;
+  assign o_take   = lane0_o | lane1_o;
 
   // ==========================================================================
   // Lane state
@@ -253,7 +300,8 @@ module thm_ldl_issue (
       wire       take_f = (lane == 0) ? lane0_f : lane1_f;
       wire       take_t = (lane == 0) ? lane0_t : lane1_t;
       wire       take_v = (lane == 0) ? lane0_v : lane1_v;
-      wire       load = take_f | take_t | take_v;
+      wire       take_o = (lane == 0) ? lane0_o : lane1_o;
+      wire       load = take_f | take_t | take_v | take_o;
 
       // operation of the cycle
       reg  [3:0] kind;
@@ -277,6 +325,11 @@ module thm_ldl_issue (
           row   = s_v_row;
           cidx  = s_v_cidx;
           beats = v_beats;
+        end else if (take_o) begin
+          kind  = OP_O;
+          row   = o_row;
+          cidx  = 3'd0;
+          beats = 4'd0;
         end else begin
           kind  = kind_reg;
           row   = row_reg;
@@ -305,7 +358,8 @@ module thm_ldl_issue (
           s_tq_valid,
           s_s_valid,
           s_beta_valid,
-          s_rd_valid
+          s_rd_valid,
+          s_u_valid
       );
       wire issue_last = issue & (beat == last);
 

@@ -42,6 +42,7 @@ module thm_ldl_lane #(
   localparam LOW = 15;
   localparam HW = PW - LOW;
   localparam SUMW = 2 * PW;
+  localparam SHW = `THM_LDL_SHIFTW;
 
   // ==========================================================================
   // Operand stage
@@ -54,7 +55,7 @@ module thm_ldl_lane #(
   reg                   conj1_reg;
   reg                   re_only1_reg;
   reg                   neg1_reg;
-  reg        [     4:0] shift1_reg;
+  reg        [ SHW-1:0] shift1_reg;
   reg signed [  IW-1:0] init_re1_reg;
   reg signed [  IW-1:0] init_im1_reg;
   reg        [     1:0] init_scale1_reg;
@@ -104,7 +105,7 @@ module thm_ldl_lane #(
   reg signed  [  PW-1:0] x3_reg;
   reg signed  [  PW-1:0] y3_reg;
   reg                    neg2_reg;
-  reg         [     4:0] shift2_reg;
+  reg         [ SHW-1:0] shift2_reg;
   reg signed  [  IW-1:0] init_re2_reg;
   reg signed  [  IW-1:0] init_im2_reg;
   reg         [     1:0] init_scale2_reg;
@@ -145,7 +146,7 @@ module thm_ldl_lane #(
   reg signed [   2*HW:0] lh3_reg;
   reg        [2*LOW-1:0] ll3_reg;
   reg                    neg3_reg;
-  reg        [      4:0] shift3_reg;
+  reg        [  SHW-1:0] shift3_reg;
   reg signed [   IW-1:0] init_re3_reg;
   reg signed [   IW-1:0] init_im3_reg;
   reg        [      1:0] init_scale3_reg;
@@ -204,8 +205,8 @@ module thm_ldl_lane #(
   wire signed [SUMW-1:0] k3_ll = {{(SUMW - 2 * LOW) {1'b0}}, ll3_reg};
 
   // rounding constant of a shifted single beat
-  wire signed [SUMW-1:0] half = (shift3_reg == 5'd0) ? {SUMW{1'b0}} : $signed(
-      {{(SUMW - 1) {1'b0}}, 1'b1} << (shift3_reg - 5'd1)
+  wire signed [SUMW-1:0] half = (shift3_reg == {SHW{1'b0}}) ? {SUMW{1'b0}} : $signed(
+      {{(SUMW - 1) {1'b0}}, 1'b1} << (shift3_reg - 1'b1)
   );
 
   // one carry-propagate add each, after a carry-save tree

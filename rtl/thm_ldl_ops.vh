@@ -9,7 +9,9 @@
   // The operand choice takes the codes from OP_S to OP_M from the tail
   // store, so the tail operations must keep the codes above the factor's.
   // The covariance operations come above them and reach lanes 0 and 1 only
-  // through the covariance operand path.
+  // through the covariance operand path. OP_O, the own term of beta of the
+  // factor context, sits above the covariance codes, which the result split
+  // of the shared lanes and the bound checker fix, so that split names it.
   localparam [3:0] OP_P = 4'd0;
   localparam [3:0] OP_D = 4'd1;
   localparam [3:0] OP_T = 4'd2;
@@ -23,6 +25,7 @@
   localparam [3:0] OP_CD = 4'd10;
   localparam [3:0] OP_CT = 4'd11;
   localparam [3:0] OP_CL = 4'd12;
+  localparam [3:0] OP_O = 4'd13;
 
   // --------------------------------------------------------------------------
   // Lane modes and initial-value scales

@@ -10,6 +10,7 @@ module thm_ldl_retire #(
 ) (
     input  wire        [`THM_LDL_LANES-1:0] s_done,
     input  wire                             s_late,
+    input  wire                             s_l_flag,
     input  wire        [          TAGW-1:0] s_tag0,
     input  wire        [          TAGW-1:0] s_tag1,
     input  wire signed [          ACCW-1:0] s_re0,
@@ -43,25 +44,24 @@ module thm_ldl_retire #(
 
   localparam WF = WB - 10;
 
-  // pivot threshold 2^-11, and the limits of W, of q and S, and of rnd(l, 7)
-  // in s5.12
+  // pivot threshold 2^-11, and the limits of W and of q and S. The range of
+  // L' depends on u and is checked by the factor writer.
   localparam signed [ACCW-1:0] PIVOT_MIN = 256;
   localparam signed [ACCW-1:0] W_MAX = (1 << (WB - 1)) - 1;
   localparam signed [ACCW-1:0] W_MIN = -(1 << (WB - 1));
-  localparam signed [ACCW-1:0] L_HIGH = (1 << 24) - (1 << 6);
-  localparam signed [ACCW-1:0] L_LOW = -(1 << 24) - (1 << 6);
 
   // ==========================================================================
   // Binary point
   // ==========================================================================
   // Sums rounded once at the end carry their rounding constant already, so
-  // the shift is wiring.
+  // the shift is wiring. q is rounded in the lane, by a shift that depends
+  // on u.
   function signed [ACCW-1:0] point;
     input [3:0] kind;
     input signed [ACCW-1:0] value;
     begin
       case (kind)
-        OP_D, OP_T, OP_V, OP_Q: point = value >>> WF;
+        OP_D, OP_T, OP_V: point = value >>> WF;
         OP_S: point = value >>> 18;
         default: point = value;
       endcase
@@ -90,13 +90,6 @@ module thm_ldl_retire #(
     input signed [ACCW-1:0] value;
     begin
       out_w = (value > W_MAX) || (value < W_MIN);
-    end
-  endfunction
-
-  function out_l;
-    input signed [ACCW-1:0] value;
-    begin
-      out_l = (value >= L_HIGH) || (value < L_LOW);
     end
   endfunction
 
@@ -162,10 +155,7 @@ module thm_ldl_retire #(
             f_flag_set[w]   = out_w(wb_re) | out_w(wb_im);
             v_set[wb_index] = 1'b1;
           end
-          OP_L: begin
-            f_flag_set[w]   = out_l(wb_re) | out_l(wb_im);
-            l_set[wb_index] = 1'b1;
-          end
+          OP_L:    l_set[wb_index] = 1'b1;
           OP_Q: begin
             if (s_late) begin
               t_flag_set[w]    = wb_re > W_MAX;
@@ -188,7 +178,9 @@ module thm_ldl_retire #(
     end
   end
 
-  assign m_f_flag      = |f_flag_set;
+  // The factor writer checks the range of L', which needs u, and its flag
+  // joins the lanes' here.
+  assign m_f_flag      = |f_flag_set | s_l_flag;
   assign m_t_flag      = |t_flag_set;
   assign m_pivot       = d_written;
   assign m_pivot_value = d_written_value;

@@ -10,6 +10,7 @@ module thm_ldl_sinr (
     input  wire [ `THM_LAYERW-1:0] s_layer,
     input  wire [`THM_LDL_PPW-1:0] s_prod,
     input  wire [  `THM_RCPEW-1:0] s_emin,
+    input  wire [ `THM_LDL_UW-1:0] s_u,
     input  wire [  `THM_RCPEW-1:0] s_eden,
     input  wire                    s_den_zero,
     input  wire                    s_dead,
@@ -42,6 +43,7 @@ module thm_ldl_sinr (
   reg [ 5:0] lead1_reg;
   reg [ 2:0] layer1_reg;
   reg [ 5:0] emin1_reg;
+  reg [ 3:0] u1_reg;
   reg [ 5:0] eden1_reg;
   reg        den_zero1_reg;
   reg        dead1_reg;
@@ -50,6 +52,7 @@ module thm_ldl_sinr (
     prod1_reg     <= s_prod;
     lead1_reg     <= lead;
     emin1_reg     <= s_emin;
+    u1_reg        <= s_u;
     eden1_reg     <= s_eden;
     den_zero1_reg <= s_den_zero;
     dead1_reg     <= s_dead;
@@ -70,6 +73,7 @@ module thm_ldl_sinr (
   reg  [ 5:0] lead2_reg;
   reg  [ 2:0] layer2_reg;
   reg  [ 5:0] emin2_reg;
+  reg  [ 3:0] u2_reg;
   reg  [ 5:0] eden2_reg;
   reg         den_zero2_reg;
   reg         dead2_reg;
@@ -78,6 +82,7 @@ module thm_ldl_sinr (
     mant2_reg     <= rounded_mant;
     lead2_reg     <= lead1_reg;
     emin2_reg     <= emin1_reg;
+    u2_reg        <= u1_reg;
     eden2_reg     <= eden1_reg;
     den_zero2_reg <= den_zero1_reg;
     dead2_reg     <= dead1_reg;
@@ -95,6 +100,8 @@ module thm_ldl_sinr (
       {4'd0, emin2_reg}
   ) - 10'sd17 - $signed(
       {4'd0, eden2_reg}
+  ) - $signed(
+      {{5{u2_reg[3]}}, u2_reg, 1'b0}
   );
   wire [15:0] mant_raw = carry ? 16'h8000 : mant2_reg[15:0];
 

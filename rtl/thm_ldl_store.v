@@ -84,11 +84,15 @@ module thm_ldl_store #(
     output wire        [                            BW-1:0] m_tw_beta,
     output wire        [                     `THM_RCPW-1:0] m_tw_rb,
     output wire        [                    `THM_RCPEW-1:0] m_tw_eb,
+    output wire        [                   `THM_LDL_UW-1:0] m_tw_u,
+    output wire        [           `THM_NL*`THM_LDL_UW-1:0] m_f_u,
+    output wire                                             m_u_valid,
     input  wire        [                   `THM_LAYERW-1:0] s_sinr_layer,
     output wire        [                           PPW-1:0] m_sinr_prod,
     output wire        [                    `THM_RCPEW-1:0] m_sinr_eden,
     output wire                                             m_sinr_den_zero,
     output wire        [                            BW-1:0] m_sinr_beta,
+    output wire        [                   `THM_LDL_UW-1:0] m_sinr_u,
     output wire        [                  `THM_LDL_UPS-1:0] m_ta_valid,
     output wire        [                       `THM_NL-1:0] m_rs_valid,
     output wire        [                       `THM_NL-1:0] m_p_valid,
@@ -115,6 +119,7 @@ module thm_ldl_store #(
   localparam WF = WB - 10;
   localparam PW = WF + 4;
   localparam QW = WB - 1;
+  localparam OWNW = PW + 2;
 
   // ==========================================================================
   // Factor store
@@ -139,6 +144,8 @@ module thm_ldl_store #(
   wire [              `THM_LDL_LOWS*QW-1:0] q_all;
   wire [                 `THM_LDL_LOWS-1:0] q_valid;
   wire                                      f_flag;
+  wire [           `THM_NL*`THM_LDL_UW-1:0] u_all;
+  wire [                    `THM_NL*BW-1:0] own_all;
 
   thm_ldl_factor_store #(
       .TAGW(TAGW),
@@ -147,7 +154,9 @@ module thm_ldl_store #(
       .ACCW(ACCW),
       .TAW (TAW),
       .PW  (PW),
-      .QW  (QW)
+      .QW  (QW),
+      .OWNW(OWNW),
+      .BW  (BW)
   ) u_factor (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -209,6 +218,9 @@ module thm_ldl_store #(
       .m_r          (r_all),
       .m_e          (e_all),
       .m_emin       (emin),
+      .m_u          (u_all),
+      .m_u_valid    (m_u_valid),
+      .m_own        (own_all),
       .m_q          (q_all),
       .m_q_valid    (q_valid),
       .m_f_flag     (f_flag),
@@ -253,6 +265,8 @@ module thm_ldl_store #(
       .s_r            (r_all),
       .s_e            (e_all),
       .s_emin         (emin),
+      .s_u            (u_all),
+      .s_own          (own_all),
       .s_q            (q_all),
       .s_q_valid      (q_valid),
       .s_f_flag_held  (f_flag),
@@ -290,11 +304,13 @@ module thm_ldl_store #(
       .m_tw_beta      (m_tw_beta),
       .m_tw_rb        (m_tw_rb),
       .m_tw_eb        (m_tw_eb),
+      .m_tw_u         (m_tw_u),
       .s_sinr_layer   (s_sinr_layer),
       .m_sinr_prod    (m_sinr_prod),
       .m_sinr_eden    (m_sinr_eden),
       .m_sinr_den_zero(m_sinr_den_zero),
       .m_sinr_beta    (m_sinr_beta),
+      .m_sinr_u       (m_sinr_u),
       .m_tdm_valid    (m_tdm_valid),
       .m_tq_valid     (m_tq_valid),
       .m_s_valid      (m_s_valid),
@@ -306,6 +322,8 @@ module thm_ldl_store #(
       .m_t_flag_now   (m_t_flag_now),
       .m_t_emin       (m_t_emin)
   );
+
+  assign m_f_u = u_all;
 
   // ==========================================================================
   // Operand choice
@@ -329,7 +347,7 @@ module thm_ldl_store #(
       assign m_init_re[IW*lane+:IW] = tail ? tail_init_re[IW*lane+:IW] : factor_init_re[IW*lane+:IW];
       assign m_init_im[IW*lane+:IW] = tail ? {IW{1'b0}} : factor_init_im[IW*lane+:IW];
       assign m_init_scale[2*lane+:2] = tail ? tail_init_scale[2*lane+:2] : factor_init_scale[2*lane+:2];
-      assign m_shift[5*lane+:5] = tail ? tail_shift[5*lane+:5] : factor_shift[5*lane+:5];
+      assign m_shift[6*lane+:6] = tail ? tail_shift[6*lane+:6] : factor_shift[6*lane+:6];
       assign m_mode[2*lane+:2] = tail ? MODE_REAL : factor_mode[2*lane+:2];
       assign m_conj[lane] = tail | factor_conj[lane];
       assign m_re_only[lane] = ~tail & factor_re_only[lane];

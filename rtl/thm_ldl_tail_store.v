@@ -24,6 +24,8 @@ module thm_ldl_tail_store #(
     input  wire        [             `THM_NL*`THM_RCPW-1:0] s_r,
     input  wire        [            `THM_NL*`THM_RCPEW-1:0] s_e,
     input  wire        [                    `THM_RCPEW-1:0] s_emin,
+    input  wire        [           `THM_NL*`THM_LDL_UW-1:0] s_u,
+    input  wire        [                    `THM_NL*BW-1:0] s_own,
     input  wire        [              `THM_LDL_LOWS*QW-1:0] s_q,
     input  wire        [                 `THM_LDL_LOWS-1:0] s_q_valid,
     input  wire                                             s_f_flag_held,
@@ -61,11 +63,13 @@ module thm_ldl_tail_store #(
     output wire        [                            BW-1:0] m_tw_beta,
     output wire        [                     `THM_RCPW-1:0] m_tw_rb,
     output wire        [                    `THM_RCPEW-1:0] m_tw_eb,
+    output wire        [                   `THM_LDL_UW-1:0] m_tw_u,
     input  wire        [                   `THM_LAYERW-1:0] s_sinr_layer,
     output wire        [                           PPW-1:0] m_sinr_prod,
     output wire        [                    `THM_RCPEW-1:0] m_sinr_eden,
     output wire                                             m_sinr_den_zero,
     output wire        [                            BW-1:0] m_sinr_beta,
+    output wire        [                   `THM_LDL_UW-1:0] m_sinr_u,
     output wire                                             m_tdm_valid,
     output wire        [                 `THM_LDL_LOWS-1:0] m_tq_valid,
     output wire        [                       `THM_NL-1:0] m_s_valid,
@@ -83,33 +87,34 @@ module thm_ldl_tail_store #(
   localparam NLMAX = 8;
   localparam LOWS = 32;
 
-  // one in s1.21
-  localparam signed [IW-1:0] BETA_ONE = 2097152;
-
   // ==========================================================================
   // Tail context
   // ==========================================================================
-  reg        [   QW-1:0] tq_val         [ 0:LOWS-1];
-  reg        [ LOWS-1:0] tq_valid_reg;
-  reg        [   PW-1:0] tp_val         [0:NLMAX-1];
-  reg        [     17:0] tdm_val        [0:NLMAX-1];
-  reg        [      5:0] t_emin_reg;
-  reg                    tdm_valid_reg;
+  reg        [         QW-1:0] tq_val         [ 0:LOWS-1];
+  reg        [       LOWS-1:0] tq_valid_reg;
+  reg        [         PW-1:0] tp_val         [0:NLMAX-1];
+  reg        [           17:0] tdm_val        [0:NLMAX-1];
+  reg        [`THM_LDL_UW-1:0] tu_val         [0:NLMAX-1];
+  reg signed [         BW-1:0] o_val          [0:NLMAX-1];
+  reg        [            5:0] t_emin_reg;
+  reg                          tdm_valid_reg;
 
-  reg        [   QW-1:0] s_val          [0:NLMAX-1];
-  reg        [NLMAX-1:0] s_valid_reg;
-  reg signed [   BW-1:0] beta_val       [0:NLMAX-1];
-  reg        [NLMAX-1:0] beta_valid_reg;
-  reg        [ DENW-1:0] den_val        [0:NLMAX-1];
-  reg        [     17:0] rb_val         [0:NLMAX-1];
-  reg        [      5:0] eb_val         [0:NLMAX-1];
-  reg        [NLMAX-1:0] rb_valid_reg;
-  reg        [     17:0] rd_val         [0:NLMAX-1];
-  reg        [      5:0] ed_val         [0:NLMAX-1];
-  reg        [NLMAX-1:0] rd_valid_reg;
-  reg        [  PPW-1:0] pp_val         [0:NLMAX-1];
-  reg        [NLMAX-1:0] pp_valid_reg;
-  reg                    t_flag_reg;
+  reg        [         QW-1:0] s_val          [0:NLMAX-1];
+  reg        [      NLMAX-1:0] s_valid_reg;
+  reg        [         QW-1:0] sr_val         [0:NLMAX-1];
+  reg        [      NLMAX-1:0] sr_valid_reg;
+  reg signed [         BW-1:0] beta_val       [0:NLMAX-1];
+  reg        [      NLMAX-1:0] beta_valid_reg;
+  reg        [       DENW-1:0] den_val        [0:NLMAX-1];
+  reg        [           17:0] rb_val         [0:NLMAX-1];
+  reg        [            5:0] eb_val         [0:NLMAX-1];
+  reg        [      NLMAX-1:0] rb_valid_reg;
+  reg        [           17:0] rd_val         [0:NLMAX-1];
+  reg        [            5:0] ed_val         [0:NLMAX-1];
+  reg        [      NLMAX-1:0] rd_valid_reg;
+  reg        [        PPW-1:0] pp_val         [0:NLMAX-1];
+  reg        [      NLMAX-1:0] pp_valid_reg;
+  reg                          t_flag_reg;
 
   function [17:0] round_down;
     input [17:0] value;
@@ -136,14 +141,28 @@ module thm_ldl_tail_store #(
     end
   endfunction
 
+  // dm_j = rnd(r_j, e'_j - emin), with e'_j = e_j + 2 u_j
+  function [5:0] balanced_gap;
+    input [5:0] e;
+    input [`THM_LDL_UW-1:0] u;
+    input [5:0] emin;
+    begin
+      balanced_gap = e + {u[`THM_LDL_UW-1], u, 1'b0} - emin;
+    end
+  endfunction
+
   integer h;
 
   always @(posedge clk) begin
     if (s_handoff) begin
       t_emin_reg <= s_emin;
       for (h = 0; h < NLMAX; h = h + 1) begin
-        tp_val[h]  <= s_p[PW*h+:PW];
-        tdm_val[h] <= (h < s_f_nl) ? round_down(s_r[18*h+:18], s_e[6*h+:6] - s_emin) : 18'd0;
+        tp_val[h] <= s_p[PW*h+:PW];
+        tu_val[h] <= s_u[`THM_LDL_UW*h+:`THM_LDL_UW];
+        o_val[h] <= s_own[BW*h+:BW];
+        tdm_val[h] <= (h < s_f_nl) ? round_down(
+            s_r[18*h+:18], balanced_gap(s_e[6*h+:6], s_u[`THM_LDL_UW*h+:`THM_LDL_UW], s_emin)
+        ) : 18'd0;
       end
     end
   end
@@ -151,6 +170,17 @@ module thm_ldl_tail_store #(
   // ==========================================================================
   // Operands
   // ==========================================================================
+  // p'_k = p_k 2^(2 u_k + 4), below 2^26
+  function [WB-1:0] prior_balanced;
+    input [PW-1:0] prior;
+    input [`THM_LDL_UW-1:0] u;
+    reg [4:0] shift;
+    begin
+      shift          = {u, 1'b0} + 5'd4;
+      prior_balanced = {{(WB - PW) {1'b0}}, prior} << shift;
+    end
+  endfunction
+
   // Only the fields that the tail program sets are driven. The operand
   // choice gives the others the values of a real product.
   genvar lane;
@@ -165,7 +195,7 @@ module thm_ldl_tail_store #(
       reg signed [WB-1:0] b_re;
       reg signed [IW-1:0] init_re;
       reg        [   1:0] init_scale;
-      reg        [   4:0] shift;
+      reg        [   5:0] shift;
       reg                 neg;
 
       reg        [   4:0] ia;
@@ -176,7 +206,7 @@ module thm_ldl_tail_store #(
         b_re       = {WB{1'b0}};
         init_re    = {IW{1'b0}};
         init_scale = INIT_PLAIN;
-        shift      = 5'd0;
+        shift      = 6'd0;
         neg        = 1'b0;
         ia         = 5'd0;
         term       = 3'd0;
@@ -190,11 +220,11 @@ module thm_ldl_tail_store #(
             init_scale = INIT_S;
           end
           OP_B: begin
-            a_re    = {{(WB - PW) {1'b0}}, tp_val[row]};
-            b_re    = {1'b0, s_val[row]};
-            shift   = t_emin_reg[4:0] - 5'd2;
+            a_re    = prior_balanced(tp_val[row], tu_val[row]);
+            b_re    = {1'b0, sr_val[row]};
+            shift   = t_emin_reg + 6'd2;
             neg     = 1'b1;
-            init_re = BETA_ONE;
+            init_re = {{(IW - BW) {o_val[row][BW-1]}}, o_val[row]};
           end
           OP_N: begin
             a_re = {{(WB - 24) {1'b0}}, s_t_n0};
@@ -211,7 +241,7 @@ module thm_ldl_tail_store #(
       assign m_b_re[WB*lane+:WB]     = b_re;
       assign m_init_re[IW*lane+:IW]  = init_re;
       assign m_init_scale[2*lane+:2] = init_scale;
-      assign m_shift[5*lane+:5]      = shift;
+      assign m_shift[6*lane+:6]      = shift;
       assign m_neg[lane]             = neg;
     end
   endgenerate
@@ -266,6 +296,34 @@ module thm_ldl_tail_store #(
     end
   end
 
+  // S''_k = S_k - 2 dm_k for beta, a cycle after S_k. Both lanes can write
+  // an S in the same cycle.
+  wire [1:0] s_done_now = {s_done[1] && (s_tag1[9:6] == OP_S), s_done[0] && (s_tag0[9:6] == OP_S)};
+  reg [1:0] sr_new_reg;
+  reg [2:0] sr_row_reg[0:1];
+  reg [QW-1:0] sr_sum_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n || s_handoff) begin
+      sr_new_reg <= 2'b00;
+    end else begin
+      sr_new_reg <= s_done_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    sr_row_reg[0] <= s_tag0[5:3];
+    sr_row_reg[1] <= s_tag1[5:3];
+    sr_sum_reg[0] <= s_re0[QW-1:0];
+    sr_sum_reg[1] <= s_re1[QW-1:0];
+    if (sr_new_reg[0]) begin
+      sr_val[sr_row_reg[0]] <= sr_sum_reg[0] - {{(QW - 19) {1'b0}}, tdm_val[sr_row_reg[0]], 1'b0};
+    end
+    if (sr_new_reg[1]) begin
+      sr_val[sr_row_reg[1]] <= sr_sum_reg[1] - {{(QW - 19) {1'b0}}, tdm_val[sr_row_reg[1]], 1'b0};
+    end
+  end
+
   // ==========================================================================
   // Reciprocal results
   // ==========================================================================
@@ -295,6 +353,7 @@ module thm_ldl_tail_store #(
       tdm_valid_reg  <= 1'b0;
       tq_valid_reg   <= {LOWS{1'b0}};
       s_valid_reg    <= {NLMAX{1'b0}};
+      sr_valid_reg   <= {NLMAX{1'b0}};
       beta_valid_reg <= {NLMAX{1'b0}};
       rb_valid_reg   <= {NLMAX{1'b0}};
       rd_valid_reg   <= {NLMAX{1'b0}};
@@ -304,6 +363,7 @@ module thm_ldl_tail_store #(
       tdm_valid_reg  <= 1'b1;
       tq_valid_reg   <= s_q_valid | s_q_set;
       s_valid_reg    <= {NLMAX{1'b0}};
+      sr_valid_reg   <= {NLMAX{1'b0}};
       beta_valid_reg <= {NLMAX{1'b0}};
       rb_valid_reg   <= {NLMAX{1'b0}};
       rd_valid_reg   <= {NLMAX{1'b0}};
@@ -312,6 +372,7 @@ module thm_ldl_tail_store #(
     end else begin
       tq_valid_reg   <= tq_valid_reg | s_tq_set;
       s_valid_reg    <= s_valid_reg | s_s_set;
+      sr_valid_reg   <= s_valid_reg;
       beta_valid_reg <= beta_valid_reg | s_beta_set;
       pp_valid_reg   <= pp_valid_reg | s_pp_set;
       if (s_recip_valid && s_recip_kind == RQ_DEN) begin
@@ -336,15 +397,18 @@ module thm_ldl_tail_store #(
   assign m_tw_beta       = beta_val[s_tw_layer];
   assign m_tw_rb         = rb_val[s_tw_layer];
   assign m_tw_eb         = eb_val[s_tw_layer];
+  assign m_tw_u          = tu_val[s_tw_layer];
 
   assign m_sinr_prod     = pp_val[s_sinr_layer];
   assign m_sinr_eden     = ed_val[s_sinr_layer];
   assign m_sinr_den_zero = den_val[s_sinr_layer] == {DENW{1'b0}};
   assign m_sinr_beta     = beta_val[s_sinr_layer];
+  assign m_sinr_u        = tu_val[s_sinr_layer];
 
   assign m_tdm_valid     = tdm_valid_reg;
   assign m_tq_valid      = tq_valid_reg;
-  assign m_s_valid       = s_valid_reg;
+  // den waits with beta for S''
+  assign m_s_valid       = sr_valid_reg;
   assign m_beta_valid    = beta_valid_reg;
   assign m_rd_valid      = rd_valid_reg;
   assign m_rb_valid      = rb_valid_reg;

@@ -9,7 +9,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I. --top thm_pset_fv thm_fifo.v thm_cmac.v thm_recip_table.v thm_recip.v thm_ldl_db_table.v thm_ldl_cov.v thm_ldl_cov_ctx.v thm_ldl_cov_issue.v thm_ldl_cov_prog.v thm_ldl_lane.v thm_ldl_sinr.v thm_ldl_fprog.v thm_ldl_input.v thm_ldl_iprog.v thm_ldl_issue.v thm_ldl_pset.v thm_ldl_retire.v thm_ldl_rq.v thm_ldl_factor_store.v thm_ldl_tail_store.v thm_ldl_store.v thm_ldl_token.v thm_ldl_tprog.v thm_ldl_writer.v thm_ldl.v thm_ram_1r1w.v thm_sub_par.v thm_sub_whiten.v thm_sub_lane.v thm_sub_group.v thm_sub.v thm_fifo_probe.sv thm_pset_fv.sv
+read_slang -I. --top thm_pset_fv thm_fifo.v thm_cmac.v thm_recip_table.v thm_recip.v thm_ldl_db_table.v thm_ldl_cov.v thm_ldl_cov_ctx.v thm_ldl_cov_issue.v thm_ldl_cov_prog.v thm_ldl_lane.v thm_ldl_sinr.v thm_ldl_fprog.v thm_ldl_input.v thm_ldl_iprog.v thm_ldl_layer_exp.v thm_ldl_issue.v thm_ldl_pset.v thm_ldl_retire.v thm_ldl_rq.v thm_ldl_factor_store.v thm_ldl_tail_store.v thm_ldl_store.v thm_ldl_token.v thm_ldl_tprog.v thm_ldl_writer.v thm_ldl.v thm_ram_1r1w.v thm_sub_par.v thm_sub_whiten.v thm_sub_lane.v thm_sub_group.v thm_sub.v thm_fifo_probe.sv thm_pset_fv.sv
 cutpoint w:u_ldl.u_fprog.m_* w:u_ldl.u_iprog.m_* w:u_ldl.u_tprog.m_* w:u_ldl.u_issue.m_* w:u_ldl.u_store.m_* w:u_ldl.u_retire.m_* w:u_ldl.u_rq.m_* w:u_ldl.u_token.u_sinr.m_* w:u_ldl.u_cov.m_*
 cutpoint w:u_sub.u_par.rd_data w:u_sub.g_group*u_group.want w:u_sub.g_group*u_group.fin_valid w:u_sub.g_group*u_group.fin_set w:u_sub.g_group*u_group.rd_valid w:u_sub.g_group*u_group.rd_set w:u_sub.g_group*u_group.rd_addr w:u_sub.g_group*u_group.x_full w:u_sub.g_group*u_group.x_tag w:u_sub.g_group*u_group.x_nl w:u_sub.g_group*u_group.x_tlast w:u_sub.g_group*u_group.x_data w:u_sub.g_group*u_group.perf_valid w:u_sub.g_group*u_group.perf_real w:u_sub.u_whiten.op_*
 prep -top thm_pset_fv
@@ -34,6 +34,7 @@ setundef -anyseq
 ../../rtl/thm_ldl_fprog.v
 ../../rtl/thm_ldl_input.v
 ../../rtl/thm_ldl_iprog.v
+../../rtl/thm_ldl_layer_exp.v
 ../../rtl/thm_ldl_issue.v
 ../../rtl/thm_ldl_pset.v
 ../../rtl/thm_ldl_retire.v

@@ -12,6 +12,7 @@ rtl/thm_ldl_factor_store.v
 rtl/thm_ldl_fprog.v
 rtl/thm_ldl_input.v
 rtl/thm_ldl_iprog.v
+rtl/thm_ldl_layer_exp.v
 rtl/thm_ldl_issue.v
 rtl/thm_ldl_pset.v
 rtl/thm_ldl_retire.v
