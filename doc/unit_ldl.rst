@@ -387,19 +387,22 @@ The module files are listed in the table below.
    ``thm_ldl``               tail context, hand-off, lanes and multiplier activity
    ``thm_ldl_input``         Gram and variance input, factor task registers
    ``thm_ldl_fprog``         factor program
+   ``thm_ldl_layer_exp``     layer exponents u_k of the factor task
    ``thm_ldl_iprog``         inverse program (V and q)
    ``thm_ldl_tprog``         tail program (S, beta, den and P)
-   ``thm_ldl_issue``         operand readiness, lane choice and lane state
+   ``thm_ldl_issue``         operand readiness, own-term choice, lane choice and lane state
    ``thm_ldl_store``         factor and tail stores, operand choice between them
-   ``thm_ldl_factor_store``  T~, variances, p, pivot and variance reciprocals, t, l, V
-                             and q, their valid bits, operands and write-back
-   ``thm_ldl_tail_store``    copies of p and q, dm, S, beta, den and P, the beta and den
-                             reciprocals, valid bits, operands and write-back
+   ``thm_ldl_factor_store``  T~, variances, p, u, pivot and variance reciprocals, t, l, V,
+                             q and own terms, their valid bits, operands and write-back
+   ``thm_ldl_tail_store``    copies of p, u, q and the own terms, dm, S, S'', beta, den
+                             and P, the beta and den reciprocals, valid bits, operands
+                             and write-back
    ``thm_ldl_retire``        lane results decoded into valid bits and flag terms
    ``thm_ldl_lane``          complex multiply-accumulate lane, three real multipliers
    ``thm_ldl_rq``            reciprocal requests and result routing
    ``thm_ldl_pset``          parameter-set credits and hand-off to the tail
-   ``thm_ldl_writer``        factor and tail writers of the parameter words
+   ``thm_ldl_writer``        factor and tail writers of the parameter words, range check
+                             of L'
    ``thm_ldl_token``         SINR results of the tail task and the Solve token
    ``thm_ldl_sinr``          SINR mantissa, exponent and dB of one layer
    ``thm_ldl_db_table``      dB table G, generated
@@ -423,9 +426,9 @@ Both tables are written by ``scripts/gen_recip_table.py``.
 
 The operands of a lane come from the factor store for the operations of
 the factor and inverse programs, and from the tail store for those of the
-tail program. At the hand-off the factor store passes p, the pivot
-reciprocals, emin and q to the tail store, which forms dm and its copy of q
-from them in the same cycle.
+tail program. At the hand-off the factor store passes p, u, the pivot
+reciprocals, emin, the own terms and q to the tail store, which forms dm
+and its copy of q from them in the same cycle.
 
 4.2 Lanes
 ---------
@@ -460,13 +463,15 @@ their own.
    5      accumulator     61-bit sum, negated term for a subtraction
    =====  ==============  ======================================================
 
-An operation is one sum of section 2 (one entry of p, d, t, l, V, q, S,
+An operation is one sum of section 2 (one entry of p, d, t, l, V, q, S, o,
 beta, den or P, or one d, t or l of R), issued as one beat per product. Its
 initial term enters the accumulator on the first beat, scaled to the
 products' binary point with the rounding constant of the final shift. The result leaves in the cycle of
-the last accumulation. A write-back shift by 19 (d, t, V, q) or 18 (S) is
+the last accumulation. A write-back shift by 19 (d, t, V) or 18 (S) is
 wiring, so a dependent operation can issue five cycles after the beat it
-depends on.
+depends on. The shift of q depends on u (3 to 35), so q is rounded in
+stage 4 as a single-beat product, and the shift field of a lane is 6 bits
+wide.
 
 The modes of a lane and the multipliers that each keeps busy are listed in
 the table below.
@@ -480,7 +485,7 @@ the table below.
    real part       2            d and d of R (Re(a conj(b))), q (squared magnitude,
                                 a conj(a))
    scale           2            l and l of R (a complex entry times a real reciprocal)
-   real            1            p, S, beta, den and P
+   real            1            p, S, o, beta, den and P
    ==============  ===========  =================================================
 
 The real-part mode forms a_re^2 + a_im^2 of q as the real part of a
@@ -533,20 +538,41 @@ planned. Three programs issue operations in their own order:
 * the tail program of the task before, with S, beta and den, and P_k =
   beta_k rd
 
+The own term o_k of each layer of the factor task is issued beside them,
+lowest layer first, once the reciprocal of d_k is in. Its operand (p_k, or
+d_k - p_k with its flag) is chosen in the cycle after d_k is written.
+
 A free lane takes the first ready operation of the factor program, except
 that the t operations, which have slack until the next pivot, yield to the
-inverse program. The tail program takes what is left. d_(j+1) is taken before
+inverse program. The tail program takes what is left, and an own term takes
+a beat that all three leave. Each own term is a single beat with no
+operation waiting on it before the hand-off, so it never delays the pivot
+chain. With the own terms above the tail, the tail of an NL = 8 task ran
+past the factor task and set the interval. d_(j+1) is taken before
 its last operand is written and waits in its lane, so the chain from one
 pivot to the next is the reciprocal, one l and one product of d, 16 cycles.
 Column 0 of t is conj(Tw) of row 0 and v_(r,r-1) is -l_(r,r-1). Both are
 written directly, without a lane, v_(r,r-1) in the cycle after l_(r,r-1)
 from the stored value.
 
-A task is handed from the factor context to the tail context once every l
-and pivot reciprocal is written, every q operation has issued its beat, the
-factor writer has written the task's T and L words, and the tail of the task
-before has sent its token. The hand-off copies q, the prior terms, emin,
-N0~, the token and the block exponent, and forms dm. The q entries still
+The layer exponents of section 2.3 are formed in ``thm_ldl_layer_exp``. It
+takes the layers in order, each once its diagonal entry of T~ and its prior
+term are in, and keeps the largest Tw_kk and msb(a_kk) of each layer. Two
+cycles after the last layer it forms E and all u_k at once, so u is known
+five cycles after the last Gram entry. A q operation waits for u, and so do
+the L' words of the factor writer, which follow the T words and therefore
+the last Gram entry anyway. emin is the least e_k + 2 u_k over the layers
+whose pivot reciprocal is in, formed in a register once u is known.
+
+A task is handed from the factor context to the tail context once every l,
+pivot reciprocal and own term is written, emin holds every layer, every q
+operation has issued its beat, the factor writer has written the task's T
+and L' words, and the tail of the task before has sent its token. The
+hand-off copies q, the prior terms, u, the own terms, emin, N0~, the token
+and the block exponent, and forms dm. The tail forms S_k with the initial
+term 2 dm_k as before, and S''_k = S_k - 2 dm_k in the cycle after S_k is
+written. beta_k waits for S''_k, with o_k as its initial term, and den_k
+waits with it. The q entries still
 in the lanes land in the tail's copy within four cycles of the hand-off,
 and their range checks flag the tail's segment. S waits for its q entries
 through valid bits of the copy. The next task's Gram entries are accepted
@@ -558,9 +584,12 @@ cycles.
 
 The unit counts free sets, SETS after reset, and takes the next set round
 robin (0 to SETS - 1) when a task starts and a set is free. The factor
-context writes the T words as the Gram entries arrive and the L words as
-they are formed. The tail context writes dm and the bias words, and for a
-flagged segment then rewrites all 80 words as zero. The tail has the write
+context writes the T words as the Gram entries arrive and then the L' words
+as they are formed, each once u is known. The factor writer checks the range
+of section 2.6 on the rounded L' word and flags the factor task in the next
+cycle, which is before its hand-off. The tail context writes the dm words
+with u in bits 21 to 18 and the bias words, and for a flagged segment then
+rewrites all 80 words as zero. The tail has the write
 port when both have a word. The Solve token is offered once the tail has
 written its last word and every SINR is formed, so the whole set is in array
 B when the token leaves. The factor context of the next task may hold a
@@ -687,7 +716,9 @@ formed as four partial products of at most 16 by 16 bits. A stage holds at
 most one carry-propagate add of 24 bits or more. Range checks and
 saturations may follow that add in its stage, as the pivot check and the
 saturation of section 2.6 follow the accumulator and the rounding of the
-parameter words is followed by its saturation in the writer. The storage is
+parameter words is followed by its saturation in the writer. The shift of
+an L' word (section 2.9) comes from u through a 5-bit add, and the range
+check of section 2.6 is made on the shifted sum beside the saturation. The storage is
 in flops.
 
 5.2 Synthesis and layout
@@ -703,14 +734,18 @@ added.
    ==========================  ===============  =====================
    Figure                      Result           Without covariance
    ==========================  ===============  =====================
-   cells                       496,101          99,924
-   registers                   51,183           15,144
-   area (um^2)                 68,483           14,108
-   slack, ideal wires          +44 ps           +580 ps
-   slack, layout estimate      +511 ps          +1,015 ps
+   cells                       501,858          99,924
+   registers                   52,297           15,144
+   area (um^2)                 69,592           14,108
+   slack, ideal wires          +108 ps          +580 ps
+   slack, layout estimate      +457 ps          +1,015 ps
    ==========================  ===============  =====================
 
-The covariance program accounts for the growth. Its two contexts hold about
+The layer exponents of section 2.3 added 1,057 register bits and 1.9% of
+the area to the same synthesis of the unit without them (493,039 cells,
+51,240 registers, 68,285 um^2). Most of the bits are the own terms, their
+operands and S''. The covariance program accounts for the rest of the
+growth over the unit without it. Its two contexts hold about
 30,000 register bits, and their R, t and l entries are read through wide
 multiplexers for the operands of the six lanes, which make up most of the
 cells. The worst path by ideal wires runs from the inverse program into the
@@ -750,22 +785,22 @@ The intervals between tasks are measured with the Gram entries and the
 variance beats always available, no backpressure and first-pass and
 feedback tasks in the order of the vectors (``make run-interval-ldl``). At
 NL = 8 the mean is 158 cycles and the largest 166, against a limit of 160
-on the mean. A first-pass task takes 159 cycles and a feedback task 158,
-with single intervals of 151 and 166 where the pass changes. The interval
+on the mean. A first-pass task takes 160 cycles and a feedback task 158,
+with single intervals of 152 and 166 where the pass changes. The interval
 at NL = 8 is bound by the pivot chain and the V and q entries of the last
-row. At NL = 8 the factor program keeps 3.92 of the 20 multipliers busy on
-average (20%, ``m_perf_mul``). The covariance program adds nothing to these
-tasks.
+row, and the tail of the task before ends a few cycles ahead of it. At
+NL = 8 the factor program keeps 3.97 of the 20 multipliers busy on average
+(20%, ``m_perf_mul``). The covariance program adds nothing to these tasks.
 
 On IRC first-pass tasks the interval is measured with the covariance
 records of the ``irc`` set sent in turn beside the NL = 8 tasks of the
 ``full_layers`` set, the Gram entries of each task held until its
 whitening set is complete, as in the pipeline, and every set released at
 once (``make run-interval-ldl-irc``). The whitening sets come every 226
-cycles on average and the Solve tokens every 236, against a limit of 250
-on the mean. A record takes 456 cycles on average from its first beat to
-word 136, and 603 at most, so the two contexts overlap. The 20 multipliers
-are busy 12.19 of 20 on average. The covariance program is bound by its
+cycles on average and the Solve tokens every 235, against a limit of 250
+on the mean. A record takes 455 cycles on average from its first beat to
+word 136, and 606 at most, so the two contexts overlap. The 20 multipliers
+are busy 12.29 of 20 on average. The covariance program is bound by its
 lanes.
 
 The intervals at smaller NL are not measured. Every task writes its 80
