@@ -35,7 +35,7 @@ the implied binary point, and the text gives the operations on the
 integers. Indices run over 0 to NL - 1, and j < i for an entry of L.
 
 The working word W is s9.19 in 29 bits, sized by the error budget of the
-arithmetic chapter, section 9. Unless stated otherwise, an entry of A, t, d,
+arithmetic chapter, section 9.1. Unless stated otherwise, an entry of A, t, d,
 L or V is a W word per component.
 
 A product of two complex W words is exact:
@@ -71,13 +71,31 @@ The prior term p_k of layer k is u4.19 in 23 bits:
 p_k is N0~ / sigma_k^2 limited to just below 16. A layer whose prior term
 reaches the limit is equalized as if its variance were N0~ / 16, which
 keeps its beta large enough for the resolution of S_k (arithmetic chapter,
-section 9). Because beta and the SINR below use the same p_k, x stays
+section 9.2). Because beta and the SINR below use the same p_k, x stays
 unbiased. The first-pass term is at most 2 and never reaches the limit.
 
 The entries of A are:
 
 * a_kk = Tw_kk + p_k (real)
 * a_ij = conj(Tw_ji) for i > j
+
+The layer exponents u_k balance A as A' = U A U with U = diag(2^u_k)
+(arithmetic chapter, section 5.1). They are taken from the diagonal of A
+against the largest diagonal entry of the first pass, which both passes
+derive from the same T~ and N0~:
+
+* E = msb(Tw_max + rnd(N0~, 3)), with Tw_max the largest Tw_kk, or 0 if
+  that sum is 0
+* u_k = min(floor((E - m_k) / 2), 6), with m_k = msb(a_kk), or 0 for a_kk <=
+  0
+
+The block exponent puts the larger of the largest T~_kk and N0~ in [1, 2),
+so E lies in 19 to 21 for any segment with a nonzero T~ or N0~. An
+unflagged segment has a_kk >= d_k >= 256, and a_kk is below 2^24, so u_k lies
+in -2 to 6. On the first pass a_kk never exceeds the largest first-pass
+entry, so u_k >= 0 there. A layer whose prior term is large gets a small or
+negative u_k, which scales its c down and its z up, and a weak layer a large
+one. u_k is known once the last diagonal entry of T~ and every p_k are in.
 
 2.4 Factorization
 -----------------
@@ -96,9 +114,9 @@ III), with t_ij = l_ij d_j. For j = 0 to NL - 1, in order:
 1 / d_j is close to r_j 2^(1 - e_j). A pivot below the threshold of section
 2.6, including a pivot of zero or below, flags the segment and is raised to
 the threshold before its reciprocal is formed. Every pivot therefore has
-e_j >= 8, the shift of step 4 is at least 7, and emin - 2 in section 2.7 is
-at least 6. The l, dm and tail terms of a flagged segment are formed with
-these values and then discarded, and the task hands off as any other.
+e_j >= 8, and the shift of step 4 is at least 7. The l, dm and tail terms
+of a flagged segment are formed with these values and then discarded, and
+the task hands off as any other.
 
 2.5 Inverse of L
 ----------------
@@ -109,17 +127,26 @@ NL - 1, in order of i:
 * v_ik = sat_29(rnd(-shl(l_ik, 19) - sum over m = k + 1 to i - 1 of
   cmul(l_im, v_mk), 19)).
 
-The D^-1 mantissas share the task exponent emin = min over j of e_j:
+The balanced pivots d'_j = 4^u_j d_j have the exponents e'_j = e_j + 2 u_j,
+and the D'^-1 mantissas share the task exponent emin = min over j of
+e'_j:
 
-* dm_j = rnd(r_j, e_j - emin), u0.18
-* eD = 19 - emin, and 1 / d_j is close to dm_j 2^(-18) 2^eD
+* dm_j = rnd(r_j, e'_j - emin), u0.18
+* eD = 19 - emin, and 1 / d'_j is close to dm_j 2^(-18) 2^eD
 
-The diagonal of A^-1 = V^H D^-1 V is formed without A^-1:
+e'_j never exceeds E, and is at least 4, so emin lies in 4 to 21 and eD in
+-2 to 15. The diagonal of A'^-1 = V'^H D'^-1 V', with V' = U V U^-1, is
+formed without A'^-1:
 
-* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 19) for i > k
-* S_k = rnd(shl(dm_k, 19) + sum over i > k of q_ik dm_i, 18)
+* q_ik = rnd(v_ik,re^2 + v_ik,im^2, 19 - 2 (u_i - u_k)) for i > k, the
+  squared magnitude of v'_ik, with a shift of 3 to 35
+* S''_k = rnd(sum over i > k of q_ik dm_i, 18), and 0 for k = NL - 1
+* S_k = S''_k + 2 dm_k
 
-S_k is u9.19 in 28 bits and (A^-1)_kk = S_k 2^(-19) 2^eD.
+S_k is u9.19 in 28 bits, (A'^-1)_kk = S_k 2^(-19) 2^eD and (A^-1)_kk =
+4^u_k (A'^-1)_kk. S_k equals rnd(shl(dm_k, 19) + sum over i > k of q_ik
+dm_i, 18), because the first term is a multiple of 2^18. S''_k is kept
+apart for beta (section 2.7).
 
 2.6 Pivot threshold and flag
 ----------------------------
@@ -129,8 +156,9 @@ when any of these holds:
 
 * d_j < 256 for some j, which catches a rounding residue of either sign
   together with a negative or zero pivot
-* rnd(l_ij, 7) lies outside -2^17 to 2^17 - 1 in either component, where L
-  would saturate its s5.12 output
+* rnd(l_ij, 7 - u_i + u_j) lies outside -2^17 to 2^17 - 1 in either
+  component, where L' would saturate its s5.12 word (a shift of -1 is a
+  shift left by one)
 * the rounded sum of step 3 of section 2.4 or of section 2.5 lies outside
   the 29-bit range in either component
 * q_ik >= 2^28 or S_k >= 2^28
@@ -167,29 +195,38 @@ segment's LLRs as zero.
 
 For each layer k < NL of an unflagged segment, with the common scale 2^-s
 cancelled, beta_k = 1 - p_k (A^-1)_kk and SINR_k = beta_k / (N0~
-(A^-1)_kk). They are formed as follows:
+(A^-1)_kk). The first term of (A^-1)_kk is 1 / d_k, and the others form
+S''_k, so beta_k is the pivot's own term o_k = 1 - p_k / d_k less p_k times
+the others. o_k is formed from the smaller of p_k and d_k - p_k, so that the
+error of r_k scales the smaller part. A layer whose prior is nearly certain
+has p_k / d_k close to 1 and beta_k close to 0, where 1 - p_k (A^-1)_kk
+would lose beta in the error of r_k. The terms are formed as follows:
 
-1. beta_k = 2^21 - rnd(p_k S_k, emin - 2), s1.21 (the product is exact, the
-   shift is at least 6).
-2. If beta_k < 2^5 (beta below 2^-16) the layer is clamped: gm_k = 0, sh_k
+1. If 2 p_k <= d_k, o_k = 2^21 - rnd(p_k r_k, e_k - 3), and otherwise o_k =
+   rnd((d_k - p_k) r_k, e_k - 3), in s1.21 (the products are exact and the
+   shift is at least 5).
+2. beta_k = o_k - rnd(p'_k S''_k, emin + 2), with p'_k = p_k 2^(2 u_k + 4)
+   (exact, below 2^26). The product is exact and the shift is at least 6.
+3. If beta_k < 2^5 (beta below 2^-16) the layer is clamped: gm_k = 0, sh_k
    = 0, SINRM = 0, SINRE = 0 and DB = -32768 (-128 dB). Its x equals mu,
-   and its LLRs are zero. Steps 3 to 6 apply to the other layers. The
-   reciprocals and products of steps 3 to 5 are still issued for a clamped
+   and its LLRs are zero. Steps 4 to 7 apply to the other layers. The
+   reciprocals and products of steps 4 to 6 are still issued for a clamped
    layer and their results are discarded, so the unit's busy count does not
    depend on the clamp.
-3. (rb, eb) = recip(beta_k) and h = eb - 2 - eD. If h >= 0 then gm_k = rb
-   and sh_k = h, else gm_k = 2^18 - 1 and sh_k = 0.
-4. den_k = N0~ S_k, exact (52 bits). If den_k = 0 the SINR is clamped as in
-   step 6.
-5. (rd, ed) = recip(den_k), P = beta_k rd, n = msb(P) and m' = rnd(P, n -
+4. (rb, eb) = recip(beta_k) and h = eb - 1 - eD - u_k. If h >= 0 then gm_k
+   = rb and sh_k = h, else gm_k = 2^18 - 1 and sh_k = 0.
+5. den_k = N0~ S_k, exact (52 bits). If den_k = 0 the SINR is clamped as in
+   step 7.
+6. (rd, ed) = recip(den_k), P = beta_k rd, n = msb(P) and m' = rnd(P, n -
    15). If m' = 2^16 then m = 2^15 and n is incremented, else m = m'. The
-   exponent is e = n + emin - 17 - ed.
-6. If den_k = 0 or e >= 20, then m = 2^15 and e = 20 (SINR 2^20, about 60.2
+   exponent is e = n + emin - 17 - ed - 2 u_k.
+7. If den_k = 0 or e >= 20, then m = 2^15 and e = 20 (SINR 2^20, about 60.2
    dB).
 
-Step 3 makes array B's step 5 give x_k = z_k / beta_k in s2.13, with z in
-s3.14 scaled by 2^-eD. The clamp in step 3 limits the gain for a small beta
-together with a small pivot.
+Step 4 makes array B's step 5 give x_k = z_k / beta_k in s2.13, with the z
+of array B in s3.14 scaled by 2^(1 - eD - u_k), which holds the guard bit
+of the scaling step and z = U z'. The clamp in step 4 limits the gain for a
+small beta together with a small pivot.
 
 2.8 SINR in dB
 --------------
@@ -215,11 +252,14 @@ or above NL, and every bit not listed, is zero.
    ==========  ========================================================
    Word        Value
    ==========  ========================================================
-   L_ij        sat_18(rnd(l_ij, 7)) per component, s5.12
-   dm_j        dm_j of section 2.5, u0.18
-   gm_k, sh_k  section 2.7, step 3
+   L'_ij       sat_18(rnd(l_ij, 7 - u_i + u_j)) per component, s5.12
+   dm_j, u_j   dm_j of section 2.5 in u0.18, u_j of section 2.3 in 4 bits
+   gm_k, sh_k  section 2.7, step 4
    T_ij        sat_18(rnd(Tw_ij, 3)) per component, s1.16, both passes
    ==========  ========================================================
+
+The L' words of a task can be written only once u is known, which is after
+the last diagonal entry of T~ has arrived.
 
 2.10 Solve token
 ----------------
@@ -273,8 +313,8 @@ largest errors it reports are listed in the table below.
    ==========================  ==============
    Term                        Largest error
    ==========================  ==============
-   reported SINR               0.0008 dB
-   beta                        4.6 10^-5
+   reported SINR               0.0006 dB
+   beta                        4.7 10^-5
    ==========================  ==============
 
 The error comes mostly from the cancellation in beta = 1 - p_k (A^-1)_kk,
@@ -347,19 +387,22 @@ The module files are listed in the table below.
    ``thm_ldl``               tail context, hand-off, lanes and multiplier activity
    ``thm_ldl_input``         Gram and variance input, factor task registers
    ``thm_ldl_fprog``         factor program
+   ``thm_ldl_layer_exp``     layer exponents u_k of the factor task
    ``thm_ldl_iprog``         inverse program (V and q)
    ``thm_ldl_tprog``         tail program (S, beta, den and P)
-   ``thm_ldl_issue``         operand readiness, lane choice and lane state
+   ``thm_ldl_issue``         operand readiness, own-term choice, lane choice and lane state
    ``thm_ldl_store``         factor and tail stores, operand choice between them
-   ``thm_ldl_factor_store``  T~, variances, p, pivot and variance reciprocals, t, l, V
-                             and q, their valid bits, operands and write-back
-   ``thm_ldl_tail_store``    copies of p and q, dm, S, beta, den and P, the beta and den
-                             reciprocals, valid bits, operands and write-back
+   ``thm_ldl_factor_store``  T~, variances, p, u, pivot and variance reciprocals, t, l, V,
+                             q and own terms, their valid bits, operands and write-back
+   ``thm_ldl_tail_store``    copies of p, u, q and the own terms, dm, S, S'', beta, den
+                             and P, the beta and den reciprocals, valid bits, operands
+                             and write-back
    ``thm_ldl_retire``        lane results decoded into valid bits and flag terms
    ``thm_ldl_lane``          complex multiply-accumulate lane, three real multipliers
    ``thm_ldl_rq``            reciprocal requests and result routing
    ``thm_ldl_pset``          parameter-set credits and hand-off to the tail
-   ``thm_ldl_writer``        factor and tail writers of the parameter words
+   ``thm_ldl_writer``        factor and tail writers of the parameter words, range check
+                             of L'
    ``thm_ldl_token``         SINR results of the tail task and the Solve token
    ``thm_ldl_sinr``          SINR mantissa, exponent and dB of one layer
    ``thm_ldl_db_table``      dB table G, generated
@@ -383,9 +426,9 @@ Both tables are written by ``scripts/gen_recip_table.py``.
 
 The operands of a lane come from the factor store for the operations of
 the factor and inverse programs, and from the tail store for those of the
-tail program. At the hand-off the factor store passes p, the pivot
-reciprocals, emin and q to the tail store, which forms dm and its copy of q
-from them in the same cycle.
+tail program. At the hand-off the factor store passes p, u, the pivot
+reciprocals, emin, the own terms and q to the tail store, which forms dm
+and its copy of q from them in the same cycle.
 
 4.2 Lanes
 ---------
@@ -420,13 +463,15 @@ their own.
    5      accumulator     61-bit sum, negated term for a subtraction
    =====  ==============  ======================================================
 
-An operation is one sum of section 2 (one entry of p, d, t, l, V, q, S,
+An operation is one sum of section 2 (one entry of p, d, t, l, V, q, S, o,
 beta, den or P, or one d, t or l of R), issued as one beat per product. Its
 initial term enters the accumulator on the first beat, scaled to the
 products' binary point with the rounding constant of the final shift. The result leaves in the cycle of
-the last accumulation. A write-back shift by 19 (d, t, V, q) or 18 (S) is
+the last accumulation. A write-back shift by 19 (d, t, V) or 18 (S) is
 wiring, so a dependent operation can issue five cycles after the beat it
-depends on.
+depends on. The shift of q depends on u (3 to 35), so q is rounded in
+stage 4 as a single-beat product, and the shift field of a lane is 6 bits
+wide.
 
 The modes of a lane and the multipliers that each keeps busy are listed in
 the table below.
@@ -440,7 +485,7 @@ the table below.
    real part       2            d and d of R (Re(a conj(b))), q (squared magnitude,
                                 a conj(a))
    scale           2            l and l of R (a complex entry times a real reciprocal)
-   real            1            p, S, beta, den and P
+   real            1            p, S, o, beta, den and P
    ==============  ===========  =================================================
 
 The real-part mode forms a_re^2 + a_im^2 of q as the real part of a
@@ -493,20 +538,41 @@ planned. Three programs issue operations in their own order:
 * the tail program of the task before, with S, beta and den, and P_k =
   beta_k rd
 
+The own term o_k of each layer of the factor task is issued beside them,
+lowest layer first, once the reciprocal of d_k is in. Its operand (p_k, or
+d_k - p_k with its flag) is chosen in the cycle after d_k is written.
+
 A free lane takes the first ready operation of the factor program, except
 that the t operations, which have slack until the next pivot, yield to the
-inverse program. The tail program takes what is left. d_(j+1) is taken before
+inverse program. The tail program takes what is left, and an own term takes
+a beat that all three leave. Each own term is a single beat with no
+operation waiting on it before the hand-off, so it never delays the pivot
+chain. With the own terms above the tail, the tail of an NL = 8 task ran
+past the factor task and set the interval. d_(j+1) is taken before
 its last operand is written and waits in its lane, so the chain from one
 pivot to the next is the reciprocal, one l and one product of d, 16 cycles.
 Column 0 of t is conj(Tw) of row 0 and v_(r,r-1) is -l_(r,r-1). Both are
 written directly, without a lane, v_(r,r-1) in the cycle after l_(r,r-1)
 from the stored value.
 
-A task is handed from the factor context to the tail context once every l
-and pivot reciprocal is written, every q operation has issued its beat, the
-factor writer has written the task's T and L words, and the tail of the task
-before has sent its token. The hand-off copies q, the prior terms, emin,
-N0~, the token and the block exponent, and forms dm. The q entries still
+The layer exponents of section 2.3 are formed in ``thm_ldl_layer_exp``. It
+takes the layers in order, each once its diagonal entry of T~ and its prior
+term are in, and keeps the largest Tw_kk and msb(a_kk) of each layer. Two
+cycles after the last layer it forms E and all u_k at once, so u is known
+five cycles after the last Gram entry. A q operation waits for u, and so do
+the L' words of the factor writer, which follow the T words and therefore
+the last Gram entry anyway. emin is the least e_k + 2 u_k over the layers
+whose pivot reciprocal is in, formed in a register once u is known.
+
+A task is handed from the factor context to the tail context once every l,
+pivot reciprocal and own term is written, emin holds every layer, every q
+operation has issued its beat, the factor writer has written the task's T
+and L' words, and the tail of the task before has sent its token. The
+hand-off copies q, the prior terms, u, the own terms, emin, N0~, the token
+and the block exponent, and forms dm. The tail forms S_k with the initial
+term 2 dm_k as before, and S''_k = S_k - 2 dm_k in the cycle after S_k is
+written. beta_k waits for S''_k, with o_k as its initial term, and den_k
+waits with it. The q entries still
 in the lanes land in the tail's copy within four cycles of the hand-off,
 and their range checks flag the tail's segment. S waits for its q entries
 through valid bits of the copy. The next task's Gram entries are accepted
@@ -518,9 +584,12 @@ cycles.
 
 The unit counts free sets, SETS after reset, and takes the next set round
 robin (0 to SETS - 1) when a task starts and a set is free. The factor
-context writes the T words as the Gram entries arrive and the L words as
-they are formed. The tail context writes dm and the bias words, and for a
-flagged segment then rewrites all 80 words as zero. The tail has the write
+context writes the T words as the Gram entries arrive and then the L' words
+as they are formed, each once u is known. The factor writer checks the range
+of section 2.6 on the rounded L' word and flags the factor task in the next
+cycle, which is before its hand-off. The tail context writes the dm words
+with u in bits 21 to 18 and the bias words, and for a flagged segment then
+rewrites all 80 words as zero. The tail has the write
 port when both have a word. The Solve token is offered once the tail has
 written its last word and every SINR is formed, so the whole set is in array
 B when the token leaves. The factor context of the next task may hold a
@@ -647,7 +716,9 @@ formed as four partial products of at most 16 by 16 bits. A stage holds at
 most one carry-propagate add of 24 bits or more. Range checks and
 saturations may follow that add in its stage, as the pivot check and the
 saturation of section 2.6 follow the accumulator and the rounding of the
-parameter words is followed by its saturation in the writer. The storage is
+parameter words is followed by its saturation in the writer. The shift of
+an L' word (section 2.9) comes from u through a 5-bit add, and the range
+check of section 2.6 is made on the shifted sum beside the saturation. The storage is
 in flops.
 
 5.2 Synthesis and layout
@@ -663,14 +734,18 @@ added.
    ==========================  ===============  =====================
    Figure                      Result           Without covariance
    ==========================  ===============  =====================
-   cells                       496,101          99,924
-   registers                   51,183           15,144
-   area (um^2)                 68,483           14,108
-   slack, ideal wires          +44 ps           +580 ps
-   slack, layout estimate      +511 ps          +1,015 ps
+   cells                       501,858          99,924
+   registers                   52,297           15,144
+   area (um^2)                 69,592           14,108
+   slack, ideal wires          +108 ps          +580 ps
+   slack, layout estimate      +457 ps          +1,015 ps
    ==========================  ===============  =====================
 
-The covariance program accounts for the growth. Its two contexts hold about
+The layer exponents of section 2.3 added 1,057 register bits and 1.9% of
+the area to the same synthesis of the unit without them (493,039 cells,
+51,240 registers, 68,285 um^2). Most of the bits are the own terms, their
+operands and S''. The covariance program accounts for the rest of the
+growth over the unit without it. Its two contexts hold about
 30,000 register bits, and their R, t and l entries are read through wide
 multiplexers for the operands of the six lanes, which make up most of the
 cells. The worst path by ideal wires runs from the inverse program into the
@@ -710,22 +785,22 @@ The intervals between tasks are measured with the Gram entries and the
 variance beats always available, no backpressure and first-pass and
 feedback tasks in the order of the vectors (``make run-interval-ldl``). At
 NL = 8 the mean is 158 cycles and the largest 166, against a limit of 160
-on the mean. A first-pass task takes 159 cycles and a feedback task 158,
-with single intervals of 151 and 166 where the pass changes. The interval
+on the mean. A first-pass task takes 160 cycles and a feedback task 158,
+with single intervals of 152 and 166 where the pass changes. The interval
 at NL = 8 is bound by the pivot chain and the V and q entries of the last
-row. At NL = 8 the factor program keeps 3.92 of the 20 multipliers busy on
-average (20%, ``m_perf_mul``). The covariance program adds nothing to these
-tasks.
+row, and the tail of the task before ends a few cycles ahead of it. At
+NL = 8 the factor program keeps 3.97 of the 20 multipliers busy on average
+(20%, ``m_perf_mul``). The covariance program adds nothing to these tasks.
 
 On IRC first-pass tasks the interval is measured with the covariance
 records of the ``irc`` set sent in turn beside the NL = 8 tasks of the
 ``full_layers`` set, the Gram entries of each task held until its
 whitening set is complete, as in the pipeline, and every set released at
 once (``make run-interval-ldl-irc``). The whitening sets come every 226
-cycles on average and the Solve tokens every 236, against a limit of 250
-on the mean. A record takes 456 cycles on average from its first beat to
-word 136, and 603 at most, so the two contexts overlap. The 20 multipliers
-are busy 12.19 of 20 on average. The covariance program is bound by its
+cycles on average and the Solve tokens every 235, against a limit of 250
+on the mean. A record takes 455 cycles on average from its first beat to
+word 136, and 606 at most, so the two contexts overlap. The 20 multipliers
+are busy 12.29 of 20 on average. The covariance program is bound by its
 lanes.
 
 The intervals at smaller NL are not measured. Every task writes its 80
