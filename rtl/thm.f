@@ -38,6 +38,7 @@ rtl/thm_map_tanh_table.v
 rtl/thm_map_unpack.v
 rtl/thm_mfg.v
 rtl/thm_mfg_array.v
+rtl/thm_mfg_issue.v
 rtl/thm_mfg_norm.v
 rtl/thm_mfg_rebuf.v
 rtl/thm_mfg_sched.v
@@ -61,5 +62,7 @@ rtl/thm_sub.v
 rtl/thm_sub_group.v
 rtl/thm_sub_lane.v
 rtl/thm_sub_par.v
+rtl/thm_sub_whiten_sets.v
+rtl/thm_sub_whiten_store.v
 rtl/thm_sub_whiten.v
 rtl/thm_top.v
