@@ -152,6 +152,8 @@
 `define THM_SUB_TAGW        6       // batch tag
 `define THM_SUB_OPW         3       // operation kind
 `define THM_SUB_SHIFTW      6       // lane output shift
+`define THM_SUB_LEXPW       4       // layer exponent u, two's complement
+`define THM_SUB_CREW        288     // c of one RE, 8 layers of two 18-bit halves
 `define THM_PARHW           18      // parameter word, one half
 `define THM_SUB_GROUPS      8       // lane groups
 `define THM_SUB_LCNTW       3       // lanes of a group busy in a cycle
@@ -161,6 +163,7 @@
 `define THM_WH_ACCW         80      // Whiten accumulator, I in [39:0]
 `define THM_WH_ROWW         4       // row of the X store
 `define THM_WH_XSHW         4       // rounding shift xsh of X~
+`define THM_WH_HSW          4       // column exponent hs of H
 `define THM_WH_BANKS        4       // whitening set banks
 `define THM_WH_BANKW        2       // whitening set bank
 `define THM_WH_BANKAW       7       // word address in a bank, set in the top bit

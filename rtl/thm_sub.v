@@ -139,26 +139,26 @@ module thm_sub #(
       .count(tq_count)
   );
 
-  wire                  task_pass = tq_data[14];
-  wire [           3:0] task_nl = tq_data[13:10];
-  wire [           7:0] task_nre = tq_data[9:2];
-  wire [           1:0] task_set = tq_data[1:0];
+  wire                     task_pass = tq_data[14];
+  wire [              3:0] task_nl = tq_data[13:10];
+  wire [              7:0] task_nre = tq_data[9:2];
+  wire [              1:0] task_set = tq_data[1:0];
 
   // --------------------------------------------------------------------------
   // Input staging, one batch of four REs
   // --------------------------------------------------------------------------
-  reg                   stage_full;
-  reg  [           2:0] hhy_count;
-  reg  [           2:0] mu_count;
-  reg  [           7:0] re_count;
-  reg  [         255:0] stage_hhy                      [0:3];
-  reg  [         255:0] stage_mu                       [0:3];
-  reg                   stage_pass;
-  reg  [  `THM_NLW-1:0] stage_nl;
-  reg  [`THM_PSETW-1:0] stage_set;
-  reg                   stage_tlast;
+  reg                      stage_full;
+  reg  [              2:0] hhy_count;
+  reg  [              2:0] mu_count;
+  reg  [              7:0] re_count;
+  reg  [`THM_SUB_CREW-1:0] stage_c                        [0:3];
+  reg  [            255:0] stage_mu                       [0:3];
+  reg                      stage_pass;
+  reg  [     `THM_NLW-1:0] stage_nl;
+  reg  [   `THM_PSETW-1:0] stage_set;
+  reg                      stage_tlast;
 
-  wire                  fill = tq_valid && !stage_full;
+  wire                     fill = tq_valid && !stage_full;
   assign s_seg_ready = fill && !task_pass && (hhy_count != 3'd4);
   assign s_hhy_ready = fill && task_pass && (hhy_count != 3'd4);
   assign s_mu_ready  = fill && task_pass && (mu_count != 3'd4);
@@ -173,13 +173,52 @@ module thm_sub #(
 
   assign tq_pop = task_end;
 
+  // c = sat_18(shl(b, 2 + u)) of one component on the first pass
+  function [17:0] first_c;
+    input [15:0] b;
+    input [3:0] u;
+    reg [ 3:0] shift;
+    reg [25:0] wide;
+    begin
+      shift = u + 4'd2;
+      wide  = {{10{b[15]}}, b} << shift;
+      if ((&wide[25:17]) || !(|wide[25:17])) begin
+        first_c = wide[17:0];
+      end else begin
+        first_c = wide[25] ? 18'h20000 : 18'h1ffff;
+      end
+    end
+  endfunction
+
+  // The feedback pass keeps b in the word, as the initial term of T mu
+  function [`THM_SUB_CREW-1:0] feedback_c;
+    input [`THM_REW-1:0] b;
+    integer k;
+    begin
+      for (k = 0; k < `THM_NL; k = k + 1) begin
+        feedback_c[36*k+:36] = {b[32*k+16+:16], 2'b00, b[32*k+:16], 2'b00};
+      end
+    end
+  endfunction
+
+  wire    [`THM_NL*`THM_SUB_LEXPW-1:0] task_exp;
+  reg     [         `THM_SUB_CREW-1:0] seg_c;
+  integer                              ki;
+
+  always @(*) begin
+    for (ki = 0; ki < `THM_NL; ki = ki + 1) begin
+      seg_c[36*ki+:18]    = first_c(s_seg_data[32*ki+:16], task_exp[4*ki+:4]);
+      seg_c[36*ki+18+:18] = first_c(s_seg_data[32*ki+16+:16], task_exp[4*ki+:4]);
+    end
+  end
+
   always @(posedge clk) begin
     if (seg_take) begin
-      stage_hhy[hhy_count[1:0]] <= s_seg_data;
+      stage_c[hhy_count[1:0]] <= seg_c;
     end
     if (hhy_take) begin
-      stage_hhy[hhy_count[1:0]]      <= s_hhy_data[255:0];
-      stage_hhy[hhy_count[1:0]+2'd1] <= s_hhy_data[511:256];
+      stage_c[hhy_count[1:0]]      <= feedback_c(s_hhy_data[255:0]);
+      stage_c[hhy_count[1:0]+2'd1] <= feedback_c(s_hhy_data[511:256]);
     end
     if (mu_take) begin
       stage_mu[mu_count[1:0]] <= s_mu_data;
@@ -219,9 +258,7 @@ module thm_sub #(
   // Lanes read the staging registers in the cycle after the grant, while a
   // new beat may already be taken. Its write lands one edge later and never
   // reaches the lanes.
-  wire [`THM_SUB_LANES*`THM_REW-1:0] load_hhy = {
-    stage_hhy[3], stage_hhy[2], stage_hhy[1], stage_hhy[0]
-  };
+  wire [`THM_SUB_LANES*`THM_SUB_CREW-1:0] load_c = {stage_c[3], stage_c[2], stage_c[1], stage_c[0]};
   wire [`THM_SUB_LANES*`THM_REW-1:0] load_mu =
       stage_pass ? {stage_mu[3], stage_mu[2], stage_mu[1], stage_mu[0]} : 1024'd0;
 
@@ -322,6 +359,8 @@ module thm_sub #(
   wire [                  GROUPS*`THM_PSETW-1:0] rd_set;
   wire [                  GROUPS*`THM_PARAW-1:0] rd_addr;
   wire [                   GROUPS*`THM_PARW-1:0] rd_data;
+  wire [                 GROUPS*`THM_LAYERW-1:0] rd_layer;
+  wire [              GROUPS*`THM_SUB_LEXPW-1:0] rd_exp;
   wire [              GROUPS*`THM_SUB_SLOTS-1:0] x_full;
   wire [GROUPS*`THM_SUB_SLOTS*`THM_SUB_TAGW-1:0] x_tag;
   wire [     GROUPS*`THM_SUB_SLOTS*`THM_NLW-1:0] x_nl;
@@ -344,7 +383,11 @@ module thm_sub #(
       .s_par_data(s_par_data),
       .rd_set    (rd_set),
       .rd_addr   (rd_addr),
-      .rd_data   (rd_data)
+      .rd_data   (rd_data),
+      .rd_layer  (rd_layer),
+      .rd_exp    (rd_exp),
+      .task_set  (task_set),
+      .task_exp  (task_exp)
   );
 
   genvar g;
@@ -363,7 +406,7 @@ module thm_sub #(
           .bat_set   (stage_set),
           .bat_tag   (tag_reg),
           .bat_tlast (stage_tlast),
-          .load_hhy  (load_hhy),
+          .load_c    (load_c),
           .load_mu   (load_mu),
           .fin_valid (fin_valid[g]),
           .fin_set   (fin_set[2*g+:2]),
@@ -371,6 +414,8 @@ module thm_sub #(
           .rd_set    (rd_set[2*g+:2]),
           .rd_addr   (rd_addr[7*g+:7]),
           .rd_data   (rd_data[36*g+:36]),
+          .rd_layer  (rd_layer[3*g+:3]),
+          .rd_exp    (rd_exp[4*g+:4]),
           .x_full    (x_full[2*g+:2]),
           .x_tag     (x_tag[12*g+:12]),
           .x_nl      (x_nl[8*g+:8]),

@@ -17,7 +17,7 @@ module thm_sub_group #(
     input  wire [                  `THM_PSETW-1:0] bat_set,
     input  wire [               `THM_SUB_TAGW-1:0] bat_tag,
     input  wire                                    bat_tlast,
-    input  wire [     `THM_SUB_LANES*`THM_REW-1:0] load_hhy,
+    input  wire [`THM_SUB_LANES*`THM_SUB_CREW-1:0] load_c,
     input  wire [     `THM_SUB_LANES*`THM_REW-1:0] load_mu,
     // batch end, for the set counts
     output wire                                    fin_valid,
@@ -27,6 +27,8 @@ module thm_sub_group #(
     output wire [                  `THM_PSETW-1:0] rd_set,
     output wire [                  `THM_PARAW-1:0] rd_addr,
     input  wire [                   `THM_PARW-1:0] rd_data,
+    output wire [                 `THM_LAYERW-1:0] rd_layer,
+    input  wire [              `THM_SUB_LEXPW-1:0] rd_exp,
     // finished x
     output wire [              `THM_SUB_SLOTS-1:0] x_full,
     output wire [`THM_SUB_SLOTS*`THM_SUB_TAGW-1:0] x_tag,
@@ -69,6 +71,8 @@ module thm_sub_group #(
   localparam ADDR_DM = 7'd28;
   localparam ADDR_GM = 7'd36;
   localparam SH_MAX = 6'd36;
+  localparam TMU_SHIFT = 6'd15;
+  localparam V_SHIFT = 6'd17;
 
   // --------------------------------------------------------------------------
   // Slot state
@@ -188,7 +192,7 @@ module thm_sub_group #(
         op_reads_init = (term == 3'd0);
         op_first      = (term == 3'd0);
         op_last       = (term == nlm1);
-        op_shift      = 6'd15;
+        op_shift      = TMU_SHIFT - {{2{rd_exp[3]}}, rd_exp};
         if (term == nlm1) begin
           nx_term = 3'd0;
           nx_row  = row + 3'd1;
@@ -220,7 +224,7 @@ module thm_sub_group #(
         op_real  = 1'b1;
         op_src   = scl_idx;
         op_sub   = 1'b0;
-        op_shift = 6'd18;
+        op_shift = V_SHIFT;
         op_dest  = scl_idx;
         if (term == nlm1) begin
           if (cur_nl == 4'd1) begin
@@ -283,6 +287,7 @@ module thm_sub_group #(
   assign rd_valid  = issue;
   assign rd_set    = set_reg[turn];
   assign rd_addr   = op_addr;
+  assign rd_layer  = row;
 
   // --------------------------------------------------------------------------
   // Slot state update
@@ -519,7 +524,7 @@ module thm_sub_group #(
           .iss_byp_init(iss_byp_init),
           .load_valid  (load_valid),
           .load_slot   (load_slot),
-          .load_hhy    (load_hhy[256*g+:256]),
+          .load_c      (load_c[288*g+:288]),
           .load_mu     (load_mu[256*g+:256]),
           .x_slot      (x_slot),
           .x_data      (x_data[256*g+:256]),

@@ -28,7 +28,7 @@ module thm_sub_lane (
     // batch load
     input  wire                       load_valid,
     input  wire                       load_slot,
-    input  wire [       `THM_REW-1:0] load_hhy,
+    input  wire [  `THM_SUB_CREW-1:0] load_c,
     input  wire [       `THM_REW-1:0] load_mu,
     // x read
     input  wire                       x_slot,
@@ -57,6 +57,12 @@ module thm_sub_lane (
   localparam WKIND_SCL = 2'd1;
   localparam WKIND_BCK = 2'd2;
   localparam WKIND_TW = 2'd3;
+
+  // Shifts of the results kept in the slot registers: T mu takes 9 to 17,
+  // the substitutions 12 and scaling 17
+  localparam integer FIRST_SHIFT = 9;
+  localparam [5:0] SHIFT_LOW = FIRST_SHIFT[5:0];
+  localparam SHIFTS = 9;
 
   localparam DW = 18;
   localparam PW = 38;
@@ -192,9 +198,9 @@ module thm_sub_lane (
       sign_term = high ? (b_ext << 18) : {ACCW{1'b0}};
       half      = (shift == 6'd0) ? {ACCW{1'b0}} : (ONE << (shift - 6'd1));
       case (kind)
-        KIND_TMU:           init_term = ~((init_ext << 15) | (ONE << 14));
+        KIND_TMU:           init_term = ~((init_ext << 15) | half);
         KIND_FWD, KIND_BCK: init_term = ~((init_ext << 12) | (ONE << 11));
-        KIND_SCL:           init_term = sign_term | (ONE << 17);
+        KIND_SCL:           init_term = sign_term | half;
         default:            init_term = sign_term + half;  // bias
       endcase
     end
@@ -279,14 +285,15 @@ module thm_sub_lane (
     acc_new_im <= split_add(base_im, s3_wh ? {ACCW{1'b0}} : {{(ACCW - PW) {p_im[PW-1]}}, p_im});
   end
 
-  reg        s4_valid;
-  reg        s4_slot;
-  reg        s4_inv;
-  reg [ 1:0] s4_fixed;
-  reg [31:0] s4_mu;
-  reg [ 5:0] s4_shift;
-  reg        s4_dest_x;
-  reg [ 2:0] s4_dest;
+  reg                  s4_valid;
+  reg                  s4_slot;
+  reg                  s4_inv;
+  reg     [SHIFTS-1:0] s4_pick;
+  integer              pi;
+  reg     [      31:0] s4_mu;
+  reg     [       5:0] s4_shift;
+  reg                  s4_dest_x;
+  reg     [       2:0] s4_dest;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -297,11 +304,13 @@ module thm_sub_lane (
   end
 
   always @(posedge clk) begin
-    s4_slot   <= s3_slot;
-    s4_mu     <= s3_mu;
-    s4_shift  <= s3_shift;
-    s4_inv    <= s3_sub;
-    s4_fixed  <= {s3_shift == 6'd15, s3_shift == 6'd12};
+    s4_slot  <= s3_slot;
+    s4_mu    <= s3_mu;
+    s4_shift <= s3_shift;
+    s4_inv   <= s3_sub;
+    for (pi = 0; pi < SHIFTS; pi = pi + 1) begin
+      s4_pick[pi] <= (s3_shift == SHIFT_LOW + pi[5:0]);
+    end
     s4_dest_x <= s3_dest_x;
     s4_dest   <= s3_dest;
   end
@@ -340,32 +349,28 @@ module thm_sub_lane (
     end
   endfunction
 
-  // The saturation tests of the fixed shifts (12, 15 and 18) run on the
-  // stored sum, before it is inverted back, to keep the bypass into the MAC
-  // pre-add short. Inversion does not change the outcome of the test.
+  // The saturation tests run on the stored sum, before it is inverted back,
+  // to keep the bypass into the MAC pre-add short. Inversion does not change
+  // the outcome of the test. The shift arrives one-hot and selects by AND-OR,
+  // so the nine shifts of T mu add no priority chain.
   function [17:0] bypass_sat;
     input [ACCW-1:0] acc;
-    input [1:0] fixed;
+    input [SHIFTS-1:0] pick;
     input inv;
     reg [17:0] limit;
     reg [17:0] bits;
     reg fits;
+    reg [ACCW-1:0] upper;
+    integer p;
     begin
       limit = (acc[ACCW-1] ^ inv) ? 18'h20000 : 18'h1ffff;
-      case (1'b1)
-        fixed[0]: begin
-          fits = (&acc[ACCW-1:29]) || !(|acc[ACCW-1:29]);
-          bits = acc[29:12];
-        end
-        fixed[1]: begin
-          fits = (&acc[ACCW-1:32]) || !(|acc[ACCW-1:32]);
-          bits = acc[32:15];
-        end
-        default: begin
-          fits = (&acc[ACCW-1:35]) || !(|acc[ACCW-1:35]);
-          bits = acc[35:18];
-        end
-      endcase
+      bits  = 18'd0;
+      fits  = 1'b0;
+      for (p = 0; p < SHIFTS; p = p + 1) begin
+        upper = $signed(acc) >>> (FIRST_SHIFT + p + 17);
+        fits  = fits | (pick[p] & ((&upper) | !(|upper)));
+        bits  = bits | ({18{pick[p]}} & acc[FIRST_SHIFT+p+:18]);
+      end
       bypass_sat = fits ? (bits ^ {18{inv}}) : limit;
     end
   endfunction
@@ -396,8 +401,8 @@ module thm_sub_lane (
 
   assign res_re = add_sat(s5_r_re, s5_mu[15:0]);
   assign res_im = add_sat(s5_r_im, s5_mu[31:16]);
-  assign byp_re = bypass_sat(acc_new_re, s4_fixed, s4_inv);
-  assign byp_im = bypass_sat(acc_new_im, s4_fixed, s4_inv);
+  assign byp_re = bypass_sat(acc_new_re, s4_pick, s4_inv);
+  assign byp_im = bypass_sat(acc_new_im, s4_pick, s4_inv);
 
   // --------------------------------------------------------------------------
   // Register writes
@@ -412,7 +417,7 @@ module thm_sub_lane (
     end
     if (load_valid) begin
       for (i = 0; i < 8; i = i + 1) begin
-        val_reg[{load_slot, i[2:0]}] <= {load_hhy[32*i+16+:16], 2'b00, load_hhy[32*i+:16], 2'b00};
+        val_reg[{load_slot, i[2:0]}] <= load_c[36*i+:36];
         mu_reg[{load_slot, i[2:0]}]  <= load_mu[32*i+:32];
       end
     end

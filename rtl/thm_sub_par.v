@@ -7,14 +7,20 @@ module thm_sub_par #(
     parameter PORTS = 8,
     parameter SETS  = 3
 ) (
-    input  wire                        clk,
-    input  wire                        s_par_we,
-    input  wire [      `THM_PSETW-1:0] s_par_set,
-    input  wire [      `THM_PARAW-1:0] s_par_addr,
-    input  wire [       `THM_PARW-1:0] s_par_data,
-    input  wire [PORTS*`THM_PSETW-1:0] rd_set,
-    input  wire [PORTS*`THM_PARAW-1:0] rd_addr,
-    output reg  [ PORTS*`THM_PARW-1:0] rd_data
+    input  wire                              clk,
+    input  wire                              s_par_we,
+    input  wire [            `THM_PSETW-1:0] s_par_set,
+    input  wire [            `THM_PARAW-1:0] s_par_addr,
+    input  wire [             `THM_PARW-1:0] s_par_data,
+    input  wire [      PORTS*`THM_PSETW-1:0] rd_set,
+    input  wire [      PORTS*`THM_PARAW-1:0] rd_addr,
+    output reg  [       PORTS*`THM_PARW-1:0] rd_data,
+    // layer exponent of one layer, per port
+    input  wire [     PORTS*`THM_LAYERW-1:0] rd_layer,
+    output reg  [  PORTS*`THM_SUB_LEXPW-1:0] rd_exp,
+    // layer exponents of every layer of one set, for the input staging
+    input  wire [            `THM_PSETW-1:0] task_set,
+    output reg  [`THM_NL*`THM_SUB_LEXPW-1:0] task_exp
 );
 
   // --------------------------------------------------------------------------
@@ -58,6 +64,34 @@ module thm_sub_par #(
   end
 
   // --------------------------------------------------------------------------
+  // Layer exponents, bits 21 to 18 of words 28 to 35
+  // --------------------------------------------------------------------------
+  localparam [5:0] ADDR_DM = 6'd28;
+
+  integer       layer;
+  reg     [5:0] exp_addr;
+  reg     [3:0] exp0;
+  reg     [3:0] exp1;
+  reg     [3:0] exp2;
+  reg     [3:0] exp3;
+
+  always @(*) begin
+    for (layer = 0; layer < `THM_NL; layer = layer + 1) begin
+      exp_addr = ADDR_DM + {3'd0, layer[2:0]};
+      exp0     = set0_low[exp_addr][21:18];
+      exp1     = set1_low[exp_addr][21:18];
+      exp2     = set2_low[exp_addr][21:18];
+      exp3     = set3_low[exp_addr][21:18];
+      case (task_set)
+        2'd0:    task_exp[4*layer+:4] = exp0;
+        2'd1:    task_exp[4*layer+:4] = exp1;
+        2'd2:    task_exp[4*layer+:4] = exp2;
+        default: task_exp[4*layer+:4] = (SETS > 3) ? exp3 : exp2;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Read ports
   // --------------------------------------------------------------------------
   // Addresses 80 to 127 are never issued, and read words 64 to 79 again.
@@ -70,6 +104,11 @@ module thm_sub_par #(
   reg     [35:0] word1;
   reg     [35:0] word2;
   reg     [35:0] word3;
+  reg     [ 5:0] port_exp_addr;
+  reg     [ 3:0] port_exp0;
+  reg     [ 3:0] port_exp1;
+  reg     [ 3:0] port_exp2;
+  reg     [ 3:0] port_exp3;
 
   always @(*) begin
     for (port = 0; port < PORTS; port = port + 1) begin
@@ -86,6 +125,17 @@ module thm_sub_par #(
         2'd1:    rd_data[port*36+:36] = word1;
         2'd2:    rd_data[port*36+:36] = word2;
         default: rd_data[port*36+:36] = (SETS > 3) ? word3 : word2;
+      endcase
+      port_exp_addr = ADDR_DM + {3'd0, rd_layer[port*3+:3]};
+      port_exp0 = set0_low[port_exp_addr][21:18];
+      port_exp1 = set1_low[port_exp_addr][21:18];
+      port_exp2 = set2_low[port_exp_addr][21:18];
+      port_exp3 = set3_low[port_exp_addr][21:18];
+      case (port_set)
+        2'd0:    rd_exp[port*4+:4] = port_exp0;
+        2'd1:    rd_exp[port*4+:4] = port_exp1;
+        2'd2:    rd_exp[port*4+:4] = port_exp2;
+        default: rd_exp[port*4+:4] = (SETS > 3) ? port_exp3 : port_exp2;
       endcase
     end
   end

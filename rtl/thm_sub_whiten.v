@@ -119,21 +119,56 @@ module thm_sub_whiten (
   // --------------------------------------------------------------------------
   // H buffer and task slots
   // --------------------------------------------------------------------------
-  reg [`THM_HCOLW-1:0] h_col     [0:7];
-  reg [           2:0] h_count;
-  reg                  h_full;
-  reg [           3:0] h_nl;
-  reg [           1:0] slots;
-  reg                  h_release;
-  reg                  start;
+  reg [ `THM_HCOLW-1:0] h_col     [0:7];
+  reg [`THM_WH_HSW-1:0] h_exp     [0:7];
+  reg [            2:0] h_count;
+  reg                   h_full;
+  reg [            3:0] h_nl;
+  reg [            1:0] slots;
+  reg                   h_release;
+  reg                   start;
 
   assign s_wh_ready = !h_full;
 
   wire h_take = s_wh_valid && s_wh_ready;
 
+  // Column exponent hs = max(11 - msb(max(P, 1)), 0), from the OR of the
+  // magnitudes, whose msb is that of the peak P
+  localparam PEAK_BIT = 11;
+  localparam [`THM_WH_HSW-1:0] PEAK_EXP = 4'd11;
+
+  reg     [           16:0] magnitude;
+  reg     [           16:0] peak_bits;
+  reg     [`THM_WH_HSW-1:0] col_exp;
+  reg     [ `THM_HCOLW-1:0] col_shifted;
+  integer                   m;
+
+  always @(*) begin
+    peak_bits = 17'd0;
+    for (m = 0; m < 2 * `THM_NR; m = m + 1) begin
+      magnitude = s_wh_data[16*m+15] ? 17'd0 - {1'b1, s_wh_data[16*m+:16]} :
+                                       {1'b0, s_wh_data[16*m+:16]};
+      peak_bits = peak_bits | magnitude;
+    end
+    col_exp = PEAK_EXP;
+    for (m = 0; m <= PEAK_BIT; m = m + 1) begin
+      if (peak_bits[m]) begin
+        col_exp = PEAK_EXP - m[3:0];
+      end
+    end
+    if (|peak_bits[16:PEAK_BIT+1]) begin
+      col_exp = 4'd0;
+    end
+    // The peak lands below bit 12, so every shifted component keeps 16 bits
+    for (m = 0; m < 2 * `THM_NR; m = m + 1) begin
+      col_shifted[16*m+:16] = s_wh_data[16*m+:16] << col_exp;
+    end
+  end
+
   always @(posedge clk) begin
     if (h_take) begin
-      h_col[h_count] <= s_wh_data;
+      h_col[h_count] <= col_shifted;
+      h_exp[h_count] <= col_exp;
     end
   end
 
@@ -432,12 +467,14 @@ module thm_sub_whiten (
   // --------------------------------------------------------------------------
   // Operands, stores and output
   // --------------------------------------------------------------------------
-  wire [`THM_NL*`THM_HCOLW-1:0] h_cols;
+  wire [ `THM_NL*`THM_HCOLW-1:0] h_cols;
+  wire [`THM_NL*`THM_WH_HSW-1:0] h_exps;
 
   genvar c;
   generate
     for (c = 0; c < `THM_NL; c = c + 1) begin : g_h_col
-      assign h_cols[`THM_HCOLW*c+:`THM_HCOLW] = h_col[c];
+      assign h_cols[`THM_HCOLW*c+:`THM_HCOLW]   = h_col[c];
+      assign h_exps[`THM_WH_HSW*c+:`THM_WH_HSW] = h_exp[c];
     end
   endgenerate
 
@@ -446,6 +483,7 @@ module thm_sub_whiten (
       .rst_n      (rst_n),
       .start      (start),
       .h_cols     (h_cols),
+      .h_exps     (h_exps),
       .issue      (issue),
       .dec_kind   (dec_kind),
       .dec_lane   (dec_lane),

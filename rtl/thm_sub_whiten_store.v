@@ -9,6 +9,7 @@ module thm_sub_whiten_store (
     // Task start and its H
     input  wire                                   start,
     input  wire [         `THM_NL*`THM_HCOLW-1:0] h_cols,
+    input  wire [        `THM_NL*`THM_WH_HSW-1:0] h_exps,
     // Operation of the decision cycle
     input  wire                                   issue,
     input  wire [              `THM_WH_KINDW-1:0] dec_kind,
@@ -64,6 +65,7 @@ module thm_sub_whiten_store (
   localparam KIND_FWD = 2'd0;
   localparam KIND_BCK = 2'd2;
   localparam KIND_TW = 2'd3;
+  localparam [4:0] X_SHIFT_MAX = 5'd18;
 
   integer       g;
   integer       l;
@@ -110,16 +112,16 @@ module thm_sub_whiten_store (
   // words of each are read and written in one cycle.
   reg [128*36-1:0] xs;
 
-  // X~ = sat_16(rnd(z, xsh)), kept in the store as an 18-bit word, with the
-  // saturation in bit 18
+  // X~ = sat_16(rnd(z, xsh + hs)), kept in the store as an 18-bit word, with
+  // the saturation in bit 18
   function [18:0] x_round;
     input [17:0] z;
-    input [3:0] shift;
+    input [4:0] shift;
     reg [18:0] sum;
     reg [18:0] half;
     reg [18:0] shifted;
     begin
-      half    = (shift == 4'd0) ? 19'd0 : (19'd1 << (shift - 4'd1));
+      half    = (shift == 5'd0) ? 19'd0 : (19'd1 << (shift - 5'd1));
       sum     = {z[17], z} + half;
       shifted = $signed(sum) >>> shift;
       if (shifted[18:15] == 4'b0000 || shifted[18:15] == 4'b1111) begin
@@ -137,6 +139,8 @@ module thm_sub_whiten_store (
   reg [31:0] h_entry;
   reg [1:0] a_bank;
   reg [4:0] row_sat;
+  reg [4:0] x_shift;
+  reg [3:0] a_exp;
   reg [`THM_XSATW-1:0] sat_count;
 
   always @(*) begin
@@ -153,9 +157,14 @@ module thm_sub_whiten_store (
       if (c0_valid && g < cur_nl && (c0_kind != KIND_TW || g >= {c0_pass, 2'b00})) begin
         op_group[g] = 1'b1;
       end
+      // Any shift past 18 rounds an 18-bit z to zero, as 18 does
+      x_shift = {1'b0, cur_xsh} + {1'b0, h_exps[4*g+:4]};
+      if (x_shift > X_SHIFT_MAX) begin
+        x_shift = X_SHIFT_MAX;
+      end
       b_word = xs[36*{c0_brow, g[2:0]}+:36];
-      x_re   = x_round(b_word[17:0], cur_xsh);
-      x_im   = x_round(b_word[35:18], cur_xsh);
+      x_re   = x_round(b_word[17:0], x_shift);
+      x_im   = x_round(b_word[35:18], x_shift);
       if (c0_kind == KIND_TW && !c0_pass) begin
         b_word = {x_im[17:0], x_re[17:0]};
         if (g < cur_nl) begin
@@ -173,7 +182,12 @@ module thm_sub_whiten_store (
         KIND_BCK: a_bank = c0_rot - l[1:0];
         default:  a_bank = l[1:0];
       endcase
+      // The buffer holds H shifted by its column exponent, and the shift
+      // back is exact
       h_entry = h_cols[512*{c0_pass, l[1:0]}+32*c0_brow+:32];
+      a_exp = h_exps[4*{c0_pass, l[1:0]}+:4];
+      h_entry[31:16] = $signed(h_entry[31:16]) >>> a_exp;
+      h_entry[15:0] = $signed(h_entry[15:0]) >>> a_exp;
       h_word = {{2{h_entry[31]}}, h_entry[31:16], {2{h_entry[15]}}, h_entry[15:0]};
       op_a[36*l+:36] = (c0_kind == KIND_TW) ? h_word : rd_data[36*a_bank+:36];
     end

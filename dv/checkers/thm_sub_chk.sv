@@ -32,6 +32,8 @@ module thm_sub_chk #(
     // parameter sets
     input logic                  s_par_we,
     input logic [`THM_PSETW-1:0] s_par_set,
+    input logic [`THM_PARAW-1:0] s_par_addr,
+    input logic [ `THM_PARW-1:0] s_par_data,
     input logic                  m_pfree,
     input logic [           7:0] rd_valid,
     input logic [          15:0] rd_set,
@@ -148,6 +150,12 @@ module thm_sub_chk #(
   a_write_free_set :
   assert property (@(posedge clk) disable iff (in_reset)
       s_par_we |-> 32'(s_par_set) < SETS && !(held[s_par_set] && !(m_pfree && free_ptr == s_par_set)));
+
+  // The staging and the T mu rounding take u of -2 to 6 alone
+  a_layer_exp_range :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_par_we && s_par_addr >= `THM_PARAW'(28) && s_par_addr < `THM_PARAW'(36) |->
+      $signed(s_par_data[21:18]) >= -4'sd2 && $signed(s_par_data[21:18]) <= 4'sd6);
 
   // --------------------------------------------------------------------------
   // Whiten: set hand-off, H columns, task slots and output
@@ -282,6 +290,8 @@ bind thm_sub thm_sub_chk #(
     .m_x_data    (m_x_data),
     .s_par_we    (s_par_we),
     .s_par_set   (s_par_set),
+    .s_par_addr  (s_par_addr),
+    .s_par_data  (s_par_data),
     .m_pfree     (m_pfree),
     .rd_valid    (rd_valid),
     .rd_set      (rd_set),
