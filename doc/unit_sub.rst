@@ -33,11 +33,12 @@ The module files are listed in the table below.
    ========================  ==================================================
    ``thm_sub``               task queue, input staging, dispatch, set release,
                              output
-   ``thm_sub_par``           SETS parameter sets and the eight group read ports
+   ``thm_sub_par``           SETS parameter sets, the eight group read ports
+                             and the layer exponent reads
    ``thm_sub_group``         two slot programs, hazard check, four lanes
    ``thm_sub_lane``          operand storage, MAC lane, accumulators, rounding
-   ``thm_sub_whiten``        Whiten program, whitening set banks, H buffer and
-                             task slots
+   ``thm_sub_whiten``        Whiten program, whitening set banks, H buffer with
+                             its column exponents, task slots
    ``thm_sub_whiten_sets``   bank address map, scale words and ready flags of
                              the whitening sets
    ``thm_sub_whiten_store``  Whiten operands, X store, Gram store, block
@@ -62,11 +63,11 @@ with NL the task's layer count.
    ========  =================================  ===========  ===============================
    Step      Operations, in order               a            b, initial term
    ========  =================================  ===========  ===============================
-   T mu      row k = 0 to NL - 1, term j = 0    T_kj or      mu_j, b_k 2^17 + 2^14
+   T mu      row k = 0 to NL - 1, term j = 0    T_kj or      mu_j, b_k 2^17 + 2^(14 - u_k)
              to NL - 1 (feedback only)          conj(T_jk)
    Forward   row i = 1 to NL - 1, term j = 0    L_ij         w_j, c_i 2^12 + 2^11
              to i - 1
-   Scaling   j = NL - 2, NL - 1, 0, 1 to        dm_j (real)  w_j, 2^17 and the sign term
+   Scaling   j = NL - 2, NL - 1, 0, 1 to        dm_j (real)  w_j, 2^16 and the sign term
              NL - 3
    Back      row i = NL - 2 down to 0, term j   conj(L_ji)   z_j, v_i 2^12 + 2^11
              = NL - 1 down to i + 1
@@ -85,7 +86,11 @@ operation that writes it.
 The rounding constant of every step is placed in the initial term, and the
 result is the accumulator shifted right and saturated, with no further add.
 In the first four steps the constant is a single bit that the rest of the
-initial term leaves clear, and it costs no add. The bias step adds mu_k in
+initial term leaves clear, and it costs no add. The shifts are 15 - u_k for
+row k of T mu (9 to 17), 12 for both substitutions and 17 for scaling. The
+group reads u_k of the row beside its T word, and the lane decodes the
+shift one-hot a stage ahead of the rounding, so that the bypass selects
+among the nine shifts with one AND-OR level. The bias step adds mu_k in
 the stage after the shift, as sat_16(mu_k + sat_18(r)), which equals
 sat_16(mu_k + r) for a 16-bit mu_k. Its shift is limited to 36, because a
 product below 2^35 in magnitude rounds to zero at any shift of 36 or more.
@@ -107,7 +112,8 @@ in which the group reads the parameter word.
    =======  ===================================================================
    Cycle    Work
    =======  ===================================================================
-   0        slot program decodes the operation, parameter read, hazard check
+   0        slot program decodes the operation, parameter and layer exponent
+            read, hazard check
    1        operand b and initial term read from the slot's registers, MAC
             pre-add
    2        multiply, initial term formed beside it (one 40-bit add for bias)
@@ -172,7 +178,10 @@ so the second token entry is needed to take the next task while the groups
 still finish the task before. Otherwise the groups run dry at the end of
 every feedback task. The task at the head of the queue fills a staging
 buffer of one batch, from ``s_seg`` on the first pass, or from ``s_hhy``
-(two REs a beat) and ``s_mu`` on the feedback pass. A full staging buffer is
+(two REs a beat) and ``s_mu`` on the feedback pass. The buffer holds the
+lanes' c words. A first-pass beat is stored as c_k = sat_18(shl(b~_k, 2 +
+u_k)) with the layer exponents of the task's set, and a feedback beat as
+b~_k 2^2, from which T mu forms its initial term. A full staging buffer is
 given to the first group, in index order, whose current slot is idle or
 issues its last operation in that cycle, and the batch receives the next tag
 in a 6-bit sequence. At most 33 batches are in flight (two per slot and one
@@ -194,6 +203,14 @@ Each set is held as two arrays, words 0 to 63 and words 64 to 79, so that
 every read index spans its whole array. A write past word 79 is dropped.
 The groups never read past word 79, and such an address would read words
 64 to 79 again.
+
+The layer exponents are read from bits 21 to 18 of words 28 to 35 where
+they are stored. Each group has a port for u_k of its T mu row, and the
+staging has one for the eight layers of the set of the task at the head of
+the queue. The LDL unit sends the token only after the whole set is
+written, so the staging never reads a set that is still being written.
+The layer exponent must lie in -2 to 6, and the bound checker asserts it on
+every write of words 28 to 35.
 
 Each set counts the batches that have been dispatched and have
 not issued their last operation. A set is released with one ``m_pfree``
@@ -359,6 +376,12 @@ array B counts these pulses. Whiten starts when its whitening set is
 complete, its H has arrived and a slot is counted. Its X columns and
 T~_w entries then leave on ``m_wx``, X first.
 
+Each column arrives whole, so its column exponent hs_k is found on its
+beat, from the bitwise OR of the magnitudes of its 32 components, whose
+msb is that of the peak. The column is stored shifted left by hs_k, with
+hs_k beside it. The peak then lies below bit 12, so every component keeps
+its 16 bits.
+
 6.3 Program
 -----------
 
@@ -391,9 +414,13 @@ bits each), with L_R,ij in bank (i + j) mod 4 and dmR_j in bank j mod 4,
 so that the four words of an operation come from four banks in one cycle.
 The column words are held in an X store of 16 rows by 8 columns of 36 bits
 in flops, because each operation reads five rows and the last step of an
-operation writes up to four. It is loaded from H when Whiten starts, and
+operation writes up to four. It is loaded from the shifted H when Whiten
+starts, which gives w_0 and the initial terms of the forward step, and
 each result overwrites its row, as in section 2.4. The first pass of the
-Gram step rounds each row to X~ as it reads it and writes X~ back. The
+Gram step rounds each row to X~ as it reads it and writes X~ back, column k
+by xsh + hs_k. A shift past 18 is applied as 18, which rounds every 18-bit
+z to zero as any larger shift does. The Gram step shifts its a operand
+back by hs of its column, which is exact, so T_w is formed from H. The
 exact Gram sums are held in a store of 36 entries of 80 bits, one for
 each entry of the upper triangle, until the normalization.
 
@@ -435,20 +462,31 @@ diagonal) cost about 24 cycles more, which sets a floor of about 268.
 --------
 
 Synthesis of the unit with four parameter sets gives the figures in the
-table below (``make synth``), beside those of the unit without Whiten. The
-registers added are mostly the X store (4,608), the Gram store (2,880),
-the H buffer (4,096) and each lane's Whiten stages and accumulator. The
-saturation flags of the lanes are registered before they are counted, and
-the latest path is then the MAC post-add of a lane, as without Whiten.
+table below, beside those of the unit without Whiten (``make synth``). The
+last two columns were measured with ``make synth-unit-thm_sub`` on the unit
+just before the layer and column exponents and on the present unit. The
+registers that Whiten adds are mostly the X store (4,608), the Gram store
+(2,880), the H buffer (4,096) and each lane's Whiten stages and
+accumulator. The saturation flags of the lanes are registered before they
+are counted. The exponents add 6,430 cells and 216 registers, for the
+nine-way shift select of each lane's rounding, the wider staging words and
+Whiten's column shift.
 
 .. table:: Synthesis of thm_sub
 
-   ==============================  ===========  ============
-   Figure                          Without      With Whiten
-   ==============================  ===========  ============
-   Cells                           495,107      603,638
-   Registers                       94,313       116,091
-   Area (um^2)                     71,788       88,187
-   Slack by ideal wires            +573 ps      +621 ps
-   Period by layout estimate       1,266 ps     1,584 ps
-   ==============================  ===========  ============
+   ==============================  ===========  ===========  ===========
+   Figure                          Without      Before the   Present
+                                   Whiten       exponents
+   ==============================  ===========  ===========  ===========
+   Cells                           495,107      608,583      615,013
+   Registers                       94,313       116,098      116,314
+   Area (um^2)                     71,788       89,059       90,107
+   Slack by ideal wires            +573 ps      +654 ps      +279 ps
+   Period by layout estimate       1,266 ps     1,487 ps     1,558 ps
+   ==============================  ===========  ===========  ===========
+
+The slack by ideal wires is now set by Whiten's H input. A column takes its
+magnitudes, their OR, the column exponent and the shift in the cycle of its
+beat, after the input budget of 40% of the period. The latest path of the
+layout estimate is a lane's MAC pre-add. The layout has not been run on the
+present unit.
