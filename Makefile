@@ -18,12 +18,14 @@ VL_WAIV := rtl/lint.vlt
 # Unit vector sets are unit.case; a bare unit name is the random set
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err mfg.irc \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
-              ldl.pivot_edge ldl.pivot_low ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix \
-              sub sub.single_layer sub.identical_columns sub.floor_variance sub.irc \
+              ldl.pivot_edge ldl.pivot_low ldl.spread20 ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix \
+              sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.irc \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
 IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc
+# Layers 20 dB apart in power, which the model check reads back too
+SPREAD_VEC_SETS := ldl.spread20 sub.spread20
 SELF_UNITS := segbuf pack dma ram
 VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
 VEC_COUNT  ?= 40
@@ -405,7 +407,7 @@ IRC_READBACK := irc_feedback irc_cov_read_err
 .PHONY: model-check
 model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done) $(foreach c,$(IRC_READBACK),$(BUILD)/top/$(c)/.done)
 	$(PYTHON) dv/model/selfcheck.py
-	@for set in mfg ldl sub dmp map $(IRC_VEC_SETS); do \
+	@for set in mfg ldl sub dmp map $(IRC_VEC_SETS) $(SPREAD_VEC_SETS); do \
 	  $(PYTHON) dv/model/readback.py $$(echo $$set | cut -d. -f1) $(BUILD)/vec/$$set || exit 1; \
 	done
 	$(PYTHON) dv/model/readback.py top $(BUILD)/top/single_qpsk

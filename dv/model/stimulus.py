@@ -47,6 +47,12 @@ def rayleigh(rng, shape, nl, spread_db):
     return h * gain * H_RMS
 
 
+def layer_gains(gains_db):
+    """Linear layer gains from gains in dB, scaled to a mean power of one."""
+    gain = 10.0 ** (np.asarray(gains_db, dtype=float) / 20)
+    return gain / np.sqrt(np.mean(gain ** 2))
+
+
 def quantize(values):
     re = np.clip(np.round(np.real(values)), -SAMPLE_MAX - 1, SAMPLE_MAX).astype(np.int64)
     im = np.clip(np.round(np.imag(values)), -SAMPLE_MAX - 1, SAMPLE_MAX).astype(np.int64)

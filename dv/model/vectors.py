@@ -109,15 +109,30 @@ def qm_list(task):
     return [QM_BITS[(task["qm"] >> (2 * k)) & 3] for k in range(task["nl"])]
 
 
-def random_segment(rng, task, snr_db=None, spread_db=None, columns=None, fade_db=None):
+def full_spread_gains(rng, nl, spread_db):
+    """Layer gains in dB drawn over spread_db, with one layer at each end"""
+    gains = rng.uniform(-spread_db / 2, spread_db / 2, size=nl)
+    if nl >= 2:
+        strong, weak = rng.choice(nl, size=2, replace=False)
+        gains[strong] = spread_db / 2
+        gains[weak] = -spread_db / 2
+    return gains
+
+
+def random_segment(rng, task, snr_db=None, spread_db=None, columns=None, fade_db=None, full_spread=False):
     """Channel, samples and N0 of one segment in the sample domain. A fade
-    scales H down while N0 stays at the level of the unfaded channel."""
+    scales H down while N0 stays at the level of the unfaded channel. With
+    full_spread, the strongest and the weakest layer lie spread_db apart."""
     nl = task["nl"]
     snr_db = rng.uniform(0, 40) if snr_db is None else snr_db
     spread_db = rng.uniform(0, 20) if spread_db is None else spread_db
     if fade_db is None:
         fade_db = rng.uniform(30, 80) if rng.random() < 0.1 else 0.0
-    h = stimulus.rayleigh(rng, (), nl, spread_db) * 10.0 ** (-fade_db / 20)
+    if full_spread:
+        h = stimulus.rayleigh(rng, (), nl, 0.0) * stimulus.layer_gains(full_spread_gains(rng, nl, spread_db))
+    else:
+        h = stimulus.rayleigh(rng, (), nl, spread_db)
+    h = h * 10.0 ** (-fade_db / 20)
     if columns == "identical" and nl >= 2:
         first = int(rng.integers(0, nl - 1))
         h[:, first + 1] = h[:, first]
@@ -308,7 +323,7 @@ def gen_mfg_irc(args, rng):
 # -----------------------------------------------------------------------------
 
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
-              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low")
+              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20")
 
 
 def case_task(case, source, index):
@@ -325,6 +340,8 @@ def case_task(case, source, index):
         return source.next(nl=8)
     if case == "pivot_low":
         return source.next(nl=2 + (index // 3) % 2)
+    if case == "spread20":
+        return source.next(nl=int(source.rng.integers(2, 9)))
     return source.next()
 
 
@@ -335,6 +352,8 @@ def case_segment(case, rng):
         return {"snr_db": 40.0, "columns": "equal", "fade_db": 0.0}
     if case == "faded":
         return {"fade_db": float(rng.uniform(30, 80))}
+    if case == "spread20":
+        return {"spread_db": 20.0, "full_spread": True, "fade_db": 0.0}
     return {}
 
 
@@ -355,6 +374,65 @@ def random_variances(rng, nl, case):
     variance[pick < 0.03] = 0
     variance[(pick >= 0.03) & (pick < 0.06)] = 1
     return variance
+
+
+# Saturated layers of the spread20 sets: the weakest layer by T~, the
+# strongest and a random one in turn, each at a floor of 1 LSB or 1/64
+SATURATED_TURNS = ("weakest", "strongest", "random")
+SATURATED_FLOORS = (1, 256)
+
+
+def saturated_layers(rng, tt_re, turn):
+    """Layers whose priors are saturated, and the floor that their variance
+    takes. One task in four saturates a second layer as well."""
+    nl = tt_re.shape[0]
+    diagonal = np.diagonal(tt_re)
+    kind = SATURATED_TURNS[turn % len(SATURATED_TURNS)]
+    if kind == "weakest":
+        layers = {int(np.argmin(diagonal))}
+    elif kind == "strongest":
+        layers = {int(np.argmax(diagonal))}
+    else:
+        layers = {int(rng.integers(0, nl))}
+    if rng.random() < 0.25:
+        layers.add(int(rng.integers(0, nl)))
+    return sorted(layers), int(rng.choice(SATURATED_FLOORS)), kind
+
+
+class SpreadTally:
+    """What a spread20 set holds. The generator stops unless the set has
+    both passes, layer exponents at least 3 apart within an unflagged task,
+    and unflagged feedback tasks with the weakest and with the strongest
+    layer saturated."""
+
+    def __init__(self, unit):
+        self.unit = unit
+        self.passes = set()
+        self.widest = 0
+        self.kinds = set()
+        self.flagged = 0
+
+    def add(self, task, result, kind=None):
+        self.passes.add(task["pass"])
+        if result["flag"]:
+            self.flagged += 1
+            return
+        exponents = result["pset"]["u"][:task["nl"]]
+        self.widest = max(self.widest, max(exponents) - min(exponents))
+        if kind is not None:
+            self.kinds.add(kind)
+
+    def check(self):
+        missing = []
+        if self.passes != {0, 1}:
+            missing.append("both passes")
+        if self.widest < 3:
+            missing.append("layer exponents 3 apart (widest %d)" % self.widest)
+        for kind in ("weakest", "strongest"):
+            if kind not in self.kinds:
+                missing.append("the %s layer saturated" % kind)
+        if missing:
+            raise SystemExit("%s spread20 set lacks %s" % (self.unit, ", ".join(missing)))
 
 
 def pivot_edge_gram(rng, task, index):
@@ -435,9 +513,12 @@ def gen_ldl(args, rng):
         return
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
     files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
+    tally = SpreadTally("ldl")
+    turn = 0
     for index in range(args.count):
         task = case_task(args.case, source, index)
         nl = task["nl"]
+        kind = None
         if args.case == "pivot_low":
             variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
             tt_re, tt_im, layer, target = pivot_low_gram(rng, task, index)
@@ -465,7 +546,12 @@ def gen_ldl(args, rng):
             _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
                                                      segment["n0_mant"], segment["n0_exp"])
             variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
+            if args.case == "spread20" and variance is not None:
+                layers, floor, kind = saturated_layers(rng, tt_re, turn)
+                variance[layers] = floor
+                turn += 1
             result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+            tally.add(task, result, kind)
         var_word = 0 if variance is None else pack_vector_u16(variance)
 
         files["ldl_in.txt"].transaction(
@@ -476,6 +562,8 @@ def gen_ldl(args, rng):
         files["ldl_out.txt"].transaction(
             hexfield(stok, SOLVE_BITS),
             *[hexfield(word, 36) for word in pack_pset(result["pset"], nl)])
+    if args.case == "spread20":
+        tally.check()
     for handle in files.values():
         handle.write()
 
@@ -503,6 +591,8 @@ def gen_sub(args, rng):
         return
     source = TaskSource(rng, feedback_share=0.5)
     files = {name: VectorFile(args.out, name) for name in ("sub_in.txt", "sub_out.txt")}
+    tally = SpreadTally("sub")
+    turn = 0
     for index in range(args.count):
         task = case_task(args.case, source, index)
         nl = task["nl"]
@@ -512,9 +602,18 @@ def gen_sub(args, rng):
         b_re, b_im, _ = arrays.matched_filter(segment["h_re"], segment["h_im"],
                                               segment["y_re"], segment["y_im"], s)
         mu_re = mu_im = variance = None
+        kind = None
         if task["pass"] == 1:
             sigma = rng.uniform(0.5, 6)
             priors = random_priors(rng, segment["index"], qm_list(task), sigma)
+            floor = 256
+            if args.case == "spread20":
+                # saturated priors as the prior format holds them, 127 quarter units
+                layers, floor, kind = saturated_layers(rng, tt_re, turn)
+                turn += 1
+                for k in layers:
+                    bits = stimulus.symbol_bits(segment["index"][:, k], qm_list(task)[k])
+                    priors[k] = 31.75 * (1 - 2 * bits)
             mu_re = np.zeros_like(b_re)
             mu_im = np.zeros_like(b_im)
             variance = np.zeros(nl, dtype=np.int64)
@@ -522,8 +621,9 @@ def gen_sub(args, rng):
                 mean, var = double_model.soft_symbols(priors[k], qm)
                 mu_re[:, k] = np.clip(np.round(np.real(mean) * 2 ** 13), -2 ** 15, 2 ** 15 - 1)
                 mu_im[:, k] = np.clip(np.round(np.imag(mean) * 2 ** 13), -2 ** 15, 2 ** 15 - 1)
-                variance[k] = max(int(round(np.mean(var) * 2 ** 14)), 256)
+                variance[k] = max(int(round(np.mean(var) * 2 ** 14)), floor)
         result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+        tally.add(task, result, kind)
         pset = {name: np.array(value, dtype=np.int64) for name, value in result["pset"].items()}
         if args.case == "random" and rng.random() < 0.1:
             # arbitrary sets drive the saturations of array B
@@ -548,6 +648,8 @@ def gen_sub(args, rng):
         files["sub_in.txt"].transaction(*lines)
         files["sub_out.txt"].transaction(stok, *[hexfield(pack_vector(x_re[r], x_im[r]), 256)
                                                  for r in range(task["nre"])])
+    if args.case == "spread20":
+        tally.check()
     for handle in files.values():
         handle.write()
 
