@@ -36,7 +36,7 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
               feedback_saturated feedback_only read_err reset_rerun abort_feedback identical_columns \
               rnd_mix_1 rnd_mix_2 rnd_mix_3 rnd_mix_4 job_mix read_err_streams abort_modes irq_coalesce \
               identical_columns_n0 rnd_err_1 rnd_err_2 rnd_err_3 rnd_err_4 rnd_err_abort_1 rnd_err_abort_2 \
-              reg_rules abort_bound irc_desc_buffers
+              reg_rules abort_bound irc_desc_buffers spread_20
 
 # IRC top-level cases and variants, run by make test and make irc
 IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \

@@ -2,10 +2,12 @@
 # top_cases.py : top-level cases, register programs and expected writes
 # =============================================================================
 
+import copy
 import os
 
 import numpy as np
 
+import ldl
 import stimulus
 import thm_model
 from fixedpoint import hexfield
@@ -66,7 +68,7 @@ def qm_codes(orders):
 # -----------------------------------------------------------------------------
 
 class Slot:
-    def __init__(self, rng, orders, prbs, mask, snr_db=25.0, spread_db=10.0, twin=False):
+    def __init__(self, rng, orders, prbs, mask, snr_db=25.0, spread_db=10.0, twin=False, gains_db=None):
         self.orders = list(orders)
         self.nl = len(orders)
         self.mask = mask
@@ -77,7 +79,10 @@ class Slot:
         for occ in range(len(runs)):
             symbols = [s for s in range(14) if not mask >> s & 1 and occasion[s] == occ]
             for prb in prbs:
-                h = stimulus.rayleigh(rng, (), self.nl, spread_db)
+                if gains_db is None:
+                    h = stimulus.rayleigh(rng, (), self.nl, spread_db)
+                else:
+                    h = stimulus.rayleigh(rng, (), self.nl, 0.0) * stimulus.layer_gains(gains_db)
                 if twin and occ == 0 and prb == prbs[0]:
                     h[:, 1] = h[:, 0]
                 h_re, h_im = stimulus.quantize(h)
@@ -108,8 +113,10 @@ class Slot:
                 record[64 * (layer + 1):64 * (layer + 2)] = complex_bytes(h_re[:, layer], h_im[:, layer])
             memory.write(chan_base + thm_model.CHAN_STRIDE * (thm_model.NPRB * occ + prb), bytes(record))
 
-    def priors(self, rng, plan, sigma, saturated=False):
-        """Prior bytes of a feedback job in its LLR layout."""
+    def priors(self, rng, plan, sigma, saturated=False, saturated_layers=()):
+        """Prior bytes of a feedback job in its LLR layout. saturated sets
+        every layer's priors to the transmitted bits, saturated_layers only
+        those of the layers listed."""
         out = bytearray()
         for task in plan["tasks"]:
             for position in range(task["nre"]):
@@ -117,7 +124,7 @@ class Slot:
                 for layer, qm in enumerate(self.orders):
                     bits = stimulus.symbol_bits(self.index[key][layer], qm)
                     llr = sigma ** 2 / 2 * (1 - 2 * bits) + sigma * rng.standard_normal(qm)
-                    if saturated:
+                    if saturated or layer in saturated_layers:
                         llr = 64.0 * (1 - 2 * bits)
                     values = np.clip(np.round(4 * llr), -127, 127).astype(np.int64)
                     out.extend(int(v) & 0xFF for v in values)
@@ -233,10 +240,10 @@ def first_pass(case, ring, tag, slot, ranges, window=(0, 13), bases=None, irc=0)
 
 
 def feedback(case, ring, tag, slot, ranges, bases, window=(0, 13), sigma=2.0, floor=256, saturated=False,
-             irc=0):
+             irc=0, saturated_layers=()):
     desc = case.descriptor(tag, 1, slot.orders, ranges, slot.mask, window, bases, floor=floor, irc=irc)
     plan = thm_model.plan_job(desc)
-    case.memory.write(bases["prior"], slot.priors(case.rng, plan, sigma, saturated))
+    case.memory.write(bases["prior"], slot.priors(case.rng, plan, sigma, saturated, saturated_layers))
     case.submit(ring, desc)
 
 
@@ -333,6 +340,49 @@ def case_feedback_window(case):
 
 def case_feedback_saturated(case):
     case_feedback(case, saturated=True)
+
+
+# QPSK and 256-QAM layers 20 dB apart in power on four separate PRB ranges,
+# then a feedback pass over the same PRBs with the weakest layer's priors
+# saturated and a VAR_FLOOR of 1, which gives that layer its smallest beta
+SPREAD_ORDERS = (8, 2, 2, 8)
+SPREAD_GAINS_DB = (10.0, -10.0, 3.0, -4.0)
+SPREAD_SATURATED = 1
+
+
+def case_spread_20(case):
+    ranges = [(4, 5), (61, 63), (150, 150), (271, 272)]
+    slot = Slot(case.rng, SPREAD_ORDERS, prbs_of(ranges), DMRS_2_11, snr_db=28.0, gains_db=SPREAD_GAINS_DB)
+    bases = first_pass(case, 0, 0x5D000001, slot, ranges)
+    case.doorbell(0)
+    case.wait_completions(1)
+    feedback(case, 0, 0x5D000002, slot, ranges, bases, sigma=2.0, floor=1, saturated_layers=(SPREAD_SATURATED,))
+    case.doorbell(0)
+    case.wait_completions(2)
+    check_spread(case)
+
+
+def check_spread(case):
+    """The case tests the layer exponents only if the model balances the
+    layers: no task flagged or clamped, layer exponents at least 3 apart in
+    every first-pass task, and in the feedback pass the saturated layer's
+    exponent at least 2 below its first-pass one and its beta below 0.05."""
+    memory = copy.deepcopy(case.memory)
+    first, again = [thm_model.run_job(memory, 0, index, RING_BASE[0] + 128 * index, [0]) for index in (0, 1)]
+    nl = len(SPREAD_ORDERS)
+    problems = set()
+    for before, after in zip(first["tasks"], again["tasks"]):
+        for entry in (before, after):
+            if entry["ldl"]["flag"] or ldl.DB_CLAMPED in entry["ldl"]["db"][:nl]:
+                problems.add("a flagged or clamped task")
+        exponents = before["ldl"]["pset"]["u"][:nl]
+        if max(exponents) - min(exponents) < 3:
+            problems.add("first-pass exponents %s" % exponents)
+        drop = exponents[SPREAD_SATURATED] - after["ldl"]["pset"]["u"][SPREAD_SATURATED]
+        if drop < 2 or after["ldl"]["beta"][SPREAD_SATURATED] >= 0.05 * ldl.BETA_ONE:
+            problems.add("a saturated layer whose exponent drops by %d" % drop)
+    if len(first["tasks"]) != len(again["tasks"]) or problems:
+        raise SystemExit("spread_20: the model gives %s" % "; ".join(sorted(problems) or ["jobs of other lengths"]))
 
 
 def previous_slot(case, ranges, slot, irc=0):
@@ -633,6 +683,7 @@ CASES = {
     "feedback_small": case_feedback_small,
     "feedback_window": case_feedback_window,
     "feedback_saturated": case_feedback_saturated,
+    "spread_20": case_spread_20,
     "reference_slot": case_reference_slot,
     "feedback_only": case_feedback_only,
     "abort_feedback": case_abort_feedback,
