@@ -67,9 +67,10 @@ and ``--case <name>`` selects a corner case instead of random tasks (section
    python3 dv/model/vectors.py top --case <name> --seed <n> --out <directory>
 
 The random unit stimulus is drawn from Rayleigh channels of 16 streams with
-H entries of about 2^11 rms, a per-layer gain spread of 0 to 20 dB, an SNR
-of 0 to 40 dB per stream and layer, 1 to 8 layers of QPSK to 256-QAM and
-1 to 12 data symbols. One segment in ten is faded by 30 to 80 dB with N0
+H entries of about 2^11 rms, a per-layer gain spread of 0 to 20 dB (a span
+drawn per segment, within which each layer's gain is drawn uniformly in
+dB), an SNR of 0 to 40 dB per stream and layer, 1 to 8 layers of QPSK to
+256-QAM and 1 to 12 data symbols. One segment in ten is faded by 30 to 80 dB with N0
 left at the level of the unfaded channel, so N0 sets the block exponent. N0
 is encoded with a random, not always minimal, exponent. Tasks are grouped
 into jobs of one to five tasks with consistent FIRST, LAST, SEQ and
@@ -467,6 +468,8 @@ named.
    ldl     pivot_low               two identical columns and N0~ = 0 at NL = 2 and 3, whose
                                    second pivot is -1, 0 and 1, both passes
    ldl     full_layers             NL = 8 on every task, both passes, the set of ``interval-ldl``
+   ldl     spread20                layer gains 20 dB apart at NL = 2 to 8, both passes, feedback
+                                   tasks with saturated layers at a variance of 1 LSB or 1/64
    ldl     irc                     IRC tasks of both passes, failed COV beats, R of rank below 16
                                    and R = N0 I, covariance flags (section 2.8)
    ldl     irc_pivot_edge          one pivot of R at 63, 64 and 65 (one LSB below, at and above
@@ -480,6 +483,8 @@ named.
    sub     single_layer            NL = 1
    sub     identical_columns       flagged sets (x = mu)
    sub     floor_variance          feedback tasks at the variance floor
+   sub     spread20                drawn as ``ldl.spread20``, with priors of 127 in magnitude on
+                                   the saturated layers, both passes
    sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
                                    arbitrary whitening set, flagged sets (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
@@ -494,6 +499,19 @@ named.
    map     floor_variance          feedback tasks only, floors as in the random set
    map     read_err                a failed PRI1 beat, ERR and the variance from zeroed bytes
    ======  ======================  ===============================================================
+
+The ``spread20`` sets test the layer exponents of the arithmetic chapter,
+section 5. Each task draws its layer gains uniformly in dB over 20 dB and
+places one layer at each end of that span, so the strongest and the weakest
+layer lie exactly 20 dB apart before fading. No segment is faded. Feedback
+tasks saturate the weakest layer by T~_kk, the strongest and a random one
+in turn, and one task in four a second random layer, at a variance of 1 LSB
+or 1/64 drawn per task. The generator stops unless a set holds both passes,
+an unflagged task whose layer exponents lie 3 apart, and unflagged feedback
+tasks with the weakest and with the strongest layer saturated. At seed 1
+neither set flags a task, the layer exponents range from -2 to 3 in the LDL
+set and from -2 to 4 in array B's, and 4 and 7 of their feedback tasks have
+a layer with a beta below 0.05.
 
 The segment buffer, packer, DMA and RAM wrapper testbenches make their own
 traffic and need no vector set. The DMA testbench's case ``w_rate`` writes
@@ -651,6 +669,10 @@ the 600-cycle latency of the reference slot and random response order.
    feedback_window         the feedback job with a shorter window than its first pass, so
                            the MF store is read by rank
    feedback_saturated      every prior at 127 in magnitude, variances at the floor
+   spread_20               256-QAM, QPSK, QPSK and 256-QAM layers at gains of +10, -10, +3
+                           and -4 dB and 28 dB SNR on PRBs 4 and 5, 61 to 63, 150, 271 and
+                           272, then a feedback job over the same PRBs with the priors of the
+                           -10 dB layer at 127 in magnitude and a VAR_FLOOR of 1
    reference_slot          first pass over 273 PRBs on ring 0 and, rung in the same cycle, a
                            feedback job of the previous slot over PRBs 0 to 136 on ring 1,
                            measured against its targets by the ``slot`` test
@@ -707,6 +729,16 @@ the 600-cycle latency of the reference slot and random response order.
                            feedback descriptors whose failing check is not CHAN although their
                            CHAN buffer is misaligned and empty, then a good job without IRC
    ======================  ======================================================================
+
+The generator of ``spread_20`` stops unless the model flags and clamps no
+task, the layer exponents of every first-pass task lie at least 3 apart, and
+in every feedback task the saturated layer's exponent is at least 2 below
+that of its first pass and its beta is below 0.05. At seed 1 the first-pass
+exponents lie 3 or 4 apart, the saturated layer's exponent falls from 3 or 4
+to 0 or 1, and its beta lies between 0.009 and 0.027. The case runs 32 tasks
+in 13,952 cycles from the first doorbell to the last entry, against 34 tasks
+in 13,005 cycles for ``mixed_noncontig``, and each took about 15 s under the
+simulator.
 
 ``reg_rules`` makes its register accesses from ``dv/tb_top/tb_top_regs.svh``,
 because most of its checks depend on port timing, and its register program
@@ -951,7 +983,7 @@ listed in the table below.
                                                      ``identical_columns_n0``
    all priors saturated                              ``map`` and ``dmp`` ``saturated_priors``, top
                                                      ``feedback_saturated``
-   QPSK and 256-QAM on non-contiguous PRBs           top ``mixed_noncontig``
+   QPSK and 256-QAM on non-contiguous PRBs           top ``mixed_noncontig``, ``spread_20``
    abort during a feedback pass while the next       top ``abort_feedback``
    slot streams in
    IRC: a single layer, R = N0 I, one strong         top ``irc_single_layer``, ``irc_white``,
@@ -1040,12 +1072,15 @@ against R^-1 H and T~_w against H^H R^-1 H to 2^-8, the unit noise of the
 whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
 layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
-``selfcheck.py`` and reads back every unit set of ``make vectors``, the IRC
-sets ``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``,
-``ldl.irc_mix`` and ``sub.irc``, and the top case ``single_qpsk``.
+``selfcheck.py`` and reads back the random set of each unit, the IRC sets
+``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``
+and ``sub.irc``, the sets ``ldl.spread20`` and ``sub.spread20``, and the top
+cases ``single_qpsk``, ``irc_feedback`` and ``irc_cov_read_err``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
-``readback.py`` on every set that ``make model-check`` reads.
+``readback.py`` on every set that ``make model-check`` reads, the two
+``spread20`` sets included. ``make model-check JOBS=1`` took 8 min 24 s
+from an empty build folder, most of it in making the vectors.
 
 3.7 RAM read data
 -----------------
@@ -1229,9 +1264,10 @@ of the interface chapter, section 5.1, is drawn again, so every job runs.
    DMRS mask            1 to 4 runs of 1 or 2 symbols
    window               the whole slot, or any window with 1 to 12 data symbols
    tasks                1 to 60 per job
-   channel              SNR of 0 to 40 dB per segment, gain spread of 0 to 20 dB, N0 with
-                        a random exponent, 6% of segments with two equal columns at
-                        40 dB and 6% faded by 30 to 80 dB
+   channel              SNR of 0 to 40 dB per segment, a gain span of 0 to 20 dB per job,
+                        within which each segment draws every layer's gain uniformly in
+                        dB, N0 with a random exponent, 6% of segments with two equal
+                        columns at 40 dB and 6% faded by 30 to 80 dB
    feedback             PRBs and window inside those of the first pass, priors of sigma
                         0.5 to 4 or (one job in ten) saturated, VAR_FLOOR from 1 to 4,096
    ===================  ================================================================
@@ -1254,11 +1290,11 @@ completion ring wrap.
 The mixes ``rnd_irc_mix_N`` and the error mixes ``rnd_irc_err_N`` and
 ``rnd_irc_err_abort_N`` draw the same jobs with 40% of the first passes in
 IRC mode, and each feedback job takes the mode of its first pass. An IRC
-slot has one to four interferers of 0 to 20 dB, and one slot in ten has R =
-N0 I and one in twenty a singular R. In the error mixes half of the failed
-channel beats of IRC first passes fall on the covariance half, and half
-of the failed matched-filter beats of IRC feedback jobs on the whitened
-Gram record. Without IRC no further number is drawn, so ``rnd_mix_N`` and
+slot draws its gain span as above and has one to four interferers of 0 to
+20 dB, and one slot in ten has R = N0 I and one in twenty a singular R. In
+the error mixes half of the failed channel beats of IRC first passes fall
+on the covariance half, and half of the failed matched-filter beats of IRC
+feedback jobs on the whitened Gram record. Without IRC no further number is drawn, so ``rnd_mix_N`` and
 the error mixes keep their jobs and files. The testbench draws the timing of
 an IRC mix as for the mix of the same number.
 
@@ -1710,6 +1746,8 @@ on a shared machine of 8 cores, after the build of ``tb_top`` (4 min 42 s).
 The 14 IRC runs take 90 s of simulation between them, and the target took
 41 s on three jobs when they were the only runs left to make. The file
 ``build/cov/summary.txt`` lists the figures of every RTL file and unit.
+The sets ``ldl.spread20`` and ``sub.spread20`` were added to the coverage
+runs after that run, and ``spread_20`` is not among its top-level cases.
 
 .. table:: Coverage of make coverage
 
@@ -1862,6 +1900,8 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py ldl --case irc_cov_err``, 40        2.4 s
    ``vectors.py ldl --case irc_mix``, 40            3.3 s
    ``make accuracy-low-beta JOBS=3``                52 s on three processes
+   ``vectors.py ldl|sub --case spread20``, 40       2 s
+   ``vectors.py top --case spread_20``              3 s
    ===============================================  ======================
 
 6 Settled points
