@@ -731,10 +731,13 @@ the 600-cycle latency of the reference slot and random response order.
    ======================  ======================================================================
 
 The generator of ``spread_20`` stops unless the model flags and clamps no
-task, the layer exponents of every first-pass task lie at least 3 apart, and
-in every feedback task the saturated layer's exponent is at least 2 below
-that of its first pass and its beta is below 0.05. At seed 1 the first-pass
-exponents lie 3 or 4 apart, the saturated layer's exponent falls from 3 or 4
+task, the layer exponents of every first-pass task lie at least 2 apart and
+those of half the tasks or more at least 3 apart, and in every feedback task
+the saturated layer's exponent is at least 2 below that of its first pass
+and its beta is below 0.05. The fading of a segment can bring its layers
+closer than 20 dB, which is why 3 apart is not asked of every task. The
+generator passes at seeds 1 to 12. At seed 1 the first-pass exponents lie 3
+or 4 apart, the saturated layer's exponent falls from 3 or 4
 to 0 or 1, and its beta lies between 0.009 and 0.027. The case runs 32 tasks
 in 13,952 cycles from the first doorbell to the last entry, against 34 tasks
 in 13,005 cycles for ``mixed_noncontig``, and each took about 15 s under the

@@ -364,23 +364,30 @@ def case_spread_20(case):
 
 def check_spread(case):
     """The case tests the layer exponents only if the model balances the
-    layers: no task flagged or clamped, layer exponents at least 3 apart in
-    every first-pass task, and in the feedback pass the saturated layer's
-    exponent at least 2 below its first-pass one and its beta below 0.05."""
+    layers: no task flagged or clamped, first-pass layer exponents at least
+    2 apart in every task and 3 apart in half of them or more, and in the
+    feedback pass the saturated layer's exponent at least 2 below its
+    first-pass one and its beta below 0.05. The fading of a segment can
+    bring its layers closer than 20 dB, so 3 apart is not asked of every
+    task."""
     memory = copy.deepcopy(case.memory)
     first, again = [thm_model.run_job(memory, 0, index, RING_BASE[0] + 128 * index, [0]) for index in (0, 1)]
     nl = len(SPREAD_ORDERS)
     problems = set()
+    wide = 0
     for before, after in zip(first["tasks"], again["tasks"]):
         for entry in (before, after):
             if entry["ldl"]["flag"] or ldl.DB_CLAMPED in entry["ldl"]["db"][:nl]:
                 problems.add("a flagged or clamped task")
         exponents = before["ldl"]["pset"]["u"][:nl]
-        if max(exponents) - min(exponents) < 3:
+        if max(exponents) - min(exponents) < 2:
             problems.add("first-pass exponents %s" % exponents)
+        wide += max(exponents) - min(exponents) >= 3
         drop = exponents[SPREAD_SATURATED] - after["ldl"]["pset"]["u"][SPREAD_SATURATED]
         if drop < 2 or after["ldl"]["beta"][SPREAD_SATURATED] >= 0.05 * ldl.BETA_ONE:
             problems.add("a saturated layer whose exponent drops by %d" % drop)
+    if 2 * wide < len(first["tasks"]):
+        problems.add("first-pass exponents 3 apart in %d of %d tasks" % (wide, len(first["tasks"])))
     if len(first["tasks"]) != len(again["tasks"]) or problems:
         raise SystemExit("spread_20: the model gives %s" % "; ".join(sorted(problems) or ["jobs of other lengths"]))
 
