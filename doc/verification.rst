@@ -739,9 +739,9 @@ closer than 20 dB, which is why 3 apart is not asked of every task. The
 generator passes at seeds 1 to 12. At seed 1 the first-pass exponents lie 3
 or 4 apart, the saturated layer's exponent falls from 3 or 4
 to 0 or 1, and its beta lies between 0.009 and 0.027. The case runs 32 tasks
-in 13,952 cycles from the first doorbell to the last entry, against 34 tasks
-in 13,005 cycles for ``mixed_noncontig``, and each took about 15 s under the
-simulator.
+in about 13,900 cycles from the first doorbell to the last entry, against 34
+tasks in about 13,000 cycles for ``mixed_noncontig``, and each took 12 to 15
+s under the simulator.
 
 ``reg_rules`` makes its register accesses from ``dv/tb_top/tb_top_regs.svh``,
 because most of its checks depend on port timing, and its register program
