@@ -207,6 +207,22 @@
 `define THM_COV_ENTRIES     136     // upper triangle of R, row-major
 `define THM_COV_EXPW        5       // R's exponent, bits [4:0] of word 136
 `define THM_LDL_CTAGW       5       // covariance pivot, context and index
+`define THM_LDL_ALLW        6       // lanes of the unit, two lent by the factor program
+`define THM_LDL_COVW        4       // lanes of the covariance program
+`define THM_LDL_ENGS        2       // covariance engines of two lanes
+`define THM_LDL_PAIR        2       // rows of a covariance group
+`define THM_LDL_LTAGW       13      // lane tag, context, kind, row and column
+`define THM_LDL_IW          30      // lane initial value
+`define THM_LDL_ACCW        61      // lane accumulator
+`define THM_LDL_SRCW        3       // covariance lane source, group lane or l of a context
+`define THM_LDL_CMULW       2       // multipliers of one covariance beat
+`define THM_COV_N           16      // rows of R
+`define THM_COV_IDXW        4       // row, column or beat of R
+`define THM_COV_BANKS       4       // banks of one context, row mod 4
+`define THM_COV_BANKD       128     // words of a bank, 40 used, so that it maps to a macro
+`define THM_COV_BANKAW      7       // word address in a bank
+`define THM_COV_WORDW       58      // one entry, two W components
+`define THM_COV_RAWW        16      // one component of R in the record
 
 // ----------------------------------------------------------------------------
 // Task token

@@ -559,14 +559,7 @@ module thm_ldl #(
   wire                      cov_recip_valid;
   wire [`THM_LDL_CTAGW-1:0] cov_recip_tag;
 
-  thm_ldl_cov #(
-      .LANES (LANES),
-      .SHARED(SHARED),
-      .TAGW  (CTAGW),
-      .WB    (WB),
-      .IW    (IW),
-      .ACCW  (ACCW)
-  ) u_cov (
+  thm_ldl_cov u_cov (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_cov_valid  (s_cov_valid),

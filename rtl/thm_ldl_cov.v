@@ -3,58 +3,60 @@
 // ============================================================================
 `include "thm_defs.vh"
 
-module thm_ldl_cov #(
-    parameter LANES  = 6,
-    parameter SHARED = 2,
-    parameter TAGW   = 13,
-    parameter WB     = 29,
-    parameter IW     = 30,
-    parameter ACCW   = 61
-) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      s_cov_valid,
-    output wire                      s_cov_ready,
-    input  wire [       `THM_DW-1:0] s_cov_data,
-    input  wire                      s_cov_err,
-    input  wire                      s_cov_last,
-    output reg                       m_wset_we,
-    output reg  [  `THM_WSET_IW-1:0] m_wset_set,
-    output reg  [  `THM_WSET_AW-1:0] m_wset_addr,
-    output reg  [  `THM_WSET_DW-1:0] m_wset_data,
-    input  wire                      s_wfree,
-    input  wire [        SHARED-1:0] s_lent_free,
-    output wire [         LANES-1:0] m_issue,
-    output wire [    TAGW*LANES-1:0] m_tag,
-    output wire [         LANES-1:0] m_first,
-    output wire [         LANES-1:0] m_last,
-    output wire [       2*LANES-1:0] m_mode,
-    output wire [         LANES-1:0] m_re_only,
-    output wire [         LANES-1:0] m_neg,
-    output wire [       2*LANES-1:0] m_init_scale,
-    output wire [      WB*LANES-1:0] m_a_re,
-    output wire [      WB*LANES-1:0] m_a_im,
-    output wire [      WB*LANES-1:0] m_b_re,
-    output wire [      WB*LANES-1:0] m_b_im,
-    output wire [      IW*LANES-1:0] m_init_re,
-    output wire [      IW*LANES-1:0] m_init_im,
-    output wire [       5*LANES-1:0] m_shift,
-    output wire [       2*LANES-1:0] m_mults,
-    input  wire [         LANES-1:0] s_done,
-    input  wire [    TAGW*LANES-1:0] s_tag,
-    input  wire [    ACCW*LANES-1:0] s_re,
-    input  wire [    ACCW*LANES-1:0] s_im,
-    output wire                      m_pivot,
-    output wire [            WB-1:0] m_pivot_value,
-    output wire [`THM_LDL_CTAGW-1:0] m_pivot_tag,
-    input  wire                      s_pivot_taken,
-    input  wire                      s_recip_valid,
-    input  wire [`THM_LDL_CTAGW-1:0] s_recip_tag,
-    input  wire [              17:0] s_recip_r,
-    input  wire [               5:0] s_recip_e
+module thm_ldl_cov (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     s_cov_valid,
+    output wire                                     s_cov_ready,
+    input  wire [                      `THM_DW-1:0] s_cov_data,
+    input  wire                                     s_cov_err,
+    input  wire                                     s_cov_last,
+    output reg                                      m_wset_we,
+    output reg  [                 `THM_WSET_IW-1:0] m_wset_set,
+    output reg  [                 `THM_WSET_AW-1:0] m_wset_addr,
+    output reg  [                 `THM_WSET_DW-1:0] m_wset_data,
+    input  wire                                     s_wfree,
+    input  wire [               `THM_LDL_LANES-1:0] s_lent_free,
+    output wire [                `THM_LDL_ALLW-1:0] m_issue,
+    output wire [ `THM_LDL_ALLW*`THM_LDL_LTAGW-1:0] m_tag,
+    output wire [                `THM_LDL_ALLW-1:0] m_first,
+    output wire [                `THM_LDL_ALLW-1:0] m_last,
+    output wire [ `THM_LDL_ALLW*`THM_LDL_MODEW-1:0] m_mode,
+    output wire [                `THM_LDL_ALLW-1:0] m_re_only,
+    output wire [                `THM_LDL_ALLW-1:0] m_neg,
+    output wire [ `THM_LDL_ALLW*`THM_LDL_INITW-1:0] m_init_scale,
+    output wire [    `THM_LDL_ALLW*`THM_LDL_WB-1:0] m_a_re,
+    output wire [    `THM_LDL_ALLW*`THM_LDL_WB-1:0] m_a_im,
+    output wire [    `THM_LDL_ALLW*`THM_LDL_WB-1:0] m_b_re,
+    output wire [    `THM_LDL_ALLW*`THM_LDL_WB-1:0] m_b_im,
+    output wire [    `THM_LDL_ALLW*`THM_LDL_IW-1:0] m_init_re,
+    output wire [    `THM_LDL_ALLW*`THM_LDL_IW-1:0] m_init_im,
+    output wire [`THM_LDL_ALLW*`THM_LDL_SHIFTW-1:0] m_shift,
+    output wire [ `THM_LDL_ALLW*`THM_LDL_CMULW-1:0] m_mults,
+    input  wire [                `THM_LDL_ALLW-1:0] s_done,
+    input  wire [ `THM_LDL_ALLW*`THM_LDL_LTAGW-1:0] s_tag,
+    input  wire [  `THM_LDL_ALLW*`THM_LDL_ACCW-1:0] s_re,
+    input  wire [  `THM_LDL_ALLW*`THM_LDL_ACCW-1:0] s_im,
+    output wire                                     m_pivot,
+    output wire [                  `THM_LDL_WB-1:0] m_pivot_value,
+    output wire [               `THM_LDL_CTAGW-1:0] m_pivot_tag,
+    input  wire                                     s_pivot_taken,
+    input  wire                                     s_recip_valid,
+    input  wire [               `THM_LDL_CTAGW-1:0] s_recip_tag,
+    input  wire [                    `THM_RCPW-1:0] s_recip_r,
+    input  wire [                   `THM_RCPEW-1:0] s_recip_e
 );
 
   `include "thm_ldl_ops.vh"
+
+  localparam LANES = `THM_LDL_ALLW;
+  localparam SHARED = `THM_LDL_LANES;
+  localparam GROUP = `THM_LDL_COVW;
+  localparam ENGS = `THM_LDL_ENGS;
+  localparam PAIR = `THM_LDL_PAIR;
+  localparam WB = `THM_LDL_WB;
+  localparam IW = `THM_LDL_IW;
+  localparam SRCW = `THM_LDL_SRCW;
 
   // ==========================================================================
   // Record input
@@ -68,16 +70,16 @@ module thm_ldl_cov #(
 
   wire [1:0] ctx_free;
   wire [1:0] ctx_loaded;
-  wire [1:0] ctx_run;
   wire [1:0] ctx_done;
-  wire [1:0] ctx_flag;
   wire [1:0] ctx_set;
+  wire [1:0] ctx_load_last;
 
   wire       cov_fire = s_cov_valid & s_cov_ready;
   wire       record_end = cov_fire & (beat_reg == `THM_COV_BEATS - 1);
   wire       last_unused = s_cov_last;
 
-  assign s_cov_ready = ctx_free[in_ctx_reg];
+  // The next beat waits until the beat in the register is written
+  assign s_cov_ready = ctx_free[in_ctx_reg] & (&ctx_load_last);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -91,9 +93,8 @@ module thm_ldl_cov #(
     end
   end
 
-  // A beat is registered before it reaches its context, because the
-  // largest diagonal entry is searched over it in the next cycle. Its
-  // context still counts as free, so it takes the beat.
+  // A beat is registered before it reaches its context, which writes it
+  // into its banks over the next cycles while it stays in the register
   reg               load_reg;
   reg               load_ctx_reg;
   reg [        3:0] load_beat_reg;
@@ -149,52 +150,59 @@ module thm_ldl_cov #(
   // ==========================================================================
   // Contexts
   // ==========================================================================
-  wire [               7:0] chain_kind;
-  wire [               7:0] chain_row;
-  wire [               7:0] chain_col;
-  wire [               1:0] chain_pending;
-  wire [               1:0] chain_take;
-  wire [               7:0] t_row;
-  wire [               7:0] t_col;
-  wire [               1:0] t_pending;
-  wire [               1:0] t_first;
-  wire [               1:0] t_take;
-  wire [             255:0] t_valid;
-  wire [             255:0] l_valid;
-  wire [              31:0] r_valid;
+  wire [                1:0] group_valid;
+  wire [                7:0] group_col;
+  wire [                7:0] group_row;
+  wire [                1:0] group_ready;
+  wire [                1:0] group_take;
+  wire [         2*ENGS-1:0] read;
+  wire [         4*ENGS-1:0] read_row;
+  wire [         4*ENGS-1:0] read_beat;
+  wire [         2*ENGS-1:0] eng_act;
+  wire [         2*ENGS-1:0] eng_issue;
+  wire [         4*ENGS-1:0] eng_col;
+  wire [         4*ENGS-1:0] eng_row;
+  wire [         4*ENGS-1:0] eng_beat;
+  wire [       2*5*ENGS-1:0] beat_avail;
+  wire [                1:0] l_valid;
+  wire [                7:0] l_row;
+  wire [                7:0] l_col;
+  wire [                1:0] l_take;
 
-  wire [       4*LANES-1:0] lane_kind;
-  wire [         LANES-1:0] lane_ctx;
-  wire [       4*LANES-1:0] lane_row;
-  wire [       4*LANES-1:0] lane_col;
-  wire [       4*LANES-1:0] lane_beat;
-  wire [         LANES-1:0] lane_zero;
+  wire [       GROUP*WB-1:0] ctx_a_re                                                    [0:1];
+  wire [       GROUP*WB-1:0] ctx_a_im                                                    [0:1];
+  wire [        ENGS*WB-1:0] ctx_b_re                                                    [0:1];
+  wire [        ENGS*WB-1:0] ctx_b_im                                                    [0:1];
+  wire [        PAIR*WB-1:0] ctx_init_re                                                 [0:1];
+  wire [        PAIR*WB-1:0] ctx_init_im                                                 [0:1];
+  wire [             WB-1:0] ctx_l_re                                                    [0:1];
+  wire [             WB-1:0] ctx_l_im                                                    [0:1];
+  wire [      `THM_RCPW-1:0] ctx_l_r                                                     [0:1];
+  wire [`THM_LDL_SHIFTW-1:0] ctx_l_shift                                                 [0:1];
 
-  wire [      WB*LANES-1:0] ctx_a_re                                                    [0:1];
-  wire [      WB*LANES-1:0] ctx_a_im                                                    [0:1];
-  wire [      WB*LANES-1:0] ctx_b_re                                                    [0:1];
-  wire [      WB*LANES-1:0] ctx_b_im                                                    [0:1];
-  wire [      IW*LANES-1:0] ctx_init_re                                                 [0:1];
-  wire [      IW*LANES-1:0] ctx_init_im                                                 [0:1];
-  wire [       5*LANES-1:0] ctx_shift                                                   [0:1];
-
-  wire [               1:0] pivot;
-  wire [          2*WB-1:0] pivot_value;
-  wire [               7:0] pivot_index;
-  wire [               1:0] word;
-  wire [2*`THM_WSET_AW-1:0] word_addr;
-  wire [2*`THM_WSET_DW-1:0] word_data;
-  wire [               1:0] word_go;
-  wire [               1:0] pivot_taken;
+  wire [                1:0] pivot;
+  wire [           2*WB-1:0] pivot_value;
+  wire [                7:0] pivot_index;
+  wire [                1:0] word;
+  wire [                1:0] word_l;
+  wire [ 2*`THM_WSET_AW-1:0] word_addr;
+  wire [ 2*`THM_WSET_DW-1:0] word_data;
+  wire [                1:0] word_go;
+  wire [                1:0] pivot_taken;
 
   // the pivot of the older context goes first
-  wire                      pivot_ctx = pivot[old_ctx_reg] ? old_ctx_reg : ~old_ctx_reg;
+  wire                       pivot_ctx = pivot[old_ctx_reg] ? old_ctx_reg : ~old_ctx_reg;
 
   assign pivot_taken[0] = s_pivot_taken & (pivot_ctx == 1'b0);
   assign pivot_taken[1] = s_pivot_taken & (pivot_ctx == 1'b1);
 
-  // the older context has the write port when it has a word
-  wire word_ctx = word[old_ctx_reg] ? old_ctx_reg : ~old_ctx_reg;
+  // L words go first, because each frees its row buffer, then the older
+  // context
+  wire young_ctx = ~old_ctx_reg;
+  wire old_l = word[old_ctx_reg] & word_l[old_ctx_reg];
+  wire young_l = word[young_ctx] & word_l[young_ctx];
+  wire word_ctx = old_l ? old_ctx_reg : (young_l ? young_ctx :
+      (word[old_ctx_reg] ? old_ctx_reg : young_ctx));
 
   assign word_go[0] = word[0] & (word_ctx == 1'b0);
   assign word_go[1] = word[1] & (word_ctx == 1'b1);
@@ -204,13 +212,7 @@ module thm_ldl_cov #(
   generate
     for (c = 0; c < 2; c = c + 1) begin : g_ctx
       thm_ldl_cov_ctx #(
-          .CTX   (c),
-          .LANES (LANES),
-          .SHARED(SHARED),
-          .TAGW  (TAGW),
-          .WB    (WB),
-          .IW    (IW),
-          .ACCW  (ACCW)
+          .CTX(c)
       ) u_ctx (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -218,27 +220,42 @@ module thm_ldl_cov #(
           .s_load_beat    (load_beat_reg),
           .s_load_data    (load_data_reg),
           .s_load_err     (load_err_reg),
+          .m_load_last    (ctx_load_last[c]),
           .m_free         (ctx_free[c]),
           .m_loaded       (ctx_loaded[c]),
           .s_oldest       (old_ctx_reg == c),
           .s_start        (start && start_ctx_reg == c),
           .s_start_set    (set_next_reg),
-          .m_run          (ctx_run[c]),
           .m_done         (ctx_done[c]),
-          .m_flag         (ctx_flag[c]),
           .m_set          (ctx_set[c]),
-          .s_lane_kind    (lane_kind),
-          .s_lane_row     (lane_row),
-          .s_lane_col     (lane_col),
-          .s_lane_beat    (lane_beat),
-          .s_lane_zero    (lane_zero),
-          .m_a_re         (ctx_a_re[c]),
-          .m_a_im         (ctx_a_im[c]),
-          .m_b_re         (ctx_b_re[c]),
-          .m_b_im         (ctx_b_im[c]),
-          .m_init_re      (ctx_init_re[c]),
-          .m_init_im      (ctx_init_im[c]),
-          .m_shift        (ctx_shift[c]),
+          .m_group_valid  (group_valid[c]),
+          .m_group_col    (group_col[4*c+:4]),
+          .m_group_row    (group_row[4*c+:4]),
+          .m_group_ready  (group_ready[c]),
+          .s_group_take   (group_take[c]),
+          .s_read         (read[ENGS*c+:ENGS]),
+          .s_read_row     (read_row),
+          .s_read_beat    (read_beat),
+          .s_eng_act      (eng_act[ENGS*c+:ENGS]),
+          .s_issue        (eng_issue[ENGS*c+:ENGS]),
+          .s_eng_col      (eng_col),
+          .s_eng_row      (eng_row),
+          .s_eng_beat     (eng_beat),
+          .m_beat_avail   (beat_avail[5*ENGS*c+:5*ENGS]),
+          .m_group_a_re   (ctx_a_re[c]),
+          .m_group_a_im   (ctx_a_im[c]),
+          .m_group_b_re   (ctx_b_re[c]),
+          .m_group_b_im   (ctx_b_im[c]),
+          .m_group_init_re(ctx_init_re[c]),
+          .m_group_init_im(ctx_init_im[c]),
+          .m_l_valid      (l_valid[c]),
+          .m_l_row        (l_row[4*c+:4]),
+          .m_l_col        (l_col[4*c+:4]),
+          .s_l_take       (l_take[c]),
+          .m_l_a_re       (ctx_l_re[c]),
+          .m_l_a_im       (ctx_l_im[c]),
+          .m_l_r          (ctx_l_r[c]),
+          .m_l_shift      (ctx_l_shift[c]),
           .s_done         (s_done),
           .s_tag          (s_tag),
           .s_re           (s_re),
@@ -251,20 +268,8 @@ module thm_ldl_cov #(
           .s_recip_index  (s_recip_tag[3:0]),
           .s_recip_r      (s_recip_r),
           .s_recip_e      (s_recip_e),
-          .m_chain_kind   (chain_kind[4*c+:4]),
-          .m_chain_row    (chain_row[4*c+:4]),
-          .m_chain_col    (chain_col[4*c+:4]),
-          .m_chain_pending(chain_pending[c]),
-          .s_chain_take   (chain_take[c]),
-          .m_t_row        (t_row[4*c+:4]),
-          .m_t_col        (t_col[4*c+:4]),
-          .m_t_pending    (t_pending[c]),
-          .m_t_first      (t_first[c]),
-          .s_t_take       (t_take[c]),
-          .m_t_valid      (t_valid[128*c+:128]),
-          .m_l_valid      (l_valid[128*c+:128]),
-          .m_r_valid      (r_valid[16*c+:16]),
           .m_word         (word[c]),
+          .m_word_l       (word_l[c]),
           .m_word_addr    (word_addr[`THM_WSET_AW*c+:`THM_WSET_AW]),
           .m_word_data    (word_data[`THM_WSET_DW*c+:`THM_WSET_DW]),
           .s_word_go      (word_go[c])
@@ -275,66 +280,91 @@ module thm_ldl_cov #(
   // ==========================================================================
   // Issue
   // ==========================================================================
-  thm_ldl_cov_issue #(
-      .LANES (LANES),
-      .SHARED(SHARED)
-  ) u_issue (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_old          (old_ctx_reg),
-      .s_chain_kind   (chain_kind),
-      .s_chain_row    (chain_row),
-      .s_chain_col    (chain_col),
-      .s_chain_pending(chain_pending),
-      .s_t_row        (t_row),
-      .s_t_col        (t_col),
-      .s_t_pending    (t_pending),
-      .s_t_first      (t_first),
-      .s_t_valid      (t_valid),
-      .s_l_valid      (l_valid),
-      .s_r_valid      (r_valid),
-      .s_lent_free    (s_lent_free),
-      .m_chain_take   (chain_take),
-      .m_t_take       (t_take),
-      .m_issue        (m_issue),
-      .m_kind         (lane_kind),
-      .m_ctx          (lane_ctx),
-      .m_row          (lane_row),
-      .m_col          (lane_col),
-      .m_beat         (lane_beat),
-      .m_last         (m_last),
-      .m_zero         (lane_zero),
-      .m_mults        (m_mults)
+  wire [LANES*SRCW-1:0] lane_src;
+  wire [     LANES-1:0] lane_zero;
+
+  thm_ldl_cov_issue u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_old        (old_ctx_reg),
+      .s_group_valid(group_valid),
+      .s_group_col  (group_col),
+      .s_group_row  (group_row),
+      .s_group_ready(group_ready),
+      .s_beat_avail (beat_avail),
+      .s_l_valid    (l_valid),
+      .s_l_row      (l_row),
+      .s_l_col      (l_col),
+      .s_lent_free  (s_lent_free),
+      .m_group_take (group_take),
+      .m_read       (read),
+      .m_read_row   (read_row),
+      .m_read_beat  (read_beat),
+      .m_eng_act    (eng_act),
+      .m_eng_issue  (eng_issue),
+      .m_eng_col    (eng_col),
+      .m_eng_row    (eng_row),
+      .m_eng_beat   (eng_beat),
+      .m_l_take     (l_take),
+      .m_issue      (m_issue),
+      .m_src        (lane_src),
+      .m_tag        (m_tag),
+      .m_first      (m_first),
+      .m_last       (m_last),
+      .m_mode       (m_mode),
+      .m_re_only    (m_re_only),
+      .m_neg        (m_neg),
+      .m_init_scale (m_init_scale),
+      .m_zero       (lane_zero),
+      .m_mults      (m_mults)
   );
 
   // ==========================================================================
-  // Lane fields
+  // Lane operands
   // ==========================================================================
+  // Lane 2 + 2e + y takes row y of the group on engine e, and any lane
+  // takes an l
   genvar lane;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [3:0] kind = lane_kind[4*lane+:4];
-      wire [3:0] row = lane_row[4*lane+:4];
-      wire [3:0] col = lane_col[4*lane+:4];
-      wire       ctx = lane_ctx[lane];
-      wire       scale = kind == OP_CL;
+      wire [SRCW-1:0] src = lane_src[SRCW*lane+:SRCW];
+      wire            l_ctx = src == 3'd5;
 
-      assign m_tag[TAGW*lane+:TAGW] = {ctx, row[3], col[3], kind, row[2:0], col[2:0]};
-      assign m_first[lane] = lane_beat[4*lane+:4] == 4'd0;
-      assign m_mode[2*lane+:2] = scale ? MODE_SCALE : MODE_CPLX;
-      assign m_re_only[lane] = kind == OP_CD;
-      assign m_neg[lane] = ~scale;
-      assign m_init_scale[2*lane+:2] = scale ? INIT_PLAIN : INIT_W;
-      assign m_a_re[WB*lane+:WB] = ctx ? ctx_a_re[1][WB*lane+:WB] : ctx_a_re[0][WB*lane+:WB];
-      assign m_a_im[WB*lane+:WB] = ctx ? ctx_a_im[1][WB*lane+:WB] : ctx_a_im[0][WB*lane+:WB];
-      assign m_b_re[WB*lane+:WB] = ctx ? ctx_b_re[1][WB*lane+:WB] : ctx_b_re[0][WB*lane+:WB];
-      assign m_b_im[WB*lane+:WB] = ctx ? ctx_b_im[1][WB*lane+:WB] : ctx_b_im[0][WB*lane+:WB];
-      assign m_init_re[IW*lane+:IW] = ctx ? ctx_init_re[1][IW*lane+:IW] :
-          ctx_init_re[0][IW*lane+:IW];
-      assign m_init_im[IW*lane+:IW] = ctx ? ctx_init_im[1][IW*lane+:IW] :
-          ctx_init_im[0][IW*lane+:IW];
-      assign m_shift[5*lane+:5] = ctx ? ctx_shift[1][5*lane+:5] : ctx_shift[0][5*lane+:5];
+      if (lane < SHARED) begin : g_shared
+        assign m_a_re[WB*lane+:WB] = ctx_l_re[l_ctx];
+        assign m_a_im[WB*lane+:WB] = ctx_l_im[l_ctx];
+        assign m_b_re[WB*lane+:WB] = {{(WB - `THM_RCPW) {1'b0}}, ctx_l_r[l_ctx]};
+        assign m_b_im[WB*lane+:WB] = {WB{1'b0}};
+        assign m_init_re[IW*lane+:IW] = {IW{1'b0}};
+        assign m_init_im[IW*lane+:IW] = {IW{1'b0}};
+        assign m_shift[5*lane+:5] = ctx_l_shift[l_ctx];
+
+        // lent lanes take l entries alone, which never have a zero beat
+        wire unused_zero = lane_zero[lane];
+      end else begin : g_own
+        localparam X = lane - SHARED;
+        localparam EG = X / PAIR;
+        localparam Y = X % PAIR;
+        wire          group_ctx = m_tag[`THM_LDL_LTAGW*lane+`THM_LDL_LTAGW-1];
+        wire          grouped = ~src[2];
+        wire          zero = lane_zero[lane];
+        wire [WB-1:0] group_a_re = ctx_a_re[group_ctx][WB*X+:WB];
+        wire [WB-1:0] group_a_im = ctx_a_im[group_ctx][WB*X+:WB];
+        wire [WB-1:0] group_b_re = ctx_b_re[group_ctx][WB*EG+:WB];
+        wire [WB-1:0] group_b_im = ctx_b_im[group_ctx][WB*EG+:WB];
+        wire [WB-1:0] init_re = ctx_init_re[group_ctx][WB*Y+:WB];
+        wire [WB-1:0] init_im = ctx_init_im[group_ctx][WB*Y+:WB];
+
+        assign m_a_re[WB*lane+:WB] = grouped ? (zero ? {WB{1'b0}} : group_a_re) : ctx_l_re[l_ctx];
+        assign m_a_im[WB*lane+:WB] = grouped ? (zero ? {WB{1'b0}} : group_a_im) : ctx_l_im[l_ctx];
+        assign m_b_re[WB*lane+:WB] = grouped ? (zero ? {WB{1'b0}} : group_b_re) :
+            {{(WB - `THM_RCPW) {1'b0}}, ctx_l_r[l_ctx]};
+        assign m_b_im[WB*lane+:WB] = (grouped && !zero) ? group_b_im : {WB{1'b0}};
+        assign m_init_re[IW*lane+:IW] = grouped ? {init_re[WB-1], init_re} : {IW{1'b0}};
+        assign m_init_im[IW*lane+:IW] = grouped ? {init_im[WB-1], init_im} : {IW{1'b0}};
+        assign m_shift[5*lane+:5] = grouped ? 5'd0 : ctx_l_shift[l_ctx];
+      end
     end
   endgenerate
 
@@ -364,6 +394,6 @@ module thm_ldl_cov #(
     m_wset_data <= word_data[`THM_WSET_DW*word_ctx+:`THM_WSET_DW];
   end
 
-  wire unused = ^{ctx_run, ctx_flag, last_unused};
+  wire unused = last_unused;
 
 endmodule

@@ -1,311 +1,300 @@
 // ============================================================================
-// thm_ldl_cov_issue.v : LDL covariance lane issue and operand readiness
+// thm_ldl_cov_issue.v : LDL covariance groups and l entries onto lanes
 // ============================================================================
-module thm_ldl_cov_issue #(
-    parameter LANES  = 6,
-    parameter SHARED = 2
-) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               s_old,
-    input  wire [        7:0] s_chain_kind,
-    input  wire [        7:0] s_chain_row,
-    input  wire [        7:0] s_chain_col,
-    input  wire [        1:0] s_chain_pending,
-    input  wire [        7:0] s_t_row,
-    input  wire [        7:0] s_t_col,
-    input  wire [        1:0] s_t_pending,
-    input  wire [        1:0] s_t_first,
-    input  wire [      255:0] s_t_valid,
-    input  wire [      255:0] s_l_valid,
-    input  wire [       31:0] s_r_valid,
-    input  wire [ SHARED-1:0] s_lent_free,
-    output wire [        1:0] m_chain_take,
-    output wire [        1:0] m_t_take,
-    output wire [  LANES-1:0] m_issue,
-    output wire [4*LANES-1:0] m_kind,
-    output wire [  LANES-1:0] m_ctx,
-    output wire [4*LANES-1:0] m_row,
-    output wire [4*LANES-1:0] m_col,
-    output wire [4*LANES-1:0] m_beat,
-    output wire [  LANES-1:0] m_last,
-    output wire [  LANES-1:0] m_zero,
-    output wire [2*LANES-1:0] m_mults
+`include "thm_defs.vh"
+
+module thm_ldl_cov_issue (
+    input  wire                                         clk,
+    input  wire                                         rst_n,
+    input  wire                                         s_old,
+    input  wire [                                  1:0] s_group_valid,
+    input  wire [                  2*`THM_COV_IDXW-1:0] s_group_col,
+    input  wire [                  2*`THM_COV_IDXW-1:0] s_group_row,
+    input  wire [                                  1:0] s_group_ready,
+    input  wire [2*`THM_LDL_ENGS*(`THM_COV_IDXW+1)-1:0] s_beat_avail,
+    input  wire [                                  1:0] s_l_valid,
+    input  wire [                  2*`THM_COV_IDXW-1:0] s_l_row,
+    input  wire [                  2*`THM_COV_IDXW-1:0] s_l_col,
+    input  wire [                   `THM_LDL_LANES-1:0] s_lent_free,
+    output wire [                                  1:0] m_group_take,
+    output wire [                  2*`THM_LDL_ENGS-1:0] m_read,
+    output wire [      `THM_LDL_ENGS*`THM_COV_IDXW-1:0] m_read_row,
+    output wire [      `THM_LDL_ENGS*`THM_COV_IDXW-1:0] m_read_beat,
+    output wire [                  2*`THM_LDL_ENGS-1:0] m_eng_act,
+    output wire [                  2*`THM_LDL_ENGS-1:0] m_eng_issue,
+    output wire [      `THM_LDL_ENGS*`THM_COV_IDXW-1:0] m_eng_col,
+    output wire [      `THM_LDL_ENGS*`THM_COV_IDXW-1:0] m_eng_row,
+    output wire [      `THM_LDL_ENGS*`THM_COV_IDXW-1:0] m_eng_beat,
+    output wire [                                  1:0] m_l_take,
+    output wire [                    `THM_LDL_ALLW-1:0] m_issue,
+    output wire [      `THM_LDL_ALLW*`THM_LDL_SRCW-1:0] m_src,
+    output wire [     `THM_LDL_ALLW*`THM_LDL_LTAGW-1:0] m_tag,
+    output wire [                    `THM_LDL_ALLW-1:0] m_first,
+    output wire [                    `THM_LDL_ALLW-1:0] m_last,
+    output wire [     `THM_LDL_ALLW*`THM_LDL_MODEW-1:0] m_mode,
+    output wire [                    `THM_LDL_ALLW-1:0] m_re_only,
+    output wire [                    `THM_LDL_ALLW-1:0] m_neg,
+    output wire [     `THM_LDL_ALLW*`THM_LDL_INITW-1:0] m_init_scale,
+    output wire [                    `THM_LDL_ALLW-1:0] m_zero,
+    output wire [     `THM_LDL_ALLW*`THM_LDL_CMULW-1:0] m_mults
 );
 
   `include "thm_ldl_ops.vh"
 
-  // ==========================================================================
-  // Beats and readiness
-  // ==========================================================================
-  // beats of an operation, minus one, with bit 4 set for one beat without a
-  // product
-  function [4:0] op_beats;
-    input [3:0] kind;
-    input [3:0] row;
-    input [3:0] col;
-    reg [3:0] terms;
-    begin
-      case (kind)
-        OP_CD:   terms = row;
-        OP_CT:   terms = col;
-        default: terms = 4'd1;
-      endcase
-      if (terms == 4'd0) begin
-        op_beats = 5'b10000;
-      end else begin
-        op_beats = {1'b0, terms - 4'd1};
-      end
-    end
-  endfunction
+  localparam LANES = `THM_LDL_ALLW;
+  localparam SHARED = `THM_LDL_LANES;
+  localparam ENGS = `THM_LDL_ENGS;
+  localparam PAIR = `THM_LDL_PAIR;
+  localparam SRCW = `THM_LDL_SRCW;
+  localparam TAGW = `THM_LDL_LTAGW;
 
-  function op_ready;
-    input [3:0] kind;
-    input [3:0] row;
-    input [3:0] col;
-    input [3:0] beat;
-    input zero;
-    input [127:0] t_valid;
-    input [127:0] l_valid;
-    input [15:0] r_valid;
-    begin
-      case (kind)
-        OP_CD:   op_ready = zero | (t_valid[cov_index(row, beat)] & l_valid[cov_index(row, beat)]);
-        OP_CT:   op_ready = t_valid[cov_index(row, beat)] & l_valid[cov_index(col, beat)];
-        default: op_ready = t_valid[cov_index(row, col)] & r_valid[col];
-      endcase
-    end
-  endfunction
-
-  // every beat of t(row, col) ready
-  function all_ready;
-    input [3:0] row;
-    input [3:0] col;
-    input [127:0] t_valid;
-    input [127:0] l_valid;
-    integer k;
-    begin
-      all_ready = 1'b1;
-      for (k = 0; k < 15; k = k + 1) begin
-        if (k < col) begin
-          all_ready = all_ready & t_valid[cov_index(row, k[3:0])] & l_valid[cov_index(col, k[3:0])];
-        end
-      end
-    end
-  endfunction
-
-  function [1:0] op_mults;
-    input [3:0] kind;
-    input zero;
-    begin
-      case (kind)
-        OP_CT:   op_mults = 2'd3;
-        default: op_mults = 2'd2;
-      endcase
-      if (zero) begin
-        op_mults = 2'd0;
-      end
-    end
-  endfunction
+  // lane sources: row 0 or 1 of a group, then the l entry of context 0 or 1
+  localparam [SRCW-1:0] SRC_L0 = 3'd4;
+  localparam [SRCW-1:0] SRC_L1 = 3'd5;
 
   // ==========================================================================
-  // Heads
+  // Groups in the lanes
   // ==========================================================================
-  // Heads 0 and 1 are the chain programs of contexts 0 and 1, and heads 2
-  // and 3 their t programs. A head that may wait in its lane (d,
-  // and the first t of a column, which leads to the next pivot) is taken
-  // as soon as it is reached. Any other t is taken once all its operands
-  // are in, and an l once its operands are in, so neither holds a lane
-  // idle.
-  wire [ 3:0] head_ctx = 4'b1010;
-  wire [ 3:0] head_pending;
-  wire [ 3:0] head_ready;
-  wire [ 3:0] head_wait;
-  wire [ 3:0] head_short;
-  wire [15:0] head_kind;
-  wire [15:0] head_row;
-  wire [15:0] head_col;
-  wire [19:0] head_beats;
+  // Lanes 2 and 3 form engine 0, lanes 4 and 5 engine 1. The two rows of a
+  // group issue their beats together on one engine. A group starts once its
+  // first beat can issue, and a later beat waits until its l is in.
+  reg  [  ENGS-1:0] act_reg;
+  reg  [  ENGS-1:0] ctx_reg;
+  reg  [       3:0] col_reg   [0:ENGS-1];
+  reg  [       3:0] row_reg   [0:ENGS-1];
+  reg  [       3:0] beat_reg  [0:ENGS-1];
 
-  genvar h;
+  wire [  ENGS-1:0] zero;
+  wire [  ENGS-1:0] beat_can;
+  wire [  ENGS-1:0] beat_ok;
+  reg  [  ENGS-1:0] steal;
+  wire [  ENGS-1:0] group_end;
+  wire [  ENGS-1:0] pair;
+  wire [4*ENGS-1:0] last;
+
+  genvar e;
 
   generate
-    for (h = 0; h < 4; h = h + 1) begin : g_head
-      wire ctx = head_ctx[h];
-      wire [3:0] kind = (h < 2) ? s_chain_kind[4*ctx+:4] : OP_CT;
-      wire [3:0] row = (h < 2) ? s_chain_row[4*ctx+:4] : s_t_row[4*ctx+:4];
-      wire [3:0] col = (h < 2) ? s_chain_col[4*ctx+:4] : s_t_col[4*ctx+:4];
-      wire [4:0] beats = op_beats(kind, row, col);
-      wire [127:0] t_valid = s_t_valid[128*ctx+:128];
-      wire [127:0] l_valid = s_l_valid[128*ctx+:128];
-      wire first_ready = op_ready(
-          kind, row, col, 4'd0, beats[4], t_valid, l_valid, s_r_valid[16*ctx+:16]
-      );
+    for (e = 0; e < ENGS; e = e + 1) begin : g_engine
+      wire [4:0] avail = s_beat_avail[5*(2*ctx_reg[e]+e)+:5];
 
-      if (h < 2) begin : g_chain
-        assign head_pending[h] = s_chain_pending[ctx];
-        assign head_wait[h]    = kind == OP_CD;
-        // d(j + 1) waits in its lane for l(j + 1, j), which needs the first
-        // t of column j, so d(j + 1) is taken only after that t
-        wire t_passed = ~s_t_pending[ctx] || (s_t_col[4*ctx+:4] > row - 4'd1) ||
-            (s_t_col[4*ctx+:4] == row - 4'd1 && s_t_row[4*ctx+:4] > row);
-
-        assign head_ready[h] = (kind == OP_CD) ? (row <= 4'd1 || t_passed) : first_ready;
-      end else begin : g_t
-        assign head_pending[h] = s_t_pending[ctx];
-        assign head_wait[h] = s_t_first[ctx];
-        assign head_ready[h] = s_t_first[ctx] ? first_ready : all_ready(row, col, t_valid, l_valid);
-      end
-
-      assign head_short[h]      = kind == OP_CL;
-      assign head_kind[4*h+:4]  = kind;
-      assign head_row[4*h+:4]   = row;
-      assign head_col[4*h+:4]   = col;
-      assign head_beats[5*h+:5] = beats;
+      assign zero[e]      = col_reg[e] == 4'd0;
+      assign last[4*e+:4] = zero[e] ? 4'd0 : col_reg[e] - 4'd1;
+      assign pair[e]      = row_reg[e] != 4'd15;
+      assign beat_can[e]  = act_reg[e] & (zero[e] | (avail > {1'b0, beat_reg[e]}));
+      assign beat_ok[e]   = beat_can[e] & ~steal[e];
+      assign group_end[e] = beat_ok[e] & (beat_reg[e] == last[4*e+:4]);
     end
   endgenerate
 
-  // ==========================================================================
-  // Lane choice
-  // ==========================================================================
-  // Lanes of the covariance program are tried before the lanes lent by the
-  // factor program, which take single l entries only, so that the factor
-  // program never waits on them. Operations that may wait hold at most all
-  // but one of the program's own lanes, so that the operation they wait
-  // for always finds one.
-  wire    [  LANES-1:0] lane_busy;
-  reg     [  LANES-1:0] load;
-  reg     [2*LANES-1:0] load_head;
-  reg     [  LANES-1:0] claimed;
-  reg     [        3:0] take;
-  reg     [        1:0] pick;
-  reg                   found;
-  wire    [  LANES-1:0] lane_wait;
-  integer               waiting;
-  integer               pass;
-  integer               step;
-  integer               lane_index;
+  // banks of the groups that go on past this cycle, for each context
+  function [3:0] rows_banks;
+    input [3:0] row;
+    begin
+      rows_banks = (4'b0001 << row[1:0]) | ((row == 4'd15) ? 4'b0000 : (4'b0001 << (row[1:0] + 2'd1)));
+    end
+  endfunction
+
+  reg [3:0] busy_banks[0:1];
+  integer k;
 
   always @(*) begin
-    load       = {LANES{1'b0}};
-    load_head  = {(2 * LANES) {1'b0}};
-    claimed    = {LANES{1'b0}};
-    take       = 4'd0;
-    found      = 1'b0;
-    lane_index = 0;
-    waiting    = 0;
-    for (step = SHARED; step < LANES; step = step + 1) begin
-      if (lane_wait[step]) begin
-        waiting = waiting + 1;
+    busy_banks[0] = 4'b0000;
+    busy_banks[1] = 4'b0000;
+    for (k = 0; k < ENGS; k = k + 1) begin
+      if (act_reg[k] && !group_end[k]) begin
+        busy_banks[ctx_reg[k]] = busy_banks[ctx_reg[k]] | rows_banks(row_reg[k]);
       end
     end
-    // the chain heads first, then the t heads, the older context first
-    pick = 2'd0;
-    for (pass = 0; pass < 4; pass = pass + 1) begin
-      found = 1'b0;
-      pick  = {pass[1], pass[0] ^ s_old};
-      if (head_pending[pick] && head_ready[pick] && (!head_wait[pick] || waiting < LANES - SHARED - 1)) begin
-        for (step = 0; step < LANES; step = step + 1) begin
-          lane_index = (step + SHARED) % LANES;
-          if (!found && !claimed[lane_index] && !lane_busy[lane_index] &&
-              (lane_index >= SHARED ? 1'b1 :
-               (s_lent_free[lane_index%SHARED] && head_short[pick]))) begin
-            found                      = 1'b1;
-            claimed[lane_index]        = 1'b1;
-            load[lane_index]           = 1'b1;
-            load_head[2*lane_index+:2] = pick;
-            take[pick]                 = 1'b1;
-            if (head_wait[pick]) begin
-              waiting = waiting + 1;
-            end
+  end
+
+  // Free engines take the heads, the older context first, one head of a
+  // context a cycle
+  reg     [ENGS-1:0] start;
+  reg     [ENGS-1:0] start_ctx;
+  reg     [     1:0] taken;
+  reg                c;
+  reg                head_ctx;
+  reg                can;
+  integer            turn;
+
+  always @(*) begin
+    start     = {ENGS{1'b0}};
+    start_ctx = {ENGS{1'b0}};
+    taken     = 2'b00;
+    head_ctx  = 1'b0;
+    can       = 1'b0;
+    for (k = 0; k < ENGS; k = k + 1) begin
+      if (!act_reg[k] || group_end[k]) begin
+        for (turn = 0; turn < 2; turn = turn + 1) begin
+          head_ctx = (turn == 0) ? s_old : ~s_old;
+          can = s_group_valid[head_ctx] & s_group_ready[head_ctx] & ~taken[head_ctx] &
+              ((rows_banks(s_group_row[4*head_ctx+:4]) & busy_banks[head_ctx]) == 4'b0000);
+          if (!start[k] && can) begin
+            start[k]        = 1'b1;
+            start_ctx[k]    = head_ctx;
+            taken[head_ctx] = 1'b1;
           end
         end
       end
     end
   end
 
-  assign m_chain_take = take[1:0];
-  assign m_t_take     = take[3:2];
+  integer m;
 
-  // ==========================================================================
-  // Lane state
-  // ==========================================================================
-  genvar lane;
+  always @(posedge clk) begin
+    for (m = 0; m < ENGS; m = m + 1) begin
+      if (!rst_n) begin
+        act_reg[m]  <= 1'b0;
+        ctx_reg[m]  <= 1'b0;
+        col_reg[m]  <= 4'd0;
+        row_reg[m]  <= 4'd0;
+        beat_reg[m] <= 4'd0;
+      end else if (start[m]) begin
+        act_reg[m]  <= 1'b1;
+        ctx_reg[m]  <= start_ctx[m];
+        col_reg[m]  <= s_group_col[4*start_ctx[m]+:4];
+        row_reg[m]  <= s_group_row[4*start_ctx[m]+:4];
+        beat_reg[m] <= 4'd0;
+      end else if (group_end[m]) begin
+        act_reg[m] <= 1'b0;
+      end else if (beat_ok[m]) begin
+        beat_reg[m] <= beat_reg[m] + 4'd1;
+      end
+    end
+  end
 
+  // The operands of a beat are read in the cycle before it, again in every
+  // cycle that it waits, because a bank holds its output for one cycle only.
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      reg busy_reg;
-      reg [3:0] kind_reg;
-      reg ctx_reg;
-      reg [3:0] row_reg;
-      reg [3:0] col_reg;
-      reg [3:0] beat_reg;
-      reg [3:0] last_reg;
-      reg zero_reg;
-      reg wait_reg;
+    for (e = 0; e < ENGS; e = e + 1) begin : g_read
+      wire       start_ctx_e = start_ctx[e];
+      wire [3:0] start_col = s_group_col[4*start_ctx_e+:4];
+      wire       read_start = start[e] & (start_col != 4'd0);
+      wire       read_next = act_reg[e] & ~group_end[e] & ~zero[e];
+      wire       read_ctx = start[e] ? start_ctx_e : ctx_reg[e];
+      wire       read = read_start | read_next;
 
-      wire [1:0] head = load_head[2*lane+:2];
-      wire [4:0] beats = head_beats[5*head+:5];
-      wire [3:0] kind = load[lane] ? head_kind[4*head+:4] : kind_reg;
-      wire op_ctx = load[lane] ? head_ctx[head] : ctx_reg;
-      wire [3:0] row = load[lane] ? head_row[4*head+:4] : row_reg;
-      wire [3:0] col = load[lane] ? head_col[4*head+:4] : col_reg;
-      wire [3:0] beat = load[lane] ? 4'd0 : beat_reg;
-      wire [3:0] last = load[lane] ? beats[3:0] : last_reg;
-      wire zero = load[lane] ? beats[4] : zero_reg;
-      wire issue = (load[lane] | busy_reg) & op_ready(
-          kind,
-          row,
-          col,
-          beat,
-          zero,
-          s_t_valid[128*op_ctx+:128],
-          s_l_valid[128*op_ctx+:128],
-          s_r_valid[16*op_ctx+:16]
-      );
-      wire issue_last = issue & (beat == last);
+      assign m_read[2*0+e] = read & ~read_ctx;
+      assign m_read[2*1+e] = read & read_ctx;
+      assign m_read_row[4*e+:4] = start[e] ? s_group_row[4*start_ctx_e+:4] : row_reg[e];
+      assign m_read_beat[4*e+:4]  = start[e] ? 4'd0 : (beat_ok[e] ? beat_reg[e] + 4'd1 : beat_reg[e]);
+      assign m_eng_act[2*0+e] = act_reg[e] & ~ctx_reg[e];
+      assign m_eng_act[2*1+e] = act_reg[e] & ctx_reg[e];
+      assign m_eng_issue[2*0+e] = beat_ok[e] & ~ctx_reg[e];
+      assign m_eng_issue[2*1+e] = beat_ok[e] & ctx_reg[e];
+      assign m_eng_col[4*e+:4] = col_reg[e];
+      assign m_eng_row[4*e+:4] = row_reg[e];
+      assign m_eng_beat[4*e+:4] = beat_reg[e];
+    end
+  endgenerate
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          busy_reg <= 1'b0;
-          kind_reg <= OP_CD;
-          ctx_reg  <= 1'b0;
-          row_reg  <= 4'd0;
-          col_reg  <= 4'd0;
-          beat_reg <= 4'd0;
-          last_reg <= 4'd0;
-          zero_reg <= 1'b0;
-          wait_reg <= 1'b0;
-        end else begin
-          busy_reg <= (busy_reg | load[lane]) & ~issue_last;
-          if (load[lane]) begin
-            kind_reg <= kind;
-            ctx_reg  <= op_ctx;
-            row_reg  <= row;
-            col_reg  <= col;
-            last_reg <= last;
-            zero_reg <= zero;
-            wait_reg <= head_wait[head];
-          end
-          if (issue) begin
-            beat_reg <= beat + 4'd1;
-          end else if (load[lane]) begin
-            beat_reg <= 4'd0;
+  assign m_group_take = taken;
+
+  // ==========================================================================
+  // l entries
+  // ==========================================================================
+  // Each context issues at most one l a cycle, on a lane that the factor
+  // program leaves free or on a covariance lane without a group beat. An l
+  // is a single beat, so it also fits a lane whose group waits. An l that
+  // found no lane in the cycle before holds a group for one beat, because
+  // the l lead the pivot chain. The first beat of a group is never held,
+  // because the next group reads its initial values over it.
+  reg     [LANES-1:0] lane_l;
+  reg     [LANES-1:0] lane_ctx;
+  reg     [      1:0] take;
+  reg     [LANES-1:0] open;
+  reg                 found;
+  reg     [      1:0] wait_reg;
+  integer             lane;
+
+  always @(*) begin
+    lane_l   = {LANES{1'b0}};
+    lane_ctx = {LANES{1'b0}};
+    take     = 2'b00;
+    steal    = {ENGS{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (lane < SHARED) begin
+        open[lane] = s_lent_free[lane%SHARED];
+      end else begin
+        open[lane] = ~(beat_can[(lane-SHARED)/2] & (((lane - SHARED) % 2 == 0) | pair[(lane-SHARED)/2]));
+      end
+    end
+    for (turn = 0; turn < 2; turn = turn + 1) begin
+      c     = (turn == 0) ? s_old : ~s_old;
+      found = 1'b0;
+      if (s_l_valid[c]) begin
+        for (lane = 0; lane < SHARED; lane = lane + 1) begin
+          if (!found && open[lane] && !lane_l[lane]) begin
+            found          = 1'b1;
+            lane_l[lane]   = 1'b1;
+            lane_ctx[lane] = c;
           end
         end
+        for (lane = LANES - 1; lane >= SHARED; lane = lane - 1) begin
+          if (!found && open[lane] && !lane_l[lane]) begin
+            found          = 1'b1;
+            lane_l[lane]   = 1'b1;
+            lane_ctx[lane] = c;
+          end
+        end
+        for (k = ENGS - 1; k >= 0; k = k - 1) begin
+          if (!found && wait_reg[c] && beat_can[k] && beat_reg[k] != 4'd0 && !steal[k]) begin
+            found                   = 1'b1;
+            steal[k]                = 1'b1;
+            lane_l[SHARED+PAIR*k]   = 1'b1;
+            lane_ctx[SHARED+PAIR*k] = c;
+          end
+        end
+        take[c] = found;
       end
+    end
+  end
 
-      assign lane_busy[lane]    = busy_reg;
-      assign lane_wait[lane]    = busy_reg & wait_reg;
-      assign m_issue[lane]      = issue;
-      assign m_kind[4*lane+:4]  = kind;
-      assign m_ctx[lane]        = op_ctx;
-      assign m_row[4*lane+:4]   = row;
-      assign m_col[4*lane+:4]   = col;
-      assign m_beat[4*lane+:4]  = beat;
-      assign m_last[lane]       = beat == last;
-      assign m_zero[lane]       = zero;
-      assign m_mults[2*lane+:2] = issue ? op_mults(kind, zero) : 2'd0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg <= 2'b00;
+    end else begin
+      wait_reg <= s_l_valid & ~take;
+    end
+  end
+
+  assign m_l_take = take;
+
+  // ==========================================================================
+  // Lane fields
+  // ==========================================================================
+  genvar g;
+
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_lane
+      localparam EG = (g < SHARED) ? 0 : (g - SHARED) / 2;
+      localparam Y = (g < SHARED) ? 0 : (g - SHARED) % 2;
+
+      wire       grouped = (g >= SHARED) && beat_ok[EG] && (Y == 0 || pair[EG]);
+      wire [3:0] group_row = row_reg[EG] + Y[3:0];
+      wire       pivot = group_row == col_reg[EG];
+      wire       lc = lane_ctx[g];
+      wire [3:0] l_row = s_l_row[4*lc+:4];
+      wire [3:0] l_col = s_l_col[4*lc+:4];
+      wire [3:0] row = grouped ? group_row : l_row;
+      wire [3:0] col = grouped ? col_reg[EG] : l_col;
+      wire [3:0] kind = grouped ? (pivot ? OP_CD : OP_CT) : OP_CL;
+      wire       ctx = grouped ? ctx_reg[EG] : lc;
+      wire       zero_beat = grouped & zero[EG];
+
+      assign m_issue[g] = grouped | lane_l[g];
+      assign m_src[SRCW*g+:SRCW] = grouped ? Y[SRCW-1:0] : (lc ? SRC_L1 : SRC_L0);
+      assign m_tag[TAGW*g+:TAGW] = {ctx, row[3], col[3], kind, row[2:0], col[2:0]};
+      assign m_first[g] = grouped ? (beat_reg[EG] == 4'd0) : 1'b1;
+      assign m_last[g] = grouped ? (beat_reg[EG] == last[4*EG+:4]) : 1'b1;
+      assign m_mode[2*g+:2] = grouped ? MODE_CPLX : MODE_SCALE;
+      assign m_re_only[g] = grouped & pivot;
+      assign m_neg[g] = grouped;
+      assign m_init_scale[2*g+:2] = grouped ? INIT_W : INIT_PLAIN;
+      assign m_zero[g] = zero_beat;
+      assign m_mults[2*g+:2] = !m_issue[g] ? 2'd0 :
+          (grouped ? (zero_beat ? 2'd0 : (pivot ? 2'd2 : 2'd3)) : 2'd2);
     end
   endgenerate
 

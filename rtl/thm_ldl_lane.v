@@ -291,8 +291,10 @@ module thm_ldl_lane #(
   // valid pipe
   reg [3:0] valid_reg;
 
+  // A single beat leaves the accumulator alone, so that it can run in the
+  // gap of a longer operation that waits in the lane.
   always @(posedge clk) begin
-    if (valid_reg[3]) begin
+    if (valid_reg[3] && !(first4_reg && last4_reg)) begin
       acc_re_reg <= acc_re_next;
       acc_im_reg <= acc_im_next;
     end

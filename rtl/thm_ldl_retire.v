@@ -73,32 +73,7 @@ module thm_ldl_retire #(
   assign m_re1 = point(s_tag1[9:6], s_re1);
   assign m_im1 = point(s_tag1[9:6], s_im1);
 
-  function signed [WB-1:0] sat_w;
-    input signed [ACCW-1:0] value;
-    begin
-      if (value > W_MAX) begin
-        sat_w = W_MAX[WB-1:0];
-      end else if (value < W_MIN) begin
-        sat_w = W_MIN[WB-1:0];
-      end else begin
-        sat_w = value[WB-1:0];
-      end
-    end
-  endfunction
-
-  function out_w;
-    input signed [ACCW-1:0] value;
-    begin
-      out_w = (value > W_MAX) || (value < W_MIN);
-    end
-  endfunction
-
-  function out_l;
-    input signed [ACCW-1:0] value;
-    begin
-      out_l = (value >= L_HIGH) || (value < L_LOW);
-    end
-  endfunction
+  `include "thm_ldl_sat.vh"
 
   // ==========================================================================
   // Results of the cycle

@@ -415,10 +415,10 @@ module thm_ldl_cov_chk #(
 endmodule
 
 bind thm_ldl_cov thm_ldl_cov_chk #(
-    .LANES (LANES),
-    .SHARED(SHARED),
-    .TAGW  (TAGW),
-    .ACCW  (ACCW)
+    .LANES (`THM_LDL_ALLW),
+    .SHARED(`THM_LDL_LANES),
+    .TAGW  (`THM_LDL_LTAGW),
+    .ACCW  (`THM_LDL_ACCW)
 ) u_ldl_cov_chk (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -2,6 +2,7 @@
 rtl/thm_recip_table.v
 rtl/thm_recip.v
 rtl/thm_ldl_db_table.v
+rtl/thm_ram_1r1w.v
 rtl/thm_ldl_cov.v
 rtl/thm_ldl_cov_ctx.v
 rtl/thm_ldl_cov_issue.v
