@@ -26,7 +26,7 @@ module thm_ldl #(
     input  wire                     s_pfree,
     output wire                     m_tok_valid,
     input  wire                     m_tok_ready,
-    output reg  [    `THM_SK_W-1:0] m_tok_data,
+    output wire [    `THM_SK_W-1:0] m_tok_data,
     output wire                     m_tok_cflag,
     input  wire                     s_cov_valid,
     output wire                     s_cov_ready,
@@ -38,7 +38,7 @@ module thm_ldl #(
     output wire [ `THM_WSET_AW-1:0] m_wset_addr,
     output wire [ `THM_WSET_DW-1:0] m_wset_data,
     input  wire                     s_wfree,
-    output reg  [`THM_LDL_MULW-1:0] m_perf_mul
+    output wire [`THM_LDL_MULW-1:0] m_perf_mul
 );
 
   `include "thm_ldl_ops.vh"
@@ -46,11 +46,10 @@ module thm_ldl #(
   // tag and word widths, lanes
   localparam TAGW = 10;
   localparam CTAGW = TAGW + 3;
-  localparam LANES = 6;
-  localparam SHARED = 2;
+  localparam LANES = `THM_LDL_ALLW;
   localparam WB = `THM_LDL_WB;
-  localparam IW = 30;
-  localparam ACCW = 61;
+  localparam IW = `THM_LDL_IW;
+  localparam ACCW = `THM_LDL_ACCW;
   localparam TAW = `THM_LDL_TAW;
   localparam BW = `THM_LDL_BW;
   localparam DENW = `THM_LDL_DENW;
@@ -133,91 +132,18 @@ module thm_ldl #(
       t_n0_reg <= f_n0;
       t_nl_reg <= f_nl;
     end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || token_fire) begin
       t_active_reg <= 1'b0;
     end else if (handoff) begin
       t_active_reg <= 1'b1;
-    end else if (token_fire) begin
-      t_active_reg <= 1'b0;
     end
   end
 
   // ==========================================================================
-  // Programs
+  // Programs and issue
   // ==========================================================================
-  wire [`THM_LDL_OPW-1:0] f_kind;
-  wire [ `THM_LAYERW-1:0] f_row;
-  wire [ `THM_LAYERW-1:0] f_cidx;
-  wire                    f_pending;
-  wire                    f_urgent;
-  wire                    f_wait;
-  wire                    f_start;
-  wire                    f_done;
-  wire                    f_take;
-
-  wire [`THM_LDL_OPW-1:0] v_kind;
-  wire [ `THM_LAYERW-1:0] v_row;
-  wire [ `THM_LAYERW-1:0] v_cidx;
-  wire                    v_pending;
-  wire                    v_done;
-  wire                    v_take;
-
-  wire [`THM_LDL_OPW-1:0] t_kind;
-  wire [ `THM_LAYERW-1:0] t_row;
-  wire                    t_pending;
-  wire                    t_take;
-
-  thm_ldl_fprog u_fprog (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_restart(handoff),
-      .s_active (f_active),
-      .s_pass   (f_pass),
-      .s_nl     (f_nl),
-      .s_take   (f_take),
-      .m_kind   (f_kind),
-      .m_row    (f_row),
-      .m_cidx   (f_cidx),
-      .m_pending(f_pending),
-      .m_urgent (f_urgent),
-      .m_wait   (f_wait),
-      .m_start  (f_start),
-      .m_done   (f_done)
-  );
-
-  thm_ldl_iprog u_iprog (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_restart(handoff),
-      .s_active (f_active),
-      .s_start  (f_start),
-      .s_nl     (f_nl),
-      .s_take   (v_take),
-      .m_kind   (v_kind),
-      .m_row    (v_row),
-      .m_cidx   (v_cidx),
-      .m_pending(v_pending),
-      .m_done   (v_done)
-  );
-
-  thm_ldl_tprog u_tprog (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_restart(handoff),
-      .s_active (t_active_reg),
-      .s_nl     (t_nl_reg),
-      .s_take   (t_take),
-      .m_kind   (t_kind),
-      .m_row    (t_row),
-      .m_pending(t_pending)
-  );
-
-  // ==========================================================================
-  // Issue
-  // ==========================================================================
+  wire                                      f_done;
+  wire                                      v_done;
   wire [                  `THM_LDL_UPS-1:0] ta_valid;
   wire [                       `THM_NL-1:0] r_valid;
   wire [                 `THM_LDL_LOWS-1:0] t_valid;
@@ -232,7 +158,7 @@ module thm_ldl #(
   wire [                       `THM_NL-1:0] rd_valid;
   wire [                       `THM_NL-1:0] rb_valid;
   wire [                       `THM_NL-1:0] pp_valid;
-  wire [                        SHARED-1:0] lent_free;
+  wire [                `THM_LDL_LANES-1:0] lent_free;
 
   wire [                `THM_LDL_LANES-1:0] lane_issue;
   wire [   `THM_LDL_LANES*`THM_LDL_OPW-1:0] lane_kind;
@@ -243,24 +169,16 @@ module thm_ldl #(
   wire [                `THM_LDL_LANES-1:0] lane_zero;
   wire [`THM_LDL_LANES*`THM_LDL_MULTSW-1:0] lane_mults;
 
-  thm_ldl_issue u_issue (
+
+  thm_ldl_sched u_sched (
       .clk         (clk),
       .rst_n       (rst_n),
+      .s_handoff   (handoff),
+      .s_f_active  (f_active),
+      .s_f_pass    (f_pass),
       .s_f_nl      (f_nl),
+      .s_t_active  (t_active_reg),
       .s_t_nl      (t_nl_reg),
-      .s_f_kind    (f_kind),
-      .s_f_row     (f_row),
-      .s_f_cidx    (f_cidx),
-      .s_f_pending (f_pending),
-      .s_f_urgent  (f_urgent),
-      .s_f_wait    (f_wait),
-      .s_v_kind    (v_kind),
-      .s_v_row     (v_row),
-      .s_v_cidx    (v_cidx),
-      .s_v_pending (v_pending),
-      .s_t_kind    (t_kind),
-      .s_t_row     (t_row),
-      .s_t_pending (t_pending),
       .s_ta_valid  (ta_valid),
       .s_rs_valid  (rs_valid),
       .s_p_valid   (p_valid),
@@ -273,9 +191,8 @@ module thm_ldl #(
       .s_s_valid   (s_valid),
       .s_beta_valid(beta_valid),
       .s_rd_valid  (rd_valid),
-      .m_f_take    (f_take),
-      .m_v_take    (v_take),
-      .m_t_take    (t_take),
+      .m_f_done    (f_done),
+      .m_v_done    (v_done),
       .m_issue     (lane_issue),
       .m_kind      (lane_kind),
       .m_row       (lane_row),
@@ -476,60 +393,21 @@ module thm_ldl #(
   // ==========================================================================
   // COV read errors
   // ==========================================================================
-  // A failed COV beat zeroes R, which flags the segment, and it must also set
-  // ERR in the Solve token of its task. One bit per record is queued in task
-  // order and taken by the token of the next IRC first-pass task. The queue
-  // is deeper than the tasks that lie between the COV stream and the token,
-  // and a record that finds it full is not queued.
-  localparam ERRQ = 16;
-
   wire [`THM_SK_W-1:0] tok_data;
-  reg [ERRQ-1:0] err_queue_reg;
-  reg [3:0] err_head_reg;
-  reg [3:0] err_tail_reg;
-  reg [4:0] err_count_reg;
-  reg err_record_reg;
 
-  wire err_full = err_count_reg == 5'd16;
-  wire cov_fire = s_cov_valid && s_cov_ready;
-  wire err_push = cov_fire && s_cov_last && !err_full;
-  wire tok_first_irc = tok_data[`THM_TK_IRC] && !tok_data[`THM_TK_PASS];
-  wire err_pop = m_tok_valid && m_tok_ready && tok_first_irc && (err_count_reg != 5'd0);
+  thm_ldl_errq u_errq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_cov_valid(s_cov_valid),
+      .s_cov_ready(s_cov_ready),
+      .s_cov_err  (s_cov_err),
+      .s_cov_last (s_cov_last),
+      .s_tok_data (tok_data),
+      .m_tok_valid(m_tok_valid),
+      .m_tok_ready(m_tok_ready),
+      .m_tok_data (m_tok_data)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_head_reg   <= 4'd0;
-      err_tail_reg   <= 4'd0;
-      err_count_reg  <= 5'd0;
-      err_record_reg <= 1'b0;
-    end else begin
-      if (cov_fire) begin
-        err_record_reg <= s_cov_last ? 1'b0 : (err_record_reg | s_cov_err);
-      end
-      if (err_push) begin
-        err_tail_reg <= err_tail_reg + 4'd1;
-      end
-      if (err_pop) begin
-        err_head_reg <= err_head_reg + 4'd1;
-      end
-      err_count_reg <= err_count_reg + {4'd0, err_push} - {4'd0, err_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (err_push) begin
-      err_queue_reg[err_tail_reg] <= err_record_reg | s_cov_err;
-    end
-  end
-
-  always @(*) begin
-    m_tok_data = tok_data;
-    if (tok_first_irc && err_count_reg != 5'd0 && err_queue_reg[err_head_reg]) begin
-      m_tok_data[`THM_TK_ERR] = 1'b1;
-    end
-  end
-
-  // ==========================================================================
   // Covariance program
   // ==========================================================================
   wire [         LANES-1:0] cov_issue;
@@ -606,125 +484,59 @@ module thm_ldl #(
   // ==========================================================================
   // Lanes
   // ==========================================================================
-  // Lanes 0 and 1 serve the factor, inverse and tail programs and lend a
-  // free cycle to a covariance l entry. The other lanes belong to the
-  // covariance program.
-  genvar lane;
+  thm_ldl_lanes u_lanes (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_f_issue     (lane_issue),
+      .s_f_kind      (lane_kind),
+      .s_f_row       (lane_row),
+      .s_f_cidx      (lane_cidx),
+      .s_f_beat      (lane_beat),
+      .s_f_last      (lane_last),
+      .s_f_mults     (lane_mults),
+      .s_f_a_re      (op_a_re),
+      .s_f_a_im      (op_a_im),
+      .s_f_b_re      (op_b_re),
+      .s_f_b_im      (op_b_im),
+      .s_f_init_re   (op_init_re),
+      .s_f_init_im   (op_init_im),
+      .s_f_init_scale(op_init_scale),
+      .s_f_shift     (op_shift),
+      .s_f_mode      (op_mode),
+      .s_f_conj      (op_conj),
+      .s_f_re_only   (op_re_only),
+      .s_f_neg       (op_neg),
+      .s_c_issue     (cov_issue),
+      .s_c_tag       (cov_tag),
+      .s_c_first     (cov_first),
+      .s_c_last      (cov_last),
+      .s_c_mode      (cov_mode),
+      .s_c_re_only   (cov_re_only),
+      .s_c_neg       (cov_neg),
+      .s_c_init_scale(cov_init_scale),
+      .s_c_a_re      (cov_a_re),
+      .s_c_a_im      (cov_a_im),
+      .s_c_b_re      (cov_b_re),
+      .s_c_b_im      (cov_b_im),
+      .s_c_init_re   (cov_init_re),
+      .s_c_init_im   (cov_init_im),
+      .s_c_shift     (cov_shift),
+      .s_c_mults     (cov_mults),
+      .s_recip_busy  (recip_busy),
+      .m_f_done      (lane_done),
+      .m_f_tag0      (lane0_tag),
+      .m_f_tag1      (lane1_tag),
+      .m_f_re0       (lane0_re),
+      .m_f_im0       (lane0_im),
+      .m_f_re1       (lane1_re),
+      .m_f_im1       (lane1_im),
+      .m_c_done      (cov_done),
+      .m_tag         (all_tag),
+      .m_re          (all_re),
+      .m_im          (all_im),
+      .m_perf_mul    (m_perf_mul)
+  );
 
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [CTAGW-1:0] tag;
-      wire [ ACCW-1:0] re;
-      wire [ ACCW-1:0] im;
-      wire             done;
-
-      wire             valid;
-      wire             first;
-      wire             last;
-      wire [      1:0] mode;
-      wire             conj;
-      wire             re_only;
-      wire             neg;
-      wire [      4:0] shift;
-      wire [   WB-1:0] a_re;
-      wire [   WB-1:0] a_im;
-      wire [   WB-1:0] b_re;
-      wire [   WB-1:0] b_im;
-      wire [   IW-1:0] init_re;
-      wire [   IW-1:0] init_im;
-      wire [      1:0] init_scale;
-      wire [CTAGW-1:0] in_tag;
-
-      if (lane < SHARED) begin : g_shared
-        wire cov = cov_issue[lane];
-
-        assign valid = lane_issue[lane] | cov;
-        assign first = cov ? cov_first[lane] : (lane_beat[3*lane+:3] == 3'd0);
-        assign last = cov ? cov_last[lane] : lane_last[lane];
-        assign mode = cov ? cov_mode[2*lane+:2] : op_mode[2*lane+:2];
-        assign conj = cov | op_conj[lane];
-        assign re_only = cov ? cov_re_only[lane] : op_re_only[lane];
-        assign neg = cov ? cov_neg[lane] : op_neg[lane];
-        assign shift = cov ? cov_shift[5*lane+:5] : op_shift[5*lane+:5];
-        assign a_re = cov ? cov_a_re[WB*lane+:WB] : op_a_re[WB*lane+:WB];
-        assign a_im = cov ? cov_a_im[WB*lane+:WB] : op_a_im[WB*lane+:WB];
-        assign b_re = cov ? cov_b_re[WB*lane+:WB] : op_b_re[WB*lane+:WB];
-        assign b_im = cov ? cov_b_im[WB*lane+:WB] : op_b_im[WB*lane+:WB];
-        assign init_re = cov ? cov_init_re[IW*lane+:IW] : op_init_re[IW*lane+:IW];
-        assign init_im = cov ? cov_init_im[IW*lane+:IW] : op_init_im[IW*lane+:IW];
-        assign init_scale = cov ? cov_init_scale[2*lane+:2] : op_init_scale[2*lane+:2];
-        assign in_tag = cov ? cov_tag[CTAGW*lane+:CTAGW] :
-            {3'b000, lane_kind[4*lane+:4], lane_row[3*lane+:3], lane_cidx[3*lane+:3]};
-      end else begin : g_own
-        assign valid      = cov_issue[lane];
-        assign first      = cov_first[lane];
-        assign last       = cov_last[lane];
-        assign mode       = cov_mode[2*lane+:2];
-        assign conj       = 1'b1;
-        assign re_only    = cov_re_only[lane];
-        assign neg        = cov_neg[lane];
-        assign shift      = cov_shift[5*lane+:5];
-        assign a_re       = cov_a_re[WB*lane+:WB];
-        assign a_im       = cov_a_im[WB*lane+:WB];
-        assign b_re       = cov_b_re[WB*lane+:WB];
-        assign b_im       = cov_b_im[WB*lane+:WB];
-        assign init_re    = cov_init_re[IW*lane+:IW];
-        assign init_im    = cov_init_im[IW*lane+:IW];
-        assign init_scale = cov_init_scale[2*lane+:2];
-        assign in_tag     = cov_tag[CTAGW*lane+:CTAGW];
-      end
-
-      thm_ldl_lane #(
-          .TAGW(CTAGW),
-          .OW  (WB),
-          .IW  (IW),
-          .ACCW(ACCW)
-      ) u_lane (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .s_valid     (valid),
-          .s_first     (first),
-          .s_last      (last),
-          .s_mode      (mode),
-          .s_conj      (conj),
-          .s_re_only   (re_only),
-          .s_neg       (neg),
-          .s_shift     (shift),
-          .s_a_re      (a_re),
-          .s_a_im      (a_im),
-          .s_b_re      (b_re),
-          .s_b_im      (b_im),
-          .s_init_re   (init_re),
-          .s_init_im   (init_im),
-          .s_init_scale(init_scale),
-          .s_tag       (in_tag),
-          .m_valid     (done),
-          .m_tag       (tag),
-          .m_re        (re),
-          .m_im        (im)
-      );
-
-      // covariance kinds sit above every kind of the other programs
-      assign cov_done[lane]             = done & (tag[9:6] >= OP_CD);
-      assign all_tag[CTAGW*lane+:CTAGW] = tag;
-      assign all_re[ACCW*lane+:ACCW]    = re;
-      assign all_im[ACCW*lane+:ACCW]    = im;
-
-      if (lane == 0) begin : g_out0
-        assign lane_done[0] = done & (tag[9:6] < OP_CD);
-        assign lane0_tag    = tag[TAGW-1:0];
-        assign lane0_re     = re;
-        assign lane0_im     = im;
-      end else if (lane == 1) begin : g_out1
-        assign lane_done[1] = done & (tag[9:6] < OP_CD);
-        assign lane1_tag    = tag[TAGW-1:0];
-        assign lane1_re     = re;
-        assign lane1_im     = im;
-      end
-    end
-  endgenerate
-
-  // ==========================================================================
   // Results
   // ==========================================================================
   thm_ldl_retire #(
@@ -810,132 +622,54 @@ module thm_ldl #(
   assign handoff = f_active & f_done & v_done & ~q_waiting & f_results & fw_done & ~t_active_reg;
 
   // ==========================================================================
-  // Parameter sets
+  // Parameter sets, words and Solve token
   // ==========================================================================
-  wire                  acquire;
-  wire [`THM_PSETW-1:0] f_set;
-  wire [`THM_PSETW-1:0] t_set;
-  wire                  tw_done;
-  wire                  tw_go;
-
-  thm_ldl_pset #(
+  thm_ldl_out #(
       .SETS(SETS)
-  ) u_pset (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_active    (f_active),
-      .s_handoff   (handoff),
-      .s_pfree     (s_pfree),
-      .m_acquire   (acquire),
-      .m_factor_set(f_set),
-      .m_tail_set  (t_set)
-  );
-
-  thm_ldl_writer u_writer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_handoff    (handoff),
-      .s_acquire    (acquire),
-      .s_token_fire (token_fire),
-      .s_f_nl       (f_nl),
-      .s_t_nl       (t_nl_reg),
-      .s_f_set      (f_set),
-      .s_t_set      (t_set),
-      .s_l_valid    (l_valid),
-      .s_ta_valid   (ta_valid),
-      .s_beta_valid (beta_valid),
-      .s_rb_valid   (rb_valid),
-      .s_t_flag     (t_flag_now),
-      .s_t_emin     (t_emin),
-      .m_fw_low     (fw_low),
-      .m_fw_up      (fw_up),
-      .s_fw_l_re    (fw_l_re),
-      .s_fw_l_im    (fw_l_im),
-      .s_fw_ta_re   (fw_ta_re),
-      .s_fw_ta_im   (fw_ta_im),
-      .m_tw_layer   (tw_layer),
-      .s_tw_dm      (tw_dm),
-      .s_tw_beta    (tw_beta),
-      .s_tw_rb      (tw_rb),
-      .s_tw_eb      (tw_eb),
-      .m_factor_done(fw_done),
-      .m_tail_done  (tw_done),
-      .m_tail_go    (tw_go),
-      .m_par_we     (m_par_we),
-      .m_par_set    (m_par_set),
-      .m_par_addr   (m_par_addr),
-      .m_par_data   (m_par_data)
-  );
-
-  // ==========================================================================
-  // SINR and Solve token
-  // ==========================================================================
-  thm_ldl_token #(
-      .BW (BW),
-      .PPW(PPW)
-  ) u_token (
+  ) u_out (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_handoff      (handoff),
-      .s_f_tok        (f_tok),
-      .s_f_bexp       (f_bexp),
+      .s_f_active     (f_active),
+      .s_pfree        (s_pfree),
+      .s_f_nl         (f_nl),
       .s_t_active     (t_active_reg),
       .s_t_nl         (t_nl_reg),
-      .s_t_set        (t_set),
-      .s_t_flag       (t_flag),
-      .s_t_emin       (t_emin),
-      .s_tail_done    (tw_done),
-      .s_tail_go      (tw_go),
+      .s_l_valid      (l_valid),
+      .s_ta_valid     (ta_valid),
+      .s_beta_valid   (beta_valid),
+      .s_rb_valid     (rb_valid),
       .s_pp_valid     (pp_valid),
+      .s_t_flag       (t_flag),
+      .s_t_flag_now   (t_flag_now),
+      .s_t_emin       (t_emin),
+      .m_fw_low       (fw_low),
+      .m_fw_up        (fw_up),
+      .s_fw_l_re      (fw_l_re),
+      .s_fw_l_im      (fw_l_im),
+      .s_fw_ta_re     (fw_ta_re),
+      .s_fw_ta_im     (fw_ta_im),
+      .m_tw_layer     (tw_layer),
+      .s_tw_dm        (tw_dm),
+      .s_tw_beta      (tw_beta),
+      .s_tw_rb        (tw_rb),
+      .s_tw_eb        (tw_eb),
+      .m_factor_done  (fw_done),
+      .s_f_tok        (f_tok),
+      .s_f_bexp       (f_bexp),
       .m_sinr_layer   (sinr_layer),
       .s_sinr_prod    (sinr_prod),
       .s_sinr_eden    (sinr_eden),
       .s_sinr_den_zero(sinr_den_zero),
       .s_sinr_beta    (sinr_beta),
+      .m_par_we       (m_par_we),
+      .m_par_set      (m_par_set),
+      .m_par_addr     (m_par_addr),
+      .m_par_data     (m_par_data),
       .m_tok_valid    (m_tok_valid),
       .m_tok_ready    (m_tok_ready),
       .m_tok_data     (tok_data),
-      .m_fire         (token_fire)
+      .m_token_fire   (token_fire)
   );
-
-  // ==========================================================================
-  // Multiplier activity
-  // ==========================================================================
-  // The counts of each lane are registered before they are summed, because
-  // the lane choice leaves no time for the sum in its cycle. The count
-  // therefore follows the work by two cycles.
-  reg     [              5:0] fac_mults_reg;
-  reg     [      2*LANES-1:0] cov_mults_reg;
-  reg                         recip_busy_reg;
-  reg     [`THM_LDL_MULW-1:0] mul_sum;
-  integer                     count;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fac_mults_reg  <= 6'd0;
-      cov_mults_reg  <= {(2 * LANES) {1'b0}};
-      recip_busy_reg <= 1'b0;
-    end else begin
-      fac_mults_reg  <= lane_mults;
-      cov_mults_reg  <= cov_mults;
-      recip_busy_reg <= recip_busy;
-    end
-  end
-
-  always @(*) begin
-    mul_sum = {2'b00, fac_mults_reg[2:0]} + {2'b00, fac_mults_reg[5:3]} +
-        (recip_busy_reg ? 5'd2 : 5'd0);
-    for (count = 0; count < LANES; count = count + 1) begin
-      mul_sum = mul_sum + {3'b000, cov_mults_reg[2*count+:2]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_perf_mul <= {`THM_LDL_MULW{1'b0}};
-    end else begin
-      m_perf_mul <= mul_sum;
-    end
-  end
 
 endmodule

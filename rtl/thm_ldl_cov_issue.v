@@ -60,14 +60,16 @@ module thm_ldl_cov_issue (
   // first beat can issue, and a later beat waits until its l is in.
   reg  [  ENGS-1:0] act_reg;
   reg  [  ENGS-1:0] ctx_reg;
-  reg  [       3:0] col_reg   [0:ENGS-1];
-  reg  [       3:0] row_reg   [0:ENGS-1];
-  reg  [       3:0] beat_reg  [0:ENGS-1];
+  reg  [       3:0] col_reg    [0:ENGS-1];
+  reg  [       3:0] row_reg    [0:ENGS-1];
+  reg  [       3:0] beat_reg   [0:ENGS-1];
 
   wire [  ENGS-1:0] zero;
   wire [  ENGS-1:0] beat_can;
   wire [  ENGS-1:0] beat_ok;
   reg  [  ENGS-1:0] steal;
+  reg  [       1:0] starve_reg;
+  reg  [  ENGS-1:0] stolen_reg;
   wire [  ENGS-1:0] group_end;
   wire [  ENGS-1:0] pair;
   wire [4*ENGS-1:0] last;
@@ -125,7 +127,7 @@ module thm_ldl_cov_issue (
     head_ctx  = 1'b0;
     can       = 1'b0;
     for (k = 0; k < ENGS; k = k + 1) begin
-      if (!act_reg[k] || group_end[k]) begin
+      if ((!act_reg[k] || group_end[k]) && !(|starve_reg)) begin
         for (turn = 0; turn < 2; turn = turn + 1) begin
           head_ctx = (turn == 0) ? s_old : ~s_old;
           can = s_group_valid[head_ctx] & s_group_ready[head_ctx] & ~taken[head_ctx] &
@@ -199,7 +201,9 @@ module thm_ldl_cov_issue (
   // is a single beat, so it also fits a lane whose group waits. An l that
   // found no lane in the cycle before holds a group for one beat, because
   // the l lead the pivot chain. The first beat of a group is never held,
-  // because the next group reads its initial values over it.
+  // because the next group reads its initial values over it, and no group
+  // is held in two cycles running. An l that found no lane in two cycles
+  // keeps the free engines from starting, so that their lanes open.
   reg     [LANES-1:0] lane_l;
   reg     [LANES-1:0] lane_ctx;
   reg     [      1:0] take;
@@ -239,7 +243,8 @@ module thm_ldl_cov_issue (
           end
         end
         for (k = ENGS - 1; k >= 0; k = k - 1) begin
-          if (!found && wait_reg[c] && beat_can[k] && beat_reg[k] != 4'd0 && !steal[k]) begin
+          if (!found && wait_reg[c] && beat_can[k] && beat_reg[k] != 4'd0 && !steal[k] &&
+              !stolen_reg[k]) begin
             found                   = 1'b1;
             steal[k]                = 1'b1;
             lane_l[SHARED+PAIR*k]   = 1'b1;
@@ -253,9 +258,13 @@ module thm_ldl_cov_issue (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wait_reg <= 2'b00;
+      wait_reg   <= 2'b00;
+      starve_reg <= 2'b00;
+      stolen_reg <= {ENGS{1'b0}};
     end else begin
-      wait_reg <= s_l_valid & ~take;
+      wait_reg   <= s_l_valid & ~take;
+      starve_reg <= wait_reg & s_l_valid & ~take;
+      stolen_reg <= steal;
     end
   end
 

@@ -111,3 +111,29 @@
       cov_index = base + {3'd0, col};
     end
   endfunction
+
+  // Entry (row, col) of the lower triangle with its diagonal lies in bank
+  // row mod 4, the rows of a bank one after another.
+  function [`THM_COV_BANKAW-1:0] cov_bank_addr;
+    input [3:0] row;
+    input [3:0] col;
+    reg [`THM_COV_BANKAW-1:0] base;
+    begin
+      case (row)
+        4'd4:    base = 7'd1;
+        4'd5:    base = 7'd2;
+        4'd6:    base = 7'd3;
+        4'd7:    base = 7'd4;
+        4'd8:    base = 7'd6;
+        4'd9:    base = 7'd8;
+        4'd10:   base = 7'd10;
+        4'd11:   base = 7'd12;
+        4'd12:   base = 7'd15;
+        4'd13:   base = 7'd18;
+        4'd14:   base = 7'd21;
+        4'd15:   base = 7'd24;
+        default: base = 7'd0;
+      endcase
+      cov_bank_addr = base + {{(`THM_COV_BANKAW - 4) {1'b0}}, col};
+    end
+  endfunction

@@ -209,8 +209,8 @@ bind thm_ldl thm_ldl_chk #(
     .m_par_we    (m_par_we),
     .m_par_set   (m_par_set),
     .s_pfree     (s_pfree),
-    .set_credit  (u_pset.credit_reg),
-    .set_held    (u_pset.held_reg),
+    .set_credit  (u_out.u_pset.credit_reg),
+    .set_held    (u_out.u_pset.held_reg),
     .tail_active (t_active_reg),
     .m_tok_valid (m_tok_valid),
     .m_tok_ready (m_tok_ready),
@@ -437,4 +437,91 @@ bind thm_ldl_cov thm_ldl_cov_chk #(
     .s_done     (s_done),
     .s_tag      (s_tag),
     .s_re       (s_re)
+);
+
+// ============================================================================
+// Covariance issue
+// ============================================================================
+module thm_ldl_cov_issue_chk #(
+    parameter int ENGS = 2
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [     1:0] s_l_valid,
+    input logic [     1:0] m_l_take,
+    input logic [ENGS-1:0] beat_can,
+    input logic [ENGS-1:0] beat_ok
+);
+
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  // The bounds of the proof thm_ldl_cov_issue: an l that is offered issues
+  // by its fifth cycle, and a ready beat is never held in two cycles running
+  for (genvar c = 0; c < 2; c++) begin : g_l
+    cov_l_bound :
+    assert property (@(posedge clk) disable iff (in_reset)
+        (s_l_valid[c] && !m_l_take[c]) [* 4] |=> !(s_l_valid[c] && !m_l_take[c]));
+  end
+
+  for (genvar e = 0; e < ENGS; e++) begin : g_engine
+    cov_beat_held :
+    assert property (@(posedge clk) disable iff (in_reset)
+        beat_can[e] && !beat_ok[e] |=> beat_ok[e] || !beat_can[e]);
+  end
+
+endmodule
+
+bind thm_ldl_cov_issue thm_ldl_cov_issue_chk #(
+    .ENGS(`THM_LDL_ENGS)
+) u_ldl_cov_issue_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .s_l_valid(s_l_valid),
+    .m_l_take (m_l_take),
+    .beat_can (beat_can),
+    .beat_ok  (beat_ok)
+);
+
+// ============================================================================
+// COV read errors
+// ============================================================================
+module thm_ldl_errq_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_cov_valid,
+    input logic       s_cov_ready,
+    input logic       s_cov_last,
+    input logic [4:0] err_count
+);
+
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  // At most 11 records lie between the COV stream and the Solve tokens of
+  // their tasks (LDL chapter, section 4.7), so the last beat of a record
+  // never finds the queue of 16 full. The unit testbench sends its records
+  // beside tasks of its own vector sets, which need not be IRC first-pass
+  // tasks (+IRC, +COVVEC), so the property is checked in the top-level runs.
+  bit unit_records;
+
+  initial unit_records = $test$plusargs("IRC") || $test$plusargs("COVVEC");
+
+  cov_err_room :
+  assert property (@(posedge clk) disable iff (in_reset || unit_records)
+      s_cov_valid && s_cov_ready && s_cov_last |-> err_count < 5'd16);
+
+endmodule
+
+bind thm_ldl_errq thm_ldl_errq_chk u_ldl_errq_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_cov_valid(s_cov_valid),
+    .s_cov_ready(s_cov_ready),
+    .s_cov_last (s_cov_last),
+    .err_count  (err_count_reg)
 );

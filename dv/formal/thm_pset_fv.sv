@@ -172,7 +172,7 @@ module thm_pset_fv (
   integer   n;
 
   always @(*) begin
-    held_sets = {1'b0, u_ldl.u_pset.credit_reg} + {3'd0, u_ldl.u_pset.held_reg} +
+    held_sets = {1'b0, u_ldl.u_out.u_pset.credit_reg} + {3'd0, u_ldl.u_out.u_pset.held_reg} +
                 {3'd0, u_ldl.t_active_reg};
     for (n = 0; n < SETS; n = n + 1) begin
       held_sets = held_sets + {3'd0, in_use_reg[n]};
@@ -204,15 +204,15 @@ module thm_pset_fv (
     end
   end
 
-  wire       f_held = u_ldl.u_pset.held_reg;
+  wire       f_held = u_ldl.u_out.u_pset.held_reg;
   wire       t_held = u_ldl.t_active_reg;
-  wire [1:0] f_set = u_ldl.u_pset.m_factor_set;
-  wire [1:0] t_set = u_ldl.u_pset.m_tail_set;
+  wire [1:0] f_set = u_ldl.u_out.u_pset.m_factor_set;
+  wire [1:0] t_set = u_ldl.u_out.u_pset.m_tail_set;
   wire [1:0] tail_slot = hand_ptr_reg;
   wire [1:0] factor_slot = hand_ptr_reg + {1'b0, t_held};
   wire [1:0] next_slot = factor_slot + {1'b0, f_held};
-  wire [1:0] fw_state = u_ldl.u_writer.fw_state_reg;
-  wire [2:0] tw_state = u_ldl.u_writer.tw_state_reg;
+  wire [1:0] fw_state = u_ldl.u_out.u_writer.fw_state_reg;
+  wire [2:0] tw_state = u_ldl.u_out.u_writer.tw_state_reg;
   wire [1:0] queue_start = hand_ptr_reg - u_sub.u_task_q.cnt_reg;
 
   genvar set;
@@ -258,10 +258,10 @@ module thm_pset_fv (
                              u_sub.u_task_q.wptr_reg == u_sub.u_task_q.rptr_reg + u_sub.u_task_q.cnt_reg[0]);
       i_tail_set : assert (!t_held || t_set == tail_slot);
       i_factor_set : assert (!f_held || f_set == factor_slot);
-      i_next_set : assert (u_ldl.u_pset.set_next_reg == next_slot);
+      i_next_set : assert (u_ldl.u_out.u_pset.set_next_reg == next_slot);
       i_fw : assert (fw_state == 2'd0 || f_held);
       i_tw : assert (tw_state <= 3'd4 && (tw_state == 3'd0 || t_held));
-      i_write_last : assert (!u_ldl.u_token.write_last_reg || t_held || in_use_reg[t_set]);
+      i_write_last : assert (!u_ldl.u_out.u_token.write_last_reg || t_held || in_use_reg[t_set]);
     end
   end
 
