@@ -217,6 +217,7 @@
 `define THM_LDL_SRCW        3       // covariance lane source, group lane or l of a context
 `define THM_LDL_CMULW       2       // multipliers of one covariance beat
 `define THM_COV_N           16      // rows of R
+`define THM_COV_CTXS        2       // covariance contexts
 `define THM_COV_IDXW        4       // row, column or beat of R
 `define THM_COV_BANKS       4       // banks of one context, row mod 4
 `define THM_COV_BANKD       128     // words of a bank, 40 used, so that it maps to a macro

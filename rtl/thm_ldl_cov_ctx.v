@@ -119,8 +119,8 @@ module thm_ldl_cov_ctx #(
   wire                     run = state_reg == CX_RUN;
   wire                     finish = run & writer_done & s_oldest;
 
-  // The next record may load while the words after the L words leave,
-  // because those no longer read the banks
+  // The next record may load while the last words of the set leave, once
+  // the banks are out of use
   wire                     tail;
 
   always @(posedge clk) begin
@@ -474,9 +474,9 @@ module thm_ldl_cov_ctx #(
   // ==========================================================================
   // Banks
   // ==========================================================================
-  // Bank b holds rows b, b + 4, b + 8 and b + 12. A group reads its four rows
-  // from four banks in every beat, the initial values of the next group and
-  // the L words take the banks that the group leaves, in that order.
+  // Bank b holds rows b, b + 4, b + 8 and b + 12. A group reads its two rows
+  // from two banks in every beat, and the initial values of the next group
+  // take the banks that the groups leave.
   wire       [   WW-1:0] rdata          [0:BANKS-1];
   reg        [BANKS-1:0] bank_group;
   reg        [BANKS-1:0] bank_init;

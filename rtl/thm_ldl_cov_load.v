@@ -22,7 +22,7 @@ module thm_ldl_cov_load (
     output wire                                      m_flag,
     output wire [                 `THM_COV_IDXW-1:0] m_shift,
     output wire [                 `THM_COV_EXPW-1:0] m_exp,
-    input  wire [                               4:0] s_conv_shift,
+    input  wire [               `THM_LDL_SHIFTW-1:0] s_conv_shift,
     input  wire [ `THM_COV_BANKS*`THM_COV_WORDW-1:0] s_rdata,
     input  wire [                 `THM_COV_IDXW-1:0] s_head_row,
     input  wire [                 `THM_COV_IDXW-1:0] s_head_col,

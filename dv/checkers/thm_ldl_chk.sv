@@ -458,7 +458,7 @@ module thm_ldl_cov_issue_chk #(
 
   always @(posedge clk) rst_n_q <= rst_n;
 
-  // The bounds of the proof thm_ldl_cov_issue: an l that is offered issues
+  // The bounds of the proof thm_cov_issue: an l that is offered issues
   // by its fifth cycle, and a ready beat is never held in two cycles running
   for (genvar c = 0; c < 2; c++) begin : g_l
     cov_l_bound :
@@ -502,7 +502,7 @@ module thm_ldl_errq_chk (
 
   always @(posedge clk) rst_n_q <= rst_n;
 
-  // At most 11 records lie between the COV stream and the Solve tokens of
+  // At most 10 records lie between the COV stream and the Solve tokens of
   // their tasks (LDL chapter, section 4.7), so the last beat of a record
   // never finds the queue of 16 full. The unit testbench sends its records
   // beside tasks of its own vector sets, which need not be IRC first-pass

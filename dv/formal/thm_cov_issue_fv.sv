@@ -1,12 +1,12 @@
 // ============================================================================
-// thm_ldl_cov_issue_fv.sv : progress of the covariance issue
+// thm_cov_issue_fv.sv : progress of the covariance issue
 // ============================================================================
 // Every input is free, so the lanes that the factor program lends may stay
 // taken in every cycle, as at its worst rate. An l entry stays offered until
 // it issues, as the contexts keep it.
 `include "thm_defs.vh"
 
-module thm_ldl_cov_issue_fv (
+module thm_cov_issue_fv (
     input logic                                           clk,
     input logic                                           rst_n,
     input logic                                           s_old,
