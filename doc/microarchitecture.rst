@@ -136,7 +136,13 @@ by the same rule, which ``make pnr`` has not measured yet.
    MF and LLR gather buffers     1r1w     32 x 576      nine 64x64 register files
    STAT and CPL gather buffers   1r1w     2 x 576       none (flops)
    Whitening set banks (4)       1r1w     128 x 36      one 128x64 register file
+   LDL covariance banks (8)      1r1w     128 x 58      one 128x64 register file
    ============================  =======  ============  ===================================
+
+The LDL unit's covariance banks hold R, t and l of its two covariance
+contexts, one word per entry written in place, four banks a context (LDL
+chapter, section 4.7). A bank uses 40 of its words, and its depth of 128
+makes it a register file rather than flops.
 
 Array B's parameter sets are not in this table. They are held in flops
 (``thm_sub_par``), four sets of 80 words of 36 bits or 11,520 registers,

@@ -344,8 +344,10 @@ The module files are listed in the table below.
    ========================  =============================================================
    Module                    Contents
    ========================  =============================================================
-   ``thm_ldl``               tail context, hand-off, lanes and multiplier activity
+   ``thm_ldl``               factor and tail contexts, hand-off, storage, reciprocal and
+                             covariance program joined
    ``thm_ldl_input``         Gram and variance input, factor task registers
+   ``thm_ldl_sched``         factor, inverse and tail programs and their issue
    ``thm_ldl_fprog``         factor program
    ``thm_ldl_iprog``         inverse program (V and q)
    ``thm_ldl_tprog``         tail program (S, beta, den and P)
@@ -356,25 +358,34 @@ The module files are listed in the table below.
    ``thm_ldl_tail_store``    copies of p and q, dm, S, beta, den and P, the beta and den
                              reciprocals, valid bits, operands and write-back
    ``thm_ldl_retire``        lane results decoded into valid bits and flag terms
+   ``thm_ldl_lanes``         the six lanes, the choice of lanes 0 and 1 between the
+                             programs, result routing and multiplier activity
    ``thm_ldl_lane``          complex multiply-accumulate lane, three real multipliers
    ``thm_ldl_rq``            reciprocal requests and result routing
+   ``thm_ldl_out``           parameter sets, parameter words and Solve token
    ``thm_ldl_pset``          parameter-set credits and hand-off to the tail
    ``thm_ldl_writer``        factor and tail writers of the parameter words
    ``thm_ldl_token``         SINR results of the tail task and the Solve token
    ``thm_ldl_sinr``          SINR mantissa, exponent and dB of one layer
    ``thm_ldl_db_table``      dB table G, generated
-   ``thm_ldl_cov``           covariance program, record input, whitening sets and their
-                             write port
-   ``thm_ldl_cov_ctx``       one covariance context, R, t, l, pivot reciprocals, flag and
-                             whitening words
-   ``thm_ldl_cov_prog``      chain and t programs of one covariance context
-   ``thm_ldl_cov_issue``     covariance operand readiness, lane choice and lane state
+   ``thm_ldl_errq``          queue of COV read errors for the Solve tokens
+   ``thm_ldl_cov``           covariance program, record beat, whitening sets and their
+                             write port, lane operands
+   ``thm_ldl_cov_ctx``       one covariance context, its banks, row registers, pivot
+                             reciprocals, flag and write-back
+   ``thm_ldl_cov_load``      record into the banks, g_R, and initial values into W
+   ``thm_ldl_cov_prog``      group and l counters of one covariance context
+   ``thm_ldl_cov_retire``    covariance lane results of one context
+   ``thm_ldl_cov_words``     whitening words of one context
+   ``thm_ldl_cov_issue``     groups on the two engines and lane choice of the l entries
    ``thm_recip``             reciprocal (arithmetic chapter, section 6)
    ``thm_recip_table``       reciprocal seed table, generated
    ========================  =============================================================
 
-The operation codes, lane modes, reciprocal request kinds and triangle
-index maps are shared through ``thm_ldl_ops.vh``. ``thm_ldl_pset`` holds
+The operation codes, lane modes, reciprocal request kinds, triangle index
+maps and the covariance bank map are shared through ``thm_ldl_ops.vh``. The
+saturation and range functions of a lane result are shared by
+``thm_ldl_retire`` and ``thm_ldl_cov_retire`` through ``thm_ldl_sat.vh``. ``thm_ldl_pset`` holds
 the whole bookkeeping by which a set passes from the factor context to the
 tail and back with ``s_pfree``, so a proof can take it with array B and no
 datapath.
@@ -391,8 +402,8 @@ from them in the same cycle.
 ---------
 
 The arithmetic runs on six lanes. Lanes 0 and 1 serve the factor, inverse
-and tail programs, and lanes 2 to 5 the covariance program (section 4.7).
-A lane forms a complex product with three real multiplies and five adds,
+and tail programs, and lanes 2 to 5 the covariance program as two engines
+of two lanes (section 4.8). A lane forms a complex product with three real multiplies and five adds,
 the form that the requirements take from "Efficient VLSI Architectures for
 Matrix Inversion in Soft-Input Soft-Output MMSE MIMO Detectors" (section
 IV.B):
@@ -400,7 +411,9 @@ IV.B):
 * k1 = b_re (a_re + a_im), k2 = a_re (b_im - b_re), k3 = a_im (b_re + b_im)
 * re = k1 - k3 and im = k1 + k2
 
-For a conj(b), b_im enters negated. A lane has five stages, listed in the
+For a conj(b), b_im enters negated. An operation of a single beat leaves
+the accumulator as it was, so that it can run in a gap of a longer
+operation that waits in the lane. A lane has five stages, listed in the
 table below. The pre-add, the multiply and the post-add sit in stages of
 their own.
 
@@ -475,7 +488,7 @@ task's prior terms are formed, and the next beat is accepted from then on,
 so a feedback task's reciprocals are ready when its Gram entries start.
 
 Covariance pivots take the cycles that the factor pivots and the waiting
-requests leave (section 4.7).
+requests leave (section 4.9).
 
 4.4 Programs and hand-off
 -------------------------
@@ -561,80 +574,166 @@ The multiply of stage 4 has the stage to itself. The rounding constant of
 section 2.8 enters the sum of stage 5 as a third operand, so the latency is
 five cycles.
 
-4.7 Covariance program
+4.7 Covariance storage
 ----------------------
 
-The covariance program has two contexts. Each holds the 136 entries of R and
-t, the 120 entries of l, the pivot reciprocals and the flag of one segment,
-about 15,000 bits in flops, because the six lanes read them in any cycle.
-One context factors a segment while the other loads and starts the next,
-because one segment takes longer than the interval. Records fill the
-contexts in turn, and the contexts start, take their whitening sets and
-complete them in the same turn, which is task order.
+The covariance program has two contexts. One context factors a segment
+while the other loads and starts the next, because one segment takes longer
+than the interval. Records fill the contexts in turn, and the contexts
+start, take their whitening sets and complete them in the same turn, which
+is task order.
+
+Each context holds one word of 58 bits (two W components) for each of the
+136 entries (i, j), j <= i, of R's lower triangle with its diagonal. The
+word of an entry holds R as it arrived, then t_ij, then l_ij, each written
+in place. A second word per entry is not needed, because the t row and the
+l row that the pivot chain reads together are kept in row registers
+(section 4.9). The words lie in four banks behind ``thm_ram_1r1w``, with
+entry (i, j) in bank i mod 4 at the row base of the table below plus j.
+
+.. table:: Bank map of one context
+
+   ======  ==================  ======================
+   Bank    Rows                Row bases
+   ======  ==================  ======================
+   0       0, 4, 8, 12         0, 1, 6, 15
+   1       1, 5, 9, 13         0, 2, 8, 18
+   2       2, 6, 10, 14        0, 3, 10, 21
+   3       3, 7, 11, 15        0, 4, 12, 24
+   ======  ==================  ======================
+
+A bank uses 40 of its 128 words. The depth of 128 makes each bank one
+128x64 register file of the PDK, which costs less than 40 words in flops.
+The bank map is ``cov_bank_addr`` of ``thm_ldl_ops.vh``.
 
 A record is 9 beats of 512 bits. Word n of the 144 words holds entry n of
 R's upper triangle in row-major order, (0,0), (0,1) to (0,15), (1,1) to
 (15,15), as 16-bit I/Q with the in-phase part in the low half, and word 136
 holds e_R in bits 4 to 0. The quadrature part of a diagonal entry and words
-137 to 143 are not used. ``s_cov_ready`` is high while the context that
-takes the next record is free. The context stores the entries as they
-arrive and tracks g_R. Once the record is in, it shifts the entries into W
-in place, the 16 entries of one beat a cycle, and checks each against the
-range of W. Column 0 of t, conj(R) of row 0, is valid from then on.
+137 to 143 are not used. Entry (r, c) of the record is stored raw at entry
+(c, r) of the lower triangle. A beat waits in a register while each bank
+writes its words of the beat, one a cycle and lowest first, so a record
+takes 42 cycles. The largest diagonal entry g_R is tracked as the beats
+arrive. ``s_cov_ready`` is high while the context that takes the next
+record is free and the beat register is written out. A context is free for
+the next record as soon as its groups have left the lanes and its l rows
+are written back, while the words after its L words still leave.
 
-Each context runs two programs, and every entry carries a valid bit as in
-section 4.4. The chain program issues d_0 and then, for each column j, the
-pivot d_(j+1) and the l entries of column j. The t program issues the t
-entries of columns 1 to 14, row by row. Every t and d has as many beats as
-terms, up to 15.
+4.8 Covariance program order
+----------------------------
 
-A free lane takes the heads of the chain programs first, the older
-context's first, and then the heads of the t programs. A d and the first t
-of a column lead to the next pivot, so they are taken as soon as they are
-reached and wait in their lane for their last operand. Any other t is taken
-once all of its operands are in, and an l once its operands are in, so
-neither holds a lane idle. Operations that may wait hold at most three of
-the four lanes of the program, and d_(j+1) is taken only after the first t
-of column j, on which it waits through l(j+1, j). The operation that a
-waiting one needs therefore always finds a lane. The covariance program
-also takes a free cycle of lane 0 or 1 for the l at the head of a chain
-program. The l issues in the cycle it is taken, so the factor program never
-finds these lanes held, and its operands are read from the head's place
-beside the choice of the lane.
+The program of a context is fixed and runs from counters
+(``thm_ldl_cov_prog``). Column j, for j = 0 to 15, is the operations of
+rows j to 15, d_j for row j and t_ij below it, in groups of two rows from
+row j. Every operation of column j has max(j, 1) beats. Beat k reads the
+word (i, k) of its row and l_jk, and the two rows of a group lie in two
+banks. Column 0 has one beat without a product, which brings R's column
+into W. A group runs on an engine of two lanes, lanes 2 and 3 or lanes 4
+and 5, and issues its beats on both lanes together.
+
+The initial value of an operation is the raw word (i, j) of its own entry.
+It is read once, before the group starts, in a cycle that leaves its bank
+free, and brought into W on that read with the range check of the
+arithmetic chapter, section 10.3. Every entry is read this way exactly
+once, so the check covers the whole record. While one group of a context
+reads two banks, the next group reads its initial values from the other
+two.
+
+The l entries of a context are issued by a second counter, row by row from
+row 1, each row in column order. l_ik reads t_ik from the t row register
+and 1 / d_k from the context's pivot reciprocals, and writes the l row
+register of row i.
+
+The arithmetic of every operation is that of section 2.4, with theta_R in
+place of the factor program's threshold.
+
+4.9 Covariance readiness and issue
+----------------------------------
+
+Readiness is kept only where the pivot chain makes an operation wait. The
+registers of a context are listed in the table below.
+
+.. table:: Readiness registers of a covariance context
+
+   ==================  =====================================================
+   Register            Holds
+   ==================  =====================================================
+   t row               t of row i + 1, 16 words, kept from the reads of the
+                       first group of column i and from its result t(i + 1,
+                       i), with the row and count kept so far
+   l rows              two rows of 16 words, l of row i for the groups of
+                       column i while row i + 1 fills the other, each with
+                       its row and count
+   pivot reciprocals   r_j and e_j of the 16 pivots, with one bit each
+   pivot               d_j waiting for the reciprocal
+   write-back, words   the row written back next and the L word sent next
+   ==================  =====================================================
+
+A group starts once its initial values are in, its first beat can issue and
+its banks are not read by the other engine's group of its context. Each
+later beat k of column j waits until l_jk is in the l row. l_ik waits until
+t_ik is kept, until 1 / d_k has arrived (in the cycle it arrives, because it
+is on the chain) and until row i - 2 has been written back and sent and has
+left the lanes, because its l row register takes that row's place. A
+pivot waits in its context until the reciprocal takes it. After the first
+group of column i has read row i, the l row is written back over the words
+of row i.
+
+A free engine takes the next group of the older context, then that of the
+younger one, one group of a context a cycle. Each context issues at most
+one l a cycle. An l takes lane 0 or 1 in a cycle that the factor program
+leaves free, or a covariance lane without a group beat. A single beat
+leaves a lane's accumulator as it was (section 4.2), so an l also runs on
+the lanes of a group that waits. An l that found no lane in the cycle
+before holds one group beat for a cycle and takes its lane. The first beat
+of a group is never held, because the next group reads its initial values
+over those of the group, and no group is held in two cycles running. An l
+that found no lane in two cycles keeps free engines from starting, so that
+their lanes open.
+
+Progress follows from this. A group that waits waits for an l, and an l
+finds a lane within a bound whatever the factor program does, so the pivot
+chain always moves on. The proof ``thm_cov_issue`` (``make formal``)
+takes ``thm_ldl_cov_issue`` with every input free, which includes lanes 0
+and 1 taken in every cycle, the factor program's worst rate. It shows by
+k-induction at depth 12 that an l that is offered issues by its fifth cycle
+and that a beat whose l is in is never held in two cycles running. The
+assertions ``cov_l_bound`` and ``cov_beat_held`` of the checker state the
+same in every simulation.
 
 A covariance pivot goes to the reciprocal in the cycle it is formed when no
 factor pivot and no waiting request of the factor or tail programs takes
-that cycle, and waits in its context otherwise. The l operations use its
-result in the cycle it arrives. The pivot chain of R is then the
-reciprocal, one l and the last beat of d, 15 cycles a pivot when the lanes
-are free.
+that cycle, and waits in its context otherwise.
+
+4.10 Whitening sets and COV errors
+----------------------------------
 
 A context takes the next whitening set when it starts, before its first
 operation, and only while array B has released one. Both sets are free
 after reset, and they are used in the order 0, 1, 0 and so on. The context
-writes the L_R words in column order as the l entries are formed, then the
-16 dmR words once every pivot reciprocal is in, and then word 136. A
-flagged set writes words 0 to 135 again as zero before word 136. The older
-context has the write port when both have a word. Word 136 completes a set
-for array B, and a context writes it only when it is the older one.
-
-Each program takes its tasks in order. The factor program serves the older
-task and has lanes 0 and 1 and the reciprocal first. Each buffer that the
-unit writes in array B is reserved before the operation that writes it
-starts, in task order: a parameter set when a factor task starts (section
-4.5) and a whitening set when a covariance context starts.
+writes the L_R words in row order, each row once its last l is in, then the
+16 dmR words once every pivot reciprocal is in, and then word 136. A word
+written while the segment is flagged is written as zero. A flagged set then
+writes again as zero the words that left before its flag rose, and only
+those, before word 136. An L word goes first on the write port, because it
+frees an l row, then the older context. Word 136 completes a set for array
+B, and a context writes it only when it is the older one.
 
 A record with a failed beat is stored as zero, so its segment is flagged
 by the covariance. The unit also sets ERR in the Solve token of that task,
 so that the packer writes READ_ERR in its statistics record. One bit per
 record, the OR of the ``s_cov_err`` of its nine beats, is queued in task
 order when the last beat is taken, and the next Solve token of an IRC
-first-pass task takes the bit at the head. The queue holds 16 records, more
-than the IRC first-pass tasks that can lie between the COV stream and the
-Solve token at the top (two contexts, two whitening sets and the four task
-entries of array A and two tasks of this unit). A record that finds the
-queue full is not queued, which only the unit testbench's covariance runs
-without IRC tokens reach.
+first-pass task takes the bit at the head. At most 10 IRC first-pass tasks
+lie between the COV stream and the Solve token at the top: four records in
+the covariance program and array B's whitening sets together, because two
+sets go round and each context holds at most one record without a set, the
+four task entries of array A and two tasks of this unit. The queue holds 16
+records, and the
+assertion ``cov_err_room`` checks in the top-level runs that the last beat
+of a record never finds it full. The unit testbench sends records beside
+tasks that need not be IRC first-pass tasks, so there a record can find
+the queue full and is then not queued.
 
 5 Timing and results
 ====================
@@ -647,39 +746,46 @@ formed as four partial products of at most 16 by 16 bits. A stage holds at
 most one carry-propagate add of 24 bits or more. Range checks and
 saturations may follow that add in its stage, as the pivot check and the
 saturation of section 2.6 follow the accumulator and the rounding of the
-parameter words is followed by its saturation in the writer. The storage is
-in flops.
+parameter words is followed by its saturation in the writer. The storage of
+the factor and tail programs is in flops, and that of the covariance program
+in the register files of section 4.7, whose read data a lane takes in the
+cycle after the read.
 
 5.2 Synthesis and layout
 ------------------------
 
 The results of the unit synthesized alone at the slow corner with four
-parameter sets, as the top builds it (``make synth``), are listed in the
-table below, beside those of the unit before the covariance program was
-added.
+parameter sets, as the top builds it (``make synth-unit-thm_ldl``), are
+listed in the table below, beside those of the unit whose covariance
+contexts were held in flops (measured on that RTL by the same target) and
+of the unit without the covariance program.
 
 .. table:: Synthesis of the unit alone
 
-   ==========================  ===============  =====================
-   Figure                      Result           Without covariance
-   ==========================  ===============  =====================
-   cells                       496,101          99,924
-   registers                   51,183           15,144
-   area (um^2)                 68,483           14,108
-   slack, ideal wires          +44 ps           +580 ps
-   slack, layout estimate      +511 ps          +1,015 ps
-   ==========================  ===============  =====================
+   ==========================  ===============  ===============  ==================
+   Figure                      Result           Contexts in      Without covariance
+                                                flops
+   ==========================  ===============  ===============  ==================
+   cells                       197,152          493,039          99,924
+   registers                   27,531           51,240           15,144
+   area (um^2)                 29,804           68,285           14,108
+   slack, ideal wires          +520 ps          +22 ps           +580 ps
+   slack, layout estimate      +961 ps          +463 ps          +1,015 ps
+   ==========================  ===============  ===============  ==================
 
-The covariance program accounts for the growth. Its two contexts hold about
-30,000 register bits, and their R, t and l entries are read through wide
-multiplexers for the operands of the six lanes, which make up most of the
-cells. The worst path by ideal wires runs from the inverse program into the
-initial value of lane 1, through the choice between the factor and the
-covariance operands of that lane. By the layout estimate the worst path
-runs from the head of a chain program through the lane choice and the read
-of l into the operands of a covariance lane. The synthesis of the
-whole design (``make synth-top``) has not been run with the covariance
-program.
+The covariance program adds 15,696 um^2. ``thm_ldl_cov`` synthesized alone
+(``make synth-unit-thm_ldl_cov``) takes 9,254 um^2 in 51,953 cells, of which
+7,669 are registers, and its eight banks are one 128x64 register file each.
+Most of the rest is the four covariance lanes with their 12 multipliers.
+The slack of ``thm_ldl_cov`` alone is -345 ps, on a path from the
+reciprocal's result to the operands of an l, which in the unit runs from the
+reciprocal's output register to a lane's operand register. In the unit the
+worst path by ideal wires runs from the Gram input into the factor store.
+By the layout estimate it runs from the factor program through the lanes
+that it leaves free, the choice of a lane for an l and the hold of a group
+beat into the read address of a covariance bank. The synthesis of the whole
+design
+(``make synth-top``) has not been run with the covariance program.
 
 The unit was laid out alone with four parameter sets, as the top builds it
 (``make pnr-thm_ldl eq-thm_ldl``), before the covariance program was added,
@@ -721,12 +827,15 @@ On IRC first-pass tasks the interval is measured with the covariance
 records of the ``irc`` set sent in turn beside the NL = 8 tasks of the
 ``full_layers`` set, the Gram entries of each task held until its
 whitening set is complete, as in the pipeline, and every set released at
-once (``make run-interval-ldl-irc``). The whitening sets come every 226
-cycles on average and the Solve tokens every 236, against a limit of 250
-on the mean. A record takes 456 cycles on average from its first beat to
-word 136, and 603 at most, so the two contexts overlap. The 20 multipliers
-are busy 12.19 of 20 on average. The covariance program is bound by its
-lanes.
+once (``make run-interval-ldl-irc``). The whitening sets come every 236
+cycles on average and the Solve tokens every 228, against a limit of 250
+on the mean. A record takes 511 cycles on average from its first beat to
+word 136, and 629 at most, so the two contexts overlap. The 20 multipliers
+are busy 11.89 of 20 on average. The covariance program is bound by its
+engines, whose groups of two rows leave a lane idle where a column has an
+odd count of rows, and by the pivot chain of the columns that have little
+work. A flagged record holds its set longer by the words that it writes
+again as zero.
 
 The intervals at smaller NL are not measured. Every task writes its 80
 parameter words through one port, so no interval is shorter than 80
@@ -799,7 +908,9 @@ covariance flags the factor program must pass on.
 
 The bound checkers of ``dv/checkers/thm_ldl_chk.sv`` hold the assertions
 listed in the table below. The three ``a_set`` assertions are bound to
-``thm_ldl_pset``, and the last eight to ``thm_ldl_cov``.
+``thm_ldl_pset``, the eight from ``cov_stable`` to ``cov_pivot_flagged`` to
+``thm_ldl_cov``, ``cov_l_bound`` and ``cov_beat_held`` to
+``thm_ldl_cov_issue`` and ``cov_err_room`` to ``thm_ldl_errq``.
 
 .. table:: Assertions
 
@@ -831,9 +942,15 @@ listed in the table below. The three ``a_set`` assertions are bound to
    ``lent_priority``         a covariance operation issues on lane 0 or 1 only in a cycle
                              that the factor lanes leave free
    ``cov_pivot_flagged``     a record with a pivot of R below 2^-13 completes with its flag
+   ``cov_l_bound``           an l that is offered issues by its fifth cycle
+   ``cov_beat_held``         a covariance beat whose l is in is never held in two cycles
+                             running
+   ``cov_err_room``          the last beat of a record never finds the queue of COV read
+                             errors full, in the top-level runs (section 4.10)
    ========================  ===============================================================
 
 The proof ``thm_pset`` of ``make formal`` takes the LDL unit with array B,
 four sets and the datapath cut away, and shows that no set is written while
-array B holds it and that the sets pass round robin (verification chapter,
-section 3.8).
+array B holds it and that the sets pass round robin. The proof
+``thm_cov_issue`` shows the progress of the covariance program (section
+4.9). Both are listed in the verification chapter, section 3.8.

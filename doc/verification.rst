@@ -1006,6 +1006,7 @@ target took 1 min 46 s in its last run.
                      thm_seq_cpl
    thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      11 s
                      submodules, four sets
+   thm_cov_issue     thm_ldl_cov_issue            prove, smtbmc yices   12     20 s
    ================  ===========================  ====================  =====  ========
 
 What each proof shows is listed in the table below, with the checker that
@@ -1051,6 +1052,9 @@ asserts the same properties in simulation.
                      and released round robin, each release frees a set that
                      was handed over, and credits, Factor, the tail and array
                      B hold exactly four sets between them
+   thm_cov_issue     with lanes 0 and 1 taken in every cycle, an l that is      thm_ldl_chk
+                     offered issues by its fifth cycle, and a covariance beat
+                     whose l is in is never held in two cycles running
    ================  =========================================================  ======================
 
 Each proof replaces or frees what lies outside its logic, as listed in the
@@ -1084,6 +1088,9 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      groups and Whiten operations are cut, so their outputs are free. Whiten's
                      inputs are held idle. thm_ldl_pset, thm_ldl_writer, the control of both
                      units and array B's set release run as built
+   thm_cov_issue     every input of the covariance issue is free: the groups and l entries that
+                     the contexts offer, their readiness and the lanes that the factor program
+                     leaves. An offered l stays offered until it issues, as the contexts keep it
    ================  ==============================================================================
 
 At most 32 reads are outstanding because an ID is never reissued while
