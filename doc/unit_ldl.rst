@@ -729,11 +729,10 @@ lie between the COV stream and the Solve token at the top: four records in
 the covariance program and array B's whitening sets together, because two
 sets go round and each context holds at most one record without a set, the
 four task entries of array A and two tasks of this unit. The queue holds 16
-records, and the
-assertion ``cov_err_room`` checks in the top-level runs that the last beat
-of a record never finds it full. The unit testbench sends records beside
-tasks that need not be IRC first-pass tasks, so there a record can find
-the queue full and is then not queued.
+records, and the assertion ``cov_err_room`` checks in the top-level runs
+that the last beat of a record never finds it full. The unit testbench
+sends records beside tasks that need not be IRC first-pass tasks, so there
+a record can find the queue full and is then not queued.
 
 5 Timing and results
 ====================
