@@ -91,6 +91,8 @@ module thm_ldl_cov_ctx #(
 
   // record input and words
   wire [              4:0] out_row;
+  wire [              3:0] out_col;
+  wire                     out_want;
   wire [        BANKS-1:0] load_we;
   wire [     BANKS*AW-1:0] load_addr;
   wire [     BANKS*WW-1:0] load_data;
@@ -448,8 +450,7 @@ module thm_ldl_cov_ctx #(
   wire t_kept = (l_col + 4'd1 < l_row) ?
       ((tcap_row_reg > l_row) || (tcap_row_reg == l_row && tcap_count_reg > {1'b0, l_col})) :
       (rcap_row_reg >= l_row);
-  wire l_buffer_free = (l_row < 4'd2) ||
-      ((wb_row_reg > {1'b0, l_row} - 5'd2) && (out_row > {1'b0, l_row} - 5'd2) && !column_busy);
+  wire l_buffer_free = (l_row < 4'd2) || ((wb_row_reg > {1'b0, l_row} - 5'd2) && !column_busy);
 
   assign m_l_valid = l_pending & t_kept & r_ready[l_col] & l_buffer_free;
   assign m_l_row   = l_row;
@@ -480,6 +481,7 @@ module thm_ldl_cov_ctx #(
   wire       [   WW-1:0] rdata          [0:BANKS-1];
   reg        [BANKS-1:0] bank_group;
   reg        [BANKS-1:0] bank_init;
+  reg        [BANKS-1:0] bank_out;
   reg        [   AW-1:0] read_addr      [0:BANKS-1];
   reg        [BANKS-1:0] init_read;
   reg        [BANKS-1:0] write_en;
@@ -496,6 +498,7 @@ module thm_ldl_cov_ctx #(
     entry_row = 4'd0;
     init_read = {BANKS{1'b0}};
     bank_init = {BANKS{1'b0}};
+    bank_out  = {BANKS{1'b0}};
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_group[bank] = 1'b0;
       read_addr[bank]  = {AW{1'b0}};
@@ -512,9 +515,12 @@ module thm_ldl_cov_ctx #(
       init_read[bank] = ({1'b0, offset} < head_width) & ~init_valid_reg[offset[0]] &
           ~init_read_reg[offset[0]] & ~s_group_take;
       bank_init[bank] = run & head_pending & init_read[bank] & ~bank_group[bank];
+      bank_out[bank] = out_want & (out_row[1:0] == bank[1:0]) & ~bank_group[bank] &
+          ~bank_init[bank];
       if (!bank_group[bank]) begin
         entry_row = head_row + {2'd0, offset};
-        read_addr[bank] = cov_bank_addr(entry_row, head_col);
+        read_addr[bank] = bank_init[bank] ? cov_bank_addr(entry_row, head_col) :
+            cov_bank_addr(out_row[3:0], out_col);
       end
     end
   end
@@ -550,7 +556,7 @@ module thm_ldl_cov_ctx #(
           .we   (write_en[b]),
           .waddr(write_addr[b]),
           .wdata(write_data[b]),
-          .re   (bank_group[b] | bank_init[b]),
+          .re   (bank_group[b] | bank_init[b] | bank_out[b]),
           .raddr(read_addr[b]),
           .rdata(rdata[b])
       );
@@ -641,8 +647,15 @@ module thm_ldl_cov_ctx #(
   // ==========================================================================
   // Whitening words
   // ==========================================================================
-  wire [3:0] out_col;
   wire [3:0] d_index;
+  wire       out_read = |bank_out;
+  reg  [1:0] out_bank_reg;
+
+  always @(posedge clk) begin
+    if (out_read) begin
+      out_bank_reg <= out_row[1:0];
+    end
+  end
 
   assign wb_write = wb_ready;
 
@@ -662,9 +675,11 @@ module thm_ldl_cov_ctx #(
       .s_exp(run_exp_reg),
       .m_l_row(out_row),
       .m_l_col(out_col),
-      .s_l_ready((lrow_row_reg[out_row[0]] == out_row[3:0]) && (lcount_reg[out_row[0]] == out_row)),
-      .s_l_re(lrow_re[out_row[0]][out_col]),
-      .s_l_im(lrow_im[out_row[0]][out_col]),
+      .s_l_written(wb_row_reg > out_row),
+      .m_out_want(out_want),
+      .s_out_read(out_read),
+      .s_l_re(rdata[out_bank_reg][WB-1:0]),
+      .s_l_im(rdata[out_bank_reg][WW-1:WB]),
       .m_d_index(d_index),
       .s_d_r(r_val[d_index]),
       .s_d_e(e_val[d_index]),

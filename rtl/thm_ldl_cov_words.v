@@ -15,7 +15,9 @@ module thm_ldl_cov_words (
     input  wire [`THM_COV_EXPW-1:0] s_exp,
     output wire [  `THM_COV_IDXW:0] m_l_row,
     output wire [`THM_COV_IDXW-1:0] m_l_col,
-    input  wire                     s_l_ready,
+    input  wire                     s_l_written,
+    output wire                     m_out_want,
+    input  wire                     s_out_read,
     input  wire [  `THM_LDL_WB-1:0] s_l_re,
     input  wire [  `THM_LDL_WB-1:0] s_l_im,
     output wire [`THM_COV_IDXW-1:0] m_d_index,
@@ -94,29 +96,65 @@ module thm_ldl_cov_words (
     end
   endfunction
 
-  // L words leave in array B's address order from the l row registers,
-  // each row once its last l is in
-  reg [4:0] out_row_reg;
-  reg [3:0] out_col_reg;
-  reg [6:0] out_index_reg;
+  // L words are read from the banks in array B's address order, each row
+  // once it is written back, into two registers, so that a word can be read
+  // in every cycle while the port takes one
+  reg  [ 4:0] out_row_reg;
+  reg  [ 3:0] out_col_reg;
+  reg  [ 6:0] out_index_reg;
+  reg         out_read_reg;
+  reg  [ 1:0] out_count_reg;
+  reg  [ 6:0] out_addr_reg;
+  reg  [ 6:0] out_head_reg;
+  reg  [35:0] out_data_reg;
+  reg  [ 6:0] out_addr1_reg;
+  reg  [35:0] out_data1_reg;
 
-  wire out_ready = s_run & (out_index_reg <= ADDR_L_LAST[6:0]) & s_l_ready;
-  wire out_go = s_word_go & (ws_reg == WS_L);
+  wire        out_go = s_word_go & (ws_reg == WS_L);
+  wire [ 1:0] out_after = out_count_reg + {1'b0, out_read_reg} - {1'b0, out_go};
 
-
+  assign m_out_want = s_run & (ws_reg == WS_L) & (out_index_reg <= ADDR_L_LAST[6:0]) &
+      s_l_written & (out_after < 2'd2);
 
   always @(posedge clk) begin
     if (!rst_n || !s_run) begin
       out_row_reg   <= 5'd1;
       out_col_reg   <= 4'd0;
       out_index_reg <= 7'd0;
-    end else if (out_go) begin
-      out_index_reg <= out_index_reg + 7'd1;
-      out_col_reg   <= out_col_reg + 4'd1;
-      if (out_col_reg == out_row_reg[3:0] - 4'd1) begin
-        out_col_reg <= 4'd0;
-        out_row_reg <= out_row_reg + 5'd1;
+      out_read_reg  <= 1'b0;
+      out_count_reg <= 2'd0;
+    end else begin
+      out_read_reg  <= s_out_read;
+      out_count_reg <= out_after;
+      if (s_out_read) begin
+        out_index_reg <= out_index_reg + 7'd1;
+        out_col_reg   <= out_col_reg + 4'd1;
+        if (out_col_reg == out_row_reg[3:0] - 4'd1) begin
+          out_col_reg <= 4'd0;
+          out_row_reg <= out_row_reg + 5'd1;
+        end
       end
+    end
+  end
+
+  // the word in flight goes to the head when the head leaves or is empty
+  wire out_to_head = out_read_reg & ((out_count_reg == 2'd0) | ((out_count_reg == 2'd1) & out_go));
+  wire [35:0] out_word = pack_l(s_l_re, s_l_im);
+
+  always @(posedge clk) begin
+    if (s_out_read) begin
+      out_addr_reg <= out_index_reg;
+    end
+    if (out_to_head) begin
+      out_data_reg <= out_word;
+      out_head_reg <= out_addr_reg;
+    end else if (out_go) begin
+      out_data_reg <= out_data1_reg;
+      out_head_reg <= out_addr1_reg;
+    end
+    if (out_read_reg && !out_to_head) begin
+      out_data1_reg <= out_word;
+      out_addr1_reg <= out_addr_reg;
     end
   end
 
@@ -142,9 +180,9 @@ module thm_ldl_cov_words (
     word_data = {`THM_WSET_DW{1'b0}};
     case (ws_reg)
       WS_L: begin
-        word = out_ready;
-        word_addr = {1'b0, out_index_reg};
-        word_data = s_flag ? {`THM_WSET_DW{1'b0}} : pack_l(s_l_re, s_l_im);
+        word = s_run & (out_count_reg != 2'd0);
+        word_addr = {1'b0, out_head_reg};
+        word_data = s_flag ? {`THM_WSET_DW{1'b0}} : out_data_reg;
       end
       WS_D: begin
         word = s_run & s_recip_all;
@@ -182,7 +220,7 @@ module thm_ldl_cov_words (
     end else if (s_word_go) begin
       case (ws_reg)
         WS_L: begin
-          if (out_index_reg == ADDR_L_LAST[6:0]) begin
+          if (out_head_reg == ADDR_L_LAST[6:0]) begin
             ws_reg <= WS_D;
           end
         end
