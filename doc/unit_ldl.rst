@@ -616,8 +616,8 @@ writes its words of the beat, one a cycle and lowest first, so a record
 takes 42 cycles. The largest diagonal entry g_R is tracked as the beats
 arrive. ``s_cov_ready`` is high while the context that takes the next
 record is free and the beat register is written out. A context is free for
-the next record as soon as its groups have left the lanes and its l rows
-are written back, while the words after its L words still leave.
+the next record once its groups have left the lanes and its L words have
+been read back, while its dmR words and word 136 still leave.
 
 4.8 Covariance program order
 ----------------------------
@@ -666,15 +666,15 @@ registers of a context are listed in the table below.
                        its row and count
    pivot reciprocals   r_j and e_j of the 16 pivots, with one bit each
    pivot               d_j waiting for the reciprocal
-   write-back, words   the row written back next and the L word sent next
+   write-back, words   the row written back next and the L word read next
    ==================  =====================================================
 
 A group starts once its initial values are in, its first beat can issue and
 its banks are not read by the other engine's group of its context. Each
 later beat k of column j waits until l_jk is in the l row. l_ik waits until
 t_ik is kept, until 1 / d_k has arrived (in the cycle it arrives, because it
-is on the chain) and until row i - 2 has been written back and sent and has
-left the lanes, because its l row register takes that row's place. A
+is on the chain) and until row i - 2 has been written back and has left the
+lanes, because its l row register takes that row's place. A
 pivot waits in its context until the reciprocal takes it. After the first
 group of column i has read row i, the l row is written back over the words
 of row i.
@@ -711,13 +711,17 @@ that cycle, and waits in its context otherwise.
 A context takes the next whitening set when it starts, before its first
 operation, and only while array B has released one. Both sets are free
 after reset, and they are used in the order 0, 1, 0 and so on. The context
-writes the L_R words in row order, each row once its last l is in, then the
-16 dmR words once every pivot reciprocal is in, and then word 136. A word
+reads the L_R words back from its banks in row order, each row once it is
+written back, in cycles that the groups and the initial values leave free,
+and writes them through two registers in front of the write port. It then
+writes the 16 dmR words once every pivot reciprocal is in, and then word
+136. A word
 written while the segment is flagged is written as zero. A flagged set then
 writes again as zero the words that left before its flag rose, and only
-those, before word 136. An L word goes first on the write port, because it
-frees an l row, then the older context. Word 136 completes a set for array
-B, and a context writes it only when it is the older one.
+those, before word 136. An L word goes first on the write port, because
+the next record of its context waits for the last of them, then the older
+context. Word 136 completes a set for array B, and a context writes it only
+when it is the older one.
 
 A record with a failed beat is stored as zero, so its segment is flagged
 by the covariance. The unit also sets ERR in the Solve token of that task,
@@ -765,25 +769,23 @@ of the unit without the covariance program.
    Figure                      Result           Contexts in      Without covariance
                                                 flops
    ==========================  ===============  ===============  ==================
-   cells                       197,152          493,039          99,924
-   registers                   27,531           51,240           15,144
-   area (um^2)                 29,804           68,285           14,108
-   slack, ideal wires          +520 ps          +22 ps           +580 ps
-   slack, layout estimate      +961 ps          +463 ps          +1,015 ps
+   cells                       195,575          493,039          99,924
+   registers                   27,763           51,240           15,144
+   area (um^2)                 29,592           68,285           14,108
+   slack, ideal wires          +478 ps          +22 ps           +580 ps
+   slack, layout estimate      +875 ps          +463 ps          +1,015 ps
    ==========================  ===============  ===============  ==================
 
-The covariance program adds 15,696 um^2. ``thm_ldl_cov`` synthesized alone
-(``make synth-unit-thm_ldl_cov``) takes 9,254 um^2 in 51,953 cells, of which
-7,669 are registers, and its eight banks are one 128x64 register file each.
+The covariance program adds 15,484 um^2. ``thm_ldl_cov`` synthesized alone
+(``make synth-unit-thm_ldl_cov``) takes 9,179 um^2 in 51,354 cells, of which
+7,865 are registers, and its eight banks are one 128x64 register file each.
 Most of the rest is the four covariance lanes with their 12 multipliers.
-The slack of ``thm_ldl_cov`` alone is -345 ps, on a path from the
+The slack of ``thm_ldl_cov`` alone is -309 ps, on a path from the
 reciprocal's result to the operands of an l, which in the unit runs from the
 reciprocal's output register to a lane's operand register. In the unit the
-worst path by ideal wires runs from the Gram input into the factor store.
-By the layout estimate it runs from the factor program through the lanes
-that it leaves free, the choice of a lane for an l and the hold of a group
-beat into the read address of a covariance bank. The synthesis of the whole
-design
+worst path by ideal wires runs from the Gram input into the factor store,
+and by the layout estimate within the factor program. The synthesis of the
+whole design
 (``make synth-top``) has not been run with the covariance program.
 
 The unit was laid out alone with four parameter sets, as the top builds it
@@ -826,11 +828,11 @@ On IRC first-pass tasks the interval is measured with the covariance
 records of the ``irc`` set sent in turn beside the NL = 8 tasks of the
 ``full_layers`` set, the Gram entries of each task held until its
 whitening set is complete, as in the pipeline, and every set released at
-once (``make run-interval-ldl-irc``). The whitening sets come every 236
-cycles on average and the Solve tokens every 228, against a limit of 250
-on the mean. A record takes 511 cycles on average from its first beat to
-word 136, and 629 at most, so the two contexts overlap. The 20 multipliers
-are busy 11.89 of 20 on average. The covariance program is bound by its
+once (``make run-interval-ldl-irc``). The whitening sets come every 242
+cycles on average and the Solve tokens every 241, against a limit of 250
+on the mean. A record takes 510 cycles on average from its first beat to
+word 136, and 525 at most, so the two contexts overlap. The 20 multipliers
+are busy 11.63 of 20 on average. The covariance program is bound by its
 engines, whose groups of two rows leave a lane idle where a column has an
 odd count of rows, and by the pivot chain of the columns that have little
 work. A flagged record holds its set longer by the words that it writes

@@ -106,9 +106,9 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 187,999, 188,155 and 188,313 cycles | `make slot-seeds` |
 | Combined multiplier utilization over the slot | 75% | 81.3%, 81.2% and 81.2% of 236 multipliers | `make slot-seeds` |
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
-| IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,361 cycles | `make run-irc-slot-first` |
-| IRC reference slot, last completion (seed 1) | none | 310,347 cycles | `make run-irc-slot` |
-| LDL interval at 8 layers, IRC first-pass tasks with their covariance | 250 cycles | a whitening set every 236 cycles, a token every 228 | `make run-interval-ldl-irc` |
+| IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,389 cycles | `make run-irc-slot-first` |
+| IRC reference slot, last completion (seed 1) | none | 310,913 cycles | `make run-irc-slot` |
+| LDL interval at 8 layers, IRC first-pass tasks with their covariance | 250 cycles | a whitening set every 242 cycles, a token every 241 | `make run-interval-ldl-irc` |
 | Array B, IRC first-pass task of 72 REs at 8 layers, Whiten and Solve | 288 cycles (array A's) | 271.0 cycles | `make run-sim-sub` |
 | Array A idle cycles between 12 IRC first-pass tasks, Whiten answering 200 cycles after H | | 0 | `make run-sim-mfg` |
 | Read IDs in use over the slot | 32 | 28.7 on average on each seed | `make slot-seeds` |
@@ -163,7 +163,7 @@ release's. The whole design with IRC has not been synthesized yet.
 | Module | Release cells, registers, area | With IRC | Slack, ideal wires | Make target |
 |---|---|---|---|---|
 | `thm_mfg` | 178,939, 31,522, 25,502 um^2 | 184,362, 31,597, 26,711 um^2 | +389 ps | `make synth` |
-| `thm_ldl` | 99,924, 15,144, 14,108 um^2 | 197,152, 27,531, 29,804 um^2 | +520 ps | `make synth-unit-thm_ldl` |
+| `thm_ldl` | 99,924, 15,144, 14,108 um^2 | 195,575, 27,763, 29,592 um^2 | +478 ps | `make synth-unit-thm_ldl` |
 | `thm_sub` | 495,107, 94,313, 71,788 um^2 | 603,638, 116,091, 88,187 um^2 | +621 ps | `make synth` |
 
 Each change below was measured before and after it was made, on the RTL of
@@ -270,8 +270,8 @@ and no data corruption or hang is known.
   cases are not among the coverage runs, so the 28 IRC cover points are
   excluded and the IRC lines are counted from the unit tests alone.
 - IRC costs more area than planned. The LDL unit grew from 99,924 to
-  197,152 cells and from 14,108 to 29,804 um^2 (`make synth-unit-thm_ldl`),
-  within its budget of 30,000 um^2 by 196 um^2, and array B grew by 22%
+  195,575 cells and from 14,108 to 29,592 um^2 (`make synth-unit-thm_ldl`),
+  within its budget of 30,000 um^2 by 408 um^2, and array B grew by 22%
   with its Whiten stores (`make synth`). The plan asked for a few shared
   multipliers (review entry IR-3), and 20 are used.
 - Array B takes 271 cycles of an IRC first-pass task of 72 REs where the
