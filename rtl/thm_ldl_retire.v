@@ -44,11 +44,14 @@ module thm_ldl_retire #(
 
   localparam WF = WB - 10;
 
-  // pivot threshold 2^-11, and the limits of W and of q and S. The range of
-  // L' depends on u and is checked by the factor writer.
+  // pivot threshold 2^-11, the limits of W, q and S, and the s5.12 limits
+  // that the shared range functions name. The range of L' depends on u and
+  // is checked by the factor writer.
   localparam signed [ACCW-1:0] PIVOT_MIN = 256;
   localparam signed [ACCW-1:0] W_MAX = (1 << (WB - 1)) - 1;
   localparam signed [ACCW-1:0] W_MIN = -(1 << (WB - 1));
+  localparam signed [ACCW-1:0] L_HIGH = (1 << 24) - (1 << 6);
+  localparam signed [ACCW-1:0] L_LOW = -(1 << 24) - (1 << 6);
 
   // ==========================================================================
   // Binary point
@@ -73,25 +76,7 @@ module thm_ldl_retire #(
   assign m_re1 = point(s_tag1[9:6], s_re1);
   assign m_im1 = point(s_tag1[9:6], s_im1);
 
-  function signed [WB-1:0] sat_w;
-    input signed [ACCW-1:0] value;
-    begin
-      if (value > W_MAX) begin
-        sat_w = W_MAX[WB-1:0];
-      end else if (value < W_MIN) begin
-        sat_w = W_MIN[WB-1:0];
-      end else begin
-        sat_w = value[WB-1:0];
-      end
-    end
-  endfunction
-
-  function out_w;
-    input signed [ACCW-1:0] value;
-    begin
-      out_w = (value > W_MAX) || (value < W_MIN);
-    end
-  endfunction
+  `include "thm_ldl_sat.vh"
 
   // ==========================================================================
   // Results of the cycle
