@@ -1262,17 +1262,17 @@ Gram record. Without IRC no further number is drawn, so ``rnd_mix_N`` and
 the error mixes keep their jobs and files. The testbench draws the timing of
 an IRC mix as for the mix of the same number.
 
-The IRC error mixes also hold the completion ring in every phase without
-the reset. After the phase's last doorbell, and its aborts where there are
-any, software idles for 4,000 cycles plus 500 per task of the phase and
+Every error mix holds the completion ring in each phase without the reset.
+After the phase's last doorbell, and its aborts where there are any,
+software idles for 4,000 cycles plus 500 per task of the phase and
 acknowledges no entry, so the ring of at most five entries fills and
-retirement stalls. The random delays of the software alone may never fill
-it, as in ``rnd_irc_err_10`` at testbench seed 1, whose ring held at most
-two entries before the holds were drawn. A completion write fault armed
+retirement stalls. The random delays of the software alone fill it only
+now and then: ``rnd_irc_err_10`` at testbench seed 1 held at most two
+entries, and ``rnd_err_2`` stopped filling its ring when the layer
+exponents changed the block's timing. A completion write fault armed
 before a hold keeps every entry back until the hold ends, which is why
-every such phase holds and not just one. The holds draw no number, and the
-plain error mixes have none. With them, ``rnd_irc_err_5`` fills its ring 5
-times and ``rnd_irc_err_10`` 3 times at testbench seed 1.
+every such phase holds and not just one. The holds draw no number, so the
+jobs and faults of every mix are unchanged.
 
 The memory model draws a read latency of 40 to 800 cycles with 0 to 128
 cycles of jitter, a write response latency of 2 to 64 cycles, and a stall

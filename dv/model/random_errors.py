@@ -409,10 +409,10 @@ def generate(args, number, aborts=False, irc_share=0.0):
     mix = ErrorMix(case, rng, number, aborts, irc_share)
     mix.setup()
     reset_phase = int(rng.integers(1, PHASES))
-    # The IRC mixes hold the completion ring in every phase without the
-    # reset. The other mixes keep their files.
+    # Every phase without the reset holds the completion ring, so that it
+    # fills whatever the timing of the block
     for phase in range(PHASES):
-        mix.phase(phase == reset_phase, hold=irc_share > 0 and phase != reset_phase)
+        mix.phase(phase == reset_phase, hold=phase != reset_phase)
     for ring in (0, 1):
         case.read(tc.REG_RING[ring] + tc.REG_HEAD, mix.tail[ring])
     case.read(tc.REG_ERR, 0)
