@@ -287,11 +287,6 @@ and no data corruption or hang is known.
   pass and from an IRC feedback pass to a plain first pass are hit only by
   the random mixes `rnd_irc_mix_1` and `rnd_irc_err_5`, so a change of their
   draws could lose them (the cover-point check would then fail).
-- The plain error mixes `rnd_err_1` and `rnd_err_2` fill the completion ring
-  by the timing of their random acknowledgements, once each. The IRC error
-  mixes now hold acknowledgements after each phase so that the ring fills,
-  but the plain mixes were left as they are, so a change of timing could
-  stop them filling it (their stimulus check would then fail).
 - The LDL unit's covariance lane choice has no proof against deadlock, only
   simulation with the watchdog, and the 16-entry queue of COV read errors
   rests on a count of tasks in flight. The new covariance modules keep
