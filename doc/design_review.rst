@@ -248,7 +248,35 @@ table below.
                                                                      1.0 unit by unit
    ======  ========  ==============================================  ==============================================
 
-6 Covering tests and results
+6 Review of the layer exponents and the covariance storage
+==========================================================
+
+The layer exponents of the arithmetic chapter, section 5.1, and the banked
+storage of the LDL unit's covariance program were reviewed with the
+requirements and the plan of both changes as the only inputs. The findings
+are listed in the table below.
+
+.. table:: Findings on the layer exponents and the covariance storage
+
+   ======  ========  ==============================================  ==============================================
+   Entry   Severity  Failing case                                    Fix
+   ======  ========  ==============================================  ==============================================
+   K-1     minor     Whiten's column exponent only shifts left.      None yet. Listed as a known issue, with two
+                     With H of rms 2^13 (column peaks at bits 12 to  fixes open: a negative exponent with rounding,
+                     14) and four interferers at 25 dB, 12 of 1,000  or a stated range of H tested at its top
+                     segments saturate in Whiten and diag(T_w) is
+                     off by up to 1.03 dB
+   K-2     minor     The IRC interval of 242 cycles holds with       None. Array A paces IRC first-pass tasks of 72
+                     every whitening set released at once. Array B   REs at 288 cycles, so the interval at the top
+                     holds a set at least 82 cycles after its last   is not bound by the sets. Listed as a known
+                     word, so two sets give at least 261 cycles a    issue
+                     record at the top
+   K-3     minor     The LDL chapter's synthesis section held two    One table, for the unit as it stands
+                     tables that disagreed after the two changes
+                     were joined
+   ======  ========  ==============================================  ==============================================
+
+7 Covering tests and results
 ============================
 
 The tests and runs that cover each entry are listed in the table below. A
@@ -329,4 +357,7 @@ test. The IR entries were measured on the RTL with IRC joined at the top.
    F-3     ``make accuracy-low-beta``, ``make accuracy``                    pass, 0.0042 dB worst layer
    F-4     ``make eq-release-UNIT`` for every unit, ``make unit``           equal before the later logic changes,
                                                                             pass
+   K-1     None, a model run with H scaled to rms 2^13, outside CI          not tested
+   K-2     ``make run-irc-slot-first``                                      met, 182,389 cycles
+   K-3     None, a change of the LDL chapter only                           not tested
    ======  ===============================================================  ==========================================

@@ -830,58 +830,40 @@ lane takes in the cycle after the read.
 
 The results of the unit synthesized alone at the slow corner with four
 parameter sets, as the top builds it (``make synth-unit-thm_ldl``), are
-listed in the table below, beside those of the unit whose covariance
-contexts were held in flops (measured on that RTL by the same target) and
-of the unit without the covariance program.
+listed in the table below. The unit as it stands holds the covariance
+program on banked storage and the layer exponents of section 2.3. The
+other columns give the same target on the unit whose covariance contexts
+were held in flops, before the layer exponents, and on the unit without the
+covariance program.
 
 .. table:: Synthesis of the unit alone
 
-   Figure                      Result           Without covariance
-   ==========================  ===============  =====================
-   cells                       501,858          99,924
-   registers                   52,297           15,144
-   area (um^2)                 69,592           14,108
-   slack, ideal wires          +108 ps          +580 ps
-   slack, layout estimate      +457 ps          +1,015 ps
-   ==========================  ===============  =====================
-
-The layer exponents of section 2.3 added 1,057 register bits and 1.9% of
-the area to the same synthesis of the unit without them (493,039 cells,
-51,240 registers, 68,285 um^2). Most of the bits are the own terms, their
-operands and S''. The covariance program accounts for the rest of the
-growth over the unit without it. Its two contexts hold about
-30,000 register bits, and their R, t and l entries are read through wide
-multiplexers for the operands of the six lanes, which make up most of the
-cells. The worst path by ideal wires runs from the inverse program into the
-initial value of lane 1, through the choice between the factor and the
-covariance operands of that lane. By the layout estimate the worst path
-runs from the head of a chain program through the lane choice and the read
-of l into the operands of a covariance lane. The synthesis of the
-whole design (``make synth-top``) has not been run with the covariance
-program.
-=======
    ==========================  ===============  ===============  ==================
    Figure                      Result           Contexts in      Without covariance
                                                 flops
    ==========================  ===============  ===============  ==================
-   cells                       195,575          493,039          99,924
-   registers                   27,763           51,240           15,144
-   area (um^2)                 29,592           68,285           14,108
-   slack, ideal wires          +478 ps          +22 ps           +580 ps
-   slack, layout estimate      +875 ps          +463 ps          +1,015 ps
+   cells                       202,960          493,039          99,924
+   registers                   28,890           51,240           15,144
+   area (um^2)                 30,508           68,285           14,108
+   slack, ideal wires          +504 ps          +22 ps           +580 ps
+   slack, layout estimate      +880 ps          +463 ps          +1,015 ps
    ==========================  ===============  ===============  ==================
 
-The covariance program adds 15,484 um^2. ``thm_ldl_cov`` synthesized alone
-(``make synth-unit-thm_ldl_cov``) takes 9,179 um^2 in 51,354 cells, of which
-7,865 are registers, and its eight banks are one 128x64 register file each.
-Most of the rest is the four covariance lanes with their 12 multipliers.
-The slack of ``thm_ldl_cov`` alone is -309 ps, on a path from the
-reciprocal's result to the operands of an l, which in the unit runs from the
-reciprocal's output register to a lane's operand register. In the unit the
-worst path by ideal wires runs from the Gram input into the factor store,
-and by the layout estimate within the factor program. The synthesis of the
-whole design
-(``make synth-top``) has not been run with the covariance program.
+The budget of the unit with the covariance program is 30,000 um^2, which
+the unit misses by 508 um^2. The banked covariance program alone gave
+29,592 um^2 in 195,575 cells and 27,763 registers, and the layer exponents
+add 916 um^2, most of it in the own terms, their operands and S''.
+``thm_ldl_cov`` synthesized alone (``make synth-unit-thm_ldl_cov``) takes
+9,179 um^2 in 51,354 cells, of which 7,865 are registers, and its eight
+banks are one 128x64 register file each. Most of the rest of the
+covariance program's share is the four covariance lanes with their 12
+multipliers. The slack of ``thm_ldl_cov`` alone is -309 ps, on a path from
+the reciprocal's result to the operands of an l, which in the unit runs
+from the reciprocal's output register to a lane's operand register. In the
+unit the worst path by ideal wires runs from the Gram input into the
+factor store, and by the layout estimate from a lane's multiplier stage
+into its accumulator. The synthesis of the whole design (``make
+synth-top``) has not been run with the covariance program.
 
 The unit was laid out alone with four parameter sets, as the top builds it
 (``make pnr-thm_ldl eq-thm_ldl``), before the covariance program was added,

@@ -1750,31 +1750,30 @@ length, and ``rnd_irc_mix_2`` and ``rnd_irc_err_10``, because the IRC
 points are hit without them.
 Because a run that fails fails the target, only cases that pass are measured.
 
-The last run of ``make coverage JOBS=3`` gave the figures of the table
-below and passed, with every one of its 77 runs passing. It took 7 min 42 s
-on a shared machine of 8 cores, after the build of ``tb_top`` (4 min 42 s).
-The 14 IRC runs take 90 s of simulation between them, and the target took
-41 s on three jobs when they were the only runs left to make. The file
-``build/cov/summary.txt`` lists the figures of every RTL file and unit.
-The sets ``ldl.spread20`` and ``sub.spread20`` were added to the coverage
-runs after that run, and ``spread_20`` is not among its top-level cases.
+The last run of ``make coverage``, within ``make ci`` on six jobs, gave the
+figures of the table below and passed, with every one of its runs passing,
+on the RTL with the banked covariance program and the layer exponents. The
+file ``build/cov/summary.txt`` lists the figures of every RTL file and unit.
+The top-level case ``spread_20`` is not among the coverage runs, and the
+sets ``ldl.spread20`` and ``sub.spread20`` are.
 
 .. table:: Coverage of make coverage
 
    ==================================  ====================================
    Figure                              Result
    ==================================  ====================================
-   lines of the RTL                    98.7% of 1,753
-   branches of the RTL                 99.1% of 2,072
-   lowest unit, lines                  LDL unit, 96.8%
+   lines of the RTL                    98.0% of 1,833
+   branches of the RTL                 99.1% of 2,220
+   lowest unit, lines                  LDL unit, 94.9%
    lowest unit, branches               shared modules, 98.0%, and of the
-                                       units the sequencer, 98.2%
+                                       units the sequencer and the mapper,
+                                       98.2%
    cover points                        201 of 203 hit, 2 excluded
    ==================================  ====================================
 
-Without the IRC runs the same build gave 98.5% of lines and 98.1% of
-branches (the sequencer at 92.8%), and 172 of the 203 cover points were hit
-with 31 excluded.
+Before the IRC cases joined the coverage runs, the same target gave 98.5%
+of 1,753 lines and 98.1% of 2,072 branches (the sequencer at 92.8%), and
+172 of the 203 cover points were hit with 31 excluded.
 
 4 Accuracy
 ==========

@@ -18,10 +18,14 @@ Interference rejection combining (IRC), the first of the later features, is
 in the RTL and runs at the top level in both passes (`doc/interface.rst`
 section 5.2, `doc/arithmetic.rst` section 10): a descriptor bit selects it,
 the LDL unit factors each segment's 16 by 16 covariance, array B whitens
-the channel, and array A filters with the whitened channel. Its top-level
-cases run in `make test` and in the coverage runs, which hit every IRC
-cover point of the test plan. It has not been signed off: the synthesis of
-the whole design with IRC, its layouts, proofs and mutants are still to
+the channel, and array A filters with the whitened channel. The LDL unit
+keeps each covariance in banked register files and factors it in an order
+fixed at design time. Its top-level cases run in `make test` and in the
+coverage runs, which hit every IRC cover point of the test plan. Layers
+received at different powers keep their precision through a power-of-two
+exponent per layer (`doc/arithmetic.rst` section 5.1), in both modes.
+Neither change has been signed off: the synthesis of the whole design, the
+layouts, the hand-off proofs and the mutants of their lines are still to
 come (known issues), so this is not yet release 1.1.
 
 ```
@@ -58,6 +62,9 @@ come (known issues), so this is not yet release 1.1.
   for the Gram matrix and the matched filter, array B for the
   substitutions and the cancellation of the mean. The LDL unit's lanes use
   the same three-multiply, five-add complex product.
+- Layer exponents: the LDL unit balances A with a power-of-two exponent
+  per layer before array B solves, so layers received 20 dB apart keep
+  their precision (`doc/arithmetic.rst` section 5.1).
 - Max-log demapping per layer for QPSK to 256-QAM with extrinsic
   subtraction and 8-bit saturation.
 - AXI4 manager with 32 outstanding reads, ID reordering, 4 KB-safe bursts,
@@ -92,7 +99,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make slot-seeds`, `make slot-latency` | the reference slot on three seeds, and over a sweep of read latency |
 | `make synth`, `make synth-top` | synthesis of the arithmetic units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
-| `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). The register file, the LDL unit, the sequencer and the DMA have changed in logic since, so they now fail it by design |
+| `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). The register file, the LDL unit, arrays A and B, the sequencer, the DMA and the packer have changed since, so they now fail it by design |
 | `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which `make test` also runs |
 | `make gates-single_qpsk`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test and from unknown state (outside `make ci`) |
 
@@ -110,25 +117,29 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,389 cycles | `make run-irc-slot-first` |
 | IRC reference slot, last completion (seed 1) | none | 310,913 cycles | `make run-irc-slot` |
 | IRC slot, largest feedback job beside the full first pass that meets the slot on seeds 1, 2 and 3 | 196,608 cycles | 43 PRBs (15.8% of the slot, 6,192 REs), 196,407 cycles at worst; 44 PRBs take up to 197,427 | `make irc-slot-share` |
-| LDL interval at 8 layers, IRC first-pass tasks with their covariance | 250 cycles | a whitening set every 242 cycles, a token every 241 | `make run-interval-ldl-irc` |
+| LDL interval at 8 layers, IRC first-pass tasks with their covariance, every set released at once | 250 cycles | a whitening set every 243 cycles, a token every 242 | `make run-interval-ldl-irc` |
 | Array B, IRC first-pass task of 72 REs at 8 layers, Whiten and Solve | 288 cycles (array A's) | 271.0 cycles | `make run-sim-sub` |
 | Array A idle cycles between 12 IRC first-pass tasks, Whiten answering 200 cycles after H | | 0 | `make run-sim-mfg` |
 | Read IDs in use over the slot | 32 | 28.7 on average on each seed | `make slot-seeds` |
 | Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,288 cycles | `make slot-latency` |
 | First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,427 cycles | `make run-sim-top-full_256qam` |
 | Feedback-only job, 20 PRBs (2,880 REs), 8 layers of 256-QAM | | 26,828 cycles, 9.3 per RE | `make run-sim-top-feedback_only` |
-| SINR of x against double precision, first pass | 0.1 dB | 0.0050 dB (worst layer) | `make accuracy` |
-| SINR of x against double precision, feedback pass | 0.1 dB | 0.0032 dB | `make accuracy` |
+| SINR of x against double precision, first pass | 0.1 dB | 0.0047 dB (worst layer) | `make accuracy` |
+| SINR of x against double precision, feedback pass | 0.1 dB | 0.0030 dB | `make accuracy` |
 | Reported SINR against double precision | 0.1 dB | 0.0001 dB at most | `make accuracy` |
 | LLR sign changes where the float LLR exceeds 2 | 0.1% | 0 of 46 million, both passes | `make accuracy` |
-| Layer with saturated priors at 5 dB, SINR of x and reported SINR against double precision without the prior-term limit | 0.1 dB | 0.0042 and 0.0168 dB (worst layer, four modulations), no layer clamped, no sign changes | `make accuracy-low-beta` |
-| IRC model, SINR of x against the double-precision IRC model, first pass and feedback | 0.1 dB | 0.0296 and 0.0274 dB (worst layer) | `make accuracy` |
-| IRC model, LLR sign changes where the float LLR exceeds 2 | 0.1% | 15 and 10 of 46 million | `make accuracy` |
+| Layer with saturated priors at 5 dB, SINR of x and reported SINR against double precision without the prior-term limit | 0.1 dB | 0.0015 and 0.0168 dB (worst layer, four modulations), no layer clamped, no sign changes | `make accuracy-low-beta` |
+| Layers 20 dB apart (2,000 channels), SINR of x, first pass and feedback | 0.1 dB | 0.0272 and 0.0256 dB (worst layer); reported SINR 0.0025 dB | `make accuracy` |
+| Layers 20 dB apart, LLR sign changes where the float LLR exceeds 2 | 0.1% | 2 and 0 of 9.0 million | `make accuracy` |
+| Layers 20 dB apart with one layer's priors saturated at a time, 5 and 25 dB SNR, four modulations, SINR of x and reported SINR | 0.1 dB | 0.0696 and 0.0077 dB (worst layer), no layer clamped, at most 0.0004% sign changes | `make accuracy` |
+| IRC model, SINR of x against the double-precision IRC model, first pass and feedback | 0.1 dB | 0.0292 and 0.0271 dB (worst layer) | `make accuracy` |
+| IRC model, LLR sign changes where the float LLR exceeds 2 | 0.1% | 12 and 10 of 46 million | `make accuracy` |
+| IRC model, layers 20 dB apart (1,000 channels), SINR of x, first pass and feedback | 0.1 dB | 0.0766 and 0.0742 dB (worst layer), 27 and 29 sign changes of 4.4 million | `make accuracy` |
 | Array A, 72-RE first-pass task at 8 layers | 306 cycles | 306 cycles | `make run-sim-mfg` |
 | Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
 | Array B per RE at 8 layers, both passes alternating, 36 to 144 REs | | 3.258 cycles, 99.9% of the lane bound | `make run-sim-sub` |
 | LDL initiation interval at 8 layers | 160 cycles | mean 158, largest 166 | `make run-interval-ldl` |
-| LDL multipliers busy at 8 layers, non-IRC and IRC tasks | | 3.92 and 12.19 of 20 | `make run-interval-ldl`, `make run-interval-ldl-irc` |
+| LDL multipliers busy at 8 layers, non-IRC and IRC tasks | | 3.97 and 11.60 of 20 | `make run-interval-ldl`, `make run-interval-ldl-irc` |
 | Read IDs in use, DMA stream mix | 32 | 23.7 on average | `make run-sim-dma` |
 
 The accuracy run covers 10,000 Rayleigh channels of 16 streams by 8 layers
@@ -157,16 +168,17 @@ margin to the clock). Both are listed below.
 | `thm_map` | 50,629 | 8,709 | 7,000 | +713 ps | +1,381 ps | `make synth` |
 | `thm_top` | 1,065,525 | 205,251 | 216,242 | +212 ps | +931 ps | `make synth-top` |
 
-The IRC part of arrays A and B and of the LDL unit was synthesized by `make
-synth` on each unit's RTL as its IRC part was finished and tested, before
-the units were joined at the top. The figures are listed below beside the
-release's. The whole design with IRC has not been synthesized yet.
+The units that IRC and the layer exponents changed were synthesized alone
+by `make synth` or its unit target on their present RTL, except array A,
+whose figure was taken before its top module was split into two modules
+with the same logic. The figures are listed below beside the release's.
+The whole design with IRC has not been synthesized yet.
 
 | Module | Release cells, registers, area | With IRC | Slack, ideal wires | Make target |
 |---|---|---|---|---|
 | `thm_mfg` | 178,939, 31,522, 25,502 um^2 | 184,362, 31,597, 26,711 um^2 | +389 ps | `make synth` |
-| `thm_ldl` | 99,924, 15,144, 14,108 um^2 | 195,575, 27,763, 29,592 um^2 | +478 ps | `make synth-unit-thm_ldl` |
-| `thm_sub` | 495,107, 94,313, 71,788 um^2 | 603,638, 116,091, 88,187 um^2 | +621 ps | `make synth` |
+| `thm_ldl` | 99,924, 15,144, 14,108 um^2 | 202,960, 28,890, 30,508 um^2 | +504 ps | `make synth-unit-thm_ldl` |
+| `thm_sub` | 495,107, 94,313, 71,788 um^2 | 615,013, 116,314, 90,107 um^2 | +279 ps | `make synth-unit-thm_sub` |
 
 Each change below was measured before and after it was made, on the RTL of
 its time. The figures of the LDL unit in it were taken with three parameter
@@ -179,6 +191,9 @@ sets, as `make synth` built the unit then.
 | RAM wrappers without read holds: registers of the whole design | 214,347 | 206,607 | `make synth-top` |
 | Array B operand registers kept per lane: slack by ideal wires of `thm_sub` | -199 ps | +798 ps | `make synth` |
 | Whole design: slack by ideal wires | -200 ps | +306 ps | `make synth-top` |
+| LDL covariance program on banked storage in a fixed order, in place of contexts in flops: cells, registers, area | 493,039, 51,240, 68,285 um^2 | 195,575, 27,763, 29,592 um^2 | `make synth-unit-thm_ldl` |
+| Layer exponents in the LDL unit, on the banked covariance program: cells, registers, area | 195,575, 27,763, 29,592 um^2 | 202,960, 28,890, 30,508 um^2 | `make synth-unit-thm_ldl` |
+| Layer and column exponents in array B: cells, registers, area | 608,583, 116,098, 89,059 um^2 | 615,013, 116,314, 90,107 um^2 | `make synth-unit-thm_sub` |
 
 Array B's fix keeps the lanes' operand registers apart, which synthesis had
 merged across lock-step lanes, and adds 1,135 registers. Its area grows by
@@ -204,7 +219,8 @@ eq-release-UNIT` proved each unit's present RTL equal to its release 1.0
 netlist before the logic changes below. The register file was laid out
 again after its change. Every other unit except the segment buffer and the
 mapper has changed in logic since its layout (the prior-term limit, the
-abort status taken at the completion entry's AW, and IRC) and has not been
+abort status taken at the completion entry's AW, IRC and the layer
+exponents) and has not been
 laid out again, so the rows of those units below are the release's.
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
@@ -266,18 +282,25 @@ The list below holds every missed target, failing check and feature not
 yet built, one line each with its reason. No test of `make test` fails,
 and no data corruption or hang is known.
 
-- IRC is not signed off. The whole design with IRC has not been
-  synthesized or laid out, no formal proof covers the whitening-set or
-  task-slot hand-offs, and no mutant row lies on an IRC line.
-- IRC costs more area than planned. The LDL unit grew from 99,924 to
-  195,575 cells and from 14,108 to 29,592 um^2 (`make synth-unit-thm_ldl`),
-  within its budget of 30,000 um^2 by 408 um^2, and array B grew by 22%
-  with its Whiten stores (`make synth`). The plan asked for a few shared
-  multipliers (review entry IR-3), and 20 are used.
+- IRC and the layer exponents are not signed off. The whole design has not
+  been synthesized or laid out with them, no formal proof covers the
+  whitening-set or task-slot hand-offs, and no mutant row lies on a line
+  that either added. The units changed since their layouts (the LDL unit,
+  arrays A and B, the sequencer, the DMA, the packer) and the whole design
+  wait for one synthesis and layout at the sign-off of release 1.1.
+- The LDL unit misses its area budget of 30,000 um^2 by 508 um^2: `make
+  synth-unit-thm_ldl` gives 202,960 cells, 28,890 registers and
+  30,508 um^2, against 99,924 cells and 14,108 um^2 without IRC. The
+  covariance program on banked storage gave 29,592 um^2, down from
+  68,285 um^2 with its contexts in flops, and the layer exponents then
+  added 916 um^2 (own terms of beta, their operands and S''). Array B grew
+  by 25% with its Whiten stores and the layer and column exponents
+  (90,107 um^2, `make synth-unit-thm_sub`). The plan asked for a few shared
+  multipliers in the LDL unit (review entry IR-3), and 20 are used.
 - Array B takes 271 cycles of an IRC first-pass task of 72 REs where the
   plan gave 244, because a Whiten operation takes a whole lane group. Array
   A (288) still bounds the task, and the IRC first pass meets the slot.
-- The IRC reference slot takes 310,703 cycles (`make run-irc-slot`), as
+- The IRC reference slot takes 310,913 cycles (`make run-irc-slot`), as
   the plan expected, because array B cannot do the Whiten and feedback work
   of a whole slot in it. An IRC slot holds a feedback job of at most 43 PRBs
   beside its full first pass (`make irc-slot-share`, interface chapter
@@ -296,14 +319,28 @@ and no data corruption or hang is known.
   missed their targets, and from about 30 dB per interferer the 16-bit
   record of R is no longer positive definite (arithmetic chapter, section
   10.7).
-- A per-layer gain spread of 20 dB misses the accuracy target with nothing
-  saturated: `accuracy.py --spread 20 --channels 250` gives 0.22 dB on the
-  SINR of x in the first pass and 0.21 dB in the feedback pass, because
-  D^-1 shares one exponent set by the weakest pivot, so array B keeps about
-  7 bits of v and z for the strong layers. The requirements' run has no
-  spread and passes, and 10 dB of spread gives 0.017 dB. With one layer's
-  priors saturated as well (`--saturated --floor 1 --snr 25 --spread 20`)
-  that layer's SINR of x is 7.8 dB off and 0.13% of strong LLRs change sign.
+- Whiten brings a column of H up to a peak at bit 11 but never down, so a
+  channel whose column peaks lie at bits 12 to 14 (rms 2^13) saturates in
+  Whiten in 12 of 1,000 segments with four interferers at 25 dB, and
+  diag(T_w) is then off by up to 1.03 dB (model run outside CI, review
+  entry K-1). The accuracy runs draw H at rms 2^11 and stay clear of it.
+- The IRC interval of the LDL unit (243 cycles a whitening set) is measured
+  with every set released at once. At the top array B holds a set at least
+  82 cycles after its last word, so two sets give at least 261 cycles a
+  record (review entry K-2). Array A paces IRC first-pass tasks of 72 REs
+  at 288 cycles, so the IRC first pass still meets the slot
+  (`make run-irc-slot-first`).
+- The layer exponent u_k is held in 4 bits and is not clamped below -2.
+  The arithmetic keeps it within -2 to 6 for every block-normalized Gram
+  input, and array B's checker asserts that range, but no vector reaches
+  the upper clamp of 6, which needs a layer about 36 dB below the
+  strongest. No Whiten vector has a column peak of exactly -2^m or a shift
+  xsh + hs above 18, where the column exponent's magnitude and the shift's
+  limit act.
+- The split of array A's top module and of array B's Whiten module moved
+  logic into new instances. `make eq-release-thm_mfg` and
+  `make eq-release-thm_sub` ended undecided, because the checker pairs
+  registers by name, so the split rests on the unit and top-level tests.
 
 - The layout is signed off unit by unit (`make pnr`). The glue logic of
   `thm_top`, the wires between units and the ready chains that pass through
@@ -324,7 +361,9 @@ and no data corruption or hang is known.
   Below that a pair can pass the pivot threshold and is then processed as an
   ordinary segment (LDL chapter, section 2.6).
 - The LDL unit's mean initiation interval at 8 layers is 158 cycles against
-  its limit of 160, a thin margin (`make run-interval-ldl`).
+  its limit of 160, a thin margin (`make run-interval-ldl`), with the own
+  term of beta of the layer exponents ranked below the tail program to
+  keep it there.
 - Array B's operand registers kept per lane cost 1,135 registers, and
   synthesis then spends about 8% more area on the array at the speed goal.
 - Two proofs of `make formal` are bounded: the sequencer's ring order at 14
