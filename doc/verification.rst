@@ -948,22 +948,22 @@ test``, and its last run gave the figures of the table below.
    ====  =====  ======  =======  =======  =======  ======
    PRBs  Share  REs     Seed 1   Seed 2   Seed 3   Result
    ====  =====  ======  =======  =======  =======  ======
-   12    4.4%   1,728   185,422  185,221  185,170  met
-   28    10.3%  4,032   188,976  189,203  188,922  met
-   36    13.2%  5,184   190,686  190,800  190,781  met
-   42    15.4%  6,048   194,613  194,495  194,336  met
-   43    15.8%  6,192   195,976  196,407  195,075  met
-   44    16.1%  6,336   196,606  197,427  196,879  missed
-   45    16.5%  6,480   197,985  198,495  198,010  missed
-   52    19.0%  7,488   206,508  206,829  206,542  missed
-   68    24.9%  9,792   226,349  226,251  226,398  missed
-   96    35.2%  13,824  260,595  260,747  260,792  missed
+   12    4.4%   1,728   185,157  185,100  185,509  met
+   28    10.3%  4,032   189,196  188,637  189,523  met
+   36    13.2%  5,184   190,988  190,462  191,151  met
+   42    15.4%  6,048   194,795  194,466  194,972  met
+   43    15.8%  6,192   196,339  195,320  196,104  met
+   44    16.1%  6,336   197,178  196,654  197,414  missed
+   45    16.5%  6,480   198,662  197,861  198,862  missed
+   52    19.0%  7,488   206,887  206,459  207,197  missed
+   68    24.9%  9,792   227,040  225,956  226,443  missed
+   96    35.2%  13,824  261,042  260,072  260,912  missed
    ====  =====  ======  =======  =======  =======  ======
 
-Up to 36 PRBs each PRB of feedback adds about 220 cycles to the slot, and
-above 44 PRBs about 1,230 cycles. The largest share that meets the target
+Up to 36 PRBs each PRB of feedback adds about 240 cycles to the slot, and
+above 44 PRBs about 1,220 cycles. The largest share that meets the target
 at every seed is 43 PRBs, which the interface chapter states in section
-5.2. 44 PRBs meet it at seed 1 alone, by 2 cycles.
+5.2. 44 PRBs miss it at every seed, by 46 to 806 cycles.
 
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does

@@ -90,7 +90,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make lint` | Verilator `-Wall` and slang over the whole design, and Verible's format check of every RTL module |
 | `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
 | `make model-check` | the models against independent references, and the vector files read back |
-| `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, failing on a missed accuracy target |
+| `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, with layers 20 dB apart, and with one layer's priors saturated at a time among them, failing on a missed accuracy target |
 | `make accuracy-low-beta` | the same on the feedback pass with the priors of one layer at a time saturated, over the four modulations |
 | `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, and the reference slot against its targets |
 | `make mutants` | the planted faults of the mutant table against their tests |
@@ -101,6 +101,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
 | `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). The register file, the LDL unit, arrays A and B, the sequencer, the DMA and the packer have changed since, so they now fail it by design |
 | `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which `make test` also runs |
+| `make irc-slot-share` | the IRC slot at a sweep of feedback shares on three seeds, and the largest share that meets the slot (outside `make ci`) |
 | `make gates-single_qpsk`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test and from unknown state (outside `make ci`) |
 
 ## Measured results
@@ -112,11 +113,11 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 187,999, 188,155 and 188,313 cycles | `make slot-seeds` |
-| Combined multiplier utilization over the slot | 75% | 81.3%, 81.2% and 81.2% of 236 multipliers | `make slot-seeds` |
+| Combined multiplier utilization over the slot | 75% | 81.3%, 81.3% and 81.2% of 236 multipliers | `make slot-seeds` |
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
-| IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,389 cycles | `make run-irc-slot-first` |
-| IRC reference slot, last completion (seed 1) | none | 310,913 cycles | `make run-irc-slot` |
-| IRC slot, largest feedback job beside the full first pass that meets the slot on seeds 1, 2 and 3 | 196,608 cycles | 43 PRBs (15.8% of the slot, 6,192 REs), 196,407 cycles at worst; 44 PRBs take up to 197,427 | `make irc-slot-share` |
+| IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,641 cycles | `make run-irc-slot-first` |
+| IRC reference slot, last completion (seed 1) | none | 311,140 cycles | `make run-irc-slot` |
+| IRC slot, largest feedback job beside the full first pass that meets the slot on seeds 1, 2 and 3 | 196,608 cycles | 43 PRBs (15.8% of the slot, 6,192 REs), 196,339 cycles at worst; 44 PRBs take up to 197,414 | `make irc-slot-share` |
 | LDL interval at 8 layers, IRC first-pass tasks with their covariance, every set released at once | 250 cycles | a whitening set every 243 cycles, a token every 242 | `make run-interval-ldl-irc` |
 | Array B, IRC first-pass task of 72 REs at 8 layers, Whiten and Solve | 288 cycles (array A's) | 271.0 cycles | `make run-sim-sub` |
 | Array A idle cycles between 12 IRC first-pass tasks, Whiten answering 200 cycles after H | | 0 | `make run-sim-mfg` |
@@ -253,21 +254,20 @@ of two cycles, because the datapath registers have no reset.
 
 ### Verification
 
-`make test` runs 127 unit and top-level tests, the IRC cases among them.
-126 pass, and `sim-top-rnd_irc_err_10` fails as a known issue listed in
-`dv/known_failures.txt`, which does not fail the target. Line and branch
-coverage of the RTL over the unit and top-level tests is measured by `make
-coverage`, which fails below 90% or on a cover point of the test plan that
-is not hit and not excluded with its reason: 98.5% of 1,753 line points and
-98.1% of 2,072 branch points, counted once per source location (lowest:
-the LDL unit at 96.8% of lines, the sequencer at 92.8% of branches), and
-172 of the 203 cover points of the test plan hit, with 31 excluded with
-their reasons (29 of them are IRC points, whose cases are not yet among the
-coverage runs). The formal proofs of
-`make formal` (FIFO, register slice, segment buffer order, completion
-writer, DMA read IDs, DMA write bounds, packer retire, sequencer ring order,
-parameter-set hand-off on the RTL of the LDL unit and array B) all pass.
-Eight are unbounded and two are bounded (the sequencer at 14 cycles, the
+`make test` runs 132 unit and top-level tests, the IRC cases and the
+spread-20 sets and case among them, and all pass (`dv/known_failures.txt`
+lists none). Line and branch coverage of the RTL over the unit and
+top-level tests, the IRC cases among them, is measured by `make coverage`,
+which fails below 90% or on a cover point of the test plan that is not hit
+and not excluded with its reason: 98.0% of 1,833 line points and 99.1% of
+2,220 branch points, counted once per source location (lowest: the LDL
+unit at 94.9% of lines, the shared modules at 98.0% of branches), and 201
+of the 203 cover points of the test plan hit, with 2 excluded with their
+reasons. The formal proofs of `make formal` (FIFO, register slice, segment
+buffer order, completion writer, DMA read IDs, DMA write bounds, packer
+retire, sequencer ring order, parameter-set hand-off on the RTL of the LDL
+unit and array B, progress of the covariance program's issue) all pass.
+Nine are unbounded and two are bounded (the sequencer at 14 cycles, the
 DMA write bursts at 7), as `doc/verification.rst` section 3.8 states. The
 mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, each applied
 to a copy of the RTL by `make mutants`: 23 are killed by their tests, 6 are
@@ -300,7 +300,7 @@ and no data corruption or hang is known.
 - Array B takes 271 cycles of an IRC first-pass task of 72 REs where the
   plan gave 244, because a Whiten operation takes a whole lane group. Array
   A (288) still bounds the task, and the IRC first pass meets the slot.
-- The IRC reference slot takes 310,913 cycles (`make run-irc-slot`), as
+- The IRC reference slot takes 311,140 cycles (`make run-irc-slot`), as
   the plan expected, because array B cannot do the Whiten and feedback work
   of a whole slot in it. An IRC slot holds a feedback job of at most 43 PRBs
   beside its full first pass (`make irc-slot-share`, interface chapter
