@@ -46,6 +46,13 @@ module thm_ldl_cov_retire #(
 
   `include "thm_ldl_sat.vh"
 
+  function out_l;
+    input signed [ACCW-1:0] value;
+    begin
+      out_l = (value >= L_HIGH) || (value < L_LOW);
+    end
+  endfunction
+
   integer                  bank;
 
   wire    [     LANES-1:0] res_mine;

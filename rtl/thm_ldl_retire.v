@@ -44,14 +44,11 @@ module thm_ldl_retire #(
 
   localparam WF = WB - 10;
 
-  // pivot threshold 2^-11, the limits of W, q and S, and the s5.12 limits
-  // that the shared range functions name. The range of L' depends on u and
-  // is checked by the factor writer.
+  // pivot threshold 2^-11, and the limits of W and of q and S. The range of
+  // L' depends on u and is checked by the factor writer.
   localparam signed [ACCW-1:0] PIVOT_MIN = 256;
   localparam signed [ACCW-1:0] W_MAX = (1 << (WB - 1)) - 1;
   localparam signed [ACCW-1:0] W_MIN = -(1 << (WB - 1));
-  localparam signed [ACCW-1:0] L_HIGH = (1 << 24) - (1 << 6);
-  localparam signed [ACCW-1:0] L_LOW = -(1 << 24) - (1 << 6);
 
   // ==========================================================================
   // Binary point

@@ -1,8 +1,7 @@
 // ============================================================================
 // thm_ldl_sat.vh : LDL saturation and range functions of a lane result
 // ============================================================================
-// Included inside a module that defines WB, ACCW, W_MAX, W_MIN, L_HIGH and
-// L_LOW.
+// Included inside a module that defines WB, ACCW, W_MAX and W_MIN.
 
   function signed [WB-1:0] sat_w;
     input signed [ACCW-1:0] value;
@@ -21,12 +20,5 @@
     input signed [ACCW-1:0] value;
     begin
       out_w = (value > W_MAX) || (value < W_MIN);
-    end
-  endfunction
-
-  function out_l;
-    input signed [ACCW-1:0] value;
-    begin
-      out_l = (value >= L_HIGH) || (value < L_LOW);
     end
   endfunction
