@@ -290,16 +290,17 @@ class ErrorMix:
                          if job.source is not None and not reset and job.ring not in aborted]
 
     def hold(self, first_job):
-        """Idles until every job of the phase has completed. Software
-        acknowledges no entry while it idles, and a phase rings at least
-        four jobs, so the completion ring of at most five entries fills and
-        retirement stalls. The random delays of the testbench's software
-        fill it only now and then. A completion write fault armed before
-        the hold keeps every entry back until it ends, which is why each
-        phase without the reset holds."""
+        """Idles for 4,000 cycles plus 500 per task of the phase, with no
+        entry acknowledged. A phase rings at least four jobs, so the
+        completion ring of at most five entries fills and retirement
+        stalls. The random delays of the testbench's software fill it only
+        now and then. A completion write fault armed before the hold keeps
+        every entry back until it ends, which is why each phase without the
+        reset holds."""
         tasks = sum(len(thm_model.plan_job(job.desc)["tasks"]) for _, _, job in self.jobs[first_job:])
-        self.case.idle(HOLD_CYCLES + HOLD_CYCLES_PER_TASK * tasks)
-        self.stats["held"] += HOLD_CYCLES + HOLD_CYCLES_PER_TASK * tasks
+        cycles = HOLD_CYCLES + HOLD_CYCLES_PER_TASK * tasks
+        self.case.idle(cycles)
+        self.stats["held"] += cycles
 
     def abort(self, made):
         """Aborts none, one or both rings after the phase's last doorbell, and
