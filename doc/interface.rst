@@ -111,8 +111,8 @@ value. The outputs ``s_axil_bvalid``, ``s_axil_rvalid``,
 ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``, ``m_axi_bready`` and
 ``m_axi_rready`` are gated by ``rst_n`` itself, so they are low in every
 cycle in which it is low, and no port accepts a transfer. A reset of one
-cycle is enough. In the first cycle after ``rst_n`` rises, the register port accepts an access, and a doorbell
-written then is acted on.
+cycle is enough. In the first cycle after ``rst_n`` rises, the register port
+accepts an access, and a doorbell written then is acted on.
 
 ``rst_n`` is the ARESETn of both AXI interfaces, so the interconnect and the
 memory side are reset with the block. A transaction outstanding when reset is
@@ -255,8 +255,8 @@ An entry is written only after every write of its job has received its
 response, so the job's LLRs, statistics records and matched-filter store are
 in memory before its entry. ``C_SIZE`` must be at least 2, and a doorbell
 is refused while it is below 2, so it must be programmed before the first
-doorbell. Software reads entries at
-``C_HEAD`` and writes the new ``C_HEAD``. The ring is full for the block when
+doorbell. Software reads entries at ``C_HEAD`` and writes the new
+``C_HEAD``. The ring is full for the block when
 ``C_TAIL + 1`` equals ``C_HEAD`` modulo ``C_SIZE``. A full ring stalls
 retirement, and the pipeline backs up behind it. The number of unacknowledged
 completions is ``C_TAIL - C_HEAD`` modulo ``C_SIZE``.
@@ -504,10 +504,10 @@ cause. It writes zero LLRs as any flagged segment does, and its feedback
 task is flagged with the same cause (section 6.3).
 
 The covariance factorization takes one interval of the LDL unit per segment,
-whatever NL or the RE count. An IRC first pass therefore holds the slot's
-rate only up to about 780 segments per slot, which is more than two DMRS
-occasions over 273 PRBs. A job with more segments runs correctly at a lower
-rate. Beside an IRC first pass over all 273 PRBs, a slot holds an IRC
+whatever NL or the RE count, and that interval is limited to 250 cycles
+(LDL chapter, section 5.3). An IRC first pass therefore holds the slot's
+rate for up to 786 segments per slot, which is more than two DMRS occasions
+over 273 PRBs. A job with more segments runs correctly at a lower rate. Beside an IRC first pass over all 273 PRBs, a slot holds an IRC
 feedback job over at most 43 PRBs (15.8% of the slot, 6,192 REs), measured
 at 600 cycles of read latency on three seeds of the memory model
 (``make irc-slot-share``).
@@ -686,8 +686,8 @@ covariance half or, on the feedback pass, its whitened Gram record), samples
 or first priors read. A failed beat of the covariance half zeroes R, so the
 segment is flagged with the covariance as its cause. A failed beat of a
 whitened Gram record zeroes the record, so N0~_w and T~_w are zero and the
-segment is flagged by its pivots. A failure of the second priors read or of the matched-filter
-read marks the job alone. A write response other than OKAY marks the job of
+segment is flagged by its pivots. A failure of the second priors read or of
+the matched-filter read marks the job alone. A write response other than OKAY marks the job of
 the burst with WRITE_ERR, and the bytes of that burst in memory are
 undefined. A job that sees an error issues no further tasks, its issued
 tasks drain, and it completes with the error status and the number of tasks
