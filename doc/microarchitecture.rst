@@ -79,6 +79,16 @@ task's write beats have been accepted by the DMA.
 Retire (``thm_seq``) completes a job when its last task has retired and the
 DMA reports no write of its context queued or outstanding.
 
+A task of an IRC job changes Gram and Filter. On an IRC first-pass task the
+LDL unit factors the segment's covariance from the COV stream and writes a
+whitening set in array B. Array A passes the task's H to array B, whose
+Whiten forms X and T_w with that set and returns X~ and T~_w. Array A sends
+T~_w to the LDL unit in place of T~, writes the segment's whitened Gram
+record to the matched-filter store and runs Filter with X~ in place of H.
+An IRC feedback task reads that record on the channel stream in place of
+the channel record, and array A passes it to the LDL unit without lane
+work. Factor, Solve, Demap and Pack are the same in both modes.
+
 1.2 Segment buffer
 ------------------
 
@@ -118,8 +128,9 @@ never reads an address at or past its depth.
 
 The instances are listed in the table below, with the macros that the
 wrapper picks for each. The block of release 1.0 held 56 macros, 2 in the
-segment buffer and 54 in the DMA (``make pnr``). The COV ring banks add six
-by the same rule, which ``make pnr`` has not measured yet.
+segment buffer and 54 in the DMA (``make pnr``). IRC adds 18 by the same
+rule, six in the COV ring banks, four in the whitening set banks and eight
+in the LDL covariance banks, which ``make pnr`` has not measured yet.
 
 .. table:: RAM instances
 
@@ -147,8 +158,8 @@ makes it a register file rather than flops.
 Array B's parameter sets are not in this table. They are held in flops
 (``thm_sub_par``), four sets of 80 words of 36 bits or 11,520 registers,
 because each of the array's eight groups of lanes has a read port of its
-own and all eight can read in one cycle, which no macro of the PDK offers. The storage of all four sets is
-built for either value of ``SETS``.
+own and all eight can read in one cycle, which no macro of the PDK offers.
+The storage of all four sets is built for either value of ``SETS``.
 
 1.4 Queues
 ----------
@@ -181,6 +192,9 @@ units.
    RE buffer of array A                        ``thm_mfg``     8      RE
    Segment buffer                              ``thm_segbuf``  288    RE
    Variance buffer                             ``thm_ldl``     1      task
+   Covariance contexts                         ``thm_ldl``     2      record
+   COV read errors                             ``thm_ldl``     16     record
+   Whitening sets in array B                   ``thm_sub``     2      task
    Parameter sets in array B                   ``thm_sub``     4      task
    Task queue of array B                       ``thm_sub``     2      task
    Solve tokens toward the demapper            ``thm_sub``     2      token
@@ -270,9 +284,14 @@ The Solve token adds the fields of the table below.
    SINRE     8x8     SINR exponent per layer, signed
    DB        8x16    SINR in dB per layer, s7.8
    BEXP      6       block exponent
-   CFLAG     1       FLAG was caused by the covariance of an IRC segment, set
-                     only with FLAG
+   CFLAG     1       the segment was flagged by its covariance, set only with
+                     FLAG and only on a task of an IRC job
    ========  ======  ================================================================
+
+The LDL unit leaves CFLAG zero in its ``m_tok_data`` and gives the bit on
+``m_tok_cflag`` beside the token, and the top places it in the token. In
+the Solve token of an IRC first-pass task, ERR is also set when a beat of
+the task's covariance half failed (LDL chapter, section 4.10).
 
 2.3 Vectors of one RE
 ---------------------
@@ -317,9 +336,7 @@ The command ports are flattened vectors: ``s_rcmd_valid[6:0]``,
 ``s_rcmd_ready[6:0]``, ``s_rcmd_addr[7*40-1:0]``, ``s_rcmd_len[7*16-1:0]``
 and ``s_rcmd_ctx[7*2-1:0]``, stream i in slice i. The reader ports are
 ``m_rdat_valid[7:0]``, ``m_rdat_ready[7:0]``, ``m_rdat_data[8*512-1:0]``,
-``m_rdat_err[7:0]`` and ``m_rdat_last[7:0]``, reader j in slice j. Until
-the LDL unit takes reader 7, the top holds its ready high and drops its
-beats.
+``m_rdat_err[7:0]`` and ``m_rdat_last[7:0]``, reader j in slice j.
 
 2.5 DMA write sources
 ---------------------
@@ -403,10 +420,12 @@ Every stream has ``_valid`` and ``_ready``.
                   ``m_fsat_*`` to ``thm_pack``, ``m_wh_*`` and ``m_wslot`` to ``thm_sub``,
                   ``s_wx_*`` from ``thm_sub``, ``m_perf_mul``, ``m_perf_lanes``
    thm_ldl        ``s_gram_*``, ``s_var_*``, ``m_par_*`` and ``s_pfree`` with ``thm_sub``,
-                  ``m_tok_*`` (Solve token) to ``thm_sub``, ``m_perf_mul``
+                  ``m_tok_*`` (Solve token, with ``m_tok_cflag``) to ``thm_sub``, ``s_cov_*``
+                  (reader 7), ``m_wset_*`` and ``s_wfree`` with ``thm_sub``, ``m_perf_mul``
    thm_sub        ``s_tok_*``, ``s_par_*``, ``m_pfree``, ``s_seg_*`` from ``thm_segbuf``,
                   ``s_hhy_*`` (reader 6), ``s_mu_*``, ``m_tok_*`` and ``m_x_*`` to ``thm_dmp``,
-                  ``m_perf_mul``, ``m_perf_lanes``
+                  ``s_wset_*`` and ``m_wfree``, ``s_wh_*`` and ``s_wslot`` from ``thm_mfg``,
+                  ``m_wx_*`` to ``thm_mfg``, ``m_perf_mul``, ``m_perf_lanes``
    thm_segbuf     ``s_wr_*``, ``m_rd_*``
    thm_dmp        ``s_tok_*``, ``s_x_*``, ``s_pri_*`` (reader 5), ``m_tok_*`` and ``m_llr_*`` to
                   ``thm_pack``, ``m_perf_mul``
@@ -444,6 +463,30 @@ The payloads of the streams between arithmetic units are given below.
    ``m_pfree`` once for each set it releases, in the same order, and
    ``thm_ldl`` writes a set only while it holds a free one. All sets are
    free after reset. Section 1.4 gives the reason for four sets.
+
+``m_wset`` (``thm_ldl`` to ``thm_sub``)
+   Write port ``we``, ``set`` (``THM_WSET_IW``, 1 bit), ``addr``
+   (``THM_WSET_AW``, 8 bits, 0 to 136) and ``data`` (``THM_WSET_DW``, 36
+   bits, in-phase in bits 17 to 0). The 137 words of a whitening set are
+   listed in the arithmetic chapter, section 10.4, and word 136, written
+   last, completes the set. The two sets are used in the order 0, 1, 0 and
+   so on. ``thm_sub`` pulses ``m_wfree`` once for each set it releases, in
+   the same order, and ``thm_ldl`` writes a set only while it holds a free
+   one. Both sets are free after reset.
+
+``m_wh`` and ``m_wslot`` (``thm_mfg`` to ``thm_sub``)
+   One transfer per IRC first-pass task, the NL columns of H, one a beat in
+   ``THM_HCOLW`` bits with stream n in bits 32n + 31 to 32n, and ``last`` on
+   column NL - 1. ``m_wslot`` pulses once for each task slot of array A
+   given to the next Whiten, in task order.
+
+``m_wx`` (``thm_sub`` to ``thm_mfg``)
+   One transfer per IRC first-pass task, the NL columns of X~ in
+   ``THM_HCOLW`` bits, then the NL (NL + 1) / 2 entries of T~_w in the order
+   of ``m_gram`` in bits 47 to 0, with ``last`` on the final entry. ``xexp``
+   (k_x, ``THM_XEXPW``), ``sat`` (``THM_XSATW``), ``n0`` (N0~_w), ``bexp``
+   (s_w) and ``flag`` (covariance flag) are stable from the first column to
+   the last entry.
 
 ``m_tok`` and ``m_x`` (``thm_sub`` to ``thm_dmp``)
    The Solve token of a task, then its NRE vectors of x in RE order, one RE
