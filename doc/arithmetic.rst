@@ -382,8 +382,8 @@ The worst reported SINR is that of the other layers, because the block
 treats the saturated layer as if its variance were N0~ / 16, where the
 unlimited model takes the mapper's variance. The run also prints, for
 information, the same figures against the double-precision model with the
-same limit, which leaves the arithmetic alone to differ. There, the beta of the saturated layer is within 1.1 10^-5 of double
-precision, the SINR of x within 0.0008 dB and the reported SINR within
+same limit, which leaves the arithmetic alone to differ. There, the beta
+of the saturated layer is within 1.1 10^-5 of double precision, the SINR of x within 0.0008 dB and the reported SINR within
 0.0001 dB, and no strong LLR changes sign.
 
 9.3 Layer power spread
@@ -434,8 +434,7 @@ first and the feedback pass of the plain run over 1,000 channels.
 One guard bit takes the saturated layer at 25 dB to about two thirds of its
 target. In a probe of the plain spread run over 1,000 channels, the largest
 component of v reached 46,661 of the 131,071 that s3.14 holds (27,805
-without the guard bit). A second guard
-bit gains little. More fraction bits in L' would gain about 0.03 dB, but
+without the guard bit). A second guard bit gains little. More fraction bits in L' would gain about 0.03 dB, but
 in a probe of 4,000 random tasks (1 to 8 layers, 0 to 25 dB spread, -5 to
 45 dB SNR, both passes) the balanced L' reached only 1.36 in magnitude, so s5.12
 keeps its range, and with it the flag rule on L, for the ill-conditioned
@@ -483,8 +482,9 @@ renamed. In particular b~_k = sat_16(shl(sum over n of conj(X_nk) y_n, 12 -
 s_w)) per component, with its saturations counted as in section 4.3, and the
 factor program of the LDL chapter, section 2, runs unchanged on T~_w, N0~_w
 and s_w. The layer exponents therefore come from the diagonal of T~_w and
-from N0~_w, and a spread of the layers' powers is served as in section 9.3. The feedback pass reads T~_w, N0~_w, s_w and the covariance flag
-from the whitened Gram record of the matched-filter store.
+from N0~_w, and a spread of the layers' powers is served as in section
+9.3. The feedback pass reads T~_w, N0~_w, s_w and the covariance flag from
+the whitened Gram record of the matched-filter store.
 
 10.2 Formats
 ------------
@@ -584,8 +584,7 @@ whitening set of the task:
 
 1. Column exponent and forward substitution: with P_k the largest
    magnitude of any component of column k of H, hs_k = max(11 -
-   msb(max(P_k, 1)), 0). w_0
-   = shl(H_0k, hs_k), and w_i = sat_18(rnd(shl(H_ik, 10 + hs_k) - sum over j
+   msb(max(P_k, 1)), 0). w_0 = shl(H_0k, hs_k), and w_i = sat_18(rnd(shl(H_ik, 10 + hs_k) - sum over j
    < i of LR_ij w_j, 10)).
 2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 17)) per component. The guard bit
    keeps the precision of v in the directions of the large pivots, where
@@ -602,8 +601,8 @@ whitening set of the task:
 Each sum is formed exactly and rounded once. Every component of w, v, z
 and X~ that saturates adds one to the task's H^H y saturation count. The
 normalization of step 7 runs in array B after its sums, and T~_w, N0~_w
-and s_w travel with X~ to array A's operand store. X~ of layers at or above NL and T~_w entries of
-those layers are zero. X = X~ 2^-k_x approximates R^-1 H in units of the
+and s_w travel with X~ to array A's operand store. X~ of layers at or
+above NL and T~_w entries of those layers are zero. X = X~ 2^-k_x approximates R^-1 H in units of the
 inverse y LSB, so T_w 2^-k_x approximates H^H R^-1 H and 2^k_x is the unit
 noise of the whitened domain.
 
@@ -631,8 +630,8 @@ R record, so the record's own rounding is not counted against the design.
 
 The integer bits of L_R follow from theta_R. A pivot above theta_R bounds
 the magnitude of l_ij below (2 / theta_R)^(1/2) = 2^7, so s7.10 holds
-every L_R entry of an unflagged segment and leaves 10 fraction bits. The guard bit of Whiten's
-scaling step sets the precision of v in the directions of strong
+every L_R entry of an unflagged segment and leaves 10 fraction bits. The
+guard bit of Whiten's scaling step sets the precision of v in the directions of strong
 interference, where the pivots are large. Each row of the table below was
 measured with ``dv/model/accuracy.py --irc --channels 1000 --seed 1`` and
 the fraction bits and guard bits set by ``--lr-frac`` and ``--v-guard``.
@@ -691,7 +690,10 @@ directions of strong interference, and bit 11 is the highest that keeps the
    ==========  =================  =============  =================  =============
 
 The widths that follow for the LDL unit and array B are listed in the
-table below.
+table below. The covariance program runs on the LDL unit's lanes and keeps
+their 61-bit accumulator. An l whose rounded value lies outside s7.10 flags
+the segment (section 10.3), so every sum of an unflagged segment stays
+below 2^59, and the sum of a flagged segment is not used.
 
 .. table:: Widths of the IRC operations
 
@@ -699,8 +701,9 @@ table below.
    Quantity                      Bits    Reason
    ============================  ======  ============================================
    R entries in W                29      s9.19, the factor program's word
-   covariance accumulator        62      fifteen complex products of two W words
-                                         and the initial term
+   covariance accumulator        61      fifteen products of a W word and an l
+                                         below 2^26 and the initial term, the LDL
+                                         lane's accumulator
    L_R, lane operand             18      s7.10, range from theta_R
    dmR, lane operand             18      u0.18, as dm
    w, v, z                       18      array B's data word
@@ -716,7 +719,7 @@ times its largest diagonal entry, apart from rounding. The accuracy
 targets hold from a condition number of 1 (R = N0 I) up to about 20,000,
 the largest seen in the runs above (21,904). With four interferers at 27
 dB (``--inr 27 --seed 2``, condition numbers up to 246,936) 3 of 1,000
-segments were flagged and the figures missed their targets. At about 30 dB per interferer the 16-bit
-record of R no longer holds the noise floor and is not positive definite.
+segments were flagged and the figures missed their targets. At about 30 dB
+per interferer the 16-bit record of R no longer holds the noise floor and is not positive definite.
 The specification therefore states the range of R's condition number as 1
 to 20,000.
