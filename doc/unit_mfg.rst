@@ -314,15 +314,14 @@ b~ = sat_16(shl(X^H y, 12 - s_w)). The ERR bit and the start of the
 ``m_gram`` transfer follow section 3.1.
 
 An IRC feedback task reads its whitened Gram record on ``s_ch``, six beats
-in the layout of the interface chapter, section 6.2. The loader holds beat
-b while it writes entries 8b to 8b + 7 into the task's T~ bank, one a
-cycle, and takes N0~_w, s_w and the flag with beat 4, so a record takes 37
-cycles of the loader. The bank has one write port besides that of Gram,
-which Whiten's entries hold from the last X column of their task to its
-last entry. Array A issues no operation for the task, which leaves the
-issue stage in one cycle. Its ``m_gram``
-transfer starts when the record is in and the tasks before it have been
-sent, and its ``m_fsat`` count is 0.
+in the layout of the interface chapter, section 6.2. The loader holds beat b
+while it writes entries 8b to 8b + 7 into the task's T~ bank, one a cycle,
+and takes N0~_w, s_w and the flag with beat 4, so a record takes 37 cycles
+of the loader. The bank has one write port besides that of Gram, which
+Whiten's entries hold from the last X column of their task to its last
+entry. Array A issues no operation for the task, which leaves the issue
+stage in one cycle. Its ``m_gram`` transfer starts when the record is in and
+the tasks before it have been sent, and its ``m_fsat`` count is 0.
 
 A failed beat of the record zeroes the whole record (interface chapter,
 section 7). The entries already written to the bank cannot be taken back,
@@ -341,13 +340,13 @@ because a bank keeps the entries of an earlier task. The record is never
 contiguous with the RE beat that follows it, so the DMA closes its burst
 at the address change, and it lies inside the job's MF buffer.
 
-An IRC first-pass task of NRE REs occupies array A for 4 NRE cycles, 288
-for 72 REs, and an IRC feedback task for none. Tasks without IRC keep the
-rates of section 3.7. The unit testbench answers each
-Whiten a stated number of cycles after the later of the task's last H
-column and its slot pulse, and counts array A's idle cycles between its
-first and last issue (``make run-sim-mfg``). The results are listed in
-the table below, for 72-RE tasks at NL = 8.
+An IRC first-pass task of NRE REs occupies array A for 4 NRE cycles, 288 for
+72 REs, and an IRC feedback task for none. Tasks without IRC keep the rates
+of section 3.7. The unit testbench answers each Whiten a stated number of
+cycles after the later of the task's last H column and its slot pulse, and
+counts array A's idle cycles between its first and last issue (``make
+run-sim-mfg``). The results are listed in the table below, for 72-RE tasks
+at NL = 8.
 
 .. table:: Idle cycles of array A on IRC tasks
 
@@ -369,11 +368,13 @@ cycles of array B, so an answer within 200 cycles leaves Filter as the
 bound at 288 cycles per task.
 
 Synthesis of the unit gives 184,362 cells, 31,597 of them registers, and
-26,711 um^2, against 178,939 cells, 31,522 registers and 25,502 um^2
-without the IRC routing (``make synth``). Most of the difference is the
-second write port and the record read of the T~ banks. The worst slack,
-+389 ps by ideal wires, is on the path from ``m_wh_ready`` through the
-loader to ``s_ch_ready``, because H passes to Whiten without a register.
+26,711 um^2, against 178,939 cells, 31,522 registers and 25,502 um^2 without
+the IRC routing (``make synth``). These figures were taken before the array
+control moved from ``thm_mfg`` into ``thm_mfg_issue``, which changed no
+logic, and have not been measured again. Most of the difference is the
+second write port and the record read of the T~ banks. The worst slack, +389
+ps by ideal wires, is on the path from ``m_wh_ready`` through the loader to
+``s_ch_ready``, because H passes to Whiten without a register.
 
 4 Segment buffer
 ================
@@ -412,11 +413,12 @@ FIFOs.
 ==============
 
 The testbench ``dv/tb_mfg`` reads ``mfg_in.txt``, ``mfg_gram.txt``,
-``mfg_hhy.txt`` and, in the IRC set, ``mfg_irc.txt`` from ``+VEC``, drives the tokens, channel beats and sample
-beats with random valid gaps and holds every output with random ready and
-occasional long stalls. It compares ``m_gram`` (entries, token, N0~ and
-block exponent), ``m_fsat``, ``m_seg`` and ``m_wr`` with the model's
-values. The sets that it runs are listed in the table below.
+``mfg_hhy.txt`` and, in the IRC set, ``mfg_irc.txt`` from ``+VEC``, drives
+the tokens, channel beats and sample beats with random valid gaps and holds
+every output with random ready and occasional long stalls. It compares
+``m_gram`` (entries, token, N0~ and block exponent), ``m_fsat``, ``m_seg``
+and ``m_wr`` with the model's values. The sets that it runs are listed in
+the table below.
 
 .. table:: Sets of the unit testbench
 
