@@ -45,228 +45,7 @@ The module files are listed in the table below.
                              exponent and output
    ========================  ==================================================
 
-2 Lane program
-==============
-
-2.1 Operations
---------------
-
-A lane operation multiplies a parameter word (operand a) by an RE value
-(operand b) and adds the product to, or subtracts it from, the slot's
-accumulator. The first operation of a sum loads the accumulator with its
-initial term, and the last one rounds and saturates the sum and writes the
-result. The program of one RE is listed in the table below, in issue order,
-with NL the task's layer count.
-
-.. table:: Program of one RE
-
-   ========  =================================  ===========  ===============================
-   Step      Operations, in order               a            b, initial term
-   ========  =================================  ===========  ===============================
-   T mu      row k = 0 to NL - 1, term j = 0    T_kj or      mu_j, b_k 2^17 + 2^(14 - u_k)
-             to NL - 1 (feedback only)          conj(T_jk)
-   Forward   row i = 1 to NL - 1, term j = 0    L_ij         w_j, c_i 2^12 + 2^11
-             to i - 1
-   Scaling   j = NL - 2, NL - 1, 0, 1 to        dm_j (real)  w_j, 2^16 and the sign term
-             NL - 3
-   Back      row i = NL - 2 down to 0, term j   conj(L_ji)   z_j, v_i 2^12 + 2^11
-             = NL - 1 down to i + 1
-   Bias      k = NL - 1 down to 0               gm_k (real)  z_k, 2^(sh - 1) and the sign
-                                                             term
-   ========  =================================  ===========  ===============================
-
-At NL = 8 this is 64 + 28 + 8 + 28 + 8 operations, 72 on the first pass and
-136 on the feedback pass. Scaling starts with layers NL - 2 and NL - 1, so
-that at NL = 8 every result is first read at least two operations after the
-operation that writes it.
-
-2.2 Rounding
-------------
-
-The rounding constant of every step is placed in the initial term, and the
-result is the accumulator shifted right and saturated, with no further add.
-In the first four steps the constant is a single bit that the rest of the
-initial term leaves clear, and it costs no add. The shifts are 15 - u_k for
-row k of T mu (9 to 17), 12 for both substitutions and 17 for scaling. The
-group reads u_k of the row beside its T word, and the lane decodes the
-shift one-hot a stage ahead of the rounding, so that the bypass selects
-among the nine shifts with one AND-OR level. The bias step adds mu_k in
-the stage after the shift, as sat_16(mu_k + sat_18(r)), which equals
-sat_16(mu_k + r) for a 16-bit mu_k. Its shift is limited to 36, because a
-product below 2^35 in magnitude rounds to zero at any shift of 36 or more.
-Every sum then fits in 40 bits.
-
-dm and gm are unsigned 18-bit values, and the lane multiplies signed 18-bit
-operands. Where bit 17 of dm or gm is set, the lane multiplies by the
-word minus 2^18 and adds b 2^18 to the initial term (the sign term), which
-gives the product with the unsigned word exactly.
-
-2.3 Lane pipeline
------------------
-
-The stages of one lane are listed in the table below. Cycle 0 is the cycle
-in which the group reads the parameter word.
-
-.. table:: Lane stages
-
-   =======  ===================================================================
-   Cycle    Work
-   =======  ===================================================================
-   0        slot program decodes the operation, parameter and layer exponent
-            read, hazard check
-   1        operand b and initial term read from the slot's registers, MAC
-            pre-add
-   2        multiply, initial term formed beside it (one 40-bit add for bias)
-   3        MAC post-add, accumulator base chosen (initial term or sum)
-   4        accumulate, one 40-bit add
-   5        shift and saturate, result written to the slot's registers (bias
-            results are only shifted and saturated)
-   6        bias only, add mu_k (19 bits), saturate and write x
-   =======  ===================================================================
-
-The four lanes of a group receive the same parameter word, so their a
-operand registers in the pre-add stage of cycle 1 hold equal values. Each
-lane keeps its own copy of them, and synthesis is told not to merge the
-copies, because a single shared copy would drive the multipliers of all
-four lanes and miss the clock at the slow corner. The copies add 1,135
-registers to the unit (``make synth``).
-
-A result is written to the slot's registers at the end of cycle 5, so an
-operation that reads it can issue five cycles after the one that wrote it,
-or four cycles after it through a bypass from the rounding stage to the
-operand and initial term inputs. A slot's turns are two cycles apart. An
-operation that reads the result of the slot's previous turn passes over its
-turn, and one that reads the result of the turn before takes it from the
-bypass. The group compares the b operand and initial term indices of each
-operation with the results of the slot's last two turns. At NL = 8 the
-program never reads a result of the previous turn, and smaller layer counts
-lose a few turns per RE.
-
-2.4 Storage
------------
-
-Every lane keeps, per slot, eight 36-bit words for c, w, v and z of its RE
-(each overwrites the one before, in place), eight 32-bit words of mu and
-eight 32-bit words of x. The slot registers of the 32 lanes hold 51,200
-bits and are the largest part of the unit's area.
-
-The accumulators are 40 bits per component, one per slot. Because the slots
-reach the accumulator on alternate cycles, the two sums rotate through two
-registers instead of being indexed. A sum that subtracts its products (T mu
-and both substitutions) is held inverted, since ~(s - p) = ~s + p, so the
-accumulator only adds, and the rounding stage inverts it back. A skipped
-turn multiplies by a zero parameter word, which carries the slot's sum on.
-
-A new batch is written into a slot's c and mu words in the cycle that the
-slot's last operation reads them. A result of the batch before that lands
-in the same cycle is dropped, because the bypass has already passed it on.
-The x words of a batch are held until the output has sent them, and a
-batch's first bias operation waits until the slot's x words are free. The x
-words act as the reorder buffer, 16 entries of four REs.
-
-3 Tasks and parameter sets
-==========================
-
-3.1 Dispatch
-------------
-
-A Solve token is accepted when the task queue and the token queue toward
-``thm_dmp`` (two entries each) both have room, and it is offered on
-``m_tok`` from the next cycle. The x of a task are sent only after its
-token. ``thm_dmp`` takes a token only after the last x of the task before,
-so the second token entry is needed to take the next task while the groups
-still finish the task before. Otherwise the groups run dry at the end of
-every feedback task. The task at the head of the queue fills a staging
-buffer of one batch, from ``s_seg`` on the first pass, or from ``s_hhy``
-(two REs a beat) and ``s_mu`` on the feedback pass. The buffer holds the
-lanes' c words. A first-pass beat is stored as c_k = sat_18(shl(b~_k, 2 +
-u_k)) with the layer exponents of the task's set, and a feedback beat as
-b~_k 2^2, from which T mu forms its initial term. A full staging buffer is
-given to the first group, in index order, whose current slot is idle or
-issues its last operation in that cycle, and the batch receives the next tag
-in a 6-bit sequence. At most 33 batches are in flight (two per slot and one
-staged), so the tags never alias.
-
-NRE is 12 NSYM, so every task has a whole number of batches and an even
-number of REs, and ``s_hhy`` never ends a task with a half-used beat. The
-unit counts the REs of a task from NRE.
-
-3.2 Parameter sets
-------------------
-
-The unit holds ``SETS`` parameter sets (section 5), and the top uses 4. The
-sets are flops, 80 words of 36 bits each, written through ``s_par``. Each
-group reads one word a cycle for the slot in turn, so the store has eight
-read ports.
-
-Each set is held as two arrays, words 0 to 63 and words 64 to 79, so that
-every read index spans its whole array. A write past word 79 is dropped.
-The groups never read past word 79, and such an address would read words
-64 to 79 again.
-
-The layer exponents are read from bits 21 to 18 of words 28 to 35 where
-they are stored. Each group has a port for u_k of its T mu row, and the
-staging has one for the eight layers of the set of the task at the head of
-the queue. The LDL unit sends the token only after the whole set is
-written, so the staging never reads a set that is still being written.
-The layer exponent must lie in -2 to 6, and the bound checker asserts it on
-every write of words 28 to 35.
-
-Each set counts the batches that have been dispatched and have
-not issued their last operation. A set is released with one ``m_pfree``
-pulse when its task's last batch has been dispatched and that count is zero,
-in the order 0, 1 and on to ``SETS`` - 1, then 0 again, which holds back a
-short task's release behind a longer one before it. The LDL unit chapter,
-section 4.5, gives the reason for a fourth set.
-
-3.3 Output
-----------
-
-The output finds the slot whose finished x holds the next tag and sends its
-four REs on ``m_x``, one per cycle, with layers at or above NL set to zero.
-It then frees the slot's x words. A batch that finishes early waits in its
-slot, so tasks and REs leave in order.
-
-4 Throughput
-============
-
-At NL = 8 every lane issues an operation every cycle in steady state, which
-gives 72 / 32 = 2.25 cycles per RE on the first pass and 136 / 32 = 4.25 on
-the feedback pass. For a mix of n1 first-pass and n2 feedback REs the lane
-bound is (72 n1 + 136 n2) / 32 cycles per RE.
-
-The unit testbench builds the unit with four parameter sets, as the top
-does, and sends 96 tasks of 8 layers back to back, without input gaps or
-output backpressure, with the parameter sets written one word a cycle ahead
-of each token. It measures over the middle half of the output. The figures
-measured by ``make run-sim-sub`` are listed in the table below. The first
-two rows and the fourth fail the run when they are slower than the lane
-bound.
-
-.. table:: Throughput at NL = 8
-
-   ========================================  =============  ===========  ==========
-   Tasks                                     Cycles per RE  Lane bound   Lanes busy
-   ========================================  =============  ===========  ==========
-   First pass, 72 REs                        2.250          2.250        100.0%
-   Feedback pass, 72 REs                     4.250          4.250        100.0%
-   Both passes alternating, 72 REs           3.269          3.250        99.4%
-   First pass, 36, 72 and 144 REs in turn    2.250          2.250        100.0%
-   Both passes alternating, 36 to 144 REs    3.258          3.250        99.9%
-   ========================================  =============  ===========  ==========
-
-Task boundaries cost no turns. In a mix of passes, batches finish out of
-order, and the 0.6% lost with 72-RE tasks is spent where a slot waits for
-the single staging buffer, or where its next batch reaches the bias step
-while its x words still wait behind an older feedback batch. Built with
-three parameter sets, the last row gives 3.389 cycles per RE, 95.9% of the
-bound (``make run-sets3-sub``). That loss comes from the parameter sets. A
-feedback batch takes 272
-cycles, and a set is released that long after its task's last dispatch. Two
-36-RE tasks behind it do not cover that time and the 80-cycle write of the
-next set. Smaller layer counts also lose the turns of section 2.3.
-
-5 Ports
+2 Ports
 =======
 
 The unit has one parameter, ``SETS``, the number of parameter sets (3 or
@@ -280,7 +59,7 @@ table below.
    ==================  =====  =====  ==========================================
    ``s_tok_valid``     in     1      Solve token from ``thm_ldl``
    ``s_tok_ready``     out    1
-   ``s_tok_data``      in     525    Solve token, PSET names the set
+   ``s_tok_data``      in     526    Solve token, PSET names the set
    ``s_par_we``        in     1      parameter word write
    ``s_par_set``       in     2
    ``s_par_addr``      in     7      word 0 to 79
@@ -299,7 +78,7 @@ table below.
    ``s_mu_data``       in     256
    ``m_tok_valid``     out    1      Solve token to ``thm_dmp``
    ``m_tok_ready``     in     1
-   ``m_tok_data``      out    525
+   ``m_tok_data``      out    526
    ``m_x_valid``       out    1      x of one RE, in RE order
    ``m_x_ready``       in     1
    ``m_x_data``        out    256
@@ -342,12 +121,233 @@ listed in the table below.
    XS      ``THM_XSATW``        10
    ======  ===================  =====
 
-``m_wx_xexp``, ``m_wx_sat``, ``m_wx_n0``, ``m_wx_bexp`` and ``m_wx_flag`` are stable for
-the whole transfer of a task, from its first X column to its last T~_w
-entry.
+``m_wx_xexp``, ``m_wx_sat``, ``m_wx_n0``, ``m_wx_bexp`` and ``m_wx_flag``
+are stable for the whole transfer of a task, from its first X column to its
+last T~_w entry.
 
-A complex operation counts three multipliers and a real one (scaling, bias)
-two.
+``m_perf_mul`` counts three multipliers for a complex operation and two for
+a real one (scaling, bias).
+
+3 Lane program
+==============
+
+3.1 Operations
+--------------
+
+A lane operation multiplies a parameter word (operand a) by an RE value
+(operand b) and adds the product to, or subtracts it from, the slot's
+accumulator. The first operation of a sum loads the accumulator with its
+initial term, and the last one rounds and saturates the sum and writes the
+result. The program of one RE is listed in the table below, in issue order,
+with NL the task's layer count.
+
+.. table:: Program of one RE
+
+   ========  =================================  ===========  ===============================
+   Step      Operations, in order               a            b, initial term
+   ========  =================================  ===========  ===============================
+   T mu      row k = 0 to NL - 1, term j = 0    T_kj or      mu_j, b_k 2^17 + 2^(14 - u_k)
+             to NL - 1 (feedback only)          conj(T_jk)
+   Forward   row i = 1 to NL - 1, term j = 0    L_ij         w_j, c_i 2^12 + 2^11
+             to i - 1
+   Scaling   j = NL - 2, NL - 1, 0, 1 to        dm_j (real)  w_j, 2^16 and the sign term
+             NL - 3
+   Back      row i = NL - 2 down to 0, term j   conj(L_ji)   z_j, v_i 2^12 + 2^11
+             = NL - 1 down to i + 1
+   Bias      k = NL - 1 down to 0               gm_k (real)  z_k, 2^(sh - 1) and the sign
+                                                             term
+   ========  =================================  ===========  ===============================
+
+At NL = 8 this is 64 + 28 + 8 + 28 + 8 operations, 72 on the first pass and
+136 on the feedback pass. Scaling starts with layers NL - 2 and NL - 1, so
+that at NL = 8 every result is first read at least two operations after the
+operation that writes it.
+
+3.2 Rounding
+------------
+
+The rounding constant of every step is placed in the initial term, and the
+result is the accumulator shifted right and saturated, with no further add.
+In the first four steps the constant is a single bit that the rest of the
+initial term leaves clear, and it costs no add. The shifts are 15 - u_k for
+row k of T mu (9 to 17), 12 for both substitutions and 17 for scaling. The
+group reads u_k of the row beside its T word, and the lane decodes the
+shift one-hot a stage ahead of the rounding, so that the bypass selects
+among the nine shifts with one AND-OR level. The bias step adds mu_k in
+the stage after the shift, as sat_16(mu_k + sat_18(r)), which equals
+sat_16(mu_k + r) for a 16-bit mu_k. Its shift is limited to 36, because a
+product below 2^35 in magnitude rounds to zero at any shift of 36 or more.
+Every sum then fits in 40 bits.
+
+dm and gm are unsigned 18-bit values, and the lane multiplies signed 18-bit
+operands. Where bit 17 of dm or gm is set, the lane multiplies by the
+word minus 2^18 and adds b 2^18 to the initial term (the sign term), which
+gives the product with the unsigned word exactly.
+
+3.3 Lane pipeline
+-----------------
+
+The stages of one lane are listed in the table below. Cycle 0 is the cycle
+in which the group reads the parameter word.
+
+.. table:: Lane stages
+
+   =======  ===================================================================
+   Cycle    Work
+   =======  ===================================================================
+   0        slot program decodes the operation, parameter and layer exponent
+            read, hazard check
+   1        operand b and initial term read from the slot's registers, MAC
+            pre-add
+   2        multiply, initial term formed beside it (one 40-bit add for bias)
+   3        MAC post-add, accumulator base chosen (initial term or sum)
+   4        accumulate, one 40-bit add
+   5        shift and saturate, result written to the slot's registers (bias
+            results are only shifted and saturated)
+   6        bias only, add mu_k (19 bits), saturate and write x
+   =======  ===================================================================
+
+The four lanes of a group receive the same parameter word, so their a
+operand registers in the pre-add stage of cycle 1 hold equal values. Each
+lane keeps its own copy of them, and synthesis is told not to merge the
+copies, because a single shared copy would drive the multipliers of all
+four lanes and miss the clock at the slow corner. The copies add 1,135
+registers to the unit (``make synth``).
+
+A result is written to the slot's registers at the end of cycle 5, so an
+operation that reads it can issue five cycles after the one that wrote it,
+or four cycles after it through a bypass from the rounding stage to the
+operand and initial term inputs. A slot's turns are two cycles apart. An
+operation that reads the result of the slot's previous turn passes over its
+turn, and one that reads the result of the turn before takes it from the
+bypass. The group compares the b operand and initial term indices of each
+operation with the results of the slot's last two turns. At NL = 8 the
+program never reads a result of the previous turn, and smaller layer counts
+lose a few turns per RE.
+
+3.4 Storage
+-----------
+
+Every lane keeps, per slot, eight 36-bit words for c, w, v and z of its RE
+(each overwrites the one before, in place), eight 32-bit words of mu and
+eight 32-bit words of x. The slot registers of the 32 lanes hold 51,200
+bits and are the largest part of the unit's area.
+
+The accumulators are 40 bits per component, one per slot. Because the slots
+reach the accumulator on alternate cycles, the two sums rotate through two
+registers instead of being indexed. A sum that subtracts its products (T mu
+and both substitutions) is held inverted, since ~(s - p) = ~s + p, so the
+accumulator only adds, and the rounding stage inverts it back. A skipped
+turn multiplies by a zero parameter word, which carries the slot's sum on.
+
+A new batch is written into a slot's c and mu words in the cycle that the
+slot's last operation reads them. A result of the batch before that lands
+in the same cycle is dropped, because the bypass has already passed it on.
+The x words of a batch are held until the output has sent them, and a
+batch's first bias operation waits until the slot's x words are free. The x
+words act as the reorder buffer, 16 entries of four REs.
+
+4 Tasks and parameter sets
+==========================
+
+4.1 Dispatch
+------------
+
+A Solve token is accepted when the task queue and the token queue toward
+``thm_dmp`` (two entries each) both have room, and it is offered on
+``m_tok`` from the next cycle. The x of a task are sent only after its
+token. ``thm_dmp`` takes a token only after the last x of the task before,
+so the second token entry is needed to take the next task while the groups
+still finish the task before. Otherwise the groups run dry at the end of
+every feedback task. The task at the head of the queue fills a staging
+buffer of one batch, from ``s_seg`` on the first pass, or from ``s_hhy``
+(two REs a beat) and ``s_mu`` on the feedback pass. The buffer holds the
+lanes' c words. A first-pass beat is stored as c_k = sat_18(shl(b~_k, 2 +
+u_k)) with the layer exponents of the task's set, and a feedback beat as
+b~_k 2^2, from which T mu forms its initial term. A full staging buffer is
+given to the first group, in index order, whose current slot is idle or
+issues its last operation in that cycle, and the batch receives the next tag
+in a 6-bit sequence. At most 33 batches are in flight (two per slot and one
+staged), so the tags never alias.
+
+NRE is 12 NSYM, so every task has a whole number of batches and an even
+number of REs, and ``s_hhy`` never ends a task with a half-used beat. The
+unit counts the REs of a task from NRE.
+
+4.2 Parameter sets
+------------------
+
+The unit holds ``SETS`` parameter sets (section 2), and the top uses 4. The
+sets are flops, 80 words of 36 bits each, written through ``s_par``. Each
+group reads one word a cycle for the slot in turn, so the store has eight
+read ports.
+
+Each set is held as two arrays, words 0 to 63 and words 64 to 79, so that
+every read index spans its whole array. A write past word 79 is dropped.
+The groups never read past word 79, and such an address would read words
+64 to 79 again.
+
+The layer exponents are read from bits 21 to 18 of words 28 to 35 where
+they are stored. Each group has a port for u_k of its T mu row, and the
+staging has one for the eight layers of the set of the task at the head of
+the queue. The LDL unit sends the token only after the whole set is
+written, so the staging never reads a set that is still being written.
+The layer exponent must lie in -2 to 6, and the bound checker asserts it on
+every write of words 28 to 35.
+
+Each set counts the batches that have been dispatched and have not issued
+their last operation. A set is released with one ``m_pfree`` pulse when its
+task's last batch has been dispatched and that count is zero, in the order
+0, 1 and on to ``SETS`` - 1, then 0 again, which holds back a short task's
+release behind a longer one before it. The LDL unit chapter, section 4.5,
+gives the reason for a fourth set.
+
+4.3 Output
+----------
+
+The output finds the slot whose finished x holds the next tag and sends its
+four REs on ``m_x``, one per cycle, with layers at or above NL set to zero.
+It then frees the slot's x words. A batch that finishes early waits in its
+slot, so tasks and REs leave in order.
+
+5 Throughput
+============
+
+At NL = 8 every lane issues an operation every cycle in steady state, which
+gives 72 / 32 = 2.25 cycles per RE on the first pass and 136 / 32 = 4.25 on
+the feedback pass. For a mix of n1 first-pass and n2 feedback REs the lane
+bound is (72 n1 + 136 n2) / 32 cycles per RE.
+
+The unit testbench builds the unit with four parameter sets, as the top
+does, and sends 96 tasks of 8 layers back to back, without input gaps or
+output backpressure, with the parameter sets written one word a cycle ahead
+of each token. It measures over the middle half of the output. The figures
+measured by ``make run-sim-sub`` are listed in the table below. The first
+two rows and the fourth fail the run when they are slower than the lane
+bound.
+
+.. table:: Throughput at NL = 8
+
+   ========================================  =============  ===========  ==========
+   Tasks                                     Cycles per RE  Lane bound   Lanes busy
+   ========================================  =============  ===========  ==========
+   First pass, 72 REs                        2.250          2.250        100.0%
+   Feedback pass, 72 REs                     4.250          4.250        100.0%
+   Both passes alternating, 72 REs           3.269          3.250        99.4%
+   First pass, 36, 72 and 144 REs in turn    2.250          2.250        100.0%
+   Both passes alternating, 36 to 144 REs    3.258          3.250        99.9%
+   ========================================  =============  ===========  ==========
+
+Task boundaries cost no turns. In a mix of passes, batches finish out of
+order, and the 0.6% lost with 72-RE tasks is spent where a slot waits for
+the single staging buffer, or where its next batch reaches the bias step
+while its x words still wait behind an older feedback batch. Built with
+three parameter sets, the last row gives 3.389 cycles per RE, 95.9% of the
+bound (``make run-sets3-sub``). That loss comes from the parameter sets. A
+feedback batch takes 272
+cycles, and a set is released that long after its task's last dispatch. Two
+36-RE tasks behind it do not cover that time and the 80-cycle write of the
+next set. Smaller layer counts also lose the turns of section 3.3.
 
 6 Whitening
 ===========
@@ -416,7 +416,7 @@ The column words are held in an X store of 16 rows by 8 columns of 36 bits
 in flops, because each operation reads five rows and the last step of an
 operation writes up to four. It is loaded from the shifted H when Whiten
 starts, which gives w_0 and the initial terms of the forward step, and
-each result overwrites its row, as in section 2.4. The first pass of the
+each result overwrites its row, as in section 3.4. The first pass of the
 Gram step rounds each row to X~ as it reads it and writes X~ back, column k
 by xsh + hs_k. A shift past 18 is applied as 18, which rounds every 18-bit
 z to zero as any larger shift does. The Gram step shifts its a operand
@@ -433,7 +433,7 @@ operation count.
 ------------
 
 Once started, a Whiten operation takes the turn of every group that it
-uses, and the slot in turn passes over it as on a hazard (section 2.3).
+uses, and the slot in turn passes over it as on a hazard (section 3.3).
 Solve takes every cycle that Whiten leaves. Groups at or above NL,
 and groups below 4p in Gram pass p, are not taken. A Whiten operation has
 its own accumulator in each lane, and the slot's sum is carried on in the
