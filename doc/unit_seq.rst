@@ -260,7 +260,7 @@ only for command queue space and for room in the token queue, never for read
 data, so the commands of later tasks run up to four tasks ahead of the token
 that ``thm_map`` takes. This lead lets the prescan of a feedback task find
 its priors already requested. The address, length and context registers are
-shared by the five streams, and only the valid of the stream in turn is
+shared by the six streams, and only the valid of the stream in turn is
 high. The token carries ERR as 0 and the QM codes of layers at or above NL
 as 0. Its IRC bit is the job's and its RANK field is ``q0[o]``, from which
 array A places the whitened Gram record of an IRC first-pass task. BPR
@@ -360,15 +360,15 @@ for a context that holds no job are ignored.
 ----------
 
 Every retire report adds one to its context's retired count and stores the
-report's running job sums (flagged, LLR saturations, H^H y saturations, mean
-SINR) in the context. The sums are valid on every report (packer chapter,
-section 2). A job is ready to complete when its generator has finished with
-it, its retired count equals its issued count and ``s_ctx_wbusy`` of its
-context is low. A cycle with a write report of the context does not count,
-because the DMA may report a write error in the cycle that the busy flag
-falls. A job whose generator stopped early because of an error therefore
-completes with the sums of the tasks that retired. A job with no issued task
-completes with zero sums.
+report's running job sums (flagged, covariance-flagged, LLR saturations, H^H
+y saturations, mean SINR) in the context. The sums are valid on every report
+(packer chapter, section 2). A job is ready to complete when its generator
+has finished with it, its retired count equals its issued count and
+``s_ctx_wbusy`` of its context is low. A cycle with a write report of the
+context does not count, because the DMA may report a write error in the
+cycle that the busy flag falls. A job whose generator stopped early because
+of an error therefore completes with the sums of the tasks that retired. A
+job with no issued task completes with zero sums.
 
 7.2 Completion entry
 --------------------
@@ -381,11 +381,11 @@ low, and one entry is in flight at a time.
 
 The entry is one beat at ``C_BASE + 64 C_TAIL`` with all strobes and
 ``last``, laid out as in interface section 6.4. Word 2 holds the retired
-count, which is also the tasks completed. Word 9 holds the job's covariance-flagged segments, the running count of ``s_ret_cov``.
-STATUS is the lowest non-zero
-code among the context's marks (DESC_ERR, FETCH_ERR, READ_ERR, WRITE_ERR),
-or DONE, unless the abort of section 8 overrides it with ABORTED, which is
-the lowest non-zero code.
+count, which is also the tasks completed. Word 9 holds the job's
+covariance-flagged segments, the running count of ``s_ret_cov``. STATUS is
+the lowest non-zero code among the context's marks (DESC_ERR, FETCH_ERR,
+READ_ERR, WRITE_ERR), or DONE, unless the abort of section 8 overrides it
+with ABORTED, which is the lowest non-zero code.
 
 The abort mark is taken into the entry at its first AW rather than when the
 entry is formed, because the interface chapter, section 4.6, bounds the
@@ -395,9 +395,8 @@ entry's context into ``m_cw_abort``, which it holds until the next entry is
 formed. The entry's beat arrives from the DMA's gather buffer no earlier
 than the cycle after the AW, when ``m_cw_abort`` already holds the sample,
 and the DMA forces its STATUS to ABORTED on the way to the W channel while
-``m_cw_abort`` is high. A resend after a failed write keeps
-the sample of the first AW. A dropped write has no AW, so its resend takes
-the sample.
+``m_cw_abort`` is high. A resend after a failed write keeps the sample of
+the first AW. A dropped write has no AW, so its resend takes the sample.
 
 The cycles from an abort write to the entry are given in the table below,
 counted from the cycle n in which the register port takes the write. An
