@@ -152,11 +152,11 @@ queue of each write source holds four closed bursts and is not a parameter.
 3.1 Burst split
 ---------------
 
-A stream takes a command from its queue in the cycle after the last burst
-of the previous command has been formed. The stream reads every 64-byte
-beat that holds a byte of the range. A command of L bytes at address A
-therefore covers floor((A mod 64 + L + 63) / 64) beats, 1 to 1,025, from A
-rounded down to 64 bytes. The beats are cut into INCR bursts of at most 16 beats,
+A stream takes a command from its queue in the cycle after the last burst of
+the previous command has been formed. The stream reads every 64-byte beat
+that holds a byte of the range. A command of L bytes at address A therefore
+covers floor((A mod 64 + L + 63) / 64) beats, 1 to 1,025, from A rounded
+down to 64 bytes. The beats are cut into INCR bursts of at most 16 beats,
 and a burst ends early at a 4 KB boundary or at the command's final beat.
 Each burst is held in a register until it is issued, and the next burst is
 formed in the cycle of that issue, so a stream can offer one burst in every
@@ -206,8 +206,8 @@ aside.
 
 The COV rate is that of an IRC first pass, which array A holds to one task
 of 72 REs in 288 cycles. Y's depth falls short of the 600-cycle lead by two
-cycles at the estimated rate. The reference slot meets its targets at 600 cycles of latency with
-these depths (``make slot-seeds``).
+cycles at the estimated rate. The reference slot meets its targets at 600
+cycles of latency with these depths (``make slot-seeds``).
 
 The R channel's write into a ring always takes the port of its bank. A read
 waits for a cycle in which its bank is not written, so a run of writes into
@@ -259,10 +259,10 @@ readers of PRI2 take the ring's read in turn when both can read.
 3.5 COV stream
 --------------
 
-COV carries the covariance half of an IRC channel record, nine beats of
-576 bytes per IRC first-pass task, to the LDL unit in task order. Its
-reader port is reader 7, one 512-bit beat a transfer, and matches the COV
-input of the LDL unit (``s_cov_valid``, ``s_cov_ready``, ``s_cov_data``,
+COV carries the covariance half of an IRC channel record, 576 bytes in nine
+beats per IRC first-pass task, to the LDL unit in task order. Its reader
+port is reader 7, one 512-bit beat a transfer, and matches the COV input of
+the LDL unit (``s_cov_valid``, ``s_cov_ready``, ``s_cov_data``,
 ``s_cov_err`` and ``s_cov_last`` of the LDL chapter). ``last`` marks the
 ninth beat of a record. The stream is built as every other stream, so its
 bursts are split at 4 KB, take IDs from the same table and never wait on
@@ -274,11 +274,11 @@ unchanged.
 ---------------
 
 A beat whose ``m_axi_rresp`` is not OKAY is written as zero with ``err``
-set. In the cycle after the beat is written, ``m_rev_valid`` pulses with
-the context of the beat's command. Every failed beat gives one pulse. A
-failed COV beat is handled as a failed CHAN beat, so the job is marked by
-the pulse and the task by the beat's ``err``, which the LDL unit turns into
-the covariance flag.
+set. In the cycle after the beat is written, ``m_rev_valid`` pulses with the
+context of the beat's command. Every failed beat gives one pulse. A failed
+COV beat is handled as a failed CHAN beat, so the job is marked by the pulse
+and the task by the beat's ``err``, which the LDL unit turns into the
+covariance flag and the ERR bit of the task's Solve token.
 
 4 Write sources
 ===============
