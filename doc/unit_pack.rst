@@ -136,7 +136,7 @@ the beat is accepted.
 
 The report stage keeps, per context, the sums listed in the table below.
 A task whose token has FIRST set starts them from zero. Flagged tasks count
-in tasks, flagged and both saturation sums only.
+in tasks, flagged, covariance and both saturation sums only.
 
 .. table:: Job sums
 
