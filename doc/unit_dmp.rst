@@ -56,7 +56,7 @@ The ports besides ``clk`` and ``rst_n`` are listed in the table below.
    ==================  =====  =====  ==================================================
    ``s_tok_valid``     in     1      Solve token from ``thm_sub``
    ``s_tok_ready``     out    1
-   ``s_tok_data``      in     525    Solve token (``THM_SK_*`` fields)
+   ``s_tok_data``      in     526    Solve token (``THM_SK_*`` fields)
    ``s_x_valid``       in     1      x of one RE from ``thm_sub``
    ``s_x_ready``       out    1
    ``s_x_data``        in     256    layer l in bits 32l + 31 to 32l, in-phase low
@@ -67,7 +67,7 @@ The ports besides ``clk`` and ``rst_n`` are listed in the table below.
    ``s_pri_last``      in     1      final beat of the task's read command
    ``m_tok_valid``     out    1      Solve token to ``thm_pack``
    ``m_tok_ready``     in     1
-   ``m_tok_data``      out    525    the token as received
+   ``m_tok_data``      out    526    the token as received
    ``m_llr_valid``     out    1      LLR beat to ``thm_pack``
    ``m_llr_ready``     in     1
    ``m_llr_data``      out    256    ``m_llr_cnt`` LLR bytes from byte 0, others zero
