@@ -280,7 +280,16 @@ below.
    DB      section 2.8 per layer, -32768 for a layer clamped on beta, 0 for
            a layer at or above NL
    BEXP    block exponent of the Gram transfer
+   ERR     ERR of the Gram transfer's token, also set on an IRC first-pass
+           task whose covariance record had a failed beat (section 4.10)
+   CFLAG   0 in ``m_tok_data``. The value is given on ``m_tok_cflag``
    ======  ================================================================
+
+``m_tok_cflag`` is the ``s_gram_cflag`` of the token's task, held from the
+hand-off to the tail until the token has been sent, so it is stable with
+the token. When it is set, FLAG is set too. The top places it in bit 525
+of the Solve token (CFLAG, microarchitecture chapter, section 2.2), which
+the packer reads as the covariance cause of the statistics record.
 
 2.11 Covariance program
 -----------------------
@@ -297,8 +306,8 @@ and the model processes such a record as R = 0, which is flagged by g_R = 0
 and gives the same words.
 
 A Gram transfer with ``s_gram_cflag`` set gives the outputs of a flagged
-segment (section 2.6) whatever the task's own pivots. ``m_tok_cflag`` goes
-with the task's Solve token and names the covariance as the cause of FLAG.
+segment (section 2.6) whatever the task's own pivots, and its Solve token
+leaves with ``m_tok_cflag`` set (section 2.10).
 
 2.12 Precision
 --------------
@@ -355,8 +364,8 @@ IRC ports are named in ``rtl/thm_defs.vh`` (``THM_DW``, ``THM_WSET_IW``,
    ``s_pfree``         1      in   pulse, array B released its oldest set
    ``m_tok_valid``     1      out  Solve token valid
    ``m_tok_ready``     1      in   Solve token accepted
-   ``m_tok_data``      526    out  Solve token
-   ``m_tok_cflag``     1      out  covariance flag of the token's task, the cause of FLAG
+   ``m_tok_data``      526    out  Solve token, CFLAG (bit 525) zero
+   ``m_tok_cflag``     1      out  CFLAG of the token, stable with it (section 2.10)
    ``s_cov_valid``     1      in   COV beat valid, IRC first-pass tasks only
    ``s_cov_ready``     1      out  COV beat accepted
    ``s_cov_data``      512    in   beat b of the record, entry 16b + w of R in [32w+31:32w]
@@ -613,7 +622,7 @@ four. From taking a set to sending the token the unit needs about 180 cycles
 at NL = 8, and array B holds the set of a feedback task for about 272 cycles
 after its last dispatch. With three sets, array B waits behind the two
 first-pass tasks that follow a feedback task in the reference mix
-(microarchitecture chapter, section 2.6).
+(microarchitecture chapter, section 1.4).
 
 4.6 SINR pipeline
 -----------------
@@ -807,6 +816,17 @@ that the last beat of a record never finds it full. The unit testbench
 sends records beside tasks that need not be IRC first-pass tasks, so there
 a record can find the queue full and is then not queued.
 
+The bit of a task is always queued before its Solve token is offered. The
+last beat of a record is taken before its whitening set can be completed,
+and the task's T~_w reaches the unit only after Whiten has read that set.
+The unit relies on this order and does not check it. A Solve token of an
+IRC first-pass task that finds the queue empty leaves with the ERR of its
+Gram token and takes no bit, and a bit queued later goes to the next IRC
+first-pass token. A testbench that drives the unit alone must therefore
+hold the Gram transfer of an IRC first-pass task until its record has been
+taken, and the unit testbench holds it until the task's whitening set is
+complete.
+
 5 Timing and results
 ====================
 
@@ -935,7 +955,7 @@ after its task's last Gram entry, or when the vectors are not done within
 200,000 cycles.
 
 On an IRC set (plusarg ``+IRC``, given by the make targets to the sets
-``irc`` and ``irc_pivot_edge``) the testbench also reads the covariance
+``irc``, ``irc_pivot_edge``, ``irc_cov_err`` and ``irc_mix``) the testbench also reads the covariance
 records and whitening sets of the verification chapter, section 2.8. It
 drives the COV stream with random pauses, keeps a copy of both whitening
 sets from ``m_wset``, and compares each set and its flag with the expected
@@ -949,6 +969,17 @@ of another set and sends them in turn until the Gram tasks are done, and
 ``+PAIR`` holds the Gram entries of each task until its whitening set is
 complete, as the interval run does.
 
+In the sets ``irc_cov_err`` and ``irc_mix`` the tokens carry the IRC bit,
+and each IRC first-pass task owns the next record. The testbench holds the
+Gram entries of such a task until its whitening set is complete, releases a
+whitening set only once its task's Gram transfer has begun, and compares
+the ERR bit of every Solve token, which a failed COV beat sets. The make
+targets run both sets with ``+STALL=40``, which adds bursts of up to 40
+cycles of backpressure on the Solve token and up to 160 cycles on the
+release of whitening sets, and keeps each parameter set up to 640 cycles
+after its token. The cover points of these sets are listed in the
+verification chapter, section 3.1.
+
 The runs of the unit are listed in the table below. The vector sets are
 described in the verification chapter, section 3.1.
 
@@ -961,6 +992,7 @@ described in the verification chapter, section 3.1.
    ``make run-sim-ldl.<set>``      one named set of ``VEC_SETS`` under the simulator
    ``make run-vl-ldl``             random set under Verilator
    ``make run-rnd-ldl``            random set from a random two-state start of the unit
+   ``make run-sets3-ldl``          random set with the unit built with three parameter sets
    ``make run-interval-ldl``       ``full_layers`` set, intervals of its last 24 tasks, mean
                                    at most 160 cycles
    ``make run-interval-ldl-irc``   ``full_layers`` set with the records of the ``irc`` set,
