@@ -955,19 +955,19 @@ after its task's last Gram entry, or when the vectors are not done within
 200,000 cycles.
 
 On an IRC set (plusarg ``+IRC``, given by the make targets to the sets
-``irc``, ``irc_pivot_edge``, ``irc_cov_err`` and ``irc_mix``) the testbench also reads the covariance
-records and whitening sets of the verification chapter, section 2.8. It
-drives the COV stream with random pauses, keeps a copy of both whitening
-sets from ``m_wset``, and compares each set and its flag with the expected
-values bit for bit when its word 136 is written. It checks that the sets go
-round in turn and that none is written while array B holds it, releases
-each after a random delay, and compares ``m_tok_cflag`` with the cause of
-each factor task. After a reset the records from the first one without a
-complete set are sent again. The multipliers of every record, 2,192, are
-checked with those of the tasks. The plusarg ``+COVVEC`` takes the records
-of another set and sends them in turn until the Gram tasks are done, and
-``+PAIR`` holds the Gram entries of each task until its whitening set is
-complete, as the interval run does.
+``irc``, ``irc_pivot_edge``, ``irc_cov_err`` and ``irc_mix``) the testbench
+also reads the covariance records and whitening sets of the verification
+chapter, section 2.8. It drives the COV stream with random pauses, keeps a
+copy of both whitening sets from ``m_wset``, and compares each set and its
+flag with the expected values bit for bit when its word 136 is written. It
+checks that the sets go round in turn and that none is written while array B
+holds it, releases each after a random delay, and compares ``m_tok_cflag``
+with the cause of each factor task. After a reset the records from the first
+one without a complete set are sent again. The multipliers of every record,
+2,192, are checked with those of the tasks. The plusarg ``+COVVEC`` takes
+the records of another set and sends them in turn until the Gram tasks are
+done, and ``+PAIR`` holds the Gram entries of each task until its whitening
+set is complete, as the interval run does.
 
 In the sets ``irc_cov_err`` and ``irc_mix`` the tokens carry the IRC bit,
 and each IRC first-pass task owns the next record. The testbench holds the
