@@ -100,7 +100,7 @@ more than one file is listed in the table below.
    Field       Bits    Packing
    ==========  ======  ================================================================
    ``tok``     196     task token, fields as in ``rtl/thm_defs.vh`` (``THM_TK_*``)
-   ``stok``    525     Solve token, fields as in ``rtl/thm_defs.vh`` (``THM_SK_*``)
+   ``stok``    526     Solve token, fields as in ``rtl/thm_defs.vh`` (``THM_SK_*``)
    ``beat``    512     one 64-byte memory beat, byte i in bits 8i + 7 to 8i, as on
                        ``m_axi_rdata``
    ``vec``     256     one RE of 8 layers (H^H y~, x or mu), layer l in bits 32l + 31
