@@ -112,7 +112,8 @@ returns the old word. An array of more than 4,096 bits is built from the
 PDK's SRAM macros when ``THM_RAM_MACROS`` is defined, as it is for
 synthesis, and from flops otherwise. The wrapper tiles an array with full
 columns of one macro type and at most one narrower column of another, and
-takes the tiling with the fewest macros and then the smallest footprint.
+takes the tiling with the fewest macros and then the smallest footprint
+(``thm_ram_pick.vh``, shared by both wrappers).
 Contents are not reset.
 
 Read data appears in the cycle after an enabled read and is valid in that
