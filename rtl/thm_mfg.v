@@ -148,13 +148,12 @@ module thm_mfg (
   // ==========================================================================
   // Channel loader
   // ==========================================================================
-  // A task loads H into a free slot, passes H of an IRC first-pass task
-  // to Whiten, or writes the whitened Gram record of an IRC feedback task
-  // into its T~ bank. An IRC task claims its T~ bank before its first beat.
-  // A record beat is held while its entries go into the bank one a cycle,
-  // through the port that Whiten's entries hold while they are due. The
-  // port is yielded whatever s_wx_valid, to keep it off the path to
-  // s_ch_ready.
+  // H goes to a free slot, or to Whiten on an IRC first pass, and the
+  // whitened Gram record of an IRC feedback task goes to its T~ bank. An IRC
+  // task claims its bank before its first beat. A record beat is held while
+  // its entries enter the bank one a cycle. Whiten's entries take the bank
+  // port while they are due, whatever s_wx_valid, to keep s_wx_valid off the
+  // path to s_ch_ready.
   reg  [3:0] ld_beat_reg;
   reg  [2:0] ld_sub_reg;
   wire       wx_t;
@@ -331,8 +330,8 @@ module thm_mfg (
       .m_perf_lanes(m_perf_lanes)
   );
 
-  // T~ bank of each task, three in turn and claimed in task order, by Gram
-  // or by the loader of an IRC task
+  // The three T~ banks are claimed in turn and in task order, by Gram or by
+  // the loader of an IRC task.
   wire       bank_claim = gram_start || (ld_claim && ld_irc);
   wire [1:0] claim_idx = gram_start ? arr_idx : ld_idx;
   reg  [1:0] tbank_next_reg;

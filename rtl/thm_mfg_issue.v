@@ -88,7 +88,7 @@ module thm_mfg_issue #(
   wire filt_wait = filt_now && (cyc_reg == 2'd0) && !y_ok;
   wire go = !gram_wait && !filt_wait;
 
-  // A round runs when one of its entries lies inside the task's layers
+  // A round runs when one of its entries lies inside the task's layers.
   function [2:0] next_round;
     input [2:0] round;
     input [2:0] last;
