@@ -9,7 +9,7 @@ module thm_sub_group #(
     input  wire                                    clk,
     input  wire                                    rst_n,
     input  wire                                    turn,
-    // dispatch
+    // Dispatch
     output wire                                    want,
     input  wire                                    grant,
     input  wire                                    bat_pass,
@@ -19,17 +19,17 @@ module thm_sub_group #(
     input  wire                                    bat_tlast,
     input  wire [`THM_SUB_LANES*`THM_SUB_CREW-1:0] load_c,
     input  wire [     `THM_SUB_LANES*`THM_REW-1:0] load_mu,
-    // batch end, for the set counts
+    // Batch end, for the set counts
     output wire                                    fin_valid,
     output wire [                  `THM_PSETW-1:0] fin_set,
-    // parameter read
+    // Parameter read
     output wire                                    rd_valid,
     output wire [                  `THM_PSETW-1:0] rd_set,
     output wire [                  `THM_PARAW-1:0] rd_addr,
     input  wire [                   `THM_PARW-1:0] rd_data,
     output wire [                 `THM_LAYERW-1:0] rd_layer,
     input  wire [              `THM_SUB_LEXPW-1:0] rd_exp,
-    // finished x
+    // Finished x
     output wire [              `THM_SUB_SLOTS-1:0] x_full,
     output wire [`THM_SUB_SLOTS*`THM_SUB_TAGW-1:0] x_tag,
     output wire [     `THM_SUB_SLOTS*`THM_NLW-1:0] x_nl,
@@ -49,7 +49,7 @@ module thm_sub_group #(
     output wire [  `THM_SUB_LANES*`THM_WH_OPW-1:0] wh_res,
     output wire [ `THM_SUB_LANES*`THM_WH_SATW-1:0] wh_satf,
     output wire [ `THM_SUB_LANES*`THM_WH_ACCW-1:0] wh_acc,
-    // activity
+    // Activity
     output reg                                     perf_valid,
     output reg  [              `THM_SUB_LCNTW-1:0] perf_lanes,
     output reg                                     perf_real

@@ -6,7 +6,7 @@
 module thm_sub_lane (
     input  wire                       clk,
     input  wire                       rst_n,
-    // operation issue
+    // Operation issue
     input  wire                       iss_valid,
     input  wire                       iss_slot,
     input  wire [     `THM_PARHW-1:0] iss_a_re,
@@ -25,7 +25,7 @@ module thm_sub_lane (
     input  wire [    `THM_LAYERW-1:0] iss_dest,
     input  wire                       iss_byp_src,
     input  wire                       iss_byp_init,
-    // batch load
+    // Batch load
     input  wire                       load_valid,
     input  wire                       load_slot,
     input  wire [  `THM_SUB_CREW-1:0] load_c,
@@ -433,8 +433,8 @@ module thm_sub_lane (
   // Whiten sums
   // --------------------------------------------------------------------------
   // Substitution sums subtract their products and are kept inverted, as the
-  // slot sums are. Scaling uses the sign term of section 2.2, and a Gram sum
-  // is kept exact for the normalization after it.
+  // slot sums are. Scaling adds the same sign term as the slot scaling, and a
+  // Gram sum is kept exact for the normalization after it.
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_wh <= 1'b0;

@@ -15,10 +15,10 @@ module thm_sub_par #(
     input  wire [      PORTS*`THM_PSETW-1:0] rd_set,
     input  wire [      PORTS*`THM_PARAW-1:0] rd_addr,
     output reg  [       PORTS*`THM_PARW-1:0] rd_data,
-    // layer exponent of one layer, per port
+    // Layer exponent of one layer, per port
     input  wire [     PORTS*`THM_LAYERW-1:0] rd_layer,
     output reg  [  PORTS*`THM_SUB_LEXPW-1:0] rd_exp,
-    // layer exponents of every layer of one set, for the input staging
+    // Layer exponents of one set, for the input staging
     input  wire [            `THM_PSETW-1:0] task_set,
     output reg  [`THM_NL*`THM_SUB_LEXPW-1:0] task_exp
 );

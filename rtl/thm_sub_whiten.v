@@ -133,7 +133,7 @@ module thm_sub_whiten (
   wire h_take = s_wh_valid && s_wh_ready;
 
   // Column exponent hs = max(11 - msb(max(P, 1)), 0), from the OR of the
-  // magnitudes, whose msb is that of the peak P
+  // magnitudes, whose msb is that of the peak P.
   localparam PEAK_BIT = 11;
   localparam [`THM_WH_HSW-1:0] PEAK_EXP = 4'd11;
 

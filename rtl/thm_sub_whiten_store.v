@@ -183,7 +183,7 @@ module thm_sub_whiten_store (
         default:  a_bank = l[1:0];
       endcase
       // The buffer holds H shifted by its column exponent, and the shift
-      // back is exact
+      // back is exact.
       h_entry = h_cols[512*{c0_pass, l[1:0]}+32*c0_brow+:32];
       a_exp = h_exps[4*{c0_pass, l[1:0]}+:4];
       h_entry[31:16] = $signed(h_entry[31:16]) >>> a_exp;
