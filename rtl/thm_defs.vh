@@ -42,12 +42,12 @@
 `define THM_DMA_BLENW       4       // burst length inside the DMA, beats minus one
 `define THM_DMA_IDSW        6       // read IDs in flight
 
-// register port
+// Register port
 `define THM_AXIL_AW         12      // register byte address
 `define THM_AXIL_DW         32      // register data
 `define THM_AXIL_SW         4       // register byte strobes
 
-// read streams of the DMA
+// Read streams of the DMA
 `define THM_RS_DESC         0
 `define THM_RS_CHAN         1
 `define THM_RS_Y            2
@@ -56,7 +56,7 @@
 `define THM_RS_HHY          5       // matched-filter store (feedback)
 `define THM_RS_COV          6       // covariance half of an IRC channel record
 `define THM_NRS             7
-// readers of the read streams (stream 4 has two)
+// Readers of the read streams (stream 4 has two)
 `define THM_RD_DESC         0
 `define THM_RD_CHAN         1
 `define THM_RD_Y            2
@@ -67,7 +67,7 @@
 `define THM_RD_COV          7
 `define THM_NRD             8
 
-// write sources of the DMA
+// Write sources of the DMA
 `define THM_WS_MF           0       // matched-filter store
 `define THM_WS_LLR          1       // output LLRs
 `define THM_WS_STAT         2       // statistics records
@@ -75,7 +75,7 @@
 `define THM_NWS             4
 `define THM_WSW             2       // write source index
 
-// write buffers checked against bounds, per context
+// Write buffers checked against bounds, per context
 `define THM_WB_MF           0
 `define THM_WB_LLR          1
 `define THM_WB_STAT         2
@@ -100,7 +100,7 @@
 `define THM_DBW             16      // SINR in dB, s7.8
 `define THM_BEXPW           6       // block exponent
 
-// modulation code of a layer
+// Modulation code of a layer
 `define THM_QMCW            2
 `define THM_QM_2            2'd0
 `define THM_QM_4            2'd1
@@ -145,7 +145,7 @@
 `define THM_TABAW           6       // reciprocal and dB table index
 `define THM_TABW            18      // reciprocal and dB table entry
 
-// array B
+// Array B
 `define THM_SUB_MULW        7       // multipliers busy in a cycle
 `define THM_SUB_BUSYW       6       // lanes busy in a cycle
 `define THM_SUB_LANES       4       // lanes of a group
@@ -169,7 +169,7 @@
 `define THM_WH_BANKW        2       // whitening set bank
 `define THM_WH_BANKAW       7       // word address in a bank, set in the top bit
 
-// array A
+// Array A
 `define THM_MFG_MULW        8       // multipliers busy in a cycle
 `define THM_MFG_BUSYW       6       // lanes busy in a cycle
 `define THM_MFG_GROUPS      8       // lane groups
@@ -184,14 +184,14 @@
 `define THM_MFG_N0W         21      // N0 word of the channel header
 `define THM_MFG_SATW        3       // saturations of one RE
 
-// demapper
+// Demapper
 `define THM_DMP_MULW        4       // multipliers busy in a cycle
 `define THM_DMP_SLOTS       4       // symbol slots of a group
 `define THM_DMP_PREW        5       // LLR byte position of a slot in its group
 `define THM_DMP_SYMW        56      // scaled symbol, I in the low half
 `define THM_DMP_GW          24      // symbol gain
 
-// mapper
+// Mapper
 `define THM_MAP_MULW        5       // multipliers busy in a cycle
 `define THM_MAP_LAYERS      2       // layers of the engine a cycle
 `define THM_MAP_LANES       4       // engine lanes
@@ -205,12 +205,12 @@
 `define THM_MAP_MAGW        7       // LLR magnitude
 `define THM_MAP_TANHW       15      // tanh of half an LLR, u0.15
 
-// packer and totals
+// Packer and totals
 `define THM_PACK_MULW       8       // multipliers busy in a cycle
 `define THM_MULW            10      // multipliers busy in a cycle, all units
 
 // ----------------------------------------------------------------------------
-// Interference rejection combining
+// Covariance (interference rejection combining)
 // ----------------------------------------------------------------------------
 `define THM_COV_BEATS       9       // COV beats of one record
 `define THM_COV_ENTRIES     136     // upper triangle of R, row-major
@@ -259,7 +259,7 @@
 `define THM_TK_RANK         195:192 // rank of the first data symbol, 0 to 11
 `define THM_TK_W            196
 
-// field widths of the task token
+// Field widths of the task token
 `define THM_OCCW            2       // DMRS occasion
 `define THM_PRBW            9       // resource block index
 `define THM_NSYMW           4       // data symbols, 1 to 12
@@ -297,7 +297,7 @@
 `define THM_XSATW           10      // saturated components of w, v, z and X~ in a task
 `define THM_TWW             48      // one entry of T~_w, I in [23:0]
 
-// whitened Gram record in the matched-filter store
+// Whitened Gram record in the matched-filter store
 `define THM_WREC_BEATS      6       // beats of a record
 `define THM_WREC_BEATW      3       // beat of a record
 `define THM_WREC_OFS        78      // beat offset of the record in a segment
@@ -314,7 +314,7 @@
 `define THM_STW             3       // completion status
 `define THM_CPL_ST          58:56   // STATUS in the completion entry's beat
 
-// descriptor fields and job sums
+// Descriptor fields and job sums
 `define THM_RINGW           16      // ring index and size in entries
 `define THM_JTAGW           32      // job tag
 `define THM_JBPRW           7       // LLR bytes per RE of the job
@@ -327,7 +327,7 @@
 `define THM_SEQ_BALW        16      // balance change, quarter cycles
 
 // ----------------------------------------------------------------------------
-// Interference rejection combining
+// IRC fields of descriptors, reads and records
 // ----------------------------------------------------------------------------
 `define THM_DESC_IRC        33      // IRC bit of descriptor beat 0 (word 1 bit 1)
 `define THM_COV_LEN         16'd576 // bytes of the covariance half of a record

@@ -765,5 +765,4 @@ module thm_top (
   // Protection attributes are not used
   wire unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
-
 endmodule
