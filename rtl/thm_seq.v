@@ -6,7 +6,7 @@
 module thm_seq (
     input  wire                             clk,
     input  wire                             rst_n,
-    // registers
+    // Registers
     input  wire                             cfg_enable,
     input  wire [   `THM_RINGS*`THM_AW-1:0] cfg_rbase,
     input  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rsize,
@@ -32,13 +32,13 @@ module thm_seq (
     output wire [     `THM_NRS*`THM_AW-1:0] m_rcmd_addr,
     output wire [   `THM_NRS*`THM_LENW-1:0] m_rcmd_len,
     output wire [   `THM_NRS*`THM_CTXW-1:0] m_rcmd_ctx,
-    // descriptor reader
+    // Descriptor reader
     input  wire                             s_desc_valid,
     output wire                             s_desc_ready,
     input  wire [              `THM_DW-1:0] s_desc_data,
     input  wire                             s_desc_err,
     input  wire                             s_desc_last,
-    // write bounds
+    // Write bounds
     output wire                             m_bnd_valid,
     output wire [            `THM_CTXW-1:0] m_bnd_ctx,
     output wire [             `THM_WBW-1:0] m_bnd_buf,
@@ -46,7 +46,7 @@ module thm_seq (
     output wire [              `THM_AW-1:0] m_bnd_hi,
     output wire [              `THM_AW-1:0] m_cbnd_lo,
     output wire [              `THM_AW-1:0] m_cbnd_hi,
-    // completion write
+    // Completion write
     output wire                             m_cw_valid,
     input  wire                             m_cw_ready,
     output wire [              `THM_AW-1:0] m_cw_addr,
@@ -64,11 +64,11 @@ module thm_seq (
     input  wire                             s_cpl_done,
     input  wire                             s_cpl_fail,
     input  wire                             s_cpl_aw,
-    // task token
+    // Task token
     output wire                             m_tok_valid,
     input  wire                             m_tok_ready,
     output wire [            `THM_TK_W-1:0] m_tok_data,
-    // retire
+    // Retire reports
     input  wire                             s_ret_valid,
     output wire                             s_ret_ready,
     input  wire [            `THM_CTXW-1:0] s_ret_ctx,

@@ -6,13 +6,13 @@
 module thm_seq_cpl (
     input  wire                                   clk,
     input  wire                                   rst_n,
-    // configuration
+    // Configuration
     input  wire [                    `THM_AW-1:0] cfg_cbase,
     input  wire [                 `THM_RINGW-1:0] cfg_csize,
     input  wire [                 `THM_RINGW-1:0] cfg_chead,
     input  wire                                   cfg_creset,
     input  wire                                   cfg_cpl_hold,
-    // entries offered by the rings, ring r in slice r
+    // Entries offered by the rings, ring r in slice r
     input  wire [                 `THM_RINGS-1:0] cand,
     input  wire [       `THM_RINGS*`THM_CTXW-1:0] cand_ctx,
     input  wire [      `THM_RINGS*`THM_JTAGW-1:0] cand_tag,
@@ -26,7 +26,7 @@ module thm_seq_cpl (
     input  wire [`THM_RINGS*`THM_NL*`THM_DBW-1:0] cand_sinr,
     output wire                                   done,
     output wire                                   done_ring,
-    // completion write
+    // Completion write
     output wire                                   m_cw_valid,
     input  wire                                   m_cw_ready,
     output wire [                    `THM_AW-1:0] m_cw_addr,

@@ -6,7 +6,7 @@
 module thm_seq_dec (
     input  wire                            clk,
     input  wire                            rst_n,
-    // fetch request
+    // Fetch request
     input  wire                            start,
     input  wire                            start_ring,
     input  wire                            start_slot,
@@ -21,19 +21,19 @@ module thm_seq_dec (
     output wire [             `THM_AW-1:0] m_cmd_addr,
     output wire [           `THM_LENW-1:0] m_cmd_len,
     output wire [           `THM_CTXW-1:0] m_cmd_ctx,
-    // descriptor beats
+    // Descriptor beats
     input  wire                            s_desc_valid,
     output wire                            s_desc_ready,
     input  wire [             `THM_DW-1:0] s_desc_data,
     input  wire                            s_desc_err,
     input  wire                            s_desc_last,
-    // bounds
+    // Bounds
     output reg                             m_bnd_valid,
     output wire [           `THM_CTXW-1:0] m_bnd_ctx,
     output reg  [            `THM_WBW-1:0] m_bnd_buf,
     output reg  [             `THM_AW-1:0] m_bnd_lo,
     output reg  [             `THM_AW-1:0] m_bnd_hi,
-    // decoded record
+    // Decoded record
     output reg                             rec_we,
     output wire [           `THM_CTXW-1:0] rec_ctx,
     output wire [            `THM_STW-1:0] rec_status,

@@ -8,7 +8,7 @@ module thm_seq_gen #(
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
-    // job of the current slot
+    // Job of the current slot
     output wire                            slot,
     input  wire                            job_ready,
     input  wire [            `THM_STW-1:0] job_status,
@@ -32,7 +32,7 @@ module thm_seq_gen #(
     input  wire [             `THM_AW-1:0] job_stat,
     output wire                            job_take,
     output wire                            job_done,
-    // task offer
+    // Task offer
     output wire                            offer,
     input  wire                            grant,
     output wire [           `THM_CTXW-1:0] task_ctx,
@@ -220,7 +220,7 @@ module thm_seq_gen #(
   wire signed [15:0] whiten_change = -$signed({5'd0, whiten_quarters});
 
   // Whiten adds to array B on an IRC first pass, and an IRC task has no Gram
-  // on array A
+  // on array A.
   wire signed [15:0] task_fixed = !job_irc ? gram_quarters : job_pass ? 16'sd0 : whiten_change;
 
   // --------------------------------------------------------------------------

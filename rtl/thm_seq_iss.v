@@ -6,7 +6,7 @@
 module thm_seq_iss (
     input  wire                                  clk,
     input  wire                                  rst_n,
-    // offers of the two generators, ring r in slice r
+    // Offers of the two generators, ring r in slice r
     input  wire [                `THM_RINGS-1:0] offer,
     output wire [                `THM_RINGS-1:0] grant,
     input  wire [      `THM_RINGS*`THM_CTXW-1:0] task_ctx,
@@ -33,13 +33,13 @@ module thm_seq_iss (
     input  wire [        `THM_RINGS*`THM_AW-1:0] task_mfa,
     input  wire [        `THM_RINGS*`THM_AW-1:0] task_llra,
     input  wire [        `THM_RINGS*`THM_AW-1:0] task_sta,
-    // read commands of streams 1 to 6
+    // Read commands of streams 1 to 6
     output wire [                  `THM_NRS-1:0] m_rcmd_valid,
     input  wire [                  `THM_NRS-1:0] m_rcmd_ready,
     output wire [                   `THM_AW-1:0] m_rcmd_addr,
     output wire [                 `THM_LENW-1:0] m_rcmd_len,
     output wire [                 `THM_CTXW-1:0] m_rcmd_ctx,
-    // task token
+    // Task token
     output wire                                  m_tok_valid,
     input  wire                                  m_tok_ready,
     output wire [                 `THM_TK_W-1:0] m_tok_data,
@@ -84,6 +84,8 @@ module thm_seq_iss (
 
   reg                pick;
 
+  // A ring passed over eight times in a row is taken next, whatever the
+  // balance, so that neither ring waits without bound.
   always @(*) begin
     if (offer == 2'b01) begin
       pick = 1'b0;

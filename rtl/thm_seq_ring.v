@@ -6,7 +6,7 @@
 module thm_seq_ring (
     input  wire                             clk,
     input  wire                             rst_n,
-    // registers
+    // Registers
     input  wire                             cfg_enable,
     input  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rsize,
     input  wire [`THM_RINGS*`THM_RINGW-1:0] cfg_rtail,
@@ -14,7 +14,7 @@ module thm_seq_ring (
     input  wire [           `THM_RINGS-1:0] cfg_abort,
     output wire [`THM_RINGS*`THM_RINGW-1:0] st_rhead,
     output wire [           `THM_RINGS-1:0] st_ring_active,
-    // contexts, decoder and completion writer
+    // Contexts, decoder and completion writer
     input  wire [            `THM_NCTX-1:0] busy,
     input  wire                             dec_busy,
     input  wire                             dec_ring,
@@ -23,7 +23,7 @@ module thm_seq_ring (
     input  wire                             cpl_ring,
     output wire [           `THM_RINGS-1:0] abort_busy,
     output wire [           `THM_RINGS-1:0] skip_pending,
-    // fetch start
+    // Fetch start
     output wire                             fetch_start,
     output wire                             fetch_pick,
     output wire [            `THM_CTXW-1:0] fetch_ctx
