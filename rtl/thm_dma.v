@@ -22,19 +22,19 @@ module thm_dma #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
-    // read commands
+    // Read commands
     input  wire [          `THM_NRS-1:0] s_rcmd_valid,
     output wire [          `THM_NRS-1:0] s_rcmd_ready,
     input  wire [  `THM_NRS*`THM_AW-1:0] s_rcmd_addr,
     input  wire [`THM_NRS*`THM_LENW-1:0] s_rcmd_len,
     input  wire [`THM_NRS*`THM_CTXW-1:0] s_rcmd_ctx,
-    // readers
+    // Readers
     output wire [          `THM_NRD-1:0] m_rdat_valid,
     input  wire [          `THM_NRD-1:0] m_rdat_ready,
     output wire [  `THM_NRD*`THM_DW-1:0] m_rdat_data,
     output wire [          `THM_NRD-1:0] m_rdat_err,
     output wire [          `THM_NRD-1:0] m_rdat_last,
-    // write sources
+    // Write sources
     input  wire [          `THM_NWS-1:0] s_wr_valid,
     output wire [          `THM_NWS-1:0] s_wr_ready,
     input  wire [  `THM_NWS*`THM_AW-1:0] s_wr_addr,
@@ -42,7 +42,7 @@ module thm_dma #(
     input  wire [  `THM_NWS*`THM_SW-1:0] s_wr_strb,
     input  wire [          `THM_NWS-1:0] s_wr_last,
     input  wire [`THM_NWS*`THM_CTXW-1:0] s_wr_ctx,
-    // bounds
+    // Bounds
     input  wire                          s_bnd_valid,
     input  wire [         `THM_CTXW-1:0] s_bnd_ctx,
     input  wire [          `THM_WBW-1:0] s_bnd_buf,
@@ -50,7 +50,7 @@ module thm_dma #(
     input  wire [           `THM_AW-1:0] s_bnd_hi,
     input  wire [           `THM_AW-1:0] s_cbnd_lo,
     input  wire [           `THM_AW-1:0] s_cbnd_hi,
-    // reports
+    // Reports
     output wire [         `THM_NCTX-1:0] m_ctx_wbusy,
     output wire                          m_wev_valid,
     output wire [         `THM_CTXW-1:0] m_wev_ctx,

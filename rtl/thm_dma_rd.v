@@ -17,13 +17,13 @@ module thm_dma_rd #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
-    // read commands
+    // Read commands
     input  wire [          `THM_NRS-1:0] s_rcmd_valid,
     output wire [          `THM_NRS-1:0] s_rcmd_ready,
     input  wire [  `THM_NRS*`THM_AW-1:0] s_rcmd_addr,
     input  wire [`THM_NRS*`THM_LENW-1:0] s_rcmd_len,
     input  wire [`THM_NRS*`THM_CTXW-1:0] s_rcmd_ctx,
-    // readers
+    // Readers
     output wire [          `THM_NRD-1:0] m_rdat_valid,
     input  wire [          `THM_NRD-1:0] m_rdat_ready,
     output wire [  `THM_NRD*`THM_DW-1:0] m_rdat_data,
@@ -41,11 +41,11 @@ module thm_dma_rd #(
     input  wire [    `THM_AXI_RESPW-1:0] m_axi_rresp,
     input  wire                          m_axi_rvalid,
     output wire                          m_axi_rready,
-    // reports
+    // Reports
     output wire                          m_rev_valid,
     output wire [         `THM_CTXW-1:0] m_rev_ctx,
     output wire [     `THM_DMA_IDSW-1:0] m_perf_ids,
-    // checker taps
+    // Checker taps
     output wire                          m_chk_overrun,
     output wire                          m_chk_rfifo_ovf
 );

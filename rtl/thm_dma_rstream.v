@@ -12,13 +12,13 @@ module thm_dma_rstream #(
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
-    // command queue
+    // Command queue
     input  wire                           s_cmd_valid,
     output wire                           s_cmd_ready,
     input  wire [            `THM_AW-1:0] s_cmd_addr,
     input  wire [          `THM_LENW-1:0] s_cmd_len,
     input  wire [          `THM_CTXW-1:0] s_cmd_ctx,
-    // burst offered to the AR arbiter
+    // Burst offered to the AR arbiter
     output wire                           m_req_valid,
     output wire [            `THM_AW-7:0] m_req_beat,
     output wire [     `THM_DMA_BLENW-1:0] m_req_len,
@@ -26,15 +26,15 @@ module thm_dma_rstream #(
     output wire [          `THM_CTXW-1:0] m_req_ctx,
     output wire [               PTRW-1:0] m_req_slot,
     input  wire                           s_grant,
-    // ring write from the R channel
+    // Ring write from the R channel
     input  wire                           s_wr_en,
     input  wire [               PTRW-1:0] s_wr_slot,
     input  wire [            `THM_DW+1:0] s_wr_word,
-    // reader ports
+    // Reader ports
     output wire [            READERS-1:0] m_rdat_valid,
     input  wire [            READERS-1:0] m_rdat_ready,
     output wire [READERS*(`THM_DW+2)-1:0] m_rdat_word,
-    // checker taps
+    // Checker taps
     output wire                           m_chk_overrun,
     output wire                           m_chk_rfifo_ovf
 );

@@ -12,7 +12,7 @@ module thm_dma_wr #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
-    // write sources
+    // Write sources
     input  wire [          `THM_NWS-1:0] s_wr_valid,
     output wire [          `THM_NWS-1:0] s_wr_ready,
     input  wire [  `THM_NWS*`THM_AW-1:0] s_wr_addr,
@@ -20,7 +20,7 @@ module thm_dma_wr #(
     input  wire [  `THM_NWS*`THM_SW-1:0] s_wr_strb,
     input  wire [          `THM_NWS-1:0] s_wr_last,
     input  wire [`THM_NWS*`THM_CTXW-1:0] s_wr_ctx,
-    // bounds
+    // Bounds
     input  wire                          s_bnd_valid,
     input  wire [         `THM_CTXW-1:0] s_bnd_ctx,
     input  wire [          `THM_WBW-1:0] s_bnd_buf,
@@ -41,7 +41,7 @@ module thm_dma_wr #(
     input  wire [    `THM_AXI_RESPW-1:0] m_axi_bresp,
     input  wire                          m_axi_bvalid,
     output wire                          m_axi_bready,
-    // reports
+    // Reports
     output wire [         `THM_NCTX-1:0] m_ctx_wbusy,
     output wire                          m_wev_valid,
     output wire [         `THM_CTXW-1:0] m_wev_ctx,
@@ -49,7 +49,7 @@ module thm_dma_wr #(
     output wire                          m_cpl_fail,
     output wire                          m_cpl_aw,
     input  wire                          s_cpl_abort,
-    // checker taps
+    // Checker taps
     output wire [          `THM_WSW-1:0] m_chk_aw_src,
     output wire [         `THM_CTXW-1:0] m_chk_aw_ctx,
     output wire                          m_chk_flow

@@ -10,7 +10,7 @@ module thm_dma_wsrc #(
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
-    // source beats
+    // Source beats
     input  wire                       s_valid,
     output wire                       s_ready,
     // Beats are 64-byte aligned, so the low six address bits are ignored.
@@ -21,22 +21,22 @@ module thm_dma_wsrc #(
     input  wire [        `THM_SW-1:0] s_strb,
     input  wire                       s_last,
     input  wire [      `THM_CTXW-1:0] s_ctx,
-    // bounds of the beat's buffer
+    // Bounds of the beat's buffer
     input  wire [        `THM_AW-1:0] s_lo,
     input  wire [        `THM_AW-1:0] s_hi,
-    // beat taken into the gather buffer or dropped
+    // Beat kept in the gather buffer or dropped
     output wire                       m_keep,
     output wire                       m_drop,
-    // closed bursts
+    // Closed bursts
     output wire                       m_bq_valid,
     input  wire                       s_bq_pop,
     output wire [        `THM_AW-7:0] m_bq_beat,
     output wire [ `THM_DMA_BLENW-1:0] m_bq_len,
     output wire [      `THM_CTXW-1:0] m_bq_ctx,
-    // gather buffer read
+    // Gather buffer read
     input  wire                       s_rd_en,
     output wire [`THM_DW+`THM_SW-1:0] m_rd_word,
-    // checker tap
+    // Checker tap
     output wire                       m_chk_flow
 );
 
