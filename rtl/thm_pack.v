@@ -29,7 +29,7 @@ module thm_pack (
     output wire [         `THM_SW-1:0] m_wl_strb,
     output wire                        m_wl_last,
     output wire [       `THM_CTXW-1:0] m_wl_ctx,
-    // statistics records (write source 2)
+    // Statistics records (write source 2)
     output wire                        m_ws_valid,
     input  wire                        m_ws_ready,
     output wire [         `THM_AW-1:0] m_ws_addr,
@@ -37,7 +37,7 @@ module thm_pack (
     output wire [         `THM_SW-1:0] m_ws_strb,
     output wire                        m_ws_last,
     output wire [       `THM_CTXW-1:0] m_ws_ctx,
-    // retire reports
+    // Retire reports
     output wire                        m_ret_valid,
     input  wire                        m_ret_ready,
     output wire [       `THM_CTXW-1:0] m_ret_ctx,

@@ -6,7 +6,7 @@
 module thm_pack_ret (
     input  wire                        clk,
     input  wire                        rst_n,
-    // retired task
+    // Retired task
     input  wire                        s_valid,
     output wire                        s_ready,
     input  wire [       `THM_CTXW-1:0] s_ctx,
@@ -18,7 +18,7 @@ module thm_pack_ret (
     input  wire [       `THM_SATW-1:0] s_llr_sat,
     input  wire [       `THM_SATW-1:0] s_hhy_sat,
     input  wire [`THM_NL*`THM_DBW-1:0] s_db,
-    // report
+    // Retire report
     output wire                        m_ret_valid,
     input  wire                        m_ret_ready,
     output wire [       `THM_CTXW-1:0] m_ret_ctx,
