@@ -143,9 +143,9 @@ run-interval-ldl:
 	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
 	  +PERFTAIL=24 +II_MAX=160)
 
-# LDL interval on IRC first-pass tasks at NL = 8, at most 250 cycles: the
-# covariance records of the irc set in turn, each task's Gram entries after
-# its whitening set
+# LDL interval on IRC first-pass tasks at NL = 8, at most 250 cycles. The
+# covariance records of the irc set are sent in turn, and each task's Gram
+# entries after its whitening set.
 run-interval-ldl-irc:
 	$(call sim_run,dv/tb_ldl/files.f,tb_ldl,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/ldl.full_layers \
 	  +COVVEC=$(BUILD)/vec/ldl.irc +PAIR +PERFTAIL=24 +II_MAX=250)
@@ -225,8 +225,8 @@ irc:
 	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(IRC_TESTS)
 
 # The reference slot on three fixed seeds of the memory model, and at longer
-# read latencies; each run leaves its log, and the summary lists the slot line
-# of each (a run that misses a target fails, and the sweep goes on)
+# read latencies. Each run leaves its log, and the summary lists the slot
+# line of each. A run that misses a target fails, and the sweep goes on.
 SLOT_SEEDS     := 1 2 3
 SLOT_LATENCIES := 600 610 620 630 640 650 700 800
 SLOT_DIR       := $(BUILD)/slot
@@ -312,8 +312,7 @@ COV_TOP_VARIANTS := reset_in_traffic reset_pulse completion_ring_full completion
                     stalls_abort
 
 # IRC cases and variant measured: the directed cases and one mix of each
-# kind. The two slot runs are left out for their length, and rnd_irc_err_10
-# because it fails (dv/known_failures.txt).
+# kind. The two slot runs are left out for their length.
 COV_IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
                     irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
                     rnd_irc_mix_1 rnd_irc_err_5
