@@ -128,7 +128,7 @@ struct thm_buffer_ref {
 
 struct thm_descriptor {
     uint32_t tag;
-    uint32_t mode;              /* [0] pass, [7:4] NL, [10:8] ranges - 1, [31:16] variance floor u2.14 */
+    uint32_t mode;              /* [0] pass, [1] IRC, [7:4] NL, [10:8] ranges - 1, [31:16] variance floor u2.14 */
     uint32_t qm;                /* 2 bits per layer */
     uint32_t symbols;           /* [13:0] DMRS mask, [19:16] first, [23:20] last symbol */
     uint32_t prb_range[8];      /* [8:0] first PRB, [24:16] last PRB */
@@ -164,7 +164,7 @@ struct thm_completion {
     uint32_t llr_saturations;
     uint32_t hhy_saturations;
     int16_t  mean_sinr_db[8];   /* s7.8 dB */
-    uint32_t reserved[7];
+    uint32_t reserved[7];       /* reserved[0] is word 9, [15:0] segments flagged by their covariance */
 };
 
 #define THM_CPL_INDEX(e)       ((e)->source & 0xFFFFu)
@@ -176,6 +176,8 @@ struct thm_completion {
 /* --------------------------------------------------------------------------
  * Buffer layouts
  * -------------------------------------------------------------------------- */
+/* Strides of a job without IRC. An IRC job's segment takes 1,152 bytes of
+   CHAN and 5,376 of MF. */
 #define THM_Y_OFFSET(s, k) \
     ((3276u * (uint32_t)(s) + (uint32_t)(k)) * 64u)
 #define THM_CHAN_OFFSET(o, r) \
@@ -192,7 +194,7 @@ struct thm_completion {
  * -------------------------------------------------------------------------- */
 struct thm_statistics {
     uint32_t segment;           /* [8:0] PRB, [10:9] occasion, [11] flagged, [12] read error,
-                                   [23:16] REs, [29:24] block exponent */
+                                   [13] flagged by the covariance, [23:16] REs, [29:24] block exponent */
     uint32_t saturations;       /* [15:0] LLR, [31:16] H^H y */
     int16_t  sinr_db[8];        /* s7.8 dB */
     uint32_t reserved[2];

@@ -70,7 +70,7 @@ def main():
         print("\n".join(lines[-30:]))
 
     # A known issue fails its run but not the suite, so the closing line
-    # counts it apart
+    # counts it apart.
     print("known issues failing: %d, listed in %s and not counted as failed below" % (known_failed, args.known))
     print("%d passed, %d failed" % (passed, failed))
     sys.exit(1 if failed else 0)

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# slot_summary.py : reference slot runs, one line each
+# slot_summary.py : slot runs and sweeps, one line each
 # ============================================================================
 import argparse
 import re
