@@ -105,6 +105,8 @@
 #define THM_PASS_FIRST         0u
 #define THM_PASS_FEEDBACK      1u
 
+#define THM_DESC_IRC           (1u << 1)       /* OR into the mode word of an IRC job */
+
 #define THM_QM_QPSK            0u
 #define THM_QM_16QAM           1u
 #define THM_QM_64QAM           2u
@@ -164,7 +166,8 @@ struct thm_completion {
     uint32_t llr_saturations;
     uint32_t hhy_saturations;
     int16_t  mean_sinr_db[8];   /* s7.8 dB */
-    uint32_t reserved[7];       /* reserved[0] is word 9, [15:0] segments flagged by their covariance */
+    uint32_t cov_flagged;       /* [15:0] segments flagged by their covariance, also in tasks */
+    uint32_t reserved[6];
 };
 
 #define THM_CPL_INDEX(e)       ((e)->source & 0xFFFFu)
@@ -172,22 +175,54 @@ struct thm_completion {
 #define THM_CPL_STATUS(e)      (((e)->source >> 24) & 7u)
 #define THM_CPL_TASKS(e)       ((e)->tasks & 0xFFFFu)
 #define THM_CPL_FLAGGED(e)     (((e)->tasks >> 16) & 0xFFFFu)
+#define THM_CPL_COV_FLAGGED(e) ((e)->cov_flagged & 0xFFFFu)
 
 /* --------------------------------------------------------------------------
  * Buffer layouts
  * -------------------------------------------------------------------------- */
-/* Strides of a job without IRC. An IRC job's segment takes 1,152 bytes of
-   CHAN and 5,376 of MF. */
+#define THM_CHAN_STRIDE        576u
+#define THM_MF_STRIDE          4992u
+#define THM_IRC_CHAN_STRIDE    1152u
+#define THM_IRC_MF_STRIDE      5376u
+
 #define THM_Y_OFFSET(s, k) \
     ((3276u * (uint32_t)(s) + (uint32_t)(k)) * 64u)
 #define THM_CHAN_OFFSET(o, r) \
-    ((273u * (uint32_t)(o) + (uint32_t)(r)) * 576u)
+    ((273u * (uint32_t)(o) + (uint32_t)(r)) * THM_CHAN_STRIDE)
 #define THM_CHAN_COLUMN(l) \
     (64u * ((uint32_t)(l) + 1u))
 #define THM_CHAN_N0(mantissa, exponent) \
     (((uint32_t)(mantissa) & 0xFFFFu) | (((uint32_t)(exponent) & 0x1Fu) << 16))
 #define THM_MF_OFFSET(o, r, q, c) \
-    ((273u * (uint32_t)(o) + (uint32_t)(r)) * 4992u + (12u * (uint32_t)(q) + (uint32_t)(c)) * 32u)
+    ((273u * (uint32_t)(o) + (uint32_t)(r)) * THM_MF_STRIDE + (12u * (uint32_t)(q) + (uint32_t)(c)) * 32u)
+
+/* IRC job */
+#define THM_IRC_CHAN_OFFSET(o, r) \
+    ((273u * (uint32_t)(o) + (uint32_t)(r)) * THM_IRC_CHAN_STRIDE)
+#define THM_IRC_MF_OFFSET(o, r, q, c) \
+    ((273u * (uint32_t)(o) + (uint32_t)(r)) * THM_IRC_MF_STRIDE + (12u * (uint32_t)(q) + (uint32_t)(c)) * 32u)
+
+/* Covariance half of an IRC channel record, upper triangle of R row-major
+   (i <= j). The quadrature part of a diagonal entry is ignored. */
+#define THM_COV_OFFSET         576u
+#define THM_COV_ENTRIES        136u
+#define THM_COV_ENTRY(i, j) \
+    (THM_COV_OFFSET + 4u * ((uint32_t)(i) * (31u - (uint32_t)(i)) / 2u + (uint32_t)(j)))
+#define THM_COV_EXP_OFFSET     1120u
+#define THM_COV_EXP_MASK       0x1Fu
+
+/* Whitened Gram record of an IRC MF segment, written by the first pass and
+   read by the feedback pass. Entry (i, j) of T~_w, i <= j, holds the in-phase
+   and then the quadrature part, each s1.22 in 32 bits. */
+#define THM_WHITE_OFFSET       4992u
+#define THM_WHITE_BYTES        384u
+#define THM_WHITE_ENTRY(i, j) \
+    (8u * ((uint32_t)(i) * (15u - (uint32_t)(i)) / 2u + (uint32_t)(j)))
+#define THM_WHITE_N0_OFFSET    288u
+#define THM_WHITE_N0_MASK      0x00FFFFFFu     /* N0~_w, u1.22 */
+#define THM_WHITE_EXP_OFFSET   292u
+#define THM_WHITE_EXP_MASK     0x3Fu           /* block exponent */
+#define THM_WHITE_COV_FLAG     (1u << 8)
 
 /* --------------------------------------------------------------------------
  * Statistics record, 32 bytes
@@ -204,6 +239,7 @@ struct thm_statistics {
 #define THM_STAT_OCCASION(s)   (((s)->segment >> 9) & 3u)
 #define THM_STAT_FLAGGED(s)    (((s)->segment >> 11) & 1u)
 #define THM_STAT_READ_ERR(s)   (((s)->segment >> 12) & 1u)
+#define THM_STAT_COV(s)        (((s)->segment >> 13) & 1u)
 #define THM_STAT_RE_COUNT(s)   (((s)->segment >> 16) & 0xFFu)
 #define THM_STAT_BLOCK_EXP(s)  (((s)->segment >> 24) & 0x3Fu)
 #define THM_STAT_LLR_SAT(s)    ((s)->saturations & 0xFFFFu)
