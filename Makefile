@@ -63,7 +63,7 @@ MACRO_CASES := single_qpsk mixed_noncontig feedback_small
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
               sign-dmp sign-dmp.saturated_priors $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl \
-              interval-ldl-irc sets3-ldl sets3-sub
+              interval-ldl-irc sets3-ldl sets3-sub header
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
@@ -167,6 +167,15 @@ run-sign-%:
 # Unit test from a random two-state start of the unit, on the random set
 run-rnd-%:
 	$(call sim_run_random,dv/tb_$*/files.f,tb_$*,$(SEED),thm_$*,+SEED=$(SEED) $(call VEC_ARG,$*))
+
+# Register header, compiled as C99 and compared with the interface chapter
+# and the model's encoders
+HEADER_CFLAGS := -std=c99 -Wall -Wextra -Werror -pedantic
+
+run-header:
+	@mkdir -p $(BUILD)/header
+	$(CC) $(HEADER_CFLAGS) -Iinclude -o $(BUILD)/header/header_check dv/tb_header/header_check.c
+	$(PYTHON) dv/tb_header/header_check.py --program $(BUILD)/header/header_check --seed $(SEED) --out $(BUILD)/header
 
 # Unit test under Verilator, on the random set
 run-vl-%:
