@@ -1775,6 +1775,19 @@ Before the IRC cases joined the coverage runs, the same target gave 98.5%
 of 1,753 lines and 98.1% of 2,072 branches (the sequencer at 92.8%), and
 172 of the 203 cover points were hit with 31 excluded.
 
+3.12 Register header
+--------------------
+
+The test ``header`` of ``make test`` compiles ``dv/tb_header/header_check.c``
+with ``include/thm_regs.h`` as C99, with every warning an error. The program
+builds descriptors, N0 words, covariance halves and whitened Gram records of
+40 first-release and IRC jobs with the header's macros, and reads completion
+entries and statistics records through its accessors. The results, the
+register offsets and the field masks are compared with the register map of
+the interface chapter, section 4.2, and with the encoders of the model. The
+test fails on any difference, on a compile error and when nothing is
+compared. It passed at seed 1 with 946 values compared.
+
 4 Accuracy
 ==========
 
