@@ -7,15 +7,15 @@
 `include "thm_defs.vh"
 
 module thm_cov_issue_fv (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           s_old,
-    input logic [                                    1:0] s_group_valid,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         s_old,
+    input logic [                                  1:0] s_group_valid,
     input logic [                  2*`THM_COV_IDXW-1:0] s_group_col,
     input logic [                  2*`THM_COV_IDXW-1:0] s_group_row,
-    input logic [                                    1:0] s_group_ready,
+    input logic [                                  1:0] s_group_ready,
     input logic [2*`THM_LDL_ENGS*(`THM_COV_IDXW+1)-1:0] s_beat_avail,
-    input logic [                                    1:0] s_l_valid,
+    input logic [                                  1:0] s_l_valid,
     input logic [                  2*`THM_COV_IDXW-1:0] s_l_row,
     input logic [                  2*`THM_COV_IDXW-1:0] s_l_col,
     input logic [                   `THM_LDL_LANES-1:0] s_lent_free
@@ -24,19 +24,19 @@ module thm_cov_issue_fv (
   localparam ENGS = `THM_LDL_ENGS;
   localparam L_BOUND = 5;
 
-  logic [                     1:0] group_take;
-  logic [               2*ENGS-1:0] eng_act;
-  logic [               2*ENGS-1:0] eng_issue;
-  logic [ ENGS*`THM_COV_IDXW-1:0] eng_col;
-  logic [ ENGS*`THM_COV_IDXW-1:0] eng_beat;
-  logic [                     1:0] l_take;
-  logic [      `THM_LDL_ALLW-1:0] issue;
+  logic [                   1:0] group_take;
+  logic [            2*ENGS-1:0] eng_act;
+  logic [            2*ENGS-1:0] eng_issue;
+  logic [ENGS*`THM_COV_IDXW-1:0] eng_col;
+  logic [ENGS*`THM_COV_IDXW-1:0] eng_beat;
+  logic [                   1:0] l_take;
+  logic [     `THM_LDL_ALLW-1:0] issue;
 
-  logic                            started = 1'b0;
-  logic [                     1:0] offered_reg;
-  logic [                     5:0] wait_count            [0:1];
-  logic [               2*ENGS-1:0] ready_reg;
-  logic [               2*ENGS-1:0] held_reg;
+  logic              started = 1'b0;
+  logic [       1:0] offered_reg;
+  logic [       5:0] wait_count  [0:1];
+  logic [2*ENGS-1:0] ready_reg;
+  logic [2*ENGS-1:0] held_reg;
 
   // --------------------------------------------------------------------------
   // Design

@@ -37,12 +37,12 @@ module thm_seq_fv (
   wire [ 31:0] cfg_rsize = {size1, size0};
   wire [  1:0] s_ret_ctx;
 
-  logic        m_cw_valid;
+  logic               m_cw_valid;
   logic [`THM_DW-1:0] m_cw_data;
-  logic [  1:0] m_cw_ctx;
-  logic         m_cw_abort;
-  logic         ev_cpl_ok;
-  logic         ev_cpl_fail;
+  logic [        1:0] m_cw_ctx;
+  logic               m_cw_abort;
+  logic               ev_cpl_ok;
+  logic               ev_cpl_fail;
 
   // --------------------------------------------------------------------------
   // Design
@@ -137,7 +137,7 @@ module thm_seq_fv (
   end
 
   // A completion write is answered once, after it is accepted, and its AW
-  // comes between the two
+  // comes between the two.
   always @(*) begin
     assume (size0 >= 16'd1 && size0 <= 16'd3);
     assume (size1 >= 16'd1 && size1 <= 16'd3);
