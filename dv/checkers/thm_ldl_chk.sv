@@ -340,7 +340,7 @@ module thm_ldl_cov_chk #(
   // and array B releases them in the same order.
   logic [`THM_WSET_IW-1:0] done_set;
   logic [`THM_WSET_IW-1:0] free_set;
-  logic [ `THM_WSETS-1:0] in_use;
+  logic [  `THM_WSETS-1:0] in_use;
   logic [             1:0] held;
   wire                     set_done = m_wset_we && m_wset_addr == 8'(LAST_WORD);
 
@@ -458,8 +458,8 @@ module thm_ldl_cov_issue_chk #(
 
   always @(posedge clk) rst_n_q <= rst_n;
 
-  // The bounds of the proof thm_cov_issue: an l that is offered issues
-  // by its fifth cycle, and a ready beat is never held in two cycles running
+  // Bounds proved by thm_cov_issue. An offered l issues by its fifth cycle,
+  // and a ready beat is never held two cycles running.
   for (genvar c = 0; c < 2; c++) begin : g_l
     cov_l_bound :
     assert property (@(posedge clk) disable iff (in_reset)
