@@ -81,8 +81,8 @@ module thm_axil_master #(
     write_channels(addr, data, strb, aw_delay, w_delay, b_delay);
   endtask
 
-  // A write that must be taken on a given cycle. The caller reserves the
-  // port well ahead, then presents the write with no delay one cycle before.
+  // For a write that must be taken on a given cycle, the caller reserves the
+  // port well ahead and presents the write, with no delays, one cycle early.
   task automatic reserve();
     lock();
   endtask
