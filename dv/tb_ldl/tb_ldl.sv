@@ -121,10 +121,10 @@ module tb_ldl;
 
   // records of IRC tokens, one for each IRC first-pass task in task order
   bit                    irc_tokens;
-  int                    task_record[MAXT];
-  int                    record_task[MAXC];
-  int                    edge_kind  [MAXT];
-  bit                    gram_started[MAXT];
+  int                    task_record  [MAXT];
+  int                    record_task  [MAXC];
+  int                    edge_kind    [MAXT];
+  bit                    gram_started [MAXT];
 
   string                 vec_dir;
   string                 cov_dir;
@@ -353,11 +353,11 @@ module tb_ldl;
 
   // Multipliers of one task, one beat per product of the sums of the
   // arithmetic: d, l and q take two a beat, t and V three, p, S, the own
-  // term of beta, beta, den and P one, and each reciprocal request two. Every layer forms its tail
-  // terms and requests its pivot, beta and den reciprocals, clamped or
-  // flagged alike, and a feedback task requests all eight variance
-  // reciprocals. An operation with no product (d_0, S of the last layer)
-  // takes no beat.
+  // term of beta, beta, den and P one, and each reciprocal request two.
+  // Every layer forms its tail terms and requests its pivot, beta and den
+  // reciprocals, clamped or flagged alike, and a feedback task requests all
+  // eight variance reciprocals. An operation with no product (d_0, S of the
+  // last layer) takes no beat.
   function automatic longint mul_expected(int t);
     longint n = longint'(task_nl(t));
     return 3 * n * (n - 1) + n * (n - 1) * (n - 2) + n * (n - 1) / 2 + 10 * n +
@@ -770,8 +770,7 @@ module tb_ldl;
   // when ready is high there, since ready never depends on valid.
   task automatic idle_gap();
     if (!perf_mode) begin
-      while ($urandom_range(0, 3) == 0) begin @(negedge clk);
-          end
+      while ($urandom_range(0, 3) == 0) @(negedge clk);
     end
   endtask
 
@@ -979,8 +978,8 @@ module tb_ldl;
         ii_count++;
         if (fire_cycle[t] - fire_cycle[t-1] > ii_max) ii_max = fire_cycle[t] - fire_cycle[t-1];
       end
-      $display("initiation interval at NL = %0d: mean %0d, max %0d cycles over %0d tasks", task_nl(
-               ntask - 1), ii_sum / ii_count, ii_max, ii_count);
+      $display("initiation interval at NL = %0d: mean %0d, max %0d cycles over %0d tasks",
+               task_nl(ntask - 1), ii_sum / ii_count, ii_max, ii_count);
       if ($value$plusargs("II_MAX=%d", ii_limit) && (ii_sum / ii_count > ii_limit)) begin
         failed++;
         $error("mean initiation interval %0d cycles, above %0d", ii_sum / ii_count, ii_limit);
@@ -1024,6 +1023,5 @@ module tb_ldl;
     end
     $finish;
   end
-
 
 endmodule
