@@ -198,7 +198,7 @@ module tb_sub;
     logic                  last;
     logic [`THM_XEXPW-1:0] xexp;
     logic [`THM_XSATW-1:0] sat;
-    logic [`THM_TW-1:0]    n0;
+    logic [   `THM_TW-1:0] n0;
     logic [`THM_BEXPW-1:0] bexp;
     logic                  flag;
   } wside_t;
@@ -218,9 +218,9 @@ module tb_sub;
   int                     wseq         [ $];
   int                     wfree_sets;
   int                     wx_done;
-  int                     wtask_errors [];
-  longint                 wx_done_cycle[];
-  longint                 solve_done_cycle[];
+  int                     wtask_errors     [];
+  longint                 wx_done_cycle    [];
+  longint                 solve_done_cycle [];
   longint                 wh_lanes;
   longint                 wh_muls;
   int                     seq          [ $];
@@ -338,20 +338,20 @@ module tb_sub;
 
   // Handshakes are sampled at the rising edge and acted on at the falling
   // edge, where every driver of the testbench changes its signals.
-  bit                     tok_in_fire;
-  bit                     seg_fire;
-  bit                     hhy_fire;
-  bit                     mu_fire;
-  bit                     pfree_seen;
-  bit                     tok_out_fire;
-  bit                     x_fire;
-  logic   [`THM_SK_W-1:0] tok_out_data;
-  logic   [ `THM_REW-1:0] x_out_data;
-  bit                     wh_fire;
-  bit                     wfree_seen;
-  bit                     wx_fire;
-  logic [`THM_HCOLW-1:0]  wx_out_data;
-  wside_t                 wx_out_side;
+  bit                      tok_in_fire;
+  bit                      seg_fire;
+  bit                      hhy_fire;
+  bit                      mu_fire;
+  bit                      pfree_seen;
+  bit                      tok_out_fire;
+  bit                      x_fire;
+  logic   [ `THM_SK_W-1:0] tok_out_data;
+  logic   [  `THM_REW-1:0] x_out_data;
+  bit                      wh_fire;
+  bit                      wfree_seen;
+  bit                      wx_fire;
+  logic   [`THM_HCOLW-1:0] wx_out_data;
+  wside_t                  wx_out_side;
 
   always @(posedge clk) begin
     cycle        <= cycle + 1;
@@ -893,7 +893,6 @@ module tb_sub;
   endfunction
 
   // Full-range random sets and inputs drive every saturation
-
   function automatic logic [35:0] random_word(bit complex_word);
     logic [17:0] re = 18'($signed(18'($urandom)) >>> ($urandom % 14));
     logic [17:0] im = 18'($signed(18'($urandom)) >>> ($urandom % 14));
@@ -1128,8 +1127,9 @@ module tb_sub;
     return {im, re};
   endfunction
 
-  // Random Whiten tasks, NL 0 drawn at random. Most sets have small L_R
-  // entries, so that X~ is not all saturated, and a few span the full range.
+  // Random Whiten tasks, with the layer count drawn when layers is 0. Most
+  // sets have small L_R entries, so that X~ is not all saturated, and a few
+  // span the full range.
   task automatic add_whiten(int count, int layers, int flag_pct);
     for (int i = 0; i < count; i++) begin
       int w = nwh;
@@ -1197,7 +1197,7 @@ module tb_sub;
              real'(last - first) / real'(3 * tasks / 4 - tasks / 4));
     $display("IRC first pass: Whiten task %0d left at cycle %0d, Solve task %0d at cycle %0d",
              3 * tasks / 4, wx_done_cycle[3*tasks/4], 3 * tasks / 4, solve_done_cycle[3*tasks/4]);
-    // Array A's Filter of the task takes 288 cycles, and array B must not be slower
+    // Array A's Filter of a task takes 288 cycles, and array B must keep up.
     if (last - first > longint'(288 * (3 * tasks / 4 - tasks / 4))) begin
       $error("IRC first pass: array B slower than 288 cycles a task");
       errors++;
