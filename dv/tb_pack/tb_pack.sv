@@ -109,16 +109,16 @@ module tb_pack;
   logic [          7:0] salt_of  [NTASK];
 
   // Expected retire reports
-  logic [          1:0] ectx     [NTASK];
-  logic                 elast    [NTASK];
-  logic                 eerr     [NTASK];
-  logic [         15:0] etasks   [NTASK];
-  logic [         15:0] eflagged [NTASK];
-  logic [`THM_TASKSW-1:0] ecov [NTASK];
-  int                   cov_tasks = 0;
-  logic [         31:0] ellr     [NTASK];
-  logic [         31:0] ehhy     [NTASK];
-  logic [        127:0] esinr    [NTASK];
+  logic [            1:0] ectx     [NTASK];
+  logic                   elast    [NTASK];
+  logic                   eerr     [NTASK];
+  logic [           15:0] etasks   [NTASK];
+  logic [           15:0] eflagged [NTASK];
+  logic [`THM_TASKSW-1:0] ecov     [NTASK];
+  int                     cov_tasks = 0;
+  logic [           31:0] ellr     [NTASK];
+  logic [           31:0] ehhy     [NTASK];
+  logic [          127:0] esinr    [NTASK];
 
   int   passed = 0;
   int   failed = 0;
