@@ -628,7 +628,7 @@ module tb_top;
                   $sformatf("multiplier utilization over the slot below %0d.%01d%%", slot_util / 10, slot_util % 10));
     end
 
-    // A slot without a target: its figures are measured and reported only
+    // Slot figures without a target, reported only
     if (final_check && slot_cycles == 0 && slot_report) begin
       longint run;
       run = last_completion - first_doorbell;
