@@ -135,7 +135,7 @@ def ldl_task(nl, tt_re, tt_im, n0t, variance=None):
     t = [[(0, 0)] * nl for _ in range(nl)]
     lw = [[(0, 0)] * nl for _ in range(nl)]
 
-    # factorization; every sum is exact and rounded once
+    # factorization, every sum exact and rounded once
     for j in range(nl):
         acc = a[j][j][0] << W_FRAC
         for k in range(j):

@@ -160,7 +160,7 @@ def draw_slot(rng, orders, ranges, mask, irc=0):
 
 def draw_irc_slot(rng, orders, ranges, mask):
     """Up to four interferers of up to 20 dB, and now and then R = N0 I or
-    a singular R"""
+    a singular R."""
     draw = rng.random()
     kind = "singular" if draw < 0.05 else "white" if draw < 0.15 else "normal"
     return irc_cases.IrcSlot(rng, orders, tc.prbs_of(ranges), mask, snr_db=float(rng.uniform(0, 40)),

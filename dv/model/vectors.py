@@ -110,7 +110,7 @@ def qm_list(task):
 
 
 def full_spread_gains(rng, nl, spread_db):
-    """Layer gains in dB drawn over spread_db, with one layer at each end"""
+    """Layer gains in dB drawn over spread_db, with one layer at each end."""
     gains = rng.uniform(-spread_db / 2, spread_db / 2, size=nl)
     if nl >= 2:
         strong, weak = rng.choice(nl, size=2, replace=False)
@@ -874,7 +874,7 @@ class IrcTokenSet:
 
 def failed_beats(rng):
     """The first, a middle or the last beat, and now and then a second
-    failed beat"""
+    failed beat."""
     where = int(rng.choice([0, int(rng.integers(1, 8)), 8]))
     if rng.random() < 0.2:
         return tuple(sorted({where, int(rng.integers(0, 9))}))
@@ -885,14 +885,14 @@ def failed_beats(rng):
 # seed: records failing on their first, a middle and their last beat, a
 # good record between them, an IRC feedback task and a task without IRC
 # between IRC first-pass tasks, which take no ERR bit, and ERR arriving
-# with the Gram token
+# with the Gram token.
 COV_ERR_OPENING = (("first", (0,), 0), ("first", (), 0), ("first", (4,), 0), ("feedback", (), 0),
                    ("first", (8,), 0), ("plain", (), 0), ("first", (), 1), ("first", (2, 6), 1))
 
 
 def gen_ldl_cov_err(args, rng):
     """IRC first-pass tasks of which about half have a failed COV beat,
-    among IRC feedback tasks and tasks without IRC"""
+    among IRC feedback tasks and tasks without IRC."""
     source = TaskSource(rng, feedback_share=0.0)
     vectors = IrcTokenSet(args.out)
     for index in range(args.count):
@@ -918,7 +918,7 @@ def gen_ldl_cov_err(args, rng):
 
 def gen_ldl_irc_mix(args, rng):
     """Tasks without IRC, random IRC tasks of both passes and first-pass
-    records with a pivot of R at 63, 64 and 65 in W, in a random order"""
+    records with a pivot of R at 63, 64 and 65 in W, in a random order."""
     edges = max(3, 3 * (3 * args.count // 30))
     plain = (args.count - edges) // 2
     kinds = ["edge"] * edges + ["plain"] * plain + ["irc"] * (args.count - edges - plain)
