@@ -271,16 +271,16 @@ module tb_top_cov (
   // as 4 x earlier mode + later mode where either is IRC
   covergroup cg_irc_change with function sample (int change);
     cp_change : coverpoint change {
-      bins first_to_irc_first       = {4 * MODE_FIRST + MODE_IRC_FIRST};
-      bins first_to_irc_feedback    = {4 * MODE_FIRST + MODE_IRC_FEEDBACK};
-      bins feedback_to_irc_first    = {4 * MODE_FEEDBACK + MODE_IRC_FIRST};
-      bins feedback_to_irc_feedback = {4 * MODE_FEEDBACK + MODE_IRC_FEEDBACK};
-      bins irc_first_to_first       = {4 * MODE_IRC_FIRST + MODE_FIRST};
-      bins irc_first_to_feedback    = {4 * MODE_IRC_FIRST + MODE_FEEDBACK};
-      bins irc_first_to_irc_fb      = {4 * MODE_IRC_FIRST + MODE_IRC_FEEDBACK};
-      bins irc_feedback_to_first    = {4 * MODE_IRC_FEEDBACK + MODE_FIRST};
-      bins irc_feedback_to_feedback = {4 * MODE_IRC_FEEDBACK + MODE_FEEDBACK};
-      bins irc_fb_to_irc_first      = {4 * MODE_IRC_FEEDBACK + MODE_IRC_FIRST};
+      bins first_to_irc_first        = {4 * MODE_FIRST + MODE_IRC_FIRST};
+      bins first_to_irc_feedback     = {4 * MODE_FIRST + MODE_IRC_FEEDBACK};
+      bins feedback_to_irc_first     = {4 * MODE_FEEDBACK + MODE_IRC_FIRST};
+      bins feedback_to_irc_feedback  = {4 * MODE_FEEDBACK + MODE_IRC_FEEDBACK};
+      bins irc_first_to_first        = {4 * MODE_IRC_FIRST + MODE_FIRST};
+      bins irc_first_to_feedback     = {4 * MODE_IRC_FIRST + MODE_FEEDBACK};
+      bins irc_first_to_irc_feedback = {4 * MODE_IRC_FIRST + MODE_IRC_FEEDBACK};
+      bins irc_feedback_to_first     = {4 * MODE_IRC_FEEDBACK + MODE_FIRST};
+      bins irc_feedback_to_feedback  = {4 * MODE_IRC_FEEDBACK + MODE_FEEDBACK};
+      bins irc_feedback_to_irc_first = {4 * MODE_IRC_FEEDBACK + MODE_IRC_FIRST};
     }
   endgroup
 
