@@ -99,6 +99,7 @@
 `define THM_SINREW          8       // SINR exponent, signed
 `define THM_DBW             16      // SINR in dB, s7.8
 `define THM_BEXPW           6       // block exponent
+`define THM_LEXPW           4       // layer exponent u_k, two's complement
 
 // modulation code of a layer
 `define THM_QMCW            2
@@ -137,7 +138,6 @@
 `define THM_LDL_WB          29      // factor entry, one component
 `define THM_LDL_TAW         21      // T entry, one component
 `define THM_LDL_BW          23      // bias term beta, s1.21
-`define THM_LDL_UW          4       // layer exponent u_k, two's complement
 `define THM_LDL_DENW        52      // SINR denominator
 `define THM_LDL_PPW         41      // SINR product
 `define THM_RCPW            18      // reciprocal mantissa, u0.18
@@ -153,7 +153,6 @@
 `define THM_SUB_TAGW        6       // batch tag
 `define THM_SUB_OPW         3       // operation kind
 `define THM_SUB_SHIFTW      6       // lane output shift
-`define THM_SUB_LEXPW       4       // layer exponent u, two's complement
 `define THM_SUB_CREW        288     // c of one RE, 8 layers of two 18-bit halves
 `define THM_PARHW           18      // parameter word, one half
 `define THM_SUB_GROUPS      8       // lane groups

@@ -68,6 +68,7 @@ module thm_ldl #(
   wire [`THM_LAYERW-1:0] in_col;
 
   wire                   handoff;
+  wire                   f_cflag;
   wire                   token_fire;
   wire                   gram_fire;
   wire                   var_fire;
@@ -85,6 +86,7 @@ module thm_ldl #(
       .s_gram_tok   (s_gram_tok),
       .s_gram_n0    (s_gram_n0),
       .s_gram_bexp  (s_gram_bexp),
+      .s_gram_cflag (s_gram_cflag),
       .s_var_valid  (s_var_valid),
       .s_var_ready  (s_var_ready),
       .s_handoff    (handoff),
@@ -98,27 +100,12 @@ module thm_ldl #(
       .m_tok        (f_tok),
       .m_n0         (f_n0),
       .m_bexp       (f_bexp),
+      .m_cflag      (f_cflag),
       .m_nl         (f_nl),
       .m_pass       (f_pass),
       .m_in_row     (in_row),
       .m_in_col     (in_col)
   );
-
-  // The covariance flag of an IRC task arrives with T~_w and flags the
-  // segment whatever its own pivots
-  reg f_cflag_reg;
-  reg t_cflag_reg;
-
-  always @(posedge clk) begin
-    if (gram_fire && !f_active) begin
-      f_cflag_reg <= s_gram_cflag;
-    end
-    if (handoff) begin
-      t_cflag_reg <= f_cflag_reg;
-    end
-  end
-
-  assign m_tok_cflag = t_cflag_reg;
 
   // ==========================================================================
   // Tail context
@@ -169,7 +156,6 @@ module thm_ldl #(
   wire [                `THM_LDL_LANES-1:0] lane_last;
   wire [                `THM_LDL_LANES-1:0] lane_zero;
   wire [`THM_LDL_LANES*`THM_LDL_MULTSW-1:0] lane_mults;
-
 
   thm_ldl_sched u_sched (
       .clk         (clk),
@@ -236,7 +222,7 @@ module thm_ldl #(
   wire [                          ACCW-1:0] wb1_im;
 
   wire                                      retire_f_flag;
-  wire                                      f_flag_in = retire_f_flag | (f_active & f_cflag_reg);
+  wire                                      f_flag_in = retire_f_flag | (f_active & f_cflag);
   wire                                      retire_t_flag;
   wire                                      fw_flag;
   wire [                       `THM_NL-1:0] p_new;
@@ -275,15 +261,15 @@ module thm_ldl #(
   wire [                            BW-1:0] tw_beta;
   wire [                     `THM_RCPW-1:0] tw_rb;
   wire [                    `THM_RCPEW-1:0] tw_eb;
-  wire [                   `THM_LDL_UW-1:0] tw_u;
-  wire [           `THM_NL*`THM_LDL_UW-1:0] f_u;
+  wire [                    `THM_LEXPW-1:0] tw_u;
+  wire [            `THM_NL*`THM_LEXPW-1:0] f_u;
 
   wire [                   `THM_LAYERW-1:0] sinr_layer;
   wire [                           PPW-1:0] sinr_prod;
   wire [                    `THM_RCPEW-1:0] sinr_eden;
   wire                                      sinr_den_zero;
   wire [                            BW-1:0] sinr_beta;
-  wire [                   `THM_LDL_UW-1:0] sinr_u;
+  wire [                    `THM_LEXPW-1:0] sinr_u;
 
   wire                                      f_results;
   wire                                      t_flag;
@@ -312,7 +298,6 @@ module thm_ldl #(
       .s_var_data     (s_var_data),
       .s_prior_done   (prior_done),
       .s_handoff      (handoff),
-      .s_late         (late),
       .s_f_nl         (f_nl),
       .s_f_n0         (f_n0),
       .s_t_n0         (t_n0_reg),
@@ -401,23 +386,6 @@ module thm_ldl #(
   );
 
   // ==========================================================================
-  // COV read errors
-  // ==========================================================================
-  wire [`THM_SK_W-1:0] tok_data;
-
-  thm_ldl_errq u_errq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_cov_valid(s_cov_valid),
-      .s_cov_ready(s_cov_ready),
-      .s_cov_err  (s_cov_err),
-      .s_cov_last (s_cov_last),
-      .s_tok_data (tok_data),
-      .m_tok_valid(m_tok_valid),
-      .m_tok_ready(m_tok_ready),
-      .m_tok_data (m_tok_data)
-  );
-
   // Covariance program
   // ==========================================================================
   wire [                        LANES-1:0] cov_issue;
@@ -547,6 +515,7 @@ module thm_ldl #(
       .m_perf_mul    (m_perf_mul)
   );
 
+  // ==========================================================================
   // Results
   // ==========================================================================
   thm_ldl_retire #(
@@ -617,8 +586,8 @@ module thm_ldl #(
   // ==========================================================================
   wire       fw_done;
 
-  // For four cycles after the hand-off, q results go to the tail context,
-  // because the entries still in the lanes land within that time.
+  // For four cycles after the hand-off, q results belong to the task in the
+  // tail, because the entries still in the lanes land within that time.
   reg  [3:0] late_reg;
 
   always @(posedge clk) begin
@@ -644,8 +613,10 @@ module thm_ldl #(
       .s_f_active     (f_active),
       .s_pfree        (s_pfree),
       .s_f_nl         (f_nl),
+      .s_f_cflag      (f_cflag),
       .s_t_active     (t_active_reg),
       .s_t_nl         (t_nl_reg),
+      .m_tok_cflag    (m_tok_cflag),
       .s_l_valid      (l_valid),
       .s_ta_valid     (ta_valid),
       .s_beta_valid   (beta_valid),
@@ -684,7 +655,11 @@ module thm_ldl #(
       .m_par_data     (m_par_data),
       .m_tok_valid    (m_tok_valid),
       .m_tok_ready    (m_tok_ready),
-      .m_tok_data     (tok_data),
+      .m_tok_data     (m_tok_data),
+      .s_cov_valid    (s_cov_valid),
+      .s_cov_ready    (s_cov_ready),
+      .s_cov_err      (s_cov_err),
+      .s_cov_last     (s_cov_last),
       .m_token_fire   (token_fire)
   );
 

@@ -73,13 +73,19 @@ module thm_ldl_cov (
   wire [1:0] ctx_done;
   wire [1:0] ctx_set;
   wire [1:0] ctx_load_last;
+  wire [1:0] ctx_loading;
 
   wire       cov_fire = s_cov_valid & s_cov_ready;
   wire       record_end = cov_fire & (beat_reg == `THM_COV_BEATS - 1);
   wire       last_unused = s_cov_last;
 
-  // The next beat waits until the beat in the register is written
-  assign s_cov_ready = ctx_free[in_ctx_reg] & (&ctx_load_last);
+  // A beat is written into the banks from the port over several cycles,
+  // and taken in the cycle of its last words. The ready does not depend on
+  // the valid, because the word count of a beat is known from its index.
+  wire       load_busy = ctx_loading[in_ctx_reg];
+  wire       load_start = s_cov_valid & ~load_busy & ctx_free[in_ctx_reg];
+
+  assign s_cov_ready = ctx_load_last[in_ctx_reg] & (load_busy | ctx_free[in_ctx_reg]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -90,31 +96,6 @@ module thm_ldl_cov (
       if (record_end) begin
         in_ctx_reg <= ~in_ctx_reg;
       end
-    end
-  end
-
-  // A beat is registered before it reaches its context, which writes it
-  // into its banks over the next cycles while it stays in the register
-  reg               load_reg;
-  reg               load_ctx_reg;
-  reg [        3:0] load_beat_reg;
-  reg [`THM_DW-1:0] load_data_reg;
-  reg               load_err_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      load_reg <= 1'b0;
-    end else begin
-      load_reg <= cov_fire;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cov_fire) begin
-      load_ctx_reg  <= in_ctx_reg;
-      load_beat_reg <= beat_reg;
-      load_data_reg <= s_cov_data;
-      load_err_reg  <= s_cov_err;
     end
   end
 
@@ -190,14 +171,14 @@ module thm_ldl_cov (
   wire [                1:0] word_go;
   wire [                1:0] pivot_taken;
 
-  // the pivot of the older context goes first
+  // older context first
   wire                       pivot_ctx = pivot[old_ctx_reg] ? old_ctx_reg : ~old_ctx_reg;
 
   assign pivot_taken[0] = s_pivot_taken & (pivot_ctx == 1'b0);
   assign pivot_taken[1] = s_pivot_taken & (pivot_ctx == 1'b1);
 
   // L words go first, because each frees its row buffer, then the older
-  // context
+  // context.
   wire young_ctx = ~old_ctx_reg;
   wire old_l = word[old_ctx_reg] & word_l[old_ctx_reg];
   wire young_l = word[young_ctx] & word_l[young_ctx];
@@ -216,11 +197,12 @@ module thm_ldl_cov (
       ) u_ctx (
           .clk            (clk),
           .rst_n          (rst_n),
-          .s_load         (load_reg && load_ctx_reg == c),
-          .s_load_beat    (load_beat_reg),
-          .s_load_data    (load_data_reg),
-          .s_load_err     (load_err_reg),
+          .s_load         (load_start && in_ctx_reg == c),
+          .s_load_beat    (beat_reg),
+          .s_load_data    (s_cov_data),
+          .s_load_err     (s_cov_err),
           .m_load_last    (ctx_load_last[c]),
+          .m_loading      (ctx_loading[c]),
           .m_free         (ctx_free[c]),
           .m_loaded       (ctx_loaded[c]),
           .s_oldest       (old_ctx_reg == c),
@@ -323,7 +305,7 @@ module thm_ldl_cov (
   // Lane operands
   // ==========================================================================
   // Lane 2 + 2e + y takes row y of the group on engine e, and any lane
-  // takes an l
+  // takes an l.
   genvar lane;
 
   generate
@@ -340,7 +322,7 @@ module thm_ldl_cov (
         assign m_init_im[IW*lane+:IW] = {IW{1'b0}};
         assign m_shift[5*lane+:5] = ctx_l_shift[l_ctx];
 
-        // lent lanes take l entries alone, which never have a zero beat
+        // Lent lanes take l entries alone, which never have a zero beat.
         wire unused_zero = lane_zero[lane];
       end else begin : g_own
         localparam X = lane - SHARED;
@@ -378,7 +360,7 @@ module thm_ldl_cov (
   // ==========================================================================
   // Write port and completion
   // ==========================================================================
-  // Word 136 is written last and completes the set for array B
+  // Word 136 is written last and completes the set for array B.
   always @(posedge clk) begin
     if (!rst_n) begin
       m_wset_we  <= 1'b0;

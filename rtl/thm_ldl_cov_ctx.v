@@ -13,6 +13,7 @@ module thm_ldl_cov_ctx #(
     input  wire [                        `THM_DW-1:0] s_load_data,
     input  wire                                       s_load_err,
     output wire                                       m_load_last,
+    output wire                                       m_loading,
     output wire                                       m_free,
     output wire                                       m_loaded,
     input  wire                                       s_oldest,
@@ -122,7 +123,7 @@ module thm_ldl_cov_ctx #(
   wire                     finish = run & writer_done & s_oldest;
 
   // The next record may load while the last words of the set leave, once
-  // the banks are out of use
+  // the banks are out of use.
   wire                     tail;
 
   always @(posedge clk) begin
@@ -165,11 +166,7 @@ module thm_ldl_cov_ctx #(
     end
   end
 
-  wire [BANKS*WW-1:0] rdata_flat;
-  integer bank;
-
-
-  // the shift and exponent of the record in the lanes
+  // record shift and exponent
   always @(posedge clk) begin
     if (s_start) begin
       run_shift_reg <= shift_r;
@@ -253,7 +250,6 @@ module thm_ldl_cov_ctx #(
   reg [17:0] r_val[0:N-1];
   reg [5:0] e_val[0:N-1];
   reg [N-1:0] r_valid_reg;
-  reg [5:0] emin_reg;
   reg pivot_reg;
   reg signed [WB-1:0] pivot_value_reg;
   reg [3:0] pivot_index_reg;
@@ -268,14 +264,10 @@ module thm_ldl_cov_ctx #(
   always @(posedge clk) begin
     if (!rst_n || !run) begin
       r_valid_reg <= {N{1'b0}};
-      emin_reg    <= 6'h3f;
       pivot_reg   <= 1'b0;
     end else begin
       if (s_recip_valid) begin
         r_valid_reg[s_recip_index] <= 1'b1;
-        if (s_recip_e < emin_reg) begin
-          emin_reg <= s_recip_e;
-        end
       end
       pivot_reg <= (pivot_reg | pivot_new) & ~s_pivot_taken;
     end
@@ -333,7 +325,7 @@ module thm_ldl_cov_ctx #(
   wire [WB-1:0] group_a_re[0:GROUP-1];
   wire [WB-1:0] group_a_im[0:GROUP-1];
 
-  // The first group of a column is on at most one engine
+  // The first group of a column is on at most one engine.
   reg capture;
   reg first_end;
   reg [3:0] capture_col;
@@ -415,7 +407,7 @@ module thm_ldl_cov_ctx #(
     end
   end
 
-  // A beat of column j may issue once its l(j, k) is in
+  // A beat of column j may issue once its l(j, k) is in.
   genvar eg;
 
   generate
@@ -433,7 +425,7 @@ module thm_ldl_cov_ctx #(
       ((lrow_row_reg[head_col[0]] == head_col) && (lcount_reg[head_col[0]] != 5'd0));
 
   // l row i - 2 leaves its row buffer once the groups of column i - 2 are
-  // out of the lanes
+  // out of the lanes.
   reg column_busy;
 
   always @(*) begin
@@ -446,7 +438,7 @@ module thm_ldl_cov_ctx #(
   end
 
   // l(i, k) waits for t(i, k) in the row buffer, for 1 / d_k, and for the
-  // write-back of row i - 2, whose row buffer it takes
+  // write-back of row i - 2, whose row buffer it takes.
   wire t_kept = (l_col + 4'd1 < l_row) ?
       ((tcap_row_reg > l_row) || (tcap_row_reg == l_row && tcap_count_reg > {1'b0, l_col})) :
       (rcap_row_reg >= l_row);
@@ -467,10 +459,10 @@ module thm_ldl_cov_ctx #(
   // own operation, and is brought into W on that read. A group takes its
   // initial values in the cycle after it starts, before the next group
   // reads its own.
-  reg signed [   WB-1:0] init_re        [ 0:PAIR-1];
-  reg signed [   WB-1:0] init_im        [ 0:PAIR-1];
-  reg        [ PAIR-1:0] init_valid_reg;
-  reg        [ PAIR-1:0] init_read_reg;
+  reg signed [      WB-1:0] init_re        [ 0:PAIR-1];
+  reg signed [      WB-1:0] init_im        [ 0:PAIR-1];
+  reg        [    PAIR-1:0] init_valid_reg;
+  reg        [    PAIR-1:0] init_read_reg;
 
   // ==========================================================================
   // Banks
@@ -478,21 +470,23 @@ module thm_ldl_cov_ctx #(
   // Bank b holds rows b, b + 4, b + 8 and b + 12. A group reads its two rows
   // from two banks in every beat, and the initial values of the next group
   // take the banks that the groups leave.
-  wire       [   WW-1:0] rdata          [0:BANKS-1];
-  reg        [BANKS-1:0] bank_group;
-  reg        [BANKS-1:0] bank_init;
-  reg        [BANKS-1:0] bank_out;
-  reg        [   AW-1:0] read_addr      [0:BANKS-1];
-  reg        [BANKS-1:0] init_read;
-  reg        [BANKS-1:0] write_en;
-  reg        [   AW-1:0] write_addr     [0:BANKS-1];
-  reg        [   WW-1:0] write_data     [0:BANKS-1];
-  reg        [      1:0] read_row_reg   [ 0:ENGS-1];
-  wire                   wb_write;
+  wire       [      WW-1:0] rdata          [0:BANKS-1];
+  wire       [BANKS*WW-1:0] rdata_flat;
+  reg        [   BANKS-1:0] bank_group;
+  reg        [   BANKS-1:0] bank_init;
+  reg        [   BANKS-1:0] bank_out;
+  reg        [      AW-1:0] read_addr      [0:BANKS-1];
+  reg        [   BANKS-1:0] init_read;
+  reg        [   BANKS-1:0] write_en;
+  reg        [      AW-1:0] write_addr     [0:BANKS-1];
+  reg        [      WW-1:0] write_data     [0:BANKS-1];
+  reg        [         1:0] read_row_reg   [ 0:ENGS-1];
+  wire                      wb_write;
 
-  reg        [      1:0] offset;
-  reg        [      3:0] entry_row;
-  reg        [      3:0] read_row;
+  reg        [         1:0] offset;
+  reg        [         3:0] entry_row;
+  reg        [         3:0] read_row;
+  integer                   bank;
 
   always @(*) begin
     entry_row = 4'd0;
@@ -525,7 +519,7 @@ module thm_ldl_cov_ctx #(
     end
   end
 
-  // Results first, then the write-back of an l row, then the record
+  // Results go first, then the write-back of an l row, then the record.
   wire [3:0] wb_row = wb_row_reg[3:0];
   wire wb_ready = run & (wb_row_reg <= 5'd15) & (wb_row != 4'd0) & (first_done_reg >= wb_row) &
       ~t_we[wb_row[1:0]];
@@ -622,7 +616,7 @@ module thm_ldl_cov_ctx #(
   // ==========================================================================
   // Write-back and flag
   // ==========================================================================
-  // Row i of l goes into the words of row i once d_i has read them
+  // Row i of l goes into the words of row i once d_i has read them.
   always @(posedge clk) begin
     if (!rst_n || !run) begin
       wb_row_reg <= 5'd1;
@@ -659,8 +653,8 @@ module thm_ldl_cov_ctx #(
 
   assign wb_write = wb_ready;
 
-  // the banks are free once every group has left the lanes and every l row
-  // is written back
+  // The banks are free once every group has left the lanes and every l row
+  // is written back.
   assign tail = run & ~word_l & ~head_pending & ~(|s_eng_act) & (wb_row_reg > 5'd15);
 
   thm_ldl_cov_words u_words (
@@ -670,7 +664,8 @@ module thm_ldl_cov_ctx #(
       .s_oldest(s_oldest),
       .s_flag(flag_reg),
       .s_recip_all(&r_valid_reg),
-      .s_emin(emin_reg),
+      .s_recip_valid(s_recip_valid),
+      .s_recip_e(s_recip_e),
       .s_shift(run_shift_reg),
       .s_exp(run_exp_reg),
       .m_l_row(out_row),
@@ -697,6 +692,7 @@ module thm_ldl_cov_ctx #(
   assign m_free        = (state_reg == CX_FREE) | (state_reg == CX_LOAD) |
       ((state_reg == CX_DONE || tail) & ~last_beat);
   assign m_loaded = state_reg == CX_READY;
+  assign m_loading = loading;
   assign m_done = state_reg == CX_DONE;
   assign m_set = set_reg;
   assign m_group_valid = head_pending & ((init_valid_reg | init_read_reg) == (head_width == 3'd1 ? 2'b01 : 2'b11));

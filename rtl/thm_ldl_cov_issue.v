@@ -111,7 +111,7 @@ module thm_ldl_cov_issue (
   end
 
   // Free engines take the heads, the older context first, one head of a
-  // context a cycle
+  // context a cycle.
   reg     [ENGS-1:0] start;
   reg     [ENGS-1:0] start_ctx;
   reg     [     1:0] taken;
@@ -200,7 +200,7 @@ module thm_ldl_cov_issue (
   // program leaves free or on a covariance lane without a group beat. An l
   // is a single beat, so it also fits a lane whose group waits. An l that
   // found no lane in the cycle before holds a group for one beat, because
-  // the l lead the pivot chain. The first beat of a group is never held,
+  // the l entries lead the pivot chain. The first beat of a group is never held,
   // because the next group reads its initial values over it, and no group
   // is held in two cycles running. An l that found no lane in two cycles
   // keeps the free engines from starting, so that their lanes open.

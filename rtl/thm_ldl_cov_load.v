@@ -113,34 +113,65 @@ module thm_ldl_cov_load (
     end
   endfunction
 
+  // Diagonal words of each beat, a used bit and the word per slot
+  localparam DIAGS = 3;
+  localparam DIAG_ENTRYW = 5;
+
+  function [16*DIAGS*DIAG_ENTRYW-1:0] diag_words;
+    input integer unused;
+    integer row;
+    integer slot;
+    integer beat;
+    reg [4:0] word;
+    begin
+      diag_words = {(16 * DIAGS * DIAG_ENTRYW) {1'b0}};
+      for (beat = 0; beat < 16; beat = beat + 1) begin
+        slot = 0;
+        for (row = 0; row < N; row = row + 1) begin
+          for (word = 5'd0; word < 5'd16; word = word + 5'd1) begin
+            if (up_entry(row, row) == 16 * beat + {27'd0, word}) begin
+              diag_words[(beat*DIAGS+slot)*DIAG_ENTRYW+:DIAG_ENTRYW] = {1'b1, word[3:0]};
+              slot = slot + 1;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   localparam [16*BANKS*16-1:0] LOAD_MASKS = load_masks(0);
   localparam [16*16*AW-1:0] LOAD_ADDRS = load_addrs(0);
+  localparam [16*DIAGS*DIAG_ENTRYW-1:0] DIAG_WORDS = diag_words(0);
 
   // ==========================================================================
   // Record input
   // ==========================================================================
   // Each beat is written into the banks one word per bank and cycle, lowest
-  // word first, while the beat waits in its register.
+  // word first, while it waits on the port. The last cycle of a beat is
+  // known from its index before it arrives.
   reg     [     15:0] pending_reg[0:BANKS-1];
+  reg     [     15:0] beat_mask  [0:BANKS-1];
   reg     [     15:0] pending_now[0:BANKS-1];
   reg     [      3:0] load_word  [0:BANKS-1];
   reg     [BANKS-1:0] load_we;
-  reg     [BANKS-1:0] load_more;
+  reg     [BANKS-1:0] first_more;
+  reg     [BANKS-1:0] held_more;
   integer             bank;
   integer             bit_index;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      pending_now[bank] = s_load ? LOAD_MASKS[({28'd0, s_load_beat}*BANKS+bank)*16+:16] :
-          pending_reg[bank];
-      load_word[bank] = 4'd0;
+      beat_mask[bank]   = LOAD_MASKS[({28'd0, s_load_beat}*BANKS+bank)*16+:16];
+      pending_now[bank] = s_load ? beat_mask[bank] : pending_reg[bank];
+      load_word[bank]   = 4'd0;
       for (bit_index = 15; bit_index >= 0; bit_index = bit_index - 1) begin
         if (pending_now[bank][bit_index]) begin
           load_word[bank] = bit_index[3:0];
         end
       end
-      load_we[bank]   = |pending_now[bank];
-      load_more[bank] = |(pending_now[bank] & (pending_now[bank] - 16'd1));
+      load_we[bank]    = |pending_now[bank];
+      first_more[bank] = |(beat_mask[bank] & (beat_mask[bank] - 16'd1));
+      held_more[bank]  = |(pending_reg[bank] & (pending_reg[bank] - 16'd1));
     end
   end
 
@@ -168,23 +199,66 @@ module thm_ldl_cov_load (
       };
     end
   end
-  assign m_loading = |{pending_reg[0], pending_reg[1], pending_reg[2], pending_reg[3]};
-  assign m_last    = ~|load_more;
 
-  // g_R is searched over the diagonal entries of each beat
-  reg signed [15:0] beat_max;
-  integer           diag_index;
+  assign m_loading = |{pending_reg[0], pending_reg[1], pending_reg[2], pending_reg[3]};
+  assign m_last    = m_loading ? ~|held_more : ~|first_more;
+
+  // ==========================================================================
+  // Largest diagonal entry
+  // ==========================================================================
+  // g_R is searched over the diagonal entries of each beat, at most three.
+  // They are taken from the port in the first cycle of the beat and
+  // compared in the next, because the port leaves no time for the compares.
+  reg                       diag_new_reg;
+  reg                       diag_first_reg;
+  wire       [DIAGS*16-1:0] diag_value;
+  wire       [   DIAGS-1:0] diag_used;
+  reg signed [        15:0] beat_max;
+  integer                   slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      diag_new_reg <= 1'b0;
+    end else begin
+      diag_new_reg <= s_load;
+    end
+    if (s_load) begin
+      diag_first_reg <= s_load_beat == 4'd0;
+    end
+  end
+
+  genvar d;
+
+  generate
+    for (d = 0; d < DIAGS; d = d + 1) begin : g_diag
+      wire [DIAG_ENTRYW-1:0] entry = DIAG_WORDS[({28'd0, s_load_beat}*DIAGS+d)*DIAG_ENTRYW+:DIAG_ENTRYW];
+      reg [15:0] value_reg;
+      reg used_reg;
+
+      always @(posedge clk) begin
+        if (s_load) begin
+          used_reg  <= entry[4];
+          value_reg <= s_load_data[32*entry[3:0]+:16];
+        end
+      end
+
+      assign diag_value[16*d+:16] = value_reg;
+      assign diag_used[d]         = used_reg;
+    end
+  endgenerate
 
   always @(*) begin
-    beat_max = (s_load_beat == 4'd0) ? $signed(s_load_data[15:0]) : gmax_reg;
-    for (diag_index = 0; diag_index < N; diag_index = diag_index + 1) begin
-      if ({28'd0, s_load_beat} == up_beat(
-              diag_index, diag_index
-          ) && $signed(
-              s_load_data[32*up_word(diag_index, diag_index)+:16]
-          ) > beat_max) begin
-        beat_max = s_load_data[32*up_word(diag_index, diag_index)+:16];
+    beat_max = diag_first_reg ? $signed(diag_value[15:0]) : gmax_reg;
+    for (slot = 0; slot < DIAGS; slot = slot + 1) begin
+      if (diag_used[slot] && $signed(diag_value[16*slot+:16]) > beat_max) begin
+        beat_max = diag_value[16*slot+:16];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (diag_new_reg) begin
+      gmax_reg <= beat_max;
     end
   end
 
@@ -203,8 +277,7 @@ module thm_ldl_cov_load (
 
   always @(posedge clk) begin
     if (s_load) begin
-      gmax_reg <= beat_max;
-      err_reg  <= (err_reg && s_load_beat != 4'd0) || s_load_err;
+      err_reg <= (err_reg && s_load_beat != 4'd0) || s_load_err;
       if (s_load_beat == `THM_COV_BEATS - 1) begin
         exp_reg <= s_load_data[32*(`THM_COV_ENTRIES%16)+:`THM_COV_EXPW];
       end

@@ -10,7 +10,8 @@ module thm_ldl_cov_words (
     input  wire                     s_oldest,
     input  wire                     s_flag,
     input  wire                     s_recip_all,
-    input  wire [   `THM_RCPEW-1:0] s_emin,
+    input  wire                     s_recip_valid,
+    input  wire [   `THM_RCPEW-1:0] s_recip_e,
     input  wire [`THM_COV_IDXW-1:0] s_shift,
     input  wire [`THM_COV_EXPW-1:0] s_exp,
     output wire [  `THM_COV_IDXW:0] m_l_row,
@@ -53,6 +54,19 @@ module thm_ldl_cov_words (
   reg [2:0] ws_reg;
   reg [7:0] ws_index_reg;
 
+  `include "thm_ldl_sat18.vh"
+
+  // common exponent of the D^-1 mantissas, the least e_j
+  reg [`THM_RCPEW-1:0] emin_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_run) begin
+      emin_reg <= 6'h3f;
+    end else if (s_recip_valid && s_recip_e < emin_reg) begin
+      emin_reg <= s_recip_e;
+    end
+  end
+
   function [35:0] pack_l;
     input signed [WB-1:0] re;
     input signed [WB-1:0] im;
@@ -65,18 +79,6 @@ module thm_ldl_cov_words (
     end
   endfunction
 
-  function [17:0] sat18;
-    input signed [31:0] value;
-    begin
-      if (value > 32'sd131071) begin
-        sat18 = 18'h1ffff;
-      end else if (value < -32'sd131072) begin
-        sat18 = 18'h20000;
-      end else begin
-        sat18 = value[17:0];
-      end
-    end
-  endfunction
 
   function [17:0] round_down;
     input [17:0] value;
@@ -98,7 +100,7 @@ module thm_ldl_cov_words (
 
   // L words are read from the banks in array B's address order, each row
   // once it is written back, into two registers, so that a word can be read
-  // in every cycle while the port takes one
+  // in every cycle while the port takes one.
   reg  [ 4:0] out_row_reg;
   reg  [ 3:0] out_col_reg;
   reg  [ 6:0] out_index_reg;
@@ -137,7 +139,7 @@ module thm_ldl_cov_words (
     end
   end
 
-  // the word in flight goes to the head when the head leaves or is empty
+  // The word in flight goes to the head when the head leaves or is empty.
   wire out_to_head = out_read_reg & ((out_count_reg == 2'd0) | ((out_count_reg == 2'd1) & out_go));
   wire [35:0] out_word = pack_l(s_l_re, s_l_im);
 
@@ -165,7 +167,7 @@ module thm_ldl_cov_words (
   ) + $signed(
       {2'd0, s_exp}
   ) - 7'sd19 + $signed(
-      {1'd0, s_emin}
+      {1'd0, emin_reg}
   );
   wire [5:0] scale_kx = scale_k[6] ? 6'd0 : scale_k[5:0];
   wire [3:0] scale_xsh = scale_k[6] ? 4'd1 - scale_k[3:0] : 4'd1;
@@ -187,10 +189,10 @@ module thm_ldl_cov_words (
       WS_D: begin
         word = s_run & s_recip_all;
         word_addr = ADDR_D + {4'd0, ws_index_reg[3:0]};
-        word_data = s_flag ? {`THM_WSET_DW{1'b0}} : {18'd0, round_down(s_d_r, s_d_e - s_emin)};
+        word_data = s_flag ? {`THM_WSET_DW{1'b0}} : {18'd0, round_down(s_d_r, s_d_e - emin_reg)};
       end
       // Word 136 completes the set for array B, so it waits until this
-      // context is the older one
+      // context is the older one.
       WS_EXP: begin
         word      = s_run & s_recip_all & s_oldest;
         word_addr = ADDR_EXP;

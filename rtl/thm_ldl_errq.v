@@ -1,5 +1,5 @@
 // ============================================================================
-// thm_ldl_errq.v : LDL queue of COV read errors for the Solve token
+// thm_ldl_errq.v : LDL queue of COV read errors for Solve tokens
 // ============================================================================
 `include "thm_defs.vh"
 

@@ -74,7 +74,7 @@ module thm_ldl_factor_store #(
     output wire        [             `THM_NL*`THM_RCPW-1:0] m_r,
     output wire        [            `THM_NL*`THM_RCPEW-1:0] m_e,
     output wire        [                    `THM_RCPEW-1:0] m_emin,
-    output wire        [           `THM_NL*`THM_LDL_UW-1:0] m_u,
+    output wire        [            `THM_NL*`THM_LEXPW-1:0] m_u,
     output wire                                             m_u_valid,
     output wire        [                    `THM_NL*BW-1:0] m_own,
     output wire        [              `THM_LDL_LOWS*QW-1:0] m_q,
@@ -96,8 +96,10 @@ module thm_ldl_factor_store #(
   localparam LOWS = 32;
   localparam UPS = 64;
 
-  // one in s1.21
+  // one in s1.21, and the limits of W
   localparam signed [IW-1:0] BETA_ONE = 2097152;
+  localparam signed [ACCW-1:0] W_MAX = (1 << (WB - 1)) - 1;
+  localparam signed [ACCW-1:0] W_MIN = -(1 << (WB - 1));
 
   // ==========================================================================
   // Factor context
@@ -132,7 +134,6 @@ module thm_ldl_factor_store #(
   reg        [ LOWS-1:0] v_valid_reg;
   reg        [   QW-1:0] q_val                                   [ 0:LOWS-1];
   reg        [ LOWS-1:0] q_valid_reg;
-  reg signed [   BW-1:0] o_val                                   [0:NLMAX-1];
   reg        [NLMAX-1:0] o_valid_reg;
   reg        [ OWNW-1:0] own_val                                 [0:NLMAX-1];
   reg        [NLMAX-1:0] own_sel_reg;
@@ -185,11 +186,11 @@ module thm_ldl_factor_store #(
   // ==========================================================================
   // Layer exponents
   // ==========================================================================
-  wire [        `THM_NL*TAW-1:0] diag;
-  wire [            `THM_NL-1:0] diag_valid;
-  wire [         `THM_NL*PW-1:0] p_flat;
-  wire [`THM_NL*`THM_LDL_UW-1:0] layer_u;
-  wire                           u_valid;
+  wire [       `THM_NL*TAW-1:0] diag;
+  wire [           `THM_NL-1:0] diag_valid;
+  wire [        `THM_NL*PW-1:0] p_flat;
+  wire [`THM_NL*`THM_LEXPW-1:0] layer_u;
+  wire                          u_valid;
 
   genvar diag_layer;
 
@@ -220,10 +221,10 @@ module thm_ldl_factor_store #(
 
   // q_ik = rnd(|v_ik|^2, 19 - 2 (u_i - u_k)), a shift of 3 to 35
   function [5:0] q_shift;
-    input [`THM_LDL_UW-1:0] u_row;
-    input [`THM_LDL_UW-1:0] u_col;
+    input [`THM_LEXPW-1:0] u_row;
+    input [`THM_LEXPW-1:0] u_col;
     begin
-      q_shift = 6'd19 - {u_row[`THM_LDL_UW-1], u_row, 1'b0} + {u_col[`THM_LDL_UW-1], u_col, 1'b0};
+      q_shift = 6'd19 - {u_row[`THM_LEXPW-1], u_row, 1'b0} + {u_col[`THM_LEXPW-1], u_col, 1'b0};
     end
   endfunction
 
@@ -375,28 +376,19 @@ module thm_ldl_factor_store #(
   // Write-back
   // ==========================================================================
   // Results arrive shifted to their binary point.
-  function signed [WB-1:0] sat_w;
-    input signed [ACCW-1:0] value;
-    begin
-      if (value > $signed({{(ACCW - WB + 1) {1'b0}}, {(WB - 1) {1'b1}}})) begin
-        sat_w = {1'b0, {(WB - 1) {1'b1}}};
-      end else if (value < -$signed({{(ACCW - WB) {1'b0}}, 1'b1, {(WB - 1) {1'b0}}})) begin
-        sat_w = {1'b1, {(WB - 1) {1'b0}}};
-      end else begin
-        sat_w = value[WB-1:0];
-      end
-    end
-  endfunction
+  `include "thm_ldl_sat.vh"
 
-  // the own term saturates below, as beta does
-  function signed [BW-1:0] sat_own;
+  // The own term saturates below, as beta does, and replaces its operand.
+  function signed [OWNW-1:0] sat_own;
     input signed [ACCW-1:0] value;
+    reg signed [BW-1:0] kept;
     begin
       if (value < -$signed({{(ACCW - BW) {1'b0}}, 1'b1, {(BW - 1) {1'b0}}})) begin
-        sat_own = {1'b1, {(BW - 1) {1'b0}}};
+        kept = {1'b1, {(BW - 1) {1'b0}}};
       end else begin
-        sat_own = value[BW-1:0];
+        kept = value[BW-1:0];
       end
+      sat_own = {{(OWNW - BW) {kept[BW-1]}}, kept};
     end
   endfunction
 
@@ -481,7 +473,6 @@ module thm_ldl_factor_store #(
           l_im[low_index(tag[5:3], tag[2:0])] <= sat_w(im);
         end
         OP_Q:    q_val[low_index(tag[5:3], tag[2:0])] <= re[QW-1:0];
-        OP_O:    o_val[tag[5:3]] <= sat_own(re);
         default: ;
       endcase
     end
@@ -586,23 +577,6 @@ module thm_ldl_factor_store #(
     end
   end
 
-  // entries of the lower triangle below row nl
-  function [LOWS-1:0] low_mask;
-    input [3:0] nl;
-    begin
-      case (nl)
-        4'd1: low_mask = 32'h0000000;
-        4'd2: low_mask = 32'h0000001;
-        4'd3: low_mask = 32'h0000007;
-        4'd4: low_mask = 32'h000003f;
-        4'd5: low_mask = 32'h00003ff;
-        4'd6: low_mask = 32'h0007fff;
-        4'd7: low_mask = 32'h01fffff;
-        default: low_mask = 32'hfffffff;
-      endcase
-    end
-  endfunction
-
   wire [LOWS-1:0] f_low_mask = low_mask(s_f_nl);
   wire [NLMAX-1:0] f_layer_mask = ~(8'hff << s_f_nl);
 
@@ -640,10 +614,16 @@ module thm_ldl_factor_store #(
       own_sel_reg[own_layer_reg] <= own_small;
       own_val[own_layer_reg] <= own_small ? {{(OWNW - PW) {1'b0}}, own_prior} : own_diff;
     end
+    if (s_done[0] && (s_tag0[9:6] == OP_O)) begin
+      own_val[s_tag0[5:3]] <= sat_own(s_re0);
+    end
+    if (s_done[1] && (s_tag1[9:6] == OP_O)) begin
+      own_val[s_tag1[5:3]] <= sat_own(s_re1);
+    end
   end
 
-  // emin = min of e'_k = e_k + 2 u_k, settled a cycle after the last
-  // pivot reciprocal or u, which the hand-off waits for
+  // emin = min of e'_k = e_k + 2 u_k. It settles a cycle after the last
+  // pivot reciprocal or u, which the hand-off waits for.
   reg     [5:0] emin_next;
   reg     [5:0] balanced;
   reg           emin_done_reg;
@@ -685,7 +665,7 @@ module thm_ldl_factor_store #(
       assign m_p[PW*entry+:PW] = p_val[entry];
       assign m_r[18*entry+:18] = r_val[entry];
       assign m_e[6*entry+:6] = e_val[entry];
-      assign m_own[BW*entry+:BW] = o_val[entry];
+      assign m_own[BW*entry+:BW] = own_val[entry][BW-1:0];
     end
     for (entry = 0; entry < LOWS; entry = entry + 1) begin : g_low_out
       assign m_q[QW*entry+:QW] = q_val[entry];

@@ -12,6 +12,7 @@ module thm_ldl_input (
     input  wire [  `THM_TK_W-1:0] s_gram_tok,
     input  wire [    `THM_TW-1:0] s_gram_n0,
     input  wire [ `THM_BEXPW-1:0] s_gram_bexp,
+    input  wire                   s_gram_cflag,
     input  wire                   s_var_valid,
     output wire                   s_var_ready,
     input  wire                   s_handoff,
@@ -25,6 +26,7 @@ module thm_ldl_input (
     output wire [  `THM_TK_W-1:0] m_tok,
     output wire [    `THM_TW-1:0] m_n0,
     output wire [ `THM_BEXPW-1:0] m_bexp,
+    output wire                   m_cflag,
     output wire [   `THM_NLW-1:0] m_nl,
     output wire                   m_pass,
     output wire [`THM_LAYERW-1:0] m_in_row,
@@ -37,6 +39,7 @@ module thm_ldl_input (
   reg  [ `THM_TK_W-1:0] tok_reg;
   reg  [          23:0] n0_reg;
   reg  [`THM_BEXPW-1:0] bexp_reg;
+  reg                   cflag_reg;
   reg  [           3:0] nl_reg;
   reg                   pass_reg;
 
@@ -118,10 +121,11 @@ module thm_ldl_input (
   // ==========================================================================
   always @(posedge clk) begin
     if (task_start) begin
-      tok_reg  <= s_gram_tok;
-      n0_reg   <= s_gram_n0;
+      tok_reg <= s_gram_tok;
+      n0_reg <= s_gram_n0;
       bexp_reg <= s_gram_bexp;
-      nl_reg   <= gram_nl;
+      cflag_reg <= s_gram_cflag;
+      nl_reg <= gram_nl;
       pass_reg <= s_gram_tok[`THM_TK_PASS];
     end
   end
@@ -133,6 +137,7 @@ module thm_ldl_input (
   assign m_tok         = tok_reg;
   assign m_n0          = n0_reg;
   assign m_bexp        = bexp_reg;
+  assign m_cflag       = cflag_reg;
   assign m_nl          = nl_reg;
   assign m_pass        = pass_reg;
   assign m_in_row      = in_row_reg;

@@ -33,7 +33,7 @@ module thm_ldl_issue (
     input  wire [                       `THM_NL-1:0] s_s_valid,
     input  wire [                       `THM_NL-1:0] s_beta_valid,
     input  wire [                       `THM_NL-1:0] s_rd_valid,
-    input  wire                                      s_u_valid,
+    input  wire                                      s_q_open,
     output wire                                      m_f_take,
     output wire                                      m_v_take,
     output wire                                      m_t_take,
@@ -99,7 +99,7 @@ module thm_ldl_issue (
     input [7:0] s_valid;
     input [7:0] beta_valid;
     input [7:0] rd_valid;
-    input u_valid;
+    input q_open;
     reg [2:0] term;
     begin
       term = 3'd0;
@@ -115,7 +115,7 @@ module thm_ldl_issue (
           term     = cidx + beat + 3'd1;
           op_ready = l_valid[low_index(row, row-3'd1)] & (zero | v_valid[low_index(term, cidx)]);
         end
-        OP_Q: op_ready = v_valid[low_index(row, cidx)] & u_valid;
+        OP_Q: op_ready = v_valid[low_index(row, cidx)] & q_open;
         OP_L: op_ready = t_valid[low_index(row, cidx)] & r_valid[cidx];
         OP_S: begin
           term     = row + beat + 3'd1;
@@ -149,7 +149,7 @@ module thm_ldl_issue (
   wire [3:0] t_beats = op_beats(s_t_kind, s_t_row, 3'd0, s_t_nl);
   wire [3:0] v_beats = op_beats(s_v_kind, s_v_row, s_v_cidx, s_f_nl);
 
-  // D(j + 1) is taken without waiting for its operands
+  // D(j + 1) is taken without waiting for its operands.
   wire f_ready = s_f_pending & (s_f_wait | op_ready(
       s_f_kind,
       s_f_row,
@@ -168,7 +168,7 @@ module thm_ldl_issue (
       s_s_valid,
       s_beta_valid,
       s_rd_valid,
-      s_u_valid
+      s_q_open
   ));
   wire v_ready = s_v_pending & op_ready(
       s_v_kind,
@@ -188,7 +188,7 @@ module thm_ldl_issue (
       s_s_valid,
       s_beta_valid,
       s_rd_valid,
-      s_u_valid
+      s_q_open
   );
   wire t_ready = s_t_pending & op_ready(
       s_t_kind,
@@ -208,7 +208,7 @@ module thm_ldl_issue (
       s_s_valid,
       s_beta_valid,
       s_rd_valid,
-      s_u_valid
+      s_q_open
   );
 
   // ==========================================================================
@@ -359,7 +359,7 @@ module thm_ldl_issue (
           s_s_valid,
           s_beta_valid,
           s_rd_valid,
-          s_u_valid
+          s_q_open
       );
       wire issue_last = issue & (beat == last);
 
@@ -409,7 +409,7 @@ module thm_ldl_issue (
     end
   endgenerate
 
-  // a q entry taken but not yet issued holds the hand-off back
+  // A q entry taken but not yet issued holds the hand-off back.
   assign m_q_waiting = |lane_q;
 
 endmodule

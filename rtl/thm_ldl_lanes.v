@@ -169,7 +169,7 @@ module thm_ldl_lanes (
           .m_im        (im)
       );
 
-      // covariance kinds sit above every kind of the other programs but OP_O
+      // Covariance kinds sit above every kind of the other programs but OP_O.
       assign m_c_done[lane]           = done & (tag[9:6] >= OP_CD) & (tag[9:6] != OP_O);
       assign m_tag[CTAGW*lane+:CTAGW] = tag;
       assign m_re[ACCW*lane+:ACCW]    = re;
@@ -188,8 +188,6 @@ module thm_ldl_lanes (
       end
     end
   endgenerate
-
-  // ==========================================================================
 
   // ==========================================================================
   // Multiplier activity

@@ -7,17 +7,17 @@ module thm_ldl_layer_exp #(
     parameter TAW = 21,
     parameter PW  = 23
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           s_clear,
-    input  wire [           `THM_NLW-1:0] s_nl,
-    input  wire [            `THM_TW-1:0] s_n0,
-    input  wire [        `THM_NL*TAW-1:0] s_diag,
-    input  wire [            `THM_NL-1:0] s_diag_valid,
-    input  wire [         `THM_NL*PW-1:0] s_p,
-    input  wire [            `THM_NL-1:0] s_p_valid,
-    output wire [`THM_NL*`THM_LDL_UW-1:0] m_u,
-    output wire                           m_valid
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          s_clear,
+    input  wire [          `THM_NLW-1:0] s_nl,
+    input  wire [           `THM_TW-1:0] s_n0,
+    input  wire [       `THM_NL*TAW-1:0] s_diag,
+    input  wire [           `THM_NL-1:0] s_diag_valid,
+    input  wire [        `THM_NL*PW-1:0] s_p,
+    input  wire [           `THM_NL-1:0] s_p_valid,
+    output wire [`THM_NL*`THM_LEXPW-1:0] m_u,
+    output wire                          m_valid
 );
 
   localparam NLMAX = 8;
@@ -56,7 +56,7 @@ module thm_ldl_layer_exp #(
   reg a_valid_reg;
   reg [4:0] m_val[0:NLMAX-1];
   reg signed [AW-1:0] sum_reg;
-  reg [`THM_LDL_UW-1:0] u_val[0:NLMAX-1];
+  reg [`THM_LEXPW-1:0] u_val[0:NLMAX-1];
 
   wire [2:0] layer = scan_reg[2:0];
   wire signed [TAW-1:0] diag = s_diag[TAW*layer+:TAW];
@@ -116,11 +116,11 @@ module thm_ldl_layer_exp #(
   // Exponents
   // ==========================================================================
   // u_k = min(floor((E - m_k) / 2), 6), with E = msb(largest Tw_kk + rnd(N0~, 3))
-  wire       [            4:0] top = msb_of(sum_reg);
-  reg        [`THM_LDL_UW-1:0] u_next                [0:NLMAX-1];
-  reg signed [            6:0] excess;
-  reg signed [            6:0] half_excess;
-  integer                      k;
+  wire       [           4:0] top = msb_of(sum_reg);
+  reg        [`THM_LEXPW-1:0] u_next                [0:NLMAX-1];
+  reg signed [           6:0] excess;
+  reg signed [           6:0] half_excess;
+  integer                     k;
 
   always @(*) begin
     excess      = 7'sd0;
@@ -129,11 +129,11 @@ module thm_ldl_layer_exp #(
       excess      = $signed({2'b00, top}) - $signed({2'b00, m_val[k]});
       half_excess = excess >>> 1;
       if (k >= s_nl) begin
-        u_next[k] = {`THM_LDL_UW{1'b0}};
+        u_next[k] = {`THM_LEXPW{1'b0}};
       end else if (half_excess > U_MAX) begin
-        u_next[k] = U_MAX[`THM_LDL_UW-1:0];
+        u_next[k] = U_MAX[`THM_LEXPW-1:0];
       end else begin
-        u_next[k] = half_excess[`THM_LDL_UW-1:0];
+        u_next[k] = half_excess[`THM_LEXPW-1:0];
       end
     end
   end
@@ -150,7 +150,7 @@ module thm_ldl_layer_exp #(
 
   generate
     for (entry = 0; entry < NLMAX; entry = entry + 1) begin : g_out
-      assign m_u[`THM_LDL_UW*entry+:`THM_LDL_UW] = u_val[entry];
+      assign m_u[`THM_LEXPW*entry+:`THM_LEXPW] = u_val[entry];
     end
   endgenerate
 

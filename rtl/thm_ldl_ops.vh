@@ -68,6 +68,23 @@
     end
   endfunction
 
+  // entries of the lower triangle below row nl
+  function [31:0] low_mask;
+    input [3:0] nl;
+    begin
+      case (nl)
+        4'd1: low_mask = 32'h0000000;
+        4'd2: low_mask = 32'h0000001;
+        4'd3: low_mask = 32'h0000007;
+        4'd4: low_mask = 32'h000003f;
+        4'd5: low_mask = 32'h00003ff;
+        4'd6: low_mask = 32'h0007fff;
+        4'd7: low_mask = 32'h01fffff;
+        default: low_mask = 32'hfffffff;
+      endcase
+    end
+  endfunction
+
   // upper triangle with its diagonal, 36 entries in 64
   function [5:0] up_index;
     input [2:0] row;

@@ -1,63 +1,84 @@
 // ============================================================================
-// thm_ldl_out.v : LDL parameter sets, parameter words and Solve token
+// thm_ldl_out.v : LDL parameter sets and words, Solve token, COV errors
 // ============================================================================
 `include "thm_defs.vh"
 
 module thm_ldl_out #(
     parameter SETS = 3
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           s_handoff,
-    input  wire                           s_f_active,
-    input  wire                           s_pfree,
-    input  wire [           `THM_NLW-1:0] s_f_nl,
-    input  wire                           s_t_active,
-    input  wire [           `THM_NLW-1:0] s_t_nl,
-    input  wire [      `THM_LDL_LOWS-1:0] s_l_valid,
-    input  wire [       `THM_LDL_UPS-1:0] s_ta_valid,
-    input  wire [            `THM_NL-1:0] s_beta_valid,
-    input  wire [            `THM_NL-1:0] s_rb_valid,
-    input  wire [            `THM_NL-1:0] s_pp_valid,
-    input  wire                           s_t_flag,
-    input  wire                           s_t_flag_now,
-    input  wire [         `THM_RCPEW-1:0] s_t_emin,
-    output wire [     `THM_LDL_LOWAW-1:0] m_fw_low,
-    output wire [      `THM_LDL_UPAW-1:0] m_fw_up,
-    input  wire [        `THM_LDL_WB-1:0] s_fw_l_re,
-    input  wire [        `THM_LDL_WB-1:0] s_fw_l_im,
-    input  wire [       `THM_LDL_TAW-1:0] s_fw_ta_re,
-    input  wire [       `THM_LDL_TAW-1:0] s_fw_ta_im,
-    output wire [        `THM_LAYERW-1:0] m_tw_layer,
-    input  wire [          `THM_RCPW-1:0] s_tw_dm,
-    input  wire [        `THM_LDL_BW-1:0] s_tw_beta,
-    input  wire [          `THM_RCPW-1:0] s_tw_rb,
-    input  wire [         `THM_RCPEW-1:0] s_tw_eb,
-    input  wire [        `THM_LDL_UW-1:0] s_tw_u,
-    input  wire [`THM_NL*`THM_LDL_UW-1:0] s_f_u,
-    input  wire                           s_u_valid,
-    output wire                           m_factor_flag,
-    output wire                           m_factor_done,
-    input  wire [          `THM_TK_W-1:0] s_f_tok,
-    input  wire [         `THM_BEXPW-1:0] s_f_bexp,
-    output wire [        `THM_LAYERW-1:0] m_sinr_layer,
-    input  wire [       `THM_LDL_PPW-1:0] s_sinr_prod,
-    input  wire [         `THM_RCPEW-1:0] s_sinr_eden,
-    input  wire                           s_sinr_den_zero,
-    input  wire [        `THM_LDL_BW-1:0] s_sinr_beta,
-    input  wire [        `THM_LDL_UW-1:0] s_sinr_u,
-    output wire                           m_par_we,
-    output wire [         `THM_PSETW-1:0] m_par_set,
-    output wire [         `THM_PARAW-1:0] m_par_addr,
-    output wire [          `THM_PARW-1:0] m_par_data,
-    output wire                           m_tok_valid,
-    input  wire                           m_tok_ready,
-    output wire [          `THM_SK_W-1:0] m_tok_data,
-    output wire                           m_token_fire
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          s_handoff,
+    input  wire                          s_f_active,
+    input  wire                          s_pfree,
+    input  wire [          `THM_NLW-1:0] s_f_nl,
+    input  wire                          s_f_cflag,
+    input  wire                          s_t_active,
+    input  wire [          `THM_NLW-1:0] s_t_nl,
+    output wire                          m_tok_cflag,
+    input  wire [     `THM_LDL_LOWS-1:0] s_l_valid,
+    input  wire [      `THM_LDL_UPS-1:0] s_ta_valid,
+    input  wire [           `THM_NL-1:0] s_beta_valid,
+    input  wire [           `THM_NL-1:0] s_rb_valid,
+    input  wire [           `THM_NL-1:0] s_pp_valid,
+    input  wire                          s_t_flag,
+    input  wire                          s_t_flag_now,
+    input  wire [        `THM_RCPEW-1:0] s_t_emin,
+    output wire [    `THM_LDL_LOWAW-1:0] m_fw_low,
+    output wire [     `THM_LDL_UPAW-1:0] m_fw_up,
+    input  wire [       `THM_LDL_WB-1:0] s_fw_l_re,
+    input  wire [       `THM_LDL_WB-1:0] s_fw_l_im,
+    input  wire [      `THM_LDL_TAW-1:0] s_fw_ta_re,
+    input  wire [      `THM_LDL_TAW-1:0] s_fw_ta_im,
+    output wire [       `THM_LAYERW-1:0] m_tw_layer,
+    input  wire [         `THM_RCPW-1:0] s_tw_dm,
+    input  wire [       `THM_LDL_BW-1:0] s_tw_beta,
+    input  wire [         `THM_RCPW-1:0] s_tw_rb,
+    input  wire [        `THM_RCPEW-1:0] s_tw_eb,
+    input  wire [        `THM_LEXPW-1:0] s_tw_u,
+    input  wire [`THM_NL*`THM_LEXPW-1:0] s_f_u,
+    input  wire                          s_u_valid,
+    output wire                          m_factor_flag,
+    output wire                          m_factor_done,
+    input  wire [         `THM_TK_W-1:0] s_f_tok,
+    input  wire [        `THM_BEXPW-1:0] s_f_bexp,
+    output wire [       `THM_LAYERW-1:0] m_sinr_layer,
+    input  wire [      `THM_LDL_PPW-1:0] s_sinr_prod,
+    input  wire [        `THM_RCPEW-1:0] s_sinr_eden,
+    input  wire                          s_sinr_den_zero,
+    input  wire [       `THM_LDL_BW-1:0] s_sinr_beta,
+    input  wire [        `THM_LEXPW-1:0] s_sinr_u,
+    output wire                          m_par_we,
+    output wire [        `THM_PSETW-1:0] m_par_set,
+    output wire [        `THM_PARAW-1:0] m_par_addr,
+    output wire [         `THM_PARW-1:0] m_par_data,
+    output wire                          m_tok_valid,
+    input  wire                          m_tok_ready,
+    output wire [         `THM_SK_W-1:0] m_tok_data,
+    input  wire                          s_cov_valid,
+    input  wire                          s_cov_ready,
+    input  wire                          s_cov_err,
+    input  wire                          s_cov_last,
+    output wire                          m_token_fire
 );
 
   localparam BW = `THM_LDL_BW;
   localparam PPW = `THM_LDL_PPW;
+
+  // ==========================================================================
+  // Covariance flag
+  // ==========================================================================
+  // The covariance flag of an IRC task arrives with T~_w and flags the
+  // segment whatever its own pivots.
+  reg t_cflag_reg;
+
+  always @(posedge clk) begin
+    if (s_handoff) begin
+      t_cflag_reg <= s_f_cflag;
+    end
+  end
+
+  assign m_tok_cflag = t_cflag_reg;
 
   // ==========================================================================
   // Parameter sets
@@ -124,6 +145,8 @@ module thm_ldl_out #(
   // ==========================================================================
   // SINR and Solve token
   // ==========================================================================
+  wire [`THM_SK_W-1:0] tok_data;
+
   thm_ldl_token #(
       .BW (BW),
       .PPW(PPW)
@@ -149,8 +172,24 @@ module thm_ldl_out #(
       .s_sinr_u       (s_sinr_u),
       .m_tok_valid    (m_tok_valid),
       .m_tok_ready    (m_tok_ready),
-      .m_tok_data     (m_tok_data),
+      .m_tok_data     (tok_data),
       .m_fire         (m_token_fire)
+  );
+
+  // ==========================================================================
+  // COV read errors
+  // ==========================================================================
+  thm_ldl_errq u_errq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_cov_valid(s_cov_valid),
+      .s_cov_ready(s_cov_ready),
+      .s_cov_err  (s_cov_err),
+      .s_cov_last (s_cov_last),
+      .s_tok_data (tok_data),
+      .m_tok_valid(m_tok_valid),
+      .m_tok_ready(m_tok_ready),
+      .m_tok_data (m_tok_data)
   );
 
 endmodule

@@ -171,7 +171,7 @@ module thm_ldl_rq (
       .m_e    (m_e)
   );
 
-  // covariance results carry a tag of their own, context and pivot
+  // Covariance results carry a tag of their own, context and pivot.
   reg [5:0] cov_tag_reg;
 
   always @(posedge clk) begin

@@ -112,6 +112,12 @@ module thm_ldl_sched (
   // ==========================================================================
   // Issue
   // ==========================================================================
+  // The tail reads q from the factor store, so the q operations of the next
+  // task wait until every S of the tail has its result.
+  wire [`THM_NL-1:0] t_layer_mask = ~(8'hff << s_t_nl);
+  wire               tail_q_done = (s_s_valid & t_layer_mask) == t_layer_mask;
+  wire               q_open = s_u_valid & (~s_t_active | tail_q_done);
+
   thm_ldl_issue u_issue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -142,7 +148,7 @@ module thm_ldl_sched (
       .s_s_valid   (s_s_valid),
       .s_beta_valid(s_beta_valid),
       .s_rd_valid  (s_rd_valid),
-      .s_u_valid   (s_u_valid),
+      .s_q_open    (q_open),
       .m_f_take    (f_take),
       .m_v_take    (v_take),
       .m_t_take    (t_take),

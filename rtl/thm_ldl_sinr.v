@@ -10,7 +10,7 @@ module thm_ldl_sinr (
     input  wire [ `THM_LAYERW-1:0] s_layer,
     input  wire [`THM_LDL_PPW-1:0] s_prod,
     input  wire [  `THM_RCPEW-1:0] s_emin,
-    input  wire [ `THM_LDL_UW-1:0] s_u,
+    input  wire [  `THM_LEXPW-1:0] s_u,
     input  wire [  `THM_RCPEW-1:0] s_eden,
     input  wire                    s_den_zero,
     input  wire                    s_dead,

@@ -25,7 +25,6 @@ module thm_ldl_store #(
     input  wire        [                    `THM_VARSW-1:0] s_var_data,
     input  wire                                             s_prior_done,
     input  wire                                             s_handoff,
-    input  wire                                             s_late,
     input  wire        [                      `THM_NLW-1:0] s_f_nl,
     input  wire        [                       `THM_TW-1:0] s_f_n0,
     input  wire        [                       `THM_TW-1:0] s_t_n0,
@@ -84,15 +83,15 @@ module thm_ldl_store #(
     output wire        [                            BW-1:0] m_tw_beta,
     output wire        [                     `THM_RCPW-1:0] m_tw_rb,
     output wire        [                    `THM_RCPEW-1:0] m_tw_eb,
-    output wire        [                   `THM_LDL_UW-1:0] m_tw_u,
-    output wire        [           `THM_NL*`THM_LDL_UW-1:0] m_f_u,
+    output wire        [                    `THM_LEXPW-1:0] m_tw_u,
+    output wire        [            `THM_NL*`THM_LEXPW-1:0] m_f_u,
     output wire                                             m_u_valid,
     input  wire        [                   `THM_LAYERW-1:0] s_sinr_layer,
     output wire        [                           PPW-1:0] m_sinr_prod,
     output wire        [                    `THM_RCPEW-1:0] m_sinr_eden,
     output wire                                             m_sinr_den_zero,
     output wire        [                            BW-1:0] m_sinr_beta,
-    output wire        [                   `THM_LDL_UW-1:0] m_sinr_u,
+    output wire        [                    `THM_LEXPW-1:0] m_sinr_u,
     output wire        [                  `THM_LDL_UPS-1:0] m_ta_valid,
     output wire        [                       `THM_NL-1:0] m_rs_valid,
     output wire        [                       `THM_NL-1:0] m_p_valid,
@@ -144,7 +143,7 @@ module thm_ldl_store #(
   wire [              `THM_LDL_LOWS*QW-1:0] q_all;
   wire [                 `THM_LDL_LOWS-1:0] q_valid;
   wire                                      f_flag;
-  wire [           `THM_NL*`THM_LDL_UW-1:0] u_all;
+  wire [            `THM_NL*`THM_LEXPW-1:0] u_all;
   wire [                    `THM_NL*BW-1:0] own_all;
 
   thm_ldl_factor_store #(
@@ -258,7 +257,6 @@ module thm_ldl_store #(
       .clk            (clk),
       .rst_n          (rst_n),
       .s_handoff      (s_handoff),
-      .s_late         (s_late),
       .s_f_nl         (s_f_nl),
       .s_t_n0         (s_t_n0),
       .s_p            (p_all),

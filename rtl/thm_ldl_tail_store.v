@@ -17,14 +17,13 @@ module thm_ldl_tail_store #(
     input  wire                                             clk,
     input  wire                                             rst_n,
     input  wire                                             s_handoff,
-    input  wire                                             s_late,
     input  wire        [                      `THM_NLW-1:0] s_f_nl,
     input  wire        [                       `THM_TW-1:0] s_t_n0,
     input  wire        [                    `THM_NL*PW-1:0] s_p,
     input  wire        [             `THM_NL*`THM_RCPW-1:0] s_r,
     input  wire        [            `THM_NL*`THM_RCPEW-1:0] s_e,
     input  wire        [                    `THM_RCPEW-1:0] s_emin,
-    input  wire        [           `THM_NL*`THM_LDL_UW-1:0] s_u,
+    input  wire        [            `THM_NL*`THM_LEXPW-1:0] s_u,
     input  wire        [                    `THM_NL*BW-1:0] s_own,
     input  wire        [              `THM_LDL_LOWS*QW-1:0] s_q,
     input  wire        [                 `THM_LDL_LOWS-1:0] s_q_valid,
@@ -63,13 +62,13 @@ module thm_ldl_tail_store #(
     output wire        [                            BW-1:0] m_tw_beta,
     output wire        [                     `THM_RCPW-1:0] m_tw_rb,
     output wire        [                    `THM_RCPEW-1:0] m_tw_eb,
-    output wire        [                   `THM_LDL_UW-1:0] m_tw_u,
+    output wire        [                    `THM_LEXPW-1:0] m_tw_u,
     input  wire        [                   `THM_LAYERW-1:0] s_sinr_layer,
     output wire        [                           PPW-1:0] m_sinr_prod,
     output wire        [                    `THM_RCPEW-1:0] m_sinr_eden,
     output wire                                             m_sinr_den_zero,
     output wire        [                            BW-1:0] m_sinr_beta,
-    output wire        [                   `THM_LDL_UW-1:0] m_sinr_u,
+    output wire        [                    `THM_LEXPW-1:0] m_sinr_u,
     output wire                                             m_tdm_valid,
     output wire        [                 `THM_LDL_LOWS-1:0] m_tq_valid,
     output wire        [                       `THM_NL-1:0] m_s_valid,
@@ -90,31 +89,28 @@ module thm_ldl_tail_store #(
   // ==========================================================================
   // Tail context
   // ==========================================================================
-  reg        [         QW-1:0] tq_val         [ 0:LOWS-1];
-  reg        [       LOWS-1:0] tq_valid_reg;
-  reg        [         PW-1:0] tp_val         [0:NLMAX-1];
-  reg        [           17:0] tdm_val        [0:NLMAX-1];
-  reg        [`THM_LDL_UW-1:0] tu_val         [0:NLMAX-1];
-  reg signed [         BW-1:0] o_val          [0:NLMAX-1];
-  reg        [            5:0] t_emin_reg;
-  reg                          tdm_valid_reg;
+  reg        [      LOWS-1:0] tq_valid_reg;
+  reg        [        PW-1:0] tp_val         [0:NLMAX-1];
+  reg        [          17:0] tdm_val        [0:NLMAX-1];
+  reg        [`THM_LEXPW-1:0] tu_val         [0:NLMAX-1];
+  reg signed [        BW-1:0] o_val          [0:NLMAX-1];
+  reg        [           5:0] t_emin_reg;
+  reg                         tdm_valid_reg;
 
-  reg        [         QW-1:0] s_val          [0:NLMAX-1];
-  reg        [      NLMAX-1:0] s_valid_reg;
-  reg        [         QW-1:0] sr_val         [0:NLMAX-1];
-  reg        [      NLMAX-1:0] sr_valid_reg;
-  reg signed [         BW-1:0] beta_val       [0:NLMAX-1];
-  reg        [      NLMAX-1:0] beta_valid_reg;
-  reg        [       DENW-1:0] den_val        [0:NLMAX-1];
-  reg        [           17:0] rb_val         [0:NLMAX-1];
-  reg        [            5:0] eb_val         [0:NLMAX-1];
-  reg        [      NLMAX-1:0] rb_valid_reg;
-  reg        [           17:0] rd_val         [0:NLMAX-1];
-  reg        [            5:0] ed_val         [0:NLMAX-1];
-  reg        [      NLMAX-1:0] rd_valid_reg;
-  reg        [        PPW-1:0] pp_val         [0:NLMAX-1];
-  reg        [      NLMAX-1:0] pp_valid_reg;
-  reg                          t_flag_reg;
+  reg        [        QW-1:0] s_val          [0:NLMAX-1];
+  reg        [     NLMAX-1:0] s_valid_reg;
+  reg signed [        BW-1:0] beta_val       [0:NLMAX-1];
+  reg        [     NLMAX-1:0] beta_valid_reg;
+  reg        [      DENW-1:0] den_val        [0:NLMAX-1];
+  reg        [          17:0] rb_val         [0:NLMAX-1];
+  reg        [           5:0] eb_val         [0:NLMAX-1];
+  reg        [     NLMAX-1:0] rb_valid_reg;
+  reg        [          17:0] rd_val         [0:NLMAX-1];
+  reg        [           5:0] ed_val         [0:NLMAX-1];
+  reg        [     NLMAX-1:0] rd_valid_reg;
+  reg        [       PPW-1:0] pp_val         [0:NLMAX-1];
+  reg        [     NLMAX-1:0] pp_valid_reg;
+  reg                         t_flag_reg;
 
   function [17:0] round_down;
     input [17:0] value;
@@ -144,10 +140,10 @@ module thm_ldl_tail_store #(
   // dm_j = rnd(r_j, e'_j - emin), with e'_j = e_j + 2 u_j
   function [5:0] balanced_gap;
     input [5:0] e;
-    input [`THM_LDL_UW-1:0] u;
+    input [`THM_LEXPW-1:0] u;
     input [5:0] emin;
     begin
-      balanced_gap = e + {u[`THM_LDL_UW-1], u, 1'b0} - emin;
+      balanced_gap = e + {u[`THM_LEXPW-1], u, 1'b0} - emin;
     end
   endfunction
 
@@ -158,10 +154,10 @@ module thm_ldl_tail_store #(
       t_emin_reg <= s_emin;
       for (h = 0; h < NLMAX; h = h + 1) begin
         tp_val[h] <= s_p[PW*h+:PW];
-        tu_val[h] <= s_u[`THM_LDL_UW*h+:`THM_LDL_UW];
+        tu_val[h] <= s_u[`THM_LEXPW*h+:`THM_LEXPW];
         o_val[h] <= s_own[BW*h+:BW];
         tdm_val[h] <= (h < s_f_nl) ? round_down(
-            s_r[18*h+:18], balanced_gap(s_e[6*h+:6], s_u[`THM_LDL_UW*h+:`THM_LDL_UW], s_emin)
+            s_r[18*h+:18], balanced_gap(s_e[6*h+:6], s_u[`THM_LEXPW*h+:`THM_LEXPW], s_emin)
         ) : 18'd0;
       end
     end
@@ -173,7 +169,7 @@ module thm_ldl_tail_store #(
   // p'_k = p_k 2^(2 u_k + 4), below 2^26
   function [WB-1:0] prior_balanced;
     input [PW-1:0] prior;
-    input [`THM_LDL_UW-1:0] u;
+    input [`THM_LEXPW-1:0] u;
     reg [4:0] shift;
     begin
       shift          = {u, 1'b0} + 5'd4;
@@ -200,31 +196,35 @@ module thm_ldl_tail_store #(
 
       reg        [   4:0] ia;
       reg        [   2:0] term;
+      reg        [QW-1:0] other_terms;
 
       always @(*) begin
-        a_re       = {WB{1'b0}};
-        b_re       = {WB{1'b0}};
-        init_re    = {IW{1'b0}};
-        init_scale = INIT_PLAIN;
-        shift      = 6'd0;
-        neg        = 1'b0;
-        ia         = 5'd0;
-        term       = 3'd0;
+        other_terms = {QW{1'b0}};
+        a_re        = {WB{1'b0}};
+        b_re        = {WB{1'b0}};
+        init_re     = {IW{1'b0}};
+        init_scale  = INIT_PLAIN;
+        shift       = 6'd0;
+        neg         = 1'b0;
+        ia          = 5'd0;
+        term        = 3'd0;
         case (kind)
           OP_S: begin
             term       = row + beat + 3'd1;
             ia         = low_index(term, row);
-            a_re       = {1'b0, tq_val[ia]};
+            a_re       = {1'b0, s_q[QW*ia+:QW]};
             b_re       = {{(WB - 18) {1'b0}}, tdm_val[term]};
             init_re    = {{(IW - 18) {1'b0}}, tdm_val[row]};
             init_scale = INIT_S;
           end
+          // S''_k = S_k - 2 dm_k is formed on the read.
           OP_B: begin
-            a_re    = prior_balanced(tp_val[row], tu_val[row]);
-            b_re    = {1'b0, sr_val[row]};
-            shift   = t_emin_reg + 6'd2;
-            neg     = 1'b1;
-            init_re = {{(IW - BW) {o_val[row][BW-1]}}, o_val[row]};
+            other_terms = s_val[row] - {{(QW - 19) {1'b0}}, tdm_val[row], 1'b0};
+            a_re        = prior_balanced(tp_val[row], tu_val[row]);
+            b_re        = {1'b0, other_terms};
+            shift       = t_emin_reg + 6'd2;
+            neg         = 1'b1;
+            init_re     = {{(IW - BW) {o_val[row][BW-1]}}, o_val[row]};
           end
           OP_N: begin
             a_re = {{(WB - 24) {1'b0}}, s_t_n0};
@@ -261,66 +261,29 @@ module thm_ldl_tail_store #(
   endfunction
 
   task store_result;
-    input [TAGW-1:0] tag;
+    input [3:0] kind;
+    input [2:0] row;
     input signed [ACCW-1:0] re;
     begin
-      case (tag[9:6])
-        OP_Q: begin
-          if (s_handoff || s_late) begin
-            tq_val[low_index(tag[5:3], tag[2:0])] <= re[QW-1:0];
-          end
-        end
-        OP_S:    s_val[tag[5:3]] <= re[QW-1:0];
-        OP_B:    beta_val[tag[5:3]] <= sat_beta(re);
-        OP_N:    den_val[tag[5:3]] <= re[DENW-1:0];
-        OP_M:    pp_val[tag[5:3]] <= re[PPW-1:0];
+      case (kind)
+        OP_S:    s_val[row] <= re[QW-1:0];
+        OP_B:    beta_val[row] <= sat_beta(re);
+        OP_N:    den_val[row] <= re[DENW-1:0];
+        OP_M:    pp_val[row] <= re[PPW-1:0];
         default: ;
       endcase
     end
   endtask
 
-  integer u;
+  // The tail stores one result per layer.
+  wire unused_column = ^{s_tag0[2:0], s_tag1[2:0]};
 
   always @(posedge clk) begin
-    // q copy at the hand-off
-    if (s_handoff) begin
-      for (u = 0; u < LOWS; u = u + 1) begin
-        tq_val[u] <= s_q[QW*u+:QW];
-      end
-    end
     if (s_done[0]) begin
-      store_result(s_tag0, s_re0);
+      store_result(s_tag0[9:6], s_tag0[5:3], s_re0);
     end
     if (s_done[1]) begin
-      store_result(s_tag1, s_re1);
-    end
-  end
-
-  // S''_k = S_k - 2 dm_k for beta, a cycle after S_k. Both lanes can write
-  // an S in the same cycle.
-  wire [1:0] s_done_now = {s_done[1] && (s_tag1[9:6] == OP_S), s_done[0] && (s_tag0[9:6] == OP_S)};
-  reg [1:0] sr_new_reg;
-  reg [2:0] sr_row_reg[0:1];
-  reg [QW-1:0] sr_sum_reg[0:1];
-
-  always @(posedge clk) begin
-    if (!rst_n || s_handoff) begin
-      sr_new_reg <= 2'b00;
-    end else begin
-      sr_new_reg <= s_done_now;
-    end
-  end
-
-  always @(posedge clk) begin
-    sr_row_reg[0] <= s_tag0[5:3];
-    sr_row_reg[1] <= s_tag1[5:3];
-    sr_sum_reg[0] <= s_re0[QW-1:0];
-    sr_sum_reg[1] <= s_re1[QW-1:0];
-    if (sr_new_reg[0]) begin
-      sr_val[sr_row_reg[0]] <= sr_sum_reg[0] - {{(QW - 19) {1'b0}}, tdm_val[sr_row_reg[0]], 1'b0};
-    end
-    if (sr_new_reg[1]) begin
-      sr_val[sr_row_reg[1]] <= sr_sum_reg[1] - {{(QW - 19) {1'b0}}, tdm_val[sr_row_reg[1]], 1'b0};
+      store_result(s_tag1[9:6], s_tag1[5:3], s_re1);
     end
   end
 
@@ -353,7 +316,6 @@ module thm_ldl_tail_store #(
       tdm_valid_reg  <= 1'b0;
       tq_valid_reg   <= {LOWS{1'b0}};
       s_valid_reg    <= {NLMAX{1'b0}};
-      sr_valid_reg   <= {NLMAX{1'b0}};
       beta_valid_reg <= {NLMAX{1'b0}};
       rb_valid_reg   <= {NLMAX{1'b0}};
       rd_valid_reg   <= {NLMAX{1'b0}};
@@ -363,7 +325,6 @@ module thm_ldl_tail_store #(
       tdm_valid_reg  <= 1'b1;
       tq_valid_reg   <= s_q_valid | s_q_set;
       s_valid_reg    <= {NLMAX{1'b0}};
-      sr_valid_reg   <= {NLMAX{1'b0}};
       beta_valid_reg <= {NLMAX{1'b0}};
       rb_valid_reg   <= {NLMAX{1'b0}};
       rd_valid_reg   <= {NLMAX{1'b0}};
@@ -372,7 +333,6 @@ module thm_ldl_tail_store #(
     end else begin
       tq_valid_reg   <= tq_valid_reg | s_tq_set;
       s_valid_reg    <= s_valid_reg | s_s_set;
-      sr_valid_reg   <= s_valid_reg;
       beta_valid_reg <= beta_valid_reg | s_beta_set;
       pp_valid_reg   <= pp_valid_reg | s_pp_set;
       if (s_recip_valid && s_recip_kind == RQ_DEN) begin
@@ -407,8 +367,7 @@ module thm_ldl_tail_store #(
 
   assign m_tdm_valid     = tdm_valid_reg;
   assign m_tq_valid      = tq_valid_reg;
-  // den waits with beta for S''
-  assign m_s_valid       = sr_valid_reg;
+  assign m_s_valid       = s_valid_reg;
   assign m_beta_valid    = beta_valid_reg;
   assign m_rd_valid      = rd_valid_reg;
   assign m_rb_valid      = rb_valid_reg;

@@ -25,7 +25,7 @@ module thm_ldl_token #(
     input  wire [ `THM_RCPEW-1:0] s_sinr_eden,
     input  wire                   s_sinr_den_zero,
     input  wire [         BW-1:0] s_sinr_beta,
-    input  wire [`THM_LDL_UW-1:0] s_sinr_u,
+    input  wire [ `THM_LEXPW-1:0] s_sinr_u,
     output wire                   m_tok_valid,
     input  wire                   m_tok_ready,
     output reg  [  `THM_SK_W-1:0] m_tok_data,

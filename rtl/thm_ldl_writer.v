@@ -4,43 +4,43 @@
 `include "thm_defs.vh"
 
 module thm_ldl_writer (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           s_handoff,
-    input  wire                           s_acquire,
-    input  wire                           s_token_fire,
-    input  wire [           `THM_NLW-1:0] s_f_nl,
-    input  wire [           `THM_NLW-1:0] s_t_nl,
-    input  wire [         `THM_PSETW-1:0] s_f_set,
-    input  wire [         `THM_PSETW-1:0] s_t_set,
-    input  wire [      `THM_LDL_LOWS-1:0] s_l_valid,
-    input  wire [       `THM_LDL_UPS-1:0] s_ta_valid,
-    input  wire [            `THM_NL-1:0] s_beta_valid,
-    input  wire [            `THM_NL-1:0] s_rb_valid,
-    input  wire                           s_t_flag,
-    input  wire [         `THM_RCPEW-1:0] s_t_emin,
-    output wire [     `THM_LDL_LOWAW-1:0] m_fw_low,
-    output wire [      `THM_LDL_UPAW-1:0] m_fw_up,
-    input  wire [        `THM_LDL_WB-1:0] s_fw_l_re,
-    input  wire [        `THM_LDL_WB-1:0] s_fw_l_im,
-    input  wire [       `THM_LDL_TAW-1:0] s_fw_ta_re,
-    input  wire [       `THM_LDL_TAW-1:0] s_fw_ta_im,
-    output wire [        `THM_LAYERW-1:0] m_tw_layer,
-    input  wire [          `THM_RCPW-1:0] s_tw_dm,
-    input  wire [        `THM_LDL_BW-1:0] s_tw_beta,
-    input  wire [          `THM_RCPW-1:0] s_tw_rb,
-    input  wire [         `THM_RCPEW-1:0] s_tw_eb,
-    input  wire [        `THM_LDL_UW-1:0] s_tw_u,
-    input  wire [`THM_NL*`THM_LDL_UW-1:0] s_f_u,
-    input  wire                           s_u_valid,
-    output reg                            m_factor_flag,
-    output wire                           m_factor_done,
-    output wire                           m_tail_done,
-    output wire                           m_tail_go,
-    output reg                            m_par_we,
-    output reg  [         `THM_PSETW-1:0] m_par_set,
-    output reg  [         `THM_PARAW-1:0] m_par_addr,
-    output reg  [          `THM_PARW-1:0] m_par_data
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          s_handoff,
+    input  wire                          s_acquire,
+    input  wire                          s_token_fire,
+    input  wire [          `THM_NLW-1:0] s_f_nl,
+    input  wire [          `THM_NLW-1:0] s_t_nl,
+    input  wire [        `THM_PSETW-1:0] s_f_set,
+    input  wire [        `THM_PSETW-1:0] s_t_set,
+    input  wire [     `THM_LDL_LOWS-1:0] s_l_valid,
+    input  wire [      `THM_LDL_UPS-1:0] s_ta_valid,
+    input  wire [           `THM_NL-1:0] s_beta_valid,
+    input  wire [           `THM_NL-1:0] s_rb_valid,
+    input  wire                          s_t_flag,
+    input  wire [        `THM_RCPEW-1:0] s_t_emin,
+    output wire [    `THM_LDL_LOWAW-1:0] m_fw_low,
+    output wire [     `THM_LDL_UPAW-1:0] m_fw_up,
+    input  wire [       `THM_LDL_WB-1:0] s_fw_l_re,
+    input  wire [       `THM_LDL_WB-1:0] s_fw_l_im,
+    input  wire [      `THM_LDL_TAW-1:0] s_fw_ta_re,
+    input  wire [      `THM_LDL_TAW-1:0] s_fw_ta_im,
+    output wire [       `THM_LAYERW-1:0] m_tw_layer,
+    input  wire [         `THM_RCPW-1:0] s_tw_dm,
+    input  wire [       `THM_LDL_BW-1:0] s_tw_beta,
+    input  wire [         `THM_RCPW-1:0] s_tw_rb,
+    input  wire [        `THM_RCPEW-1:0] s_tw_eb,
+    input  wire [        `THM_LEXPW-1:0] s_tw_u,
+    input  wire [`THM_NL*`THM_LEXPW-1:0] s_f_u,
+    input  wire                          s_u_valid,
+    output reg                           m_factor_flag,
+    output wire                          m_factor_done,
+    output wire                          m_tail_done,
+    output wire                          m_tail_go,
+    output reg                           m_par_we,
+    output reg  [        `THM_PSETW-1:0] m_par_set,
+    output reg  [        `THM_PARAW-1:0] m_par_addr,
+    output reg  [         `THM_PARW-1:0] m_par_data
 );
 
   `include "thm_ldl_ops.vh"
@@ -73,11 +73,11 @@ module thm_ldl_writer (
     input [17:0] rb;
     input [5:0] eb;
     input signed [5:0] ed;
-    input signed [`THM_LDL_UW-1:0] u;
+    input signed [`THM_LEXPW-1:0] u;
     reg signed [7:0] excess;
     begin
       excess = $signed({2'd0, eb}) - 8'sd1 - {{2{ed[5]}}, ed} -
-          {{(8 - `THM_LDL_UW) {u[`THM_LDL_UW-1]}}, u};
+          {{(8 - `THM_LEXPW) {u[`THM_LEXPW-1]}}, u};
       if (beta < BETA_MIN) begin
         bias_word = 36'd0;
       end else if (excess < 8'sd0) begin
@@ -95,18 +95,7 @@ module thm_ldl_writer (
     end
   endfunction
 
-  function [17:0] sat18;
-    input signed [31:0] value;
-    begin
-      if (value > 32'sd131071) begin
-        sat18 = 18'h1ffff;
-      end else if (value < -32'sd131072) begin
-        sat18 = 18'h20000;
-      end else begin
-        sat18 = value[17:0];
-      end
-    end
-  endfunction
+  `include "thm_ldl_sat18.vh"
 
   // rnd(v, shift) of both components, saturated to 18 bits
   function [35:0] pack18;
@@ -128,14 +117,14 @@ module thm_ldl_writer (
   function [36:0] pack_l;
     input signed [28:0] re;
     input signed [28:0] im;
-    input [`THM_LDL_UW-1:0] u_row;
-    input [`THM_LDL_UW-1:0] u_col;
+    input [`THM_LEXPW-1:0] u_row;
+    input [`THM_LEXPW-1:0] u_col;
     reg [4:0] shift;
     reg signed [31:0] half;
     reg signed [31:0] re_r;
     reg signed [31:0] im_r;
     begin
-      shift  = 5'd8 - {u_row[`THM_LDL_UW-1], u_row} + {u_col[`THM_LDL_UW-1], u_col};
+      shift  = 5'd8 - {u_row[`THM_LEXPW-1], u_row} + {u_col[`THM_LEXPW-1], u_col};
       half   = (shift == 5'd0) ? 32'sd0 : (32'sd1 <<< (shift - 5'd1));
       re_r   = ($signed({{2{re[28]}}, re, 1'b0}) + half) >>> shift;
       im_r   = ($signed({{2{im[28]}}, im, 1'b0}) + half) >>> shift;
@@ -147,7 +136,7 @@ module thm_ldl_writer (
   // Factor writer
   // ==========================================================================
   // T words as the Gram entries arrive, L' words as they are formed once u
-  // is known, which is after the last T word
+  // is known, which is after the last T word.
   reg [1:0] fw_state_reg;
   reg [2:0] fw_row_reg;
   reg [2:0] fw_col_reg;
@@ -159,8 +148,8 @@ module thm_ldl_writer (
   wire [36:0] fw_l_word = pack_l(
       s_fw_l_re,
       s_fw_l_im,
-      s_f_u[`THM_LDL_UW*fw_row_reg+:`THM_LDL_UW],
-      s_f_u[`THM_LDL_UW*fw_col_reg+:`THM_LDL_UW]
+      s_f_u[`THM_LEXPW*fw_row_reg+:`THM_LEXPW],
+      s_f_u[`THM_LEXPW*fw_col_reg+:`THM_LEXPW]
   );
 
   assign m_fw_low = low_index(fw_row_reg, fw_col_reg);
@@ -331,7 +320,7 @@ module thm_ldl_writer (
   // ==========================================================================
   // Write port
   // ==========================================================================
-  // the tail writer has the port when it has a word
+  // The tail writer has the port when it has a word.
   wire tw_go = tw_word;
   assign fw_go = fw_word & ~tw_go;
 

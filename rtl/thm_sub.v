@@ -201,9 +201,9 @@ module thm_sub #(
     end
   endfunction
 
-  wire    [`THM_NL*`THM_SUB_LEXPW-1:0] task_exp;
-  reg     [         `THM_SUB_CREW-1:0] seg_c;
-  integer                              ki;
+  wire    [`THM_NL*`THM_LEXPW-1:0] task_exp;
+  reg     [     `THM_SUB_CREW-1:0] seg_c;
+  integer                          ki;
 
   always @(*) begin
     for (ki = 0; ki < `THM_NL; ki = ki + 1) begin
@@ -360,7 +360,7 @@ module thm_sub #(
   wire [                  GROUPS*`THM_PARAW-1:0] rd_addr;
   wire [                   GROUPS*`THM_PARW-1:0] rd_data;
   wire [                 GROUPS*`THM_LAYERW-1:0] rd_layer;
-  wire [              GROUPS*`THM_SUB_LEXPW-1:0] rd_exp;
+  wire [                  GROUPS*`THM_LEXPW-1:0] rd_exp;
   wire [              GROUPS*`THM_SUB_SLOTS-1:0] x_full;
   wire [GROUPS*`THM_SUB_SLOTS*`THM_SUB_TAGW-1:0] x_tag;
   wire [     GROUPS*`THM_SUB_SLOTS*`THM_NLW-1:0] x_nl;

@@ -28,7 +28,7 @@ module thm_sub_group #(
     output wire [                  `THM_PARAW-1:0] rd_addr,
     input  wire [                   `THM_PARW-1:0] rd_data,
     output wire [                 `THM_LAYERW-1:0] rd_layer,
-    input  wire [              `THM_SUB_LEXPW-1:0] rd_exp,
+    input  wire [                  `THM_LEXPW-1:0] rd_exp,
     // finished x
     output wire [              `THM_SUB_SLOTS-1:0] x_full,
     output wire [`THM_SUB_SLOTS*`THM_SUB_TAGW-1:0] x_tag,

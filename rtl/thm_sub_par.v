@@ -7,20 +7,20 @@ module thm_sub_par #(
     parameter PORTS = 8,
     parameter SETS  = 3
 ) (
-    input  wire                              clk,
-    input  wire                              s_par_we,
-    input  wire [            `THM_PSETW-1:0] s_par_set,
-    input  wire [            `THM_PARAW-1:0] s_par_addr,
-    input  wire [             `THM_PARW-1:0] s_par_data,
-    input  wire [      PORTS*`THM_PSETW-1:0] rd_set,
-    input  wire [      PORTS*`THM_PARAW-1:0] rd_addr,
-    output reg  [       PORTS*`THM_PARW-1:0] rd_data,
+    input  wire                          clk,
+    input  wire                          s_par_we,
+    input  wire [        `THM_PSETW-1:0] s_par_set,
+    input  wire [        `THM_PARAW-1:0] s_par_addr,
+    input  wire [         `THM_PARW-1:0] s_par_data,
+    input  wire [  PORTS*`THM_PSETW-1:0] rd_set,
+    input  wire [  PORTS*`THM_PARAW-1:0] rd_addr,
+    output reg  [   PORTS*`THM_PARW-1:0] rd_data,
     // layer exponent of one layer, per port
-    input  wire [     PORTS*`THM_LAYERW-1:0] rd_layer,
-    output reg  [  PORTS*`THM_SUB_LEXPW-1:0] rd_exp,
+    input  wire [ PORTS*`THM_LAYERW-1:0] rd_layer,
+    output reg  [  PORTS*`THM_LEXPW-1:0] rd_exp,
     // layer exponents of every layer of one set, for the input staging
-    input  wire [            `THM_PSETW-1:0] task_set,
-    output reg  [`THM_NL*`THM_SUB_LEXPW-1:0] task_exp
+    input  wire [        `THM_PSETW-1:0] task_set,
+    output reg  [`THM_NL*`THM_LEXPW-1:0] task_exp
 );
 
   // --------------------------------------------------------------------------
