@@ -386,8 +386,10 @@ The module files are listed in the table below.
    ========================  =============================================================
    ``thm_ldl``               factor and tail contexts, hand-off, storage, reciprocal and
                              covariance program joined
-   ``thm_ldl_input``         Gram and variance input, factor task registers
-   ``thm_ldl_sched``         factor, inverse and tail programs and their issue
+   ``thm_ldl_input``         Gram and variance input, factor task registers and covariance
+                             flag
+   ``thm_ldl_sched``         factor, inverse and tail programs and their issue, and the
+                             wait of q for the tail
    ``thm_ldl_fprog``         factor program
    ``thm_ldl_layer_exp``     layer exponents u_k of the factor task
    ``thm_ldl_iprog``         inverse program (V and q)
@@ -396,15 +398,16 @@ The module files are listed in the table below.
    ``thm_ldl_store``         factor and tail stores, operand choice between them
    ``thm_ldl_factor_store``  T~, variances, p, u, pivot and variance reciprocals, t, l, V,
                              q and own terms, their valid bits, operands and write-back
-   ``thm_ldl_tail_store``    copies of p, u, q and the own terms, dm, S, S'', beta, den
-                             and P, the beta and den reciprocals, valid bits, operands
-                             and write-back
+   ``thm_ldl_tail_store``    copies of p, u and the own terms, dm, S, beta, den and P,
+                             the beta and den reciprocals, valid bits of q and the tail's
+                             terms, operands and write-back
    ``thm_ldl_retire``        lane results decoded into valid bits and flag terms
    ``thm_ldl_lanes``         the six lanes, the choice of lanes 0 and 1 between the
                              programs, result routing and multiplier activity
    ``thm_ldl_lane``          complex multiply-accumulate lane, three real multipliers
    ``thm_ldl_rq``            reciprocal requests and result routing
-   ``thm_ldl_out``           parameter sets, parameter words and Solve token
+   ``thm_ldl_out``           parameter sets, parameter words, Solve token, covariance flag
+                             of the tail and COV read errors
    ``thm_ldl_pset``          parameter-set credits and hand-off to the tail
    ``thm_ldl_writer``        factor and tail writers of the parameter words, range check
                              of L'
@@ -412,11 +415,12 @@ The module files are listed in the table below.
    ``thm_ldl_sinr``          SINR mantissa, exponent and dB of one layer
    ``thm_ldl_db_table``      dB table G, generated
    ``thm_ldl_errq``          queue of COV read errors for the Solve tokens
-   ``thm_ldl_cov``           covariance program, record beat, whitening sets and their
+   ``thm_ldl_cov``           covariance program, record input, whitening sets and their
                              write port, lane operands
    ``thm_ldl_cov_ctx``       one covariance context, its banks, row registers, pivot
                              reciprocals, flag and write-back
-   ``thm_ldl_cov_load``      record into the banks, g_R, and initial values into W
+   ``thm_ldl_cov_load``      record from the port into the banks, g_R, and initial values
+                             into W
    ``thm_ldl_cov_prog``      group and l counters of one covariance context
    ``thm_ldl_cov_retire``    covariance lane results of one context
    ``thm_ldl_cov_words``     whitening words of one context
@@ -428,7 +432,11 @@ The module files are listed in the table below.
 The operation codes, lane modes, reciprocal request kinds, triangle index
 maps and the covariance bank map are shared through ``thm_ldl_ops.vh``. The
 saturation and range functions of a lane result are shared by
-``thm_ldl_retire`` and ``thm_ldl_cov_retire`` through ``thm_ldl_sat.vh``. ``thm_ldl_pset`` holds
+``thm_ldl_retire``, ``thm_ldl_cov_retire`` and ``thm_ldl_factor_store``
+through ``thm_ldl_sat.vh``, and the 18-bit saturation of a word half by
+``thm_ldl_writer`` and ``thm_ldl_cov_words`` through ``thm_ldl_sat18.vh``.
+The LDL unit and array B name the 4-bit width of u_k ``THM_LEXPW``.
+``thm_ldl_pset`` holds
 the whole bookkeeping by which a set passes from the factor context to the
 tail and back with ``s_pfree``, so a proof can take it with array B and no
 datapath.
@@ -438,8 +446,9 @@ Both tables are written by ``scripts/gen_recip_table.py``.
 The operands of a lane come from the factor store for the operations of
 the factor and inverse programs, and from the tail store for those of the
 tail program. At the hand-off the factor store passes p, u, the pivot
-reciprocals, emin, the own terms and q to the tail store, which forms dm
-and its copy of q from them in the same cycle.
+reciprocals, emin and the own terms to the tail store, which forms dm from
+them in the same cycle. q is not copied. The tail reads it from the factor
+store (section 4.4).
 
 4.2 Lanes
 ---------
@@ -553,7 +562,8 @@ planned. Three programs issue operations in their own order:
 
 The own term o_k of each layer of the factor task is issued beside them,
 lowest layer first, once the reciprocal of d_k is in. Its operand (p_k, or
-d_k - p_k with its flag) is chosen in the cycle after d_k is written.
+d_k - p_k with its flag) is chosen in the cycle after d_k is written, and
+o_k is written over its operand.
 
 A free lane takes the first ready operation of the factor program, except
 that the t operations, which have slack until the next pivot, yield to the
@@ -581,16 +591,21 @@ A task is handed from the factor context to the tail context once every l,
 pivot reciprocal and own term is written, emin holds every layer, every q
 operation has issued its beat, the factor writer has written the task's T
 and L' words, and the tail of the task before has sent its token. The
-hand-off copies q, the prior terms, u, the own terms, emin, N0~, the token
-and the block exponent, and forms dm. The tail forms S_k with the initial
-term 2 dm_k as before, and S''_k = S_k - 2 dm_k in the cycle after S_k is
-written. beta_k waits for S''_k, with o_k as its initial term, and den_k
-waits with it. The q entries still
-in the lanes land in the tail's copy within four cycles of the hand-off,
-and their range checks flag the tail's segment. S waits for its q entries
-through valid bits of the copy. The next task's Gram entries are accepted
-from the next cycle, and its first q operation comes far later than four
-cycles.
+hand-off copies the prior terms, u, the own terms, emin, N0~, the token and
+the block exponent, and forms dm. The tail forms S_k with the initial term
+2 dm_k. beta_k, with o_k as its initial term, and den_k wait for S_k, and
+the beta operation reads S''_k = S_k - 2 dm_k, formed on the read.
+
+q stays in the factor store, and the S operations of the tail read it
+there. The tail keeps valid bits of its own for q, copied at the hand-off.
+The q entries still in the lanes land within four cycles of the hand-off,
+set these bits and flag the tail's segment through their range checks. The
+q operations of the next task wait until every S_k of the tail is written
+(``thm_ldl_sched``), so that no q of the tail is overwritten while S still
+needs it. At NL = 8 the next task's first q operation is ready well after
+the tail's S operations, and the wait does not lengthen the interval
+(section 5.3). The next task's Gram entries are accepted from the cycle
+after the hand-off.
 
 4.5 Parameter sets and token
 ----------------------------
@@ -680,13 +695,17 @@ R's upper triangle in row-major order, (0,0), (0,1) to (0,15), (1,1) to
 (15,15), as 16-bit I/Q with the in-phase part in the low half, and word 136
 holds e_R in bits 4 to 0. The quadrature part of a diagonal entry and words
 137 to 143 are not used. Entry (r, c) of the record is stored raw at entry
-(c, r) of the lower triangle. A beat waits in a register while each bank
-writes its words of the beat, one a cycle and lowest first, so a record
-takes 42 cycles. The largest diagonal entry g_R is tracked as the beats
-arrive. ``s_cov_ready`` is high while the context that takes the next
-record is free and the beat register is written out. A context is free for
-the next record once its groups have left the lanes and its L words have
-been read back, while its dmR words and word 136 still leave.
+(c, r) of the lower triangle. A beat is not registered. Each bank writes its
+words of the beat from the port, one a cycle and lowest first, and
+``s_cov_ready`` is high in the cycle of the last words, so a record takes 42
+cycles. The count of words of a beat is known from its index, so the ready
+does not depend on ``s_cov_valid``. A beat starts only while the context
+that takes it is free. A context is free for the next record once its
+groups have left the lanes and its L words have been read back, while its
+dmR words and word 136 still leave. The largest diagonal entry g_R is
+tracked as the beats arrive. The diagonal entries of a beat, at most
+three, are taken from the port in its first cycle and compared with g_R in
+the next.
 
 4.8 Covariance program order
 ----------------------------
@@ -831,39 +850,44 @@ lane takes in the cycle after the read.
 The results of the unit synthesized alone at the slow corner with four
 parameter sets, as the top builds it (``make synth-unit-thm_ldl``), are
 listed in the table below. The unit as it stands holds the covariance
-program on banked storage and the layer exponents of section 2.3. The
-other columns give the same target on the unit whose covariance contexts
-were held in flops, before the layer exponents, and on the unit without the
-covariance program.
+program on banked storage and the layer exponents of section 2.3, with the
+storage of sections 4.4 and 4.7. The other columns give the same target on
+three earlier builds. The first held S'' in registers, o_k apart from its
+operand, a copy of q in the tail store and a register for the COV beat. The
+second held the covariance contexts in flops, before the layer exponents,
+and the third had no covariance program.
 
 .. table:: Synthesis of the unit alone
 
-   ==========================  ===============  ===============  ==================
-   Figure                      Result           Contexts in      Without covariance
-                                                flops
-   ==========================  ===============  ===============  ==================
-   cells                       202,960          493,039          99,924
-   registers                   28,890           51,240           15,144
-   area (um^2)                 30,508           68,285           14,108
-   slack, ideal wires          +504 ps          +22 ps           +580 ps
-   slack, layout estimate      +880 ps          +463 ps          +1,015 ps
-   ==========================  ===============  ===============  ==================
+   ==========================  ===============  ===============  ===============  ==================
+   Figure                      Result           S'', q copy,     Contexts in      Without covariance
+                                                beat register    flops
+   ==========================  ===============  ===============  ===============  ==================
+   cells                       193,156          202,960          493,039          99,924
+   registers                   27,172           28,890           51,240           15,144
+   area (um^2)                 29,213           30,508           68,285           14,108
+   slack, ideal wires          +425 ps          +504 ps          +22 ps           +580 ps
+   slack, layout estimate      +865 ps          +880 ps          +463 ps          +1,015 ps
+   ==========================  ===============  ===============  ===============  ==================
 
-The budget of the unit with the covariance program is 30,000 um^2, which
-the unit misses by 508 um^2. The banked covariance program alone gave
-29,592 um^2 in 195,575 cells and 27,763 registers, and the layer exponents
-add 916 um^2, most of it in the own terms, their operands and S''.
+The budget of the unit with the covariance program is 30,000 um^2, and the
+unit is 787 um^2 below it. S'' formed on the read, o_k written over its
+operand and q read by the tail from the factor store took 719 um^2 from
+the earlier build, and the COV beat written from the port another
+575 um^2.
+
 ``thm_ldl_cov`` synthesized alone (``make synth-unit-thm_ldl_cov``) takes
-9,179 um^2 in 51,354 cells, of which 7,865 are registers, and its eight
+8,840 um^2 in 48,891 cells, of which 7,428 are registers, and its eight
 banks are one 128x64 register file each. Most of the rest of the
 covariance program's share is the four covariance lanes with their 12
-multipliers. The slack of ``thm_ldl_cov`` alone is -309 ps, on a path from
-the reciprocal's result to the operands of an l, which in the unit runs
-from the reciprocal's output register to a lane's operand register. In the
-unit the worst path by ideal wires runs from the Gram input into the
-factor store, and by the layout estimate from a lane's multiplier stage
-into its accumulator. The synthesis of the whole design (``make
-synth-top``) has not been run with the covariance program.
+multipliers. The slack of ``thm_ldl_cov`` alone is -326 ps, on a path from
+the reciprocal's result through the readiness of an l and the bank reads
+to the L word counter. In the unit that path starts at the reciprocal's
+output register. In the unit the worst path by ideal wires runs from
+``s_cov_valid`` into the write port of a bank, and by the layout estimate
+through the column counter of the factor program. The synthesis of the
+whole design (``make synth-top``) has not been run with the covariance
+program.
 
 The unit was laid out alone with four parameter sets, as the top builds it
 (``make pnr-thm_ldl eq-thm_ldl``), before the covariance program was added,
@@ -905,11 +929,11 @@ On IRC first-pass tasks the interval is measured with the covariance
 records of the ``irc`` set sent in turn beside the NL = 8 tasks of the
 ``full_layers`` set, the Gram entries of each task held until its
 whitening set is complete, as in the pipeline, and every set released at
-once (``make run-interval-ldl-irc``). The whitening sets come every 242
-cycles on average and the Solve tokens every 241, against a limit of 250
-on the mean. A record takes 510 cycles on average from its first beat to
-word 136, and 525 at most, so the two contexts overlap. The 20 multipliers
-are busy 11.63 of 20 on average. The covariance program is bound by its
+once (``make run-interval-ldl-irc``). The whitening sets come every 244
+cycles on average and the Solve tokens every 243, against a limit of 250
+on the mean. A record takes 513 cycles on average from its first beat to
+word 136, and 531 at most, so the two contexts overlap. The 20 multipliers
+are busy 11.58 of 20 on average. The covariance program is bound by its
 engines, whose groups of two rows leave a lane idle where a column has an
 odd count of rows, and by the pivot chain of the columns that have little
 work. A flagged record holds its set longer by the words that it writes
