@@ -174,7 +174,7 @@ writes and the checks of section 4.8 ignore them. A write of all ones to
    ========  ===============  ======  ===========  ==================================================
    Offset    Name             Access  Reset        Fields
    ========  ===============  ======  ===========  ==================================================
-   0x000     ``ID``           RO      0x544D0100   [31:16] CODE, [15:8] MAJOR, [7:0] MINOR
+   0x000     ``ID``           RO      0x544D0101   [31:16] CODE, [15:8] MAJOR, [7:0] MINOR
    0x004     ``CTRL``         RW      0            [0] ENABLE, [1] PERF_EN, [2] PERF_CLEAR (reads 0)
    0x008     ``STATUS``       RO      0            [0] BUSY, [1] RING0_ACTIVE, [2] RING1_ACTIVE, [3] CPL_HOLD
    0x00C     ``ERR``          W1C     0            [0] CPL_WRITE, [1] DOORBELL, [2] CONFIG
@@ -208,8 +208,8 @@ writes and the checks of section 4.8 ignore them. A write of all ones to
    0x12C     ``MULTS``        RO      236          number of real multipliers counted in MBUSY
    ========  ===============  ======  ===========  ==================================================
 
-The fields of ``ID`` are listed in the table below. Release 1.0 reads
-0x544D0100.
+The fields of ``ID`` are listed in the table below. Release 1.1 reads
+0x544D0101.
 
 .. table:: Fields of ID
 
@@ -218,7 +218,7 @@ The fields of ``ID`` are listed in the table below. Release 1.0 reads
    =======  ==========  =======  =============================
    [31:16]  CODE        0x544D   block code of Thyme-MMSE
    [15:8]   MAJOR       1        major release
-   [7:0]    MINOR       0        minor release
+   [7:0]    MINOR       1        minor release
    =======  ==========  =======  =============================
 
 ``STATUS.BUSY`` is set while a descriptor is being read or any job context

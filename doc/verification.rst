@@ -780,7 +780,7 @@ The case runs the steps below in order.
 * Every register of the map, in the model's order, is written with all ones
   and read back whole, so that bits outside the fields must read zero. The
   index fields that are checked (``Rn_TAIL``, ``C_HEAD``) take ones above
-  the field and zero in it. ``ID`` must read 0x544D0100 and ``MULTS`` 236,
+  the field and zero in it. ``ID`` must read 0x544D0101 and ``MULTS`` 236,
   and no write may set ``ERR``.
 * After the rings are programmed, ring 0 runs two jobs and is resized while
   idle. ``R0_HEAD`` and ``R0_TAIL`` must then read 0, and for 3,000 cycles

@@ -58,7 +58,7 @@
 
 #define THM_BLOCK_CODE         0x544Du
 #define THM_RELEASE_MAJOR      1u
-#define THM_RELEASE_MINOR      0u
+#define THM_RELEASE_MINOR      1u
 #define THM_ID_VALUE           ((THM_BLOCK_CODE << THM_ID_CODE_SHIFT) | \
                                 (THM_RELEASE_MAJOR << THM_ID_MAJOR_SHIFT) | \
                                 (THM_RELEASE_MINOR << THM_ID_MINOR_SHIFT))

@@ -8,8 +8,8 @@
 // Identification
 // ----------------------------------------------------------------------------
 `define THM_ID_CODE         16'h544D // block code, ASCII "TM"
-`define THM_ID_MAJOR        8'd1     // release 1.0
-`define THM_ID_MINOR        8'd0
+`define THM_ID_MAJOR        8'd1     // release 1.1
+`define THM_ID_MINOR        8'd1
 
 // ----------------------------------------------------------------------------
 // Sizes of the build

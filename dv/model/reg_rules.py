@@ -68,7 +68,7 @@ MULTIPLIERS = 96 + 96 + 16 + 20 + 8
 # Index fields that are checked take ones above the field and zero in it,
 # because ones in the field would be refused.
 FIELDS = (
-    (0x000, "RO", 0xFFFFFFFF, 0x544D0100),
+    (0x000, "RO", 0xFFFFFFFF, 0x544D0101),
     (0x004, "RW", 0x00000007, 0x00000003),
     (0x008, "RO", 0x0000000F, 0),
     (0x00C, "W1C", 0x00000007, 0),

@@ -133,6 +133,9 @@ module tb_top;
   // ==========================================================================
   // Registers
   // ==========================================================================
+  // ID of release 1.1, interface chapter section 4.2
+  localparam logic [31:0] ID_VALUE       = 32'h544D_0101;
+
   localparam logic [11:0] REG_ID         = 12'h000;
   localparam logic [11:0] REG_CTRL       = 12'h004;
   localparam logic [11:0] REG_STATUS     = 12'h008;
@@ -453,7 +456,7 @@ module tb_top;
     if (reset_len == 1) begin
       u_axil.write_and_read(REG_R0_TAIL, 32'h1, REG_ID, v, aw_at, ar_at);
       expect_true(aw_at == 1, $sformatf("doorbell after reset accepted after %0d cycles, expected 1", aw_at));
-      expect_true(v == 32'h544D_0100, $sformatf("ID read with the doorbell after reset returns %h", v));
+      expect_true(v == ID_VALUE, $sformatf("ID read with the doorbell after reset returns %h", v));
       $display("doorbell and ID read after reset accepted after %0d and %0d cycles", aw_at, ar_at);
     end else begin
       u_axil.write_now(REG_R0_TAIL, 32'h1);
@@ -463,7 +466,7 @@ module tb_top;
     u_axil.read(REG_ERR, v);
     expect_true(v == 32'h2, $sformatf("ERR reads %h after a doorbell on an empty ring, expected 2", v));
     u_axil.read(REG_ID, v);
-    expect_true(v == 32'h544D_0100, $sformatf("ID reads %h", v));
+    expect_true(v == ID_VALUE, $sformatf("ID reads %h", v));
     u_axil.read(REG_R0_HEAD, v);
     expect_true(v == 32'h0, $sformatf("R0_HEAD reads %h after reset", v));
     u_axil.write(REG_ERR, 32'h2, 4'hF);
@@ -490,7 +493,7 @@ module tb_top;
              12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054,
              12'h060, 12'h064, 12'h068, 12'h06C, 12'h070, 12'h074,
              12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h120, 12'h200, 12'hFFC};
-    want = '{32'h544D_0100, 0, 0, 0, 0, 0, 1, 0,
+    want = '{ID_VALUE, 0, 0, 0, 0, 0, 1, 0,
              0, 0, 0, 0, 0, 0,
              0, 0, 0, 0, 0, 0,
              0, 0, 0, 0, 0, 0, 0, 0};
@@ -500,7 +503,7 @@ module tb_top;
     end
 
     u_axil.read_pair(REG_ID, REG_IRQ_COUNT, 8, v, want[0]);
-    expect_true(v == 32'h544D_0100 && want[0] == 32'h1,
+    expect_true(v == ID_VALUE && want[0] == 32'h1,
                 $sformatf("ID and IRQ_COUNT read back to back return %h and %h", v, want[0]));
 
     u_axil.write(REG_IRQ_TIMER, 32'hA5C3_9610, 4'hF);
@@ -513,7 +516,7 @@ module tb_top;
     expect_true(v == 0, $sformatf("unlisted register 200 reads %h after a write", v));
     u_axil.write(REG_ID, 32'h0, 4'hF);
     u_axil.read(REG_ID, v);
-    expect_true(v == 32'h544D_0100, $sformatf("ID reads %h after a write", v));
+    expect_true(v == ID_VALUE, $sformatf("ID reads %h after a write", v));
     u_axil.read(REG_MULTS, v);
     expect_true(v == 32'(MULTIPLIERS), $sformatf("MULTS reads %0d, expected %0d", v, MULTIPLIERS));
 

@@ -355,7 +355,7 @@
                                                                field_data[i]));
     end
     read_expect(REG_ERR, 0, '1, "ERR after ones in every register");
-    read_expect(REG_ID, 32'h544D_0100, '1, "ID after ones in every register");
+    read_expect(REG_ID, ID_VALUE, '1, "ID after ones in every register");
     u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
     u_axil.write(REG_IRQ_COUNT, 32'h1, 4'hF);
   endtask
