@@ -18,14 +18,16 @@ VL_WAIV := rtl/lint.vlt
 # Unit vector sets are unit.case; a bare unit name is the random set
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err mfg.irc \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
-              ldl.pivot_edge ldl.pivot_low ldl.spread20 ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix \
-              sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.irc \
+              ldl.pivot_edge ldl.pivot_low ldl.spread20 ldl.weak_layer ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err \
+              ldl.irc_mix \
+              sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.weak_layer sub.irc \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
 IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc
-# Layers 20 dB apart in power, which the model check reads back too
-SPREAD_VEC_SETS := ldl.spread20 sub.spread20
+# Layers 20 dB apart in power, and a layer at the largest layer exponent,
+# which the model check reads back too
+SPREAD_VEC_SETS := ldl.spread20 sub.spread20 ldl.weak_layer sub.weak_layer
 SELF_UNITS := segbuf pack dma ram
 VL_UNITS   := mfg ldl sub dmp map $(SELF_UNITS)
 VEC_COUNT  ?= 40

@@ -470,6 +470,9 @@ named.
    ldl     full_layers             NL = 8 on every task, both passes, the set of ``interval-ldl``
    ldl     spread20                layer gains 20 dB apart at NL = 2 to 8, both passes, feedback
                                    tasks with saturated layers at a variance of 1 LSB or 1/64
+   ldl     weak_layer              one layer 33 to 36 dB below the strongest, u_k = 6 at a_kk of
+                                   256 and 511, u_k = 5 at 512, and a_kk below 256, whose
+                                   exponent reaches 7 and 8 before its limit, both passes
    ldl     irc                     IRC tasks of both passes, failed COV beats, R of rank below 16
                                    and R = N0 I, covariance flags (section 2.8)
    ldl     irc_pivot_edge          one pivot of R at 63, 64 and 65 (one LSB below, at and above
@@ -485,6 +488,8 @@ named.
    sub     floor_variance          feedback tasks at the variance floor
    sub     spread20                drawn as ``ldl.spread20``, with priors of 127 in magnitude on
                                    the saturated layers, both passes
+   sub     weak_layer              drawn as ``ldl.weak_layer``, with no prior on the weak layer,
+                                   both passes
    sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
                                    arbitrary whitening set, flagged sets (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
@@ -512,6 +517,47 @@ tasks with the weakest and with the strongest layer saturated. At seed 1
 neither set flags a task, the layer exponents range from -2 to 3 in the LDL
 set and from -2 to 4 in array B's, and 4 and 7 of their feedback tasks have
 a layer with a beta below 0.05.
+
+The ``weak_layer`` sets test the upper limit of the layer exponent u_k
+(LDL chapter, section 2.3). An unflagged task reaches u_k = 6 only with E
+= 20 and a_kk of the weak layer in 256 to 511, because a_kk below 256
+leaves a pivot below the threshold. Each task therefore sets the strongest
+layer's T~_kk just below 2^23 with N0~ small enough that E = 20, and sets
+a_kk of one weak layer to a target of the table below, in turn. The weak
+column is made orthogonal to the others before quantization, so its pivot
+equals a_kk, and one component of each column is then adjusted until the
+model gives the target. On the LDL unit's feedback tasks the weak layer
+has a variance of 1 to 4, and array B's feedback tasks give it no prior,
+so its prior term stays at or below that of the first pass.
+
+.. table:: Targets of the weak_layer sets
+
+   ===============  ========  ==========  =========  ================================
+   a_kk of layer k  E         Exponent    u_k        Result
+                              before the
+                              limit
+   ===============  ========  ==========  =========  ================================
+   256, layer 0     20        6           6          unflagged, pivot at the threshold
+   511              20        6           6          unflagged
+   257 to 510       20        6           6          unflagged
+   512              20        5           5          unflagged
+   513 to 2,047     20        5           5          unflagged
+   256 to 511       19        5           5          unflagged
+   255, layer 0     20        6           6          flagged by the pivot
+   32 to 127        20        7           6          flagged by the pivot
+   8 to 31          20        8           6          flagged by the pivot
+   ===============  ========  ==========  =========  ================================
+
+The generator prints the weak layers by their exponent before the limit,
+u_k and flag, and stops unless a set holds at least eight unflagged tasks
+with u_k = 6 on both passes, one each at a_kk = 256 and 511, one with u_k
+= 5 at 512, and four whose exponent exceeds 6 before the limit. At seed 1
+each set holds 15 unflagged tasks with u_k = 6, 13 with u_k = 5, and 12
+flagged tasks, 8 of them with an exponent of 7 or 8 before the limit.
+Every task whose exponent exceeds 6 before the limit is flagged and
+writes a zero parameter set, so the limit never shows at the outputs of
+the LDL unit, and these tasks check only that such a layer flags its
+task.
 
 The segment buffer, packer, DMA and RAM wrapper testbenches make their own
 traffic and need no vector set. The DMA testbench's case ``w_rate`` writes
@@ -1077,8 +1123,9 @@ layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``selfcheck.py`` and reads back the random set of each unit, the IRC sets
 ``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``
-and ``sub.irc``, the sets ``ldl.spread20`` and ``sub.spread20``, and the top
-cases ``single_qpsk``, ``irc_feedback`` and ``irc_cov_read_err``.
+and ``sub.irc``, the sets ``ldl.spread20``, ``sub.spread20``,
+``ldl.weak_layer`` and ``sub.weak_layer``, and the top cases
+``single_qpsk``, ``irc_feedback`` and ``irc_cov_read_err``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
 ``readback.py`` on every set that ``make model-check`` reads, the two

@@ -323,7 +323,7 @@ def gen_mfg_irc(args, rng):
 # -----------------------------------------------------------------------------
 
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
-              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20")
+              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20", "weak_layer")
 
 
 def case_task(case, source, index):
@@ -340,7 +340,7 @@ def case_task(case, source, index):
         return source.next(nl=8)
     if case == "pivot_low":
         return source.next(nl=2 + (index // 3) % 2)
-    if case == "spread20":
+    if case in ("spread20", "weak_layer"):
         return source.next(nl=int(source.rng.integers(2, 9)))
     return source.next()
 
@@ -435,6 +435,160 @@ class SpreadTally:
             raise SystemExit("%s spread20 set lacks %s" % (self.unit, ", ".join(missing)))
 
 
+# Targets of the weak_layer sets: the weak layer's diagonal entry a_kk of A
+# in W (lowest, highest), whether the strongest layer takes E to 20, and
+# whether the weak layer is layer 0, whose pivot is a_kk exactly. An
+# unflagged u_k = 6 needs E = 20 and a_kk in 256 to 511. Below 128 the
+# exponent before its limit is 7 or more, and below 256 the pivot flags the
+# task.
+WEAK_TURNS = ((256, 256, True, True), (511, 511, True, False), (512, 512, True, False),
+              (257, 510, True, False), (255, 255, True, True), (32, 127, True, False),
+              (256, 511, False, False), (513, 2047, True, False), (8, 31, True, False))
+WEAK_EXPONENT = 26
+WEAK_MIN_COUNTS = {"u = 6": 8, "u = 6 at a_kk = 256": 1, "u = 6 at a_kk = 511": 1, "u = 5 at a_kk = 512": 1,
+                   "limit acting": 4}
+
+
+def diagonal_in_w(tt_re, n0t, prior, k):
+    """a_kk and E of the LDL chapter, section 2.3"""
+    t_w = [ldl.sat(ldl.rnd(int(tt_re[j, j]), ldl.IN_SHIFT), ldl.W_FRAC + 2) for j in range(tt_re.shape[0])]
+    top = max(t_w) + ldl.rnd(int(n0t), ldl.IN_SHIFT)
+    return t_w[k] + prior, ldl.msb(max(top, 1))
+
+
+def tune_column(h_re, h_im, layer, accept, goal):
+    """Changes the one component of a column of H whose change gives the
+    lowest score of accept, and returns the new H, or None where no change
+    is accepted"""
+    best = None
+    column = np.concatenate([h_re[:, layer], h_im[:, layer]])
+    energy = int(np.sum(column * column))
+    for place in range(32):
+        old = int(column[place])
+        need = goal - energy + old * old
+        if need < 0:
+            continue
+        root = int(np.sqrt(need))
+        for value in {root - 1, root, root + 1}:
+            if value < 0 or value > stimulus.SAMPLE_MAX:
+                continue
+            value = value if old >= 0 else -value
+            trial_re, trial_im = h_re.copy(), h_im.copy()
+            target = trial_re if place < 16 else trial_im
+            target[place % 16, layer] = value
+            score = accept(trial_re, trial_im)
+            if score is not None and (best is None or score < best[0]):
+                best = (score, trial_re, trial_im)
+    return None if best is None else best[1:]
+
+
+def weak_layer_segment(rng, task, turn, weak_variance=None):
+    """A segment whose weak layer's a_kk meets the turn's target, with the
+    strongest layer's T_kk just below 2^(s + 1) for E = 20. The weak column
+    is made orthogonal to the others before quantization, so that its pivot
+    stays close to a_kk. weak_variance is the weak layer's variance on the
+    feedback pass. Returns the segment and the weak layer."""
+    nl = task["nl"]
+    variance = None if weak_variance is None else np.full(nl, weak_variance, dtype=np.int64)
+    low, high, top, first = WEAK_TURNS[turn % len(WEAK_TURNS)]
+    for _ in range(20):
+        weak = 0 if first else int(rng.integers(0, nl))
+        strong = int(rng.choice([k for k in range(nl) if k != weak]))
+        n0_w = int(rng.integers(4, max(5, low // 2)))
+        n0_mant, n0_exp = stimulus.encode_n0(n0_w << (WEAK_EXPONENT - ldl.W_FRAC), rng)
+
+        # columns in float, the weak one orthogonal to the others
+        g = (rng.standard_normal((16, nl)) + 1j * rng.standard_normal((16, nl))) / np.sqrt(2)
+        basis, _ = np.linalg.qr(g[:, [k for k in range(nl) if k != weak]])
+        g[:, weak] -= basis @ (basis.conj().T @ g[:, weak])
+        energy = rng.uniform(0.01, 0.8, size=nl) * 2.0 ** (WEAK_EXPONENT + 1)
+        energy[strong] = (0.9999 if top else 0.9) * 2.0 ** (WEAK_EXPONENT + 1)
+        energy[weak] = 0.0
+        h_re, h_im = stimulus.quantize(g / np.linalg.norm(g, axis=0) * np.sqrt(energy))
+
+        def state(trial_re, trial_im):
+            _, _, tt_re, _, n0t, s = arrays.gram(trial_re, trial_im, n0_mant, n0_exp)
+            prior = ldl.ldl_task(nl, tt_re, np.zeros_like(tt_re), n0t, variance)["prior"][weak]
+            a_kk, e_top = diagonal_in_w(tt_re, n0t, prior, weak)
+            return int(s), a_kk, e_top
+
+        # the weak column once its prior term is known
+        prior = state(h_re, h_im)[1]
+        energy[weak] = ((low + high) / 2 - prior) * 2.0 ** (WEAK_EXPONENT - ldl.W_FRAC)
+        column = g[:, weak] / np.linalg.norm(g[:, weak]) * np.sqrt(energy[weak])
+        h_re[:, weak], h_im[:, weak] = stimulus.quantize(column)
+
+        def strong_ok(trial_re, trial_im):
+            s, _, e_top = state(trial_re, trial_im)
+            return 0 if s == WEAK_EXPONENT and e_top == ldl.W_FRAC + 1 else None
+
+        def weak_ok(trial_re, trial_im):
+            s, a_kk, e_top = state(trial_re, trial_im)
+            if s != WEAK_EXPONENT or (e_top == ldl.W_FRAC + 1) != top or not low <= a_kk <= high:
+                return None
+            return abs(2 * a_kk - low - high)
+
+        tuned = (h_re, h_im)
+        if top and strong_ok(*tuned) is None:
+            tuned = tune_column(*tuned, strong, strong_ok, 2 ** (WEAK_EXPONENT + 1) - 64 * n0_w)
+        if tuned is not None and weak_ok(*tuned) is None:
+            tuned = tune_column(*tuned, weak, weak_ok, int(energy[weak]))
+        if tuned is not None:
+            break
+    else:
+        raise SystemExit("weak layer task: no channel meets a_kk of %d to %d" % (low, high))
+
+    h_re, h_im = tuned
+    index, symbols, y = stimulus.transmit(rng, h_re + 1j * h_im, qm_list(task), task["nre"],
+                                          n0_mant * 2.0 ** n0_exp)
+    y_re, y_im = stimulus.quantize(y)
+    return {"h_re": h_re, "h_im": h_im, "n0_mant": n0_mant, "n0_exp": n0_exp,
+            "y_re": y_re, "y_im": y_im, "index": index, "symbols": symbols}, weak
+
+
+class WeakTally:
+    """Layer exponents of the weak layers of a weak_layer set, before and
+    after their limit of 6, printed and checked against WEAK_MIN_COUNTS"""
+
+    def __init__(self, unit):
+        self.unit = unit
+        self.rows = {}
+        self.counts = dict.fromkeys(WEAK_MIN_COUNTS, 0)
+        self.passes = set()
+
+    def add(self, task, tt_re, n0t, result, weak):
+        a_kk, e_top = diagonal_in_w(tt_re, n0t, result["prior"][weak], weak)
+        raw = (e_top - ldl.msb(max(a_kk, 1))) >> 1 if a_kk > 0 else 0
+        u_k = result["u"][weak]
+        key = (raw, u_k, result["flag"])
+        self.rows[key] = self.rows.get(key, 0) + 1
+        if u_k == ldl.LAYER_EXP_MAX and not result["flag"]:
+            self.counts["u = 6"] += 1
+            self.passes.add(task["pass"])
+            for value in (256, 511):
+                if a_kk == value:
+                    self.counts["u = 6 at a_kk = %d" % value] += 1
+        if u_k == 5 and a_kk == 512 and not result["flag"]:
+            self.counts["u = 5 at a_kk = 512"] += 1
+        if raw > ldl.LAYER_EXP_MAX:
+            self.counts["limit acting"] += 1
+            if u_k != ldl.LAYER_EXP_MAX or not result["flag"]:
+                raise SystemExit("%s weak_layer: exponent %d before the limit gives u %d, flag %d" % (
+                    self.unit, raw, u_k, result["flag"]))
+
+    def check(self):
+        print("%s weak_layer: weak layers by exponent before the limit, u_k and flag" % self.unit)
+        for (raw, u_k, flag), count in sorted(self.rows.items()):
+            print("  %3d %3d %d  %3d" % (raw, u_k, flag, count))
+        missing = ["%s (%d of %d)" % (name, self.counts[name], least)
+                   for name, least in WEAK_MIN_COUNTS.items() if self.counts[name] < least]
+        if self.passes != {0, 1}:
+            missing.append("u = 6 on both passes")
+        if missing:
+            raise SystemExit("%s weak_layer set lacks %s" % (self.unit, ", ".join(missing)))
+        print("%s weak_layer: %d unflagged tasks with u = 6" % (self.unit, self.counts["u = 6"]))
+
+
 def pivot_edge_gram(rng, task, index):
     """T~ and N0~ with the pivot of one layer one LSB below, at or one LSB
     above the flag threshold. The layer has no off-diagonal terms, so its
@@ -514,12 +668,23 @@ def gen_ldl(args, rng):
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
     files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
     tally = SpreadTally("ldl")
+    weak_tally = WeakTally("ldl")
     turn = 0
     for index in range(args.count):
         task = case_task(args.case, source, index)
         nl = task["nl"]
         kind = None
-        if args.case == "pivot_low":
+        if args.case == "weak_layer":
+            variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
+            weak_variance = None if variance is None else int(rng.integers(1 << 14, 1 << 16))
+            segment, weak = weak_layer_segment(rng, task, index, weak_variance)
+            if variance is not None:
+                variance[weak] = weak_variance
+            _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
+                                                     segment["n0_mant"], segment["n0_exp"])
+            result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+            weak_tally.add(task, tt_re, n0t, result, weak)
+        elif args.case == "pivot_low":
             variance = random_variances(rng, nl, args.case) if task["pass"] == 1 else None
             tt_re, tt_im, layer, target = pivot_low_gram(rng, task, index)
             n0t, s = 0, int(rng.integers(0, 47))
@@ -564,6 +729,8 @@ def gen_ldl(args, rng):
             *[hexfield(word, 36) for word in pack_pset(result["pset"], nl)])
     if args.case == "spread20":
         tally.check()
+    if args.case == "weak_layer":
+        weak_tally.check()
     for handle in files.values():
         handle.write()
 
@@ -592,11 +759,16 @@ def gen_sub(args, rng):
     source = TaskSource(rng, feedback_share=0.5)
     files = {name: VectorFile(args.out, name) for name in ("sub_in.txt", "sub_out.txt")}
     tally = SpreadTally("sub")
+    weak_tally = WeakTally("sub")
     turn = 0
     for index in range(args.count):
         task = case_task(args.case, source, index)
         nl = task["nl"]
-        segment = random_segment(rng, task, **case_segment(args.case, rng))
+        weak = None
+        if args.case == "weak_layer":
+            segment, weak = weak_layer_segment(rng, task, index)
+        else:
+            segment = random_segment(rng, task, **case_segment(args.case, rng))
         _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
                                                  segment["n0_mant"], segment["n0_exp"])
         b_re, b_im, _ = arrays.matched_filter(segment["h_re"], segment["h_im"],
@@ -614,6 +786,10 @@ def gen_sub(args, rng):
                 for k in layers:
                     bits = stimulus.symbol_bits(segment["index"][:, k], qm_list(task)[k])
                     priors[k] = 31.75 * (1 - 2 * bits)
+            if weak is not None:
+                # no prior on the weak layer, whose variance is then 1 and
+                # its prior term the first pass's
+                priors[weak] = np.zeros_like(priors[weak])
             mu_re = np.zeros_like(b_re)
             mu_im = np.zeros_like(b_im)
             variance = np.zeros(nl, dtype=np.int64)
@@ -624,6 +800,8 @@ def gen_sub(args, rng):
                 variance[k] = max(int(round(np.mean(var) * 2 ** 14)), floor)
         result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
         tally.add(task, result, kind)
+        if weak is not None:
+            weak_tally.add(task, tt_re, n0t, result, weak)
         pset = {name: np.array(value, dtype=np.int64) for name, value in result["pset"].items()}
         if args.case == "random" and rng.random() < 0.1:
             # arbitrary sets drive the saturations of array B
@@ -650,6 +828,8 @@ def gen_sub(args, rng):
                                                  for r in range(task["nre"])])
     if args.case == "spread20":
         tally.check()
+    if args.case == "weak_layer":
+        weak_tally.check()
     for handle in files.values():
         handle.write()
 
