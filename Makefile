@@ -21,10 +21,11 @@ VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.f
               ldl.pivot_edge ldl.pivot_low ldl.spread20 ldl.weak_layer ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err \
               ldl.irc_mix \
               sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.weak_layer sub.irc \
+              sub.irc_whiten_limits \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
-IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc
+IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits
 # Layers 20 dB apart in power, and a layer at the largest layer exponent,
 # which the model check reads back too
 SPREAD_VEC_SETS := ldl.spread20 sub.spread20 ldl.weak_layer sub.weak_layer

@@ -371,8 +371,8 @@ with pivots of 63, 64 and 65 in turn. The rest are, in equal parts, tasks
 without IRC drawn as the random set and IRC tasks drawn as the case
 ``irc``, and the order of all of them is drawn from the seed.
 
-2.9 IRC sets of array B (sub, case irc)
----------------------------------------
+2.9 IRC sets of array B (sub, cases irc and irc_whiten_limits)
+--------------------------------------------------------------
 
 The Whiten operation is given by ``whiten_in.txt`` and ``whiten_out.txt``,
 one block per IRC first-pass task. The first line of a block of
@@ -396,6 +396,24 @@ as for the case ``irc`` of the LDL unit, and every task is a first-pass
 task. One task in ten takes an arbitrary whitening set instead, which
 drives the saturations of Whiten, and one in ten of those is a flagged
 set.
+
+The case ``irc_whiten_limits`` writes the same files for the limits of
+Whiten's column exponent and output shift (arithmetic chapter, section
+10.5). Each column of H takes one peak of the list -2^m (m = 0 to 15),
+-2^m + 1 and 2^m - 1 (m = 1 to 15) and 0, in turn over the set, at a
+random stream and part, with every other component of smaller or equal
+magnitude. -2^m is where the magnitude test of the column exponent acts,
+and the other two lie one LSB inside it. In five tasks of seven the first
+column instead takes a peak and xsh that give an output shift xsh + hs of
+17, 18, 19, 25 or 26 in turn, 26 being the largest that a 4-bit xsh and
+hs = 11 allow, and these tasks take a whitening set whose substitutions
+saturate z. The other tasks keep the set of their own covariance. The
+generator stops unless every peak occurs in an unflagged task, and unless
+a column with each of these shifts has z of 2^16 or more in magnitude,
+so that a shift of 17 would give a nonzero X~. It also stops on any
+nonzero X~ at a shift above 17. At seed 1 the set holds 40 tasks, every
+peak in 2 to 8 columns, and 13, 14, 9, 9 and 2 such columns at the shifts
+17, 18, 19, 25 and 26.
 
 The header of every file is its block count.
 
@@ -492,6 +510,9 @@ named.
                                    both passes
    sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
                                    arbitrary whitening set, flagged sets (section 2.9)
+   sub     irc_whiten_limits       columns of H peaking at -2^m, -2^m + 1 and 2^m - 1 for m = 0
+                                   to 15, and output shifts xsh + hs of 17, 18, 19, 25 and 26
+                                   (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
                                    SINR terms, x over its whole range, random priors including
                                    -128, flagged tokens and clamped layers
@@ -1122,8 +1143,8 @@ whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
 layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``selfcheck.py`` and reads back the random set of each unit, the IRC sets
-``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``
-and ``sub.irc``, the sets ``ldl.spread20``, ``sub.spread20``,
+``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``,
+``sub.irc`` and ``sub.irc_whiten_limits``, the sets ``ldl.spread20``, ``sub.spread20``,
 ``ldl.weak_layer`` and ``sub.weak_layer``, and the top cases
 ``single_qpsk``, ``irc_feedback`` and ``irc_cov_read_err``.
 

@@ -17,7 +17,7 @@ import irc
 import ldl
 import stimulus
 import thm_model
-from fixedpoint import hexfield
+from fixedpoint import hexfield, msb
 from formats import (QM_BITS, TOKEN_BITS, SOLVE_BITS, bytes_per_re, pack_token,
                      pack_solve_token, pack_complex, pack_vector, pack_pset, pack_cov_record, pack_wset,
                      pack_columns, COV_OFFSET)
@@ -838,8 +838,9 @@ def gen_sub(args, rng):
 # Interference rejection combining
 # -----------------------------------------------------------------------------
 
-IRC_CASES = ("irc", "irc_pivot_edge", "irc_cov_err", "irc_mix")
-IRC_UNITS = {"irc": ("ldl", "sub", "mfg"), "irc_pivot_edge": ("ldl",), "irc_cov_err": ("ldl",), "irc_mix": ("ldl",)}
+IRC_CASES = ("irc", "irc_pivot_edge", "irc_cov_err", "irc_mix", "irc_whiten_limits")
+IRC_UNITS = {"irc": ("ldl", "sub", "mfg"), "irc_pivot_edge": ("ldl",), "irc_cov_err": ("ldl",), "irc_mix": ("ldl",),
+             "irc_whiten_limits": ("sub",)}
 
 
 def irc_segment(rng, task):
@@ -1140,10 +1141,54 @@ def random_wset(rng):
             "xsh": np.int64(rng.integers(0, 16)), "flag": np.bool_(False)}
 
 
+def replace_wset(front, segment, wset):
+    """Whiten and G y~ of a first-pass task again, with another whitening set"""
+    white = irc.whiten(wset, front["h_re"], front["h_im"])
+    b_re, b_im, _ = arrays.matched_filter(white["x_re"], white["x_im"], segment["y_re"], segment["y_im"],
+                                          white["s"])
+    front.update({"bexp": int(white["s"]), "n0t": int(white["n0t"]), "tt_re": white["tt_re"],
+                  "tt_im": white["tt_im"], "cflag": int(white["flag"]), "b_re": b_re, "b_im": b_im,
+                  "wset": wset, "white": white})
+
+
+def write_whiten_task(files, task, index, front):
+    """Whiten's vectors and the first-pass Solve that follows it"""
+    nl = task["nl"]
+    wset = front["wset"]
+    white = front["white"]
+    files["whiten_in.txt"].transaction(
+        hexfield(pack_token(task), TOKEN_BITS),
+        *[hexfield(word, 36) for word in pack_wset(wset)],
+        *[hexfield(word, 512) for word in pack_columns(front["h_re"], front["h_im"])])
+    files["whiten_out.txt"].transaction(
+        fields((pack_token(task), TOKEN_BITS), (int(wset["kx"]), 6), (int(white["s"]), 6),
+               (int(white["n0t"]), 24), (int(white["flag"]), 1), (int(white["xsat"]), 16)),
+        *[hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])],
+        *[fields((int(white["tt_re"][i, j]) & 0xFFFFFF | (int(white["tt_im"][i, j]) & 0xFFFFFF) << 24, 48))
+          for i in range(nl) for j in range(i, nl)])
+
+    solve, result, x_re, x_im = thm_model.solve_task(task, front, None, None, None, front["b_re"],
+                                                     front["b_im"], index % PARAMETER_SETS)
+    stok = hexfield(pack_solve_token(task, solve), SOLVE_BITS)
+    zero = np.zeros(nl, dtype=np.int64)
+    pset = {name: np.array(value, dtype=np.int64) for name, value in result["pset"].items()}
+    files["sub_in.txt"].transaction(
+        stok, *[hexfield(word, 36) for word in pack_pset(pset, nl)],
+        *[fields((pack_vector(front["b_re"][r], front["b_im"][r]), 256), (pack_vector(zero, zero), 256))
+          for r in range(task["nre"])])
+    files["sub_out.txt"].transaction(stok, *[hexfield(pack_vector(x_re[r], x_im[r]), 256)
+                                             for r in range(task["nre"])])
+
+
+WHITEN_FILES = ("whiten_in.txt", "whiten_out.txt", "sub_in.txt", "sub_out.txt")
+
+
 def gen_sub_irc(args, rng):
+    if args.case == "irc_whiten_limits":
+        gen_sub_whiten_limits(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.0)
-    names = ("whiten_in.txt", "whiten_out.txt", "sub_in.txt", "sub_out.txt")
-    files = {name: VectorFile(args.out, name) for name in names}
+    files = {name: VectorFile(args.out, name) for name in WHITEN_FILES}
     for index in range(args.count):
         task = source.next(feedback=False)
         nl = task["nl"]
@@ -1151,38 +1196,122 @@ def gen_sub_irc(args, rng):
         chan = irc_channel_bytes(segment, nl)
         samples = [beat.to_bytes(64, "little") for beat in sample_beats(segment)]
         front = thm_model.irc_front_task(nl, chan, samples, segment["cov_err"])
-        wset = front["wset"]
-        white = front["white"]
         if rng.random() < 0.1:
-            wset = random_wset(rng)
-            white = irc.whiten(wset, front["h_re"], front["h_im"])
-            b_re, b_im, count = arrays.matched_filter(white["x_re"], white["x_im"], segment["y_re"],
-                                                      segment["y_im"], white["s"])
-            front.update({"bexp": int(white["s"]), "n0t": int(white["n0t"]), "tt_re": white["tt_re"],
-                          "tt_im": white["tt_im"], "cflag": int(white["flag"]), "b_re": b_re, "b_im": b_im})
+            replace_wset(front, segment, random_wset(rng))
+        write_whiten_task(files, task, index, front)
+    for handle in files.values():
+        handle.write()
 
-        files["whiten_in.txt"].transaction(
-            hexfield(pack_token(task), TOKEN_BITS),
-            *[hexfield(word, 36) for word in pack_wset(wset)],
-            *[hexfield(word, 512) for word in pack_columns(front["h_re"], front["h_im"])])
-        files["whiten_out.txt"].transaction(
-            fields((pack_token(task), TOKEN_BITS), (int(wset["kx"]), 6), (int(white["s"]), 6),
-                   (int(white["n0t"]), 24), (int(white["flag"]), 1), (int(white["xsat"]), 16)),
-            *[hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])],
-            *[fields((int(white["tt_re"][i, j]) & 0xFFFFFF | (int(white["tt_im"][i, j]) & 0xFFFFFF) << 24, 48))
-              for i in range(nl) for j in range(i, nl)])
 
-        solve, result, x_re, x_im = thm_model.solve_task(task, front, None, None, None, front["b_re"],
-                                                         front["b_im"], index % PARAMETER_SETS)
-        stok = hexfield(pack_solve_token(task, solve), SOLVE_BITS)
-        zero = np.zeros(nl, dtype=np.int64)
-        pset = {name: np.array(value, dtype=np.int64) for name, value in result["pset"].items()}
-        files["sub_in.txt"].transaction(
-            stok, *[hexfield(word, 36) for word in pack_pset(pset, nl)],
-            *[fields((pack_vector(front["b_re"][r], front["b_im"][r]), 256), (pack_vector(zero, zero), 256))
-              for r in range(task["nre"])])
-        files["sub_out.txt"].transaction(stok, *[hexfield(pack_vector(x_re[r], x_im[r]), 256)
-                                                 for r in range(task["nre"])])
+# Column peaks of the irc_whiten_limits set: -2^m, -2^m + 1 and 2^m - 1 for
+# every m that s15.0 holds, and a column of zeros
+WHITEN_PEAKS = tuple(sorted({-(1 << m) for m in range(16)} | {1 - (1 << m) for m in range(1, 16)} |
+                            {(1 << m) - 1 for m in range(1, 16)} | {0}))
+# Output shifts xsh + hs of the first column, in turn: the last that can
+# leave a nonzero X~, the limit, one past it, the largest that the LDL unit
+# writes and the largest that the fields hold. None takes the task's own
+# covariance set.
+WHITEN_SHIFTS = (17, 18, None, 19, 25, None, 26)
+XSH_MAX = 15
+
+
+def column_exponent(peak):
+    """hs of the arithmetic chapter, section 10.5, step 1"""
+    return max(irc.COLUMN_PEAK - int(msb(max(abs(peak), 1))), 0)
+
+
+def peak_column(rng, peak):
+    """A column of H whose largest component magnitude is that of peak,
+    with peak itself at a random stream and part"""
+    bound = max(abs(peak), 1) - 1 if peak < 0 else abs(peak)
+    values = rng.integers(-bound, bound + 1, size=32)
+    values[int(rng.integers(0, 32))] = peak
+    return values[:16], values[16:]
+
+
+def growing_wset(rng):
+    """A whitening set whose substitutions saturate w and z, so that the
+    output shift decides X~"""
+    lower = np.tril(np.ones((16, 16), dtype=bool), -1)
+    scale = int(rng.integers(3, 7))
+    return {"lr_re": np.where(lower, rng.integers(-(1 << 17), 1 << 17, size=(16, 16)) >> scale, 0),
+            "lr_im": np.where(lower, rng.integers(-(1 << 17), 1 << 17, size=(16, 16)) >> scale, 0),
+            "dm": rng.integers(1 << 17, 1 << 18, size=16), "kx": np.int64(rng.integers(0, 46)),
+            "xsh": np.int64(0), "flag": np.bool_(False)}
+
+
+class WhitenTally:
+    """Column peaks and output shifts of an irc_whiten_limits set. A shift
+    counts where z reaches 2^16 in magnitude, which shows in X~ at shift 17."""
+
+    def __init__(self):
+        self.peaks = dict.fromkeys(WHITEN_PEAKS, 0)
+        self.shifts = {}
+
+    def add(self, wset, h_re, h_im, white, peaks, index):
+        if wset["flag"]:
+            return
+        for k, peak in enumerate(peaks):
+            column = np.concatenate([h_re[:, k], h_im[:, k]])
+            if np.max(np.abs(column)) != abs(peak) or peak not in column:
+                raise SystemExit("Whiten task %d: column %d does not peak at %d" % (index, k, peak))
+            self.peaks[peak] += 1
+            shift = int(wset["xsh"]) + column_exponent(peak)
+            probe = dict(wset)
+            probe["xsh"] = np.int64(17 - column_exponent(peak))
+            large = shift >= 17 and np.any(irc.whiten(probe, h_re[:, k:k + 1], h_im[:, k:k + 1])["x_re"])
+            if shift > 17 and np.any(white["x_re"][:, k] | white["x_im"][:, k]):
+                raise SystemExit("Whiten task %d: column %d has X~ at shift %d" % (index, k, shift))
+            counts = self.shifts.setdefault(shift, [0, 0])
+            counts[0] += 1
+            counts[1] += int(bool(large))
+
+    def check(self):
+        print("sub irc_whiten_limits: columns by peak")
+        print("  " + " ".join("%d:%d" % (peak, count) for peak, count in sorted(self.peaks.items())))
+        print("sub irc_whiten_limits: columns by shift xsh + hs, all and with z of 2^16 or more")
+        print("  " + " ".join("%d:%d/%d" % (shift, *counts) for shift, counts in sorted(self.shifts.items())))
+        missing = ["peak %d" % peak for peak in WHITEN_PEAKS if not self.peaks[peak]]
+        missing += ["shift %d" % shift for shift in WHITEN_SHIFTS
+                    if shift is not None and self.shifts.get(shift, [0, 0])[1] == 0]
+        if missing:
+            raise SystemExit("sub irc_whiten_limits set lacks %s" % ", ".join(missing))
+
+
+def gen_sub_whiten_limits(args, rng):
+    """IRC first-pass tasks whose H columns peak at the boundaries of the
+    column exponent, and whose first column takes the output shift of its
+    turn. Every other task keeps its covariance set, and a task with a
+    shift turn takes a set that saturates z."""
+    source = TaskSource(rng, feedback_share=0.0)
+    files = {name: VectorFile(args.out, name) for name in WHITEN_FILES}
+    tally = WhitenTally()
+    next_peak = 0
+    for index in range(args.count):
+        task = source.next(feedback=False)
+        nl = task["nl"]
+        segment = irc_segment(rng, task)
+        shift = WHITEN_SHIFTS[index % len(WHITEN_SHIFTS)]
+        peaks = []
+        if shift is not None:
+            xsh = int(rng.integers(max(1, shift - irc.COLUMN_PEAK), min(XSH_MAX, shift) + 1))
+            peaks.append(int(rng.choice([peak for peak in WHITEN_PEAKS if column_exponent(peak) == shift - xsh])))
+        while len(peaks) < nl:
+            peaks.append(WHITEN_PEAKS[next_peak % len(WHITEN_PEAKS)])
+            next_peak += 1
+        for k, peak in enumerate(peaks):
+            segment["h_re"][:, k], segment["h_im"][:, k] = peak_column(rng, peak)
+
+        chan = irc_channel_bytes(segment, nl)
+        samples = [beat.to_bytes(64, "little") for beat in sample_beats(segment)]
+        front = thm_model.irc_front_task(nl, chan, samples, segment["cov_err"])
+        if shift is not None:
+            wset = growing_wset(rng)
+            wset["xsh"] = np.int64(xsh)
+            replace_wset(front, segment, wset)
+        tally.add(front["wset"], front["h_re"], front["h_im"], front["white"], peaks, index)
+        write_whiten_task(files, task, index, front)
+    tally.check()
     for handle in files.values():
         handle.write()
 
