@@ -44,7 +44,7 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
 # IRC top-level cases and variants, run by make test and make irc
 IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
                 irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
-                rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
+                irc_mode_changes rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
 IRC_VARIANTS := irc_reset_in_traffic
 VAR_irc_reset_in_traffic := irc_reset_traffic +RESET_AT=4000
 
@@ -319,7 +319,7 @@ COV_TOP_VARIANTS := reset_in_traffic reset_pulse completion_ring_full completion
 # because it fails (dv/known_failures.txt).
 COV_IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
                     irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
-                    rnd_irc_mix_1 rnd_irc_err_5
+                    irc_mode_changes rnd_irc_mix_1 rnd_irc_err_5
 COV_IRC_VARIANTS := irc_reset_in_traffic
 
 # Builds other than one per testbench: testbench and defines

@@ -982,6 +982,14 @@ model, its generator stops unless the model shows it.
                            each of which fails, then the same jobs at full size
    irc_reset_traffic       IRC first passes on both rings beside an IRC feedback job of an
                            earlier slot, all rung at once
+   irc_mode_changes        three rounds of four jobs rung at once on one ring (0, 1, then 0):
+                           an IRC first pass, a feedback job without IRC, an IRC feedback job
+                           and a first pass without IRC, 1 to 8 layers and both DMRS
+                           patterns. Their tasks retire in that order, so the changes from an
+                           IRC first pass to plain feedback and from IRC feedback to a plain
+                           first pass occur three times each. The feedback jobs read records
+                           of earlier slots, and the generator stops unless the model's tasks
+                           make each change three times
    rnd_irc_mix_1,          the random mixes with IRC jobs (section 3.9)
    rnd_irc_mix_2
    rnd_irc_err_5,          the error mixes with IRC jobs, of which these two meet a failed COV
@@ -1760,21 +1768,25 @@ table below. A variant is named by its own name, a case by the case.
    an ABORTED job after a read error, and after a   ``cg_abort_error``              rnd_err_abort_2
    write error
    IRC: each step in each IRC mode                  ``cg_irc_step``, model facts    every IRC case with a job of the mode
-   IRC: mode changes between adjacent tasks         ``cg_irc_change``               irc_mixed_rings, rnd_irc_mix_1,
-                                                                                    rnd_irc_err_5
+   IRC: mode changes between adjacent tasks         ``cg_irc_change``               irc_mixed_rings, irc_mode_changes,
+                                                                                    rnd_irc_mix_1, rnd_irc_err_5
    IRC: the covariance flag in each pass            ``cg_irc_flag``                 irc_singular, rnd_irc_err_5
    IRC: a COV read error and a whitened Gram        ``cg_irc_flag``, model facts    irc_cov_read_err (both),
    record read error                                                                rnd_irc_err_5 (COV)
    ===============================================  ==============================  ========================================
 
-The IRC cases are made to hit the IRC points: ``irc_mixed_rings`` the mode
-changes, ``irc_singular`` the covariance flag in both passes,
-``irc_cov_read_err`` both read errors and every IRC case the steps of its
-modes. Which mode changes occur depends on how the block interleaves the
-tasks of the two rings. At seed 1 ``irc_mixed_rings`` hits 7 of the 10.
-The change from an IRC first pass to a feedback task without IRC is hit by
-``rnd_irc_mix_1`` alone, and the change from IRC feedback to a first pass
-without IRC by ``rnd_irc_mix_1`` and ``rnd_irc_err_5``.
+The IRC cases are made to hit the IRC points: ``irc_mixed_rings`` and
+``irc_mode_changes`` the mode changes, ``irc_singular`` the covariance flag
+in both passes, ``irc_cov_read_err`` both read errors and every IRC case
+the steps of its modes. Which mode changes ``irc_mixed_rings`` makes
+depends on how the block interleaves the tasks of the two rings, and at
+seed 1 it hits 7 of the 10. It misses the change from an IRC first pass to
+a feedback task without IRC and the change from IRC feedback to a first
+pass without IRC, which ``irc_mode_changes`` makes on one ring. Its
+coverage run alone at seed 1 hit each of these two changes three times,
+the change from a first pass without IRC to an IRC first pass twice and
+that from a feedback task without IRC to IRC feedback three times.
+``rnd_irc_mix_1`` and ``rnd_irc_err_5`` hit them as well.
 
 Two points are excluded with their reasons in
 ``dv/cover_points_excluded.txt``: backpressure on R, which the block never
@@ -1807,8 +1819,8 @@ them concerns IRC.
                  completion_write_fail, write_fault, stalls_abort
    IRC cases     irc_single_layer, irc_white, irc_interferer, irc_singular,
                  irc_mixed_rings, irc_feedback, irc_abort_feedback, irc_cov_read_err,
-                 irc_no_chan, irc_desc_errors, irc_reset_traffic, rnd_irc_mix_1,
-                 rnd_irc_err_5
+                 irc_no_chan, irc_desc_errors, irc_reset_traffic, irc_mode_changes,
+                 rnd_irc_mix_1, rnd_irc_err_5
    IRC variant   irc_reset_in_traffic
    ============  ====================================================================
 

@@ -408,6 +408,41 @@ def case_irc_reset_traffic(case):
     case.wait_completions(3)
 
 
+# Rounds of four jobs on one ring, rung at once, whose tasks retire mode
+# after mode: IRC first pass, plain feedback, IRC feedback, plain first
+# pass. The feedback jobs read the records of earlier slots, so that no job
+# waits on another.
+MODE_ROUNDS = ((0, [4, 2], tc.DMRS_2_11, 3), (1, [8, 6, 4, 2, 8, 6, 4, 2], tc.DMRS_2_3, 2),
+               (0, [6], tc.DMRS_2_11, 2))
+
+
+def case_irc_mode_changes(case):
+    tag = 0x1C0000F0
+    for number, (ring, orders, mask, prbs) in enumerate(MODE_ROUNDS):
+        ranges = [(20 * number, 20 * number + prbs - 1)]
+        current = IrcSlot(case.rng, orders, tc.prbs_of(ranges), mask, interferers=int(case.rng.integers(1, 5)))
+        first_pass(case, ring, tag + 4 * number, current, ranges)
+        earlier = tc.Slot(case.rng, orders, tc.prbs_of(ranges), mask)
+        tc.feedback(case, ring, tag + 4 * number + 1, earlier, ranges, tc.previous_slot(case, ranges, earlier))
+        earlier_irc = IrcSlot(case.rng, orders, tc.prbs_of(ranges), mask)
+        feedback(case, ring, tag + 4 * number + 2, earlier_irc, ranges,
+                 tc.previous_slot(case, ranges, earlier_irc, irc=1))
+        plain = tc.Slot(case.rng, orders, tc.prbs_of(ranges), mask)
+        tc.first_pass(case, ring, tag + 4 * number + 3, plain, ranges)
+        case.doorbell(ring)
+        case.wait_completions(4 * (number + 1))
+
+    modes = []
+    for job in model_jobs(case):
+        if job["status"] != thm_model.ST_DONE or not job["tasks"]:
+            raise SystemExit("irc_mode_changes: job %d does not run" % job["index"])
+        modes += [tc.job_mode(job["desc"])] * len(job["tasks"])
+    changes = list(zip(modes, modes[1:]))
+    for change in ((tc.MODE_IRC_FIRST, tc.MODE_FEEDBACK), (tc.MODE_IRC_FEEDBACK, tc.MODE_FIRST)):
+        if changes.count(change) != len(MODE_ROUNDS):
+            raise SystemExit("irc_mode_changes: change %d to %d made %d times" % (*change, changes.count(change)))
+
+
 # IRC first pass over the whole slot: 546 tasks of 8 layers of 256-QAM
 def case_irc_full_slot(case):
     ranges = [(0, 272)]
@@ -448,6 +483,7 @@ CASES = {
     "irc_no_chan": case_irc_no_chan,
     "irc_desc_errors": case_irc_desc_errors,
     "irc_reset_traffic": case_irc_reset_traffic,
+    "irc_mode_changes": case_irc_mode_changes,
     "irc_full_slot": case_irc_full_slot,
     "irc_reference_slot": case_irc_reference_slot,
 }
