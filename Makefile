@@ -405,7 +405,7 @@ accuracy-low-beta:
 	exit $$status
 
 # The models against independent references, and vector files read back
-IRC_READBACK := irc_feedback irc_cov_read_err
+IRC_READBACK := irc_feedback irc_cov_read_err irc_mode_changes
 
 .PHONY: model-check
 model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done) $(foreach c,$(IRC_READBACK),$(BUILD)/top/$(c)/.done)

@@ -1154,12 +1154,16 @@ gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``,
 ``sub.irc`` and ``sub.irc_whiten_limits``, the sets ``ldl.spread20``, ``sub.spread20``,
 ``ldl.weak_layer`` and ``sub.weak_layer``, and the top cases
-``single_qpsk``, ``irc_feedback`` and ``irc_cov_read_err``.
+``single_qpsk``, ``irc_feedback``, ``irc_cov_read_err`` and
+``irc_mode_changes``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
 ``readback.py`` on every set that ``make model-check`` reads, the two
 ``spread20`` sets included. ``make model-check JOBS=1`` took 8 min 24 s
-from an empty build folder, most of it in making the vectors.
+from an empty build folder, most of it in making the vectors. It passed
+again once the ``weak_layer`` sets, ``sub.irc_whiten_limits`` and
+``irc_mode_changes`` had joined its lists, in 28 s on two jobs with the
+vectors already made.
 
 3.7 RAM read data
 -----------------
@@ -1991,6 +1995,9 @@ those of ``reference_slot`` 35 MB.
    ``make accuracy-low-beta JOBS=3``                52 s on three processes
    ``vectors.py ldl|sub --case spread20``, 40       2 s
    ``vectors.py top --case spread_20``              3 s
+   ``vectors.py ldl|sub --case weak_layer``, 40     5 s on a loaded machine
+   ``vectors.py sub --case irc_whiten_limits``, 40  4 s on a loaded machine
+   ``vectors.py top --case irc_mode_changes``       5 s on a loaded machine
    ===============================================  ======================
 
 6 Settled points
