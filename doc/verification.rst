@@ -545,9 +545,9 @@ The ``weak_layer`` sets test the upper limit of the layer exponent u_k
 leaves a pivot below the threshold. Each task therefore sets the strongest
 layer's T~_kk just below 2^23 with N0~ small enough that E = 20, and sets
 a_kk of one weak layer to a target of the table below, in turn. The weak
-column is made orthogonal to the others before quantization, so its pivot
-equals a_kk, and one component of each column is then adjusted until the
-model gives the target. On the LDL unit's feedback tasks the weak layer
+column is made orthogonal to the others before quantization, so that its
+pivot stays close to a_kk, and one component of the strongest and of the
+weak column is then adjusted until the model gives the targets. On the LDL unit's feedback tasks the weak layer
 has a variance of 1 to 4, and array B's feedback tasks give it no prior,
 so its prior term stays at or below that of the first pass.
 
@@ -1152,9 +1152,9 @@ layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``selfcheck.py`` and reads back the random set of each unit, the IRC sets
 ``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``,
-``sub.irc`` and ``sub.irc_whiten_limits``, the sets ``ldl.spread20``, ``sub.spread20``,
-``ldl.weak_layer`` and ``sub.weak_layer``, and the top cases
-``single_qpsk``, ``irc_feedback``, ``irc_cov_read_err`` and
+``sub.irc`` and ``sub.irc_whiten_limits``, the sets ``ldl.spread20``,
+``sub.spread20``, ``ldl.weak_layer`` and ``sub.weak_layer``, and the top
+cases ``single_qpsk``, ``irc_feedback``, ``irc_cov_read_err`` and
 ``irc_mode_changes``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
@@ -1790,7 +1790,8 @@ pass without IRC, which ``irc_mode_changes`` makes on one ring. Its
 coverage run alone at seed 1 hit each of these two changes three times,
 the change from a first pass without IRC to an IRC first pass twice and
 that from a feedback task without IRC to IRC feedback three times.
-``rnd_irc_mix_1`` and ``rnd_irc_err_5`` hit them as well.
+``rnd_irc_mix_1`` hits both changes as well, and ``rnd_irc_err_5`` the
+second.
 
 Two points are excluded with their reasons in
 ``dv/cover_points_excluded.txt``: backpressure on R, which the block never
@@ -1839,7 +1840,11 @@ figures of the table below and passed, with every one of its runs passing,
 on the RTL with the banked covariance program and the layer exponents. The
 file ``build/cov/summary.txt`` lists the figures of every RTL file and unit.
 The top-level case ``spread_20`` is not among the coverage runs, and the
-sets ``ldl.spread20`` and ``sub.spread20`` are.
+sets ``ldl.spread20`` and ``sub.spread20`` are. The sets
+``ldl.weak_layer``, ``sub.weak_layer`` and ``sub.irc_whiten_limits`` and
+the case ``irc_mode_changes`` joined the coverage runs after that run, and
+``make coverage`` has not been run with them. Only the coverage run of
+``irc_mode_changes`` has been made (section 3.10).
 
 .. table:: Coverage of make coverage
 
