@@ -371,8 +371,8 @@ with pivots of 63, 64 and 65 in turn. The rest are, in equal parts, tasks
 without IRC drawn as the random set and IRC tasks drawn as the case
 ``irc``, and the order of all of them is drawn from the seed.
 
-2.9 IRC sets of array B (sub, case irc)
----------------------------------------
+2.9 IRC sets of array B (sub, cases irc and irc_whiten_limits)
+--------------------------------------------------------------
 
 The Whiten operation is given by ``whiten_in.txt`` and ``whiten_out.txt``,
 one block per IRC first-pass task. The first line of a block of
@@ -396,6 +396,24 @@ as for the case ``irc`` of the LDL unit, and every task is a first-pass
 task. One task in ten takes an arbitrary whitening set instead, which
 drives the saturations of Whiten, and one in ten of those is a flagged
 set.
+
+The case ``irc_whiten_limits`` writes the same files for the limits of
+Whiten's column exponent and output shift (arithmetic chapter, section
+10.5). Each column of H takes one peak of the list -2^m (m = 0 to 15),
+-2^m + 1 and 2^m - 1 (m = 1 to 15) and 0, in turn over the set, at a
+random stream and part, with every other component of smaller or equal
+magnitude. -2^m is where the magnitude test of the column exponent acts,
+and the other two lie one LSB inside it. In five tasks of seven the first
+column instead takes a peak and xsh that give an output shift xsh + hs of
+17, 18, 19, 25 or 26 in turn, 26 being the largest that a 4-bit xsh and
+hs = 11 allow, and these tasks take a whitening set whose substitutions
+saturate z. The other tasks keep the set of their own covariance. The
+generator stops unless every peak occurs in an unflagged task, and unless
+a column with each of these shifts has z of 2^16 or more in magnitude,
+so that a shift of 17 would give a nonzero X~. It also stops on any
+nonzero X~ at a shift above 17. At seed 1 the set holds 40 tasks, every
+peak in 2 to 8 columns, and 13, 14, 9, 9 and 2 such columns at the shifts
+17, 18, 19, 25 and 26.
 
 The header of every file is its block count.
 
@@ -470,6 +488,9 @@ named.
    ldl     full_layers             NL = 8 on every task, both passes, the set of ``interval-ldl``
    ldl     spread20                layer gains 20 dB apart at NL = 2 to 8, both passes, feedback
                                    tasks with saturated layers at a variance of 1 LSB or 1/64
+   ldl     weak_layer              one layer 33 to 36 dB below the strongest, u_k = 6 at a_kk of
+                                   256 and 511, u_k = 5 at 512, and a_kk below 256, whose
+                                   exponent reaches 7 and 8 before its limit, both passes
    ldl     irc                     IRC tasks of both passes, failed COV beats, R of rank below 16
                                    and R = N0 I, covariance flags (section 2.8)
    ldl     irc_pivot_edge          one pivot of R at 63, 64 and 65 (one LSB below, at and above
@@ -485,8 +506,13 @@ named.
    sub     floor_variance          feedback tasks at the variance floor
    sub     spread20                drawn as ``ldl.spread20``, with priors of 127 in magnitude on
                                    the saturated layers, both passes
+   sub     weak_layer              drawn as ``ldl.weak_layer``, with no prior on the weak layer,
+                                   both passes
    sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
                                    arbitrary whitening set, flagged sets (section 2.9)
+   sub     irc_whiten_limits       columns of H peaking at -2^m, -2^m + 1 and 2^m - 1 for m = 0
+                                   to 15, and output shifts xsh + hs of 17, 18, 19, 25 and 26
+                                   (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
                                    SINR terms, x over its whole range, random priors including
                                    -128, flagged tokens and clamped layers
@@ -512,6 +538,47 @@ tasks with the weakest and with the strongest layer saturated. At seed 1
 neither set flags a task, the layer exponents range from -2 to 3 in the LDL
 set and from -2 to 4 in array B's, and 4 and 7 of their feedback tasks have
 a layer with a beta below 0.05.
+
+The ``weak_layer`` sets test the upper limit of the layer exponent u_k
+(LDL chapter, section 2.3). An unflagged task reaches u_k = 6 only with E
+= 20 and a_kk of the weak layer in 256 to 511, because a_kk below 256
+leaves a pivot below the threshold. Each task therefore sets the strongest
+layer's T~_kk just below 2^23 with N0~ small enough that E = 20, and sets
+a_kk of one weak layer to a target of the table below, in turn. The weak
+column is made orthogonal to the others before quantization, so that its
+pivot stays close to a_kk, and one component of the strongest and of the
+weak column is then adjusted until the model gives the targets. On the LDL unit's feedback tasks the weak layer
+has a variance of 1 to 4, and array B's feedback tasks give it no prior,
+so its prior term stays at or below that of the first pass.
+
+.. table:: Targets of the weak_layer sets
+
+   ===============  ========  ==========  =========  ================================
+   a_kk of layer k  E         Exponent    u_k        Result
+                              before the
+                              limit
+   ===============  ========  ==========  =========  ================================
+   256, layer 0     20        6           6          unflagged, pivot at the threshold
+   511              20        6           6          unflagged
+   257 to 510       20        6           6          unflagged
+   512              20        5           5          unflagged
+   513 to 2,047     20        5           5          unflagged
+   256 to 511       19        5           5          unflagged
+   255, layer 0     20        6           6          flagged by the pivot
+   32 to 127        20        7           6          flagged by the pivot
+   8 to 31          20        8           6          flagged by the pivot
+   ===============  ========  ==========  =========  ================================
+
+The generator prints the weak layers by their exponent before the limit,
+u_k and flag, and stops unless a set holds at least eight unflagged tasks
+with u_k = 6 on both passes, one each at a_kk = 256 and 511, one with u_k
+= 5 at 512, and four whose exponent exceeds 6 before the limit. At seed 1
+each set holds 15 unflagged tasks with u_k = 6, 13 with u_k = 5, and 12
+flagged tasks, 8 of them with an exponent of 7 or 8 before the limit.
+Every task whose exponent exceeds 6 before the limit is flagged and
+writes a zero parameter set, so the limit never shows at the outputs of
+the LDL unit, and these tasks check only that such a layer flags its
+task.
 
 The segment buffer, packer, DMA and RAM wrapper testbenches make their own
 traffic and need no vector set. The DMA testbench's case ``w_rate`` writes
@@ -915,6 +982,14 @@ model, its generator stops unless the model shows it.
                            each of which fails, then the same jobs at full size
    irc_reset_traffic       IRC first passes on both rings beside an IRC feedback job of an
                            earlier slot, all rung at once
+   irc_mode_changes        three rounds of four jobs rung at once on one ring (0, 1, then 0):
+                           an IRC first pass, a feedback job without IRC, an IRC feedback job
+                           and a first pass without IRC, 1 to 8 layers and both DMRS
+                           patterns. Their tasks retire in that order, so the changes from an
+                           IRC first pass to plain feedback and from IRC feedback to a plain
+                           first pass occur three times each. The feedback jobs read records
+                           of earlier slots, and the generator stops unless the model's tasks
+                           make each change three times
    rnd_irc_mix_1,          the random mixes with IRC jobs (section 3.9)
    rnd_irc_mix_2
    rnd_irc_err_5,          the error mixes with IRC jobs, of which these two meet a failed COV
@@ -1076,14 +1151,19 @@ whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
 layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``selfcheck.py`` and reads back the random set of each unit, the IRC sets
-``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``
-and ``sub.irc``, the sets ``ldl.spread20`` and ``sub.spread20``, and the top
-cases ``single_qpsk``, ``irc_feedback`` and ``irc_cov_read_err``.
+``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``,
+``sub.irc`` and ``sub.irc_whiten_limits``, the sets ``ldl.spread20``,
+``sub.spread20``, ``ldl.weak_layer`` and ``sub.weak_layer``, and the top
+cases ``single_qpsk``, ``irc_feedback``, ``irc_cov_read_err`` and
+``irc_mode_changes``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
 ``readback.py`` on every set that ``make model-check`` reads, the two
 ``spread20`` sets included. ``make model-check JOBS=1`` took 8 min 24 s
-from an empty build folder, most of it in making the vectors.
+from an empty build folder, most of it in making the vectors. It passed
+again once the ``weak_layer`` sets, ``sub.irc_whiten_limits`` and
+``irc_mode_changes`` had joined its lists, in 28 s on two jobs with the
+vectors already made.
 
 3.7 RAM read data
 -----------------
@@ -1692,21 +1772,26 @@ table below. A variant is named by its own name, a case by the case.
    an ABORTED job after a read error, and after a   ``cg_abort_error``              rnd_err_abort_2
    write error
    IRC: each step in each IRC mode                  ``cg_irc_step``, model facts    every IRC case with a job of the mode
-   IRC: mode changes between adjacent tasks         ``cg_irc_change``               irc_mixed_rings, rnd_irc_mix_1,
-                                                                                    rnd_irc_err_5
+   IRC: mode changes between adjacent tasks         ``cg_irc_change``               irc_mixed_rings, irc_mode_changes,
+                                                                                    rnd_irc_mix_1, rnd_irc_err_5
    IRC: the covariance flag in each pass            ``cg_irc_flag``                 irc_singular, rnd_irc_err_5
    IRC: a COV read error and a whitened Gram        ``cg_irc_flag``, model facts    irc_cov_read_err (both),
    record read error                                                                rnd_irc_err_5 (COV)
    ===============================================  ==============================  ========================================
 
-The IRC cases are made to hit the IRC points: ``irc_mixed_rings`` the mode
-changes, ``irc_singular`` the covariance flag in both passes,
-``irc_cov_read_err`` both read errors and every IRC case the steps of its
-modes. Which mode changes occur depends on how the block interleaves the
-tasks of the two rings. At seed 1 ``irc_mixed_rings`` hits 7 of the 10.
-The change from an IRC first pass to a feedback task without IRC is hit by
-``rnd_irc_mix_1`` alone, and the change from IRC feedback to a first pass
-without IRC by ``rnd_irc_mix_1`` and ``rnd_irc_err_5``.
+The IRC cases are made to hit the IRC points: ``irc_mixed_rings`` and
+``irc_mode_changes`` the mode changes, ``irc_singular`` the covariance flag
+in both passes, ``irc_cov_read_err`` both read errors and every IRC case
+the steps of its modes. Which mode changes ``irc_mixed_rings`` makes
+depends on how the block interleaves the tasks of the two rings, and at
+seed 1 it hits 7 of the 10. It misses the change from an IRC first pass to
+a feedback task without IRC and the change from IRC feedback to a first
+pass without IRC, which ``irc_mode_changes`` makes on one ring. Its
+coverage run alone at seed 1 hit each of these two changes three times,
+the change from a first pass without IRC to an IRC first pass twice and
+that from a feedback task without IRC to IRC feedback three times.
+``rnd_irc_mix_1`` hits both changes as well, and ``rnd_irc_err_5`` the
+second.
 
 Two points are excluded with their reasons in
 ``dv/cover_points_excluded.txt``: backpressure on R, which the block never
@@ -1739,8 +1824,8 @@ them concerns IRC.
                  completion_write_fail, write_fault, stalls_abort
    IRC cases     irc_single_layer, irc_white, irc_interferer, irc_singular,
                  irc_mixed_rings, irc_feedback, irc_abort_feedback, irc_cov_read_err,
-                 irc_no_chan, irc_desc_errors, irc_reset_traffic, rnd_irc_mix_1,
-                 rnd_irc_err_5
+                 irc_no_chan, irc_desc_errors, irc_reset_traffic, irc_mode_changes,
+                 rnd_irc_mix_1, rnd_irc_err_5
    IRC variant   irc_reset_in_traffic
    ============  ====================================================================
 
@@ -1755,7 +1840,11 @@ figures of the table below and passed, with every one of its runs passing,
 on the RTL with the banked covariance program and the layer exponents. The
 file ``build/cov/summary.txt`` lists the figures of every RTL file and unit.
 The top-level case ``spread_20`` is not among the coverage runs, and the
-sets ``ldl.spread20`` and ``sub.spread20`` are.
+sets ``ldl.spread20`` and ``sub.spread20`` are. The sets
+``ldl.weak_layer``, ``sub.weak_layer`` and ``sub.irc_whiten_limits`` and
+the case ``irc_mode_changes`` joined the coverage runs after that run, and
+``make coverage`` has not been run with them. Only the coverage run of
+``irc_mode_changes`` has been made (section 3.10).
 
 .. table:: Coverage of make coverage
 
@@ -1924,6 +2013,9 @@ those of ``reference_slot`` 35 MB.
    ``make accuracy-low-beta JOBS=3``                52 s on three processes
    ``vectors.py ldl|sub --case spread20``, 40       2 s
    ``vectors.py top --case spread_20``              3 s
+   ``vectors.py ldl|sub --case weak_layer``, 40     5 s on a loaded machine
+   ``vectors.py sub --case irc_whiten_limits``, 40  4 s on a loaded machine
+   ``vectors.py top --case irc_mode_changes``       5 s on a loaded machine
    ===============================================  ======================
 
 6 Settled points
