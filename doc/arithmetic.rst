@@ -326,7 +326,7 @@ The widths of the unit that follow from W are listed in the table below.
    Tw (stored T~)                21      s1.19
    prior term p                  23      u4.19, below 16
    balanced prior term p'        26      p 2^(2 u + 4), below 2^26
-   E                             5       19 to 21
+   E                             5       19 to 20
    u                             4       two's complement, -2 to 6
    q, S, S''                     28      u9.19, larger values flag the segment
    d - p                         24      two's complement, below 2^23 in magnitude

@@ -90,7 +90,8 @@ derive from the same T~ and N0~:
   0
 
 The block exponent puts the larger of the largest T~_kk and N0~ in [1, 2),
-so E lies in 19 to 21 for any segment with a nonzero T~ or N0~. An
+so E lies in 19 to 20 for any segment with a nonzero T~ or N0~, because
+Tw_max and rnd(N0~, 3) are each at most 2^20. An
 unflagged segment has a_kk >= d_k >= 256, and a_kk is below 2^24, so u_k lies
 in -2 to 6. On the first pass a_kk never exceeds the largest first-pass
 entry, so u_k >= 0 there. A layer whose prior term is large gets a small or
