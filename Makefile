@@ -567,10 +567,13 @@ GATE_LIBRARY := $(FLOW_HOME)/platforms/asap7/verilog
 $(GATE_NETLIST): $(wildcard rtl/*.v rtl/*.vh) syn/thm.sdc syn/macros.txt
 	$(MAKE) synth-top
 
-.PHONY: gates-single_qpsk gates-reset
-gates-single_qpsk: $(GATE_NETLIST) $(BUILD)/top/single_qpsk/.done
+# Top-level cases on the netlist: one without IRC and one with it
+GATE_CASES := single_qpsk irc_interferer
+
+.PHONY: $(addprefix gates-,$(GATE_CASES)) gates-reset
+$(addprefix gates-,$(GATE_CASES)): gates-%: $(GATE_NETLIST) $(BUILD)/top/%/.done
 	$(call gates_run,dv/tb_top/gates.f,$(GATE_NETLIST) $(GATE_MODELS),$(GATE_LIBRARY),tb_top,$(SEED), \
-	  +SEED=$(SEED) +CASE=single_qpsk +VEC=$(BUILD)/top/single_qpsk)
+	  +SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
 
 gates-reset: $(GATE_NETLIST)
 	$(call gates_run,dv/tb_reset/files.f,$(GATE_NETLIST) $(GATE_MODELS),$(GATE_LIBRARY),tb_reset,$(SEED))
