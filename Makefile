@@ -554,6 +554,19 @@ eq-release-%: $(RELEASE_DIR)/.done
 	echo "equivalence of $* with the release: $$(cat $(EQREL_DIR)/$*/eq/result.txt 2>/dev/null || echo not run)"; \
 	exit $$status
 
+# A unit of release 1.0 synthesized alone at the top's parameters, for the
+# figures before a change
+SYNTH_RELEASE_DIR := $(BUILD)/synth-release
+
+synth-release-%: $(RELEASE_DIR)/.done
+	@rm -rf $(SYNTH_RELEASE_DIR)/$* && mkdir -p $(SYNTH_RELEASE_DIR)/$*
+	@echo "synthesis of $* at the release"
+	@cd $(RELEASE_DIR) && \
+	  $(call synth_run,rtl/thm.f,$*,$(abspath $(SYNTH_RELEASE_DIR)/$*),$(UNIT_PARAMS_$*)) \
+	  > $(abspath $(SYNTH_RELEASE_DIR)/$*/synth.log) 2>&1 || \
+	  { echo "synthesis of $* failed, see $(SYNTH_RELEASE_DIR)/$*/synth.log"; exit 1; }
+	@cat $(SYNTH_RELEASE_DIR)/$*/summary.txt
+
 # ----------------------------------------------------------------------------
 # Netlist runs
 # ----------------------------------------------------------------------------
