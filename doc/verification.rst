@@ -100,7 +100,7 @@ more than one file is listed in the table below.
    Field       Bits    Packing
    ==========  ======  ================================================================
    ``tok``     196     task token, fields as in ``rtl/thm_defs.vh`` (``THM_TK_*``)
-   ``stok``    525     Solve token, fields as in ``rtl/thm_defs.vh`` (``THM_SK_*``)
+   ``stok``    526     Solve token, fields as in ``rtl/thm_defs.vh`` (``THM_SK_*``)
    ``beat``    512     one 64-byte memory beat, byte i in bits 8i + 7 to 8i, as on
                        ``m_axi_rdata``
    ``vec``     256     one RE of 8 layers (H^H y~, x or mu), layer l in bits 32l + 31
@@ -1774,6 +1774,19 @@ sets ``ldl.spread20`` and ``sub.spread20`` are.
 Before the IRC cases joined the coverage runs, the same target gave 98.5%
 of 1,753 lines and 98.1% of 2,072 branches (the sequencer at 92.8%), and
 172 of the 203 cover points were hit with 31 excluded.
+
+3.12 Register header
+--------------------
+
+The test ``header`` of ``make test`` compiles ``dv/tb_header/header_check.c``
+with ``include/thm_regs.h`` as C99, with every warning an error. The program
+builds descriptors, N0 words, covariance halves and whitened Gram records of
+40 first-release and IRC jobs with the header's macros, and reads completion
+entries and statistics records through its accessors. The results, the
+register offsets and the field masks are compared with the register map of
+the interface chapter, section 4.2, and with the encoders of the model. The
+test fails on any difference, on a compile error and when nothing is
+compared. It passed at seed 1 with 946 values compared.
 
 4 Accuracy
 ==========
