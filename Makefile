@@ -565,6 +565,19 @@ eq-release-%: $(RELEASE_DIR)/.done
 	echo "equivalence of $* with the release: $$(cat $(EQREL_DIR)/$*/eq/result.txt 2>/dev/null || echo not run)"; \
 	exit $$status
 
+# A unit of release 1.0 synthesized alone at the top's parameters, for the
+# figures before a change
+SYNTH_RELEASE_DIR := $(BUILD)/synth-release
+
+synth-release-%: $(RELEASE_DIR)/.done
+	@rm -rf $(SYNTH_RELEASE_DIR)/$* && mkdir -p $(SYNTH_RELEASE_DIR)/$*
+	@echo "synthesis of $* at the release"
+	@cd $(RELEASE_DIR) && \
+	  $(call synth_run,rtl/thm.f,$*,$(abspath $(SYNTH_RELEASE_DIR)/$*),$(UNIT_PARAMS_$*)) \
+	  > $(abspath $(SYNTH_RELEASE_DIR)/$*/synth.log) 2>&1 || \
+	  { echo "synthesis of $* failed, see $(SYNTH_RELEASE_DIR)/$*/synth.log"; exit 1; }
+	@cat $(SYNTH_RELEASE_DIR)/$*/summary.txt
+
 # ----------------------------------------------------------------------------
 # Netlist runs
 # ----------------------------------------------------------------------------
@@ -578,10 +591,13 @@ GATE_LIBRARY := $(FLOW_HOME)/platforms/asap7/verilog
 $(GATE_NETLIST): $(wildcard rtl/*.v rtl/*.vh) syn/thm.sdc syn/macros.txt
 	$(MAKE) synth-top
 
-.PHONY: gates-single_qpsk gates-reset
-gates-single_qpsk: $(GATE_NETLIST) $(BUILD)/top/single_qpsk/.done
+# Top-level cases on the netlist: one without IRC and one with it
+GATE_CASES := single_qpsk irc_interferer
+
+.PHONY: $(addprefix gates-,$(GATE_CASES)) gates-reset
+$(addprefix gates-,$(GATE_CASES)): gates-%: $(GATE_NETLIST) $(BUILD)/top/%/.done
 	$(call gates_run,dv/tb_top/gates.f,$(GATE_NETLIST) $(GATE_MODELS),$(GATE_LIBRARY),tb_top,$(SEED), \
-	  +SEED=$(SEED) +CASE=single_qpsk +VEC=$(BUILD)/top/single_qpsk)
+	  +SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)
 
 gates-reset: $(GATE_NETLIST)
 	$(call gates_run,dv/tb_reset/files.f,$(GATE_NETLIST) $(GATE_MODELS),$(GATE_LIBRARY),tb_reset,$(SEED))
