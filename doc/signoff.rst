@@ -32,7 +32,7 @@ below with the parameters that ``thm_top`` gives them.
    ``thm_ldl``     ``SETS = 4``        LDL unit
    ``thm_sub``     ``SETS = 4``        array B, substitutions and bias correction
    ``thm_dmp``                         max-log demapper
-   ``thm_regs``    ``MULTS = 224``     registers and rings
+   ``thm_regs``    ``MULTS = 236``     registers and rings
    ``thm_seq``                         task sequencer
    ``thm_segbuf``                      segment buffer
    ``thm_pack``                        statistics and output packer
@@ -98,10 +98,12 @@ datapath registers are not reset.
 ==============
 
 The synthesized netlist of ``thm_top`` runs on the PDK's cell models without
-delays, starting from unknown values. The bound checkers and the five
-counter checks refer to RTL names, so the define ``THM_GATES`` of the
-netlist file list (``dv/tb_top/gates.f``) leaves them out. The top-level
-test then relies on its own comparison of the written LLRs and completions.
+delays, starting from unknown values, on two top-level cases: one without
+IRC (``single_qpsk``) and one with it (``irc_interferer``). The bound
+checkers and the five counter checks refer to RTL names, so the define
+``THM_GATES`` of the netlist file list (``dv/tb_top/gates.f``) leaves them
+out. The top-level test then relies on its own comparison of the written
+LLRs and completions.
 
 The reset test (``dv/tb_reset``) holds reset for 16 cycles with idle inputs
 and checks that ``irq`` and every valid and ready output of both AXI ports
@@ -116,16 +118,20 @@ The targets below run outside ``make ci``.
 
 .. table:: Sign-off targets
 
-   ============================  =====================================================
-   Target                        Runs
-   ============================  =====================================================
-   ``make pnr``                  synthesis, layout, report check and equivalence of
-                                 every unit, then the sign-off table
-   ``make pnr-UNIT``             synthesis, layout and report check of one unit
-   ``make eq-UNIT``              equivalence of one routed unit with its RTL
-   ``make gates-single_qpsk``    top-level test ``single_qpsk`` on the netlist
-   ``make gates-reset``          reset test on the netlist
-   ============================  =====================================================
+   ===============================  =====================================================
+   Target                           Runs
+   ===============================  =====================================================
+   ``make pnr``                     synthesis, layout, report check and equivalence of
+                                    every unit, then the sign-off table
+   ``make pnr-UNIT``                synthesis, layout and report check of one unit
+   ``make eq-UNIT``                 equivalence of one routed unit with its RTL
+   ``make gates-single_qpsk``       top-level test ``single_qpsk`` on the netlist
+   ``make gates-irc_interferer``    top-level IRC test ``irc_interferer`` on the
+                                    netlist
+   ``make gates-reset``             reset test on the netlist
+   ``make synth-release-UNIT``      synthesis of a unit of release 1.0 at the top's
+                                    parameters, for the figures before a change
+   ===============================  =====================================================
 
 Each layout and each equivalence run uses ``NUM_CORES`` threads, 4 unless
 the environment sets it.
