@@ -287,6 +287,10 @@ module thm_ldl_cov_chk #(
     input logic [ `THM_WSET_AW-1:0] m_wset_addr,
     input logic [ `THM_WSET_DW-1:0] m_wset_data,
     input logic                     s_wfree,
+    input logic                     take,
+    input logic [ `THM_WSET_IW-1:0] take_set,
+    input logic [              1:0] credit,
+    input logic                     take_waits,
     input logic [       SHARED-1:0] s_lent_free,
     input logic [        LANES-1:0] m_issue,
     input logic [        LANES-1:0] s_done,
@@ -371,6 +375,58 @@ module thm_ldl_cov_chk #(
   wfree_bound :
   assert property (@(posedge clk) disable iff (in_reset) s_wfree |-> held != 2'd0);
 
+  // A context takes a free set in turn when it starts and writes only that
+  // set, every word of it before word 136. Credits, sets being written and
+  // sets that array B holds add up to the two sets.
+  logic [`THM_WSET_IW-1:0] take_next;
+  logic [ `THM_WSETS-1:0] writing;
+  logic [LAST_WORD-1:0]    words    [`THM_WSETS];
+  logic [             1:0] takes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_next <= '0;
+      writing   <= '0;
+      takes     <= 2'd0;
+    end else begin
+      if (take) begin
+        take_next         <= take_next + 1'b1;
+        writing[take_set] <= 1'b1;
+        words[take_set]   <= '0;
+        if (takes != 2'd3) takes <= takes + 2'd1;
+      end
+      if (m_wset_we && m_wset_addr < 8'(LAST_WORD)) begin
+        words[m_wset_set][m_wset_addr] <= 1'b1;
+      end
+      if (set_done) begin
+        writing[m_wset_set] <= 1'b0;
+      end
+    end
+  end
+
+  wset_take_free :
+  assert property (@(posedge clk) disable iff (in_reset)
+      take |-> take_set == take_next && !writing[take_set] && !in_use[take_set]);
+
+  wset_taken :
+  assert property (@(posedge clk) disable iff (in_reset) m_wset_we |-> writing[m_wset_set]);
+
+  wset_whole :
+  assert property (@(posedge clk) disable iff (in_reset) set_done |-> &words[m_wset_set]);
+
+  wset_credit :
+  assert property (@(posedge clk) disable iff (in_reset)
+      3'(credit) + 3'(writing[0]) + 3'(writing[1]) + 3'(in_use[0]) + 3'(in_use[1]) == 3'd2);
+
+  c_wset_both_written :
+  cover property (@(posedge clk) disable iff (in_reset) writing == 2'b11);
+  c_wset_both_held :
+  cover property (@(posedge clk) disable iff (in_reset) in_use == 2'b11);
+  c_wset_take_held_back :
+  cover property (@(posedge clk) disable iff (in_reset) take_waits && credit == 2'd0);
+  c_wset_wrap :
+  cover property (@(posedge clk) disable iff (in_reset) take && takes == 2'd2);
+
   // --------------------------------------------------------------------------
   // Lanes lent by the factor program
   // --------------------------------------------------------------------------
@@ -432,6 +488,10 @@ bind thm_ldl_cov thm_ldl_cov_chk #(
     .m_wset_addr(m_wset_addr),
     .m_wset_data(m_wset_data),
     .s_wfree    (s_wfree),
+    .take       (start),
+    .take_set   (set_next_reg),
+    .credit     (credit_reg),
+    .take_waits (ctx_loaded[start_ctx_reg]),
     .s_lent_free(s_lent_free),
     .m_issue    (m_issue),
     .s_done     (s_done),

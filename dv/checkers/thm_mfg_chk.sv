@@ -73,7 +73,17 @@ module thm_mfg_chk (
     input logic                  chk_slot_free,
     input logic [           7:0] chk_lane_valid,
     input logic                  chk_wx_end,
-    input logic                  chk_skip
+    input logic                  chk_skip,
+    input logic                  chk_slot_next,
+    input logic [           3:0] chk_slot_mem,
+    input logic [           1:0] chk_ld_idx,
+    input logic                  chk_ld_whiten,
+    input logic                  chk_ld_h,
+    input logic [           2:0] chk_ld_col,
+    input logic                  chk_wx_x,
+    input logic [           2:0] chk_wx_col,
+    input logic                  chk_task_done,
+    input logic                  chk_ld_waits
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -214,6 +224,120 @@ module thm_mfg_chk (
   assert property (@(posedge clk) disable iff (in_reset) chk_skip |-> chk_lane_valid == 8'd0);
 
   // --------------------------------------------------------------------------
+  // Task slots
+  // --------------------------------------------------------------------------
+  // A slot is held from its claim by the first channel beat of its task
+  // until array A issues the task's last operation. It takes H or X~ of its
+  // own task only, before the task's first operation, which finds every
+  // column of its layers written. m_wslot follows the claim of an IRC
+  // first-pass task by one cycle, and the pulses given less the X~ returned
+  // count the IRC slots that wait for X~.
+  logic [2:0] slot_last   [4];
+  logic       slot_claim_ptr;
+  logic       slot_free_ptr;
+  logic [1:0] slot_held;
+  logic [1:0] slot_owner  [2];
+  logic [1:0] slot_whiten;
+  logic [1:0] slot_read;
+  logic [7:0] slot_h_cols [2];
+  logic [7:0] slot_x_cols [2];
+  logic [1:0] slot_x_in;
+  logic [1:0] slot_given;
+  logic [1:0] slot_claims;
+
+  wire [1:0] wx_idx = chk_wx_ptr[1:0];
+  wire [1:0] arr_idx = chk_arr_ptr[1:0];
+  wire       h_slot = chk_slot_mem[chk_ld_idx];
+  wire       x_slot = chk_slot_mem[wx_idx];
+  wire       arr_slot = chk_slot_mem[arr_idx];
+  wire       slot_reads = |chk_lane_valid;
+  wire       x_last = chk_wx_x && chk_wx_col == slot_last[wx_idx];
+  wire [7:0] arr_cols = 8'hff >> (3'd7 - slot_last[arr_idx]);
+  wire [1:0] x_waiting = slot_held & slot_whiten & ~slot_x_in;
+
+  always_ff @(posedge clk) begin
+    if (tok_fire) begin
+      slot_last[chk_alloc_ptr[1:0]] <= 3'(s_tok_data[`THM_TK_NL] - 4'd1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_claim_ptr <= 1'b0;
+      slot_free_ptr  <= 1'b0;
+      slot_held      <= '0;
+      slot_read      <= '0;
+      slot_x_in      <= '0;
+      slot_given     <= 2'd0;
+      slot_claims    <= 2'd0;
+    end else begin
+      slot_given <= slot_given + 2'(m_wslot) - 2'(x_last);
+      if (chk_slot_claim) begin
+        slot_claim_ptr              <= !slot_claim_ptr;
+        slot_held[slot_claim_ptr]   <= 1'b1;
+        slot_owner[slot_claim_ptr]  <= chk_ld_idx;
+        slot_whiten[slot_claim_ptr] <= chk_ld_whiten;
+        slot_read[slot_claim_ptr]   <= 1'b0;
+        slot_h_cols[slot_claim_ptr] <= 8'd0;
+        slot_x_cols[slot_claim_ptr] <= 8'd0;
+        slot_x_in[slot_claim_ptr]   <= 1'b0;
+        if (slot_claims != 2'd3) slot_claims <= slot_claims + 2'd1;
+      end
+      if (chk_ld_h) slot_h_cols[h_slot][chk_ld_col] <= 1'b1;
+      if (chk_wx_x) slot_x_cols[x_slot][chk_wx_col] <= 1'b1;
+      if (x_last) slot_x_in[x_slot] <= 1'b1;
+      if (slot_reads) slot_read[arr_slot] <= 1'b1;
+      if (chk_task_done) begin
+        slot_held[slot_free_ptr] <= 1'b0;
+        slot_free_ptr            <= !slot_free_ptr;
+      end
+    end
+  end
+
+  a_slot_claim_turn :
+  assert property (@(posedge clk) disable iff (in_reset)
+    chk_slot_claim |-> !slot_held[slot_claim_ptr] && chk_slot_next == slot_claim_ptr);
+  a_slot_h_write :
+  assert property (@(posedge clk) disable iff (in_reset)
+    chk_ld_h |-> slot_held[h_slot] && slot_owner[h_slot] == chk_ld_idx && !slot_whiten[h_slot] &&
+      !slot_read[h_slot] && chk_ld_col <= slot_last[chk_ld_idx]);
+  a_slot_x_write :
+  assert property (@(posedge clk) disable iff (in_reset)
+    chk_wx_x |-> slot_held[x_slot] && slot_owner[x_slot] == wx_idx && slot_whiten[x_slot] &&
+      !slot_read[x_slot] && chk_wx_col <= slot_last[wx_idx]);
+  a_slot_read_filled :
+  assert property (@(posedge clk) disable iff (in_reset)
+    slot_reads |-> slot_held[arr_slot] && slot_owner[arr_slot] == arr_idx &&
+      (slot_whiten[arr_slot] ?
+        (slot_x_cols[arr_slot] & arr_cols) == arr_cols && slot_h_cols[arr_slot] == 8'd0 :
+        (slot_h_cols[arr_slot] & arr_cols) == arr_cols && slot_x_cols[arr_slot] == 8'd0));
+  a_slot_release_turn :
+  assert property (@(posedge clk) disable iff (in_reset)
+    chk_task_done |-> arr_slot == slot_free_ptr && slot_held[slot_free_ptr] &&
+      slot_owner[slot_free_ptr] == arr_idx);
+  a_wslot_claim :
+  assert property (@(posedge clk) disable iff (in_reset)
+    chk_slot_claim && chk_ld_whiten |=> m_wslot);
+  a_wslot_only :
+  assert property (@(posedge clk) disable iff (in_reset)
+    m_wslot |-> $past(chk_slot_claim && chk_ld_whiten));
+  a_wslot_count :
+  assert property (@(posedge clk) disable iff (in_reset)
+    3'(slot_given) + 3'($past(chk_slot_claim && chk_ld_whiten)) ==
+      3'(x_waiting[0]) + 3'(x_waiting[1]));
+
+  c_slot_both_held :
+  cover property (@(posedge clk) disable iff (in_reset) slot_held == 2'b11);
+  c_slot_claim_held_back :
+  cover property (@(posedge clk) disable iff (in_reset) chk_ld_waits && slot_held[slot_claim_ptr]);
+  c_slot_wrap :
+  cover property (@(posedge clk) disable iff (in_reset) chk_slot_claim && slot_claims == 2'd2);
+  c_wslot_two :
+  cover property (@(posedge clk) disable iff (in_reset) slot_given == 2'd2);
+  c_slot_x_read :
+  cover property (@(posedge clk) disable iff (in_reset) slot_reads && slot_whiten[arr_slot]);
+
+  // --------------------------------------------------------------------------
   // One Gram transfer and one saturation beat per token, in order
   // --------------------------------------------------------------------------
   logic [TKW-1:0] tok_q      [8];
@@ -336,7 +460,17 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_slot_free(!slot_busy_reg[slot_next_reg]),
     .chk_lane_valid(u_issue.lane_valid),
     .chk_wx_end   (wx_end),
-    .chk_skip     (skip)
+    .chk_skip     (skip),
+    .chk_slot_next(slot_next_reg),
+    .chk_slot_mem (slot_mem),
+    .chk_ld_idx   (ld_idx),
+    .chk_ld_whiten(ld_whiten),
+    .chk_ld_h     (ld_h),
+    .chk_ld_col   (ld_col),
+    .chk_wx_x     (wx_x),
+    .chk_wx_col   (wx_col_reg),
+    .chk_task_done(task_done),
+    .chk_ld_waits (ld_start && s_ch_valid && load_ptr_reg != alloc_ptr_reg && !ld_record)
 );
 
 // ============================================================================

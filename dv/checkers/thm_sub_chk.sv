@@ -66,7 +66,10 @@ module thm_sub_chk #(
     input logic [             1:0] wh_slots,
     input logic [             7:0] wh_steal,
     input logic [             3:0] wh_nl,
-    input logic                    wh_start
+    input logic                    wh_start,
+    input logic                    wh_set,
+    input logic [             3:0] wh_read,
+    input logic [             3:0] wh_read_set
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -189,6 +192,63 @@ module thm_sub_chk #(
       end
     end
   end
+
+  // Whiten takes the complete sets in the order written, reads only the set
+  // it has taken, and array B releases a set only after Whiten has taken it.
+  // Complete means that every word below 136 has been written since the
+  // set's release, before word 136.
+  logic [           1:0] wset_used;
+  logic                  wuse_ptr;
+  logic                  wdone_ptr;
+  logic [         135:0] wset_words[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wset_used     <= '0;
+      wuse_ptr      <= 1'b0;
+      wdone_ptr     <= 1'b0;
+      wset_words[0] <= '0;
+      wset_words[1] <= '0;
+    end else begin
+      if (s_wset_we && s_wset_addr < `THM_WSET_AW'(136)) begin
+        wset_words[s_wset_set][s_wset_addr] <= 1'b1;
+      end
+      if (s_wset_we && s_wset_addr == `THM_WSET_AW'(136)) begin
+        wdone_ptr <= !wdone_ptr;
+      end
+      if (wh_start) begin
+        wset_used[wh_set] <= 1'b1;
+        wuse_ptr          <= !wuse_ptr;
+      end
+      if (m_wfree) begin
+        wset_used[wfree_ptr]  <= 1'b0;
+        wset_words[wfree_ptr] <= '0;
+      end
+    end
+  end
+
+  a_wset_whole :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_wset_we && s_wset_addr == `THM_WSET_AW'(136) |-> &wset_words[s_wset_set] &&
+      s_wset_set == wdone_ptr);
+  a_wset_start_done :
+  assert property (@(posedge clk) disable iff (in_reset)
+      wh_start |-> wh_set == wuse_ptr && wset_held[wh_set] && !wset_used[wh_set]);
+  a_wfree_used :
+  assert property (@(posedge clk) disable iff (in_reset) m_wfree |-> wset_used[wfree_ptr]);
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_wset_read
+    a_wset_read_used :
+    assert property (@(posedge clk) disable iff (in_reset)
+        wh_read[bank] |-> wset_held[wh_read_set[bank]] && wset_used[wh_read_set[bank]]);
+  end
+
+  c_wset_both_held :
+  cover property (@(posedge clk) disable iff (in_reset) wset_held == 2'b11);
+  c_wset_start_second :
+  cover property (@(posedge clk) disable iff (in_reset) wh_start && wh_set);
+  c_wslot_two :
+  cover property (@(posedge clk) disable iff (in_reset) wh_slots == 2'd2);
 
   a_wset_write_free :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -322,7 +382,12 @@ bind thm_sub thm_sub_chk #(
     .wh_slots    (u_whiten.slots),
     .wh_steal    (wh_steal),
     .wh_nl       (u_whiten.cur_nl),
-    .wh_start    (u_whiten.start)
+    .wh_start    (u_whiten.start),
+    .wh_set      (u_whiten.use_set),
+    .wh_read     (u_whiten.rd_en),
+    .wh_read_set ({
+      u_whiten.rd_addr[3][6], u_whiten.rd_addr[2][6], u_whiten.rd_addr[1][6], u_whiten.rd_addr[0][6]
+    })
 );
 
 bind thm_sub_group thm_sub_group_chk u_thm_sub_group_chk (
