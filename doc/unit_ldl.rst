@@ -1031,4 +1031,10 @@ The proof ``thm_pset`` of ``make formal`` takes the LDL unit with array B,
 four sets and the datapath cut away, and shows that no set is written while
 array B holds it and that the sets pass round robin. The proof
 ``thm_cov_issue`` shows the progress of the covariance program (section
-4.9). Both are listed in the verification chapter, section 3.8.
+4.9). The proof ``thm_wset`` takes the same two units with the covariance
+program and Whiten's control as built, and shows that a whitening set is
+written only after its take and in whole before word 136, and is used and
+released by array B in the order written, with no credit made or lost
+(checker assertions ``wset_take_free``, ``wset_taken``, ``wset_whole`` and
+``wset_credit``). All three are listed in the verification chapter,
+section 3.8.

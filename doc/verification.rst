@@ -1130,7 +1130,9 @@ The proofs, their mode, engine and depth are listed in the table below. A
 proof in prove mode holds in every reachable state. A proof in bmc mode
 holds only for the stated number of cycles after reset. Run times were
 measured by ``make formal JOBS=1`` on a machine of 8 cores, where the whole
-target took 1 min 46 s in its last run.
+target took 1 min 46 s. The rows of thm_wset and thm_slot come from a later
+run of the same target with the machine shared, which took 5 min 8 s in
+all and 38 s for thm_pset.
 
 .. table:: Formal proofs
 
@@ -1152,6 +1154,10 @@ target took 1 min 46 s in its last run.
    thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      11 s
                      submodules, four sets
    thm_cov_issue     thm_ldl_cov_issue            prove, smtbmc yices   12     20 s
+   thm_wset          thm_ldl, thm_sub with their  prove, smtbmc yices   4      59 s
+                     submodules, four sets
+   thm_slot          thm_mfg with its submodules  prove, smtbmc yices   4      62 s
+                                                  and cover to 12
    ================  ===========================  ====================  =====  ========
 
 What each proof shows is listed in the table below, with the checker that
@@ -1200,6 +1206,24 @@ asserts the same properties in simulation.
    thm_cov_issue     with lanes 0 and 1 taken in every cycle, an l that is      thm_ldl_chk
                      offered issues by its fifth cycle, and a covariance beat
                      whose l is in is never held in two cycles running
+   thm_wset          a covariance context takes a whitening set only when it    thm_ldl_chk,
+                     is free and in turn, the LDL unit writes only a set that   thm_sub_chk
+                     a context has taken and every word below 136 of it
+                     before word 136, and sets are completed in turn. Whiten
+                     starts only on the oldest complete set and reads only
+                     the set that it started on, array B releases a set only
+                     after Whiten has started on it, and the credits, the
+                     sets being written and the sets that array B holds add
+                     up to two
+   thm_slot          slots are claimed free and in turn and released in turn    thm_mfg_chk
+                     by the last operation of their task. H and X~ are
+                     written only into the slot of their own task, H for a
+                     task without IRC and X~ for an IRC first-pass task,
+                     before the task's first operation, and every operation
+                     finds each column of its task's layers written.
+                     ``m_wslot`` follows each IRC first-pass claim by one
+                     cycle, and the pulses less the tasks whose X~ has
+                     arrived equal the IRC slots that wait for X~
    ================  =========================================================  ======================
 
 Each proof replaces or frees what lies outside its logic, as listed in the
@@ -1236,6 +1260,19 @@ table below. Free inputs cover any behaviour of the units they stand for.
    thm_cov_issue     every input of the covariance issue is free: the groups and l entries that
                      the contexts offer, their readiness and the lanes that the factor program
                      leaves. An offered l stays offered until it issues, as the contexts keep it
+   thm_wset          the cuts of thm_pset, and the LDL unit's lanes, the read words of the
+                     covariance banks, the words of a whitening set and the COV beat register, so
+                     a set's flag is free. Whiten's bank read words, its stores and their progress
+                     flags are cut. H columns, slot pulses and every ready are free. The
+                     covariance program, the word order of thm_ldl_cov_words, the credits, set
+                     release and Whiten's program run as built. One word address, chosen freely
+                     at reset, stands for every word of a set
+   thm_slot          array A's lanes, its tag pipeline and the outputs of the RE buffer are cut,
+                     so sums and the progress of the Gram and store outputs are free. Every input
+                     is free, except that ``s_wx`` carries a task only while array A has sent
+                     H and a slot pulse for a task that Whiten has not yet answered, as Whiten
+                     starts no earlier. The loader, slots, task ring, Whiten output and issue
+                     run as built
    ================  ==============================================================================
 
 At most 32 reads are outstanding because an ID is never reissued while
@@ -1249,6 +1286,27 @@ thm_pset, array B holds a set from its Solve token to its release by
 definition, because its groups are cut, so the proof does not show that the
 groups finish reading a set before its release. thm_sub_chk checks that in
 simulation.
+
+Both IRC proofs fail on copies of the RTL with one-line faults in the
+credit, set order, release, Whiten start, dmR count, slot claim, X~
+readiness, X~ column count and ``m_wslot`` logic, and every checker
+assertion that came with them fails in a unit or top-level run on one of
+those copies. The scripts of both reduce the design to the cone of their
+assertions before the solver reads it, because the data registers that
+only feed free or unused logic would otherwise stay in the model.
+
+thm_slot also runs a cover task to a depth of 12, which fails unless it
+reaches every cover statement of the harness: both slots held, a claim
+held back by a held slot, a slot taken for the third time, two IRC slots
+that wait for X~ and an operation on H and on X~. A whitening set takes at
+least 137 writes, deeper than a cover run reaches on the two units, so the
+cover points of thm_wset are cover properties of the checkers. The unit
+testbenches built by Verilator with user coverage hit every one of them.
+On ``ldl.irc_mix`` both sets are written at once, both are held, a loaded
+context waits for a credit and a set is taken for the third time, and on
+``sub.irc`` both sets are held and Whiten starts on set 1. The slot cover
+properties of thm_mfg_chk are hit on ``mfg.irc``. The simulator does not
+report cover properties, so these counts come from that build alone.
 
 3.9 Random job mixes
 --------------------
