@@ -839,7 +839,8 @@ a record can find the queue full and is then not queued.
 The bit of a task is always queued before its Solve token is offered. The
 last beat of a record is taken before its whitening set can be completed,
 and the task's T~_w reaches the unit only after Whiten has read that set.
-The unit relies on this order and does not check it. A Solve token of an
+The unit relies on this order, and the assertion ``cov_err_waiting`` checks
+it in the top-level runs. A Solve token of an
 IRC first-pass task that finds the queue empty leaves with the ERR of its
 Gram token and takes no bit, and a bit queued later goes to the next IRC
 first-pass token. A testbench that drives the unit alone must therefore

@@ -554,6 +554,8 @@ module thm_ldl_errq_chk (
     input logic       s_cov_valid,
     input logic       s_cov_ready,
     input logic       s_cov_last,
+    input logic       tok_first_irc,
+    input logic       m_tok_valid,
     input logic [4:0] err_count
 );
 
@@ -563,7 +565,7 @@ module thm_ldl_errq_chk (
   always @(posedge clk) rst_n_q <= rst_n;
 
   // At most 10 records lie between the COV stream and the Solve tokens of
-  // their tasks (LDL chapter, section 4.7), so the last beat of a record
+  // their tasks (LDL chapter, section 4.10), so the last beat of a record
   // never finds the queue of 16 full. The unit testbench sends its records
   // beside tasks of its own vector sets, which need not be IRC first-pass
   // tasks (+IRC, +COVVEC), so the property is checked in the top-level runs.
@@ -575,13 +577,21 @@ module thm_ldl_errq_chk (
   assert property (@(posedge clk) disable iff (in_reset || unit_records)
       s_cov_valid && s_cov_ready && s_cov_last |-> err_count < 5'd16);
 
+  // The bit of an IRC first-pass task is queued before its Solve token is
+  // offered, or the token would take the bit of a later task
+  cov_err_waiting :
+  assert property (@(posedge clk) disable iff (in_reset || unit_records)
+      m_tok_valid && tok_first_irc |-> err_count != 5'd0);
+
 endmodule
 
 bind thm_ldl_errq thm_ldl_errq_chk u_ldl_errq_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s_cov_valid(s_cov_valid),
-    .s_cov_ready(s_cov_ready),
-    .s_cov_last (s_cov_last),
-    .err_count  (err_count_reg)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_cov_valid  (s_cov_valid),
+    .s_cov_ready  (s_cov_ready),
+    .s_cov_last   (s_cov_last),
+    .tok_first_irc(tok_first_irc),
+    .m_tok_valid  (m_tok_valid),
+    .err_count    (err_count_reg)
 );
