@@ -35,20 +35,72 @@ CONTROL_WORDS = re.compile(r"valid|ready|state|busy|last|first|count|cnt|ptr|cre
 
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
+# One row per this many new lines of logic in a unit
+LINES_PER_ROW = 150
+
+NEW_HELP = ("restrict the candidates to lines new since the revision REV. A line is new "
+            "when its text, stripped of leading and trailing blanks, occurs in no RTL file "
+            "of the same unit at REV, so a line that only moved, within a file or to another "
+            "file of its unit in a module split, is not new, and a line whose text changed is")
+
+
+def in_unit(name, unit):
+    return name.endswith(".v") and (name == "thm_%s.v" % unit or name.startswith("thm_%s_" % unit))
+
 
 def unit_files(unit):
-    files = sorted(f for f in os.listdir("rtl") if f.endswith(".v") and
-                   (f == "thm_%s.v" % unit or f.startswith("thm_%s_" % unit)))
+    files = sorted(f for f in os.listdir("rtl") if in_unit(f, unit))
     return [os.path.join("rtl", f) for f in files]
 
 
-def candidates(unit):
+def units():
+    return sorted({re.match(r"thm_([a-z0-9]+)", f).group(1) for f in os.listdir("rtl")
+                   if f.startswith("thm_") and f.endswith(".v")})
+
+
+def old_texts(unit, revision):
+    listing = subprocess.run(["git", "ls-tree", "--name-only", revision, "rtl/"],
+                             capture_output=True, text=True, check=True).stdout.split()
+    texts = set()
+    for path in listing:
+        if in_unit(os.path.basename(path), unit):
+            shown = subprocess.run(["git", "show", "%s:%s" % (revision, path)],
+                                   capture_output=True, text=True, check=True).stdout
+            texts.update(line.strip() for line in shown.splitlines())
+    return texts
+
+
+def is_logic(text):
+    return bool(text.split("//", 1)[0].strip())
+
+
+def new_logic(unit, revision):
+    old = old_texts(unit, revision)
+    return [(path, number) for path in unit_files(unit)
+            for number, text in enumerate(open(path).read().splitlines(), 1)
+            if is_logic(text) and text.strip() not in old]
+
+
+def share_rows(lines):
+    if not lines:
+        return 0
+    return max(1, (lines + LINES_PER_ROW // 2) // LINES_PER_ROW)
+
+
+def share_controls(rows):
+    return (rows + 1) // 2
+
+
+def candidates(unit, since=None):
+    before = old_texts(unit, since) if since else set()
     control, datapath = [], []
     for path in unit_files(unit):
         for number, text in enumerate(open(path).read().splitlines(), 1):
             code = text.split("//", 1)[0]
             if not code.strip() or code.strip().startswith(("input", "output", "wire [", "reg [",
                                                             "localparam", "parameter", "`")):
+                continue
+            if text.strip() in before:
                 continue
             if not any(old in code for old, _ in OPERATORS):
                 continue
@@ -94,7 +146,12 @@ def write_table(path, rows, header):
 
 HEADER = ("# Deliberate test bugs: each row is a one-line fault planted in a copy of\n"
           "# the RTL to show that its test fails. None of them is in the product.\n"
-          "# Drawn by scripts/mutants.py draw; rows are only ever appended.\n")
+          "# Drawn by scripts/mutants.py draw; rows are only ever appended.\n"
+          "# A test column of several make targets kills the row if any one fails.\n")
+
+
+def tests_of(row):
+    return row["test"].split()
 
 
 def draw(args):
@@ -103,20 +160,33 @@ def draw(args):
     next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for spec in args.share:
         unit, count, test, controls = spec.split(":")
-        control, datapath = candidates(unit)
+        control, datapath = candidates(unit, args.since)
         control = [c for c in control if tuple(c.rsplit(":", 1)) not in taken]
         datapath = [c for c in datapath if tuple(c.rsplit(":", 1)) not in taken]
         count = int(count)
         picks = [("control", c) for c in shuf(control, int(controls), args.seed)]
         picks += [("datapath", c) for c in shuf(datapath, count - len(picks), args.seed)]
+        if len(picks) < count:
+            print("%s: %d of %d rows drawn, the unit has no more candidate lines" % (unit, len(picks), count))
         for kind, where in picks:
             path, number = where.rsplit(":", 1)
             old = open(path).read().splitlines()[int(number) - 1]
             new = mutate(old)
             rows.append({"id": "M%02d" % next_id, "unit": unit, "file": path, "line": number,
-                         "kind": kind, "old": old.strip(), "new": new.strip(), "test": test})
+                         "kind": kind, "old": old.strip(), "new": new.strip(),
+                         "test": " ".join(test.split(","))})
             next_id += 1
     write_table(args.table, rows, HEADER)
+
+
+def count(args):
+    print("%-8s %9s %6s %8s %10s %11s" % ("unit", "new lines", "rows", "control", "candidates", "of control"))
+    for unit in units():
+        lines = len(new_logic(unit, args.since))
+        rows = share_rows(lines)
+        control, datapath = candidates(unit, args.since)
+        print("%-8s %9d %6d %8d %10d %11d" % (unit, lines, rows, share_controls(rows),
+                                              len(control) + len(datapath), len(control)))
 
 
 def read_names(path):
@@ -167,13 +237,17 @@ def run_row(row, timeout):
         if build.returncode != 0:
             return row, "does not build"
 
+        # The mutant lives only if every test of its row passes
         vectors = os.path.abspath("build")
-        try:
-            result = subprocess.run(["make", "-s", "BUILD=" + vectors, "run-" + row["test"]], cwd=work,
-                                    capture_output=True, text=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return row, "survived (wall-clock time-out)"
-        return row, "killed" if result.returncode != 0 else "survived"
+        for test in tests_of(row):
+            try:
+                result = subprocess.run(["make", "-s", "BUILD=" + vectors, "run-" + test], cwd=work,
+                                        capture_output=True, text=True, timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return row, "survived (wall-clock time-out in %s)" % test
+            if result.returncode != 0:
+                return row, "killed by %s" % test if len(tests_of(row)) > 1 else "killed"
+        return row, "survived"
     finally:
         shutil.rmtree(work, ignore_errors=True)
 
@@ -196,7 +270,7 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run_row(r, args.timeout), active):
             print("%-4s %-8s %-32s %s" % (row["id"], row["unit"], row["test"], outcome), flush=True)
-            if outcome != "killed" and row["id"] not in waived:
+            if not outcome.startswith("killed") and row["id"] not in waived:
                 survivors.append(row["id"])
     print("%d run, %d proved equivalent, %d waived, %d not killed" %
           (len(active), len(proved & {r["id"] for r in rows}), len(waived), len(survivors)))
@@ -209,7 +283,14 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--table", default="dv/mutants.tsv")
     p_draw.add_argument("--seed", type=int, default=2026)
-    p_draw.add_argument("share", nargs="+", help="unit:count:test:controls")
+    p_draw.add_argument("--since", metavar="REV", help=NEW_HELP)
+    p_draw.add_argument("share", nargs="+",
+                        help="unit:count:tests:controls, where tests is one make target without "
+                             "run-, or several joined by commas, all of which must pass for the "
+                             "mutant to live")
+    p_count = sub.add_parser("count", help="new lines of logic, rows and candidate lines of every unit")
+    p_count.add_argument("--since", metavar="REV", required=True,
+                         help="the revision against which lines are new, as for draw")
     p_run = sub.add_parser("run")
     p_run.add_argument("--table", default="dv/mutants.tsv")
     p_run.add_argument("--joined", default="dv/mutants_joined.txt")
@@ -219,7 +300,7 @@ def main():
     p_run.add_argument("--timeout", type=int, default=900)
     p_run.add_argument("--only", nargs="*", help="row ids to run")
     args = parser.parse_args()
-    draw(args) if args.command == "draw" else run(args)
+    {"draw": draw, "count": count, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":
