@@ -256,6 +256,10 @@ def run(args):
     rows = read_table(args.table)
     joined = read_names(args.joined)
     active = [r for r in rows if r["unit"] in joined and (not args.only or r["id"] in args.only)]
+    missing = sorted(set(args.only or []) - {r["id"] for r in active})
+    if missing:
+        print("rows not in the table or of units not joined: %s" % " ".join(missing))
+        sys.exit(1)
     if not active:
         print("no mutant rows of joined units to run")
         sys.exit(1)
