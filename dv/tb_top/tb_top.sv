@@ -592,12 +592,13 @@ module tb_top;
   task automatic report_counters(input bit final_check);
     logic [63:0] cycles, abusy, bbusy, mbusy, idbusy;
     logic [31:0] tasks, mults;
-    longint      read_at;
+    longint      read_at, busy_read_at;
     u_axil.read64(REG_CYCLES_LO, cycles);
     read_at = cycle;
     u_axil.read64(REG_ABUSY_LO, abusy);
     u_axil.read64(REG_BBUSY_LO, bbusy);
     u_axil.read64(REG_MBUSY_LO, mbusy);
+    busy_read_at = cycle;
     u_axil.read(REG_TASKS, tasks);
     u_axil.read64(REG_IDBUSY_LO, idbusy);
     u_axil.read(REG_MULTS, mults);
@@ -612,6 +613,19 @@ module tb_top;
     if (final_check && perf_start >= 0)
       expect_true(cycles + 64'd64 > 64'(read_at - perf_start) && cycles < 64'(read_at - perf_start) + 64'd64,
                   $sformatf("CYCLES reads %0d, PERF_EN has been set for about %0d cycles", cycles, read_at - perf_start));
+
+    // MBUSY against the lane counts: three real multipliers in every lane of
+    // array A, one to three in a busy lane of array B, and at most 44 in the
+    // mapper, the LDL unit and the demapper. The counters keep running while
+    // they are read one after another, so MULTS per cycle of the reads is
+    // allowed on the upper bound.
+    if (final_check) begin
+      expect_true(mbusy >= 3 * abusy + bbusy,
+                  $sformatf("MBUSY reads %0d, below 3 ABUSY + BBUSY = %0d", mbusy, 3 * abusy + bbusy));
+      expect_true(mbusy <= 3 * abusy + 3 * bbusy + 44 * cycles + 64'(MULTIPLIERS * (busy_read_at - read_at)),
+                  $sformatf("MBUSY reads %0d, above 3 ABUSY + 3 BBUSY + 44 CYCLES = %0d", mbusy,
+                            3 * abusy + 3 * bbusy + 44 * cycles));
+    end
     if (final_check)
       expect_true(tasks == 32'(total_tasks_done()) || reset_at > 0 || cpl_fail_test || wr_fault_test,
                   $sformatf("TASKS reads %0d, completions report %0d", tasks, total_tasks_done()));
