@@ -450,7 +450,14 @@ module thm_ldl_cov_issue_chk #(
     input logic [     1:0] s_l_valid,
     input logic [     1:0] m_l_take,
     input logic [ENGS-1:0] beat_can,
-    input logic [ENGS-1:0] beat_ok
+    input logic [ENGS-1:0] beat_ok,
+    input logic            s_old,
+    input logic [     1:0] s_group_valid,
+    input logic [     1:0] s_group_ready,
+    input logic [     7:0] s_group_row,
+    input logic [     3:0] busy_banks0,
+    input logic [     3:0] busy_banks1,
+    input logic [     1:0] m_group_take
 );
 
   logic rst_n_q;
@@ -472,17 +479,39 @@ module thm_ldl_cov_issue_chk #(
         beat_can[e] && !beat_ok[e] |=> beat_ok[e] || !beat_can[e]);
   end
 
+  // Older context first
+  function automatic logic [3:0] group_banks(logic [3:0] row);
+    return (4'b0001 << row[1:0]) | ((row == 4'd15) ? 4'b0000 : (4'b0001 << 2'(row[1:0] + 2'd1)));
+  endfunction
+
+  wire       young = !s_old;
+  wire [3:0] old_row = s_group_row[4*s_old+:4];
+  wire [3:0] old_busy = s_old ? busy_banks1 : busy_banks0;
+  wire       old_can = s_group_valid[s_old] && s_group_ready[s_old] &&
+      (group_banks(old_row) & old_busy) == 4'b0000;
+
+  cov_older_first :
+  assert property (@(posedge clk) disable iff (in_reset)
+      m_group_take[young] && !m_group_take[s_old] |-> !old_can);
+
 endmodule
 
 bind thm_ldl_cov_issue thm_ldl_cov_issue_chk #(
     .ENGS(`THM_LDL_ENGS)
 ) u_ldl_cov_issue_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .s_l_valid(s_l_valid),
-    .m_l_take (m_l_take),
-    .beat_can (beat_can),
-    .beat_ok  (beat_ok)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_l_valid    (s_l_valid),
+    .m_l_take     (m_l_take),
+    .beat_can     (beat_can),
+    .beat_ok      (beat_ok),
+    .s_old        (s_old),
+    .s_group_valid(s_group_valid),
+    .s_group_ready(s_group_ready),
+    .s_group_row  (s_group_row),
+    .busy_banks0  (busy_banks[0]),
+    .busy_banks1  (busy_banks[1]),
+    .m_group_take (m_group_take)
 );
 
 // ============================================================================
