@@ -1877,6 +1877,72 @@ the interface chapter, section 4.2, and with the encoders of the model. The
 test fails on any difference, on a compile error and when nothing is
 compared. It passed at seed 1 with 946 values compared.
 
+3.13 Mutants
+------------
+
+The mutant table ``dv/mutants.tsv`` holds one-line faults, each planted in a
+copy of the RTL by ``make mutants``. A row is killed when one of its make
+targets fails, including a stop at the testbench's cycle watchdog. A copy
+that does not build and a run stopped by the wall clock are not kills. A row
+that no test can tell from the product is proved equivalent with a proof
+listed in ``dv/mutants_proved.txt``, which runs outside ``make mutants``
+(``python3 dv/formal/eqy_mutant.py`` with the row's id).
+
+The rows of the LDL unit are listed in the table below. Rows M57 to M77
+name the four targets ``sim-ldl.irc``, ``sim-ldl.irc_mix``,
+``sim-ldl.weak_layer`` and ``sim-ldl``, and each was killed by the first.
+The outcomes are those of the last run of the rows with
+``scripts/mutants.py run --jobs 2``.
+
+.. table:: Mutant rows of the LDL unit
+
+   ====  ========================  ==========================================  ==========================
+   Row   File                      Fault                                       Outcome
+   ====  ========================  ==========================================  ==========================
+   M19   thm_ldl_factor_store.v    t valid bits set at reset and hand-off      killed, sim-ldl
+   M20   thm_ldl_retire.v          beta never marked written                   killed, sim-ldl
+   M32   thm_ldl_writer.v          tail writer done in every state but done    killed, sim-ldl
+   M34   thm_ldl_writer.v          factor writer word flag set by default      proved, M34.eqy
+   M57   thm_ldl_cov_issue.v       last beat of a group inverted               killed, watchdog
+   M58   thm_ldl_cov_load.v        last COV beat marked at reset and start     killed, covariance flag
+   M59   thm_ldl_cov_issue.v       a context's head not marked taken           killed, watchdog
+   M60   thm_ldl_cov_issue.v       younger context's group first               killed, cov_older_first
+   M61   thm_ldl_cov_ctx.v         initial values read only on group banks     killed, watchdog
+   M62   thm_ldl_cov_ctx.v         group width of row 15 swapped               killed, whitening words
+   M63   thm_ldl_cov_load.v        one-word test of a beat's bank mask         proved, M63.eqy
+   M64   thm_ldl_cov_ctx.v         context done in every state but done        killed, wset_free
+   M65   thm_ldl_cov_ctx.v         load flag taken outside the ready state     killed, covariance flag
+   M66   thm_ldl_store.v           every lane operand from the tail store      killed, parameter words
+   M67   thm_ldl_cov_ctx.v         covariance flag cleared in every state but  killed, whitening words
+                                   done
+   M68   thm_ldl_tail_store.v      dm formed for layer NL as well              open
+   M69   thm_ldl_cov.v             younger context taken as the older          killed, wset_free
+   M70   thm_ldl_tail_store.v      p' shifted by 2 u_k + 5                     killed, bias words
+   M71   thm_ldl_layer_exp.v       u_k limited at a half excess of six         proved, M71.eqy
+   M72   thm_ldl_rq.v              covariance pivot only beside a factor       killed, token time-out
+                                   pivot
+   M73   thm_ldl_layer_exp.v       ninth entry of the exponent outputs         proved, M73.eqy
+   M74   thm_ldl_rq.v              covariance pivot sign-filled with ones      killed, whitening words
+   M75   thm_ldl_cov.v             whitening set register reset to 1           open
+   M76   thm_ldl_cov_issue.v       an l given lane 0 or 1 not issued           killed, watchdog
+   M77   thm_ldl_factor_store.v    own term from -1 where 2 p_k > d_k          killed, bias words
+   ====  ========================  ==========================================  ==========================
+
+M60 was killed once the bound checker of the covariance issue gained
+``cov_older_first``, which fails when the younger context's group starts
+alone while the older one's group has its initial values in, can issue and
+finds its banks free (LDL chapter, section 4.9). Before that assertion every
+target of the row passed, because the order of the groups changes only
+their timing.
+
+M68 and M75 are not settled. M68 also forms dm of layer NL when NL is below
+8, and the tail reads dm only below NL, so the parameter words do not
+change. M75 resets ``m_wset_set`` to 1, which is seen only in the cycles
+after reset, while ``m_wset_we`` is low. No test of the unit can tell
+either row from the product. Both need a proof over the tail store with
+the tail's reads, or over the covariance program with its write port, and
+neither has been written.
+
 4 Accuracy
 ==========
 
