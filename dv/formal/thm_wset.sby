@@ -27,6 +27,7 @@ setundef -anyseq
 ../../rtl/thm_defs.vh
 ../../rtl/thm_ldl_ops.vh
 ../../rtl/thm_ldl_sat.vh
+../../rtl/thm_ldl_sat18.vh
 ../../rtl/thm_fifo.v
 ../../rtl/thm_cmac.v
 ../../rtl/thm_recip_table.v
