@@ -35,7 +35,6 @@ module thm_cov_issue_fv (
   logic              started = 1'b0;
   logic [       1:0] offered_reg;
   logic [       5:0] wait_count  [0:1];
-  logic [2*ENGS-1:0] ready_reg;
   logic [2*ENGS-1:0] held_reg;
 
   // --------------------------------------------------------------------------
@@ -98,12 +97,10 @@ module thm_cov_issue_fv (
     if (!rst_n) begin
       started     <= 1'b1;
       offered_reg <= 2'b00;
-      ready_reg   <= '0;
       held_reg    <= '0;
       for (int c = 0; c < 2; c++) wait_count[c] <= 6'd0;
     end else begin
       offered_reg <= s_l_valid & ~l_take;
-      ready_reg   <= beat_ready;
       held_reg    <= beat_ready & ~eng_issue;
       for (int c = 0; c < 2; c++) begin
         if (s_l_valid[c] && !l_take[c] && wait_count[c] != 6'h3f) wait_count[c] <= wait_count[c] + 6'd1;

@@ -1272,21 +1272,19 @@ module tb_sub;
     measure("both passes alternating, 36, 72 and 144 REs", 6, 6, 0, 1'b0);
 
     // Whiten beside Solve, with gaps and backpressure
-    if (!$test$plusargs("NO_WHITEN")) begin
-      add_whiten(32, 0, 10);
-      if (nwh == 32) $display("no Whiten vectors in %s, Whiten runs on the random tasks alone", dir);
-      seq.delete();
-      wseq.delete();
-      for (int t = 0; t < ntask; t++) seq.push_back(t);
-      for (int w = 0; w < nwh; w++) wseq.push_back(w);
-      gap_pct   = 20;
-      ready_pct = 70;
-      reset_unit();
-      run(0, 2000000);
-      check_run("Whiten beside Solve");
-      wseq.delete();
-      measure_irc(24);
-    end
+    add_whiten(32, 0, 10);
+    if (nwh == 32) $display("no Whiten vectors in %s, Whiten runs on the random tasks alone", dir);
+    seq.delete();
+    wseq.delete();
+    for (int t = 0; t < ntask; t++) seq.push_back(t);
+    for (int w = 0; w < nwh; w++) wseq.push_back(w);
+    gap_pct   = 20;
+    ready_pct = 70;
+    reset_unit();
+    run(0, 2000000);
+    check_run("Whiten beside Solve");
+    wseq.delete();
+    measure_irc(24);
 
     failed += errors;
     if (passed == 0) begin
