@@ -334,22 +334,22 @@ test. The IR entries were measured on the RTL with IRC joined at the top.
    L-6     every ``sim-ldl*`` and ``sim-sub*`` set at four sets,            pass
            ``sets3-ldl`` and ``sets3-sub`` at three
    L-7     None, a change of the microarchitecture chapter only             not tested
-   IR-1    ``make run-irc-slot-first``, ``sim-mfg`` (array A's idle         met, 182,641 cycles. No idle cycle of
+   IR-1    ``make run-irc-slot-first``, ``sim-mfg`` (array A's idle         met, 182,585 cycles. No idle cycle of
            cycles between IRC first-pass tasks)                             array A with Whiten at 200 cycles
    IR-2    ``sim-top-irc_singular`` (both passes),                          pass
            ``sim-top-irc_cov_read_err``
    IR-3    ``make slot-seeds`` with every multiplier counted,               met, 81.3% of 236 multipliers. Intervals
-           ``run-interval-ldl``, ``run-interval-ldl-irc``, ``make synth``   158 and 242 cycles. The LDL unit takes
-                                                                            30,508 um^2 against a budget of 30,000
+           ``run-interval-ldl``, ``run-interval-ldl-irc``, ``make synth``   158 and 243 cycles. The LDL unit takes
+                                                                            29,213 um^2 against a budget of 30,000
                                                                             (README)
    IR-4    ``sim-top-irc_mixed_rings`` (144-RE and one-layer tasks)         pass
-   IR-5    ``make run-irc-slot-first``, interface chapter section 5.2       met, 182,641 cycles, limit stated
-   IR-6    ``make run-irc-slot``                                            311,140 cycles. Idle cycles of the
+   IR-5    ``make run-irc-slot-first``, interface chapter section 5.2       met, 182,585 cycles, limit stated
+   IR-6    ``make run-irc-slot``                                            311,489 cycles. Idle cycles of the
                                                                             arrays not yet reported
    IR-7    None, a change of the interface chapter only                     not tested
-   IR-8    ``make run-irc-slot``, ``make irc-slot-share``                   311,140 cycles. A feedback job over 43
+   IR-8    ``make run-irc-slot``, ``make irc-slot-share``                   311,489 cycles. A feedback job over 43
                                                                             PRBs fits beside the first pass at
-                                                                            seeds 1 to 3 (196,339 cycles at worst),
+                                                                            seeds 1 to 3 (196,494 cycles at worst),
                                                                             stated in the interface chapter
    IR-9    ``sim-top-irc_no_chan``                                          pass
    F-1     ``sim-top-reg_rules`` (each outcome to its exact cycle)          pass, 262 checks
@@ -359,6 +359,6 @@ test. The IR entries were measured on the RTL with IRC joined at the top.
    F-4     ``make eq-release-UNIT`` for every unit, ``make unit``           equal before the later logic changes,
                                                                             pass
    K-1     None, a model run with H scaled to rms 2^13, outside CI          not tested
-   K-2     ``make run-irc-slot-first``                                      met, 182,641 cycles
+   K-2     ``make run-irc-slot-first``                                      met, 182,585 cycles
    K-3     None, a change of the LDL chapter only                           not tested
    ======  ===============================================================  ==========================================

@@ -1016,7 +1016,10 @@ entry. A run that misses fails, and the sweep goes on. ``slot_summary.py
 --share`` lists the last completion of every run. It names the largest
 share that meets the target at every seed, and only when the next larger
 share of the sweep misses at some seed. The sweep is not part of ``make
-test``, and its last run gave the figures of the table below.
+test``. The rows of 43 and 44 PRBs come from a run of those two shares
+(``SHARE_PRBS="43 44"``) on the present RTL, and the other rows from the
+last whole sweep, before the LDL unit's area change moved its IRC interval
+by one cycle.
 
 .. table:: IRC slot at feedback shares, last completion in cycles
 
@@ -1027,8 +1030,8 @@ test``, and its last run gave the figures of the table below.
    28    10.3%  4,032   189,196  188,637  189,523  met
    36    13.2%  5,184   190,988  190,462  191,151  met
    42    15.4%  6,048   194,795  194,466  194,972  met
-   43    15.8%  6,192   196,339  195,320  196,104  met
-   44    16.1%  6,336   197,178  196,654  197,414  missed
+   43    15.8%  6,192   196,494  196,019  196,210  met
+   44    16.1%  6,336   197,697  197,326  197,270  missed
    45    16.5%  6,480   198,662  197,861  198,862  missed
    52    19.0%  7,488   206,887  206,459  207,197  missed
    68    24.9%  9,792   227,040  225,956  226,443  missed
@@ -1038,7 +1041,8 @@ test``, and its last run gave the figures of the table below.
 Up to 36 PRBs each PRB of feedback adds about 240 cycles to the slot, and
 above 44 PRBs about 1,220 cycles. The largest share that meets the target
 at every seed is 43 PRBs, which the interface chapter states in section
-5.2. 44 PRBs miss it at every seed, by 46 to 806 cycles.
+5.2, with 114 cycles to spare at its worst seed. 44 PRBs miss it at every
+seed, by 662 to 1,089 cycles.
 
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does

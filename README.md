@@ -8,25 +8,22 @@ extrinsic LLRs. A first pass runs without priors. A feedback pass refines
 the same slot with the decoder's prior LLRs. The RTL is Verilog-2005 for
 one 393.216 MHz clock on ASAP7.
 
-This is release 1.0 of the block with the fixes of its review. Every feature
-of the first release is in the RTL and runs at the top level, and the
-remaining misses are listed under known issues with their best figures. The
-ID register reads 0x544D0100 (block code 0x544D, release 1.0), and
-`include/thm_regs.h` carries the same release.
+This is release 1.1 of the block. It adds interference rejection
+combining (IRC) and a power-of-two exponent per layer to the first release,
+and every feature of both releases is in the RTL, runs at the top level and
+is signed off unit by unit. The remaining misses are listed under known
+issues with their best figures. The ID register reads 0x544D0101 (block
+code 0x544D, release 1.1), and `include/thm_regs.h` carries the same
+release.
 
-Interference rejection combining (IRC), the first of the later features, is
-in the RTL and runs at the top level in both passes (`doc/interface.rst`
-section 5.2, `doc/arithmetic.rst` section 10): a descriptor bit selects it,
-the LDL unit factors each segment's 16 by 16 covariance, array B whitens
-the channel, and array A filters with the whitened channel. The LDL unit
-keeps each covariance in banked register files and factors it in an order
-fixed at design time. Its top-level cases run in `make test` and in the
-coverage runs, which hit every IRC cover point of the test plan. Layers
-received at different powers keep their precision through a power-of-two
-exponent per layer (`doc/arithmetic.rst` section 5.1), in both modes.
-Neither change has been signed off: the synthesis of the whole design, the
-layouts, the hand-off proofs and the mutants of their lines are still to
-come (known issues), so this is not yet release 1.1.
+IRC runs in both passes (`doc/interface.rst` section 5.2,
+`doc/arithmetic.rst` section 10): a descriptor bit selects it, the LDL unit
+factors each segment's 16 by 16 covariance, array B whitens the channel,
+and array A filters with the whitened channel. The LDL unit keeps each
+covariance in banked register files and factors it in an order fixed at
+design time. Layers received at different powers keep their precision
+through the layer exponents (`doc/arithmetic.rst` section 5.1), in both
+modes.
 
 ```
              AXI4-Lite                                       irq
@@ -62,6 +59,10 @@ come (known issues), so this is not yet release 1.1.
   for the Gram matrix and the matched filter, array B for the
   substitutions and the cancellation of the mean. The LDL unit's lanes use
   the same three-multiply, five-add complex product.
+- Interference rejection combining, selected per job: the segment's noise
+  and interference covariance R, read beside the channel, is factored in
+  the LDL unit (its pivot threshold flags a singular R), and the whitened
+  channel and Gram matrix replace H and T in both passes.
 - Layer exponents: the LDL unit balances A with a power-of-two exponent
   per layer before array B solves, so layers received 20 dB apart keep
   their precision (`doc/arithmetic.rst` section 5.1).
@@ -81,8 +82,8 @@ and the steps they run are listed in `tools/README.rst`.
 The test command is `make ci`, which runs `lint`, `elab`, `model-check`,
 `accuracy`, `accuracy-low-beta`, `mutants`, `coverage`, `formal` and
 `test`. It needs Verilator, slang, Verible, SymbiYosys, Python 3 with
-NumPy, SciPy and py3gpp, and the tools of `tools/README.rst`. `.ci/run`
-installs the Python packages and calls it. The layout and netlist targets also need `FLOW_HOME`, the folder
+NumPy, SciPy and py3gpp, a C compiler, and the tools of `tools/README.rst`.
+`.ci/run` installs the Python packages and the compiler and calls it. The layout and netlist targets also need `FLOW_HOME`, the folder
 of the OpenROAD flow scripts with the ASAP7 platform.
 
 | Target | What it runs |
@@ -92,17 +93,18 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make model-check` | the models against independent references, and the vector files read back |
 | `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, with layers 20 dB apart, and with one layer's priors saturated at a time among them, failing on a missed accuracy target |
 | `make accuracy-low-beta` | the same on the feedback pass with the priors of one layer at a time saturated, over the four modulations |
-| `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, and the reference slot against its targets |
+| `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, the check of `include/thm_regs.h` against the interface chapter and the model, and the reference slot against its targets |
 | `make mutants` | the planted faults of the mutant table against their tests |
 | `make coverage` | line and branch coverage of the RTL, at least 90% each, and every cover point of the test plan |
-| `make formal` | SymbiYosys proofs at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFOs, the segment buffer, the sequencer, the DMA, the packer and the hand-offs of parameter sets, whitening sets and task slots |
 | `make slot-seeds`, `make slot-latency` | the reference slot on three seeds, and over a sweep of read latency |
 | `make synth`, `make synth-top` | synthesis of the arithmetic units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
+| `make synth-release-UNIT` | synthesis of a unit of release 1.0 at the top's parameters, for the figures before a change (outside `make ci`) |
 | `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). The register file, the LDL unit, arrays A and B, the sequencer, the DMA and the packer have changed since, so they now fail it by design |
 | `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which `make test` also runs |
 | `make irc-slot-share` | the IRC slot at a sweep of feedback shares on three seeds, and the largest share that meets the slot (outside `make ci`) |
-| `make gates-single_qpsk`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test and from unknown state (outside `make ci`) |
+| `make gates-single_qpsk`, `make gates-irc_interferer`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test without and with IRC and from unknown state (outside `make ci`) |
 
 ## Measured results
 
@@ -115,10 +117,10 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Reference slot, last completion, seeds 1, 2 and 3 | 196,608 cycles | 187,999, 188,155 and 188,313 cycles | `make slot-seeds` |
 | Combined multiplier utilization over the slot | 75% | 81.3%, 81.3% and 81.2% of 236 multipliers | `make slot-seeds` |
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
-| IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,641 cycles | `make run-irc-slot-first` |
-| IRC reference slot, last completion (seed 1) | none | 311,140 cycles | `make run-irc-slot` |
-| IRC slot, largest feedback job beside the full first pass that meets the slot on seeds 1, 2 and 3 | 196,608 cycles | 43 PRBs (15.8% of the slot, 6,192 REs), 196,339 cycles at worst; 44 PRBs take up to 197,414 | `make irc-slot-share` |
-| LDL interval at 8 layers, IRC first-pass tasks with their covariance, every set released at once | 250 cycles | a whitening set every 243 cycles, a token every 242 | `make run-interval-ldl-irc` |
+| IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,585 cycles | `make run-irc-slot-first` |
+| IRC reference slot, last completion (seed 1) | none | 311,489 cycles | `make run-irc-slot` |
+| IRC slot, largest feedback job beside the full first pass that meets the slot on seeds 1, 2 and 3 | 196,608 cycles | 43 PRBs (15.8% of the slot, 6,192 REs), 196,494 cycles at worst; 44 PRBs take up to 197,697 | `make irc-slot-share SHARE_PRBS="43 44"` |
+| LDL interval at 8 layers, IRC first-pass tasks with their covariance, every set released at once | 250 cycles | a whitening set every 244 cycles, a token every 243 | `make run-interval-ldl-irc` |
 | Array B, IRC first-pass task of 72 REs at 8 layers, Whiten and Solve | 288 cycles (array A's) | 271.0 cycles | `make run-sim-sub` |
 | Array A idle cycles between 12 IRC first-pass tasks, Whiten answering 200 cycles after H | | 0 | `make run-sim-mfg` |
 | Read IDs in use over the slot | 32 | 28.7 on average on each seed | `make slot-seeds` |
@@ -140,7 +142,7 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
 | Array B per RE at 8 layers, both passes alternating, 36 to 144 REs | | 3.258 cycles, 99.9% of the lane bound | `make run-sim-sub` |
 | LDL initiation interval at 8 layers | 160 cycles | mean 158, largest 166 | `make run-interval-ldl` |
-| LDL multipliers busy at 8 layers, non-IRC and IRC tasks | | 3.97 and 11.60 of 20 | `make run-interval-ldl`, `make run-interval-ldl-irc` |
+| LDL multipliers busy at 8 layers, non-IRC and IRC tasks | | 3.97 and 11.58 of 20 | `make run-interval-ldl`, `make run-interval-ldl-irc` |
 | Read IDs in use, DMA stream mix | 32 | 23.7 on average | `make run-sim-dma` |
 
 The accuracy run covers 10,000 Rayleigh channels of 16 streams by 8 layers
