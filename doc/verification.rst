@@ -1775,6 +1775,138 @@ Before the IRC cases joined the coverage runs, the same target gave 98.5%
 of 1,753 lines and 98.1% of 2,072 branches (the sequencer at 92.8%), and
 172 of the 203 cover points were hit with 31 excluded.
 
+3.12 Mutants
+------------
+
+The mutant table ``dv/mutants.tsv`` holds deliberate test bugs. Each row is
+a one-line fault that ``scripts/mutants.py run`` plants in a copy of the
+RTL, and the row's test must then fail. ``make mutants`` runs every row of
+the units listed in ``dv/mutants_joined.txt`` and is part of ``make ci``.
+None of the faults is in the product. The test column of a row names one or
+more make targets without ``run-``. The mutant lives only if every one of
+them passes, and the runner stops at the first that fails. A copy that does
+not build and a wall-clock time-out are not kills, while a testbench's cycle
+watchdog is one.
+
+Rows are drawn by ``scripts/mutants.py draw`` and committed before any of
+them is run. A draw is given each unit's number of rows, its test and its
+number of control rows. A candidate line holds one of the script's fixed
+operators and is a control line when it names a handshake, state, count,
+pointer or flag (``valid``, ``ready``, ``state``, ``cnt`` and the like), and
+a datapath line otherwise. The seed, 2026 unless given, picks the lines, and
+the first operator found on a line is replaced. Later draws only add rows. A
+row leaves the table only when it no longer builds or its line is gone.
+
+Every row must be killed by its test, proved equivalent, or waived with its
+reason, and at most two rows of the whole table may be waived. A proved row
+is listed in ``dv/mutants_proved.txt`` with its proof in ``dv/formal``, and
+``python3 dv/formal/eqy_mutant.py ID`` runs that proof outside CI. An
+``.eqy`` proof shows the copy equivalent to the product. An ``.sby`` proof
+is a miter of the two that states the rules of the unit's environment, such
+as a register of another unit that reset clears, as assumptions. A waived row is listed in
+``dv/mutants_waived.txt`` with its reason.
+
+3.13 Mutant rows of release 1.1
+-------------------------------
+
+A draw with ``--since REV`` takes only lines that are new since the
+revision REV. A line is new when its text, stripped of leading and trailing
+blanks, occurs in no RTL file of the same unit at REV. A line that only
+moved, within its file or to another file of its unit in a module split, is
+therefore not new, while a line whose text changed is.
+``scripts/mutants.py count --since REV`` lists the new lines of logic, those
+neither blank nor comment, of every unit together with its share. A unit's
+share is one row per 150 new lines, rounded, and at least one row for a unit
+with new logic. Half of the share, rounded up, is control.
+
+The rows M35 to M56 were drawn on the lines new since release 1.0
+(``56f30f0``), which IRC and the layer exponents added. The counts, shares
+and tests are given in the table below. The new lines of the mapper, the
+demapper, the segment buffer and the reciprocal come from named port widths
+and the wider task token. The new lines of the segment buffer and the
+reciprocal are all declarations, which are never candidates, and the top
+level has one candidate line for its share of two.
+
+.. table:: Mutant rows on the lines new since release 1.0
+
+   ========  =========  =====  =======  =======  ======================================
+   Unit      New lines  Share  Control  Rows     Test
+   ========  =========  =====  =======  =======  ======================================
+   sub       1,274      8      4        M35-42   sim-sub.irc, sim-sub
+   mfg       607        4      2        M43-46   sim-mfg.irc, sim-mfg
+   seq       544        4      2        M47-50   sim-top-irc_feedback,
+                                                 sim-top-rnd_irc_err_5,
+                                                 sim-top-abort_modes
+   dma       91         1      1        M51      sim-top-irc_feedback,
+                                                 sim-top-abort_modes
+   pack      121        1      1        M52      sim-top-irc_singular,
+                                                 sim-top-single_qpsk
+   regs      49         1      1        M53      sim-top-reg_rules, sim-top-irq_coalesce,
+                                                 sim-top-irc_interferer
+   top       261        2      1        M54      sim-top-irc_interferer,
+                                                 sim-top-single_qpsk
+   dmp       101        1      1        M55      sim-dmp, sim-dmp.single_layer
+   map       105        1      1        M56      sim-map
+   segbuf    9          1      1        none
+   recip     16         1      1        none
+   ldl       3,067      20     10       later
+   ========  =========  =====  =======  =======  ======================================
+
+The LDL unit's RTL is being changed for area, so its 20 rows will be drawn
+on the changed RTL by a later draw with the same rule, against the same
+revision. Its count above is that of the present RTL and will be taken
+again then.
+
+The outcome of each new row is listed in the table below.
+
+.. table:: Outcome of the rows on the lines of release 1.1
+
+   ========  =====================================================================
+   Rows      Outcome
+   ========  =====================================================================
+   M35-38,   killed by their tests
+   M40, M42,
+   M43-50,
+   M52, M55,
+   M56
+   M54       killed by ``sim-top-irc_interferer`` on the bounds of MBUSY
+   M53       proved equivalent by ``dv/formal/M53.sby``
+   M51       waived
+   M39, M41  survive, neither killed, proved nor waived
+   ========  =====================================================================
+
+M54 is killed by a check that the top testbench makes at the end of every
+case: MBUSY must lie between 3 ABUSY + BBUSY and 3 ABUSY + 3 BBUSY + 44
+CYCLES, because every lane of array A has three real multipliers, a busy
+lane of array B uses one to three, and the mapper, the LDL unit and the
+demapper have 44 (interface chapter, section 4.7). MULTS per cycle of the
+counter reads is added to the upper bound, as the counters run on while they
+are read.
+
+M51 moves the end of the COV ring past its last position. The block reads
+COV only in whole records of 576 bytes, and the ring holds exactly four, so
+no COV burst of a top-level run crosses the ring's end. The DMA unit test,
+whose COV bursts take any length, hangs on the row at its watchdog, but it
+is not among the row's tests, so the row is waived.
+
+M39 sets array B's first Whiten stage flag in reset, so the accumulators of
+each lane take one step in the third cycle after reset. No operation is in
+the lane then, and both sums are loaded by the first step of the next
+operation before they are read. M41 runs the Whiten operand loop over a
+ninth group, whose writes fall past the ends of the operand buses and whose
+saturated rows are counted only for a ninth layer. Both rows are believed
+equivalent, M41 for the one to eight layers of a task, but neither has a
+proof yet. A proof of M39 must follow array B's program from reset, because
+the lane alone does not show that its sums are loaded before they are read,
+and the miters of M41 tried so far ran out of time or memory. No new test
+can tell either row from the product, and ``make mutants`` fails on both
+until they are proved.
+
+The last run of ``make mutants JOBS=2``, on a shared machine of 8 cores,
+took 9 min 53 s. It ran 45 rows, left out the 7 rows proved equivalent, and
+failed on M39 and M41. The waived rows M06 and M51 survived, as expected,
+and every other row was killed.
+
 4 Accuracy
 ==========
 
