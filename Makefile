@@ -452,7 +452,7 @@ formal-%:
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-SYNTH_UNITS ?= thm_mfg thm_ldl thm_sub thm_dmp thm_map
+SYNTH_UNITS ?= thm_mfg thm_ldl thm_sub thm_dmp thm_map thm_seq thm_dma thm_pack thm_regs
 
 SYNTH_DIR   := $(BUILD)/synth
 
