@@ -1973,7 +1973,7 @@ The outcomes are those of the last run of the rows with
    M66   thm_ldl_store.v           every lane operand from the tail store      killed, parameter words
    M67   thm_ldl_cov_ctx.v         covariance flag cleared in every state but  killed, whitening words
                                    done
-   M68   thm_ldl_tail_store.v      dm formed for layer NL as well              open
+   M68   thm_ldl_tail_store.v      dm formed for layer NL as well              proved, M68.sby
    M69   thm_ldl_cov.v             younger context taken as the older          killed, wset_free
    M70   thm_ldl_tail_store.v      p' shifted by 2 u_k + 5                     killed, bias words
    M71   thm_ldl_layer_exp.v       u_k limited at a half excess of six         proved, M71.eqy
@@ -1981,7 +1981,7 @@ The outcomes are those of the last run of the rows with
                                    pivot
    M73   thm_ldl_layer_exp.v       ninth entry of the exponent outputs         proved, M73.eqy
    M74   thm_ldl_rq.v              covariance pivot sign-filled with ones      killed, whitening words
-   M75   thm_ldl_cov.v             whitening set register reset to 1           open
+   M75   thm_ldl_cov.v             whitening set register reset to 1           proved, M75.eqy
    M76   thm_ldl_cov_issue.v       an l given lane 0 or 1 not issued           killed, watchdog
    M77   thm_ldl_factor_store.v    own term from -1 where 2 p_k > d_k          killed, bias words
    ====  ========================  ==========================================  ==========================
@@ -1993,13 +1993,56 @@ finds its banks free (LDL chapter, section 4.9). Before that assertion every
 target of the row passed, because the order of the groups changes only
 their timing.
 
-M68 and M75 are not settled. M68 also forms dm of layer NL when NL is below
-8, and the tail reads dm only below NL, so the parameter words do not
-change. M75 resets ``m_wset_set`` to 1, which is seen only in the cycles
-after reset, while ``m_wset_we`` is low. No test of the unit can tell
-either row from the product. Both need a proof over the tail store with
-the tail's reads, or over the covariance program with its write port, and
-neither has been written.
+No test of the unit can tell M68 or M75 from the product, and both are
+proved equivalent.
+
+M68 also forms dm of layer NL when NL is below 8. ``M68_miter.sv`` holds the
+tail store and its mutated copy, and ``M68.sby`` proves it by k-induction,
+which closes at depth 2. The miter asserts that every register of the two
+copies is equal except dm, that dm is equal below NL, and that each output
+is equal in the cycles in which the unit reads it. NL is the value latched
+at the hand-off, where ``thm_ldl`` also loads its ``t_nl_reg``. Both copies
+start from one state. The read conditions and the assumptions of the proof
+are listed in the table below.
+
+.. table:: Read conditions and assumptions of the M68 proof
+
+   ======================  ================================  =================================================
+   Item                    Condition or assumption           Reason
+   ======================  ================================  =================================================
+   b operand of a lane     compared in an issued tail beat   a lane takes its operands in the cycle of an
+                           that is not a zero beat           issued beat, and ``thm_ldl_store`` clears a and b
+                                                             of a zero beat
+   initial value of a      compared in an issued tail beat   as above
+   lane
+   other lane operands     compared in every cycle           they do not depend on dm
+   ``m_tw_dm``             compared for layers below NL      the tail writer writes a zero dm word at or
+                                                             above NL (LDL chapter, section 2.9)
+   row of a tail beat      assumed below NL                  the tail program works on the layers k < NL
+                                                             (LDL chapter, section 2.7)
+   dm layer of an S beat   assumed below NL                  S''_k sums over i = k + 1 to NL - 1, and the S
+   with a product                                            of layer NL - 1 is a single zero beat (LDL
+                                                             chapter, section 2.5)
+   ======================  ================================  =================================================
+
+The two assumptions are taken from the chapter and are not proved
+separately. Three faults were tried against the proof and each made it
+fail: a copy that forms dm only below NL - 1, ``m_tw_dm`` compared at layer
+NL as well, and b compared in zero beats. The last two show that layer NL
+does differ and that the zero beat of layer NL - 1 reads it.
+
+M75 resets ``m_wset_set`` to 1. ``M75.eqy`` proves the covariance program
+equivalent to the mutated copy through ``M75_wrap.v``, which shows the set
+only while ``m_wset_we`` is high, because array B reads it only then (array
+B chapter, whitening set ports). Every other output is compared as it is.
+The contexts and the issue stage are files that the row does not touch, so
+both copies keep them as black boxes with shared outputs, and every
+register of the module is matched by name. The set register is left
+unmatched, and its partition takes the register of ``m_wset_we`` as well,
+so that a high enable is tied to a cycle out of reset. The scripts also
+check that the set register drives nothing in the module but the port. The
+partition of the set closes by induction at depth 1. A copy that loads the
+set of the other context made the proof fail.
 
 4 Accuracy
 ==========
