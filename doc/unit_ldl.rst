@@ -1044,9 +1044,11 @@ covariance flags the factor program must pass on.
 
 The bound checkers of ``dv/checkers/thm_ldl_chk.sv`` hold the assertions
 listed in the table below. The three ``a_set`` assertions are bound to
-``thm_ldl_pset``, the eight from ``cov_stable`` to ``cov_pivot_flagged`` to
-``thm_ldl_cov``, ``cov_l_bound`` and ``cov_beat_held`` to
-``thm_ldl_cov_issue`` and ``cov_err_room`` to ``thm_ldl_errq``.
+``thm_ldl_pset``, those from ``cov_stable`` to ``cov_pivot_flagged`` and the
+four ``wset`` assertions of the whitening-set proof to ``thm_ldl_cov``,
+``cov_l_bound``, ``cov_older_first`` and ``cov_beat_held`` to
+``thm_ldl_cov_issue``, and the two ``cov_err`` assertions to
+``thm_ldl_errq``.
 
 .. table:: Assertions
 
@@ -1079,10 +1081,19 @@ listed in the table below. The three ``a_set`` assertions are bound to
                              that the factor lanes leave free
    ``cov_pivot_flagged``     a record with a pivot of R below 2^-13 completes with its flag
    ``cov_l_bound``           an l that is offered issues by its fifth cycle
+   ``cov_older_first``       the younger context's group never starts alone while the
+                             older one's group could start (section 4.9)
    ``cov_beat_held``         a covariance beat whose l is in is never held in two cycles
                              running
    ``cov_err_room``          the last beat of a record never finds the queue of COV read
                              errors full, in the top-level runs (section 4.10)
+   ``cov_err_waiting``       an IRC first-pass Solve token finds its error bit queued, in
+                             the top-level runs (section 4.10)
+   ``wset_take_free``        a context takes a whitening set only when one is free
+   ``wset_taken``            whitening words go only to the set that their context took
+   ``wset_whole``            every word of a set is written before word 136
+   ``wset_credit``           free sets, sets being written and sets that array B holds add
+                             up to two
    ========================  ===============================================================
 
 The proof ``thm_pset`` of ``make formal`` takes the LDL unit with array B,

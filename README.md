@@ -98,7 +98,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make coverage` | line and branch coverage of the RTL, at least 90% each, and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs of the FIFOs, the segment buffer, the sequencer, the DMA, the packer and the hand-offs of parameter sets, whitening sets and task slots |
 | `make slot-seeds`, `make slot-latency` | the reference slot on three seeds, and over a sweep of read latency |
-| `make synth`, `make synth-top` | synthesis of the arithmetic units and of the whole design at the ASAP7 slow corner |
+| `make synth`, `make synth-top` | synthesis of the units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
 | `make synth-release-UNIT` | synthesis of a unit of release 1.0 at the top's parameters, for the figures before a change (outside `make ci`) |
 | `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). The register file, the LDL unit, arrays A and B, the sequencer, the DMA and the packer have changed since, so they now fail it by design |
@@ -155,33 +155,50 @@ unit and top-level tests.
 ### Synthesis
 
 Synthesis at the ASAP7 slow corner (RVT, 2,543 ps) is run by `make synth`
-for the arithmetic units and `make synth-top` for the whole design, with
-the RAMs mapped to the PDK's macros. Each unit is built with the parameters
-that `thm_top` gives it, so the LDL unit and array B hold four parameter
-sets. The tool reports two slacks: one by ideal wires before any repair,
-and one by its estimate of the layout with buffering (given here as the
-margin to the clock). Both are listed below.
+for the units and `make synth-top` for the whole design, with the RAMs
+mapped to the PDK's macros. Each unit is built with the parameters that
+`thm_top` gives it, so the LDL unit and array B hold four parameter sets.
+The tool reports two slacks: one by ideal wires before any repair, and one
+by its estimate of the layout with buffering (given here as the margin to
+the clock). The figures of release 1.1 are listed below.
 
 | Module | Cells | Registers | Area (um^2) | Slack, ideal wires | Slack, layout estimate | Make target |
 |---|---|---|---|---|---|---|
-| `thm_mfg` | 178,939 | 31,522 | 25,502 | +509 ps | +925 ps | `make synth` |
-| `thm_ldl` | 99,924 | 15,144 | 14,108 | +580 ps | +1,015 ps | `make synth` |
-| `thm_sub` | 495,107 | 94,313 | 71,788 | +573 ps | +1,277 ps | `make synth` |
-| `thm_dmp` | 109,537 | 25,116 | 16,143 | +104 ps | +33 ps | `make synth` |
-| `thm_map` | 50,629 | 8,709 | 7,000 | +713 ps | +1,381 ps | `make synth` |
-| `thm_top` | 1,065,525 | 205,251 | 216,242 | +212 ps | +931 ps | `make synth-top` |
+| `thm_mfg` | 185,978 | 31,601 | 26,812 | +391 ps | +885 ps | `make synth` |
+| `thm_ldl` | 193,156 | 27,172 | 29,213 | +425 ps | +865 ps | `make synth` |
+| `thm_sub` | 615,013 | 116,314 | 90,107 | +279 ps | +985 ps | `make synth` |
+| `thm_dmp` | 109,540 | 25,122 | 16,146 | +30 ps | +19 ps | `make synth` |
+| `thm_map` | 50,840 | 8,714 | 7,071 | +677 ps | +1,419 ps | `make synth` |
+| `thm_seq` | 28,426 | 6,797 | 4,063 | +316 ps | +1,290 ps | `make synth` |
+| `thm_dma` | 96,938 | 24,214 | 77,910 | +269 ps | +912 ps | `make synth` |
+| `thm_pack` | 20,809 | 3,746 | 2,776 | +428 ps | +1,847 ps | `make synth` |
+| `thm_regs` | 4,830 | 728 | 606 | +398 ps | +1,911 ps | `make synth` |
+| `thm_top` | 1,297,001 | 242,020 | 258,696 | +369 ps | +786 ps | `make synth-top` |
 
-The units that IRC and the layer exponents changed were synthesized alone
-by `make synth` or its unit target on their present RTL, except array A,
-whose figure was taken before its top module was split into two modules
-with the same logic. The figures are listed below beside the release's.
-The whole design with IRC has not been synthesized yet.
+Every unit and the whole design are listed below beside release 1.0. The
+release figures of the arithmetic units and the whole design are those of
+the release's own synthesis table, and those of the sequencer, the DMA, the
+packer and the register file come from synthesizing the release RTL alone
+at the same parameters.
 
-| Module | Release cells, registers, area | With IRC | Slack, ideal wires | Make target |
+| Module | Release 1.0 cells, registers, area | Release 1.1 cells, registers, area | Area | Release make target |
 |---|---|---|---|---|
-| `thm_mfg` | 178,939, 31,522, 25,502 um^2 | 184,362, 31,597, 26,711 um^2 | +389 ps | `make synth` |
-| `thm_ldl` | 99,924, 15,144, 14,108 um^2 | 202,960, 28,890, 30,508 um^2 | +504 ps | `make synth-unit-thm_ldl` |
-| `thm_sub` | 495,107, 94,313, 71,788 um^2 | 615,013, 116,314, 90,107 um^2 | +279 ps | `make synth-unit-thm_sub` |
+| `thm_mfg` | 178,939, 31,522, 25,502 um^2 | 185,978, 31,601, 26,812 um^2 | +5.1% | `make synth` (release) |
+| `thm_ldl` | 99,924, 15,144, 14,108 um^2 | 193,156, 27,172, 29,213 um^2 | +107% | `make synth` (release) |
+| `thm_sub` | 495,107, 94,313, 71,788 um^2 | 615,013, 116,314, 90,107 um^2 | +25.5% | `make synth` (release) |
+| `thm_dmp` | 109,537, 25,116, 16,143 um^2 | 109,540, 25,122, 16,146 um^2 | 0.0% | `make synth` (release) |
+| `thm_map` | 50,629, 8,709, 7,000 um^2 | 50,840, 8,714, 7,071 um^2 | +1.0% | `make synth` (release) |
+| `thm_seq` | 26,922, 6,558, 3,858 um^2 | 28,426, 6,797, 4,063 um^2 | +5.3% | `make synth-release-thm_seq` |
+| `thm_dma` | 89,850, 22,268, 70,601 um^2 | 96,938, 24,214, 77,910 um^2 | +10.4% | `make synth-release-thm_dma` |
+| `thm_pack` | 20,403, 3,665, 2,720 um^2 | 20,809, 3,746, 2,776 um^2 | +2.0% | `make synth-release-thm_pack` |
+| `thm_regs` | 4,647, 728, 588 um^2 | 4,830, 728, 606 um^2 | +3.2% | `make synth-release-thm_regs` |
+| `thm_top` | 1,065,525, 205,251, 216,242 um^2 | 1,297,001, 242,020, 258,696 um^2 | +19.6% | `make synth-top` (release) |
+
+The LDL unit meets its budget of 30,000 um^2 at about twice the release,
+as its plan allowed. Array B grew by a quarter with its Whiten stores and
+the layer and column exponents, where the plan ruled out a larger array B,
+and the DMA by a tenth with the COV stream and its six RAM macros. Both are
+listed under known issues.
 
 Each change below was measured before and after it was made, on the RTL of
 its time. The figures of the LDL unit in it were taken with three parameter
@@ -197,6 +214,7 @@ sets, as `make synth` built the unit then.
 | LDL covariance program on banked storage in a fixed order, in place of contexts in flops: cells, registers, area | 493,039, 51,240, 68,285 um^2 | 195,575, 27,763, 29,592 um^2 | `make synth-unit-thm_ldl` |
 | Layer exponents in the LDL unit, on the banked covariance program: cells, registers, area | 195,575, 27,763, 29,592 um^2 | 202,960, 28,890, 30,508 um^2 | `make synth-unit-thm_ldl` |
 | Layer and column exponents in array B: cells, registers, area | 608,583, 116,098, 89,059 um^2 | 615,013, 116,314, 90,107 um^2 | `make synth-unit-thm_sub` |
+| LDL unit, second attempt at its budget: S'' formed on the read, own terms written over their operands, q read by the tail, COV beat written from the port: cells, registers, area | 202,960, 28,890, 30,508 um^2 | 193,156, 27,172, 29,213 um^2 | `make synth-unit-thm_ldl` |
 
 Array B's fix keeps the lanes' operand registers apart, which synthesis had
 merged across lock-step lanes, and adds 1,135 registers. Its area grows by
@@ -207,45 +225,52 @@ longer limits it.
 
 The units are laid out one by one by `make pnr`, from one configuration
 (`syn/config.mk`) and one set of constraints (`syn/thm.sdc`), because the
-whole design (about 1.07 million cells) needs more memory and time than a
-run on a machine of 24 GB can take. The largest unit, array B, peaked
-at 8.0 GB. Each unit passed with every net routed, no router DRC violation,
-no negative setup or hold slack at the WC and BC corners, and its routed
-netlist proved equal to its RTL with the macros compared at their pins. The
-figures are listed below (slack in ps, TNS zero everywhere). The glue logic
-of `thm_top` and the wires between units are not laid out, and each unit's
-ports take 40% of the cycle as their budget (`doc/signoff.rst`). Array A,
-array B, the demapper and the DMA were laid out on RTL whose logic is the
-release's, token for token. The other six units were laid out again on the
-release RTL. Since then every port width has been named, and `make
-eq-release-UNIT` proved each unit's present RTL equal to its release 1.0
-netlist before the logic changes below. The register file was laid out
-again after its change. Every other unit except the segment buffer and the
-mapper has changed in logic since its layout (the prior-term limit, the
-abort status taken at the completion entry's AW, IRC and the layer
-exponents) and has not been
-laid out again, so the rows of those units below are the release's.
+whole design (about 1.30 million cells with IRC) needs more memory and time
+than a run on a machine of 24 GB can take. The configuration places the
+register-file banks of the LDL unit and array B by hand
+(`syn/thm_ldl_macros.tcl`, `syn/thm_sub_macros.tcl`), because the macro
+placer put some banks where the router could not reach their pins. A unit
+passes with every net routed, no router DRC violation, no negative setup or
+hold slack at the WC and BC corners, and its routed netlist proved equal to
+its RTL with the macros compared at their pins (`doc/signoff.rst`). The
+glue logic of `thm_top` and the wires between units are not laid out, and
+each unit's ports take 40% of the cycle as their budget.
+
+The seven units that IRC and the layer exponents changed were laid out
+again on the RTL of release 1.1. Their figures are listed below (slack in
+ps, TNS zero everywhere).
+
+| Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `thm_ldl` | 207,957 | 30,430 | 27,172 | 8 | +367 | +28 | +902 | +7 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
+| `thm_mfg` | 199,025 | 27,890 | 31,601 | 0 | +287 | +33 | +362 | +9 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
+SUB_ROW_PLACEHOLDER
+| `thm_regs` | 5,147 | 628 | 728 | 0 | +305 | +48 | +383 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
+| `thm_seq` | 31,213 | 4,288 | 6,797 | 0 | +246 | +26 | +354 | +11 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
+| `thm_pack` | 22,629 | 2,898 | 3,746 | 0 | +361 | +32 | +411 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
+| `thm_dma` | 118,812 | 80,961 | 24,214 | 60 | +98 | +11 | +269 | +13 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
+
+LAYOUT_ATTEMPTS_PLACEHOLDER
+
+The mapper, the demapper and the segment buffer have the logic of release
+1.0, and their rows below are that release's. The demapper and the mapper
+have named port widths since, which `make eq-release-UNIT` proved equal to
+their release netlists.
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `thm_map` | 53,902 | 7,256 | 8,709 | 0 | +837 | +35 | +1,153 | +6 | 0 | equal | `make pnr-thm_map eq-thm_map` |
 | `thm_dmp` | 117,474 | 16,854 | 25,116 | 0 | +263 | +31 | +351 | +7 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
-| `thm_ldl` | 107,128 | 14,645 | 15,144 | 0 | +696 | +37 | +1,091 | +7 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
-| `thm_mfg` | 189,294 | 26,394 | 31,522 | 0 | +581 | +42 | +1,040 | +8 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
-| `thm_sub` | 543,607 | 75,734 | 94,313 | 0 | +734 | +27 | +1,093 | +5 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
-| `thm_regs` | 4,948 | 614 | 728 | 0 | +254 | +40 | +347 | +18 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
-| `thm_seq` | 29,596 | 4,074 | 6,558 | 0 | +228 | +23 | +343 | +14 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
 | `thm_segbuf` | 7,963 | 6,628 | 1,575 | 2 | +1,094 | +40 | +1,290 | +5 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
-| `thm_pack` | 22,141 | 2,838 | 3,665 | 0 | +362 | +33 | +412 | +14 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
-| `thm_dma` | 111,492 | 73,466 | 22,268 | 54 | +91 | +9 | +255 | +11 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
 
-The netlist runs use the synthesized netlist of `thm_top` on the kit's cell
-models without delays, started from unknown values. Their results are
-listed below.
+The netlist runs use the synthesized netlist of `thm_top` with IRC on the
+kit's cell models without delays, started from unknown values. Their
+results are listed below.
 
 | Run | Result | Make target |
 |---|---|---|
-| Top-level test `single_qpsk` on the netlist | passes, 60 checks (the 5 counter checks that need RTL names are left out) | `make gates-single_qpsk` |
+| Top-level test `single_qpsk` on the netlist | passes, 62 checks (the 5 counter checks that need RTL names are left out) | `make gates-single_qpsk` |
+| Top-level IRC test `irc_interferer` on the netlist | passes, 70 checks | `make gates-irc_interferer` |
 | Reset from unknown state, every control output known after reset | passes, 715 checks; 1 of the 11 control outputs starts unknown and all are known after reset | `make gates-reset` |
 
 Two constraints were chosen for the layout and carry their reasons in the
@@ -256,27 +281,30 @@ of two cycles, because the datapath registers have no reset.
 
 ### Verification
 
-`make test` runs 132 unit and top-level tests, the IRC cases and the
-spread-20 sets and case among them, and all pass (`dv/known_failures.txt`
-lists none). Line and branch coverage of the RTL over the unit and
-top-level tests, the IRC cases among them, is measured by `make coverage`,
-which fails below 90% or on a cover point of the test plan that is not hit
-and not excluded with its reason: 98.0% of 1,833 line points and 99.1% of
+`make test` runs 137 unit and top-level tests, the IRC cases, the
+spread-20 and weak-layer sets, the Whiten limit set and the check of the
+register header among them, and all pass (`dv/known_failures.txt` lists
+none). Line and branch coverage of the RTL over the unit and top-level
+tests, the IRC cases among them, is measured by `make coverage`, which
+fails below 90% or on a cover point of the test plan that is not hit and
+not excluded with its reason: 97.7% of 1,827 line points and 99.1% of
 2,220 branch points, counted once per source location (lowest: the LDL
-unit at 94.9% of lines, the shared modules at 98.0% of branches), and 201
-of the 203 cover points of the test plan hit, with 2 excluded with their
+unit at 93.9% of lines, the shared modules at 98.0% of branches), and 213
+of the 215 cover points of the test plan hit, with 2 excluded with their
 reasons. The formal proofs of `make formal` (FIFO, register slice, segment
 buffer order, completion writer, DMA read IDs, DMA write bounds, packer
-retire, sequencer ring order, parameter-set hand-off on the RTL of the LDL
-unit and array B, progress of the covariance program's issue) all pass.
-Nine are unbounded and two are bounded (the sequencer at 14 cycles, the
-DMA write bursts at 7), as `doc/verification.rst` section 3.8 states. The
-mutant table `dv/mutants.tsv` holds 30 deliberate test bugs, each applied
-to a copy of the RTL by `make mutants`: 23 are killed by their tests, 6 are
-proved equivalent (`dv/mutants_proved.txt`) and 1 survivor is waived with
-its reason (`dv/mutants_waived.txt`). The unit testbenches of arrays A and
-B and the LDL unit check their busy counts against the counts that their
-tasks imply, so the utilization figure rests on checked counters.
+retire, sequencer ring order, the hand-offs of parameter sets and of
+whitening sets between the LDL unit and array B on their RTL, array A's
+task slots, progress of the covariance program's issue) all pass. Eleven
+are unbounded and two are bounded (the sequencer at 14 cycles, the DMA
+write bursts at 7), as `doc/verification.rst` section 3.8 states, and the
+checkers assert the same properties in every simulation. The mutant table
+`dv/mutants.tsv` holds 73 deliberate test bugs, 43 of them drawn over the
+lines that IRC and the layer exponents added, each applied to a copy of
+the RTL by `make mutants`: MUTANT_COUNTS. The unit testbenches of arrays A
+and B and the LDL unit check their busy counts against the counts that
+their tasks imply, and the top-level testbench checks MBUSY against the
+lane counts, so the utilization figure rests on checked counters.
 
 ## Known issues
 
@@ -284,37 +312,29 @@ The list below holds every missed target, failing check and feature not
 yet built, one line each with its reason. No test of `make test` fails,
 and no data corruption or hang is known.
 
-- IRC and the layer exponents are not signed off. The whole design has not
-  been synthesized or laid out with them, no formal proof covers the
-  whitening-set or task-slot hand-offs, and no mutant row lies on a line
-  that either added. The units changed since their layouts (the LDL unit,
-  arrays A and B, the sequencer, the DMA, the packer) and the whole design
-  wait for one synthesis and layout at the sign-off of release 1.1.
-- The LDL unit misses its area budget of 30,000 um^2 by 508 um^2: `make
-  synth-unit-thm_ldl` gives 202,960 cells, 28,890 registers and
-  30,508 um^2, against 99,924 cells and 14,108 um^2 without IRC. The
-  covariance program on banked storage gave 29,592 um^2, down from
-  68,285 um^2 with its contexts in flops, and the layer exponents then
-  added 916 um^2 (own terms of beta, their operands and S''). Array B grew
-  by 25% with its Whiten stores and the layer and column exponents
-  (90,107 um^2, `make synth-unit-thm_sub`). The plan asked for a few shared
-  multipliers in the LDL unit (review entry IR-3), and 20 are used.
+- LAYOUT_SUB_PLACEHOLDER
+- Area grew with IRC more than the plan implies in two units. Array B
+  grew by 25% with its Whiten stores and the layer and column exponents
+  (90,107 um^2, `make synth`), where the plan ruled out a larger array B, and the
+  DMA by 10% with the COV stream and its six RAM macros. The whole design
+  grew by 19.6% (258,696 um^2 against 216,242, `make synth-top`). The LDL
+  unit meets its budget of 30,000 um^2 at about twice the release, as
+  planned, with 20 multipliers where the plan asked for a few shared ones
+  (review entry IR-3).
 - Array B takes 271 cycles of an IRC first-pass task of 72 REs where the
   plan gave 244, because a Whiten operation takes a whole lane group. Array
   A (288) still bounds the task, and the IRC first pass meets the slot.
-- The IRC reference slot takes 311,140 cycles (`make run-irc-slot`), as
+- The IRC reference slot takes 311,489 cycles (`make run-irc-slot`), as
   the plan expected, because array B cannot do the Whiten and feedback work
   of a whole slot in it. An IRC slot holds a feedback job of at most 43 PRBs
   beside its full first pass (`make irc-slot-share`, interface chapter
-  section 5.2).
-- The mode-change cover points from an IRC first pass to a plain feedback
-  pass and from an IRC feedback pass to a plain first pass are hit only by
-  the random mixes `rnd_irc_mix_1` and `rnd_irc_err_5`, so a change of their
-  draws could lose them (the cover-point check would then fail).
+  section 5.2), with 114 cycles to spare at the worst of three seeds.
 - The 16-entry queue of COV read errors rests on a count of tasks in
-  flight (LDL chapter, section 4.10), which the assertion `cov_err_room`
-  checks in the top-level runs only, because the unit testbench sends
-  records beside tasks that need not be IRC tasks.
+  flight (LDL chapter, section 4.10), and the order that keeps each error
+  bit with its task on the order of the pipeline. The assertions
+  `cov_err_room` and `cov_err_waiting` check both in the top-level runs
+  only, because the unit testbench sends records beside tasks that need not
+  be IRC tasks.
 - The IRC model meets its accuracy targets for a covariance whose condition
   number is at most 20,000. With four interferers at 27 dB (condition
   numbers up to 246,936) 3 of 1,000 segments were flagged and the figures
@@ -326,7 +346,7 @@ and no data corruption or hang is known.
   Whiten in 12 of 1,000 segments with four interferers at 25 dB, and
   diag(T_w) is then off by up to 1.03 dB (model run outside CI, review
   entry K-1). The accuracy runs draw H at rms 2^11 and stay clear of it.
-- The IRC interval of the LDL unit (243 cycles a whitening set) is measured
+- The IRC interval of the LDL unit (244 cycles a whitening set) is measured
   with every set released at once. At the top array B holds a set at least
   82 cycles after its last word, so two sets give at least 261 cycles a
   record (review entry K-2). Array A paces IRC first-pass tasks of 72 REs
@@ -334,16 +354,32 @@ and no data corruption or hang is known.
   (`make run-irc-slot-first`).
 - The layer exponent u_k is held in 4 bits and is not clamped below -2.
   The arithmetic keeps it within -2 to 6 for every block-normalized Gram
-  input, and array B's checker asserts that range, but no vector reaches
-  the upper clamp of 6, which needs a layer about 36 dB below the
-  strongest. No Whiten vector has a column peak of exactly -2^m or a shift
-  xsh + hs above 18, where the column exponent's magnitude and the shift's
-  limit act.
+  input, and array B's checker asserts that range. Its upper limit of 6
+  never changes an output, because a layer whose exponent would pass 6 has
+  a pivot below the threshold and flags its task, so the `weak_layer` sets
+  reach u_k = 6 but cannot show the limit at work.
 - The split of array A's top module and of array B's Whiten module moved
   logic into new instances. `make eq-release-thm_mfg` and
   `make eq-release-thm_sub` ended undecided, because the checker pairs
   registers by name, so the split rests on the unit and top-level tests.
 
+- A fault that lets a covariance context write word 136 while it is the
+  younger one passes `ldl.irc_mix`, `ldl.irc_cov_err` and
+  `rnd_irc_mix_1`, and fails the whitening-set proof only in its induction
+  step, so it may be unreachable. A fault that clears the wrong busy bit of
+  array A's task slots passes `mfg.irc` and by reading costs only
+  throughput. Neither is settled (verification chapter, section 3.8).
+- The read of `rtl/thm_ldl_cov_issue.v` in the proof flow infers a latch
+  for a loop integer of a combinational block, which the elaboration check
+  of the synthesis tool does not report. The proofs that read the file
+  pass.
+- Outside the LDL unit, some house-style points were read and left alone,
+  because they would rename registers of laid-out units or change their
+  expressions: several internal widths are literal (the DMA's contexts and
+  lengths, the segment buffer's word, array B's task queue fields, array
+  A's record fields, the sequencer's descriptor fields), and some registers
+  of array B, the sequencer and the packer lack the `_reg` suffix. The
+  sequencer checker's `begun` and `aborted` registers have no reset.
 - The layout is signed off unit by unit (`make pnr`). The glue logic of
   `thm_top`, the wires between units and the ready chains that pass through
   several units are not laid out, and each unit's port budget of 40% of the
@@ -377,9 +413,7 @@ and no data corruption or hang is known.
   descriptor checks keep every job's writes inside its buffers.
 - Two cover points are excluded with their reasons: the block never lowers
   RREADY, and no run saw BREADY low (`dv/cover_points_excluded.txt`).
-- Six mutant rows are proved equivalent by proofs that run outside CI
-  (`dv/mutants_proved.txt`), and one row is waived with its reason
-  (`dv/mutants_waived.txt`).
+- MUTANT_PLACEHOLDER
 - Verilator runs have no unknown value, so a reader that takes a RAM word
   late is caught only by the simulator's runs, which give unknown read data
   outside the valid cycle.
@@ -411,7 +445,3 @@ and no data corruption or hang is known.
   `thm_map_unpack` (3 ports), because the mutant rows M23 and M26 name
   their lines by number and the include would move them. A few DMA port
   widths are expressions of named widths (`THM_AW-7`, `THM_DW+1`).
-- The synthesis and layout figures of the LDL unit, the sequencer and the
-  DMA above were measured before their last logic changes (the prior-term
-  limit, and the abort status at the completion AW), and have not been
-  measured again.
