@@ -26,6 +26,11 @@ export ADDITIONAL_LIBS  = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The LDL unit's covariance banks are placed by hand (see the file)
+ifeq ($(DESIGN_NAME),thm_ldl)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/thm_ldl_macros.tcl
+endif
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
