@@ -101,7 +101,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make synth`, `make synth-top` | synthesis of the units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
 | `make synth-release-UNIT` | synthesis of a unit of release 1.0 at the top's parameters, for the figures before a change (outside `make ci`) |
-| `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). The register file, the LDL unit, arrays A and B, the sequencer, the DMA and the packer have changed since, so they now fail it by design |
+| `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). Of the units laid out, all but the segment buffer have changed since (the mapper and the demapper in the width of their task token ports), so they now fail it by design |
 | `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which `make test` also runs |
 | `make irc-slot-share` | the IRC slot at a sweep of feedback shares on three seeds, and the largest share that meets the slot (outside `make ci`) |
 | `make gates-single_qpsk`, `make gates-irc_interferer`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test without and with IRC and from unknown state (outside `make ci`) |
@@ -227,40 +227,46 @@ The units are laid out one by one by `make pnr`, from one configuration
 (`syn/config.mk`) and one set of constraints (`syn/thm.sdc`), because the
 whole design (about 1.30 million cells with IRC) needs more memory and time
 than a run on a machine of 24 GB can take. The configuration places the
-register-file banks of the LDL unit and array B by hand
-(`syn/thm_ldl_macros.tcl`, `syn/thm_sub_macros.tcl`), because the macro
-placer put some banks where the router could not reach their pins. A unit
+register-file banks of the LDL unit by hand (`syn/thm_ldl_macros.tcl`),
+because the macro placer put some banks where the router could not reach
+their pins. A unit
 passes with every net routed, no router DRC violation, no negative setup or
 hold slack at the WC and BC corners, and its routed netlist proved equal to
 its RTL with the macros compared at their pins (`doc/signoff.rst`). The
 glue logic of `thm_top` and the wires between units are not laid out, and
 each unit's ports take 40% of the cycle as their budget.
 
-The seven units that IRC and the layer exponents changed were laid out
-again on the RTL of release 1.1. Their figures are listed below (slack in
-ps, TNS zero everywhere).
+The nine units that IRC and the layer exponents changed, the mapper and
+the demapper among them for their wider task tokens, were laid out again on
+the RTL of release 1.1. Their figures are listed below (slack in ps, TNS
+zero everywhere).
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `thm_ldl` | 207,957 | 30,430 | 27,172 | 8 | +367 | +28 | +902 | +7 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
 | `thm_mfg` | 199,025 | 27,890 | 31,601 | 0 | +287 | +33 | +362 | +9 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
-SUB_ROW_PLACEHOLDER
+| `thm_sub` | 694,102 | 96,287 | 116,312 | 4 | +366 | +6 | +894 | +1 | 6 | SUB_EQ | `make pnr-thm_sub eq-thm_sub` |
 | `thm_regs` | 5,147 | 628 | 728 | 0 | +305 | +48 | +383 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
 | `thm_seq` | 31,213 | 4,288 | 6,797 | 0 | +246 | +26 | +354 | +11 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
 | `thm_pack` | 22,629 | 2,898 | 3,746 | 0 | +361 | +32 | +411 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
 | `thm_dma` | 118,812 | 80,961 | 24,214 | 60 | +98 | +11 | +269 | +13 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
+| `thm_map` | 53,989 | 7,285 | 8,714 | 0 | +793 | +29 | +1,144 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
+| `thm_dmp` | 117,563 | 16,868 | 25,122 | 0 | +295 | +29 | +375 | +5 | 0 | DMP_EQ | `make pnr-thm_dmp eq-thm_dmp` |
 
-LAYOUT_ATTEMPTS_PLACEHOLDER
+Array B misses the sign-off on design rules. Two layouts left 6 and 12
+spacing faults at the pins of one Whiten bank, beside the bank's own power
+straps: the row above is the first, with the macro placer and its halo of
+2 um, and the second gave the banks a halo of 6 um. Every net is routed and
+every slack is met. The LDL unit took three layouts: the placer left 774
+faults at the pins of two banks, a halo of 6 um left more and some nets
+unrouted, and with its banks placed by hand it passes.
 
-The mapper, the demapper and the segment buffer have the logic of release
-1.0, and their rows below are that release's. The demapper and the mapper
-have named port widths since, which `make eq-release-UNIT` proved equal to
-their release netlists.
+The segment buffer has the logic of release 1.0 (`make
+eq-release-thm_segbuf` proves its present RTL equal to its release netlist),
+and its row below is that release's.
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `thm_map` | 53,902 | 7,256 | 8,709 | 0 | +837 | +35 | +1,153 | +6 | 0 | equal | `make pnr-thm_map eq-thm_map` |
-| `thm_dmp` | 117,474 | 16,854 | 25,116 | 0 | +263 | +31 | +351 | +7 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
 | `thm_segbuf` | 7,963 | 6,628 | 1,575 | 2 | +1,094 | +40 | +1,290 | +5 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
 
 The netlist runs use the synthesized netlist of `thm_top` with IRC on the
@@ -312,7 +318,12 @@ The list below holds every missed target, failing check and feature not
 yet built, one line each with its reason. No test of `make test` fails,
 and no data corruption or hang is known.
 
-- LAYOUT_SUB_PLACEHOLDER
+- Array B's layout misses sign-off by 6 router spacing faults at the pins
+  of one Whiten bank, next to the bank's own power straps, after two
+  layouts with the macro placer (halos of 2 and 6 um gave 6 and 12 faults,
+  `make pnr-thm_sub`). Every net is routed and every setup and hold slack
+  is met at both corners. A layout with array B's banks placed by hand, as
+  the LDL unit's are, had not finished when this release was closed.
 - Area grew with IRC more than the plan implies in two units. Array B
   grew by 25% with its Whiten stores and the layer and column exponents
   (90,107 um^2, `make synth`), where the plan ruled out a larger array B, and the
