@@ -362,3 +362,83 @@ test. The IR entries were measured on the RTL with IRC joined at the top.
    K-2     ``make run-irc-slot-first``                                      met, 182,585 cycles
    K-3     None, a change of the LDL chapter only                           not tested
    ======  ===============================================================  ==========================================
+
+8 Review of the LDL unit's area change
+======================================
+
+The change that brought the LDL unit within its area budget was reviewed by
+a reviewer who had not written it. It forms S'' on the read of the beta
+operation, writes o_k over its operand, lets the tail read q from the factor
+store behind a wait in the scheduler, and writes the COV beat into the banks
+from the port. The inputs were the change, the RTL around it, the LDL
+chapter (sections 4.1, 4.4, 4.7, 5.2 and 5.3) and the LDL checker. The one
+finding is listed in the table below.
+
+.. table:: Findings on the LDL unit's area change
+
+   ======  ========  ==============================================  ==============================================
+   Entry   Severity  Failing case                                    Fix
+   ======  ========  ==============================================  ==============================================
+   M-1     minor     No test or assertion covers the wait of the     None in this review, which leaves the tests
+                     next task's q operations for the tail's S. On   as they are. An assertion in the LDL checker
+                     a copy of the RTL with the wait removed (the    that no q operation issues while the tail is
+                     q operations open once u is known) every LDL    active and one of its S_k is unwritten would
+                     set that was run passes. Of those sets, the     fail on that copy, and a cover property on
+                     wait holds q operations only in ``pivot_edge``  the wait holding is hit by ``pivot_edge`` and
+                     and ``weak_layer``. Without it q issued early   ``weak_layer``
+                     in one and two tasks of those sets, but no S
+                     beat read an overwritten entry, so no result
+                     changed
+   ======  ========  ==============================================  ==============================================
+
+No hazard was found in the other parts of the change. Every S_k of the tail
+is issued whatever NL and whatever the flag, so the wait always ends, and it
+ends before the Solve token, so backpressure on the token or on the
+parameter sets does not lengthen it. A reset clears the tail's active bit and
+its valid bits. The q entries that land after the hand-off still set the
+tail's valid bits, and the next task's q operations cannot overwrite them
+before every S_k is written. An own term issues once per layer, in a single
+beat, after the reciprocal of d_k and so after its operand is chosen, and the
+hand-off waits for every o_k before it copies them. The beta operation
+reads S_k - 2 dm_k with the same expression that the removed register held.
+
+The ready of the COV stream depends on the beat index, the words still to
+be written and the state of the context, and not on ``s_cov_valid``. A beat
+is written over several cycles from the port and relies on the stream
+staying stable, which the checker asserts (``cov_stable``). A beat starts
+only while its context is free, loading, done, or in the tail of its run
+with no group in the lanes and every l row written back and read out, so a
+lane result or a write-back never takes a bank from a record word. The last
+beat holds the diagonal entries of rows 13, 14 and 15 and takes four
+cycles. g_R takes them at the end of the beat's second cycle, and the
+context becomes ready only after the fourth. The record takes 42
+cycles by the bank map, as the chapter states.
+
+The chapter describes what the RTL does. The mean interval of 158 cycles at
+NL = 8 holds, and the wait never holds a q operation in that run. The runs
+of the review are listed in the table below, with the RTL of the change
+unless stated.
+
+.. table:: Runs of the review of the LDL unit's area change
+
+   ==============================================  ==============================================
+   Run                                             Result
+   ==============================================  ==============================================
+   ``run-interval-ldl``                            pass, mean 158 and largest 166 cycles, no cycle
+                                                   of wait
+   ``sim-ldl.pivot_edge``, ``sim-ldl.weak_layer``  pass, 20 and 39 cycles of wait over the run
+   ``sim-ldl``, ``sim-ldl.single_layer``,          pass, no cycle of wait
+   ``sim-ldl.irc_cov_err``, ``sim-ldl.irc_mix``
+   The sets above, without the wait                pass, q issued early in three tasks, no S beat
+                                                   read an overwritten entry
+   ``sim-ldl.irc``, g_R not updated from the       fails at record 4, whitening words 122 and 124
+   record's last beat
+   ``sim-ldl.irc_pivot_edge``                      pass
+   ``sim-ldl.irc_pivot_edge`` with ``+STALL=40``   watchdog after 40 of 40 tasks checked, also on
+                                                   the RTL before the change
+   ==============================================  ==============================================
+
+The last run is not part of the test lists, which give ``+STALL=40`` only
+to ``irc_cov_err`` and ``irc_mix``. It fails in the same way before and
+after the change, so it is not a finding on this change. Its cause was not
+found.
