@@ -134,8 +134,9 @@ VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/v
 
 # Plusargs of single sets: the LDL sets with IRC tokens run with bursts of
 # backpressure on the Solve token and on the release of both kinds of set
-SET_ARGS_ldl.irc_cov_err := +STALL=40
-SET_ARGS_ldl.irc_mix     := +STALL=40
+SET_ARGS_ldl.irc_cov_err     := +STALL=40
+SET_ARGS_ldl.irc_mix         := +STALL=40
+SET_ARGS_ldl.irc_pivot_edge  := +STALL=40
 
 # Unit test under the simulator
 run-sim-%:

@@ -438,7 +438,10 @@ unless stated.
                                                    the RTL before the change
    ==============================================  ==============================================
 
-The last run is not part of the test lists, which give ``+STALL=40`` only
-to ``irc_cov_err`` and ``irc_mix``. It fails in the same way before and
-after the change, so it is not a finding on this change. Its cause was not
-found.
+The last run was not part of the test lists, which gave ``+STALL=40`` only
+to ``irc_cov_err`` and ``irc_mix``. It failed in the same way before and
+after the change, so it is not a finding on this change. Its cause lay in
+the testbench: a burst of backpressure on the release of a whitening set
+that was running when the interval tasks started was never counted down,
+so the testbench never released the set. The testbench now drops such a
+burst, and the set runs with ``+STALL=40`` in ``make test``.

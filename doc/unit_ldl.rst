@@ -1000,7 +1000,8 @@ and each IRC first-pass task owns the next record. The testbench holds the
 Gram entries of such a task until its whitening set is complete, releases a
 whitening set only once its task's Gram transfer has begun, and compares
 the ERR bit of every Solve token, which a failed COV beat sets. The make
-targets run both sets with ``+STALL=40``, which adds bursts of up to 40
+targets run both sets and ``irc_pivot_edge`` with ``+STALL=40``, which
+adds bursts of up to 40
 cycles of backpressure on the Solve token and up to 160 cycles on the
 release of whitening sets, and keeps each parameter set up to 640 cycles
 after its token. The cover points of these sets are listed in the

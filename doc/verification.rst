@@ -625,7 +625,8 @@ of the pipeline. The Gram entries of an IRC first-pass task wait until the
 task's whitening set is complete, and the set is released only once that
 Gram transfer has begun. After the reset in the middle of the run the
 records are sent again from that of the first task after it. The make
-targets run these sets with ``+STALL=40``. The Solve token is then held in
+targets run ``irc_cov_err``, ``irc_mix`` and ``irc_pivot_edge`` with
+``+STALL=40``. The Solve token is then held in
 bursts of up to 40 cycles and a whitening set in bursts of up to 160
 cycles, and array B keeps each parameter set for a random 0 to 640 cycles
 after its token. Every Solve token is compared whole, ERR included, as are

@@ -469,7 +469,8 @@ module tb_ldl;
 
   // Bursts of backpressure beside the random ready and delays: up to
   // +STALL cycles on the token and four times that on the release of a
-  // whitening set. Array B also keeps each parameter set for up to 16 times
+  // whitening set. A burst that runs when the interval tasks start is
+  // dropped, because the holds are not counted down in that phase. Array B also keeps each parameter set for up to 16 times
   // +STALL cycles after its token, as it does over the REs of a task, so
   // that it holds all but one set at times.
   function automatic int hold_next(int hold, int longest, int odds);
@@ -478,7 +479,10 @@ module tb_ldl;
   endfunction
 
   always @(posedge clk) begin
-    if (stall_max > 0 && !perf_mode) begin
+    if (perf_mode) begin
+      tok_hold   <= 0;
+      wfree_hold <= 0;
+    end else if (stall_max > 0) begin
       tok_hold   <= hold_next(tok_hold, stall_max, 16);
       wfree_hold <= hold_next(wfree_hold, 4 * stall_max, 32);
     end
