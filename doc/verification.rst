@@ -2031,9 +2031,10 @@ below.
    ========================================  ============================================================
    M35-38, M40, M42, M43-50, M52, M55, M56   killed by their tests
    M54                                       killed by ``sim-top-irc_interferer`` on the bounds of MBUSY
+   M39                                       proved equivalent by ``dv/formal/M39.sby``
+   M41                                       proved equivalent by ``dv/formal/M41.sby``
    M53                                       proved equivalent by ``dv/formal/M53.sby``
    M51                                       waived
-   M39, M41                                  survive, neither killed, proved nor waived
    ========================================  ============================================================
 
 M54 is killed by a check that the top testbench makes at the end of every
@@ -2053,20 +2054,50 @@ is not among the row's tests, so the row is waived.
 M39 sets array B's first Whiten stage flag in reset, so the accumulators of
 each lane take one step in the third cycle after reset. No operation is in
 the lane then, and both sums are loaded by the first step of the next
-operation before they are read. M41 runs the Whiten operand loop over a
-ninth group, whose writes fall past the ends of the operand buses and whose
-saturated rows are counted only for a ninth layer. Both rows are believed
-equivalent, M41 for the one to eight layers of a task, but neither has a
-proof yet. A proof of M39 must follow array B's program from reset, because
-the lane alone does not show that its sums are loaded before they are read,
-and the miters of M41 tried so far ran out of time or memory. No new test
-can tell either row from the product, and ``make mutants`` fails on both
-until they are proved.
+operation before they are read. The lane alone does not show this, because
+its inputs are free, so ``M39.sby`` proves the lane against its copy with
+the rules that the group gives its lanes as assumptions (sections 3.3,
+3.4, 6.3 and 6.4 of the array B chapter):
+
+* An operation of a slot starts with a first step, issued at least two
+  cycles after reset, and its steps fall on the turns of one parity.
+* The bypass is selected only in a cycle in which a last result reaches the
+  rounding stage.
+* The Whiten program uses a lane's result only after a first step of that
+  lane since reset.
+
+Every register of the two sides except the three Whiten stage flags, the
+two Whiten sums, the two slot sums and the rounded result is an output of
+the miter and is asserted equal. The others are asserted equal where the
+rules make them readable, and the Whiten results are compared in every
+cycle that the program reads them. The MAC is removed from both lanes and
+one copy serves both, which is sound because its operands are among the
+outputs that are asserted equal. The proof closes by k-induction at depth 5,
+and ``python3 dv/formal/eqy_mutant.py M39`` took 2 min 29 s.
+
+M41 runs the Whiten operand loop over a ninth group, whose writes fall past
+the ends of the operand buses and whose saturated rows are counted only for
+a ninth layer. The row changes one combinational block, so ``M41.sby`` cuts
+both sides at every register. Every register output becomes an input shared
+by the two sides and every register input an output. Only the outputs that
+the block drives are compared: the operand buses, which also feed the X
+store, and the next value of the row saturation count. Equal outputs of the
+block from equal registers give equal next registers, so the two modules
+agree in every cycle from a common start. The layer count is assumed to be
+at most eight in a cycle that holds an operation, because a task has one to
+eight layers and the Whiten program loads its count at the start from the
+3-bit column count of the H buffer. This assumption is not proved on
+``thm_sub_whiten``. ``python3 dv/formal/eqy_mutant.py M41`` took 42 s.
+
+Each proof was shown to fail on a different fault in the gate copy, and
+M41's also fails without its assumption. The faults were not committed.
 
 The last run of ``make mutants JOBS=2``, on a shared machine of 8 cores,
 took 9 min 53 s. It ran 45 rows, left out the 7 rows proved equivalent, and
 failed on M39 and M41. The waived rows M06 and M51 survived, as expected,
-and every other row was killed.
+and every other row was killed. The full run has not been repeated since M39
+and M41 were proved. ``scripts/mutants.py run --only M39 M41`` reports both
+as proved equivalent.
 
 The rows of the LDL unit are listed in the table below. Rows M57 to M77
 name the four targets ``sim-ldl.irc``, ``sim-ldl.irc_mix``,
