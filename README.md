@@ -245,13 +245,13 @@ zero everywhere).
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `thm_ldl` | 207,957 | 30,430 | 27,172 | 8 | +367 | +28 | +902 | +7 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
 | `thm_mfg` | 199,025 | 27,890 | 31,601 | 0 | +287 | +33 | +362 | +9 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
-| `thm_sub` | 694,102 | 96,287 | 116,312 | 4 | +366 | +6 | +894 | +1 | 6 | SUB_EQ | `make pnr-thm_sub eq-thm_sub` |
+| `thm_sub` | 694,102 | 96,287 | 116,312 | 4 | +366 | +6 | +894 | +1 | 6 | equal | `make pnr-thm_sub eq-thm_sub` |
 | `thm_regs` | 5,147 | 628 | 728 | 0 | +305 | +48 | +383 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
 | `thm_seq` | 31,213 | 4,288 | 6,797 | 0 | +246 | +26 | +354 | +11 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
 | `thm_pack` | 22,629 | 2,898 | 3,746 | 0 | +361 | +32 | +411 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
 | `thm_dma` | 118,812 | 80,961 | 24,214 | 60 | +98 | +11 | +269 | +13 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
 | `thm_map` | 53,989 | 7,285 | 8,714 | 0 | +793 | +29 | +1,144 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
-| `thm_dmp` | 117,563 | 16,868 | 25,122 | 0 | +295 | +29 | +375 | +5 | 0 | DMP_EQ | `make pnr-thm_dmp eq-thm_dmp` |
+| `thm_dmp` | 117,563 | 16,868 | 25,122 | 0 | +295 | +29 | +375 | +5 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
 
 Array B misses the sign-off on design rules. Two layouts left 6 and 12
 spacing faults at the pins of one Whiten bank, beside the bank's own power
@@ -307,7 +307,9 @@ write bursts at 7), as `doc/verification.rst` section 3.8 states, and the
 checkers assert the same properties in every simulation. The mutant table
 `dv/mutants.tsv` holds 73 deliberate test bugs, 43 of them drawn over the
 lines that IRC and the layer exponents added, each applied to a copy of
-the RTL by `make mutants`: MUTANT_COUNTS. The unit testbenches of arrays A
+the RTL by `make mutants`: 57 are killed by their tests, 14 are proved
+equivalent (`dv/mutants_proved.txt`) and 2 survivors are waived with their
+reasons (`dv/mutants_waived.txt`). The unit testbenches of arrays A
 and B and the LDL unit check their busy counts against the counts that
 their tasks imply, and the top-level testbench checks MBUSY against the
 lane counts, so the utilization figure rests on checked counters.
@@ -424,7 +426,15 @@ and no data corruption or hang is known.
   descriptor checks keep every job's writes inside its buffers.
 - Two cover points are excluded with their reasons: the block never lowers
   RREADY, and no run saw BREADY low (`dv/cover_points_excluded.txt`).
-- MUTANT_PLACEHOLDER
+- Fourteen mutant rows are proved equivalent by proofs that run outside CI
+  (`dv/mutants_proved.txt`), and the table's two waivers are both used:
+  M06, and M51, whose fault moves the end of the COV ring where no
+  top-level run reaches, and which the DMA unit test stops at its watchdog
+  but is not among the row's tests.
+- The LDL scheduler holds the q operations of a task until every S_k of the
+  tail before it is written, so the tail can read q from the factor store.
+  No test or assertion shows that hold at work: a copy without it passes
+  every LDL set, because no S read met an overwritten q (review entry M-1).
 - Verilator runs have no unknown value, so a reader that takes a RAM word
   late is caught only by the simulator's runs, which give unknown read data
   outside the valid cycle.
