@@ -31,6 +31,13 @@ ifeq ($(DESIGN_NAME),thm_ldl)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/thm_ldl_macros.tcl
 endif
 
+# Array B's Whiten banks take a halo of 6 um and are placed by hand (see
+# the file)
+ifeq ($(DESIGN_NAME),thm_sub)
+export MACRO_PLACE_HALO    = 6 6
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/thm_sub_macros.tcl
+endif
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
