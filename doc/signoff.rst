@@ -16,20 +16,19 @@ wrappers are mapped to the PDK's macros of ``syn/macros.txt``. The layout is
 timed at two corners, WC (slow) and BC (fast). The macros have one timing
 corner, so both corners read the same macro models.
 
-The macro placer places the RAM macros of every unit except the LDL unit.
-The register-file banks of the LDL unit and of array B carry their pins on
-one edge, a few nanometres from the banks' own power straps on the same
-layer, and where the placer put some of them the router could not reach
-those pins without spacing faults. The LDL unit's banks are therefore
-placed by hand in two columns whose pin edges face a free channel
-(``syn/thm_ldl_macros.tcl``), at places where no fault was seen. Array B's
-four banks are still placed by the placer, and its layout keeps a few such
-faults at the pins of one bank (README, known issues).
+The macro placer places the RAM macros of every unit except two. The
+register-file banks of the LDL unit and of array B carry their pins on one
+edge, a few nanometres from the banks' own power straps on the same layer,
+and where the placer put some of them the router could not reach those pins
+without spacing faults. Their banks are therefore placed by hand in columns
+whose pin edges face a free channel (``syn/thm_ldl_macros.tcl``,
+``syn/thm_sub_macros.tcl``), at places where no fault was seen, and array B
+keeps a halo of 6 um around them.
 
 The whole design has about 1.30 million cells (``make synth-top``), which
 needs more memory and time than one run on a machine of 24 GB can take. The
 units are therefore laid out one by one. The largest of them, array B,
-peaked at 8.9 GB (``make pnr-thm_sub``). The units are listed in the table
+peaked at 9.3 GB (``make pnr-thm_sub``). The units are listed in the table
 below with the parameters that ``thm_top`` gives them.
 
 .. table:: Units laid out

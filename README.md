@@ -227,9 +227,9 @@ The units are laid out one by one by `make pnr`, from one configuration
 (`syn/config.mk`) and one set of constraints (`syn/thm.sdc`), because the
 whole design (about 1.30 million cells with IRC) needs more memory and time
 than a run on a machine of 24 GB can take. The configuration places the
-register-file banks of the LDL unit by hand (`syn/thm_ldl_macros.tcl`),
-because the macro placer put some banks where the router could not reach
-their pins. A unit
+register-file banks of the LDL unit and array B by hand
+(`syn/thm_ldl_macros.tcl`, `syn/thm_sub_macros.tcl`), because the macro
+placer put some banks where the router could not reach their pins. A unit
 passes with every net routed, no router DRC violation, no negative setup or
 hold slack at the WC and BC corners, and its routed netlist proved equal to
 its RTL with the macros compared at their pins (`doc/signoff.rst`). The
@@ -245,7 +245,7 @@ zero everywhere).
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `thm_ldl` | 207,957 | 30,430 | 27,172 | 8 | +367 | +28 | +902 | +7 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
 | `thm_mfg` | 199,025 | 27,890 | 31,601 | 0 | +287 | +33 | +362 | +9 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
-| `thm_sub` | 694,102 | 96,287 | 116,312 | 4 | +366 | +6 | +894 | +1 | 6 | equal | `make pnr-thm_sub eq-thm_sub` |
+| `thm_sub` | 696,565 | 96,411 | 116,312 | 4 | +294 | +11 | +872 | +6 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
 | `thm_regs` | 5,147 | 628 | 728 | 0 | +305 | +48 | +383 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
 | `thm_seq` | 31,213 | 4,288 | 6,797 | 0 | +246 | +26 | +354 | +11 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
 | `thm_pack` | 22,629 | 2,898 | 3,746 | 0 | +361 | +32 | +411 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
@@ -253,13 +253,12 @@ zero everywhere).
 | `thm_map` | 53,989 | 7,285 | 8,714 | 0 | +793 | +29 | +1,144 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
 | `thm_dmp` | 117,563 | 16,868 | 25,122 | 0 | +295 | +29 | +375 | +5 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
 
-Array B misses the sign-off on design rules. Two layouts left 6 and 12
-spacing faults at the pins of one Whiten bank, beside the bank's own power
-straps: the row above is the first, with the macro placer and its halo of
-2 um, and the second gave the banks a halo of 6 um. Every net is routed and
-every slack is met. The LDL unit took three layouts: the placer left 774
-faults at the pins of two banks, a halo of 6 um left more and some nets
-unrouted, and with its banks placed by hand it passes.
+Array B and the LDL unit each took three layouts. With the macro placer,
+array B's layouts left 6 and 12 spacing faults at the pins of one Whiten
+bank beside the bank's own power straps (halos of 2 and 6 um, every net
+routed and every slack met), and the LDL unit's left 774 faults at the pins
+of two banks, and more with a halo of 6 um. With their banks placed by hand
+both pass, and array B peaked at 9.3 GB (`make pnr-thm_sub`).
 
 The segment buffer has the logic of release 1.0 (`make
 eq-release-thm_segbuf` proves its present RTL equal to its release netlist),
@@ -320,12 +319,6 @@ The list below holds every missed target, failing check and feature not
 yet built, one line each with its reason. No test of `make test` fails,
 and no data corruption or hang is known.
 
-- Array B's layout misses sign-off by 6 router spacing faults at the pins
-  of one Whiten bank, next to the bank's own power straps, after two
-  layouts with the macro placer (halos of 2 and 6 um gave 6 and 12 faults,
-  `make pnr-thm_sub`). Every net is routed and every setup and hold slack
-  is met at both corners. A layout with array B's banks placed by hand, as
-  the LDL unit's are, had not finished when this release was closed.
 - Area grew with IRC more than the plan implies in two units. Array B
   grew by 25% with its Whiten stores and the layer and column exponents
   (90,107 um^2, `make synth`), where the plan ruled out a larger array B, and the
