@@ -321,12 +321,12 @@ and no data corruption or hang is known.
 
 - Area grew with IRC more than the plan implies in two units. Array B
   grew by 25% with its Whiten stores and the layer and column exponents
-  (90,107 um^2, `make synth`), where the plan ruled out a larger array B, and the
-  DMA by 10% with the COV stream and its six RAM macros. The whole design
-  grew by 19.6% (258,696 um^2 against 216,242, `make synth-top`). The LDL
-  unit meets its budget of 30,000 um^2 at about twice the release, as
-  planned, with 20 multipliers where the plan asked for a few shared ones
-  (review entry IR-3).
+  (90,107 um^2, `make synth`), where the plan ruled out a larger array B,
+  and the DMA by 10% with the COV stream and its six RAM macros. The whole
+  design grew by 19.6% (258,696 um^2 against 216,242, `make synth-top`).
+  The LDL unit meets its budget of 30,000 um^2 at about twice the release,
+  as planned, with 20 multipliers where the plan asked for a few shared
+  ones (review entry IR-3).
 - Array B takes 271 cycles of an IRC first-pass task of 72 REs where the
   plan gave 244, because a Whiten operation takes a whole lane group. Array
   A (288) still bounds the task, and the IRC first pass meets the slot.
@@ -368,7 +368,6 @@ and no data corruption or hang is known.
   logic into new instances. `make eq-release-thm_mfg` and
   `make eq-release-thm_sub` ended undecided, because the checker pairs
   registers by name, so the split rests on the unit and top-level tests.
-
 - A fault that lets a covariance context write word 136 while it is the
   younger one passes `ldl.irc_mix`, `ldl.irc_cov_err` and
   `rnd_irc_mix_1`, and fails the whitening-set proof only in its induction
