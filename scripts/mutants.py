@@ -74,8 +74,7 @@ def is_logic(text):
     return bool(text.split("//", 1)[0].strip())
 
 
-def new_logic(unit, revision):
-    old = old_texts(unit, revision)
+def new_logic(unit, old):
     return [(path, number) for path in unit_files(unit)
             for number, text in enumerate(open(path).read().splitlines(), 1)
             if is_logic(text) and text.strip() not in old]
@@ -91,8 +90,7 @@ def share_controls(rows):
     return (rows + 1) // 2
 
 
-def candidates(unit, since=None):
-    before = old_texts(unit, since) if since else set()
+def candidates(unit, before=frozenset()):
     control, datapath = [], []
     for path in unit_files(unit):
         for number, text in enumerate(open(path).read().splitlines(), 1):
@@ -160,7 +158,7 @@ def draw(args):
     next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for spec in args.share:
         unit, count, test, controls = spec.split(":")
-        control, datapath = candidates(unit, args.since)
+        control, datapath = candidates(unit, old_texts(unit, args.since) if args.since else frozenset())
         control = [c for c in control if tuple(c.rsplit(":", 1)) not in taken]
         datapath = [c for c in datapath if tuple(c.rsplit(":", 1)) not in taken]
         count = int(count)
@@ -182,9 +180,10 @@ def draw(args):
 def count(args):
     print("%-8s %9s %6s %8s %10s %11s" % ("unit", "new lines", "rows", "control", "candidates", "of control"))
     for unit in units():
-        lines = len(new_logic(unit, args.since))
+        old = old_texts(unit, args.since)
+        lines = len(new_logic(unit, old))
         rows = share_rows(lines)
-        control, datapath = candidates(unit, args.since)
+        control, datapath = candidates(unit, old)
         print("%-8s %9d %6d %8d %10d %11d" % (unit, lines, rows, share_controls(rows),
                                               len(control) + len(datapath), len(control)))
 
