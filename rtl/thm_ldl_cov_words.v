@@ -79,7 +79,6 @@ module thm_ldl_cov_words (
     end
   endfunction
 
-
   function [17:0] round_down;
     input [17:0] value;
     input [5:0] shift;

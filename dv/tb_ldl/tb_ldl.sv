@@ -470,9 +470,10 @@ module tb_ldl;
   // Bursts of backpressure beside the random ready and delays: up to
   // +STALL cycles on the token and four times that on the release of a
   // whitening set. A burst that runs when the interval tasks start is
-  // dropped, because the holds are not counted down in that phase. Array B also keeps each parameter set for up to 16 times
-  // +STALL cycles after its token, as it does over the REs of a task, so
-  // that it holds all but one set at times.
+  // dropped, because the holds are not counted down in that phase. Array B
+  // also keeps each parameter set for up to 16 times +STALL cycles after its
+  // token, as it does over the REs of a task, so that it holds all but one
+  // set at times.
   function automatic int hold_next(int hold, int longest, int odds);
     if (hold > 0) return hold - 1;
     return ($urandom_range(1, odds) == 1) ? int'($urandom_range(1, longest)) : 0;
