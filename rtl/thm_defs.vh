@@ -256,7 +256,9 @@
 `define THM_TK_STA          190:151 // statistics record address
 `define THM_TK_IRC          191     // interference rejection combining
 `define THM_TK_RANK         195:192 // rank of the first data symbol, 0 to 11
-`define THM_TK_W            196
+`define THM_TK_PREC         196     // downlink precoder-weight job
+`define THM_TK_NORM         197     // precoder normalization, 0 per layer, 1 total
+`define THM_TK_W            198
 
 // Field widths of the task token
 `define THM_OCCW            2       // DMRS occasion
@@ -267,22 +269,26 @@
 `define THM_BPRW            6       // LLR bytes per RE
 `define THM_SEQW            16      // task index within its job
 `define THM_RANKW           4       // rank of a data symbol, 0 to 11
+`define THM_RSCW            5       // precoder right-hand-side scale, -4 to 13
 
 // ----------------------------------------------------------------------------
 // Solve token: task token plus the terms that travel from Factor onward
 // ----------------------------------------------------------------------------
-`define THM_SK_TASK         195:0
-`define THM_SK_PSET         197:196 // parameter set in array B
-`define THM_SK_FLAG         198     // segment flagged by the LDL unit
-`define THM_SK_SINRM        326:199 // SINR mantissa per layer, u1.15, layer l at 16l
-`define THM_SK_SINRE        390:327 // SINR exponent per layer, signed, layer l at 8l
-`define THM_SK_DB           518:391 // SINR in dB per layer, s7.8
-`define THM_SK_BEXP         524:519 // block exponent
-`define THM_SK_CFLAG        525     // FLAG caused by the covariance
-`define THM_SK_W            526
-`define THM_SK_SINRM_LO     199     // low bits of the per-layer fields
-`define THM_SK_SINRE_LO     327
-`define THM_SK_DB_LO        391
+`define THM_SK_TASK         197:0
+`define THM_SK_PSET         199:198 // parameter set in array B
+`define THM_SK_FLAG         200     // segment flagged by the LDL unit
+`define THM_SK_SINRM        328:201 // SINR mantissa per layer, u1.15, layer l at 16l
+`define THM_SK_SINRE        392:329 // SINR exponent per layer, signed, layer l at 8l
+`define THM_SK_DB           520:393 // SINR in dB per layer, s7.8
+`define THM_SK_BEXP         526:521 // block exponent
+`define THM_SK_CFLAG        527     // FLAG caused by the covariance
+`define THM_SK_RSC          532:528 // precoder right-hand-side scale, signed
+`define THM_SK_ZNORM        533     // precoder column below the zero-norm threshold
+`define THM_SK_WSAT         549:534 // precoder weight saturations of the PRB
+`define THM_SK_W            550
+`define THM_SK_SINRM_LO     201     // low bits of the per-layer fields
+`define THM_SK_SINRE_LO     329
+`define THM_SK_DB_LO        393
 
 // ----------------------------------------------------------------------------
 // Whitening (interference rejection combining)

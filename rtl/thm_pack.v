@@ -368,6 +368,7 @@ module thm_pack (
                      s_tok_data[`THM_SK_PSET], s_tok_data[`THM_TK_MFA], s_tok_data[`THM_TK_SEQ],
                      s_tok_data[`THM_TK_BPR], s_tok_data[`THM_TK_QM], s_tok_data[`THM_TK_NSYM],
                      s_tok_data[`THM_TK_PASS], s_tok_data[`THM_TK_IRC], s_tok_data[`THM_TK_RANK], sta_reg[4:0],
-                     tok_llra[5:0]};
+                     tok_llra[5:0], s_tok_data[`THM_TK_PREC], s_tok_data[`THM_TK_NORM], s_tok_data[`THM_SK_RSC],
+                     s_tok_data[`THM_SK_ZNORM], s_tok_data[`THM_SK_WSAT]};
 
 endmodule

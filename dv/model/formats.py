@@ -29,19 +29,24 @@ TOKEN_FIELDS = {
     "sta":   (151, 40),
     "irc":   (191, 1),
     "rank":  (192, 4),
+    "prec":  (196, 1),
+    "norm":  (197, 1),
 }
-TOKEN_BITS = 196
+TOKEN_BITS = 198
 
 SOLVE_FIELDS = {
-    "pset":  (196, 2),
-    "flag":  (198, 1),
-    "bexp":  (519, 6),
-    "cflag": (525, 1),
+    "pset":  (198, 2),
+    "flag":  (200, 1),
+    "bexp":  (521, 6),
+    "cflag": (527, 1),
+    "rsc":   (528, 5),
+    "znorm": (533, 1),
+    "wsat":  (534, 16),
 }
-SINRM_LOW = 199
-SINRE_LOW = 327
-DB_LOW = 391
-SOLVE_BITS = 526
+SINRM_LOW = 201
+SINRE_LOW = 329
+DB_LOW = 393
+SOLVE_BITS = 550
 
 QM_BITS = (2, 4, 6, 8)
 

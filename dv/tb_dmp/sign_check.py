@@ -15,16 +15,19 @@ import sys
 import numpy as np
 from py3gpp import nrSymbolDemodulate, nrSymbolModulate
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+from formats import SINRE_LOW, SINRM_LOW, SOLVE_FIELDS, TOKEN_FIELDS  # noqa: E402
+
 MOD_NAME = {2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 
-# Token fields (rtl/thm_defs.vh)
-PASS_BIT = 2
-NL_LO, NL_W = 17, 4
-NRE_LO, NRE_W = 25, 8
-QM_LO, QM_W = 33, 16
-FLAG_BIT = 198
-SINRM_LO = 199
-SINRE_LO = 327
+# Token fields
+PASS_BIT = TOKEN_FIELDS["pass"][0]
+NL_LO, NL_W = TOKEN_FIELDS["nl"]
+NRE_LO, NRE_W = TOKEN_FIELDS["nre"]
+QM_LO, QM_W = TOKEN_FIELDS["qm"]
+FLAG_BIT = SOLVE_FIELDS["flag"][0]
+SINRM_LO = SINRM_LOW
+SINRE_LO = SINRE_LOW
 
 
 def field(value, lo, width):
