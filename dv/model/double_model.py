@@ -136,3 +136,37 @@ def detect_irc(h, y, r, mu=None, variance=None):
     h_w = h_w.reshape(h.shape)
     y_w = y_w.reshape(y.shape)
     return detect(h_w, y_w, np.ones(h.shape[:-2]), mu, variance)
+
+
+# -----------------------------------------------------------------------------
+# Downlink RZF precoder
+# -----------------------------------------------------------------------------
+
+def rzf(s, lam):
+    """Unnormalized RZF weights conj(S A^-1), A = S^H S + lam I, of a batch
+    of channels s (..., 16, NL)."""
+    nl = s.shape[-1]
+    lam = np.asarray(lam, dtype=float)[..., None, None]
+    a = np.swapaxes(s.conj(), -1, -2) @ s + lam * np.eye(nl)
+    # S A^-1 = (A^-1 S^H)^H, A Hermitian
+    solved = np.linalg.solve(a, np.swapaxes(s.conj(), -1, -2))
+    return np.swapaxes(solved, -1, -2)
+
+
+def normalize_weights(w, norm):
+    """Every column to unit norm (norm 0) or the whole matrix to a squared
+    norm of NL (norm 1)."""
+    nl = w.shape[-1]
+    column = np.sum(np.abs(w) ** 2, axis=-2, keepdims=True)
+    if norm == 0:
+        return w / np.sqrt(column)
+    return w * np.sqrt(nl / np.sum(column, axis=(-1, -2), keepdims=True))
+
+
+def downlink_sinr(s, w, noise):
+    """SINR of every layer with transmit weights w (..., 16, NL), user k
+    receiving s_k^T w x + n_k with noise variance noise."""
+    gain = np.abs(np.swapaxes(s, -1, -2) @ w) ** 2
+    signal = np.diagonal(gain, axis1=-2, axis2=-1)
+    interference = np.sum(gain, axis=-1) - signal
+    return signal / (interference + np.asarray(noise, dtype=float)[..., None])
