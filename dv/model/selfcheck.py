@@ -17,8 +17,13 @@ import double_model
 import fixedpoint
 import irc
 import ldl
+import precoder
 import softbits
 import stimulus
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "scripts"))
+
+import gen_rsqrt_table
 
 NAMES = {2: "qpsk", 4: "16qam", 6: "64qam", 8: "256qam"}
 results = []
@@ -271,6 +276,225 @@ def check_irc_white_noise(rng):
           "max difference %.4f dB" % worst)
 
 
+# -----------------------------------------------------------------------------
+# Precoder weights
+# -----------------------------------------------------------------------------
+
+def precoder_prb(s_re, s_im, lam, norm, read_err=False):
+    n0_mant, n0_exp = stimulus.encode_n0(lam)
+    record = precoder.pack_record(s_re, s_im, n0_mant, n0_exp)
+    result = precoder.precoder_task(s_re.shape[-1], record, norm, read_err)
+    result["lambda"] = n0_mant * 2.0 ** n0_exp
+    result["w"] = (result["w_re"] + 1j * result["w_im"]) / precoder.WEIGHT_ONE
+    return result
+
+
+def random_channel(rng, nl, spread_db, scale_low=-6.0, scale_high=3.9):
+    h = stimulus.rayleigh(rng, (), nl, spread_db) * 2.0 ** rng.uniform(scale_low, scale_high)
+    s_re, s_im = stimulus.quantize(h)
+    return s_re, s_im, s_re + 1j * s_im
+
+
+def check_precoder_tables():
+    seeds = [gen_rsqrt_table.seed_entry(i) for i in range(precoder.RSQRT_ENTRIES)]
+    roots = [gen_rsqrt_table.root_entry(nl) for nl in range(1, 9)]
+    check("inverse square root table against its generator",
+          seeds == [int(v) for v in precoder.RSQRT_TABLE] and roots == precoder.ROOT_TABLE)
+
+
+def check_rsqrt(rng):
+    values = np.concatenate([np.arange(1 << 16, 1 << 18), np.arange(1, 4096),
+                             rng.integers(1, 1 << 51, size=100000)])
+    result, half, steps = precoder.rsqrt(values)
+    error = np.abs(result * 2.0 ** (-17 - half) * np.sqrt(values.astype(float)) - 1)
+    fits = (np.max(np.abs(steps["delta"])) < 1 << 15 and np.max(steps["root"]) < 1 << 18 and
+            np.max(result) < 1 << 18 and np.max(steps["seed"]) < 1 << 15)
+    check("inverse square root relative error", float(error.max()) < 1e-4 and fits,
+          "max %.2e, |D| up to %d" % (error.max(), np.max(np.abs(steps["delta"]))))
+
+
+def check_precoder_single_layer(rng):
+    """One layer against conj(s) / ||s||, which both normalizations give."""
+    worst_fixed = 0.0
+    worst_double = 0.0
+    flagged = 0
+    for trial in range(300):
+        s_re, s_im, s = random_channel(rng, 1, 0.0, -8.0)
+        lam = float(np.sum(np.abs(s) ** 2)) * 10 ** rng.uniform(-4, 1)
+        closed = np.conj(s) / np.linalg.norm(s)
+        for norm in (0, 1):
+            result = precoder_prb(s_re, s_im, lam, norm)
+            flagged += result["flag"]
+            worst_fixed = max(worst_fixed, float(np.max(np.abs(result["w"] - closed))) * precoder.WEIGHT_ONE)
+            reference = double_model.normalize_weights(double_model.rzf(s, result["lambda"]), norm)
+            worst_double = max(worst_double, float(np.max(np.abs(reference - closed))))
+    check("precoder one layer against conj(s) / ||s||", worst_fixed < 4 and flagged == 0,
+          "max %.2f LSB of s1.14, %d flagged" % (worst_fixed, flagged))
+    check("double RZF one layer against conj(s) / ||s||", worst_double < 1e-12, "max %.1e" % worst_double)
+
+
+def check_precoder_zero_forcing(rng):
+    """lambda = 0 on a full-rank S gives S^T W diagonal."""
+    worst = 0.0
+    flagged = 0
+    for trial in range(200):
+        nl = int(rng.integers(2, 9))
+        s_re, s_im, s = random_channel(rng, nl, rng.uniform(0, 20))
+        result = precoder_prb(s_re, s_im, 0.0, trial % 2)
+        flagged += result["flag"]
+        product = s.T @ result["w"]
+        diagonal = np.abs(np.diag(product))
+        worst = max(worst, float(np.max(np.abs(product - np.diag(np.diag(product)))) / diagonal.min()))
+    check("precoder lambda = 0, S^T W diagonal", worst < 0.01 and flagged == 0,
+          "largest off-diagonal %.1e of the smallest diagonal entry, %d flagged" % (worst, flagged))
+
+
+def check_precoder_against_double(rng):
+    """Column powers and normalization of random PRBs against double RZF."""
+    worst_db = 0.0
+    worst_norm = 0.0
+    worst_weight = 0.0
+    flagged = 0
+    for trial in range(300):
+        nl = int(rng.integers(1, 9))
+        s_re, s_im, s = random_channel(rng, nl, rng.uniform(0, 20))
+        tmax = float(np.max(np.sum(np.abs(s) ** 2, axis=0)))
+        lam = tmax * 10 ** rng.uniform(-3.5, 0)
+        norm = trial % 2
+        result = precoder_prb(s_re, s_im, lam, norm)
+        flagged += result["flag"]
+        if result["flag"]:
+            continue
+        raw = double_model.rzf(s, result["lambda"])
+        power_db = 10 * np.log10(np.sum(np.abs(raw) ** 2, axis=0))
+        worst_db = max(worst_db, float(np.max(np.abs(result["col_db"][:nl] / 256.0 - power_db))))
+        column = np.sum(np.abs(result["w"]) ** 2, axis=0)
+        target = np.ones(nl) if norm == 0 else np.full(1, float(nl))
+        measured = column if norm == 0 else np.array([column.sum()])
+        worst_norm = max(worst_norm, float(np.max(np.abs(measured / target - 1))))
+        reference = double_model.normalize_weights(raw, norm)
+        worst_weight = max(worst_weight, float(np.linalg.norm(result["w"] - reference) / np.linalg.norm(reference)))
+    check("precoder column power in dB against double", worst_db < 0.05 and flagged == 0,
+          "max error %.4f dB, %d flagged" % (worst_db, flagged))
+    check("precoder normalization", worst_norm < 1e-3, "max relative error %.1e" % worst_norm)
+    check("precoder weights against double RZF", worst_weight < 1e-2, "max relative error %.1e" % worst_weight)
+
+
+def check_precoder_flags(rng):
+    zero_column = rank_deficient = read_error = 0
+    trials = 50
+    for trial in range(trials):
+        nl = int(rng.integers(2, 9))
+        s_re, s_im, s = random_channel(rng, nl, 0.0, -2.0)
+        lam = float(np.max(np.sum(np.abs(s) ** 2, axis=0))) * 1e-2
+        layer = int(rng.integers(0, nl))
+
+        # a zero column under regularization: zero norm, every weight zero
+        z_re, z_im = s_re.copy(), s_im.copy()
+        z_re[:, layer] = 0
+        z_im[:, layer] = 0
+        result = precoder_prb(z_re, z_im, lam, trial % 2)
+        zero_column += (result["flag"] and result["znorm"] and not result["ldl_flag"] and
+                        not np.any(result["w_re"]) and not np.any(result["w_im"]) and not np.any(result["col_db"]))
+
+        # zero-forcing of a rank-deficient S: the pivot flags
+        d_re, d_im = s_re.copy() >> 1, s_im.copy() >> 1
+        other = (layer + 1) % nl
+        third = (layer + 2) % nl
+        if nl >= 3:
+            d_re[:, layer] = d_re[:, other] + d_re[:, third]
+            d_im[:, layer] = d_im[:, other] + d_im[:, third]
+        else:
+            d_re[:, layer] = d_re[:, other]
+            d_im[:, layer] = d_im[:, other]
+        result = precoder_prb(d_re, d_im, 0.0, trial % 2)
+        rank_deficient += result["flag"] and result["ldl_flag"] and not np.any(result["w_re"])
+
+        # a read error flags a PRB whose weights would be good
+        result = precoder_prb(s_re, s_im, lam, trial % 2, read_err=True)
+        read_error += result["flag"] and not result["znorm"] and not np.any(result["w_re"]) and \
+            not np.any(result["w_im"]) and not np.any(result["col_db"]) and result["wsat"] == 0
+    check("precoder zero column flags with zero weights", zero_column == trials, "%d of %d" % (zero_column, trials))
+    check("precoder rank-deficient zero-forcing flags", rank_deficient == trials, "%d of %d" % (rank_deficient, trials))
+    check("precoder read error flags with zero weights", read_error == trials, "%d of %d" % (read_error, trials))
+
+
+def check_precoder_twins(rng):
+    """Two identical columns: never flagged at lambda >= TWIN_CLEAR T_max with
+    finite weights near double RZF, always at lambda <= TWIN_FLAG T_pair."""
+    clear = flagged = 0
+    worst = 0.0
+    trials = 200
+    for trial in range(trials):
+        nl = int(rng.integers(2, 9))
+        s_re, s_im, s = random_channel(rng, nl, rng.uniform(0, 20))
+        first, second = rng.choice(nl, 2, replace=False)
+        s_re[:, second] = s_re[:, first]
+        s_im[:, second] = s_im[:, first]
+        s = s_re + 1j * s_im
+        power = np.sum(np.abs(s) ** 2, axis=0)
+        n0_mant, n0_exp = stimulus.encode_n0(power.max() * precoder.TWIN_CLEAR)
+        lam = (n0_mant + 1) * 2.0 ** n0_exp
+        result = precoder_prb(s_re, s_im, lam, trial % 2)
+        if not result["flag"]:
+            clear += 1
+            reference = double_model.normalize_weights(double_model.rzf(s, result["lambda"]), trial % 2)
+            worst = max(worst, float(np.linalg.norm(result["w"] - reference) / np.linalg.norm(reference)))
+        result = precoder_prb(s_re, s_im, power[first] * precoder.TWIN_FLAG, trial % 2)
+        flagged += result["flag"]
+    check("precoder identical columns at TWIN_CLEAR not flagged", clear == trials and worst < 0.05,
+          "%d of %d, weights within %.3f of double" % (clear, trials, worst))
+    check("precoder identical columns at TWIN_FLAG flagged", flagged == trials, "%d of %d" % (flagged, trials))
+
+
+def check_precoder_ranges(rng):
+    """Right-hand sides and array B's staged c stay inside their words on
+    peaked columns, full-scale entries and lambda far above T."""
+    worst_rhs = worst_c = 0
+    for trial in range(400):
+        nl = int(rng.integers(1, 9))
+        s_re, s_im, s = random_channel(rng, nl, rng.uniform(0, 40))
+        if trial % 4 == 0:
+            antenna = rng.integers(0, 16, size=nl)
+            for layer in range(nl):
+                keep = s_re[antenna[layer], layer], s_im[antenna[layer], layer]
+                s_re[:, layer] = 0
+                s_im[:, layer] = 0
+                s_re[antenna[layer], layer] = -32768 if trial % 8 == 0 else keep[0]
+                s_im[antenna[layer], layer] = -32768 if trial % 8 == 0 else keep[1]
+        if trial % 4 == 1:
+            s_re = np.where(s_re >= 0, 32767, -32768)
+            s_im = np.where(s_im >= 0, 32767, -32768)
+        s = s_re + 1j * s_im
+        tmax = float(np.max(np.sum(np.abs(s) ** 2, axis=0)))
+        lam = tmax * 10 ** rng.uniform(-4, 3) if trial % 3 else 0.0
+        result = precoder_prb(s_re, s_im, lam, 0)
+        rhs = np.maximum(np.abs(result["rhs_re"]), np.abs(result["rhs_im"])).max()
+        worst_rhs = max(worst_rhs, int(rhs))
+        if result["ldl_flag"]:
+            continue
+        shift = 2 + result["pset"]["u"][None, :]
+        staged = np.maximum(np.abs(fixedpoint.shl(result["rhs_re"], shift)), np.abs(fixedpoint.shl(result["rhs_im"], shift)))
+        worst_c = max(worst_c, int(staged.max()))
+    check("precoder right-hand sides inside their words", worst_rhs < 1 << 15 and worst_c < 1 << 17,
+          "b~ up to %d, c up to %d" % (worst_rhs, worst_c))
+
+
+def check_precoder_saturation():
+    """Total normalization with one weak layer on a single antenna, which
+    then holds nearly all of the power NL in one entry."""
+    rng = np.random.default_rng(3)
+    s_re, s_im, s = random_channel(rng, 8, 0.0, 0.0, 0.0)
+    s_re[:, 5] = 0
+    s_im[:, 5] = 0
+    lam = float(np.max(np.sum(np.abs(s) ** 2, axis=0))) * 2e-3
+    s_re[9, 5] = int(round(np.sqrt(lam)))
+    result = precoder_prb(s_re, s_im, lam, 1)
+    peak = int(result["w_re"][9, 5])
+    check("precoder weight saturation counted", result["wsat"] == 1 and peak == 32767 and not result["flag"],
+          "WSAT %d, W_9,5 = %d" % (result["wsat"], peak))
+
+
 def main():
     rng = np.random.default_rng(7)
     check_constellations()
@@ -285,6 +509,16 @@ def main():
     check_irc_whitening(irc_rng)
     check_irc_beats_mmse(irc_rng)
     check_irc_white_noise(irc_rng)
+    precoder_rng = np.random.default_rng(13)
+    check_precoder_tables()
+    check_rsqrt(precoder_rng)
+    check_precoder_single_layer(precoder_rng)
+    check_precoder_zero_forcing(precoder_rng)
+    check_precoder_against_double(precoder_rng)
+    check_precoder_flags(precoder_rng)
+    check_precoder_twins(precoder_rng)
+    check_precoder_ranges(precoder_rng)
+    check_precoder_saturation()
     failed = results.count(False)
     print("%d checks, %d failed" % (len(results), failed))
     return 1 if failed else 0
