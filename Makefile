@@ -386,13 +386,17 @@ coverage: vectors
 ACC_JOBS ?= 0
 
 # The requirements' runs without and with IRC, then a per-layer gain spread
-# of 20 dB, alone and with the priors of one layer at a time saturated at
-# the low-beta point and at 25 dB
+# of 20 dB, the precoder runs (8 layers, 1 to 8 layers, 20 dB spread), and
+# the spread with the priors of one layer at a time saturated at the
+# low-beta point and at 25 dB
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
 	$(PYTHON) dv/model/accuracy.py --channels 2000 --spread 20 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 1000 --spread 20 --seed 1 --jobs $(ACC_JOBS) --irc
+	$(PYTHON) dv/model/accuracy.py --precoder --layers 8 --channels 10000 --seed 1 --jobs $(ACC_JOBS)
+	$(PYTHON) dv/model/accuracy.py --precoder --layers 0 --channels 10000 --seed 1 --jobs $(ACC_JOBS)
+	$(PYTHON) dv/model/accuracy.py --precoder --layers 8 --channels 2000 --spread 20 --seed 1 --jobs $(ACC_JOBS)
 	@status=0; \
 	for snr in 5 25; do \
 	  for qm in 2 4 6 8; do \

@@ -21,6 +21,7 @@ import arrays
 import double_model
 import irc
 import ldl
+import precoder
 import softbits
 import stimulus
 
@@ -439,6 +440,102 @@ def report_saturated(totals):
     return failures
 
 
+# -----------------------------------------------------------------------------
+# Precoder weights
+# -----------------------------------------------------------------------------
+
+def run_batch_precoder(seed, count, args):
+    rng = np.random.default_rng(seed)
+    if args.layers:
+        layer_counts = np.full(count, args.layers)
+    else:
+        layer_counts = rng.integers(1, 9, size=count)
+    noise = float(stimulus.noise_variance(args.snr))
+    totals = {}
+    for nl in range(1, 9):
+        chosen = int(np.sum(layer_counts == nl))
+        if chosen == 0:
+            continue
+        h = stimulus.rayleigh(rng, (chosen,), nl, args.spread)
+        s_re, s_im = stimulus.quantize(h)
+        s = s_re + 1j * s_im
+        n0_mant, n0_exp = stimulus.encode_n0(nl * noise)
+        lam = n0_mant * 2.0 ** n0_exp
+        front = precoder.precoder_batch(s_re, s_im, n0_mant, n0_exp)
+        raw = double_model.rzf(s, np.full(chosen, lam))
+        a = np.swapaxes(s.conj(), -1, -2) @ s + lam * np.eye(nl)
+        diagonal_max = np.max(np.real(np.diagonal(a, axis1=-2, axis2=-1)), axis=-1) - lam
+        for norm, name in ((0, "per layer"), (1, "total")):
+            stage = precoder.normalize(front["z_re"], front["z_im"], front["exp"], nl, norm, front["flag"])
+            fixed = double_model.downlink_sinr(s, precoder.weights_value(stage), np.full(chosen, nl * noise))
+            double = double_model.downlink_sinr(s, double_model.normalize_weights(raw, norm),
+                                                np.full(chosen, nl * noise))
+            entry = totals.setdefault(name, {"fixed": [[] for _ in range(8)], "double": [[] for _ in range(8)],
+                                             "flagged": 0, "wsat": 0, "condition": [], "lambda_ratio": [],
+                                             "z_peak": 0, "channels": 0})
+            with np.errstate(divide="ignore"):
+                for k in range(nl):
+                    entry["fixed"][k].append(10 * np.log10(fixed[:, k]))
+                    entry["double"][k].append(10 * np.log10(double[:, k]))
+            entry["flagged"] += int(np.sum(front["flag"] | stage["znorm"]))
+            entry["wsat"] += int(np.sum(stage["wsat"]))
+            entry["condition"].append(np.linalg.cond(a))
+            entry["lambda_ratio"].append(lam / diagonal_max)
+            entry["z_peak"] = max(entry["z_peak"], int(np.max(np.abs(front["z_re"]))), int(np.max(np.abs(front["z_im"]))))
+            entry["channels"] += chosen
+    return totals
+
+
+def merge_precoder(totals, part):
+    for name, entry in part.items():
+        target = totals.setdefault(name, {"fixed": [[] for _ in range(8)], "double": [[] for _ in range(8)],
+                                          "flagged": 0, "wsat": 0, "condition": [], "lambda_ratio": [],
+                                          "z_peak": 0, "channels": 0})
+        for k in range(8):
+            target["fixed"][k].extend(entry["fixed"][k])
+            target["double"][k].extend(entry["double"][k])
+        for key in ("flagged", "wsat", "channels"):
+            target[key] += entry[key]
+        target["condition"].extend(entry["condition"])
+        target["lambda_ratio"].extend(entry["lambda_ratio"])
+        target["z_peak"] = max(target["z_peak"], entry["z_peak"])
+
+
+def report_precoder(totals):
+    failures = 0
+    print("%-9s %-9s %-8s %s" % ("norm", "figure", "result", "per layer (fixed minus double, dB)"))
+    for name, entry in totals.items():
+        differences = []
+        means = []
+        lost = 0
+        for k in range(8):
+            if not entry["fixed"][k]:
+                continue
+            fixed = np.concatenate(entry["fixed"][k])
+            double = np.concatenate(entry["double"][k])
+            usable = np.isfinite(fixed)
+            lost += int((~usable).sum())
+            differences.append(fixed[usable].mean() - double[usable].mean())
+            means.append(double.mean())
+        worst = float(np.max(np.abs(differences)))
+        verdict = "pass" if worst <= SINR_TARGET_DB else "FAIL"
+        failures += verdict == "FAIL"
+        print("%-9s %-9s %-8s max %.4f dB (target %.2f), double mean %.2f dB: %s" % (
+            name, "SINR", verdict, worst, SINR_TARGET_DB, np.mean(means),
+            " ".join("%+.4f" % value for value in differences)))
+        verdict = "pass" if entry["flagged"] == 0 and lost == 0 else "FAIL"
+        failures += verdict == "FAIL"
+        print("%-9s %-9s %-8s %d flagged PRBs and %d layers without a finite SINR, of %d channels" % (
+            name, "flags", verdict, entry["flagged"], lost, entry["channels"]))
+        condition = np.concatenate(entry["condition"])
+        ratio = np.concatenate(entry["lambda_ratio"])
+        print("%-9s %-9s info     %d weight saturations, z up to %d, condition number of A %.1f to %.1f "
+              "(median %.1f), lambda %.2e to %.2e of the largest diagonal entry of T" % (
+                  name, "range", entry["wsat"], entry["z_peak"], condition.min(), condition.max(),
+                  np.median(condition), ratio.min(), ratio.max()))
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description="Accuracy of the fixed-point detector against double precision.")
     parser.add_argument("--channels", type=int, default=10000)
@@ -466,6 +563,10 @@ def main():
                         help="fraction bits of L in array B, for the error budget only")
     parser.add_argument("--solve-guard", type=int, default=arrays.V_GUARD,
                         help="guard bits of array B's scaling step, for the error budget only")
+    parser.add_argument("--precoder", action="store_true",
+                        help="downlink RZF precoder weights, both normalizations, instead of the detector")
+    parser.add_argument("--layers", type=int, default=8, choices=range(0, 9),
+                        help="layers of a precoder run, 0 to draw 1 to 8 for each channel")
     parser.add_argument("--saturated", action="store_true",
                         help="feedback pass only, with the priors of one layer at a time saturated, "
                              "each layer over its own --channels channels")
@@ -474,6 +575,8 @@ def main():
         parser.error("--res must be a multiple of 12 from 12 to 144")
     if args.saturated and args.irc:
         parser.error("--saturated runs without --irc")
+    if args.precoder and (args.saturated or args.irc):
+        parser.error("--precoder runs without --saturated and --irc")
 
     start = time.time()
     sizes = [min(args.batch, args.channels - first) for first in range(0, args.channels, args.batch)]
@@ -487,6 +590,8 @@ def main():
     workers = max(1, min(args.jobs or os.cpu_count() or 1, len(sizes)))
     if args.irc:
         batch, extra = run_batch_irc, []
+    elif args.precoder:
+        batch, extra = run_batch_precoder, []
     else:
         batch, extra = run_batch, [layers]
     if workers == 1:
@@ -494,6 +599,14 @@ def main():
     else:
         with concurrent.futures.ProcessPoolExecutor(max_workers=workers) as pool:
             parts = list(pool.map(batch, seeds, sizes, [args] * len(sizes), *extra))
+    if args.precoder:
+        for part in parts:
+            merge_precoder(totals, part)
+        print("%d channels of 16 x %s Rayleigh, %.1f dB SNR, gain spread %.1f dB, lambda NL times the noise "
+              "variance, seed %d" % (args.channels, args.layers or "1 to 8", args.snr, args.spread, args.seed))
+        failures = report_precoder(totals)
+        print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
+        return 1 if failures else 0
     for part in parts:
         merge(totals, part)
     print("%d channels of 16 x %d%s, %d-QAM, %.1f dB SNR, gain spread %.1f dB, %d REs each, prior sigma %.2f, "
