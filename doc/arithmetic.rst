@@ -723,3 +723,410 @@ segments were flagged and the figures missed their targets. At about 30 dB
 per interferer the 16-bit record of R no longer holds the noise floor and is not positive definite.
 The specification therefore states the range of R's condition number as 1
 to 20,000.
+
+11 Precoder weights
+===================
+
+11.1 Data path
+--------------
+
+A precoder task computes the downlink RZF weights of one PRB from its
+channel record. The record holds S (16 by NL, column l the channel of layer
+l, in the y LSB) and N0, which serves as lambda. The weights are W =
+conj(S A^-1) with A = S^H S + lambda I. Row m of W, read as a column, is
+v_m = A^-1 s_m^H, where s_m is row m of S, so W_mk is the entry k of v_m.
+Each v_m is the first-pass solve of an RE whose matched-filter output is
+s_m^H, and the task runs as a first-pass task of 16 REs (RE m for antenna
+m) with the steps listed below.
+
+1. Array A forms T = S^H S, T~, N0~ and the block exponent s exactly as in
+   section 4, and the scale RSC of the right-hand sides (section 11.3).
+2. The LDL unit runs the first-pass factor program of the LDL chapter,
+   section 2, on T~ and N0~, with its flags, and writes the parameter set
+   with the bias words of section 11.4.
+3. Array A writes b~ of the 16 REs into the segment buffer ring from its
+   operand store (section 11.3).
+4. Array B solves every RE with the program of section 5.2, unchanged, so
+   its output x is z rounded to 16 bits (section 11.4).
+5. The demapper sums the squared magnitudes of each layer over the 16 REs,
+   takes the inverse square roots, scales every x into a weight and forms
+   the column powers (sections 11.5 to 11.8).
+
+The block exponent, RSC, the task exponent of D'^-1 and the layer
+exponents are common to a layer's 16 values, so they cancel in a
+per-layer normalization. They do not cancel across layers, so a total
+normalization and the column powers take them from the exponent f_k that
+the Solve token carries for each layer (section 11.4).
+
+11.2 Formats
+------------
+
+The quantities of a precoder task are listed in the table below.
+
+.. table:: Precoder formats
+
+   ==================  ===========  =======================================================
+   Quantity            Format       Notes
+   ==================  ===========  =======================================================
+   S, N0               as y, H, N0  channel record, lambda = N0
+   t                   u6           msb of the largest T_kk, 0 if T is zero
+   RSC                 s4.0         5 bits, -4 to 13
+   b~                  s3.12        16 bits, conj(S) 2^RSC, in the ring
+   x (array B)         s15.0        16 bits, rnd(z, 2) of array B's z
+   f_k                 s7.0         8 bits, -7 to 62, in the SINRE field
+   P_k                 u36          sum over m of abs(x_mk)^2, exact
+   P (total)           u51          sum over k of P_k 4^(F - f_k), exact
+   M                   u2.16        18 bits, normalized input of the inverse square root
+   Y                   u0.15        15 bits, table seed
+   D                   s(-5).20     16 bits, Newton-Raphson correction
+   y, g                u1.17        18 bits, inverse square root and gain
+   C_NL                u1.14        15 bits, sqrt(NL) mantissa
+   W                   s1.14        16 bits, saturated, per component
+   column power        s7.8         16 bits, dB, in the DB field
+   ==================  ===========  =======================================================
+
+W is s1.14, whose range of -2 to 2 holds every component of a per-layer
+normalized weight, which is at most 1 in magnitude, and of a total
+normalized column of squared norm up to 4. A weight can exceed 2 only under
+total normalization, where a column that holds more than half of the power
+NL concentrates it on one antenna. Such a component saturates and is
+counted (section 11.7). The format keeps one more fraction bit than s2.13,
+whose range of 4 would hold every weight up to NL = 8 (at most 8^(1/2))
+but whose saturation could never occur. Neither format limits the
+accuracy (section 11.11).
+
+11.3 Right-hand sides
+---------------------
+
+With T_max the largest diagonal entry of the exact T, t = msb(T_max) (0 if
+T_max = 0) and RSC = floor((27 - t) / 2). t is the channel's own term of
+the block exponent (s = t unless N0 exceeds T_max). RE m of the task holds
+for every layer k < NL
+
+* b~_mk = sat_16(shl(S_mk,re, RSC)) + j sat_16(shl(-S_mk,im, RSC)),
+
+that is conj(S_mk) 2^RSC, and zero for the layers at or above NL. The shift
+rounds half up when RSC is negative, as shl does. The ring entries are
+ordinary H^H y words, and the H^H y saturation count of the task stays
+zero.
+
+Neither b~ nor array B's staged c = shl(b~, 2 + u_k) of section 5.2 can
+saturate. abs(S_mk)^2 <= T_kk < 2^(t+1) gives abs(b~_mk) < 2^14. The layer
+exponents of the LDL chapter, section 2.3, satisfy 4^u_k < 2 (Tw_max + p)
+/ (Tw_kk + p), and (Tw_max + p) / (Tw_kk + p) <= Tw_max / Tw_kk for p >=
+0. With Tw_kk equal to T_kk 2^(19-s) up to rounding, T_kk 4^u_k < 2 T_max,
+so abs(c_mk)^2 = 16 abs(b~_mk)^2 4^u_k < 32 4^RSC T_max < 2^(2 RSC + t +
+6) <= 2^33, which leaves a factor of two for the roundings of Tw and b~.
+The model's
+check (``make model-check``) drives peaked columns, full-scale entries and
+lambda from 0 to 1,000 T_max through both words, and the largest values it
+reports are 15,874 for b~ and 64,576 for c.
+
+Taking t in place of s keeps the right-hand sides near the top of their
+word when lambda exceeds T_max. In a probe of 300 single layers with lambda
+up to 10 T_max, s in place of t lost up to two bits of x and put the
+weights up to 5.6 LSB from conj(s) / norm(s). With t, ``make model-check``
+finds them within 2.4 LSB.
+
+11.4 Factor program and solve
+-----------------------------
+
+The LDL unit runs the factor program of the LDL chapter, section 2, on the
+task as on a first-pass task, with p_k = rnd(N0~, 3), and flags it by the
+rules of that chapter's section 2.6. An unflagged precoder task writes the
+parameter set of the LDL chapter, section 2.9, with every bias word of a
+layer k < NL replaced by gm_k = 2^17 and sh_k = 19. Array B's step 5 then
+gives
+
+* x_mk = sat_16(rnd(z_mk, 2)) per component,
+
+with z the s3.14 output of the back substitution. Array B is unchanged and
+runs 72 operations per RE at NL = 8. A flagged task writes the all-zero set
+of the LDL chapter, section 2.6, so every x is zero.
+
+The Solve token of an unflagged precoder task carries in the SINRE field
+of each layer k < NL
+
+* f_k = s + RSC + emin - 18 - u_k,
+
+with emin and u_k of the LDL chapter, sections 2.5 and 2.3, and zero for
+the layers at or above NL. SINRM and DB are zero, and a flagged task has
+every f_k zero. x_mk is close to v_mk 2^f_k, where v_mk is the entry of
+the unnormalized conj(S A^-1) in units of the inverse y LSB. This follows
+from b~ = conj(s_m) 2^(RSC-12) in value, A~ = A 2^-s and the scale 2^(1 -
+eD - u_k) of array B's z (LDL chapter, section 2.7), with eD = 19 - emin.
+f_k lies in -7 to 62, because s + RSC lies in 13 to 59, emin in 4 to 21
+and u_k in 0 to 6 on a first-pass task. The layer exponents keep the
+weights of the weak layers in the full width of x, as on the first pass.
+
+11.5 Squared magnitudes
+-----------------------
+
+For each layer k < NL the demapper forms
+
+* P_k = sum over m = 0 to 15 of (x_mk,re^2 + x_mk,im^2),
+
+exact in 36 bits. Each square is formed as abs(X) times -abs(X) and
+subtracted, so that the operands fit the multipliers (section 11.10).
+
+11.6 Inverse square root
+------------------------
+
+rsqrt(P) takes an integer P > 0 and returns y and j with 1 / P^(1/2) close
+to y 2^(-17-j). It runs in three steps.
+
+1. Normalize: n = msb(P), j = floor(n / 2) and M = shl(P, 16 - 2 j) with
+   the bits shifted out truncated, so M lies in [2^16, 2^18) (u2.16, the
+   value P 4^-j in [1, 4)).
+2. Table: i = 32 + bits 16 to 12 of M if bit 17 of M is set, else bits 15
+   to 11 of M, and Y = Q(i), with Q(i) = round(2^15 / m_i^(1/2)) for m_i =
+   1 + (i + 0.5) / 32 when i < 32 and m_i = 2 (1 + (i - 32 + 0.5) / 32)
+   otherwise. Every entry lies in 16,448 to 32,515.
+3. Newton-Raphson: E = rnd(M Y, 15), D = rnd(2^31 - E Y, 11) and y = 4 Y +
+   rnd(Y D, 19).
+
+Step 3 is y = Y (1 + (1 - M Y^2) / 2), with Y in u0.15 and E = M Y in
+u2.16, close to M^(1/2). E lies below 2^18, abs(D) is at most 16,162 and y below 2^17. The
+relative error of y 2^(-17-j) against 1 / P^(1/2) is at most 9.4 10^-5,
+of which the step leaves 1.5 (1/128)^2 = 9.2 10^-5 and the roundings and
+the truncation of M the rest (``make model-check`` checks every M and
+100,000 random P below 2^51). The table Q is generated by
+``scripts/gen_rsqrt_table.py`` into ``rtl/thm_dmp_rsqrt_table.v`` and
+committed with it.
+
+11.7 Weights
+------------
+
+The NORM bit of the task selects the gain g_k and shift h_k of each layer k
+< NL.
+
+* NORM = 0 (every column of unit norm): (g_k, j_k) = rsqrt(P_k) and h_k =
+  j_k + 3.
+* NORM = 1 (sum of the squared magnitudes of W equal to NL): F = max over
+  k < NL of f_k, d_k = F - f_k, P = sum over k < NL of P_k 2^(2 d_k) (exact,
+  51 bits), (y, j) = rsqrt(P), g_k = rnd(y C_NL, 14) for every k and h_k =
+  j + 3 - d_k - a_NL.
+
+Each component of every x_mk is then scaled as
+
+* W_mk = sat_16(shl(x_mk g_k, -h_k)) per component, s1.14,
+
+so h_k is a right shift with rounding half up, or a left shift when
+negative. Each component that saturates adds one to the PRB's weight
+saturation count WSAT. d_k lies in 0 to 6, because f_k differs between
+layers only by u_k. sqrt(NL) is C_NL 2^(a_NL - 14), with the values of the
+table below, generated by ``scripts/gen_rsqrt_table.py`` into
+``rtl/thm_dmp_root_table.v``. g_k is below 2^18, because y is at most 2^17
+and C_NL below 2^15.
+
+.. table:: sqrt(NL) for the total normalization
+
+   ====  ======  =====
+   NL    C_NL    a_NL
+   ====  ======  =====
+   1     16384   0
+   2     23170   0
+   3     28378   0
+   4     16384   1
+   5     18318   1
+   6     20066   1
+   7     21674   1
+   8     23170   1
+   ====  ======  =====
+
+Because x_mk is v_mk 2^(F - d_k) up to rounding, W_mk is v_mk over the
+norm of its column under NORM = 0, and v_mk (NL / sum of abs(v)^2)^(1/2)
+under NORM = 1.
+
+11.8 Column powers
+------------------
+
+For each layer k < NL the column power is the squared norm of column k of
+the unnormalized conj(S A^-1) in units of the inverse y LSB squared, sum
+over m of abs(x_mk)^2 4^-f_k. Its dB value is formed with the SINR dB
+conversion of the LDL chapter, section 2.8, and its table G:
+
+1. n = msb(P_k) and m = shl(P_k, 15 - n). If m = 2^16 then m = 2^15 and n
+   is incremented.
+2. DB_k = sat_16(rnd(197283 (n - 2 f_k) + G(i), 8)), s7.8, with i = bits
+   14 to 9 of m.
+
+This undoes every internal scale (s, RSC, emin and u_k) through f_k. The
+error against 10 log10 of the double-precision column power is below 0.04
+dB, as for the SINR, and ``make model-check`` reports at most 0.033 dB.
+DB of a layer at or above NL is zero. The demapper writes DB into the DB
+field of the token, from which the packer writes the statistics record.
+
+11.9 Flags and thresholds
+-------------------------
+
+A precoder PRB is flagged when the LDL unit flags its task (FLAG), when a
+beat of its channel record failed (ERR), or when its zero-norm bit ZNORM is
+set. ZNORM is set when neither FLAG nor ERR is set and P_k < 2^12 for some
+k < NL, an rms of 16 LSB of x per antenna, below which the direction of
+the column keeps fewer than five bits. A zero channel column gives P_k = 0
+under any lambda > 0, because its row and column of A hold lambda alone.
+A flagged PRB writes every weight and every DB as zero and counts no
+saturation. The thresholds are listed in the table below, with their
+names in ``dv/model/precoder.py``.
+
+.. table:: Precoder thresholds
+
+   =============================  ==================================  =================
+   Case                           Rule                                Model constant
+   =============================  ==================================  =================
+   zero-norm column               P_k < 2^12                          ZNORM_THRESHOLD
+   pivot                          d_j < 256 in W (LDL chapter,        ldl.PIVOT_THRESHOLD
+                                  section 2.6)
+   two identical columns, clear   lambda >= 2^-7 T_max                TWIN_CLEAR
+   two identical columns, flag    lambda <= 2^-11 T_pair              TWIN_FLAG
+   =============================  ==================================  =================
+
+lambda = 0 gives zero-forcing. A rank-deficient S then leaves a pivot of
+rounding size and flags by the pivot threshold, as does a zero column.
+With two identical columns k1 and k2 (T_pair = T_k1k1), the exact pivot of
+the second is about 2 lambda, and the forward substitution of its layer
+cancels down to lambda / T_pair of its right-hand side, so x keeps about
+13 + log2(lambda / T_pair) bits. At lambda >= 2^-7 T_max no PRB is flagged and
+its weights lie within 2.2% (relative Frobenius norm) of double-precision
+RZF. At lambda <= 2^-11 T_pair every PRB is flagged, by ZNORM down to
+about 2^-13 and by the pivot below. Between the two either can occur. A
+layer whose a_kk = T_kk + lambda lies below 2^-11 of the block's scale 2^s
+flags by the pivot threshold as on the first pass, so at a small lambda a
+layer may lie at most about 33 dB below the strongest. ``make
+model-check`` runs 200 random pairs of 2 to 8 layers with a layer spread
+up to 20 dB at each bound.
+
+11.10 Multipliers
+-----------------
+
+The demapper forms every product of a precoder task on its eight
+multipliers, and each product takes an unsigned operand of at most 18 bits
+and a signed operand of 16 bits, the shape of the product a X of the
+demapper chapter, section 3.3. The products of one PRB are listed in the
+table below.
+
+.. table:: Demapper products of a precoder PRB
+
+   ======================  ==================  ===============  ===============
+   Product                 Unsigned operand    Signed operand   Count per PRB
+   ======================  ==================  ===============  ===============
+   square                  abs(X), 16 bits     -abs(X)          32 NL
+   M Y                     M, 18 bits          Y, 15 bits       NL or 1
+   E Y                     E, 18 bits          Y                NL or 1
+   Y D                     Y                   D, 16 bits       NL or 1
+   y C_NL (NORM = 1)       y, 18 bits          C_NL, 15 bits    1
+   weight                  g_k, 18 bits        x, 16 bits       32 NL
+   dB octave               197283, 18 bits     n - 2 f_k        NL
+   ======================  ==================  ===============  ===============
+
+At NL = 8 a PRB takes 512 products for the squares and weights, 64 cycles
+of the eight multipliers, and at most 32 for the rest, whose three steps of
+the inverse square root run in order.
+
+11.11 Accuracy
+--------------
+
+The downlink SINR of layer k with weights W is
+
+* SINR_k = abs(s_k^T w_k)^2 / (sum over j != k of abs(s_k^T w_j)^2 + NL sigma^2),
+
+where s_k is column k of S, w_j column j of W, and sigma^2 the noise
+variance of each user. The term NL sigma^2 follows from a total transmit
+power of one, W / NL^(1/2) with unit-energy symbols, which both
+normalizations give when the sum of abs(W_mk)^2 is NL. The SNR is the mean
+squared magnitude of an entry of S over sigma^2, so sigma^2 is the N0 of
+``dv/model/stimulus.py`` at that SNR, and lambda = NL sigma^2 (the RZF
+regularization for unit total power) is written into the record's N0
+field. The double-precision model (``dv/model/double_model.py``) computes
+conj(S A^-1) with the same quantized S and the lambda of the encoded
+field, and normalizes it exactly.
+
+``python3 dv/model/accuracy.py --precoder`` compares the mean over the
+channels of SINR_k in dB with the model's weights and with the double
+weights of the same normalization, for each layer k, and fails when the
+worst layer differs by more than 0.1 dB or any PRB is flagged. ``make
+accuracy`` runs 10,000 channels of 8 layers, 10,000 channels of 1 to 8
+layers drawn for each channel, and 2,000 channels of 8 layers with a
+gain spread of 20 dB (section 9.3), all i.i.d. Rayleigh at 25 dB SNR. The
+results of seed 1 are listed in the table below, with the worst layer of
+fixed less double.
+
+.. table:: Precoder accuracy (``make accuracy``, seed 1)
+
+   =================  ==========  ===========  ===========  =============  ================
+   Run                Norm        Worst layer  Double mean  Condition of   lambda / T_max
+                                  (dB)         (dB)         A
+   =================  ==========  ===========  ===========  =============  ================
+   8 layers           per layer   -0.0010      25.28        4.9 to 52.7    6.7 to 18 10^-4
+                      total       -0.0012      25.08
+   1 to 8 layers      per layer   -0.0005      27.39        1.0 to 54.4    0.8 to 18 10^-4
+                      total       -0.0006      27.22
+   20 dB spread       per layer   -0.0026      22.39        15.5 to 582    1.8 to 13 10^-4
+                      total       -0.0037      19.43
+   =================  ==========  ===========  ===========  =============  ================
+
+No PRB was flagged and no weight saturated. The error comes almost wholly
+from the solve, whose words are those of the first pass. The interference
+that the fixed-point weights add lies about 55 to 63 dB below the signal,
+mostly through the 12 fraction bits of L'. In a probe of 1,000 channels of
+8 layers at 50 dB SNR with per-layer normalization, the worst layer was
+0.244 dB from double precision. The model with L' widened to 14 fraction
+bits gave 0.055 dB, and with 16 fraction bits and an exact normalization
+of the same x 0.039 dB, while the exact normalization alone gained 0.004
+dB. The added interference matters only where the downlink SINR comes
+near it, which is at a small lambda.
+
+The same run at other SNRs gives the range of lambda and of the condition
+number of A over which the target holds. The runs of the table below used
+2,000 channels of 8 layers, seed 1, and give the worse normalization.
+
+.. table:: Precoder accuracy against lambda (``accuracy.py --precoder --channels 2000``)
+
+   ======  ========  ===================  ==============  ===========
+   Spread  SNR (dB)  lambda / T_max       Condition of A  Worst layer
+                                                          (dB)
+   ======  ========  ===================  ==============  ===========
+   0       -10       2.2 to 5.6           1.3 to 1.6      0.0003
+   0       10        0.022 to 0.056       4.6 to 27       0.0004
+   0       30        2.2 to 5.6 10^-4     5.0 to 51       0.0029
+   0       40        2.2 to 5.6 10^-5     5.0 to 52       0.0271
+   0       45        7.1 to 18 10^-6      5.0 to 52       0.0839
+   0       50        2.2 to 5.6 10^-6     5.0 to 52       0.2581 (miss)
+   20      10        5.5 to 41 10^-3      12 to 126       0.0004
+   20      30        5.5 to 41 10^-5      16 to 641       0.0115
+   20      35        1.8 to 13 10^-5      16 to 662       0.0335
+   20      40        5.5 to 41 10^-6      16 to 669       0.0947
+   20      45        1.8 to 13 10^-6      16 to 671       0.2513 (miss)
+   ======  ========  ===================  ==============  ===========
+
+The specification therefore states the range over which the target holds
+as lambda from 5.6 T_max down to 10^-5 T_max at condition numbers of A up
+to 52, and down to 5 10^-5 T_max at condition numbers up to 700. At a
+smaller lambda the weights remain valid, but the downlink SINR can lose
+more than 0.1 dB against double precision.
+
+11.12 Model outputs
+-------------------
+
+``precoder_task(nl, chan_bytes, norm, read_err)`` in
+``dv/model/precoder.py`` returns the values of one PRB. Those beyond the
+results written to memory, which the unit vectors use, are listed in the
+table below.
+
+.. table:: Intermediate values of precoder_task
+
+   ===============  ===================================================
+   Key              Value
+   ===============  ===================================================
+   rsc              RSC (section 11.3)
+   rhs_re, rhs_im   b~ as written to the ring, [16, NL]
+   exp              f_k of the Solve token, 8 entries (section 11.4)
+   pset             parameter set with the precoder bias words
+   z_re, z_im       x as array B emits it, [16, NL]
+   power            P_k, 8 entries (section 11.5)
+   total            P under NORM = 1, else None
+   rsqrt            M, i, Y, E and D of each inverse square root
+   gain, shift      g_k and h_k (section 11.7)
+   ldl_flag         FLAG of the LDL unit
+   ===============  ===================================================
