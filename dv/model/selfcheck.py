@@ -442,9 +442,9 @@ def check_precoder_twins(rng):
             worst = max(worst, float(np.linalg.norm(result["w"] - reference) / np.linalg.norm(reference)))
         result = precoder_prb(s_re, s_im, power[first] * precoder.TWIN_FLAG, trial % 2)
         flagged += result["flag"]
-    check("precoder identical columns at TWIN_CLEAR not flagged", clear == trials and worst < 0.05,
-          "%d of %d, weights within %.3f of double" % (clear, trials, worst))
-    check("precoder identical columns at TWIN_FLAG flagged", flagged == trials, "%d of %d" % (flagged, trials))
+    check("precoder identical columns at TWIN_CLEAR", clear == trials and worst < 0.05,
+          "%d of %d clear, weights within %.3f of double" % (clear, trials, worst))
+    check("precoder identical columns at TWIN_FLAG", flagged == trials, "%d of %d flagged" % (flagged, trials))
 
 
 def check_precoder_ranges(rng):
