@@ -11,7 +11,6 @@ import ldl
 from fixedpoint import as_int, rnd, shl, sat, is_sat, msb
 
 RSC_BASE = 27
-RSC_BITS = 5
 EXP_OFFSET = 18
 PREC_GM = 1 << 17
 PREC_SH = 19
