@@ -1170,6 +1170,16 @@ again once the ``weak_layer`` sets, ``sub.irc_whiten_limits`` and
 ``irc_mode_changes`` had joined its lists, in 28 s on two jobs with the
 vectors already made.
 
+``selfcheck.py`` also checks the precoder model (``precoder.py``): its
+inverse square root table against its generator and its error over every
+normalized input, one layer against conj(s) / norm(s) under both
+normalizations, S^T W diagonal at lambda = 0, the column powers, the
+normalization and the weights against double-precision RZF, the flags of a
+zero column, a rank-deficient S and a read error, the two bounds of
+identical columns, the ranges of b~ and c, and a counted weight
+saturation (arithmetic chapter, section 11). With these it has 44 checks,
+and all passed when it was last run alone, in 21 s.
+
 3.7 RAM read data
 -----------------
 
@@ -2282,6 +2292,15 @@ error budget and the range of R's condition number in the arithmetic
 chapter, section 10.7. ``--l-frac`` and ``--solve-guard`` set the fraction
 bits of L' and the guard bits of array B's scaling step for the error
 budget of section 9.3.
+
+``--precoder`` runs the downlink SINR of the precoder weights against
+double-precision RZF in both normalizations, with ``--layers`` 1 to 8, or
+0 to draw the layer count of each channel. ``make accuracy`` runs it on
+10,000 channels of 8 layers, 10,000 channels of 1 to 8 layers and 2,000
+channels with a spread of 20 dB. The definition, the figures and the range
+of lambda over which the target holds are given in the arithmetic
+chapter, section 11.11. The three runs took 11 s on two processes, and
+the whole target 4 min 20 s with ``ACC_JOBS=2``.
 
 The script also prints, for information only, the error of the
 fixed-point LLRs against four times the double-precision max-log LLRs
