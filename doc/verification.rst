@@ -1170,15 +1170,16 @@ again once the ``weak_layer`` sets, ``sub.irc_whiten_limits`` and
 ``irc_mode_changes`` had joined its lists, in 28 s on two jobs with the
 vectors already made.
 
-``selfcheck.py`` also checks the precoder model (``precoder.py``): its
-inverse square root table against its generator and its error over every
-normalized input, one layer against conj(s) / norm(s) under both
-normalizations, S^T W diagonal at lambda = 0, the column powers, the
-normalization and the weights against double-precision RZF, the flags of a
-zero column, a rank-deficient S and a read error, the two bounds of
-identical columns, the ranges of b~ and c, and a counted weight
-saturation (arithmetic chapter, section 11). With these it has 44 checks,
-and all passed when it was last run alone, in 21 s.
+``selfcheck.py`` also checks the precoder model (``precoder.py``,
+arithmetic chapter, section 11): its inverse square root table against its
+generator and its error over every normalized input, one layer against
+conj(s) / norm(s) under both normalizations, S^T W diagonal at lambda = 0,
+the column powers, the normalization and the weights against
+double-precision RZF, the flags of a zero column, a rank-deficient S and a
+read error, the two bounds of identical columns, the ranges of b~ and c, a
+counted weight saturation, and the batch path of the accuracy run against
+``precoder_task``. With these it has 45 checks, and all passed when it was
+last run alone, in 7 s.
 
 3.7 RAM read data
 -----------------

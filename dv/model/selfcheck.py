@@ -495,6 +495,26 @@ def check_precoder_saturation():
           "WSAT %d, W_9,5 = %d" % (result["wsat"], peak))
 
 
+def check_precoder_batch(rng):
+    """The batch path of the accuracy run against precoder_task."""
+    differ = 0
+    for trial in range(60):
+        nl = int(rng.integers(1, 9))
+        s_re, s_im, s = random_channel(rng, nl, rng.uniform(0, 30))
+        lam = float(np.max(np.sum(np.abs(s) ** 2, axis=0))) * 10 ** rng.uniform(-5, 0)
+        n0_mant, n0_exp = stimulus.encode_n0(lam)
+        front = precoder.precoder_batch(s_re[None], s_im[None], n0_mant, n0_exp)
+        for norm in (0, 1):
+            single = precoder_prb(s_re, s_im, lam, norm)
+            stage = precoder.normalize(front["z_re"], front["z_im"], front["exp"], nl, norm, front["flag"])
+            same = (np.array_equal(stage["w_re"][0], single["w_re"]) and
+                    np.array_equal(stage["w_im"][0], single["w_im"]) and
+                    np.array_equal(stage["col_db"][0], single["col_db"][:nl]) and
+                    int(stage["wsat"][0]) == single["wsat"] and bool(stage["znorm"][0]) == single["znorm"])
+            differ += not same
+    check("precoder batch path against precoder_task", differ == 0, "%d of 120 differ" % differ)
+
+
 def main():
     rng = np.random.default_rng(7)
     check_constellations()
@@ -519,6 +539,7 @@ def main():
     check_precoder_twins(precoder_rng)
     check_precoder_ranges(precoder_rng)
     check_precoder_saturation()
+    check_precoder_batch(precoder_rng)
     failed = results.count(False)
     print("%d checks, %d failed" % (len(results), failed))
     return 1 if failed else 0
