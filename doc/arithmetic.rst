@@ -1066,9 +1066,16 @@ fixed less double.
                       total       -0.0037      19.43
    =================  ==========  ===========  ===========  =============  ================
 
-No PRB was flagged and no weight saturated. The error comes almost wholly
-from the solve, whose words are those of the first pass. The interference
-that the fixed-point weights add lies about 55 to 63 dB below the signal,
+No PRB was flagged and no weight saturated, and the worst figure is more
+than 25 times below the target. The error budget at this point was taken
+in a probe of 2,000 channels of 8 layers with per-layer normalization,
+whose worst layer was 0.0010 dB from double precision. An exact
+normalization of the same x gave 0.0008 dB, L' widened to 14 fraction bits
+0.0004 dB, and L' with 16 fraction bits together with the exact
+normalization 0.0002 dB. The normalization, the inverse square root and
+the weight format therefore take about a fifth of the error, and the rest
+comes from the solve, whose words are those of the first pass. The
+interference that the fixed-point weights add lies about 55 to 63 dB below the signal,
 mostly through the 12 fraction bits of L'. In a probe of 1,000 channels of
 8 layers at 50 dB SNR with per-layer normalization, the worst layer was
 0.244 dB from double precision. The model with L' widened to 14 fraction
