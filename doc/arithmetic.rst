@@ -1075,9 +1075,10 @@ normalization of the same x gave 0.0008 dB, L' widened to 14 fraction bits
 normalization 0.0002 dB. The normalization, the inverse square root and
 the weight format therefore take about a fifth of the error, and the rest
 comes from the solve, whose words are those of the first pass. The
-interference that the fixed-point weights add lies about 55 to 63 dB below the signal,
-mostly through the 12 fraction bits of L'. In a probe of 1,000 channels of
-8 layers at 50 dB SNR with per-layer normalization, the worst layer was
+interference that the fixed-point weights add lies about 55 to 63 dB below
+the signal, mostly through the 12 fraction bits of L'. In a probe of 1,000
+channels of 8 layers at 50 dB SNR with per-layer normalization, the worst
+layer was
 0.244 dB from double precision. The model with L' widened to 14 fraction
 bits gave 0.055 dB, and with 16 fraction bits and an exact normalization
 of the same x 0.039 dB, while the exact normalization alone gained 0.004
