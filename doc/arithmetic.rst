@@ -1078,12 +1078,11 @@ comes from the solve, whose words are those of the first pass. The
 interference that the fixed-point weights add lies about 55 to 63 dB below
 the signal, mostly through the 12 fraction bits of L'. In a probe of 1,000
 channels of 8 layers at 50 dB SNR with per-layer normalization, the worst
-layer was
-0.244 dB from double precision. The model with L' widened to 14 fraction
-bits gave 0.055 dB, and with 16 fraction bits and an exact normalization
-of the same x 0.039 dB, while the exact normalization alone gained 0.004
-dB. The added interference matters only where the downlink SINR comes
-near it, which is at a small lambda.
+layer was 0.244 dB from double precision. The model with L' widened to 14
+fraction bits gave 0.055 dB, and with 16 fraction bits and an exact
+normalization of the same x 0.039 dB, while the exact normalization alone
+gained 0.004 dB. The added interference matters only where the downlink
+SINR comes near it, which is at a small lambda.
 
 The same run at other SNRs gives the range of lambda and of the condition
 number of A over which the target holds. The runs of the table below used
