@@ -30,6 +30,10 @@ BUFFERS = ("y", "chan", "mf", "prior", "llr", "stat")
 FIRST_PASS_BUFFERS = ("y", "chan", "mf", "llr", "stat")
 FEEDBACK_BUFFERS = ("chan", "mf", "prior", "llr", "stat")
 IRC_FEEDBACK_BUFFERS = ("mf", "prior", "llr", "stat")
+PRECODER_BUFFERS = ("chan", "llr", "stat")
+
+PRECODER_RE = 16
+WEIGHT_BYTES = 64
 
 
 def strides(desc):
@@ -40,6 +44,8 @@ def strides(desc):
 
 
 def used_buffers(desc):
+    if desc.get("prec"):
+        return PRECODER_BUFFERS
     if not desc["pass"]:
         return FIRST_PASS_BUFFERS
     return IRC_FEEDBACK_BUFFERS if desc.get("irc") else FEEDBACK_BUFFERS
@@ -252,6 +258,8 @@ def decode_descriptor(data):
         "tag": words[0],
         "pass": words[1] & 1,
         "irc": (words[1] >> 1) & 1,
+        "prec": (words[1] >> 2) & 1,
+        "norm": (words[1] >> 3) & 1,
         "nl": (words[1] >> 4) & 0xF,
         "nranges": ((words[1] >> 8) & 7) + 1,
         "floor": (words[1] >> 16) & 0xFFFF,
@@ -270,7 +278,8 @@ def decode_descriptor(data):
 def encode_descriptor(desc):
     words = [0] * 32
     words[0] = desc["tag"]
-    words[1] = desc["pass"] | desc.get("irc", 0) << 1 | (desc["nl"] & 0xF) << 4 | ((len(desc["ranges"]) - 1) & 7) << 8 | desc["floor"] << 16
+    words[1] = (desc["pass"] | desc.get("irc", 0) << 1 | desc.get("prec", 0) << 2 | desc.get("norm", 0) << 3 |
+                (desc["nl"] & 0xF) << 4 | ((len(desc["ranges"]) - 1) & 7) << 8 | desc["floor"] << 16)
     words[2] = desc["qm"]
     words[3] = desc["mask"] | desc["first_sym"] << 16 | desc["last_sym"] << 20
     for index, (first, last) in enumerate(desc["ranges"]):
@@ -327,16 +336,11 @@ def check_descriptor(desc):
         if previous is not None and first <= previous:
             failures.append("range_order")
         previous = last
-    if desc["last_sym"] < desc["first_sym"] or desc["last_sym"] > 13:
-        failures.append("window")
-    mask = desc["mask"]
-    runs = dmrs_runs(mask)
-    window = [s for s in range(desc["first_sym"], min(desc["last_sym"], 13) + 1)]
-    data_symbols = [s for s in window if not mask >> s & 1]
-    if mask == 0 or len(runs) > 4 or not data_symbols:
-        failures.append("dmrs")
-    if len(data_symbols) > 12:
-        failures.append("window_size")
+    if desc.get("prec"):
+        if desc.get("irc") or desc["pass"]:
+            failures.append("prec_mode")
+    else:
+        failures += symbol_failures(desc)
     if failures:
         return failures, None
 
@@ -352,8 +356,25 @@ def check_descriptor(desc):
     return failures, plan
 
 
+def symbol_failures(desc):
+    failures = []
+    if desc["last_sym"] < desc["first_sym"] or desc["last_sym"] > 13:
+        failures.append("window")
+    mask = desc["mask"]
+    runs = dmrs_runs(mask)
+    window = [s for s in range(desc["first_sym"], min(desc["last_sym"], 13) + 1)]
+    data_symbols = [s for s in window if not mask >> s & 1]
+    if mask == 0 or len(runs) > 4 or not data_symbols:
+        failures.append("dmrs")
+    if len(data_symbols) > 12:
+        failures.append("window_size")
+    return failures
+
+
 def plan_job(desc):
     """Tasks of a well-formed job, in issue order, and the buffer needs."""
+    if desc.get("prec"):
+        return plan_precoder(desc)
     mask = desc["mask"]
     runs, occasion, rank = serving(mask)
     window = range(desc["first_sym"], desc["last_sym"] + 1)
@@ -404,6 +425,29 @@ def plan_job(desc):
     return {"tasks": tasks, "need": need, "bpr": bpr}
 
 
+def plan_precoder(desc):
+    """One task per PRB of the ranges, each the 16 right-hand sides of one
+    channel record of occasion 0."""
+    nl = desc["nl"]
+    tasks = []
+    need = dict.fromkeys(BUFFERS, 0)
+    for first, last in desc["ranges"]:
+        for prb in range(first, last + 1):
+            seq = len(tasks)
+            tasks.append({
+                "pass": 0, "irc": 0, "prec": 1, "norm": desc.get("norm", 0), "first": int(not tasks), "last": 0,
+                "err": 0, "occ": 0, "prb": prb, "nl": nl, "nsym": 0, "nre": PRECODER_RE, "qm": 0, "bpr": 0,
+                "seq": seq, "symbols": [], "mfa": 0, "llra": desc["llr"][0] + WEIGHT_BYTES * nl * seq,
+                "sta": desc["stat"][0] + 32 * seq, "chan_addr": desc["chan"][0] + CHAN_STRIDE * prb,
+            })
+            need["chan"] = max(need["chan"], CHAN_STRIDE * prb + 64 * (nl + 1))
+    if tasks:
+        tasks[-1]["last"] = 1
+    need["llr"] = WEIGHT_BYTES * nl * len(tasks)
+    need["stat"] = 32 * len(tasks)
+    return {"tasks": tasks, "need": need, "bpr": 0}
+
+
 # -----------------------------------------------------------------------------
 # Job
 # -----------------------------------------------------------------------------
@@ -414,7 +458,8 @@ def pack_words(words):
 
 def stat_record(task, solve, llr_sat, hhy_sat, read_err):
     word0 = (task["prb"] | task["occ"] << 9 | solve["flag"] << 11 | int(read_err) << 12 |
-             solve.get("cov_flag", 0) << 13 | task["nre"] << 16 | solve["bexp"] << 24)
+             solve.get("cov_flag", 0) << 13 | solve.get("znorm", 0) << 14 | task["nre"] << 16 |
+             solve["bexp"] << 24)
     words = [word0, (llr_sat & 0xFFFF) | (hhy_sat & 0xFFFF) << 16, 0, 0, 0, 0, 0, 0]
     if not solve["flag"]:
         for layer in range(task["nl"]):
@@ -501,6 +546,8 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
         job["status"] = ST_DESC_ERR
         job["cpl"] = completion_entry(desc["tag"], index, ring, ST_DESC_ERR, JobSums())
         return job
+    if desc["prec"]:
+        return run_precoder(memory, job, desc, plan)
 
     sums = JobSums()
     status = ST_DONE
@@ -590,6 +637,53 @@ def run_job(memory, ring, index, descriptor_address, pset_counter):
     job["parts"] = [completion_entry(desc["tag"], index, ring, status, partial_sums(entry["sums"]))
                     for entry in job["tasks"]]
     job["cpl"] = completion_entry(desc["tag"], index, ring, status, sums)
+    return job
+
+
+def weight_bytes(result, nl):
+    """Weights of one PRB, antenna-major, layer in index order."""
+    data = bytearray(WEIGHT_BYTES * nl)
+    for antenna in range(16):
+        for layer in range(nl):
+            offset = 4 * (nl * antenna + layer)
+            value = pack_complex(result["w_re"][antenna][layer], result["w_im"][antenna][layer])
+            data[offset:offset + 4] = value.to_bytes(4, "little")
+    return bytes(data)
+
+
+def run_precoder(memory, job, desc, plan):
+    """Tasks of a precoder job. A failed beat of a channel record reads as
+    zero and marks the task, which precoder_task then flags."""
+    # imported here so that jobs without PREC need only the detector's modules
+    from precoder import precoder_task
+
+    sums = JobSums()
+    status = ST_DONE
+    for task in plan["tasks"]:
+        nl = task["nl"]
+        chan, failed = memory.read(task["chan_addr"], 64 * (nl + 1))
+        result = precoder_task(nl, chan, desc["norm"], failed)
+        solve = {"flag": int(bool(result["flag"])), "cov_flag": 0, "znorm": int(bool(result["znorm"])),
+                 "bexp": int(result["bexp"]), "wsat": int(result["wsat"]),
+                 "db": [int(value) for value in result["col_db"]]}
+
+        writes = beats_of(task["llra"], weight_bytes(result, nl))
+        writes += beats_of(task["sta"], stat_record(task, solve, solve["wsat"], 0, failed))
+        memory.write_beats(writes)
+
+        if failed:
+            if status != ST_READ_ERR:
+                job["first_failed"] = len(job["tasks"])
+            status = ST_READ_ERR
+        sums.add(solve, nl, solve["wsat"], 0)
+        job["tasks"].append({"task": task, "solve": solve, "writes": writes, "result": result,
+                             "read_err": failed, "cov_failed": False, "record_failed": False,
+                             "sums": (sums.tasks, sums.flagged, sums.llr_sat, sums.hhy_sat,
+                                      list(sums.db_sum), sums.unflagged, sums.cov_flagged)})
+    job["status"] = status
+    job["parts"] = [completion_entry(desc["tag"], job["index"], job["ring"], status, partial_sums(entry["sums"]))
+                    for entry in job["tasks"]]
+    job["cpl"] = completion_entry(desc["tag"], job["index"], job["ring"], status, sums)
     return job
 
 
