@@ -237,6 +237,18 @@ irc:
 	$(MAKE) -j$(JOBS) $(IRC_VECS)
 	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(IRC_TESTS)
 
+# Precoder top-level cases. Their generators run the model and its checks
+# only, and the cases join the test lists with the precoder RTL.
+PREC_CASES := prec_single_layer prec_zf_full_rank prec_zf_rank_deficient prec_identical_sweep \
+              prec_zero_column prec_chan_err_beats prec_all_flagged prec_noncontig_nl8 prec_norm_layer \
+              prec_norm_total prec_mixed_rings prec_abort prec_reset_traffic prec_desc_errors \
+              prec_write_outside
+PREC_VECS  := $(foreach c,$(PREC_CASES),$(BUILD)/top/$(c)/.done)
+
+.PHONY: prec-vectors
+prec-vectors:
+	$(MAKE) -j$(JOBS) $(PREC_VECS)
+
 # The reference slot on three fixed seeds of the memory model, and at longer
 # read latencies. Each run leaves its log, and the summary lists the slot
 # line of each. A run that misses a target fails, and the sweep goes on.
