@@ -15,6 +15,9 @@ ZNORM_BIT = 14
 READ_ERR_BIT = 12
 FLAGGED_BIT = 11
 
+# Largest error of a column power in dB against double precision
+DB_TOLERANCE = 0.1
+
 # Ignored by a precoder job and set to values that would fail a detector job
 IGNORED_FIELDS = {"qm": 0xA5C3, "mask": 0, "first_sym": 9, "last_sym": 4, "floor": 0}
 
@@ -120,6 +123,31 @@ def completion_db(job, nl):
     return [value - 65536 if value >= 32768 else value for value in values]
 
 
+def arithmetic():
+    # imported here so that the other top-level cases need only the
+    # detector's modules
+    import precoder
+    return precoder
+
+
+def double_columns(s, lam):
+    """Squared norms of the columns of conj(S A^-1) in double precision."""
+    a = s.conj().T @ s + lam * np.eye(s.shape[1])
+    return np.sum(np.abs(np.conj(s @ np.linalg.inv(a))) ** 2, axis=0)
+
+
+def check_column_db(name, job, channels):
+    """The record's column powers against double precision."""
+    nl = job["desc"]["nl"]
+    for entry in job["tasks"]:
+        prb = entry["task"]["prb"]
+        mantissa, exponent = channels.records[prb][2:]
+        expected = 10 * np.log10(double_columns(channels.matrix(prb), mantissa * 2.0 ** exponent))
+        error = np.max(np.abs(irc_cases.stat_db(entry, nl) - expected))
+        if error > DB_TOLERANCE:
+            stop(name, "job %d PRB %d column power off double precision by %.3f dB" % (job["index"], prb, error))
+
+
 def stop(name, message):
     raise SystemExit("%s: %s" % (name, message))
 
@@ -154,7 +182,9 @@ def check_means(name, job):
 # -----------------------------------------------------------------------------
 
 # One layer under both normalizations over the same records. The weights
-# must be conj(s)/||s|| in either, so both jobs write the same bytes.
+# must be conj(s)/||s|| in either within a few LSBs, and both jobs must
+# write the same bytes.
+SINGLE_LAYER_LSBS = 4
 def case_prec_single_layer(case):
     ranges = [(0, 3)]
     channels = Channels(case.rng, 1, tc.prbs_of(ranges))
@@ -171,9 +201,9 @@ def case_prec_single_layer(case):
         s = channels.matrix(entry["task"]["prb"])[:, 0]
         if not np.array_equal(w, weights(other)[:, 0]):
             stop("prec_single_layer", "PRB %d differs between the normalizations" % entry["task"]["prb"])
-        alignment = abs(np.vdot(np.conj(s), w)) / (np.linalg.norm(w) * np.linalg.norm(s))
-        if alignment < 1 - 1e-5:
-            stop("prec_single_layer", "PRB %d weights are not along conj(s) (%.7f)" % (entry["task"]["prb"], alignment))
+        error = np.max(np.abs(w - arithmetic().WEIGHT_ONE * np.conj(s) / np.linalg.norm(s)))
+        if error > SINGLE_LAYER_LSBS:
+            stop("prec_single_layer", "PRB %d weights are %.1f LSBs off conj(s)/||s||" % (entry["task"]["prb"], error))
 
 
 # lambda = 0 on full-rank S at 4 and 8 layers. S^T W must be diagonal
@@ -228,10 +258,11 @@ def case_prec_zf_rank_deficient(case):
 
 
 # Two identical columns on one S, with lambda = 2^k LSB^2 for k = 0 to 28
-# on PRBs 100 to 128, under both normalizations. Below a fraction of T's
-# largest diagonal the PRB flags, and at or above it the weights are
-# finite. The generator stops unless the flags fall from set to clear once
-# as lambda grows, with both present.
+# on PRBs 100 to 128, under both normalizations. The model flags the PRB
+# at or below TWIN_FLAG times the pair's diagonal entry of T and never at
+# or above TWIN_CLEAR times T's largest diagonal entry. The generator stops
+# unless the flags follow both bounds and fall from set to clear once as
+# lambda grows, and unless no PRB that is not flagged saturates a weight.
 SWEEP_FIRST = 100
 SWEEP_STEPS = 29
 
@@ -254,11 +285,18 @@ def case_prec_identical_sweep(case):
 
     jobs = irc_cases.model_jobs(case)
     flags = [[flagged(entry) for entry in job["tasks"]] for job in jobs]
+    pattern = "".join("1" if flag else "0" for flag in flags[0])
     if flags[0] != flags[1]:
         stop("prec_identical_sweep", "the normalizations flag different PRBs")
-    boundary = flags[0].index(False) if False in flags[0] else SWEEP_STEPS
-    if boundary == 0 or boundary == SWEEP_STEPS or any(flags[0][boundary:]):
-        stop("prec_identical_sweep", "flags over the sweep are %s" % "".join("1" if f else "0" for f in flags[0]))
+    diagonal = float(np.sum(np.abs(channels.matrix(SWEEP_FIRST)[:, 0]) ** 2))
+    for step, flag in enumerate(flags[0]):
+        if flag and 2.0 ** step >= arithmetic().TWIN_CLEAR * diagonal:
+            stop("prec_identical_sweep", "lambda 2^%d flags, above TWIN_CLEAR (%s)" % (step, pattern))
+        if not flag and 2.0 ** step <= arithmetic().TWIN_FLAG * diagonal:
+            stop("prec_identical_sweep", "lambda 2^%d does not flag, below TWIN_FLAG (%s)" % (step, pattern))
+    boundary = pattern.index("0") if "0" in pattern else SWEEP_STEPS
+    if boundary == 0 or "1" in pattern[boundary:]:
+        stop("prec_identical_sweep", "flags over the sweep are %s" % pattern)
     for job in jobs:
         check_flags("prec_identical_sweep", job, flags[0])
         for entry in job["tasks"][boundary:]:
@@ -360,42 +398,52 @@ def case_prec_noncontig_nl8(case):
         stop("prec_noncontig_nl8", "the job does not run its PRBs in range order")
     check_flags("prec_noncontig_nl8", job, [False] * len(job["tasks"]))
     check_means("prec_noncontig_nl8", job)
+    check_column_db("prec_noncontig_nl8", job, channels)
 
 
-# Layers 20 dB apart at 8 and 3 layers. Per layer every column of every PRB
-# has the same power. In total every PRB has the same power, and the column
-# powers stand in the ratios of the record's column powers in dB.
+# Layers 20 dB apart at 8 and 3 layers. Per layer every column has the
+# power of WEIGHT_ONE squared. In total every PRB has NL times that power,
+# and its column powers stand in the ratios of the record's column powers
+# in dB. A PRB that saturates a weight is left out of the power checks, and
+# the record's column powers must be those of double precision.
 POWER_TOLERANCE = 1e-3
 RATIO_TOLERANCE = 1e-2
 
 
 def norm_case(case, norm, tag):
+    every = []
     for ring, (nl, ranges) in enumerate([(8, [(50, 57)]), (3, [(150, 153), (160, 161)])]):
         channels = Channels(case.rng, nl, tc.prbs_of(ranges), spread_db=20.0)
         precoder_job(case, ring, tag + ring, channels, ranges, norm=norm)
+        every.append(channels)
     case.doorbell(0)
     case.doorbell(1)
     case.wait_completions(2)
-    return irc_cases.model_jobs(case)
+    jobs = irc_cases.model_jobs(case)
+    name = "prec_norm_total" if norm else "prec_norm_layer"
+    for job, channels in zip(jobs, every):
+        check_flags(name, job, [False] * len(job["tasks"]))
+        check_column_db(name, job, channels)
+    return [(job, [entry for entry in job["tasks"] if not entry["result"]["wsat"]]) for job in jobs]
 
 
 def case_prec_norm_layer(case):
-    for job in norm_case(case, 0, 0x9C000081):
-        check_flags("prec_norm_layer", job, [False] * len(job["tasks"]))
-        powers = np.concatenate([np.sum(np.abs(weights(entry)) ** 2, axis=0) for entry in job["tasks"]])
-        if np.max(powers) > (1 + POWER_TOLERANCE) * np.min(powers):
-            stop("prec_norm_layer", "job %d column powers spread by %.2e" % (job["index"], np.max(powers) / np.min(powers) - 1))
+    unit = float(arithmetic().WEIGHT_ONE) ** 2
+    for job, entries in norm_case(case, 0, 0x9C000081):
+        for entry in entries:
+            error = np.max(np.abs(np.sum(np.abs(weights(entry)) ** 2, axis=0) / unit - 1))
+            if error > POWER_TOLERANCE:
+                stop("prec_norm_layer", "job %d PRB %d column power off one by %.2e" % (job["index"], entry["task"]["prb"], error))
 
 
 def case_prec_norm_total(case):
-    for job in norm_case(case, 1, 0x9C000091):
+    unit = float(arithmetic().WEIGHT_ONE) ** 2
+    for job, entries in norm_case(case, 1, 0x9C000091):
         nl = job["desc"]["nl"]
-        check_flags("prec_norm_total", job, [False] * len(job["tasks"]))
-        totals = [np.sum(np.abs(weights(entry)) ** 2) for entry in job["tasks"]]
-        if max(totals) > (1 + POWER_TOLERANCE) * min(totals):
-            stop("prec_norm_total", "job %d PRB powers spread by %.2e" % (job["index"], max(totals) / min(totals) - 1))
-        for entry in job["tasks"]:
+        for entry in entries:
             power = np.sum(np.abs(weights(entry)) ** 2, axis=0)
+            if abs(np.sum(power) / (nl * unit) - 1) > POWER_TOLERANCE:
+                stop("prec_norm_total", "job %d PRB %d power is %.5f of NL" % (job["index"], entry["task"]["prb"], np.sum(power) / (nl * unit)))
             expected = 10.0 ** (irc_cases.stat_db(entry, nl) / 10)
             ratio = (power / power[0]) / (expected / expected[0])
             if np.max(np.abs(ratio - 1)) > RATIO_TOLERANCE:
