@@ -14,8 +14,9 @@ of 16 receive streams and up to 8 layers. Software places job descriptors in
 two job rings in system memory and rings a doorbell. The block reads the
 descriptor, the samples and the channel estimates through its AXI4 manager
 port, writes LLRs, statistics records and one completion entry per job, and
-raises its interrupt. This chapter specifies everything that can be seen at
-the ports.
+raises its interrupt. A precoder job (section 5.3) reads channel records
+instead and writes downlink precoder weights in place of LLRs. This chapter
+specifies everything that can be seen at the ports.
 
 The block has one clock domain (``clk``, 393.216 MHz) and one synchronous,
 active-low reset (``rst_n``).
@@ -252,8 +253,8 @@ The completion ring is a circular array of ``C_SIZE`` entries of 64 bytes at
 ``C_BASE``, which must be 64-byte aligned. The block writes one entry per job
 at ``C_TAIL`` and advances ``C_TAIL`` when the entry's write response is OKAY.
 An entry is written only after every write of its job has received its
-response, so the job's LLRs, statistics records and matched-filter store are
-in memory before its entry. ``C_SIZE`` must be at least 2, and a doorbell
+response, so the job's LLRs or weights, statistics records and
+matched-filter store are in memory before its entry. ``C_SIZE`` must be at least 2, and a doorbell
 is refused while it is below 2, so it must be programmed before the first
 doorbell. Software reads entries at ``C_HEAD`` and writes the new
 ``C_HEAD``. The ring is full for the block when
@@ -427,8 +428,10 @@ endian and laid out as in the table below.
    ========  ======================================================================
    0         [31:0] TAG, copied to the completion entry
    1         [0] PASS (0 first pass, 1 feedback), [1] IRC (section 5.2),
-             [7:4] NL (1 to 8), [10:8] NRANGES minus one (0 to 7), [31:16]
-             VAR_FLOOR, the variance floor as u2.14
+             [2] PREC (precoder job, section 5.3), [3] NORM (0 per layer, 1
+             total, read only with PREC), [7:4] NL (1 to 8), [10:8] NRANGES
+             minus one (0 to 7), [31:16] VAR_FLOOR, the variance floor as
+             u2.14
    2         [15:0] QM codes, 2 bits per layer, layer l at [2l+1:2l]: 0 QPSK,
              1 16-QAM, 2 64-QAM, 3 256-QAM. Codes of layers at or above NL are
              ignored
@@ -456,7 +459,10 @@ descriptor fails when any of these holds:
 * the window holds more than 12 data symbols;
 * a buffer base used by the pass is not 64-byte aligned;
 * a buffer used by the pass is smaller than the job needs (section 6);
-* the pass is feedback and VAR_FLOOR is zero.
+* the pass is feedback and VAR_FLOOR is zero;
+* PREC is set together with IRC or PASS.
+
+The window and DMRS checks do not apply to a precoder job (section 5.3).
 
 A failed job completes with status DESC_ERR and makes no memory access other
 than its descriptor read and its completion write. The buffers that each pass
@@ -472,9 +478,11 @@ pass does not use are ignored and not checked.
    feedback pass          CHAN, MF, PRIOR, LLR, STAT
    IRC first pass         Y, CHAN, MF, LLR, STAT
    IRC feedback pass      MF, PRIOR, LLR, STAT
+   precoder job           CHAN, LLR (weights), STAT
    =====================  =========================
 
-The sizes that an IRC job needs follow from the strides of section 6.2.
+The sizes that an IRC job needs follow from the strides of section 6.2, and
+those of a precoder job are given in section 5.3.
 
 5.2 Interference rejection combining
 ------------------------------------
@@ -511,6 +519,84 @@ over 273 PRBs. A job with more segments runs correctly at a lower rate. Beside a
 feedback job over at most 43 PRBs (15.8% of the slot, 6,192 REs), measured
 at 600 cycles of read latency on three seeds of the memory model
 (``make irc-slot-share``).
+
+5.3 Precoder jobs
+-----------------
+
+A job with PREC set computes regularized zero-forcing weights for the
+downlink from the channel records of the uplink. For each PRB r of its
+ranges it reads the channel record of occasion 0 at CHAN base + 576 r and
+takes from it S, the 16 by NL matrix whose column l is column l of H in the
+record, and lambda, the value of the N0 field in the same units. It forms
+
+   A = S^H S + lambda I,   W = conj(S A^-1)
+
+with the arithmetic of the first pass and no explicit inverse (arithmetic
+chapter, section 11). Row m of W holds the weights of antenna m for every
+layer, and lambda = 0 gives zero-forcing weights. W is normalized before it
+is written. With NORM clear every column of W has unit norm. With NORM set
+W is scaled so that the squared magnitudes of its 16 NL entries sum to NL,
+which keeps the relative powers of the layers.
+
+A precoder job has one task per PRB of its ranges, in range order. Each task
+writes 64 NL bytes of weights to the LLR buffer (section 6.5) and one
+statistics record (section 6.3), and the job writes one completion entry
+(section 6.4). The job reads only its descriptor and the first 64 (NL + 1)
+bytes of each record. The Y, MF and PRIOR buffers, the QM codes, the DMRS
+mask, the symbol window and VAR_FLOOR are ignored and not checked, so a
+precoder job with a zero DMRS mask or a reversed window runs.
+
+The buffers of a precoder job and the sizes that the checks of section 5.1
+require are listed in the table below. RMAX is the last PRB of the last
+range and NT the number of PRBs of the ranges. Each base must be 64-byte
+aligned.
+
+.. table:: Buffers of a precoder job
+
+   ======  ============================================  ======================
+   Buffer  Use                                           Size required
+   ======  ============================================  ======================
+   CHAN    records of occasion 0 at the stride of 576,   576 RMAX + 64 (NL + 1)
+           the first 64 (NL + 1) bytes of each
+   LLR     weights, 64 NL bytes per task                 64 NL NT
+   STAT    one 32-byte record per task                   32 NT
+   ======  ============================================  ======================
+
+A precoder job fails its descriptor check when PREC is set with IRC or PASS,
+when NL or a PRB range fails a check of section 5.1, or when one of these
+buffers is misaligned or smaller than the table requires.
+
+A PRB is flagged in three cases:
+
+* a pivot of A falls below the threshold, as for a segment;
+* the squared norm of a column of conj(S A^-1) falls below the zero-norm
+  threshold of the arithmetic chapter, section 11, as it does for a zero
+  channel column;
+* a beat of its channel record failed (section 7).
+
+A flagged PRB writes zero weights, and its statistics record gives the cause.
+With lambda = 0 a rank-deficient S flags its PRB. With two identical channel
+columns the PRB is never flagged when lambda is at or above 2^-7 times the
+largest diagonal entry of S^H S, and always flagged when lambda is at or
+below 2^-11 times the diagonal entry of the pair. Between the two bounds
+either outcome is correct.
+
+The block is built to meet the throughput targets of the table below against
+the memory model of the reference slot, counted from the first doorbell to
+the last completion entry with every job placed at cycle 0.
+
+.. table:: Throughput targets of precoder jobs
+
+   ====================================================================  ==============
+   Jobs                                                                  Target
+   ====================================================================  ==============
+   a precoder job of 273 PRBs at NL = 8, alone                           49,152 cycles
+   the first-pass job of the reference slot in ring 0 and a precoder     196,608 cycles
+   job of 136 PRBs at NL = 8 in ring 1
+   ====================================================================  ==============
+
+A precoder job of 273 PRBs at NL = 8 reads 157 KB of channel records and
+writes 140 KB of weights and 8.7 KB of statistics records.
 
 6 Data in memory
 ================
@@ -565,7 +651,8 @@ subcarrier (0 to 3,275), q the rank and NT the job's task count.
                (table below)
    PRIOR       same layout as the job's own LLR buffer                       the job's LLR byte count
    LLR         per task in issue order, per RE in order, per layer in        the job's LLR byte count
-               index order, Qm bytes of that layer, no padding
+               index order, Qm bytes of that layer, no padding. The
+               weights of a precoder job (section 6.5)
    STAT        one 32-byte record per task in issue order                    32 NT
    ==========  ============================================================  ==================================
 
@@ -631,7 +718,7 @@ Each task writes one 32-byte record, laid out as in the table below.
    Word    Fields
    ======  ===================================================================
    0       [8:0] PRB, [10:9] occasion, [11] FLAGGED, [12] READ_ERR, [13]
-           COV_FLAG, [23:16] RE count, [29:24] block exponent
+           COV_FLAG, [14] ZNORM, [23:16] RE count, [29:24] block exponent
    1       [15:0] LLR saturations, [31:16] H^H y saturations
    2 to 5  SINR of layer l in dB as s7.8 in the 16 bits at byte 2l from word
            2. Zero for layers at or above NL and for a flagged segment,
@@ -646,6 +733,35 @@ exponent is that of the whitened Gram record, and bits [31:16] of word 1
 count the saturations of Whiten (arithmetic chapter, section 10) and of G y.
 A feedback task, IRC or not, reads its matched-filter data from the store
 and writes zero in bits [31:16] of word 1.
+
+A task of a precoder job fills the record as listed in the table below. A
+detector task writes ZNORM as zero.
+
+.. table:: Statistics record of a precoder task
+
+   ==========  ================================================================
+   Field       Contents
+   ==========  ================================================================
+   PRB         the task's PRB
+   occasion    0
+   FLAGGED     the PRB is flagged (section 5.3)
+   READ_ERR    a beat of the PRB's channel record failed. FLAGGED is set too
+   COV_FLAG    0
+   ZNORM       the PRB is flagged by the zero-norm threshold, with FLAGGED. It
+               is clear when a pivot or a read error flagged the PRB
+   RE count    16
+   block       that of the Gram of the record as read, as for a first pass of
+   exponent    the same record
+   word 1      [15:0] weight saturations of the PRB, [31:16] zero
+   words 2     power of column l of conj(S A^-1) before normalization, 10
+   to 5        log10 of its squared norm with S in units of the sample LSB, as
+               s7.8 in the field of the SINR of layer l. Zero for layers at or
+               above NL
+   ==========  ================================================================
+
+A flagged PRB writes zero weight saturations and zero column powers.
+FLAGGED alone, without READ_ERR and ZNORM, means a pivot below the
+threshold.
 
 6.4 Completion entry
 --------------------
@@ -675,6 +791,48 @@ STATUS is 0 DONE, 1 ABORTED, 2 DESC_ERR, 3 FETCH_ERR (descriptor read
 failed), 4 READ_ERR, 5 WRITE_ERR. When several apply, the lowest code above
 DONE wins.
 
+The entry of a precoder job differs in the words of the table below. Its
+other words are as above.
+
+.. table:: Completion entry words of a precoder job
+
+   ========  ==================================================================
+   Word      Fields
+   ========  ==================================================================
+   2         [15:0] tasks completed, [31:16] flagged PRBs
+   3         [31:0] weight saturations, the sum of those of its records
+   4         zero
+   5 to 8    mean column power of layer l over the job's unflagged PRBs, in
+             the format and with the rounding of the mean SINR, and zero when
+             every PRB is flagged
+   9         zero
+   ========  ==================================================================
+
+6.5 Precoder weights
+--------------------
+
+A precoder job writes its weights to its LLR buffer per task in issue order,
+then per antenna m from 0 to 15, then per layer in index order, 4 bytes each
+with no padding. The weight of antenna m and layer l of the task with index
+SEQ in its job therefore lies at LLR base + 64 NL SEQ + 4 (NL m + l). Every
+task's weights fill whole beats, so each beat is written with all strobes
+set. The weight format is given in the table below.
+
+.. table:: Weight format
+
+   ===========  ================================================================
+   Item         Format
+   ===========  ================================================================
+   bits 15:0    in-phase part, s1.14 (one is 16,384), range -2 to 2 - 2^-14
+   bits 31:16   quadrature part, in the same format
+   rounding     each part of each weight rounded and then saturated to the
+                range (arithmetic chapter, section 11)
+   saturations  a part that saturates counts once in word 1 of the record
+   ===========  ================================================================
+
+A column under total normalization can exceed unit norm, which the range of
++/-2 allows for. A flagged PRB writes all 64 NL bytes as zero.
+
 7 Errors
 ========
 
@@ -700,6 +858,15 @@ and counts as a failed completion write (section 4.4). The checks of section
 5.1 and the ring registers make both impossible for a well-formed
 descriptor, so the drop is a last guard.
 
+A failed beat of a precoder job's channel record is zeroed as any other, and
+the task is flagged, writes zero weights and sets READ_ERR in its record,
+whichever beat failed. A failed N0 beat alone would otherwise give lambda =
+0 and weights that look valid. The job completes with READ_ERR as above.
+Note that a record of a 4 KB-aligned CHAN buffer can be read in two bursts,
+such as that of PRB 7, whose N0 beat at byte 4,032 is a burst of its own,
+and either burst can fail alone. Writes, aborts and resets treat precoder
+jobs as any other (sections 3 and 4.6 and the paragraph below).
+
 A failed descriptor read completes the job with FETCH_ERR, a task count of
 zero and a TAG of zero, because the descriptor is unknown. A descriptor that
 an abort completes without reading it also has a TAG of zero.
@@ -720,3 +887,28 @@ completion entries) are not ordered against each other. The one exception
 is that a job's completion entry follows every write of the job (section
 4.4). Buffers are not checked for overlap, and buffers in use at the same
 time that overlap give undefined results.
+
+Precoder jobs may sit in either ring, between first-pass, feedback and IRC
+jobs, and follow the rules above. Their tasks are issued and retired in the
+pipeline among those of the other ring's jobs, and their completion entries
+are written in ring order as for any job. The cases where a precoder job
+meets another job are listed in the table below.
+
+.. table:: Precoder jobs beside other jobs
+
+   ================================================================  ================================================
+   Case                                                              Outcome
+   ================================================================  ================================================
+   a precoder job and a detector job, in the same or the other       both read the records, in any order, and each
+   ring, read the same channel records                               gets the same result as alone
+   precoder jobs and detector jobs of both rings in the pipeline     each job's weights, LLRs, records and entry are
+   at once                                                           those it gives alone. The order of tasks between
+                                                                     the rings is free
+   a precoder job's weight or STAT buffer overlaps a buffer that     undefined contents, as for any overlap
+   another job in flight reads or writes
+   a job reads weights that a precoder job writes                    software rings its doorbell after that precoder
+                                                                     job's completion entry, as for priors
+   an abort of the ring while a precoder job runs                    section 4.6. Its issued tasks write their weights
+                                                                     and records in full
+   a reset while precoder tasks are in flight                        section 3
+   ================================================================  ================================================
