@@ -89,6 +89,36 @@ An IRC feedback task reads that record on the channel stream in place of
 the channel record, and array A passes it to the LDL unit without lane
 work. Factor, Solve, Demap and Pack are the same in both modes.
 
+A task of a precoder job (interface chapter, section 5.3) is a first-pass
+task of 16 REs, one per antenna, with the PRB's S in place of H and lambda
+in place of N0. Its stages differ as follows.
+
+* Fetch pushes only the CHAN command of the PRB's record of occasion 0.
+* Prescan forwards the token as for a first pass.
+* Gram forms T = S^H S and the block exponent from the record.
+* Factor runs the first-pass factor program on A = T + lambda I. In place
+  of the bias and SINR terms it writes bias words that pass z through
+  array B unchanged, puts the exponent of each layer's z in the token's
+  SINRE field and puts BEXP and RSC in the token (arithmetic chapter,
+  section 11).
+* Filter writes the 16 right-hand sides, row m of conj(S) scaled by 2^RSC,
+  into the segment buffer as a 16-RE task from array A's operand store,
+  without lane work, a Y read or an MF write.
+* Solve forms z_m = A^-1 s_m^H on the first-pass path with x = z.
+* Demap holds the Solve token until the task's 16th x, forms each layer's
+  column power, ZNORM, the normalization and the weights in a buffer of
+  two PRBs, writes ZNORM, WSAT, the column powers in DB and the task's FLAG
+  into the token, and only then forwards it with the weights. On these
+  tasks the demapper runs one PRB behind Solve.
+* Pack writes the weights at LLRA and the statistics record, and counts
+  WSAT and the column powers in the job sums as it counts LLR saturations
+  and SINR.
+
+The sequencer counts a precoder task in its ring balance (sequencer
+chapter, section 5.3) as its array A cycles less the larger of its array B
+cycles and the LDL unit's interval, -124 cycles at NL = 8, so that runs of
+precoder tasks do not hold the LDL unit ahead of array A.
+
 1.2 Segment buffer
 ------------------
 
@@ -270,7 +300,29 @@ The task token is ``THM_TK_W`` bits, with the fields of the table below
    IRC       1       job in interference rejection combining mode
    RANK      4       rank of the task's first data symbol within its segment
                      (interface chapter, section 6.1), 0 to 11
+   PREC      1       task of a precoder job
+   NORM      1       the job's normalization, 0 per layer, 1 total
    ========  ======  ================================================================
+
+A precoder task carries the values of the table below in the fields that
+differ from a first-pass task.
+
+.. table:: Task token of a precoder task
+
+   ========  ================================================================
+   Field     Value
+   ========  ================================================================
+   PASS      0
+   OCC       0
+   NSYM      0
+   NRE       16, one RE per antenna
+   QM, BPR   0
+   MFA       0, no matched-filter write
+   LLRA      LLR base + 64 NL SEQ, the address of the task's first weight
+   IRC       0
+   RANK      0
+   PREC      1
+   ========  ================================================================
 
 The Solve token adds the fields of the table below.
 
@@ -287,7 +339,27 @@ The Solve token adds the fields of the table below.
    BEXP      6       block exponent
    CFLAG     1       the segment was flagged by its covariance, set only with
                      FLAG and only on a task of an IRC job
+   RSC       5       scale of a precoder task's right-hand sides, two's
+                     complement, -10 to 13. Zero on other tasks
+   ZNORM     1       a precoder task flagged by the zero-norm threshold, set
+                     only with FLAG
+   WSAT      16      weight saturations of a precoder task
    ========  ======  ================================================================
+
+PREC and NORM follow RANK in the task token, so ``THM_TK_W`` grows from 196
+to 198 bits. The Solve token is the task token followed by its own fields in
+the order of the table, and ``THM_SK_W`` grows from 526 to 550 bits. The
+token fields of the unit vector files (verification chapter, section 2.1)
+take the new widths together with ``rtl/thm_defs.vh``, because the unit
+testbenches compare tokens whole.
+
+On a precoder task the LDL unit leaves SINRM and DB zero, writes the
+exponent f_k of layer k's z in SINRE (arithmetic chapter, section 11) and
+sets FLAG on a pivot below the threshold. ZNORM, WSAT and DB stay zero until
+the demapper has seen the task's 16th x. It then writes them, with the
+power of column k in DB as s7.8 with every internal scale undone, and sets
+FLAG when the LDL unit flagged the task, when ERR is set or when ZNORM is
+set. A flagged precoder task carries zero WSAT and DB.
 
 The LDL unit leaves CFLAG zero in its ``m_tok_data`` and gives the bit on
 ``m_tok_cflag`` beside the token, and the top places it in the token. In
@@ -315,7 +387,8 @@ readers are listed in the table below.
    ======  ===========  ================================  =====================================
    0       DESC         ``thm_seq`` (0)                   128 bytes per descriptor
    1       CHAN         ``thm_mfg`` (1)                   64 (NL + 1) bytes, 384 (the whitened
-                                                          Gram record) on IRC feedback tasks
+                                                          Gram record) on IRC feedback tasks.
+                                                          The only command of a precoder task
    2       Y            ``thm_mfg`` (2)                   768 bytes per data symbol (first pass)
    3       PRI1         ``thm_map`` (3)                   NRE x BPR bytes (feedback)
    4       PRI2         ``thm_map`` (4), ``thm_dmp`` (5)  NRE x BPR bytes (feedback)
@@ -503,11 +576,14 @@ The payloads of the streams between arithmetic units are given below.
    (``THM_LLRCW``) bytes, 1 to 32, of whole layer symbols in ``data``
    (``THM_LLRDW``, 256 bits) from byte 0. ``last`` marks the task's final
    beat, which also carries the task's LLR saturation count in ``sat``
-   (``THM_SATW``, 16 bits).
+   (``THM_SATW``, 16 bits). On a precoder task the demapper sends one beat
+   per antenna m, the 4 NL bytes of row m of the weights in the order of
+   the interface chapter, section 6.5, and the 16th beat carries ``last``
+   and WSAT in ``sat``.
 
 ``m_fsat`` (``thm_mfg`` to ``thm_pack``)
    One beat per task in order, a ``THM_SATW`` word of 16 bits, the task's
-   H^H y saturation count (0 for a feedback task).
+   H^H y saturation count (0 for a feedback task and for a precoder task).
 
 ``m_ret`` (``thm_pack`` to ``thm_seq``)
    One beat per task in order, with ``ctx`` (``THM_CTXW``), ``last``,
