@@ -445,3 +445,75 @@ the testbench: a burst of backpressure on the release of a whitening set
 that was running when the interval tasks started was never counted down,
 so the testbench never released the set. The testbench now drops such a
 burst, and the set runs with ``+STALL=40`` in ``make test``.
+
+9 Review of the precoder weights
+================================
+
+The plan of the downlink precoder-weight jobs was reviewed before design by
+a reviewer with only the requirements and the plan, looking for hangs,
+missed budgets and wrong results. The plan was fixed as the table below
+shows, and the specification follows the fixed plan.
+
+.. table:: Findings on the precoder weights
+
+   ======  ========  ==============================================  ==============================================
+   Entry   Severity  Failing case                                    Fix
+   ======  ========  ==============================================  ==============================================
+   RZ-1    serious   Three PRBs at NL = 8, the middle one with       On a precoder task the demapper holds the
+                     channel column 3 all zero. A_33 = lambda        Solve token until the PRB's last z, writes the
+                     passes the pivot check, and only the            column powers, ZNORM and WSAT into it and then
+                     normalization finds the zero column after the   forwards it. The token carries BEXP and RSC
+                     16th z, when the token had left for the         (microarchitecture chapter, section 2.2)
+                     packer. The record showed FLAGGED = 0 beside
+                     zero weights, and the completion counted and
+                     averaged the PRB. The column powers had no
+                     route, and the block exponent sat in a
+                     parameter set already released
+   RZ-2    serious   Reference first pass in ring 0 and 273          The balance adds a task's array A cycles less
+                     precoder PRBs in ring 1. Counted by array A     the larger of its array B cycles and its LDL
+                     less array B cycles, a first-pass task is +144  interval. First-pass and feedback tasks keep
+                     and a precoder task -2, so each first-pass      their values, and a precoder task counts -124
+                     task is followed by precoder tasks up to the    at NL = 8, so the two interleave about one
+                     fairness bound. At a bound of 8 each group of   for one
+                     nine costs the LDL unit 1,422 cycles against
+                     array A's 578, and the run takes about 205,000
+                     cycles
+   RZ-3    serious   CHAN base 4 KB aligned, PRB 7's record at       A precoder task with a failed beat of its
+                     4,032, so its N0 beat is a burst of its own.    record is flagged and writes zero weights,
+                     SLVERR on that beat alone gives lambda = 0      whichever beat failed (interface chapter,
+                     with S intact, zero-forcing weights that look   section 7)
+                     valid and FLAGGED = 0
+   RZ-4    minor     A one-PRB job with lambda = 0 and a rank-       Zero when every PRB is flagged, as for SINR
+                     deficient S. The completion's mean over the     (interface chapter, section 6.4)
+                     unflagged PRBs is taken over none
+   RZ-5    minor     Two identical columns with lambda = 1 LSB^2     The case is stated with two bounds that the
+                     and \|s\| near 2^11.5. d_2 is about 2 lambda,   model fixes: never flagged at lambda at or
+                     far below an LSB of A, so the PRB flags         above 2^-7 times T's largest diagonal entry,
+                     although the plan said it must not              always flagged at or below 2^-11 times the
+                                                                     pair's own entry (interface chapter, section
+                                                                     5.3)
+   ======  ========  ==============================================  ==============================================
+
+The tests and runs that will cover each entry are listed in the table below.
+The top-level cases are generated and checked against the model by ``make
+prec-vectors`` (verification chapter, section 3.2). None has run on the RTL,
+which does not yet build precoder jobs, so every entry is planned.
+
+.. table:: Covering tests of the precoder weights
+
+   ======  ===============================================================  ==========================================
+   Entry   Tests or runs                                                    Result
+   ======  ===============================================================  ==========================================
+   RZ-1    ``sim-top-prec_zero_column``: FLAGGED and ZNORM of the middle    planned
+           record, the column powers of the others, the completion's
+           flagged count and means
+   RZ-2    the reference first pass beside a precoder job of 136 PRBs at    planned, no make target yet
+           NL = 8 against 196,608 cycles, with array A's idle cycles and
+           the largest precoder job that fits, and the reference slot
+           again
+   RZ-3    ``sim-top-prec_chan_err_beats``: a failed beat at each of the    planned
+           nine beat positions of PRB 7's record, the N0 beat among them
+   RZ-4    ``sim-top-prec_all_flagged``                                     planned
+   RZ-5    ``sim-top-prec_identical_sweep``: lambda from 2^0 to 2^28        planned
+           LSB^2 on one pair of identical columns
+   ======  ===============================================================  ==========================================
