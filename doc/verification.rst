@@ -31,7 +31,8 @@ The modules are listed in the table below.
                          integers over a batch of segments
    ``softbits.py``       demapper and soft-symbol mapper
    ``thm_model.py``      per-task chain, descriptor decode and checks, occasions and
-                         tasks, buffers, statistics records, job sums, completion entries
+                         tasks, buffers, statistics records, job sums, completion entries,
+                         and the jobs of precoder weights around the precoder task
    ``double_model.py``   the same detector in double precision (SciPy solves), and in IRC
                          mode whitened by the Cholesky factor of R
    ``stimulus.py``       constellations, Rayleigh channels, samples and N0
@@ -39,6 +40,7 @@ The modules are listed in the table below.
    ``vectors.py``        unit vector generator and command line
    ``top_cases.py``      top-level cases and their files
    ``irc_cases.py``      top-level IRC cases and the slot with covariance records
+   ``prec_cases.py``     top-level cases of precoder jobs, planned for the RTL
    ``random_jobs.py``    random job mixes (``rnd_mix_N``) and the identical-column cases
    ``random_errors.py``  error mixes (``rnd_err_N``) and abort mixes (``rnd_err_abort_N``)
    ``reg_rules.py``      jobs, posted descriptors, field reads and interrupt timing of the
@@ -1045,6 +1047,83 @@ at every seed is 43 PRBs, which the interface chapter states in section
 5.2, with 114 cycles to spare at its worst seed. 44 PRBs miss it at every
 seed, by 662 to 1,089 cycles.
 
+The top-level cases of precoder jobs are planned for the RTL of precoder
+jobs, which is not yet written. They are listed in ``PREC_CASES`` of the
+Makefile, which ``make test`` does not run, and ``make prec-vectors``
+generates them. Each generator runs the job model with the precoder task of
+the arithmetic chapter, section 11, and stops unless the model shows the
+property that the table below states. The files are those of section 2.7.
+The channel record of a precoder job holds S at occasion 0 and lambda in
+the N0 field, by default NL times the noise variance at 25 dB SNR. Where
+the table compares with double precision, the reference is conj(S A^-1)
+formed by NumPy from the same record.
+
+.. table:: Precoder top-level cases (planned)
+
+   ======================  ======================================================================
+   Case                    Covers
+   ======================  ======================================================================
+   prec_single_layer       one layer on PRBs 0 to 3 under each normalization, on both rings over
+                           the same records. Both jobs must write the same weights, each within
+                           4 LSBs of conj(s)/||s||
+   prec_zf_full_rank       lambda = 0 on full-rank S at 4 layers (per layer) and 8 layers
+                           (total). Every entry of S^T W off its diagonal must stay below 1% of
+                           the smallest diagonal entry
+   prec_zf_rank_deficient  lambda = 0 on six PRBs, with column 2 equal to column 0 on every
+                           other one. Those PRBs must flag by their pivots (ZNORM clear) with
+                           zero weights, and the completion must count and average the others
+   prec_identical_sweep    one pair of identical columns with lambda = 2^k LSB^2 for k = 0 to
+                           28 on PRBs 100 to 128, under both normalizations. The flags must fall
+                           from set to clear once as lambda grows, follow both bounds of the
+                           interface chapter, section 5.3, and leave no PRB above the boundary
+                           with a saturated weight
+   prec_zero_column        three PRBs at 8 layers, the middle one with column 3 all zero. The
+                           middle PRB must flag with ZNORM and zero weights, and the completion
+                           must count one flagged PRB and average the records of the other two
+   prec_chan_err_beats     nine jobs of 8 layers over PRBs 6 to 8 on both rings, each with its
+                           own 4 KB-aligned CHAN buffer and a failed beat at one position of
+                           PRB 7's record, the N0 beat at 4,032 (a burst of its own) among them.
+                           PRB 7 must flag with READ_ERR and zero weights, PRBs 6 and 8 must not
+                           flag, and each job completes with READ_ERR
+   prec_all_flagged        a one-PRB job with lambda = 0 and a rank-deficient S, and a job of
+                           four PRBs flagged by pivots and by zero columns. Both must complete
+                           DONE with every PRB flagged and every mean zero
+   prec_noncontig_nl8      8 layers on five separate ranges with PRBs 0 and 272, a zero DMRS
+                           mask, a reversed window, a zero VAR_FLOOR and misaligned Y, MF and
+                           PRIOR bases, all of which are ignored. Tasks in range order, and
+                           column powers within 0.1 dB of double precision
+   prec_norm_layer         layers 20 dB apart at 8 and at 3 layers, per layer. Every column of
+                           an unsaturated PRB must have a power within 0.1% of one, and the
+                           column powers must be within 0.1 dB of double precision
+   prec_norm_total         the same in total. Every unsaturated PRB must have a power within
+                           0.1% of NL, with column powers in the ratios of its record's column
+                           powers within 1%
+   prec_mixed_rings        precoder jobs of 1, 2, 4 and 8 layers between a first pass, an IRC
+                           first pass, a feedback job and an IRC feedback job, on both rings
+                           and rung at once
+   prec_abort              ring 0 aborted 6,000 cycles into a precoder job of 80 PRBs with a
+                           second one queued, while ring 1 runs the next slot's first pass
+   prec_reset_traffic      precoder jobs on both rings beside a first pass, reset for 4 cycles
+                           4,000 cycles after the doorbells, then the rings are programmed again
+                           and every job runs to completion
+   prec_desc_errors        precoder descriptors with IRC, PASS or both set, with CHAN, LLR or
+                           STAT one byte short or misaligned, with NL of 0 or 9 and with bad
+                           ranges, each of which must fail with that check alone, then a job
+                           whose ignored fields and unused buffers would fail a detector job
+                           and a job with 63 spare bytes of weights, both of which run
+   prec_write_outside      exactly sized weight and STAT buffers that touch: a job of 3 layers
+                           whose weights end on a 4 KB boundary, two jobs of 8 layers on both
+                           rings whose weights fill the next two pages, and STAT buffers back
+                           to back, the first ending in the middle of a beat. The writes of
+                           each job must start and end exactly at its buffers' bounds
+   ======================  ======================================================================
+
+The drop of a write outside its buffer (interface chapter, section 7) cannot
+be reached from a descriptor that passes its checks, so ``prec_write_outside``
+checks the bounds from inside. The testbench fails on any byte written
+outside the expected ones, as in every top-level case. The throughput
+targets of the interface chapter, section 5.3, have no case yet.
+
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does
 not fail on them. It holds no test in this release.
@@ -1735,7 +1814,8 @@ all of them.
 The IRC facts of a job are written into ``top_irc_cover.txt`` for every
 case, with the same header and a line ``ring index mode steps cov_flags
 cov_errors record_errors``. The mode is 0 for a first pass, 1 for
-feedback, 2 for an IRC first pass and 3 for IRC feedback. ``steps`` is a
+feedback, 2 for an IRC first pass, 3 for IRC feedback and 4 for a
+precoder job, whose tasks run the steps of a first pass. ``steps`` is a
 mask of the pipeline steps that a task of the mode runs (bits 0 to 8:
 Fetch, Covariance factor, Load, Whiten, Factor, Filter, Solve, Demap,
 Pack), and the three counts are the job's tasks flagged by their

@@ -1466,7 +1466,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     if args.unit == "top":
         import irc_cases
-        import precoder_cases
+        import prec_cases
         import random_errors
         import random_jobs
         import reg_rules
@@ -1477,7 +1477,7 @@ def main():
             return
         random_jobs.register(top_cases.CASES, args.case)
         irc_cases.register(top_cases.CASES, args.case)
-        precoder_cases.register(top_cases.CASES)
+        prec_cases.register(top_cases.CASES)
         top_cases.generate(args, rng)
         return
     if args.case in IRC_CASES:

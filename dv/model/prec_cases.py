@@ -1,5 +1,5 @@
 # =============================================================================
-# precoder_cases.py : top-level cases of precoder-weight jobs
+# prec_cases.py : top-level cases of precoder-weight jobs
 # =============================================================================
 
 import numpy as np
