@@ -340,7 +340,7 @@ The Solve token adds the fields of the table below.
    CFLAG     1       the segment was flagged by its covariance, set only with
                      FLAG and only on a task of an IRC job
    RSC       5       scale of a precoder task's right-hand sides, two's
-                     complement, -10 to 13. Zero on other tasks
+                     complement, -4 to 13. Zero on other tasks
    ZNORM     1       a precoder task flagged by the zero-norm threshold, set
                      only with FLAG
    WSAT      16      weight saturations of a precoder task
