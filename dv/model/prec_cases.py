@@ -394,7 +394,8 @@ def case_prec_noncontig_nl8(case):
     case.wait_completions(1)
 
     job = irc_cases.model_jobs(case)[0]
-    if job["status"] != thm_model.ST_DONE or [entry["task"]["prb"] for entry in job["tasks"]] != tc.prbs_of(NONCONTIG_RANGES):
+    order = [entry["task"]["prb"] for entry in job["tasks"]]
+    if job["status"] != thm_model.ST_DONE or order != tc.prbs_of(NONCONTIG_RANGES):
         stop("prec_noncontig_nl8", "the job does not run its PRBs in range order")
     check_flags("prec_noncontig_nl8", job, [False] * len(job["tasks"]))
     check_means("prec_noncontig_nl8", job)
@@ -433,7 +434,8 @@ def case_prec_norm_layer(case):
         for entry in entries:
             error = np.max(np.abs(np.sum(np.abs(weights(entry)) ** 2, axis=0) / unit - 1))
             if error > POWER_TOLERANCE:
-                stop("prec_norm_layer", "job %d PRB %d column power off one by %.2e" % (job["index"], entry["task"]["prb"], error))
+                stop("prec_norm_layer", "job %d PRB %d column power off one by %.2e"
+                     % (job["index"], entry["task"]["prb"], error))
 
 
 def case_prec_norm_total(case):
@@ -442,8 +444,9 @@ def case_prec_norm_total(case):
         nl = job["desc"]["nl"]
         for entry in entries:
             power = np.sum(np.abs(weights(entry)) ** 2, axis=0)
-            if abs(np.sum(power) / (nl * unit) - 1) > POWER_TOLERANCE:
-                stop("prec_norm_total", "job %d PRB %d power is %.5f of NL" % (job["index"], entry["task"]["prb"], np.sum(power) / (nl * unit)))
+            share = np.sum(power) / (nl * unit)
+            if abs(share - 1) > POWER_TOLERANCE:
+                stop("prec_norm_total", "job %d PRB %d power is %.5f of NL" % (job["index"], entry["task"]["prb"], share))
             expected = 10.0 ** (irc_cases.stat_db(entry, nl) / 10)
             ratio = (power / power[0]) / (expected / expected[0])
             if np.max(np.abs(ratio - 1)) > RATIO_TOLERANCE:
