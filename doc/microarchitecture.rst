@@ -116,8 +116,8 @@ in place of N0. Its stages differ as follows.
 
 The sequencer counts a precoder task in its ring balance (sequencer
 chapter, section 5.3) as its array A cycles less the larger of its array B
-cycles and the LDL unit's interval, -124 cycles at NL = 8, so that runs of
-precoder tasks do not hold the LDL unit ahead of array A.
+cycles and the LDL unit's interval, so that runs of precoder tasks do not
+hold the LDL unit ahead of array A.
 
 1.2 Segment buffer
 ------------------
