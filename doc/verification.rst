@@ -1109,8 +1109,9 @@ formed by NumPy from the same record.
    prec_desc_errors        precoder descriptors with IRC, PASS or both set, with CHAN, LLR or
                            STAT one byte short or misaligned, with NL of 0 or 9 and with bad
                            ranges, each of which must fail with that check alone, then a job
-                           whose ignored fields and unused buffers would fail a detector job
-                           and a job with 63 spare bytes of weights, both of which run
+                           whose ignored fields and unused buffers would fail a detector job,
+                           a job with 63 spare bytes of weights and a first pass with NORM
+                           set, all of which run
    prec_write_outside      exactly sized weight and STAT buffers that touch: a job of 3 layers
                            whose weights end on a 4 KB boundary, two jobs of 8 layers on both
                            rings whose weights fill the next two pages, and STAT buffers back

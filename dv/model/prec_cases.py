@@ -552,12 +552,25 @@ def case_prec_desc_errors(case):
     unused = [("y", 8, 0), ("mf", 16, 0), ("prior", 24, 0)]
     submit(None, unused, ignored=IGNORED_FIELDS)
     submit(None, [("llr", 0, 63)], norm=1)
+
+    # NORM is read only with PREC, so a first pass with NORM set runs as a
+    # first pass
+    slot = tc.Slot(case.rng, [2, 4], tc.prbs_of(ranges), tc.DMRS_2_11)
+    detector = tc.job_bases(case)
+    slot.write(case.memory, detector["y"], detector["chan"])
+    desc = case.descriptor(tag[0] + 1, 0, slot.orders, ranges, slot.mask, (0, 13), detector)
+    desc["norm"] = 1
+    case.submit(0, desc)
+    expected.append([])
     case.doorbell(0)
     case.wait_completions(len(expected))
 
-    for job, failures in zip(irc_cases.model_jobs(case), expected):
+    jobs = irc_cases.model_jobs(case)
+    for job, failures in zip(jobs, expected):
         if job["failures"] != failures:
             stop("prec_desc_errors", "job %d fails %s, expected %s" % (job["index"], job["failures"], failures))
+    if jobs[-1]["desc"]["prec"] or [entry["task"]["nre"] for entry in jobs[-1]["tasks"]] != [72] * 8:
+        stop("prec_desc_errors", "the first pass with NORM set does not run as a first pass")
 
 
 # Exactly sized weight and statistics buffers. A job of 3 layers and 5 PRBs
