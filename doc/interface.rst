@@ -581,9 +581,9 @@ largest diagonal entry of S^H S, and always flagged when lambda is at or
 below 2^-11 times the diagonal entry of the pair. Between the two bounds
 either outcome is correct.
 
-The block is built to meet the throughput targets of the table below against
-the memory model of the reference slot, counted from the first doorbell to
-the last completion entry with every job placed at cycle 0.
+The throughput targets of precoder jobs are listed in the table below. They
+hold against the memory model of the reference slot and count from the first
+doorbell to the last completion entry, with every job placed at cycle 0.
 
 .. table:: Throughput targets of precoder jobs
 
