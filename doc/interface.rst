@@ -582,8 +582,9 @@ below 2^-11 times the diagonal entry of the pair. Between the two bounds
 either outcome is correct.
 
 The throughput targets of precoder jobs are listed in the table below. They
-hold against the memory model of the reference slot and count from the first
-doorbell to the last completion entry, with every job placed at cycle 0.
+apply to runs against the memory model of the reference slot and count from
+the first doorbell to the last completion entry, with every job placed at
+cycle 0.
 
 .. table:: Throughput targets of precoder jobs
 
