@@ -408,7 +408,8 @@ def case_prec_noncontig_nl8(case):
 # in dB. A PRB that saturates a weight is left out of the power checks, and
 # the record's column powers must be those of double precision.
 POWER_TOLERANCE = 1e-3
-RATIO_TOLERANCE = 1e-2
+# Two record values, each within 0.04 dB of 10 log10 and rounded to 1/256 dB
+RATIO_TOLERANCE = 10.0 ** (2 * (0.04 + 1 / 512) / 10) - 1
 
 
 def norm_case(case, norm, tag):
