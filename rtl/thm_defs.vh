@@ -41,6 +41,9 @@
 `define THM_AXI_RESPW       2       // response code
 `define THM_DMA_BLENW       4       // burst length inside the DMA, beats minus one
 `define THM_DMA_IDSW        6       // read IDs in flight
+`define THM_DMA_BEATSW      5       // beats of a burst inside the DMA, 1 to 16
+`define THM_DMA_OFSW        6       // byte within a beat
+`define THM_DMA_PAGEW       12      // byte within a 4 KB page
 
 // Register port
 `define THM_AXIL_AW         12      // register byte address
@@ -56,6 +59,7 @@
 `define THM_RS_HHY          5       // matched-filter store (feedback)
 `define THM_RS_COV          6       // covariance half of an IRC channel record
 `define THM_NRS             7
+`define THM_RSW             3       // read stream index
 // Readers of the read streams (stream 4 has two)
 `define THM_RD_DESC         0
 `define THM_RD_CHAN         1

@@ -53,12 +53,12 @@ module thm_dma_rd #(
   localparam SLOTW = 8;
   localparam NID = 32;
   localparam WORDW = `THM_DW + 2;
-  localparam BEATW = `THM_AW - 6;
+  localparam BEATW = `THM_AW - `THM_DMA_OFSW;
   localparam NRS = `THM_NRS;
 
   // Last ring position of a stream
   function [SLOTW-1:0] last_slot;
-    input [2:0] stream;
+    input [`THM_RSW-1:0] stream;
     begin
       case (stream)
         3'd0:    last_slot = DESC_DEPTH - 1;
@@ -119,12 +119,12 @@ module thm_dma_rd #(
           .s_cmd_ready    (s_rcmd_ready[s]),
           .s_cmd_addr     (s_rcmd_addr[s*`THM_AW+:`THM_AW]),
           .s_cmd_len      (s_rcmd_len[s*`THM_LENW+:`THM_LENW]),
-          .s_cmd_ctx      (s_rcmd_ctx[s*2+:2]),
+          .s_cmd_ctx      (s_rcmd_ctx[s*`THM_CTXW+:`THM_CTXW]),
           .m_req_valid    (req_valid[s]),
           .m_req_beat     (req_beat[s*BEATW+:BEATW]),
-          .m_req_len      (req_len[s*4+:4]),
+          .m_req_len      (req_len[s*`THM_DMA_BLENW+:`THM_DMA_BLENW]),
           .m_req_final    (req_final[s]),
-          .m_req_ctx      (req_ctx[s*2+:2]),
+          .m_req_ctx      (req_ctx[s*`THM_CTXW+:`THM_CTXW]),
           .m_req_slot     (slot),
           .s_grant        (grant[s]),
           .s_wr_en        (ring_we[s]),
@@ -154,12 +154,12 @@ module thm_dma_rd #(
   // --------------------------------------------------------------------------
   // Stream arbiter, round robin
   // --------------------------------------------------------------------------
-  reg     [NRS-1:0] last_grant_reg;
-  reg     [NRS-1:0] after_mask;
-  reg     [    2:0] pick;
-  reg               pick_any;
-  wire    [NRS-1:0] req_after;
-  integer           i;
+  reg     [     NRS-1:0] last_grant_reg;
+  reg     [     NRS-1:0] after_mask;
+  reg     [`THM_RSW-1:0] pick;
+  reg                    pick_any;
+  wire    [     NRS-1:0] req_after;
+  integer                i;
 
   always @* begin
     after_mask = {NRS{1'b0}};
@@ -171,40 +171,40 @@ module thm_dma_rd #(
   assign req_after = req_valid & after_mask;
 
   always @* begin
-    pick     = 3'd0;
+    pick     = {`THM_RSW{1'b0}};
     pick_any = 1'b0;
     for (i = NRS - 1; i >= 0; i = i - 1) begin
       if (req_valid[i]) begin
-        pick     = i[2:0];
+        pick     = i[`THM_RSW-1:0];
         pick_any = 1'b1;
       end
     end
     for (i = NRS - 1; i >= 0; i = i - 1) begin
       if (req_after[i]) begin
-        pick = i[2:0];
+        pick = i[`THM_RSW-1:0];
       end
     end
   end
 
   // Payload of the winner
-  reg [BEATW-1:0] pick_beat;
-  reg [      3:0] pick_len;
-  reg [SLOTW-1:0] pick_slot;
-  reg [      1:0] pick_ctx;
-  reg             pick_final;
+  reg [         BEATW-1:0] pick_beat;
+  reg [`THM_DMA_BLENW-1:0] pick_len;
+  reg [         SLOTW-1:0] pick_slot;
+  reg [     `THM_CTXW-1:0] pick_ctx;
+  reg                      pick_final;
 
   always @* begin
     pick_beat  = {BEATW{1'b0}};
-    pick_len   = 4'd0;
+    pick_len   = {`THM_DMA_BLENW{1'b0}};
     pick_slot  = {SLOTW{1'b0}};
-    pick_ctx   = 2'd0;
+    pick_ctx   = {`THM_CTXW{1'b0}};
     pick_final = 1'b0;
     for (i = 0; i < NRS; i = i + 1) begin
-      if (pick == i[2:0]) begin
+      if (pick == i[`THM_RSW-1:0]) begin
         pick_beat  = req_beat[i*BEATW+:BEATW];
-        pick_len   = req_len[i*4+:4];
+        pick_len   = req_len[i*`THM_DMA_BLENW+:`THM_DMA_BLENW];
         pick_slot  = req_slot[i*SLOTW+:SLOTW];
-        pick_ctx   = req_ctx[i*2+:2];
+        pick_ctx   = req_ctx[i*`THM_CTXW+:`THM_CTXW];
         pick_final = req_final[i];
       end
     end
@@ -231,12 +231,12 @@ module thm_dma_rd #(
   // --------------------------------------------------------------------------
   // AR register
   // --------------------------------------------------------------------------
-  reg                 ar_valid_reg;
-  reg  [`THM_IDW-1:0] ar_id_reg;
-  reg  [   BEATW-1:0] ar_beat_reg;
-  reg  [         3:0] ar_len_reg;
-  wire                ar_load = !ar_valid_reg || m_axi_arready;
-  wire                issue = rst_n && ar_load && pick_any && free_any;
+  reg                       ar_valid_reg;
+  reg  [      `THM_IDW-1:0] ar_id_reg;
+  reg  [         BEATW-1:0] ar_beat_reg;
+  reg  [`THM_DMA_BLENW-1:0] ar_len_reg;
+  wire                      ar_load = !ar_valid_reg || m_axi_arready;
+  wire                      issue = rst_n && ar_load && pick_any && free_any;
 
   genvar g;
   generate
@@ -269,17 +269,17 @@ module thm_dma_rd #(
 
   assign m_axi_arvalid = ar_valid_reg && rst_n;
   assign m_axi_arid    = ar_id_reg;
-  assign m_axi_araddr  = {ar_beat_reg, 6'd0};
-  assign m_axi_arlen   = {4'd0, ar_len_reg};
+  assign m_axi_araddr  = {ar_beat_reg, {`THM_DMA_OFSW{1'b0}}};
+  assign m_axi_arlen   = {{(`THM_AXI_LENW - `THM_DMA_BLENW) {1'b0}}, ar_len_reg};
 
   // --------------------------------------------------------------------------
   // R stage 1, beat register
   // --------------------------------------------------------------------------
-  reg                rready_reg;
-  reg                r1_valid_reg;
-  reg [`THM_IDW-1:0] r1_id_reg;
-  reg [         1:0] r1_resp_reg;
-  reg [ `THM_DW-1:0] r1_data_reg;
+  reg                      rready_reg;
+  reg                      r1_valid_reg;
+  reg [      `THM_IDW-1:0] r1_id_reg;
+  reg [`THM_AXI_RESPW-1:0] r1_resp_reg;
+  reg [       `THM_DW-1:0] r1_data_reg;
 
   assign m_axi_rready = rready_reg && rst_n;
 
@@ -305,23 +305,23 @@ module thm_dma_rd #(
   // Outstanding-read table
   // --------------------------------------------------------------------------
   // tb_end_reg marks an entry whose next beat ends its burst.
-  reg  [      2:0] tb_stream_reg                                  [0:NID-1];
-  reg  [SLOTW-1:0] tb_slot_reg                                    [0:NID-1];
-  reg  [      1:0] tb_ctx_reg                                     [0:NID-1];
-  reg              tb_final_reg                                   [0:NID-1];
-  reg  [      3:0] tb_left_reg                                    [0:NID-1];
-  reg              tb_end_reg                                     [0:NID-1];
-  reg  [      5:0] ids_reg;
+  reg  [      `THM_RSW-1:0] tb_stream_reg                                     [0:NID-1];
+  reg  [         SLOTW-1:0] tb_slot_reg                                       [0:NID-1];
+  reg  [     `THM_CTXW-1:0] tb_ctx_reg                                        [0:NID-1];
+  reg                       tb_final_reg                                      [0:NID-1];
+  reg  [`THM_DMA_BLENW-1:0] tb_left_reg                                       [0:NID-1];
+  reg                       tb_end_reg                                        [0:NID-1];
+  reg  [ `THM_DMA_IDSW-1:0] ids_reg;
 
-  wire [      2:0] hit_stream = tb_stream_reg[r1_id_reg];
-  wire [SLOTW-1:0] hit_slot = tb_slot_reg[r1_id_reg];
-  wire [      1:0] hit_ctx = tb_ctx_reg[r1_id_reg];
-  wire             hit_final = tb_final_reg[r1_id_reg];
-  wire [      3:0] hit_left = tb_left_reg[r1_id_reg];
-  wire             hit_end = tb_end_reg[r1_id_reg];
-  wire             hit_wrap = (hit_slot == last_slot(hit_stream));
-  wire             hit_err = (r1_resp_reg != 2'b00);
-  wire             release_id = r1_valid_reg && hit_end;
+  wire [      `THM_RSW-1:0] hit_stream = tb_stream_reg[r1_id_reg];
+  wire [         SLOTW-1:0] hit_slot = tb_slot_reg[r1_id_reg];
+  wire [     `THM_CTXW-1:0] hit_ctx = tb_ctx_reg[r1_id_reg];
+  wire                      hit_final = tb_final_reg[r1_id_reg];
+  wire [`THM_DMA_BLENW-1:0] hit_left = tb_left_reg[r1_id_reg];
+  wire                      hit_end = tb_end_reg[r1_id_reg];
+  wire                      hit_wrap = (hit_slot == last_slot(hit_stream));
+  wire                      hit_err = (r1_resp_reg != {`THM_AXI_RESPW{1'b0}});
+  wire                      release_id = r1_valid_reg && hit_end;
 
   always @(posedge clk) begin
     if (issue) begin
@@ -330,19 +330,19 @@ module thm_dma_rd #(
       tb_ctx_reg[free_id]    <= pick_ctx;
       tb_final_reg[free_id]  <= pick_final;
       tb_left_reg[free_id]   <= pick_len;
-      tb_end_reg[free_id]    <= (pick_len == 4'd0);
+      tb_end_reg[free_id]    <= (pick_len == {`THM_DMA_BLENW{1'b0}});
     end
     if (r1_valid_reg) begin
       tb_slot_reg[r1_id_reg] <= hit_wrap ? {SLOTW{1'b0}} : hit_slot + 1'b1;
       tb_left_reg[r1_id_reg] <= hit_left - 1'b1;
-      tb_end_reg[r1_id_reg]  <= (hit_left == 4'd1);
+      tb_end_reg[r1_id_reg]  <= (hit_left == {{(`THM_DMA_BLENW - 1) {1'b0}}, 1'b1});
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= {NID{1'b0}};
-      ids_reg  <= 6'd0;
+      ids_reg  <= {`THM_DMA_IDSW{1'b0}};
     end else begin
       if (issue) begin
         busy_reg[free_id] <= 1'b1;
@@ -377,8 +377,8 @@ module thm_dma_rd #(
   // --------------------------------------------------------------------------
   // Read error report
   // --------------------------------------------------------------------------
-  reg       rev_valid_reg;
-  reg [1:0] rev_ctx_reg;
+  reg                 rev_valid_reg;
+  reg [`THM_CTXW-1:0] rev_ctx_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

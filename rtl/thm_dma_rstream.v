@@ -10,38 +10,47 @@ module thm_dma_rstream #(
     parameter CMD_DEPTH   = 4,
     parameter RFIFO_DEPTH = 3
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // Command queue
-    input  wire                           s_cmd_valid,
-    output wire                           s_cmd_ready,
-    input  wire [            `THM_AW-1:0] s_cmd_addr,
-    input  wire [          `THM_LENW-1:0] s_cmd_len,
-    input  wire [          `THM_CTXW-1:0] s_cmd_ctx,
+    input  wire                             s_cmd_valid,
+    output wire                             s_cmd_ready,
+    input  wire [              `THM_AW-1:0] s_cmd_addr,
+    input  wire [            `THM_LENW-1:0] s_cmd_len,
+    input  wire [            `THM_CTXW-1:0] s_cmd_ctx,
     // Burst offered to the AR arbiter
-    output wire                           m_req_valid,
-    output wire [            `THM_AW-7:0] m_req_beat,
-    output wire [     `THM_DMA_BLENW-1:0] m_req_len,
-    output wire                           m_req_final,
-    output wire [          `THM_CTXW-1:0] m_req_ctx,
-    output wire [               PTRW-1:0] m_req_slot,
-    input  wire                           s_grant,
+    output wire                             m_req_valid,
+    output wire [`THM_AW-`THM_DMA_OFSW-1:0] m_req_beat,
+    output wire [       `THM_DMA_BLENW-1:0] m_req_len,
+    output wire                             m_req_final,
+    output wire [            `THM_CTXW-1:0] m_req_ctx,
+    output wire [                 PTRW-1:0] m_req_slot,
+    input  wire                             s_grant,
     // Ring write from the R channel
-    input  wire                           s_wr_en,
-    input  wire [               PTRW-1:0] s_wr_slot,
-    input  wire [            `THM_DW+1:0] s_wr_word,
+    input  wire                             s_wr_en,
+    input  wire [                 PTRW-1:0] s_wr_slot,
+    input  wire [              `THM_DW+1:0] s_wr_word,
     // Reader ports
-    output wire [            READERS-1:0] m_rdat_valid,
-    input  wire [            READERS-1:0] m_rdat_ready,
-    output wire [READERS*(`THM_DW+2)-1:0] m_rdat_word,
+    output wire [              READERS-1:0] m_rdat_valid,
+    input  wire [              READERS-1:0] m_rdat_ready,
+    output wire [  READERS*(`THM_DW+2)-1:0] m_rdat_word,
     // Checker taps
-    output wire                           m_chk_overrun,
-    output wire                           m_chk_rfifo_ovf
+    output wire                             m_chk_overrun,
+    output wire                             m_chk_rfifo_ovf
 );
 
+  localparam OFSW = `THM_DMA_OFSW;
+  localparam BLENW = `THM_DMA_BLENW;
+  localparam BEATSW = `THM_DMA_BEATSW;
   localparam WORDW = `THM_DW + 2;
-  localparam CMDW = `THM_AW + `THM_LENW + 2;
-  localparam BEATW = `THM_AW - 6;
+  localparam CMDW = `THM_AW + `THM_LENW + `THM_CTXW;
+  localparam BEATW = `THM_AW - OFSW;
+  localparam PAGEW = `THM_AW - `THM_DMA_PAGEW;
+  localparam IDXW = `THM_DMA_PAGEW - OFSW;
+  localparam SPANW = `THM_LENW + 1;
+  localparam REMW = SPANW - OFSW;
+  localparam CUT_PAD = IDXW + 1 - BEATSW;
+  localparam REM_PAD = REMW - BEATSW;
   localparam CMD_PTRW = (CMD_DEPTH > 1) ? $clog2(CMD_DEPTH) : 1;
   localparam CMD_CNTW = $clog2(CMD_DEPTH + 1);
   localparam RF_PTRW = (RFIFO_DEPTH > 1) ? $clog2(RFIFO_DEPTH) : 1;
@@ -51,6 +60,10 @@ module thm_dma_rstream #(
   localparam integer LAST = DEPTH - 1;
   localparam [PTRW-1:0] LAST_SLOT = LAST[PTRW-1:0];
   localparam [SPACEW-1:0] FULL_SPACE = DEPTH;
+  localparam [SPANW-1:0] BEAT_ROUND = (1 << OFSW) - 1;
+  localparam [IDXW:0] PAGE_BEATS = 1 << IDXW;
+  localparam [REMW-1:0] MAX_REM = 1 << BLENW;
+  localparam [BEATSW-1:0] MAX_BEATS = 1 << BLENW;
 
   // --------------------------------------------------------------------------
   // Command queue
@@ -83,35 +96,35 @@ module thm_dma_rstream #(
 
   wire [  `THM_AW-1:0] cmd_addr = cmd_word[`THM_AW-1:0];
   wire [`THM_LENW-1:0] cmd_len = cmd_word[`THM_AW+`THM_LENW-1:`THM_AW];
-  wire [          1:0] cmd_ctx = cmd_word[CMDW-1:CMDW-2];
+  wire [`THM_CTXW-1:0] cmd_ctx = cmd_word[CMDW-1-:`THM_CTXW];
 
   // --------------------------------------------------------------------------
   // Burst split
   // --------------------------------------------------------------------------
   // Active command. rem_reg holds the beats still to be cut, 1 to 1,025.
   reg                  act_reg;
-  reg  [    BEATW-7:0] page_reg;
-  reg  [          5:0] idx_reg;
-  reg  [         10:0] rem_reg;
-  reg  [          1:0] ctx_reg;
+  reg  [    PAGEW-1:0] page_reg;
+  reg  [     IDXW-1:0] idx_reg;
+  reg  [     REMW-1:0] rem_reg;
+  reg  [`THM_CTXW-1:0] ctx_reg;
 
   // Burst offered for issue
   reg                  bv_reg;
   reg  [    BEATW-1:0] bbeat_reg;
-  reg  [          4:0] bbeats_reg;
-  reg  [          3:0] blen_reg;
+  reg  [   BEATSW-1:0] bbeats_reg;
+  reg  [    BLENW-1:0] blen_reg;
   reg                  bfinal_reg;
-  reg  [          1:0] bctx_reg;
+  reg  [`THM_CTXW-1:0] bctx_reg;
 
   // The low six bits of the span are not needed.
   // verilator lint_off UNUSEDSIGNAL
-  wire [         16:0] cmd_span = {11'd0, cmd_addr[5:0]} + {1'b0, cmd_len} + 17'd63;
+  wire [    SPANW-1:0] cmd_span = {{REMW{1'b0}}, cmd_addr[OFSW-1:0]} + {1'b0, cmd_len} + BEAT_ROUND;
   // verilator lint_on UNUSEDSIGNAL
-  wire [          6:0] to_page = 7'd64 - {1'b0, idx_reg};
-  wire [          4:0] cut_rem = (rem_reg < 11'd16) ? rem_reg[4:0] : 5'd16;
-  wire [          4:0] cut = ({2'b00, cut_rem} > to_page) ? to_page[4:0] : cut_rem;
-  wire [          6:0] idx_sum = {1'b0, idx_reg} + {2'b00, cut};
-  wire                 cut_final = (rem_reg == {6'd0, cut});
+  wire [       IDXW:0] to_page = PAGE_BEATS - {1'b0, idx_reg};
+  wire [   BEATSW-1:0] cut_rem = (rem_reg < MAX_REM) ? rem_reg[BEATSW-1:0] : MAX_BEATS;
+  wire [   BEATSW-1:0] cut = ({{CUT_PAD{1'b0}}, cut_rem} > to_page) ? to_page[BEATSW-1:0] : cut_rem;
+  wire [       IDXW:0] idx_sum = {1'b0, idx_reg} + {{CUT_PAD{1'b0}}, cut};
+  wire                 cut_final = (rem_reg == {{REM_PAD{1'b0}}, cut});
   wire                 burst_load = act_reg && (!bv_reg || s_grant);
 
   assign cmd_pop = cmd_valid && !act_reg;
@@ -136,21 +149,21 @@ module thm_dma_rstream #(
 
   always @(posedge clk) begin
     if (cmd_pop) begin
-      page_reg <= cmd_addr[`THM_AW-1:12];
-      idx_reg  <= cmd_addr[11:6];
-      rem_reg  <= cmd_span[16:6];
+      page_reg <= cmd_addr[`THM_AW-1:`THM_DMA_PAGEW];
+      idx_reg  <= cmd_addr[`THM_DMA_PAGEW-1:OFSW];
+      rem_reg  <= cmd_span[SPANW-1:OFSW];
       ctx_reg  <= cmd_ctx;
     end else if (burst_load) begin
-      idx_reg <= idx_sum[5:0];
-      rem_reg <= rem_reg - {6'd0, cut};
-      if (idx_sum[6]) begin
+      idx_reg <= idx_sum[IDXW-1:0];
+      rem_reg <= rem_reg - {{REM_PAD{1'b0}}, cut};
+      if (idx_sum[IDXW]) begin
         page_reg <= page_reg + 1'b1;
       end
     end
     if (burst_load) begin
       bbeat_reg  <= {page_reg, idx_reg};
       bbeats_reg <= cut;
-      blen_reg   <= cut[3:0] - 1'b1;
+      blen_reg   <= cut[BLENW-1:0] - 1'b1;
       bfinal_reg <= cut_final;
       bctx_reg   <= ctx_reg;
     end
@@ -168,8 +181,8 @@ module thm_dma_rstream #(
   wire [  PTRW-1:0] wr_slot = s_wr_slot;
 
   always @* begin
-    beats_ext      = {(PTRW + 1) {1'b0}};
-    beats_ext[4:0] = bbeats_reg;
+    beats_ext             = {(PTRW + 1) {1'b0}};
+    beats_ext[BEATSW-1:0] = bbeats_reg;
   end
 
   assign m_req_valid = bv_reg && (space_reg >= beats_ext);

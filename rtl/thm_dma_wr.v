@@ -57,12 +57,15 @@ module thm_dma_wr #(
 
   localparam NWS = `THM_NWS;
   localparam NCTX = `THM_NCTX;
-  localparam BEATW = `THM_AW - 6;
+  localparam BEATW = `THM_AW - `THM_DMA_OFSW;
   localparam WORDW = `THM_DW + `THM_SW;
-  localparam OQW = 2 + 2 + 4;
+  localparam BLENW = `THM_DMA_BLENW;
+  localparam OQW = `THM_WSW + `THM_CTXW + BLENW;
   localparam OQ_PTRW = $clog2(WR_OUTSTANDING);
   localparam OQ_CNTW = $clog2(WR_OUTSTANDING + 1);
   localparam BUSYW = 10;
+  localparam ADDW = 2;
+  localparam CDROPW = 2;
   localparam PENDW = OQ_CNTW + 1;
 
   // --------------------------------------------------------------------------
@@ -107,7 +110,7 @@ module thm_dma_wr #(
       localparam DEPTH = (k == 0) ? MF_GATHER : (k == 1) ? LLR_GATHER :
                          (k == 2) ? STAT_GATHER : CPL_GATHER;
       localparam PTRW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-      wire [`THM_CTXW-1:0] ctx = s_wr_ctx[k*2+:2];
+      wire [`THM_CTXW-1:0] ctx = s_wr_ctx[k*`THM_CTXW+:`THM_CTXW];
       wire [  `THM_AW-1:0] lo;
       wire [  `THM_AW-1:0] hi;
 
@@ -140,8 +143,8 @@ module thm_dma_wr #(
           .m_bq_valid(bq_valid[k]),
           .s_bq_pop  (bq_pop[k]),
           .m_bq_beat (bq_beat[k*BEATW+:BEATW]),
-          .m_bq_len  (bq_len[k*4+:4]),
-          .m_bq_ctx  (bq_ctx[k*2+:2]),
+          .m_bq_len  (bq_len[k*BLENW+:BLENW]),
+          .m_bq_ctx  (bq_ctx[k*`THM_CTXW+:`THM_CTXW]),
           .s_rd_en   (rd_en[k]),
           .m_rd_word (rd_word[k*WORDW+:WORDW]),
           .m_chk_flow(src_flow[k])
@@ -152,12 +155,12 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   // Burst arbiter, round robin over whole bursts
   // --------------------------------------------------------------------------
-  reg     [NWS-1:0] last_pick_reg;
-  reg     [NWS-1:0] after_mask;
-  reg     [    1:0] pick;
-  reg               pick_any;
-  wire    [NWS-1:0] bq_after = bq_valid & after_mask;
-  integer           i;
+  reg     [     NWS-1:0] last_pick_reg;
+  reg     [     NWS-1:0] after_mask;
+  reg     [`THM_WSW-1:0] pick;
+  reg                    pick_any;
+  wire    [     NWS-1:0] bq_after = bq_valid & after_mask;
+  integer                i;
 
   always @* begin
     after_mask = {NWS{1'b0}};
@@ -167,17 +170,17 @@ module thm_dma_wr #(
   end
 
   always @* begin
-    pick     = 2'd0;
+    pick     = {`THM_WSW{1'b0}};
     pick_any = 1'b0;
     for (i = NWS - 1; i >= 0; i = i - 1) begin
       if (bq_valid[i]) begin
-        pick     = i[1:0];
+        pick     = i[`THM_WSW-1:0];
         pick_any = 1'b1;
       end
     end
     for (i = NWS - 1; i >= 0; i = i - 1) begin
       if (bq_after[i]) begin
-        pick = i[1:0];
+        pick = i[`THM_WSW-1:0];
       end
     end
   end
@@ -187,14 +190,14 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   reg aw_valid_reg;
   reg [BEATW-1:0] aw_beat_reg;
-  reg [3:0] aw_len_reg;
-  reg [1:0] aw_src_reg;
-  reg [1:0] aw_ctx_reg;
+  reg [BLENW-1:0] aw_len_reg;
+  reg [`THM_WSW-1:0] aw_src_reg;
+  reg [`THM_CTXW-1:0] aw_ctx_reg;
   reg wact_reg;
-  reg [1:0] wsrc_reg;
-  reg [3:0] wrem_reg;
+  reg [`THM_WSW-1:0] wsrc_reg;
+  reg [BLENW-1:0] wrem_reg;
   reg fly_reg;
-  reg [1:0] fly_src_reg;
+  reg [`THM_WSW-1:0] fly_src_reg;
   reg fly_last_reg;
   reg [PENDW-1:0] aw_pend_reg;
   wire oq_room;
@@ -205,8 +208,8 @@ module thm_dma_wr #(
   wire aw_fire = m_axi_awvalid && m_axi_awready;
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire start = rst_n && !wact_reg && (!aw_valid_reg || m_axi_awready) && oq_room && pick_any;
-  wire [3:0] pick_len = bq_len[pick*4+:4];
-  wire [1:0] pick_ctx = bq_ctx[pick*2+:2];
+  wire [BLENW-1:0] pick_len = bq_len[pick*BLENW+:BLENW];
+  wire [`THM_CTXW-1:0] pick_ctx = bq_ctx[pick*`THM_CTXW+:`THM_CTXW];
   wire wq_room = ({1'b0, wq_fill} + {2'b00, fly_reg} - {2'b00, w_fire}) < 3'd2;
   wire fetch = wact_reg && wq_room;
 
@@ -232,7 +235,7 @@ module thm_dma_wr #(
         if (m_axi_awready) begin
           aw_valid_reg <= 1'b0;
         end
-        if (fetch && (wrem_reg == 4'd0)) begin
+        if (fetch && (wrem_reg == {BLENW{1'b0}})) begin
           wact_reg <= 1'b0;
         end
       end
@@ -253,13 +256,13 @@ module thm_dma_wr #(
     end
     if (fetch) begin
       fly_src_reg  <= wsrc_reg;
-      fly_last_reg <= (wrem_reg == 4'd0);
+      fly_last_reg <= (wrem_reg == {BLENW{1'b0}});
     end
   end
 
   assign m_axi_awvalid = aw_valid_reg && rst_n;
-  assign m_axi_awaddr  = {aw_beat_reg, 6'd0};
-  assign m_axi_awlen   = {4'd0, aw_len_reg};
+  assign m_axi_awaddr  = {aw_beat_reg, {`THM_DMA_OFSW{1'b0}}};
+  assign m_axi_awlen   = {{(`THM_AXI_LENW - BLENW) {1'b0}}, aw_len_reg};
   assign m_chk_aw_src  = aw_src_reg;
   assign m_chk_aw_ctx  = aw_ctx_reg;
 
@@ -318,15 +321,15 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   // Response queue
   // --------------------------------------------------------------------------
-  reg            bready_reg;
-  wire           oq_valid;
-  wire           oq_in_ready;
-  wire [OQW-1:0] oq_word;
-  wire           b_fire = m_axi_bvalid && m_axi_bready;
-  wire [    1:0] b_src = oq_word[1:0];
-  wire [    1:0] b_ctx = oq_word[3:2];
-  wire [    3:0] b_len = oq_word[7:4];
-  wire           b_ok = (m_axi_bresp == 2'b00);
+  reg                  bready_reg;
+  wire                 oq_valid;
+  wire                 oq_in_ready;
+  wire [      OQW-1:0] oq_word;
+  wire                 b_fire = m_axi_bvalid && m_axi_bready;
+  wire [ `THM_WSW-1:0] b_src = oq_word[`THM_WSW-1:0];
+  wire [`THM_CTXW-1:0] b_ctx = oq_word[`THM_WSW+:`THM_CTXW];
+  wire [    BLENW-1:0] b_len = oq_word[OQW-1-:BLENW];
+  wire                 b_ok = (m_axi_bresp == {`THM_AXI_RESPW{1'b0}});
 
   // verilator lint_off PINCONNECTEMPTY
   thm_fifo #(
@@ -365,18 +368,18 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   // A dropped completion beat gets no response, so it is reported as a failed
   // write, after any response of the same cycle.
-  reg        done_reg;
-  reg        fail_reg;
-  reg  [1:0] cdrop_reg;
-  wire       b_cpl = b_fire && (b_src == `THM_WS_CPL);
-  wire       cdrop_out = !b_cpl && (cdrop_reg != 2'd0);
-  wire       cdrop_in = drop[`THM_WS_CPL];
+  reg               done_reg;
+  reg               fail_reg;
+  reg  [CDROPW-1:0] cdrop_reg;
+  wire              b_cpl = b_fire && (b_src == `THM_WS_CPL);
+  wire              cdrop_out = !b_cpl && (cdrop_reg != {CDROPW{1'b0}});
+  wire              cdrop_in = drop[`THM_WS_CPL];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg  <= 1'b0;
       fail_reg  <= 1'b0;
-      cdrop_reg <= 2'd0;
+      cdrop_reg <= {CDROPW{1'b0}};
     end else begin
       done_reg <= b_cpl && b_ok;
       fail_reg <= (b_cpl && !b_ok) || cdrop_out;
@@ -409,18 +412,18 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   // Context write errors
   // --------------------------------------------------------------------------
-  reg [NCTX-1:0] wev_pend_reg;
-  reg [NCTX-1:0] wev_new;
-  reg [NCTX-1:0] wev_pick;
-  reg            wev_valid_reg;
-  reg [     1:0] wev_ctx_reg;
-  reg [     1:0] wev_pick_ctx;
+  reg [     NCTX-1:0] wev_pend_reg;
+  reg [     NCTX-1:0] wev_new;
+  reg [     NCTX-1:0] wev_pick;
+  reg                 wev_valid_reg;
+  reg [`THM_CTXW-1:0] wev_ctx_reg;
+  reg [`THM_CTXW-1:0] wev_pick_ctx;
 
   always @* begin
     wev_new = {NCTX{1'b0}};
     for (i = 0; i < `THM_NWB; i = i + 1) begin
       if (drop[i]) begin
-        wev_new[s_wr_ctx[i*2+:2]] = 1'b1;
+        wev_new[s_wr_ctx[i*`THM_CTXW+:`THM_CTXW]] = 1'b1;
       end
     end
     if (b_fire && (b_src != `THM_WS_CPL) && !b_ok) begin
@@ -430,12 +433,12 @@ module thm_dma_wr #(
 
   always @* begin
     wev_pick     = {NCTX{1'b0}};
-    wev_pick_ctx = 2'd0;
+    wev_pick_ctx = {`THM_CTXW{1'b0}};
     for (i = NCTX - 1; i >= 0; i = i - 1) begin
       if (wev_pend_reg[i]) begin
         wev_pick     = {NCTX{1'b0}};
         wev_pick[i]  = 1'b1;
-        wev_pick_ctx = i[1:0];
+        wev_pick_ctx = i[`THM_CTXW-1:0];
       end
     end
   end
@@ -462,13 +465,13 @@ module thm_dma_wr #(
   // --------------------------------------------------------------------------
   // Beats of MF, LLR and STAT from acceptance to the burst's response.
   reg [BUSYW-1:0] busy_reg [0:NCTX-1];
-  reg [      1:0] add_beats[0:NCTX-1];
+  reg [ ADDW-1:0] add_beats[0:NCTX-1];
 
   always @* begin
     for (c = 0; c < NCTX; c = c + 1) begin
-      add_beats[c] = 2'd0;
+      add_beats[c] = {ADDW{1'b0}};
       for (b = 0; b < `THM_NWB; b = b + 1) begin
-        if (keep[b] && (s_wr_ctx[b*2+:2] == c[1:0])) begin
+        if (keep[b] && (s_wr_ctx[b*`THM_CTXW+:`THM_CTXW] == c[`THM_CTXW-1:0])) begin
           add_beats[c] = add_beats[c] + 1'b1;
         end
       end
@@ -482,11 +485,11 @@ module thm_dma_wr #(
       end
     end else begin
       for (c = 0; c < NCTX; c = c + 1) begin
-        if (b_fire && (b_src != `THM_WS_CPL) && (b_ctx == c[1:0])) begin
-          busy_reg[c] <= busy_reg[c] + {{(BUSYW - 2) {1'b0}}, add_beats[c]} -
-                         {{(BUSYW - 4) {1'b0}}, b_len} - 1'b1;
+        if (b_fire && (b_src != `THM_WS_CPL) && (b_ctx == c[`THM_CTXW-1:0])) begin
+          busy_reg[c] <= busy_reg[c] + {{(BUSYW - ADDW) {1'b0}}, add_beats[c]} -
+                         {{(BUSYW - BLENW) {1'b0}}, b_len} - 1'b1;
         end else begin
-          busy_reg[c] <= busy_reg[c] + {{(BUSYW - 2) {1'b0}}, add_beats[c]};
+          busy_reg[c] <= busy_reg[c] + {{(BUSYW - ADDW) {1'b0}}, add_beats[c]};
         end
       end
     end

@@ -8,41 +8,44 @@ module thm_dma_wsrc #(
     parameter PTRW     = 5,
     parameter BQ_DEPTH = 4
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // Source beats
-    input  wire                       s_valid,
-    output wire                       s_ready,
+    input  wire                             s_valid,
+    output wire                             s_ready,
     // Beats are 64-byte aligned, so the low six address bits are ignored.
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [        `THM_AW-1:0] s_addr,
+    input  wire [              `THM_AW-1:0] s_addr,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire [        `THM_DW-1:0] s_data,
-    input  wire [        `THM_SW-1:0] s_strb,
-    input  wire                       s_last,
-    input  wire [      `THM_CTXW-1:0] s_ctx,
+    input  wire [              `THM_DW-1:0] s_data,
+    input  wire [              `THM_SW-1:0] s_strb,
+    input  wire                             s_last,
+    input  wire [            `THM_CTXW-1:0] s_ctx,
     // Bounds of the beat's buffer
-    input  wire [        `THM_AW-1:0] s_lo,
-    input  wire [        `THM_AW-1:0] s_hi,
+    input  wire [              `THM_AW-1:0] s_lo,
+    input  wire [              `THM_AW-1:0] s_hi,
     // Beat kept in the gather buffer or dropped
-    output wire                       m_keep,
-    output wire                       m_drop,
+    output wire                             m_keep,
+    output wire                             m_drop,
     // Closed bursts
-    output wire                       m_bq_valid,
-    input  wire                       s_bq_pop,
-    output wire [        `THM_AW-7:0] m_bq_beat,
-    output wire [ `THM_DMA_BLENW-1:0] m_bq_len,
-    output wire [      `THM_CTXW-1:0] m_bq_ctx,
+    output wire                             m_bq_valid,
+    input  wire                             s_bq_pop,
+    output wire [`THM_AW-`THM_DMA_OFSW-1:0] m_bq_beat,
+    output wire [       `THM_DMA_BLENW-1:0] m_bq_len,
+    output wire [            `THM_CTXW-1:0] m_bq_ctx,
     // Gather buffer read
-    input  wire                       s_rd_en,
-    output wire [`THM_DW+`THM_SW-1:0] m_rd_word,
+    input  wire                             s_rd_en,
+    output wire [      `THM_DW+`THM_SW-1:0] m_rd_word,
     // Checker tap
-    output wire                       m_chk_flow
+    output wire                             m_chk_flow
 );
 
-  localparam BEATW = `THM_AW - 6;
+  localparam OFSW = `THM_DMA_OFSW;
+  localparam BLENW = `THM_DMA_BLENW;
+  localparam BEATSW = `THM_DMA_BEATSW;
+  localparam BEATW = `THM_AW - OFSW;
   localparam WORDW = `THM_DW + `THM_SW;
-  localparam BQW = BEATW + 4 + 2;
+  localparam BQW = BEATW + BLENW + `THM_CTXW;
   localparam BQ_PTRW = (BQ_DEPTH > 1) ? $clog2(BQ_DEPTH) : 1;
   localparam BQ_CNTW = $clog2(BQ_DEPTH + 1);
   localparam CNTW = PTRW + 1;
@@ -55,14 +58,15 @@ module thm_dma_wsrc #(
   // Bounds check
   // --------------------------------------------------------------------------
   // Strobed bytes must lie in [lo, hi), and the beat must start below hi.
-  wire [BEATW-1:0] beat = s_addr[`THM_AW-1:6];
-  wire [BEATW-1:0] lo_beat = s_lo[`THM_AW-1:6];
-  wire [BEATW-1:0] hi_beat = s_hi[`THM_AW-1:6];
-  wire [`THM_SW-1:0] below_lo = ~({`THM_SW{1'b1}} << s_lo[5:0]);
-  wire [`THM_SW-1:0] from_hi = {`THM_SW{1'b1}} << s_hi[5:0];
+  wire [BEATW-1:0] beat = s_addr[`THM_AW-1:OFSW];
+  wire [BEATW-1:0] lo_beat = s_lo[`THM_AW-1:OFSW];
+  wire [BEATW-1:0] hi_beat = s_hi[`THM_AW-1:OFSW];
+  wire [`THM_SW-1:0] below_lo = ~({`THM_SW{1'b1}} << s_lo[OFSW-1:0]);
+  wire [`THM_SW-1:0] from_hi = {`THM_SW{1'b1}} << s_hi[OFSW-1:0];
   wire lo_ok = (beat > lo_beat) || ((beat == lo_beat) && ((s_strb & below_lo) == 0));
-  wire               hi_ok = (beat < hi_beat) ||
-                             ((beat == hi_beat) && (s_hi[5:0] != 6'd0) && ((s_strb & from_hi) == 0));
+  wire hi_ok = (beat < hi_beat) ||
+               ((beat == hi_beat) && (s_hi[OFSW-1:0] != {OFSW{1'b0}}) &&
+                ((s_strb & from_hi) == 0));
   wire in_bounds = lo_ok && hi_ok;
 
   // --------------------------------------------------------------------------
@@ -71,8 +75,8 @@ module thm_dma_wsrc #(
   reg open_reg;
   reg [BEATW-1:0] open_beat_reg;
   reg [BEATW-1:0] open_next_reg;
-  reg [4:0] open_cnt_reg;
-  reg [1:0] open_ctx_reg;
+  reg [BEATSW-1:0] open_cnt_reg;
+  reg [`THM_CTXW-1:0] open_ctx_reg;
   reg [CNTW-1:0] fill_reg;
   reg [PTRW-1:0] wptr_reg;
   reg [PTRW-1:0] rptr_reg;
@@ -87,14 +91,15 @@ module thm_dma_wsrc #(
   wire keep = take && in_bounds;
   wire drop = take && !in_bounds;
   wire flush = rst_n && s_valid && hold && bq_room;
-  wire [4:0] cnt_new = open_reg ? open_cnt_reg + 1'b1 : 5'd1;
+  wire [BEATSW-1:0] cnt_new = open_reg ? open_cnt_reg + 1'b1 : {{(BEATSW - 1) {1'b0}}, 1'b1};
   wire close = s_last || (cnt_new == CLOSE[4:0]) || (s_addr[11:6] == 6'h3f);
   wire push_keep = keep && close;
   wire push_open = flush || (drop && open_reg);
   wire bq_push = push_keep || push_open;
   wire [BEATW-1:0] push_beat = (push_keep && !open_reg) ? beat : open_beat_reg;
-  wire [3:0] push_len = push_keep ? cnt_new[3:0] - 1'b1 : open_cnt_reg[3:0] - 1'b1;
-  wire [1:0] push_ctx = (push_keep && !open_reg) ? s_ctx : open_ctx_reg;
+  wire [BLENW-1:0] push_len = push_keep ? cnt_new[BLENW-1:0] - 1'b1 :
+                                          open_cnt_reg[BLENW-1:0] - 1'b1;
+  wire [`THM_CTXW-1:0] push_ctx = (push_keep && !open_reg) ? s_ctx : open_ctx_reg;
 
   assign s_ready = ready;
   assign m_keep  = keep;
@@ -145,8 +150,8 @@ module thm_dma_wsrc #(
   );
 
   assign m_bq_beat = bq_word[BEATW-1:0];
-  assign m_bq_len  = bq_word[BEATW+3:BEATW];
-  assign m_bq_ctx  = bq_word[BQW-1:BQW-2];
+  assign m_bq_len  = bq_word[BEATW+:BLENW];
+  assign m_bq_ctx  = bq_word[BQW-1-:`THM_CTXW];
 
   // --------------------------------------------------------------------------
   // Gather buffer
