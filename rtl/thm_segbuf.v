@@ -15,12 +15,17 @@ module thm_segbuf (
 );
 
   // Sizes
-  localparam WIDTH = 256;
-  localparam ENTRIES = 288;
+  localparam WIDTH = `THM_REW;
+  localparam ENTRIES = 2 * `THM_MAX_RE;
   localparam BANK_DEPTH = ENTRIES / 2;
-  localparam ADDRW = 8;
-  localparam PTRW = 9;
+  localparam ADDRW = $clog2(BANK_DEPTH);
+  localparam PTRW = $clog2(ENTRIES);
+  localparam WR_DEPTH = 2;
+  localparam WR_PTRW = $clog2(WR_DEPTH);
+  localparam WR_CNTW = $clog2(WR_DEPTH + 1);
   localparam RD_DEPTH = 4;
+  localparam RD_PTRW = $clog2(RD_DEPTH);
+  localparam RD_CNTW = $clog2(RD_DEPTH + 1);
 
   // --------------------------------------------------------------------------
   // Write FIFO
@@ -32,9 +37,9 @@ module thm_segbuf (
   // verilator lint_off PINCONNECTEMPTY
   thm_fifo #(
       .WIDTH(WIDTH),
-      .DEPTH(2),
-      .PTRW (1),
-      .CNTW (2)
+      .DEPTH(WR_DEPTH),
+      .PTRW (WR_PTRW),
+      .CNTW (WR_CNTW)
   ) u_wr_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -53,20 +58,21 @@ module thm_segbuf (
   // --------------------------------------------------------------------------
   // Entry e sits in bank e mod 2 at address e / 2. A write and a read of the
   // same bank in one cycle cannot both run, so the read waits.
-  reg  [PTRW-1:0] wptr_reg;
-  reg  [PTRW-1:0] rptr_reg;
-  reg  [PTRW-1:0] count_reg;
-  reg             rd_pend_reg;
-  reg             rd_bank_reg;
+  reg  [   PTRW-1:0] wptr_reg;
+  reg  [   PTRW-1:0] rptr_reg;
+  reg  [   PTRW-1:0] count_reg;
+  reg                rd_pend_reg;
+  reg                rd_bank_reg;
 
-  wire [     2:0] rq_count;
-  wire [     2:0] rd_claim = rq_count + {2'b00, rd_pend_reg};
-  wire            not_full = (count_reg != ENTRIES[PTRW-1:0]);
-  wire            not_empty = (count_reg != {PTRW{1'b0}});
-  wire            do_read;
+  wire [RD_CNTW-1:0] rq_count;
+  wire [RD_CNTW-1:0] rd_claim = rq_count + {{(RD_CNTW - 1) {1'b0}}, rd_pend_reg};
+  wire               not_full = (count_reg != ENTRIES[PTRW-1:0]);
+  wire               not_empty = (count_reg != {PTRW{1'b0}});
+  wire               do_read;
 
   assign do_write = wq_valid && not_full;
-  assign do_read  = not_empty && (rd_claim < RD_DEPTH[2:0]) && !(do_write && (wptr_reg[0] == rptr_reg[0]));
+  assign do_read  = not_empty && (rd_claim < RD_DEPTH[RD_CNTW-1:0]) &&
+                    !(do_write && (wptr_reg[0] == rptr_reg[0]));
 
   // Ring pointer step
   function [PTRW-1:0] advance;
@@ -146,8 +152,8 @@ module thm_segbuf (
   thm_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(RD_DEPTH),
-      .PTRW (2),
-      .CNTW (3)
+      .PTRW (RD_PTRW),
+      .CNTW (RD_CNTW)
   ) u_rd_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
