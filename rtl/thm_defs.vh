@@ -185,6 +185,15 @@
 `define THM_MFG_REOCCW      4       // RE buffer count
 `define THM_MFG_SHIFTW      6       // normalization shift
 `define THM_MFG_N0W         21      // N0 word of the channel header
+`define THM_MFG_N0M         15:0    // N0 mantissa in the N0 word
+`define THM_MFG_N0E         20:16   // N0 exponent in the N0 word
+`define THM_MFG_N0MW        16      // N0 mantissa
+`define THM_MFG_RECW        64      // entry of the whitened Gram record, Q in [63:32]
+`define THM_MFG_RECCW       32      // one component of a record entry, sign-extended
+`define THM_MFG_RECEW       3       // entry of a record beat
+`define THM_MFG_REC_N0      279:256 // N0~_w in beat 4 of the record
+`define THM_MFG_REC_BEXP    293:288 // s_w in beat 4 of the record
+`define THM_MFG_REC_FLAG    296     // COV_FLAG in beat 4 of the record
 `define THM_MFG_SATW        3       // saturations of one RE
 
 // Demapper

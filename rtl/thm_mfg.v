@@ -87,6 +87,10 @@ module thm_mfg (
   localparam [3:0] REC_FINAL = `THM_WREC_BEATS - 1;
   localparam [6:0] REC_OFS = `THM_WREC_OFS;
   localparam [3:0] REC_ENTRY_BEATS = 4'd5;
+  localparam RECW = `THM_MFG_RECW;
+  localparam RECCW = `THM_MFG_RECCW;
+  localparam SUBW = `THM_MFG_RECEW;
+  localparam [SUBW-1:0] SIDE_LAST = 3;
   localparam RE_DEPTH = 8;
 
   // Tag fields
@@ -110,7 +114,7 @@ module thm_mfg (
   reg     [3:0] tready_reg;
   reg     [3:0] fready_reg;
   reg     [3:0] xready_reg;
-  reg     [3:0] slot_mem;
+  reg     [3:0] slot_reg;
 
   // Task pointers with a wrap bit
   reg     [2:0] alloc_ptr_reg;
@@ -133,15 +137,15 @@ module thm_mfg (
 
   assign s_tok_ready = (ring_used < 3'd4);
 
-  reg [TKW-1:0] tok_mem [0:3];
-  reg [    2:0] last_mem[0:3];
-  reg [   20:0] n0_mem  [0:3];
-  reg [   15:0] fsat_mem[0:3];
+  reg [         TKW-1:0] tok_reg [0:3];
+  reg [             2:0] last_reg[0:3];
+  reg [`THM_MFG_N0W-1:0] n0_reg  [0:3];
+  reg [            15:0] fsat_reg[0:3];
 
   always @(posedge clk) begin
     if (tok_fire) begin
-      tok_mem[alloc_idx]  <= s_tok_data;
-      last_mem[alloc_idx] <= tok_last[2:0];
+      tok_reg[alloc_idx]  <= s_tok_data;
+      last_reg[alloc_idx] <= tok_last[2:0];
     end
   end
 
@@ -154,38 +158,38 @@ module thm_mfg (
   // its entries enter the bank one a cycle. Whiten's entries take the bank
   // port while they are due, whatever s_wx_valid, to keep s_wx_valid off the
   // path to s_ch_ready.
-  reg  [3:0] ld_beat_reg;
-  reg  [2:0] ld_sub_reg;
-  wire       wx_t;
-  wire       wx_entries;
-  reg  [1:0] slot_busy_reg;
-  reg        slot_next_reg;
-  reg        wslot_reg;
+  reg  [     3:0] ld_beat_reg;
+  reg  [SUBW-1:0] ld_sub_reg;
+  wire            wx_t;
+  wire            wx_entries;
+  reg  [     1:0] slot_busy_reg;
+  reg             slot_next_reg;
+  reg             wslot_reg;
 
-  wire [1:0] ld_idx = load_ptr_reg[1:0];
-  wire       ld_irc = irc_reg[ld_idx];
-  wire       ld_record = ld_irc && fb_reg[ld_idx];
-  wire       ld_whiten = ld_irc && !fb_reg[ld_idx];
-  wire       ld_start = (ld_beat_reg == 4'd0);
-  wire [2:0] ld_tlead = load_ptr_reg - gram_ptr_reg;
-  wire       ld_bank_ok = (tb_ptr_reg == load_ptr_reg) && (ld_tlead < 3'd3);
-  wire       ld_slot_ok = ld_record || !slot_busy_reg[slot_next_reg];
-  wire       ld_claim_ok = ld_slot_ok && (!ld_irc || ld_bank_ok);
-  wire       ld_active = (load_ptr_reg != alloc_ptr_reg) && (!ld_start || ld_claim_ok);
-  wire       ld_pass = ld_whiten && !ld_start;
-  wire       ld_entries = ld_record && (ld_beat_reg < REC_ENTRY_BEATS);
-  wire [2:0] ld_sub_last = (ld_beat_reg == REC_ENTRY_BEATS - 4'd1) ? 3'd3 : 3'd7;
-  wire       ld_ent_we = s_ch_valid && ld_active && ld_entries && !wx_entries;
-  wire       ld_ent_done = ld_entries && !wx_entries && (ld_sub_reg == ld_sub_last);
-  wire       ld_hold = (ld_pass && !m_wh_ready) || (ld_entries && !ld_ent_done);
-  wire       ch_fire = s_ch_valid && ld_active && !ld_hold;
-  wire [3:0] ld_final = ld_record ? REC_FINAL : {1'b0, last_mem[ld_idx]} + 4'd1;
-  wire       ch_end = ch_fire && (ld_beat_reg == ld_final);
-  wire [2:0] ld_col = ld_beat_reg[2:0] - 3'd1;
-  wire       ld_claim = ch_fire && ld_start;
-  wire       slot_claim = ld_claim && !ld_record;
-  wire       ld_slot = slot_mem[ld_idx];
-  wire       ld_h = ch_fire && !ld_start && !ld_irc;
+  wire [     1:0] ld_idx = load_ptr_reg[1:0];
+  wire            ld_irc = irc_reg[ld_idx];
+  wire            ld_record = ld_irc && fb_reg[ld_idx];
+  wire            ld_whiten = ld_irc && !fb_reg[ld_idx];
+  wire            ld_start = (ld_beat_reg == 4'd0);
+  wire [     2:0] ld_tlead = load_ptr_reg - gram_ptr_reg;
+  wire            ld_bank_ok = (tb_ptr_reg == load_ptr_reg) && (ld_tlead < 3'd3);
+  wire            ld_slot_ok = ld_record || !slot_busy_reg[slot_next_reg];
+  wire            ld_claim_ok = ld_slot_ok && (!ld_irc || ld_bank_ok);
+  wire            ld_active = (load_ptr_reg != alloc_ptr_reg) && (!ld_start || ld_claim_ok);
+  wire            ld_pass = ld_whiten && !ld_start;
+  wire            ld_entries = ld_record && (ld_beat_reg < REC_ENTRY_BEATS);
+  wire [SUBW-1:0] ld_sub_last = (ld_beat_reg == REC_ENTRY_BEATS - 4'd1) ? SIDE_LAST : {SUBW{1'b1}};
+  wire            ld_ent_we = s_ch_valid && ld_active && ld_entries && !wx_entries;
+  wire            ld_ent_done = ld_entries && !wx_entries && (ld_sub_reg == ld_sub_last);
+  wire            ld_hold = (ld_pass && !m_wh_ready) || (ld_entries && !ld_ent_done);
+  wire            ch_fire = s_ch_valid && ld_active && !ld_hold;
+  wire [     3:0] ld_final = ld_record ? REC_FINAL : {1'b0, last_reg[ld_idx]} + 4'd1;
+  wire            ch_end = ch_fire && (ld_beat_reg == ld_final);
+  wire [     2:0] ld_col = ld_beat_reg[2:0] - 3'd1;
+  wire            ld_claim = ch_fire && ld_start;
+  wire            slot_claim = ld_claim && !ld_record;
+  wire            ld_slot = slot_reg[ld_idx];
+  wire            ld_h = ch_fire && !ld_start && !ld_irc;
 
   assign s_ch_ready = ld_active && !ld_hold;
   assign m_wh_valid = s_ch_valid && ld_active && ld_pass;
@@ -193,12 +197,12 @@ module thm_mfg (
   assign m_wh_last  = (ld_beat_reg == ld_final);
   assign m_wslot    = wslot_reg;
 
-  reg [511:0] h0_mem[0:7];
-  reg [511:0] h1_mem[0:7];
+  reg [511:0] h0_reg[0:7];
+  reg [511:0] h1_reg[0:7];
 
   always @(posedge clk) begin
     if (ch_fire && ld_start) begin
-      n0_mem[ld_idx] <= s_ch_data[20:0];
+      n0_reg[ld_idx] <= s_ch_data[`THM_MFG_N0W-1:0];
     end
   end
 
@@ -213,7 +217,7 @@ module thm_mfg (
   reg  [2:0] wx_ent_reg;
 
   wire [1:0] wx_idx = wx_ptr_reg[1:0];
-  wire [2:0] wx_last = last_mem[wx_idx];
+  wire [2:0] wx_last = last_reg[wx_idx];
   wire       wx_here = (wx_ptr_reg != alloc_ptr_reg);
   wire       wx_whiten = irc_reg[wx_idx] && !fb_reg[wx_idx];
   wire       wx_claimed = (wx_ptr_reg != load_ptr_reg) || !ld_start;
@@ -222,7 +226,7 @@ module thm_mfg (
   wire       wx_fire = s_wx_valid && wx_open;
   wire       wx_x = wx_fire && !wx_xdone_reg;
   wire       wx_end = wx_t && (wx_row_reg == wx_last) && (wx_ent_reg == wx_last);
-  wire       wx_slot = slot_mem[wx_idx];
+  wire       wx_slot = slot_reg[wx_idx];
 
   assign s_wx_ready = wx_open;
   assign wx_t       = wx_fire && wx_xdone_reg;
@@ -256,20 +260,20 @@ module thm_mfg (
 
   // Slot writes: H from the loader, X from Whiten
   always @(posedge clk) begin
-    if (ld_h && !ld_slot) h0_mem[ld_col] <= s_ch_data;
-    if (ld_h && ld_slot) h1_mem[ld_col] <= s_ch_data;
-    if (wx_x && !wx_slot) h0_mem[wx_col_reg] <= s_wx_data;
-    if (wx_x && wx_slot) h1_mem[wx_col_reg] <= s_wx_data;
+    if (ld_h && !ld_slot) h0_reg[ld_col] <= s_ch_data;
+    if (ld_h && ld_slot) h1_reg[ld_col] <= s_ch_data;
+    if (wx_x && !wx_slot) h0_reg[wx_col_reg] <= s_wx_data;
+    if (wx_x && wx_slot) h1_reg[wx_col_reg] <= s_wx_data;
   end
 
   // ==========================================================================
   // Issue
   // ==========================================================================
   wire [                        1:0] arr_idx = arr_ptr_reg[1:0];
-  wire [            `THM_LAYERW-1:0] arr_last = last_mem[arr_idx];
+  wire [            `THM_LAYERW-1:0] arr_last = last_reg[arr_idx];
   wire                               arr_fb = fb_reg[arr_idx];
   wire                               arr_irc = irc_reg[arr_idx];
-  wire [                        7:0] arr_nre = tok_mem[arr_idx][`THM_TK_NRE];
+  wire [                        7:0] arr_nre = tok_reg[arr_idx][`THM_TK_NRE];
   wire [                        2:0] arr_lead = arr_ptr_reg - gram_ptr_reg;
   wire                               arr_loaded = (arr_ptr_reg != load_ptr_reg);
   wire                               gram_ok = arr_loaded && (arr_lead < 3'd3);
@@ -344,11 +348,11 @@ module thm_mfg (
     end
   end
 
-  reg [1:0] tbank_mem[0:3];
+  reg [1:0] tbank_reg[0:3];
 
   always @(posedge clk) begin
     if (bank_claim) begin
-      tbank_mem[claim_idx] <= tbank_next_reg;
+      tbank_reg[claim_idx] <= tbank_next_reg;
     end
   end
 
@@ -357,7 +361,7 @@ module thm_mfg (
 
   generate
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_bank
-      assign h_bank[512*gi+:512] = slot_mem[arr_idx] ? h1_mem[gi] : h0_mem[gi];
+      assign h_bank[512*gi+:512] = slot_reg[arr_idx] ? h1_reg[gi] : h0_reg[gi];
     end
   endgenerate
 
@@ -367,25 +371,26 @@ module thm_mfg (
   wire [1:0] idx6 = tag6[T_TASK+:2];
   wire [1:0] idx8 = tag8[T_TASK+:2];
   wire [`THM_MFG_TASKW-1:0] idx13 = tag13[T_TASK+:2];
-  wire [`THM_LAYERW-1:0] last13 = last_mem[idx13];
+  wire [`THM_LAYERW-1:0] last13 = last_reg[idx13];
   wire wr_gram = tag13[T_VALID] && !tag13[T_FILT];
   wire wr_filt = tag13[T_VALID] && tag13[T_FILT];
   wire re_push;
   wire [`THM_REW-1:0] re_word;
   wire [`THM_MFG_SATW-1:0] sat_count;
   wire [`THM_MFG_TASKW-1:0] gr_idx = gram_ptr_reg[1:0];
-  wire [`THM_MFG_BANKW-1:0] gr_bank = tbank_mem[gr_idx];
+  wire [`THM_MFG_BANKW-1:0] gr_bank = tbank_reg[gr_idx];
   wire [`THM_MFG_GRAMAW-1:0] gr_index;
   wire [`THM_MFG_TASKW-1:0] head_task;
   wire [2:0] rec_beat;
   wire [`THM_DW-1:0] rec_data;
   wire rec_we = ch_fire && ld_record && (ld_beat_reg == REC_ENTRY_BEATS - 4'd1);
-  wire [1:0] rec_bank = ld_start ? tbank_next_reg : tbank_mem[ld_idx];
+  wire [1:0] rec_bank = ld_start ? tbank_next_reg : tbank_reg[ld_idx];
   // The sign extension of a record entry is not stored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] rec_entry = s_ch_data[64*ld_sub_reg+:64];
+  wire [RECW-1:0] rec_entry = s_ch_data[RECW*ld_sub_reg+:RECW];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0] rec_index = {ld_beat_reg[2:0], ld_sub_reg};
+  wire [`THM_TWW-1:0] rec_tw = {rec_entry[RECCW+:`THM_TW], rec_entry[0+:`THM_TW]};
+  wire [`THM_MFG_GRAMAW-1:0] rec_index = {ld_beat_reg[`THM_WREC_BEATW-1:0], ld_sub_reg};
 
   // A failed beat of a whitened Gram record zeroes the whole record, so the
   // Gram transfer of that task sends zeros in place of the bank's entries.
@@ -411,11 +416,11 @@ module thm_mfg (
       .tag10       (tag10),
       .tag11       (tag11),
       .tag13       (tag13),
-      .last6       (last_mem[idx6]),
-      .n0_word6    (n0_mem[idx6]),
-      .n0_word8    (n0_mem[idx8]),
+      .last6       (last_reg[idx6]),
+      .n0_word6    (n0_reg[idx6]),
+      .n0_word8    (n0_reg[idx8]),
       .last13      (last13),
-      .bank13      (tbank_mem[idx13]),
+      .bank13      (tbank_reg[idx13]),
       .acc_re      (acc_re),
       .comb_re     (comb_re),
       .comb_im     (comb_im),
@@ -427,22 +432,22 @@ module thm_mfg (
       .gr_index    (gr_index),
       .rec_we      (rec_we),
       .rec_idx     (ld_idx),
-      .rec_n0      (s_ch_data[256+:`THM_TW]),
-      .rec_bexp    (s_ch_data[288+:`THM_BEXPW]),
-      .rec_flag    (s_ch_data[296]),
+      .rec_n0      (s_ch_data[`THM_MFG_REC_N0]),
+      .rec_bexp    (s_ch_data[`THM_MFG_REC_BEXP]),
+      .rec_flag    (s_ch_data[`THM_MFG_REC_FLAG]),
       .ent_we      (wx_t || ld_ent_we),
-      .ent_bank    (wx_t ? tbank_mem[wx_idx] : rec_bank),
+      .ent_bank    (wx_t ? tbank_reg[wx_idx] : rec_bank),
       .ent_index   (wx_t ? row_offset(wx_row_reg) + {3'd0, wx_ent_reg} : rec_index),
-      .ent_data    (wx_t ? s_wx_data[`THM_TWW-1:0] : {rec_entry[32+:24], rec_entry[0+:24]}),
+      .ent_data    (wx_t ? s_wx_data[`THM_TWW-1:0] : rec_tw),
       .side_we     (wx_end),
       .side_idx    (wx_idx),
       .side_n0     (s_wx_n0),
       .side_bexp   (s_wx_bexp),
       .side_flag   (s_wx_flag),
-      .rd_bank     (tbank_mem[head_task]),
+      .rd_bank     (tbank_reg[head_task]),
       .rd_idx      (head_task),
       .rd_beat     (rec_beat),
-      .rd_last     (last_mem[head_task]),
+      .rd_last     (last_reg[head_task]),
       .rd_data     (rec_data),
       .m_gram_data (store_gram_data),
       .m_gram_n0   (store_gram_n0),
@@ -456,9 +461,9 @@ module thm_mfg (
   wire               wr_done;
 
   // Record address, segment base plus 4,992 bytes
-  wire [        3:0] head_rank = tok_mem[head_task][`THM_TK_RANK];
+  wire [        3:0] head_rank = tok_reg[head_task][`THM_TK_RANK];
   wire [        6:0] rec_offset = REC_OFS - ({1'b0, head_rank, 2'b00} + {2'b00, head_rank, 1'b0});
-  wire [`THM_AW-1:0] head_mfa = tok_mem[head_task][`THM_TK_MFA];
+  wire [`THM_AW-1:0] head_mfa = tok_reg[head_task][`THM_TK_MFA];
   wire [`THM_AW-1:0] head_rec_addr = head_mfa + {{(`THM_AW - 13) {1'b0}}, rec_offset, 6'd0};
 
   thm_mfg_rebuf #(
@@ -474,7 +479,7 @@ module thm_mfg (
       .re_occ     (re_occ),
       .re_inflight(re_inflight),
       .head_task  (head_task),
-      .head_ctx   (tok_mem[head_task][`THM_TK_CTX]),
+      .head_ctx   (tok_reg[head_task][`THM_TK_CTX]),
       .head_mfa   (head_mfa),
       .head_irc   (irc_reg[head_task]),
       .head_rec   (head_rec_addr),
@@ -515,7 +520,7 @@ module thm_mfg (
   reg  [2:0] gr_row_reg;
   reg  [2:0] gr_col_reg;
 
-  wire [2:0] gr_last_row = last_mem[gr_idx];
+  wire [2:0] gr_last_row = last_reg[gr_idx];
   assign gr_index = row_offset(gr_row_reg) + {3'd0, gr_col_reg};
   wire gram_fire = m_gram_valid && m_gram_ready;
 
@@ -524,7 +529,7 @@ module thm_mfg (
 
   localparam [TKW-1:0] ERR_MASK = {{(TKW - 1) {1'b0}}, 1'b1} << `THM_TK_ERR;
 
-  assign m_gram_tok = (tok_mem[gr_idx] & ~ERR_MASK) | (err_reg[gr_idx] ? ERR_MASK : {TKW{1'b0}});
+  assign m_gram_tok = (tok_reg[gr_idx] & ~ERR_MASK) | (err_reg[gr_idx] ? ERR_MASK : {TKW{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -549,7 +554,7 @@ module thm_mfg (
   wire fsat_fire = m_fsat_valid && m_fsat_ready;
 
   assign m_fsat_valid = fready_reg[fsat_ptr_reg[1:0]] && (fsat_ptr_reg != alloc_ptr_reg);
-  assign m_fsat_data  = fsat_mem[fsat_ptr_reg[1:0]];
+  assign m_fsat_data  = fsat_reg[fsat_ptr_reg[1:0]];
 
   // ==========================================================================
   // Ring bookkeeping
@@ -564,11 +569,11 @@ module thm_mfg (
   always @(posedge clk) begin
     for (fsat_index = 0; fsat_index < 4; fsat_index = fsat_index + 1) begin
       if (tok_fire && (alloc_idx == fsat_index[1:0])) begin
-        fsat_mem[fsat_index] <= 16'd0;
+        fsat_reg[fsat_index] <= 16'd0;
       end else if (wr_filt && (idx13 == fsat_index[1:0])) begin
-        fsat_mem[fsat_index] <= fsat_mem[fsat_index] + {13'd0, sat_count};
+        fsat_reg[fsat_index] <= fsat_reg[fsat_index] + {13'd0, sat_count};
       end else if (wx_end && (wx_idx == fsat_index[1:0])) begin
-        fsat_mem[fsat_index] <= fsat_mem[fsat_index] + {{(16 - `THM_XSATW) {1'b0}}, s_wx_sat};
+        fsat_reg[fsat_index] <= fsat_reg[fsat_index] + {{(16 - `THM_XSATW) {1'b0}}, s_wx_sat};
       end
     end
   end
@@ -584,7 +589,7 @@ module thm_mfg (
       fsat_ptr_reg  <= 3'd0;
       free_ptr_reg  <= 3'd0;
       ld_beat_reg   <= 4'd0;
-      ld_sub_reg    <= 3'd0;
+      ld_sub_reg    <= {SUBW{1'b0}};
       err_reg       <= 4'd0;
       rec_err_reg   <= 4'd0;
       fb_reg        <= 4'd0;
@@ -593,7 +598,7 @@ module thm_mfg (
       tready_reg    <= 4'd0;
       fready_reg    <= 4'd0;
       xready_reg    <= 4'd0;
-      slot_mem      <= 4'd0;
+      slot_reg      <= 4'd0;
       slot_busy_reg <= 2'd0;
       slot_next_reg <= 1'b0;
       wslot_reg     <= 1'b0;
@@ -605,7 +610,7 @@ module thm_mfg (
         ld_beat_reg <= ch_end ? 4'd0 : ld_beat_reg + 4'd1;
       end
       if (ld_ent_we) begin
-        ld_sub_reg <= ld_ent_done ? 3'd0 : ld_sub_reg + 3'd1;
+        ld_sub_reg <= ld_ent_done ? {SUBW{1'b0}} : ld_sub_reg + {{(SUBW - 1) {1'b0}}, 1'b1};
       end
       if (ch_end) begin
         load_ptr_reg <= load_ptr_reg + 3'd1;
@@ -623,7 +628,7 @@ module thm_mfg (
       // Slots, claimed in task order and freed by the end of their task
       wslot_reg <= slot_claim && ld_whiten;
       if (task_done) begin
-        slot_busy_reg[slot_mem[arr_idx]] <= 1'b0;
+        slot_busy_reg[slot_reg[arr_idx]] <= 1'b0;
       end
       if (slot_claim) begin
         slot_busy_reg[slot_next_reg] <= 1'b1;
@@ -652,7 +657,7 @@ module thm_mfg (
           xready_reg[flag_index]  <= 1'b0;
         end else begin
           if (slot_claim && (ld_idx == flag_index[1:0])) begin
-            slot_mem[flag_index] <= slot_next_reg;
+            slot_reg[flag_index] <= slot_next_reg;
           end
           if ((gdone_step && (idx13 == flag_index[1:0])) || (wx_end && (wx_idx == flag_index[1:0])) ||
               (ch_end && ld_record && (ld_idx == flag_index[1:0]))) begin

@@ -46,7 +46,7 @@ module thm_mfg_rebuf #(
   // ==========================================================================
   reg  [         3:0] inflight_reg;
 
-  reg  [RE_DEPTH-1:0] rf_last;
+  reg  [RE_DEPTH-1:0] rf_last_reg;
   reg  [         3:0] rf_wptr_reg;
   reg  [         3:0] rf_sptr_reg;
   reg  [         3:0] rf_mptr_reg;
@@ -56,14 +56,14 @@ module thm_mfg_rebuf #(
 
   assign re_occ = (occ_seg > occ_mf) ? occ_seg : occ_mf;
 
-  reg [`THM_REW-1:0] rf_mem[0:RE_DEPTH-1];
-  reg [1:0] rf_task[0:RE_DEPTH-1];
+  reg [      `THM_REW-1:0] rf_word_reg[0:RE_DEPTH-1];
+  reg [`THM_MFG_TASKW-1:0] rf_task_reg[0:RE_DEPTH-1];
 
   always @(posedge clk) begin
     if (re_push) begin
-      rf_mem[rf_wptr_reg[2:0]]  <= re_word;
-      rf_task[rf_wptr_reg[2:0]] <= re_task;
-      rf_last[rf_wptr_reg[2:0]] <= re_last;
+      rf_word_reg[rf_wptr_reg[2:0]] <= re_word;
+      rf_task_reg[rf_wptr_reg[2:0]] <= re_task;
+      rf_last_reg[rf_wptr_reg[2:0]] <= re_last;
     end
   end
 
@@ -71,7 +71,7 @@ module thm_mfg_rebuf #(
   wire seg_fire = m_seg_valid && m_seg_ready;
 
   assign m_seg_valid = (occ_seg != 4'd0);
-  assign m_seg_data  = rf_mem[rf_sptr_reg[2:0]];
+  assign m_seg_data  = rf_word_reg[rf_sptr_reg[2:0]];
 
   // Store side, two REs a beat. The whitened Gram record of an IRC task
   // goes ahead of the task's first RE beat, so the stream keeps task order.
@@ -82,7 +82,7 @@ module thm_mfg_rebuf #(
 
   wire [2:0] head = rf_mptr_reg[2:0];
   wire [2:0] head_next = head + 3'd1;
-  wire head_last = rf_last[head];
+  wire head_last = rf_last_reg[head];
   wire st_valid;
   wire st_ready;
   wire [`THM_DW-1:0] st_data;
@@ -94,9 +94,10 @@ module thm_mfg_rebuf #(
   wire rec_phase = (occ_mf != 4'd0) && wr_first_reg && head_irc && !rec_sent_reg;
   wire re_fire = wr_fire && !rec_phase;
   wire re_valid = (occ_mf != 4'd0) && (head_last || (occ_mf >= 4'd2));
-  wire pair_last = head_last || rf_last[head_next];
+  wire pair_last = head_last || rf_last_reg[head_next];
   wire [`THM_AW-1:0] re_addr = wr_first_reg ? head_mfa : wr_addr_reg;
-  wire [`THM_DW-1:0] re_data = head_last ? {{`THM_REW{1'b0}}, rf_mem[head]} : {rf_mem[head_next], rf_mem[head]};
+  wire [`THM_DW-1:0] re_data = head_last ? {{`THM_REW{1'b0}}, rf_word_reg[head]} :
+                                            {rf_word_reg[head_next], rf_word_reg[head]};
   wire [`THM_SW-1:0] re_strb = head_last ? {{(`THM_SW / 2) {1'b0}}, {(`THM_SW / 2) {1'b1}}} : {`THM_SW{1'b1}};
 
   assign st_valid = rec_phase || re_valid;
@@ -105,7 +106,7 @@ module thm_mfg_rebuf #(
   assign st_last = !rec_phase && pair_last;
   assign st_ctx = head_ctx;
   assign st_addr = !rec_phase ? re_addr : ((rec_beat_reg == 3'd0) ? head_rec : wr_addr_reg);
-  assign head_task = rf_task[head];
+  assign head_task = rf_task_reg[head];
   assign wr_done = re_fire && pair_last;
   assign rec_beat = rec_beat_reg;
 

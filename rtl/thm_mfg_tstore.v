@@ -81,9 +81,9 @@ module thm_mfg_tstore #(
   // Table instances leave their unused outputs open
   // verilator lint_off PINCONNECTEMPTY
 
-  reg [ 5:0] bexp_mem [0:3];
-  reg [23:0] n0n_mem  [0:3];
-  reg        cflag_mem[0:3];
+  reg [`THM_BEXPW-1:0] bexp_reg [0:3];
+  reg [   `THM_TW-1:0] n0n_reg  [0:3];
+  reg                  cflag_reg[0:3];
 
   // Last cycle of a diagonal round
   function is_diag_final;
@@ -109,20 +109,21 @@ module thm_mfg_tstore #(
     end
   endfunction
 
-  reg  [53:0] msb_reg;
-  reg  [ 5:0] exp_reg;
+  reg  [  53:0] msb_reg;
+  reg  [   5:0] exp_reg;
 
-  wire [ 1:0] idx8 = tag8[T_TASK+:2];
+  wire [   1:0] idx8 = tag8[T_TASK+:2];
 
   // Diagonal and N0 msb, zero for idle groups and for N0 = 0
-  wire [ 5:0] n0_msb = msb_of({{(AW - 16) {1'b0}}, n0_word6[15:0]}) + {1'b0, n0_word6[20:16]};
+  wire [AW-1:0] n0_mant6 = {{(AW - `THM_MFG_N0MW) {1'b0}}, n0_word6[`THM_MFG_N0M]};
+  wire [   5:0] n0_msb = msb_of(n0_mant6) + {1'b0, n0_word6[`THM_MFG_N0E]};
 
   always @(posedge clk) begin
     if (is_diag_final(tag6)) begin
       for (k = 0; k < 8; k = k + 1) begin
         msb_reg[6*k+:6] <= (k[2:0] <= last6) ? msb_of(acc_re[AW*k+:AW]) : 6'd0;
       end
-      msb_reg[48+:6] <= (n0_word6[15:0] == 16'd0) ? 6'd0 : n0_msb;
+      msb_reg[48+:6] <= (n0_word6[`THM_MFG_N0M] == {`THM_MFG_N0MW{1'b0}}) ? 6'd0 : n0_msb;
     end
   end
 
@@ -149,22 +150,23 @@ module thm_mfg_tstore #(
     if (is_diag_final(tag7)) begin
       exp_reg <= exp_next;
     end else if (tag10[T_VALID] && tag10[T_XLOAD]) begin
-      exp_reg <= bexp_mem[idx10];
+      exp_reg <= bexp_reg[idx10];
     end
   end
 
   // N0~ = usat_24(shl(N0, 22 - s)), right shift s - e of N0 2^23
-  wire [`THM_MFG_SHIFTW-1:0] n0_amount = (n0_word8[15:0] == 16'd0) ? 6'd0 : exp_reg - {1'b0, n0_word8[20:16]};
-  wire [24:0] n0_norm;
+  wire [`THM_MFG_SHIFTW-1:0] n0_amount = (n0_word8[`THM_MFG_N0M] == {`THM_MFG_N0MW{1'b0}}) ? 6'd0 :
+                                          exp_reg - {1'b0, n0_word8[`THM_MFG_N0E]};
+  wire [`THM_TW:0] n0_norm;
 
   thm_mfg_norm #(
-      .VW(17),
-      .WA(25),
-      .WB(25),
-      .OW(25)
+      .VW(`THM_MFG_N0MW + 1),
+      .WA(`THM_TW + 1),
+      .WB(`THM_TW + 1),
+      .OW(`THM_TW + 1)
   ) u_norm_n0 (
       .clk     (clk),
-      .s_value ({1'b0, n0_word8[15:0]}),
+      .s_value ({1'b0, n0_word8[`THM_MFG_N0M]}),
       .s_amount(n0_amount),
       .s_mode  (1'b0),
       .m_value (n0_norm),
@@ -173,23 +175,23 @@ module thm_mfg_tstore #(
 
   always @(posedge clk) begin
     if (is_diag_final(tag8)) begin
-      bexp_mem[idx8] <= exp_reg;
+      bexp_reg[idx8] <= exp_reg;
     end
     if (is_diag_final(tag10)) begin
-      n0n_mem[tag10[T_TASK+:2]]   <= n0_norm[24] ? 24'hFFFFFF : n0_norm[23:0];
-      cflag_mem[tag10[T_TASK+:2]] <= 1'b0;
+      n0n_reg[tag10[T_TASK+:2]]   <= n0_norm[`THM_TW] ? {`THM_TW{1'b1}} : n0_norm[`THM_TW-1:0];
+      cflag_reg[tag10[T_TASK+:2]] <= 1'b0;
     end
 
     // Side values of IRC tasks
     if (side_we) begin
-      bexp_mem[side_idx]  <= side_bexp;
-      n0n_mem[side_idx]   <= side_n0;
-      cflag_mem[side_idx] <= side_flag;
+      bexp_reg[side_idx]  <= side_bexp;
+      n0n_reg[side_idx]   <= side_n0;
+      cflag_reg[side_idx] <= side_flag;
     end
     if (rec_we) begin
-      n0n_mem[rec_idx]   <= rec_n0;
-      bexp_mem[rec_idx]  <= rec_bexp;
-      cflag_mem[rec_idx] <= rec_flag;
+      n0n_reg[rec_idx]   <= rec_n0;
+      bexp_reg[rec_idx]  <= rec_bexp;
+      cflag_reg[rec_idx] <= rec_flag;
     end
   end
 
@@ -286,9 +288,9 @@ module thm_mfg_tstore #(
   assign sat_count = {2'b00, sat_re[0] & layer_valid[0]} + {2'b00, sat_im[0] & layer_valid[0]} +
                      {2'b00, sat_re[1] & layer_valid[1]} + {2'b00, sat_im[1] & layer_valid[1]};
 
-  reg [47:0] t0_mem[0:35];
-  reg [47:0] t1_mem[0:35];
-  reg [47:0] t2_mem[0:35];
+  reg [`THM_TWW-1:0] t0_mem[0:35];
+  reg [`THM_TWW-1:0] t1_mem[0:35];
+  reg [`THM_TWW-1:0] t2_mem[0:35];
 
   always @(posedge clk) begin
     if (tval0 && (bank13 == 2'd0)) t0_mem[tidx0] <= {norm_im[0], norm_re[0]};
@@ -338,9 +340,9 @@ module thm_mfg_tstore #(
     endcase
   end
 
-  assign m_gram_n0    = n0n_mem[gr_idx];
-  assign m_gram_bexp  = bexp_mem[gr_idx];
-  assign m_gram_cflag = cflag_mem[gr_idx];
+  assign m_gram_n0    = n0n_reg[gr_idx];
+  assign m_gram_bexp  = bexp_reg[gr_idx];
+  assign m_gram_cflag = cflag_reg[gr_idx];
 
   // ==========================================================================
   // Whitened Gram record read
@@ -362,7 +364,9 @@ module thm_mfg_tstore #(
     end
   endfunction
 
-  reg [47:0] rd_entry;
+  localparam EXTW = `THM_MFG_RECCW - `THM_TW;
+
+  reg [`THM_TWW-1:0] rd_entry;
 
   always @(*) begin
     rd_data = {`THM_DW{1'b0}};
@@ -373,15 +377,18 @@ module thm_mfg_tstore #(
         default: rd_entry = t2_mem[e];
       endcase
       if (({29'd0, rd_beat} == e / 8) && (column_of(e) <= rd_last)) begin
-        rd_data[64*(e%8)+:64] = {
-          {8{rd_entry[47]}}, rd_entry[47:24], {8{rd_entry[23]}}, rd_entry[23:0]
+        rd_data[`THM_MFG_RECW*(e%8)+:`THM_MFG_RECW] = {
+          {EXTW{rd_entry[`THM_TWW-1]}},
+          rd_entry[`THM_TWW-1:`THM_TW],
+          {EXTW{rd_entry[`THM_TW-1]}},
+          rd_entry[`THM_TW-1:0]
         };
       end
     end
     if (rd_beat == 3'd4) begin
-      rd_data[256+:`THM_TW]    = n0n_mem[rd_idx];
-      rd_data[288+:`THM_BEXPW] = bexp_mem[rd_idx];
-      rd_data[296]             = cflag_mem[rd_idx];
+      rd_data[`THM_MFG_REC_N0]   = n0n_reg[rd_idx];
+      rd_data[`THM_MFG_REC_BEXP] = bexp_reg[rd_idx];
+      rd_data[`THM_MFG_REC_FLAG] = cflag_reg[rd_idx];
     end
   end
 

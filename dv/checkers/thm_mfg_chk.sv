@@ -75,7 +75,7 @@ module thm_mfg_chk (
     input logic                  chk_wx_end,
     input logic                  chk_skip,
     input logic                  chk_slot_next,
-    input logic [           3:0] chk_slot_mem,
+    input logic [           3:0] chk_slot,
     input logic [           1:0] chk_ld_idx,
     input logic                  chk_ld_whiten,
     input logic                  chk_ld_h,
@@ -247,9 +247,9 @@ module thm_mfg_chk (
 
   wire [1:0] wx_idx = chk_wx_ptr[1:0];
   wire [1:0] arr_idx = chk_arr_ptr[1:0];
-  wire       h_slot = chk_slot_mem[chk_ld_idx];
-  wire       x_slot = chk_slot_mem[wx_idx];
-  wire       arr_slot = chk_slot_mem[arr_idx];
+  wire       h_slot = chk_slot[chk_ld_idx];
+  wire       x_slot = chk_slot[wx_idx];
+  wire       arr_slot = chk_slot[arr_idx];
   wire       slot_reads = |chk_lane_valid;
   wire       x_last = chk_wx_x && chk_wx_col == slot_last[wx_idx];
   wire [7:0] arr_cols = 8'hff >> (3'd7 - slot_last[arr_idx]);
@@ -462,7 +462,7 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_wx_end   (wx_end),
     .chk_skip     (skip),
     .chk_slot_next(slot_next_reg),
-    .chk_slot_mem (slot_mem),
+    .chk_slot     (slot_reg),
     .chk_ld_idx   (ld_idx),
     .chk_ld_whiten(ld_whiten),
     .chk_ld_h     (ld_h),

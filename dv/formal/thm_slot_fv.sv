@@ -132,18 +132,18 @@ module thm_slot_fv (
 
   wire       h_write = u_mfg.ld_h;
   wire [1:0] h_task = u_mfg.ld_idx;
-  wire       h_slot = u_mfg.slot_mem[h_task];
+  wire       h_slot = u_mfg.slot_reg[h_task];
   wire [2:0] h_col = u_mfg.ld_col;
 
   wire       x_write = u_mfg.wx_x;
   wire [1:0] x_task = u_mfg.wx_idx;
-  wire       x_slot = u_mfg.slot_mem[x_task];
+  wire       x_slot = u_mfg.slot_reg[x_task];
   wire [2:0] x_col = u_mfg.wx_col_reg;
 
   wire       read = |u_mfg.u_issue.lane_valid;
   wire       release_slot = u_mfg.task_done;
   wire [1:0] array_task = u_mfg.arr_idx;
-  wire       array_slot = u_mfg.slot_mem[array_task];
+  wire       array_slot = u_mfg.slot_reg[array_task];
 
   // Layer count of every task, from its token
   logic [2:0] last_layer[4];
@@ -337,7 +337,7 @@ module thm_slot_fv (
       wire       record_task = u_mfg.irc_reg[task_index] && u_mfg.fb_reg[task_index];
       wire       claimed = pos < load_pos || (pos == load_pos && loading);
       wire       holds = valid && pos >= array_pos && claimed && !record_task;
-      wire       slot = u_mfg.slot_mem[task_index];
+      wire       slot = u_mfg.slot_reg[task_index];
       wire [7:0] all = columns(last_layer[task_index]);
       wire [3:0] beat = u_mfg.ld_beat_reg;
       wire [7:0] loaded_cols = pos < load_pos ? all : (8'hff >> (4'd9 - beat));
@@ -346,7 +346,7 @@ module thm_slot_fv (
 
       always @(*) begin
         if (started && rst_n) begin
-          i_last : assert (!valid || last_layer[task_index] == u_mfg.last_mem[task_index]);
+          i_last : assert (!valid || last_layer[task_index] == u_mfg.last_reg[task_index]);
           i_owner : assert (!holds || (held[slot] && owner[slot] == task_index &&
                                        whiten[slot] == whiten_task));
           i_cols : assert (!holds || (whiten_task ?
@@ -371,7 +371,7 @@ module thm_slot_fv (
       always @(*) begin
         if (started && rst_n) begin
           i_held : assert (!held[slot_index] || (pos < used && pos >= array_pos && claimed &&
-                                                 u_mfg.slot_mem[task_at] == slot_index &&
+                                                 u_mfg.slot_reg[task_at] == slot_index &&
                                                  !(u_mfg.irc_reg[task_at] && u_mfg.fb_reg[task_at])));
         end
       end
