@@ -41,6 +41,9 @@
 `define THM_AXI_RESPW       2       // response code
 `define THM_DMA_BLENW       4       // burst length inside the DMA, beats minus one
 `define THM_DMA_IDSW        6       // read IDs in flight
+`define THM_DMA_BEATSW      5       // beats of a burst inside the DMA, 1 to 16
+`define THM_DMA_OFSW        6       // byte within a beat
+`define THM_DMA_PAGEW       12      // byte within a 4 KB page
 
 // Register port
 `define THM_AXIL_AW         12      // register byte address
@@ -56,6 +59,7 @@
 `define THM_RS_HHY          5       // matched-filter store (feedback)
 `define THM_RS_COV          6       // covariance half of an IRC channel record
 `define THM_NRS             7
+`define THM_RSW             3       // read stream index
 // Readers of the read streams (stream 4 has two)
 `define THM_RD_DESC         0
 `define THM_RD_CHAN         1
@@ -181,6 +185,15 @@
 `define THM_MFG_REOCCW      4       // RE buffer count
 `define THM_MFG_SHIFTW      6       // normalization shift
 `define THM_MFG_N0W         21      // N0 word of the channel header
+`define THM_MFG_N0M         15:0    // N0 mantissa in the N0 word
+`define THM_MFG_N0E         20:16   // N0 exponent in the N0 word
+`define THM_MFG_N0MW        16      // N0 mantissa
+`define THM_MFG_RECW        64      // entry of the whitened Gram record, Q in [63:32]
+`define THM_MFG_RECCW       32      // one component of a record entry, sign-extended
+`define THM_MFG_RECEW       3       // entry of a record beat
+`define THM_MFG_REC_N0      279:256 // N0~_w in beat 4 of the record
+`define THM_MFG_REC_BEXP    293:288 // s_w in beat 4 of the record
+`define THM_MFG_REC_FLAG    296     // COV_FLAG in beat 4 of the record
 `define THM_MFG_SATW        3       // saturations of one RE
 
 // Demapper
