@@ -578,7 +578,7 @@ module thm_ldl_factor_store #(
   end
 
   wire [LOWS-1:0] f_low_mask = low_mask(s_f_nl);
-  wire [NLMAX-1:0] f_layer_mask = ~(8'hff << s_f_nl);
+  wire [NLMAX-1:0] f_layer_mask = layer_bits(s_f_nl);
 
   // ==========================================================================
   // Own term operand and emin

@@ -33,6 +33,8 @@ module thm_ldl_input (
     output wire [`THM_LAYERW-1:0] m_in_col
 );
 
+  `include "thm_ldl_ops.vh"
+
   localparam NLMAX = 8;
 
   reg                   active_reg;
@@ -56,7 +58,7 @@ module thm_ldl_input (
   wire [           3:0] gram_nl = s_gram_tok[`THM_TK_NL];
   wire [           3:0] nl_now = active_reg ? nl_reg : gram_nl;
   wire [           3:0] nl_last = nl_now - 4'd1;
-  wire [     NLMAX-1:0] layer_mask = ~(8'hff << nl_reg);
+  wire [     NLMAX-1:0] layer_mask = layer_bits(nl_reg);
 
   // ==========================================================================
   // Variance buffer

@@ -217,7 +217,7 @@ module thm_ldl_issue (
   // The own term of a layer can issue once its pivot reciprocal is in. The
   // taken bits clear with the reciprocal valid bits at the hand-off.
   reg [`THM_NL-1:0] own_taken_reg;
-  wire [`THM_NL-1:0] own_want = s_r_valid & ~own_taken_reg & ~(8'hff << s_f_nl);
+  wire [`THM_NL-1:0] own_want = s_r_valid & ~own_taken_reg & layer_bits(s_f_nl);
   reg [2:0] o_row;
   wire o_ready = |own_want;
   wire o_take;

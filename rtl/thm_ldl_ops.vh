@@ -85,6 +85,14 @@
     end
   endfunction
 
+  // layers below nl
+  function [`THM_NL-1:0] layer_bits;
+    input [`THM_NLW-1:0] nl;
+    begin
+      layer_bits = ~({`THM_NL{1'b1}} << nl);
+    end
+  endfunction
+
   // upper triangle with its diagonal, 36 entries in 64
   function [5:0] up_index;
     input [2:0] row;

@@ -39,6 +39,8 @@ module thm_ldl_sched (
     output wire [                `THM_LDL_LANES-1:0] m_lent_free
 );
 
+  `include "thm_ldl_ops.vh"
+
   // ==========================================================================
   // Programs
   // ==========================================================================
@@ -114,7 +116,7 @@ module thm_ldl_sched (
   // ==========================================================================
   // The tail reads q from the factor store, so the q operations of the next
   // task wait until every S of the tail has its result.
-  wire [`THM_NL-1:0] t_layer_mask = ~(8'hff << s_t_nl);
+  wire [`THM_NL-1:0] t_layer_mask = layer_bits(s_t_nl);
   wire               tail_q_done = (s_s_valid & t_layer_mask) == t_layer_mask;
   wire               q_open = s_u_valid & (~s_t_active | tail_q_done);
 
