@@ -97,16 +97,30 @@ module thm_ldl_cov_issue (
     end
   endfunction
 
-  reg [3:0] busy_banks[0:1];
-  integer k;
+  wire [     3:0] engine_banks[0:ENGS-1];
+  wire [     3:0] head_banks  [     0:1];
+  wire [ENGS-1:0] engine_free;
+
+  generate
+    for (e = 0; e < ENGS; e = e + 1) begin : g_banks
+      assign engine_banks[e] = (act_reg[e] & ~group_end[e]) ? rows_banks(row_reg[e]) : 4'b0000;
+      assign engine_free[e]  = (~act_reg[e] | group_end[e]) & ~(|starve_reg);
+    end
+    for (e = 0; e < 2; e = e + 1) begin : g_heads
+      assign head_banks[e] = rows_banks(s_group_row[4*e+:4]);
+    end
+  endgenerate
+
+  // Every loop below runs in full whatever the inputs, so that no reader
+  // takes its index for a latch.
+  reg     [3:0] busy_banks[0:1];
+  integer       k;
 
   always @(*) begin
     busy_banks[0] = 4'b0000;
     busy_banks[1] = 4'b0000;
     for (k = 0; k < ENGS; k = k + 1) begin
-      if (act_reg[k] && !group_end[k]) begin
-        busy_banks[ctx_reg[k]] = busy_banks[ctx_reg[k]] | rows_banks(row_reg[k]);
-      end
+      busy_banks[ctx_reg[k]] = busy_banks[ctx_reg[k]] | engine_banks[k];
     end
   end
 
@@ -118,6 +132,7 @@ module thm_ldl_cov_issue (
   reg                c;
   reg                head_ctx;
   reg                can;
+  integer            engine;
   integer            turn;
 
   always @(*) begin
@@ -126,17 +141,15 @@ module thm_ldl_cov_issue (
     taken     = 2'b00;
     head_ctx  = 1'b0;
     can       = 1'b0;
-    for (k = 0; k < ENGS; k = k + 1) begin
-      if ((!act_reg[k] || group_end[k]) && !(|starve_reg)) begin
-        for (turn = 0; turn < 2; turn = turn + 1) begin
-          head_ctx = (turn == 0) ? s_old : ~s_old;
-          can = s_group_valid[head_ctx] & s_group_ready[head_ctx] & ~taken[head_ctx] &
-              ((rows_banks(s_group_row[4*head_ctx+:4]) & busy_banks[head_ctx]) == 4'b0000);
-          if (!start[k] && can) begin
-            start[k]        = 1'b1;
-            start_ctx[k]    = head_ctx;
-            taken[head_ctx] = 1'b1;
-          end
+    for (engine = 0; engine < ENGS; engine = engine + 1) begin
+      for (turn = 0; turn < 2; turn = turn + 1) begin
+        head_ctx = (turn == 0) ? s_old : ~s_old;
+        can = engine_free[engine] & s_group_valid[head_ctx] & s_group_ready[head_ctx] &
+            ~taken[head_ctx] & ((head_banks[head_ctx] & busy_banks[head_ctx]) == 4'b0000);
+        if (!start[engine] && can) begin
+          start[engine]     = 1'b1;
+          start_ctx[engine] = head_ctx;
+          taken[head_ctx]   = 1'b1;
         end
       end
     end
@@ -210,7 +223,9 @@ module thm_ldl_cov_issue (
   reg     [LANES-1:0] open;
   reg                 found;
   reg     [      1:0] wait_reg;
+  integer             order;
   integer             lane;
+  integer             eng;
 
   always @(*) begin
     lane_l   = {LANES{1'b0}};
@@ -224,35 +239,33 @@ module thm_ldl_cov_issue (
         open[lane] = ~(beat_can[(lane-SHARED)/2] & (((lane - SHARED) % 2 == 0) | pair[(lane-SHARED)/2]));
       end
     end
-    for (turn = 0; turn < 2; turn = turn + 1) begin
-      c     = (turn == 0) ? s_old : ~s_old;
+    for (order = 0; order < 2; order = order + 1) begin
+      c     = (order == 0) ? s_old : ~s_old;
       found = 1'b0;
-      if (s_l_valid[c]) begin
-        for (lane = 0; lane < SHARED; lane = lane + 1) begin
-          if (!found && open[lane] && !lane_l[lane]) begin
-            found          = 1'b1;
-            lane_l[lane]   = 1'b1;
-            lane_ctx[lane] = c;
-          end
+      for (lane = 0; lane < SHARED; lane = lane + 1) begin
+        if (s_l_valid[c] && !found && open[lane] && !lane_l[lane]) begin
+          found          = 1'b1;
+          lane_l[lane]   = 1'b1;
+          lane_ctx[lane] = c;
         end
-        for (lane = LANES - 1; lane >= SHARED; lane = lane - 1) begin
-          if (!found && open[lane] && !lane_l[lane]) begin
-            found          = 1'b1;
-            lane_l[lane]   = 1'b1;
-            lane_ctx[lane] = c;
-          end
-        end
-        for (k = ENGS - 1; k >= 0; k = k - 1) begin
-          if (!found && wait_reg[c] && beat_can[k] && beat_reg[k] != 4'd0 && !steal[k] &&
-              !stolen_reg[k]) begin
-            found                   = 1'b1;
-            steal[k]                = 1'b1;
-            lane_l[SHARED+PAIR*k]   = 1'b1;
-            lane_ctx[SHARED+PAIR*k] = c;
-          end
-        end
-        take[c] = found;
       end
+      for (lane = LANES - 1; lane >= SHARED; lane = lane - 1) begin
+        if (s_l_valid[c] && !found && open[lane] && !lane_l[lane]) begin
+          found          = 1'b1;
+          lane_l[lane]   = 1'b1;
+          lane_ctx[lane] = c;
+        end
+      end
+      for (eng = ENGS - 1; eng >= 0; eng = eng - 1) begin
+        if (s_l_valid[c] && !found && wait_reg[c] && beat_can[eng] && beat_reg[eng] != 4'd0 &&
+            !steal[eng] && !stolen_reg[eng]) begin
+          found                     = 1'b1;
+          steal[eng]                = 1'b1;
+          lane_l[SHARED+PAIR*eng]   = 1'b1;
+          lane_ctx[SHARED+PAIR*eng] = c;
+        end
+      end
+      take[c] = found;
     end
   end
 
