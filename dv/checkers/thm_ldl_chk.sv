@@ -228,6 +228,168 @@ bind thm_ldl thm_ldl_chk #(
 );
 
 // ============================================================================
+// q of the tail
+// ============================================================================
+module thm_ldl_q_chk (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         handoff,
+    input logic                         tail_active,
+    input logic [         `THM_NLW-1:0] tail_nl,
+    input logic [          `THM_NL-1:0] s_valid,
+    input logic [   `THM_LDL_LANES-1:0] lane_issue,
+    input logic [ `THM_LDL_LANES*4-1:0] lane_kind,
+    input logic [ `THM_LDL_LANES*3-1:0] lane_row,
+    input logic [ `THM_LDL_LANES*3-1:0] lane_cidx,
+    input logic [ `THM_LDL_LANES*3-1:0] lane_beat,
+    input logic [   `THM_LDL_LANES-1:0] lane_zero,
+    input logic [   `THM_LDL_LANES-1:0] lane_done,
+    input logic [                  9:0] lane0_tag,
+    input logic [                  9:0] lane1_tag
+);
+
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  localparam logic [3:0] OP_Q = 4'd4;
+  localparam logic [3:0] OP_S = 4'd6;
+  localparam int LANES = `THM_LDL_LANES;
+
+  function automatic logic [4:0] low_index(logic [2:0] row, logic [2:0] col);
+    return 5'(row * (row - 1) / 2) + 5'(col);
+  endfunction
+
+  // Tasks are numbered at the hand-off. A q operation belongs to the task in
+  // the factor context when it issues, and its entry takes that number when
+  // the result lands, which may be after the hand-off.
+  logic [          7:0] factor_task;
+  logic [          7:0] issue_task    [32];
+  logic [          7:0] entry_task    [32];
+  logic [         31:0] entry_written;
+
+  wire  [          7:0] tail_task = factor_task - 8'd1;
+  wire  [`THM_NL-1:0] tail_layers = `THM_NL'((9'd1 << tail_nl) - 9'd1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      factor_task   <= 8'd0;
+      entry_written <= '0;
+    end else begin
+      if (handoff) factor_task <= factor_task + 8'd1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_issue[lane] && lane_kind[4*lane+:4] == OP_Q) begin
+          issue_task[low_index(lane_row[3*lane+:3], lane_cidx[3*lane+:3])] <= factor_task;
+        end
+      end
+      if (lane_done[0] && lane0_tag[9:6] == OP_Q) begin
+        entry_task[low_index(lane0_tag[5:3], lane0_tag[2:0])] <=
+            issue_task[low_index(lane0_tag[5:3], lane0_tag[2:0])];
+        entry_written[low_index(lane0_tag[5:3], lane0_tag[2:0])] <= 1'b1;
+      end
+      if (lane_done[1] && lane1_tag[9:6] == OP_Q) begin
+        entry_task[low_index(lane1_tag[5:3], lane1_tag[2:0])] <=
+            issue_task[low_index(lane1_tag[5:3], lane1_tag[2:0])];
+        entry_written[low_index(lane1_tag[5:3], lane1_tag[2:0])] <= 1'b1;
+      end
+    end
+  end
+
+  // Every beat of S_k reads q of its own task, never one that the younger
+  // task in the factor context has written over (LDL chapter, section 4.4)
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_s
+    wire       s_beat = lane_issue[lane] && lane_kind[4*lane+:4] == OP_S && !lane_zero[lane];
+    wire [2:0] s_row = lane_row[3*lane+:3];
+    wire [4:0] s_entry = low_index(3'(s_row + lane_beat[3*lane+:3] + 3'd1), s_row);
+
+    tail_q_own :
+    assert property (@(posedge clk) disable iff (in_reset)
+        s_beat |-> tail_active && entry_written[s_entry] && entry_task[s_entry] == tail_task)
+    else $error("S_%0d reads q entry %0d of task %0d, the tail is task %0d", $sampled(s_row),
+                $sampled(s_entry), $sampled(entry_task[s_entry]), $sampled(tail_task));
+
+    // The scheduler's wait that keeps the property above whatever the order
+    // of the programs
+    q_after_tail_s :
+    assert property (@(posedge clk) disable iff (in_reset)
+        lane_issue[lane] && lane_kind[4*lane+:4] == OP_Q && tail_active |->
+        (s_valid | ~tail_layers) == '1);
+  end
+
+endmodule
+
+bind thm_ldl thm_ldl_q_chk u_ldl_q_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .handoff    (handoff),
+    .tail_active(t_active_reg),
+    .tail_nl    (t_nl_reg),
+    .s_valid    (s_valid),
+    .lane_issue (lane_issue),
+    .lane_kind  (lane_kind),
+    .lane_row   (lane_row),
+    .lane_cidx  (lane_cidx),
+    .lane_beat  (lane_beat),
+    .lane_zero  (lane_zero),
+    .lane_done  (lane_done),
+    .lane0_tag  (lane0_tag),
+    .lane1_tag  (lane1_tag)
+);
+
+// ============================================================================
+// Wait of q for the tail
+// ============================================================================
+module thm_ldl_sched_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        u_valid,
+    input logic        tail_active,
+    input logic        tail_q_done,
+    input logic        q_open,
+    input logic        v_pending,
+    input logic [ 3:0] v_kind,
+    input logic [ 2:0] v_row,
+    input logic [ 2:0] v_cidx,
+    input logic [31:0] v_valid
+);
+
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  localparam logic [3:0] OP_Q = 4'd4;
+
+  function automatic logic [4:0] low_index(logic [2:0] row, logic [2:0] col);
+    return 5'(row * (row - 1) / 2) + 5'(col);
+  endfunction
+
+  // A q operation whose operand and u are in is kept back only by the wait
+  // for S of the tail. The LDL testbench counts these cycles.
+  wire q_held = !in_reset && u_valid && tail_active && !tail_q_done && !q_open && v_pending &&
+      v_kind == OP_Q && v_valid[low_index(v_row, v_cidx)];
+
+  c_q_held :
+  cover property (@(posedge clk) q_held);
+
+endmodule
+
+bind thm_ldl_sched thm_ldl_sched_chk u_ldl_sched_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .u_valid    (s_u_valid),
+    .tail_active(s_t_active),
+    .tail_q_done(tail_q_done),
+    .q_open     (q_open),
+    .v_pending  (v_pending),
+    .v_kind     (v_kind),
+    .v_row      (v_row),
+    .v_cidx     (v_cidx),
+    .v_valid    (s_v_valid)
+);
+
+// ============================================================================
 // Parameter-set credits
 // ============================================================================
 module thm_ldl_set_chk #(
@@ -497,6 +659,113 @@ bind thm_ldl_cov thm_ldl_cov_chk #(
     .s_done     (s_done),
     .s_tag      (s_tag),
     .s_re       (s_re)
+);
+
+// ============================================================================
+// Covariance banks
+// ============================================================================
+module thm_ldl_cov_bank_chk #(
+    parameter int CTX   = 0,
+    parameter int LANES = 6,
+    parameter int TAGW  = 13,
+    parameter int ENGS  = 2,
+    parameter int BANKS = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [     LANES-1:0] s_done,
+    input logic [TAGW*LANES-1:0] s_tag,
+    input logic                  wb_write,
+    input logic [           3:0] wb_row,
+    input logic [     BANKS-1:0] load_we,
+    input logic [      ENGS-1:0] s_read,
+    input logic [    4*ENGS-1:0] s_read_row,
+    input logic [     BANKS-1:0] bank_init,
+    input logic [     BANKS-1:0] bank_out
+);
+
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  localparam logic [3:0] OP_CT = 4'd11;
+
+  // The write and read ports of a bank are chosen in loops in which a later
+  // claim on the bank silently replaces an earlier one. The program order
+  // must keep every bank to one claim of each kind a cycle.
+  int results [BANKS];
+  int groups  [BANKS];
+  int writes  [BANKS];
+  int reads   [BANKS];
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      results[bank] = 0;
+      groups[bank]  = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (s_done[lane] && s_tag[TAGW*lane+TAGW-1] == 1'(CTX) && s_tag[TAGW*lane+6+:4] == OP_CT &&
+            32'(s_tag[TAGW*lane+3+:2]) == bank) begin
+          results[bank]++;
+        end
+      end
+      for (int engine = 0; engine < ENGS; engine++) begin
+        logic [3:0] row;
+        logic [1:0] offset;
+        row    = s_read_row[4*engine+:4];
+        offset = 2'(bank) - row[1:0];
+        if (s_read[engine] && (offset == 2'd0 || (offset == 2'd1 && row != 4'd15))) begin
+          groups[bank]++;
+        end
+      end
+      writes[bank] = int'(results[bank] != 0) + int'(wb_write && 32'(wb_row[1:0]) == bank) +
+          int'(load_we[bank]);
+      reads[bank] = int'(groups[bank] != 0) + int'(bank_init[bank]) + int'(bank_out[bank]);
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    cov_bank_result :
+    assert property (@(posedge clk) disable iff (in_reset) results[bank] <= 1)
+    else $error("context %0d bank %0d: %0d lane results in one cycle", CTX, bank, $sampled(results[bank]));
+
+    cov_bank_write :
+    assert property (@(posedge clk) disable iff (in_reset) writes[bank] <= 1)
+    else $error("context %0d bank %0d: lane result %0d, write-back %0d and record %0d in one cycle",
+                CTX, bank, $sampled(results[bank] != 0),
+                $sampled(wb_write && 32'(wb_row[1:0]) == bank), $sampled(load_we[bank]));
+
+    cov_bank_group :
+    assert property (@(posedge clk) disable iff (in_reset) groups[bank] <= 1)
+    else $error("context %0d bank %0d: read by %0d groups in one cycle", CTX, bank, $sampled(groups[bank]));
+
+    cov_bank_read :
+    assert property (@(posedge clk) disable iff (in_reset) reads[bank] <= 1)
+    else $error("context %0d bank %0d: group %0d, initial value %0d and output %0d reads in one cycle",
+                CTX, bank, $sampled(groups[bank] != 0), $sampled(bank_init[bank]),
+                $sampled(bank_out[bank]));
+  end
+
+endmodule
+
+bind thm_ldl_cov_ctx thm_ldl_cov_bank_chk #(
+    .CTX  (CTX),
+    .LANES(`THM_LDL_ALLW),
+    .TAGW (`THM_LDL_LTAGW),
+    .ENGS (`THM_LDL_ENGS),
+    .BANKS(`THM_COV_BANKS)
+) u_ldl_cov_bank_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_done    (s_done),
+    .s_tag     (s_tag),
+    .wb_write  (wb_write),
+    .wb_row    (wb_row),
+    .load_we   (load_we),
+    .s_read    (s_read),
+    .s_read_row(s_read_row),
+    .bank_init (bank_init),
+    .bank_out  (bank_out)
 );
 
 // ============================================================================
