@@ -19,7 +19,7 @@ VL_WAIV := rtl/lint.vlt
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err mfg.irc \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
               ldl.pivot_edge ldl.pivot_low ldl.spread20 ldl.weak_layer ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err \
-              ldl.irc_mix \
+              ldl.irc_mix ldl.q_hold \
               sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.weak_layer sub.irc \
               sub.irc_whiten_limits \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
@@ -137,6 +137,8 @@ VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/v
 SET_ARGS_ldl.irc_cov_err     := +STALL=40
 SET_ARGS_ldl.irc_mix         := +STALL=40
 SET_ARGS_ldl.irc_pivot_edge  := +STALL=40
+# The wait of q for the tail must hold a q operation at least once
+SET_ARGS_ldl.q_hold          := +QHOLD
 
 # Unit test under the simulator
 run-sim-%:

@@ -323,7 +323,8 @@ def gen_mfg_irc(args, rng):
 # -----------------------------------------------------------------------------
 
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
-              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20", "weak_layer")
+              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20", "weak_layer",
+              "q_hold")
 
 
 def case_task(case, source, index):
@@ -342,7 +343,40 @@ def case_task(case, source, index):
         return source.next(nl=2 + (index // 3) % 2)
     if case in ("spread20", "weak_layer"):
         return source.next(nl=int(source.rng.integers(2, 9)))
+    if case == "q_hold":
+        nl, feedback = Q_HOLD_KINDS[index]
+        return source.next(nl=nl, feedback=bool(feedback))
     return source.next()
+
+
+def pair_sequence(kinds):
+    """A de Bruijn sequence of order 2, closed, in which every ordered pair
+    of the kinds 0 to kinds - 1 follows once."""
+    sequence = []
+    digits = [0, 0, 0]
+
+    def extend(t, p):
+        if t > 2:
+            if 2 % p == 0:
+                sequence.extend(digits[1:p + 1])
+            return
+        digits[t] = digits[t - p]
+        extend(t + 1, p)
+        for j in range(digits[t - p] + 1, kinds):
+            digits[t] = j
+            extend(t + 1, t)
+
+    extend(1, 1)
+    return sequence + sequence[:1]
+
+
+# (NL, feedback) of the q_hold tasks. A first-pass task of two layers behind
+# one of eight has its q ready while S of the eight layers is still in the
+# lanes, so the first 40 tasks alternate the two. Every ordered pair of NL
+# and pass then follows once, for the timing of each tail against the task
+# behind it.
+Q_HOLD_KINDS = ([(8, (index // 2) % 2) if index % 2 == 0 else (2, 0) for index in range(40)] +
+                [(kind % 8 + 1, kind // 8) for kind in pair_sequence(16)])
 
 
 def case_segment(case, rng):
@@ -670,7 +704,8 @@ def gen_ldl(args, rng):
     tally = SpreadTally("ldl")
     weak_tally = WeakTally("ldl")
     turn = 0
-    for index in range(args.count):
+    count = len(Q_HOLD_KINDS) if args.case == "q_hold" else args.count
+    for index in range(count):
         task = case_task(args.case, source, index)
         nl = task["nl"]
         kind = None

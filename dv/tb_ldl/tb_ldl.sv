@@ -494,6 +494,14 @@ module tb_ldl;
     m_tok_ready <= perf_mode ? 1'b1 : (tok_hold == 0 && $urandom_range(0, 3) != 0);
   end
 
+  // Cycles in which a q operation of the factor task waits only for S of the
+  // tail (checker thm_ldl_sched_chk). +QHOLD fails a run without one.
+  int q_held_cycles = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_sched.u_ldl_sched_chk.q_held) q_held_cycles <= q_held_cycles + 1;
+  end
+
   // --------------------------------------------------------------------------
   // Covariance records and whitening sets
   // --------------------------------------------------------------------------
@@ -1016,6 +1024,11 @@ module tb_ldl;
 
     mul_check();
     if (irc_tokens) cover_report();
+    $display("q operations held for the tail: %0d cycles", q_held_cycles);
+    if ($test$plusargs("QHOLD") && q_held_cycles == 0) begin
+      $error("no q operation was held for the tail");
+      failed++;
+    end
 
     $display("longest wait for a token: %0d cycles after the last Gram entry", token_wait_max);
     if (passed == 0) begin
