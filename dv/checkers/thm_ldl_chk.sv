@@ -272,26 +272,43 @@ module thm_ldl_q_chk (
   wire  [          7:0] tail_task = factor_task - 8'd1;
   wire  [`THM_NL-1:0] tail_layers = `THM_NL'((9'd1 << tail_nl) - 9'd1);
 
+  // The shortest time from an S beat to the write of its q entry by the
+  // task behind, for the LDL testbench to print
+  int   cycle = 0;
+  int   read_cycle [32];
+  logic [          7:0] read_task     [32];
+  logic [         31:0] entry_read;
+  int   overwrite_gap = -1;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       factor_task   <= 8'd0;
       entry_written <= '0;
+      entry_read    <= '0;
     end else begin
       if (handoff) factor_task <= factor_task + 8'd1;
       for (int lane = 0; lane < LANES; lane++) begin
+        logic [4:0] entry;
         if (lane_issue[lane] && lane_kind[4*lane+:4] == OP_Q) begin
           issue_task[low_index(lane_row[3*lane+:3], lane_cidx[3*lane+:3])] <= factor_task;
         end
-      end
-      if (lane_done[0] && lane0_tag[9:6] == OP_Q) begin
-        entry_task[low_index(lane0_tag[5:3], lane0_tag[2:0])] <=
-            issue_task[low_index(lane0_tag[5:3], lane0_tag[2:0])];
-        entry_written[low_index(lane0_tag[5:3], lane0_tag[2:0])] <= 1'b1;
-      end
-      if (lane_done[1] && lane1_tag[9:6] == OP_Q) begin
-        entry_task[low_index(lane1_tag[5:3], lane1_tag[2:0])] <=
-            issue_task[low_index(lane1_tag[5:3], lane1_tag[2:0])];
-        entry_written[low_index(lane1_tag[5:3], lane1_tag[2:0])] <= 1'b1;
+        if (lane_issue[lane] && lane_kind[4*lane+:4] == OP_S && !lane_zero[lane]) begin
+          entry = low_index(3'(lane_row[3*lane+:3] + lane_beat[3*lane+:3] + 3'd1), lane_row[3*lane+:3]);
+          read_task[entry]  <= tail_task;
+          read_cycle[entry] <= cycle;
+          entry_read[entry] <= 1'b1;
+        end
+        if (lane_done[lane] && (lane ? lane1_tag[9:6] : lane0_tag[9:6]) == OP_Q) begin
+          entry = lane ? low_index(lane1_tag[5:3], lane1_tag[2:0]) : low_index(lane0_tag[5:3], lane0_tag[2:0]);
+          entry_task[entry]    <= issue_task[entry];
+          entry_written[entry] <= 1'b1;
+          if (entry_read[entry] && issue_task[entry] == read_task[entry] + 8'd1 &&
+              (overwrite_gap < 0 || cycle - read_cycle[entry] < overwrite_gap)) begin
+            overwrite_gap <= cycle - read_cycle[entry];
+          end
+        end
       end
     end
   end

@@ -1025,6 +1025,10 @@ module tb_ldl;
     mul_check();
     if (irc_tokens) cover_report();
     $display("q operations held for the tail: %0d cycles", q_held_cycles);
+    if (dut.u_ldl_q_chk.overwrite_gap >= 0) begin
+      $display("shortest time from an S beat to the write of its q entry by the task behind: %0d cycles",
+               dut.u_ldl_q_chk.overwrite_gap);
+    end
     if ($test$plusargs("QHOLD") && q_held_cycles == 0) begin
       $error("no q operation was held for the tail");
       failed++;
