@@ -440,7 +440,8 @@ The module files are listed in the table below.
    ========================  =============================================================
 
 The operation codes, lane modes, reciprocal request kinds, triangle index
-maps and the covariance bank map are shared through ``thm_ldl_ops.vh``. The
+maps, the mask of the layers below NL (``layer_bits``) and the covariance
+bank map are shared through ``thm_ldl_ops.vh``. The
 saturation and range functions of a lane result are shared by
 ``thm_ldl_retire``, ``thm_ldl_cov_retire`` and ``thm_ldl_factor_store``
 through ``thm_ldl_sat.vh``, and the 18-bit saturation of a word half by
@@ -617,6 +618,24 @@ the tail's S operations, and the wait does not lengthen the interval
 (section 5.3). The next task's Gram entries are accepted from the cycle
 after the hand-off.
 
+In the present order of the programs the wait guards against a change of
+that order rather than a hazard of the schedule, because every S beat reads
+its q entry long before the next task can write the same entry. S_0 takes a
+lane in the cycle after the hand-off, when no operation of the next task
+can be ready yet, and reads row 1 of q. The next task writes q_10 no
+earlier than 23 cycles after the hand-off, since its three Gram entries,
+d_0, the reciprocal, l_10 and the q operation follow one another. Each
+further row of q waits for one more pivot of the next task, while the S
+operations of the tail issue in order of k from the hand-off and yield
+lanes only to the factor and inverse programs. The shortest time from an S
+beat to the write of its entry by the next task is at least 23 cycles in
+every LDL set, with and without the wait, and 23 cycles in ``q_hold``, which
+holds every ordered pair of NL and pass (``make run-sim-ldl.q_hold``,
+section 6).
+The wait holds a q operation only where a first-pass task of two layers
+follows a task of eight, whose last S results are still in the lanes when
+q_10 is ready, and then for about three cycles.
+
 4.5 Parameter sets and token
 ----------------------------
 
@@ -699,6 +718,15 @@ entry (i, j) in bank i mod 4 at the row base of the table below plus j.
 A bank uses 40 of its 128 words. The depth of 128 makes each bank one
 128x64 register file of the PDK, which costs less than 40 words in flops.
 The bank map is ``cov_bank_addr`` of ``thm_ldl_ops.vh``.
+
+A bank takes one write and one read a cycle. A lane result takes the write
+port first, and the write-back of an l row (section 4.9) waits for a cycle
+without one on its bank. A group takes the read port first, and an initial
+value and then an L word (section 4.10) wait for a cycle that the groups
+leave. The other claims are kept apart by the program order alone: two lane
+results, the record and any other write, and the groups of the two engines
+never meet on one bank. A second claim of this kind would replace the first
+without a trace, so the checker asserts their absence (section 6).
 
 A record is 9 beats of 512 bits. Word n of the 144 words holds entry n of
 R's upper triangle in row-major order, (0,0), (0,1) to (0,15), (1,1) to
@@ -1007,6 +1035,13 @@ release of whitening sets, and keeps each parameter set up to 640 cycles
 after its token. The cover points of these sets are listed in the
 verification chapter, section 3.1.
 
+The ``q_hold`` set (plusarg ``+QHOLD``) shows the wait of q for the tail
+at work (section 4.4). The testbench counts the cycles in which a q
+operation whose operand and u are in is kept back only by that wait, prints
+the count and the shortest time from an S beat to the write of its q entry
+by the next task, and with ``+QHOLD`` fails a run whose count is zero. At
+seed 1 the count is 66 cycles and the shortest time 23 cycles.
+
 The runs of the unit are listed in the table below. The vector sets are
 described in the verification chapter, section 3.1.
 
@@ -1048,8 +1083,10 @@ listed in the table below. The three ``a_set`` assertions are bound to
 ``thm_ldl_pset``, those from ``cov_stable`` to ``cov_pivot_flagged`` and the
 four ``wset`` assertions of the whitening-set proof to ``thm_ldl_cov``,
 ``cov_l_bound``, ``cov_older_first`` and ``cov_beat_held`` to
-``thm_ldl_cov_issue``, and the two ``cov_err`` assertions to
-``thm_ldl_errq``.
+``thm_ldl_cov_issue``, the two ``cov_err`` assertions to
+``thm_ldl_errq``, the four ``cov_bank`` assertions to each
+``thm_ldl_cov_ctx``, and ``tail_q_own`` and ``q_after_tail_s`` to
+``thm_ldl``.
 
 .. table:: Assertions
 
@@ -1069,6 +1106,9 @@ four ``wset`` assertions of the whitening-set proof to ``thm_ldl_cov``,
    ``flagged_silent``        a flagged token carries zero SINR terms
    ``late_q_lane0/1``        a q entry landing after the hand-off fills a missing entry of
                              the tail
+   ``tail_q_own``            every S beat reads a q entry last written by the task in the
+                             tail, never one written over by the next task
+   ``q_after_tail_s``        no q operation issues while the tail has an S_k unwritten
    ``a_set_credit_range``    the free sets never exceed SETS
    ``a_set_acquire_credit``  a set is taken only when one is free
    ``a_set_pfree_room``      a release never raises the free sets above SETS
@@ -1095,7 +1135,49 @@ four ``wset`` assertions of the whitening-set proof to ``thm_ldl_cov``,
    ``wset_whole``            every word of a set is written before word 136
    ``wset_credit``           free sets, sets being written and sets that array B holds add
                              up to two
+   ``cov_bank_result``       at most one lane result is written into a bank in a cycle
+   ``cov_bank_write``        at most one of a lane result, the write-back of an l row and
+                             the record writes a bank in a cycle
+   ``cov_bank_group``        at most one engine's group reads a bank in a cycle
+   ``cov_bank_read``         at most one of a group, an initial value and an L word reads a
+                             bank in a cycle
    ========================  ===============================================================
+
+Each assertion added with the bank and q checks was shown to fail on a copy
+of the RTL with the fault of the table below. No copy is part of the
+product. The failure count is the number of failing checks of the assertion
+in the run.
+
+.. table:: Planted faults of the bank and q assertions
+
+   ====================  ========================================================  ========================  ======================
+   Assertion             Fault in the copy                                         Run                       Failures
+   ====================  ========================================================  ========================  ======================
+   ``cov_bank_group``    ``thm_ldl_cov_issue``: ``~taken[head_ctx]`` left out of   ``make run-sim-ldl.irc``  5,751, and 731 of
+                         ``can``, so both engines start one head                                             ``cov_bank_result``
+   ``cov_bank_result``   ``thm_ldl_cov_issue``: ``group_row = row_reg[EG]``, both  ``make run-sim-ldl.irc``  28
+                         lanes of a group tagged with its first row
+   ``cov_bank_write``    ``thm_ldl_cov_ctx``: ``m_free`` with ``run`` in place of  ``make run-sim-ldl.irc``  273
+                         ``tail``, a record loads into a running context
+   ``cov_bank_read``     ``thm_ldl_cov_ctx``: ``~bank_group[bank]`` left out of    ``make run-sim-ldl.irc``  900
+                         ``bank_init``
+   ``cov_bank_read``     ``thm_ldl_cov_ctx``: ``~bank_group[bank]`` left out of    ``make run-sim-ldl.irc``  720
+                         ``bank_out``
+   ``q_after_tail_s``    ``thm_ldl_sched``: ``q_open = s_u_valid``, the wait of    ``make                    22, and the count of
+                         q for the tail removed                                    run-sim-ldl.q_hold``      held q operations is 0
+   ``tail_q_own``        two lines: ``thm_ldl_tprog`` issues S in reverse layer    ``make                    100
+                         order and ``thm_ldl_tail_store`` sets every valid bit of  run-sim-ldl.q_hold``
+                         q at the hand-off, so S_6 reads q_76 before it lands
+   ====================  ========================================================  ========================  ======================
+
+On the copy without the wait ``q_after_tail_s`` also fails on
+``pivot_edge`` and ``weak_layer``, and ``tail_q_own`` passes on every LDL
+set, for the reason given in section 4.4. No one-line fault that leaves the
+order of the programs as it is was found to make ``tail_q_own`` fail. The
+wait of the write-back for a lane result on its bank never bound in the
+runs: a copy without it passes ``irc``, ``irc_mix``, ``irc_pivot_edge``,
+``irc_cov_err`` and ``run-interval-ldl-irc``, so that wait is not shown to
+be needed.
 
 The proof ``thm_pset`` of ``make formal`` takes the LDL unit with array B,
 four sets and the datapath cut away, and shows that no set is written while

@@ -499,6 +499,8 @@ named.
                                    beat, ERR in the Solve token, IRC tokens (section 2.8)
    ldl     irc_mix                 tasks without IRC, IRC tasks and records of ``irc_pivot_edge``
                                    in a random order, IRC tokens, bursts of backpressure
+   ldl     q_hold                  the wait of q for the tail (LDL chapter, section 4.4), every
+                                   ordered pair of NL and pass
    sub     random                  LDL sets of both passes and one task in ten with an arbitrary
                                    set (saturation of every step, bias shifts up to 63)
    sub     single_layer            NL = 1
@@ -579,6 +581,14 @@ Every task whose exponent exceeds 6 before the limit is flagged and
 writes a zero parameter set, so the limit never shows at the outputs of
 the LDL unit, and these tasks check only that such a layer flags its
 task.
+
+The ``q_hold`` set holds 297 tasks whatever the count given to the
+generator. Its first 40 tasks alternate a task of eight layers, first-pass and
+feedback in turn, with a first-pass task of two layers, whose q_10 is ready
+while S of the task before is still in the lanes. A de Bruijn sequence
+follows, in which every ordered pair of the 16 kinds of task (NL of 1 to 8,
+either pass) occurs once. The set runs with ``+QHOLD``, and the LDL
+testbench then fails unless the wait held a q operation at least once.
 
 The segment buffer, packer, DMA and RAM wrapper testbenches make their own
 traffic and need no vector set. The DMA testbench's case ``w_rate`` writes
