@@ -114,13 +114,13 @@ module thm_ldl_cov_issue (
   // Every loop below runs in full whatever the inputs, so that no reader
   // takes its index for a latch.
   reg     [3:0] busy_banks[0:1];
-  integer       k;
+  integer       engine;
 
   always @(*) begin
     busy_banks[0] = 4'b0000;
     busy_banks[1] = 4'b0000;
-    for (k = 0; k < ENGS; k = k + 1) begin
-      busy_banks[ctx_reg[k]] = busy_banks[ctx_reg[k]] | engine_banks[k];
+    for (engine = 0; engine < ENGS; engine = engine + 1) begin
+      busy_banks[ctx_reg[engine]] = busy_banks[ctx_reg[engine]] | engine_banks[engine];
     end
   end
 
@@ -132,7 +132,7 @@ module thm_ldl_cov_issue (
   reg                c;
   reg                head_ctx;
   reg                can;
-  integer            engine;
+  integer            k;
   integer            turn;
 
   always @(*) begin
@@ -141,15 +141,15 @@ module thm_ldl_cov_issue (
     taken     = 2'b00;
     head_ctx  = 1'b0;
     can       = 1'b0;
-    for (engine = 0; engine < ENGS; engine = engine + 1) begin
+    for (k = 0; k < ENGS; k = k + 1) begin
       for (turn = 0; turn < 2; turn = turn + 1) begin
         head_ctx = (turn == 0) ? s_old : ~s_old;
-        can = engine_free[engine] & s_group_valid[head_ctx] & s_group_ready[head_ctx] &
+        can = engine_free[k] & s_group_valid[head_ctx] & s_group_ready[head_ctx] &
             ~taken[head_ctx] & ((head_banks[head_ctx] & busy_banks[head_ctx]) == 4'b0000);
-        if (!start[engine] && can) begin
-          start[engine]     = 1'b1;
-          start_ctx[engine] = head_ctx;
-          taken[head_ctx]   = 1'b1;
+        if (!start[k] && can) begin
+          start[k]        = 1'b1;
+          start_ctx[k]    = head_ctx;
+          taken[head_ctx] = 1'b1;
         end
       end
     end
