@@ -321,6 +321,7 @@ module tb_ldl;
   int          token_wait_max = 0;
   int          tok_hold = 0;
   int          wfree_hold = 0;
+  int          q_held_cycles = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -492,14 +493,6 @@ module tb_ldl;
   // token backpressure
   always @(posedge clk) begin
     m_tok_ready <= perf_mode ? 1'b1 : (tok_hold == 0 && $urandom_range(0, 3) != 0);
-  end
-
-  // Cycles in which a q operation of the factor task waits only for S of the
-  // tail (checker thm_ldl_sched_chk). +QHOLD fails a run without one.
-  int q_held_cycles = 0;
-
-  always @(posedge clk) begin
-    if (dut.u_sched.u_ldl_sched_chk.q_held) q_held_cycles <= q_held_cycles + 1;
   end
 
   // --------------------------------------------------------------------------
@@ -1044,6 +1037,14 @@ module tb_ldl;
       $error("LDL unit test failed");
     end
     $finish;
+  end
+
+  // Cycles in which a q operation of the factor task waits only for S of the
+  // tail (checker thm_ldl_sched_chk). +QHOLD fails a run without one. The
+  // process stands last, so that the random streams of the processes above
+  // stay as they were.
+  always @(posedge clk) begin
+    if (dut.u_sched.u_ldl_sched_chk.q_held) q_held_cycles <= q_held_cycles + 1;
   end
 
 endmodule
