@@ -1153,15 +1153,15 @@ in the run.
    ====================  ========================================================  ========================  ======================
    Assertion             Fault in the copy                                         Run                       Failures
    ====================  ========================================================  ========================  ======================
-   ``cov_bank_group``    ``thm_ldl_cov_issue``: ``~taken[head_ctx]`` left out of   ``make run-sim-ldl.irc``  5,751, and 731 of
+   ``cov_bank_group``    ``thm_ldl_cov_issue``: ``~taken[head_ctx]`` left out of   ``make run-sim-ldl.irc``  5,738, and 720 of
                          ``can``, so both engines start one head                                             ``cov_bank_result``
    ``cov_bank_result``   ``thm_ldl_cov_issue``: ``group_row = row_reg[EG]``, both  ``make run-sim-ldl.irc``  28
                          lanes of a group tagged with its first row
-   ``cov_bank_write``    ``thm_ldl_cov_ctx``: ``m_free`` with ``run`` in place of  ``make run-sim-ldl.irc``  273
+   ``cov_bank_write``    ``thm_ldl_cov_ctx``: ``m_free`` with ``run`` in place of  ``make run-sim-ldl.irc``  264
                          ``tail``, a record loads into a running context
-   ``cov_bank_read``     ``thm_ldl_cov_ctx``: ``~bank_group[bank]`` left out of    ``make run-sim-ldl.irc``  900
+   ``cov_bank_read``     ``thm_ldl_cov_ctx``: ``~bank_group[bank]`` left out of    ``make run-sim-ldl.irc``  907
                          ``bank_init``
-   ``cov_bank_read``     ``thm_ldl_cov_ctx``: ``~bank_group[bank]`` left out of    ``make run-sim-ldl.irc``  720
+   ``cov_bank_read``     ``thm_ldl_cov_ctx``: ``~bank_group[bank]`` left out of    ``make run-sim-ldl.irc``  725
                          ``bank_out``
    ``q_after_tail_s``    ``thm_ldl_sched``: ``q_open = s_u_valid``, the wait of    ``make                    22, and the count of
                          q for the tail removed                                    run-sim-ldl.q_hold``      held q operations is 0
