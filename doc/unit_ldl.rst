@@ -441,8 +441,8 @@ The module files are listed in the table below.
 
 The operation codes, lane modes, reciprocal request kinds, triangle index
 maps, the mask of the layers below NL (``layer_bits``) and the covariance
-bank map are shared through ``thm_ldl_ops.vh``. The
-saturation and range functions of a lane result are shared by
+bank map are shared through ``thm_ldl_ops.vh``. The saturation and range
+functions of a lane result are shared by
 ``thm_ldl_retire``, ``thm_ldl_cov_retire`` and ``thm_ldl_factor_store``
 through ``thm_ldl_sat.vh``, and the 18-bit saturation of a word half by
 ``thm_ldl_writer`` and ``thm_ldl_cov_words`` through ``thm_ldl_sat18.vh``.
@@ -622,19 +622,19 @@ In the present order of the programs the wait guards against a change of
 that order rather than a hazard of the schedule, because every S beat reads
 its q entry long before the next task can write the same entry. S_0 takes a
 lane in the cycle after the hand-off, when no operation of the next task
-can be ready yet, and reads row 1 of q. The next task writes q_10 no
-earlier than 23 cycles after the hand-off, since its three Gram entries,
-d_0, the reciprocal, l_10 and the q operation follow one another. Each
-further row of q waits for one more pivot of the next task, while the S
-operations of the tail issue in order of k from the hand-off and yield
-lanes only to the factor and inverse programs. The shortest time from an S
-beat to the write of its entry by the next task is at least 23 cycles in
-every LDL set, with and without the wait, and 23 cycles in ``q_hold``, which
-holds every ordered pair of NL and pass (``make run-sim-ldl.q_hold``,
-section 6).
-The wait holds a q operation only where a first-pass task of two layers
-follows a task of eight, whose last S results are still in the lanes when
-q_10 is ready, and then for about three cycles.
+can be ready yet, and its first beat reads q_10 in that cycle. The next
+task writes q_10 no earlier than 23 cycles after the hand-off, since its
+three Gram entries, d_0, the reciprocal, l_10 and the q operation follow
+one another. Each further row of q waits for one more pivot of the next
+task, while the S operations of the tail issue in order of k from the
+hand-off and yield lanes only to the factor and inverse programs. The
+shortest time from an S beat to the write of its entry by the next task is
+at least 23 cycles in every LDL set that forms q, with and without the
+wait, and 23 cycles in ``q_hold``, which holds every ordered pair of NL and
+pass (``make run-sim-ldl.q_hold``, section 6). The wait holds a q operation
+only where a first-pass task of two layers follows a task of eight, whose
+last S results are still in the lanes when q_10 is ready, and then for
+about three cycles.
 
 4.5 Parameter sets and token
 ----------------------------

@@ -583,9 +583,9 @@ the LDL unit, and these tasks check only that such a layer flags its
 task.
 
 The ``q_hold`` set holds 297 tasks whatever the count given to the
-generator. Its first 40 tasks alternate a task of eight layers, first-pass and
-feedback in turn, with a first-pass task of two layers, whose q_10 is ready
-while S of the task before is still in the lanes. A de Bruijn sequence
+generator. Its first 40 tasks alternate a task of eight layers, first-pass
+and feedback in turn, with a first-pass task of two layers, whose q_10 is
+ready while S of the task before is still in the lanes. A de Bruijn sequence
 follows, in which every ordered pair of the 16 kinds of task (NL of 1 to 8,
 either pass) occurs once. The set runs with ``+QHOLD``, and the LDL
 testbench then fails unless the wait held a q operation at least once.
