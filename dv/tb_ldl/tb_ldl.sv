@@ -321,6 +321,7 @@ module tb_ldl;
   int          token_wait_max = 0;
   int          tok_hold = 0;
   int          wfree_hold = 0;
+  int          q_held_cycles = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -1016,6 +1017,15 @@ module tb_ldl;
 
     mul_check();
     if (irc_tokens) cover_report();
+    $display("q operations held for the tail: %0d cycles", q_held_cycles);
+    if (dut.u_ldl_q_chk.overwrite_gap >= 0) begin
+      $display("shortest time from an S beat to the write of its q entry by the task behind: %0d cycles",
+               dut.u_ldl_q_chk.overwrite_gap);
+    end
+    if ($test$plusargs("QHOLD") && q_held_cycles == 0) begin
+      $error("no q operation was held for the tail");
+      failed++;
+    end
 
     $display("longest wait for a token: %0d cycles after the last Gram entry", token_wait_max);
     if (passed == 0) begin
@@ -1027,6 +1037,14 @@ module tb_ldl;
       $error("LDL unit test failed");
     end
     $finish;
+  end
+
+  // Cycles in which a q operation of the factor task waits only for S of the
+  // tail (checker thm_ldl_sched_chk). +QHOLD fails a run without one. The
+  // process stands last, so that the random streams of the processes above
+  // stay as they were.
+  always @(posedge clk) begin
+    if (dut.u_sched.u_ldl_sched_chk.q_held) q_held_cycles <= q_held_cycles + 1;
   end
 
 endmodule
