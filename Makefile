@@ -385,14 +385,26 @@ coverage: vectors
 # ----------------------------------------------------------------------------
 ACC_JOBS ?= 0
 
+# Largest condition number of R for which the specification claims the IRC
+# targets (arithmetic chapter, section 10.7)
+IRC_CONDITION_MAX := 20000
+
 # The requirements' runs without and with IRC, then a per-layer gain spread
 # of 20 dB, alone and with the priors of one layer at a time saturated at
-# the low-beta point and at 25 dB
+# the low-beta point and at 25 dB. The IRC runs at H rms 2^13 take 8 and 2
+# layers (8 clip y) and, with interferers at 25 dB, fail on any Whiten
+# saturation inside the stated range of R.
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
 	$(PYTHON) dv/model/accuracy.py --channels 2000 --spread 20 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 1000 --spread 20 --seed 1 --jobs $(ACC_JOBS) --irc
+	$(PYTHON) dv/model/accuracy.py --channels 2000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX)
+	$(PYTHON) dv/model/accuracy.py --channels 2000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 --layers 2 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX)
+	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 --inr 25 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX) --saturation-only
 	@status=0; \
 	for snr in 5 25; do \
 	  for qm in 2 4 6 8; do \

@@ -53,11 +53,11 @@ def ldl_batch(tt_re, tt_im, n0t, variance=None, cov_flag=None):
                                      cov_flag[channel])
         for name, value in result["pset"].items():
             fields[name][channel] = value
-        mantissa[channel] = result["sinrm"]
-        exponent[channel] = result["sinre"]
+        mantissa[channel] = result["sinrm"][:NL]
+        exponent[channel] = result["sinre"][:NL]
         flag[channel] = result["flag"]
         if not result["flag"]:
-            beta[channel] = np.asarray(result["beta"]) / 2.0 ** ldl.BETA_FRAC
+            beta[channel] = np.asarray(result["beta"][:NL]) / 2.0 ** ldl.BETA_FRAC
     return fields, mantissa, exponent, flag, beta
 
 
@@ -215,12 +215,19 @@ def first_pass(totals, count, args, tt_re, tt_im, n0t, b_re, b_im, h_q, y_q, n0,
            llr_fixed, llr_double)
 
 
+def set_layers(count):
+    global NL
+    NL = count
+
+
 def run_batch_irc(seed, count, args):
+    set_layers(args.layers)
     irc.LR_FRAC = args.lr_frac
     irc.V_GUARD = args.v_guard
     irc.COLUMN_PEAK = args.column_peak
     arrays.L_FRAC = args.l_frac
     arrays.V_GUARD = args.solve_guard
+    stimulus.H_RMS = 2.0 ** args.h_rms
     rng = np.random.default_rng(seed)
     totals = {}
     qm = args.qm
@@ -240,9 +247,10 @@ def run_batch_irc(seed, count, args):
     interference = (rng.standard_normal((count, nre, args.interferers)) +
                     1j * rng.standard_normal((count, nre, args.interferers))) / np.sqrt(2)
     noise = (rng.standard_normal((count, nre, 16)) + 1j * rng.standard_normal((count, nre, 16))) * np.sqrt(n0 / 2)
-    y_re, y_im = stimulus.quantize(symbols @ np.swapaxes(h_q, -1, -2) + interference @ np.swapaxes(g, -1, -2) +
-                                   noise)
+    y = symbols @ np.swapaxes(h_q, -1, -2) + interference @ np.swapaxes(g, -1, -2) + noise
+    y_re, y_im = stimulus.quantize(y)
     y_q = y_re + 1j * y_im
+    clipped = int(np.sum(np.abs(np.real(y)) > stimulus.SAMPLE_MAX) + np.sum(np.abs(np.imag(y)) > stimulus.SAMPLE_MAX))
 
     # first pass, fixed point
     front = irc.first_pass(h_re, h_im, r_re, r_im, r_exp, y_re, y_im)
@@ -262,6 +270,11 @@ def run_batch_irc(seed, count, args):
     entry["cov_flagged"] = int(cov_flag.sum())
     entry["x_saturated"] = int(white["xsat"].sum())
     entry["condition"] = [np.linalg.cond(r_q)]
+    entry["segment_saturations"] = [white["xsat"]]
+    entry["peak_columns"] = [np.bincount(np.maximum(np.abs(h_re), np.abs(h_im)).max(axis=-2).ravel() >> 14,
+                                         minlength=3)[:3]]
+    entry["y_clipped"] = clipped
+    entry["y_count"] = int(2 * y.size)
 
     # feedback pass from the stored record, fixed point
     prior_bytes, prior_used = decoder_priors(rng, bits, args.prior_sigma)
@@ -318,27 +331,36 @@ def merge(totals, part):
 # Report
 # -----------------------------------------------------------------------------
 
-def report(totals):
+def report(totals, condition_limit=None, judged=True):
+    """Prints every figure against its target and returns the count of
+    misses. With judged False the accuracy figures are printed as info and
+    only the Whiten saturations can fail."""
     failures = 0
+
+    def verdict_of(met):
+        nonlocal failures
+        if not judged:
+            return "info"
+        failures += not met
+        return "pass" if met else "FAIL"
+
     print("%-9s %-9s %-8s %s" % ("pass", "figure", "result", "per layer (fixed minus double, dB)"))
     for name, entry in totals.items():
         for kind in ("measured", "reported"):
             fixed = np.concatenate(entry[kind + "_fixed"])
             double = np.concatenate(entry[kind + "_double"])
             if not np.all(np.isfinite(fixed)):
-                print("%-9s %-9s FAIL     %d non-finite fixed-point values" % (name, kind, int((~np.isfinite(fixed)).sum())))
-                failures += 1
+                print("%-9s %-9s %-8s %d non-finite fixed-point values" % (
+                    name, kind, verdict_of(False), int((~np.isfinite(fixed)).sum())))
                 continue
             difference = fixed.mean(axis=0) - double.mean(axis=0)
             worst = float(np.max(np.abs(difference)))
-            verdict = "pass" if worst <= SINR_TARGET_DB else "FAIL"
-            failures += verdict == "FAIL"
+            verdict = verdict_of(worst <= SINR_TARGET_DB)
             print("%-9s %-9s %-8s max %.4f dB (target %.2f), double mean %.2f dB: %s" % (
                 name, kind, verdict, worst, SINR_TARGET_DB, double.mean(),
                 " ".join("%+.4f" % value for value in difference)))
         fraction = entry["flipped"] / max(entry["strong"], 1)
-        verdict = "pass" if fraction <= FLIP_TARGET and entry["strong"] > 0 else "FAIL"
-        failures += verdict == "FAIL"
+        verdict = verdict_of(fraction <= FLIP_TARGET and entry["strong"] > 0)
         print("%-9s %-9s %-8s %.5f %% (%d) of %d LLRs above %.0f changed sign (target %.3f %%), "
               "%d flagged segments, %d clamped layers" % (
                   name, "signs", verdict, 100 * fraction, entry["flipped"], entry["strong"], FLIP_MAGNITUDE,
@@ -346,11 +368,30 @@ def report(totals):
         print("%-9s %-9s info     LLR error against 4 x double max-log where unsaturated: rms %.2f, max %.1f LSB" % (
             name, "llr", np.sqrt(entry["llr_error_sq"] / max(entry["llr_count"], 1)), entry["llr_error_max"]))
         if "condition" in entry:
-            condition = np.concatenate(entry["condition"])
-            print("%-9s %-9s info     %d covariance flags, %d Whiten saturations, condition number of R "
-                  "%.0f to %.0f (median %.0f)" % (name, "whiten", entry["cov_flagged"], entry["x_saturated"],
-                                                  condition.min(), condition.max(), np.median(condition)))
+            failures += report_whiten(name, entry, condition_limit)
     return failures
+
+
+def report_whiten(name, entry, condition_limit):
+    condition = np.concatenate(entry["condition"])
+    saturations = np.concatenate(entry["segment_saturations"])
+    columns = np.sum(entry["peak_columns"], axis=0)
+    print("%-9s %-9s info     %d covariance flags, %d Whiten saturations in %d segments, condition number of R "
+          "%.0f to %.0f (median %.0f)" % (name, "whiten", entry["cov_flagged"], entry["x_saturated"],
+                                          int(np.count_nonzero(saturations)), condition.min(), condition.max(),
+                                          np.median(condition)))
+    print("%-9s %-9s info     columns of H by peak: %d below 2^14, %d from 2^14, %d at 2^15; %d of %d y "
+          "components clipped" % (name, "channel", columns[0], columns[1], columns[2], entry["y_clipped"],
+                                  entry["y_count"]))
+    if condition_limit is None:
+        return 0
+    inside = condition <= condition_limit
+    hit = int(np.count_nonzero(saturations[inside]))
+    verdict = "pass" if hit == 0 and np.any(inside) else "FAIL"
+    print("%-9s %-9s %-8s %d of %d segments with a condition number of R up to %.0f saturate in Whiten "
+          "(target 0), %d segments above it" % (name, "whiten", verdict, hit, int(inside.sum()), condition_limit,
+                                               int((~inside).sum())))
+    return verdict == "FAIL"
 
 
 def layer_figures(entry, layer):
@@ -462,6 +503,15 @@ def main():
     parser.add_argument("--column-peak", type=int, default=irc.COLUMN_PEAK,
                         help="bit that Whiten's column exponents bring the peak of H to, 0 for none, "
                              "for the error budget only")
+    parser.add_argument("--h-rms", type=float, default=np.log2(stimulus.H_RMS),
+                        help="rms of the components of H as a power of two, in LSB; N0 and the interferers follow")
+    parser.add_argument("--layers", type=int, default=NL, choices=range(1, 9), metavar="1..8",
+                        help="layers in IRC mode")
+    parser.add_argument("--no-whiten-saturation", type=float, metavar="CONDITION",
+                        help="in IRC mode, fail on any Whiten saturation in a segment whose condition number of R "
+                             "is at most CONDITION")
+    parser.add_argument("--saturation-only", action="store_true",
+                        help="judge the run on --no-whiten-saturation alone, the accuracy figures for information")
     parser.add_argument("--l-frac", type=int, default=arrays.L_FRAC,
                         help="fraction bits of L in array B, for the error budget only")
     parser.add_argument("--solve-guard", type=int, default=arrays.V_GUARD,
@@ -474,7 +524,16 @@ def main():
         parser.error("--res must be a multiple of 12 from 12 to 144")
     if args.saturated and args.irc:
         parser.error("--saturated runs without --irc")
+    if args.h_rms != np.log2(stimulus.H_RMS) and not args.irc:
+        parser.error("--h-rms is taken in IRC mode only")
+    if args.saturation_only and args.no_whiten_saturation is None:
+        parser.error("--saturation-only needs --no-whiten-saturation")
+    if args.layers != NL and not args.irc:
+        parser.error("--layers is taken in IRC mode only")
+    if args.no_whiten_saturation is not None and not args.irc:
+        parser.error("--no-whiten-saturation needs --irc")
 
+    set_layers(args.layers)
     start = time.time()
     sizes = [min(args.batch, args.channels - first) for first in range(0, args.channels, args.batch)]
     if args.saturated:
@@ -497,15 +556,16 @@ def main():
     for part in parts:
         merge(totals, part)
     print("%d channels of 16 x %d%s, %d-QAM, %.1f dB SNR, gain spread %.1f dB, %d REs each, prior sigma %.2f, "
-          "floor %d, seed %d" % (args.channels, NL, " for each layer with saturated priors" if args.saturated else "",
-                                 1 << args.qm, args.snr, args.spread, args.res, args.prior_sigma, args.floor,
-                                 args.seed))
+          "floor %d, H at rms 2^%g, seed %d" % (args.channels, NL,
+                                               " for each layer with saturated priors" if args.saturated else "",
+                                               1 << args.qm, args.snr, args.spread, args.res, args.prior_sigma,
+                                               args.floor, args.h_rms, args.seed))
     print("array B: L fraction bits %d, scaling guard bits %d" % (args.l_frac, args.solve_guard))
     if args.irc:
         print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference, "
               "L_R fraction bits %d, guard bits %d, column peak %d" % (args.interferers, args.inr, args.lr_frac,
                                                                 args.v_guard, args.column_peak))
-    failures = report_saturated(totals) if args.saturated else report(totals)
+    failures = report_saturated(totals) if args.saturated else report(totals, args.no_whiten_saturation, not args.saturation_only)
     print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
     return 1 if failures else 0
 
