@@ -23,6 +23,7 @@ import irc
 import ldl
 import softbits
 import stimulus
+from fixedpoint import msb
 
 SINR_TARGET_DB = 0.1
 FLIP_TARGET = 0.001
@@ -271,8 +272,8 @@ def run_batch_irc(seed, count, args):
     entry["x_saturated"] = int(white["xsat"].sum())
     entry["condition"] = [np.linalg.cond(r_q)]
     entry["segment_saturations"] = [white["xsat"]]
-    entry["peak_columns"] = [np.bincount(np.maximum(np.abs(h_re), np.abs(h_im)).max(axis=-2).ravel() >> 14,
-                                         minlength=3)[:3]]
+    peak_bits = msb(np.maximum(np.maximum(np.abs(h_re), np.abs(h_im)).max(axis=-2), 1))
+    entry["peak_columns"] = [np.bincount(np.maximum(peak_bits.ravel() - 11, 0), minlength=5)]
     entry["y_clipped"] = clipped
     entry["y_count"] = int(2 * y.size)
 
@@ -380,9 +381,9 @@ def report_whiten(name, entry, condition_limit):
           "%.0f to %.0f (median %.0f)" % (name, "whiten", entry["cov_flagged"], entry["x_saturated"],
                                           int(np.count_nonzero(saturations)), condition.min(), condition.max(),
                                           np.median(condition)))
-    print("%-9s %-9s info     columns of H by peak: %d below 2^14, %d from 2^14, %d at 2^15; %d of %d y "
-          "components clipped" % (name, "channel", columns[0], columns[1], columns[2], entry["y_clipped"],
-                                  entry["y_count"]))
+    print("%-9s %-9s info     columns of H by the bit of their peak: %d at 11 or below, %d at 12, %d at 13, "
+          "%d at 14, %d at 15; %d of %d y components clipped" % (name, "channel", *columns, entry["y_clipped"],
+                                                                 entry["y_count"]))
     if condition_limit is None:
         return 0
     inside = condition <= condition_limit
