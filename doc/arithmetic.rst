@@ -455,8 +455,8 @@ flagged a segment.
    ========================  ========  =========  =============  ==================
    spread, 2,000 channels    first     0.0272     0.0025         2 of 9,038,119
                              feedback  0.0256     0.0025         0 of 9,039,846
-   IRC spread, 1,000         first     0.0766     0.0003         27 of 4,384,707
-                             feedback  0.0742     0.0003         29 of 4,393,982
+   IRC spread, 1,000         first     0.0863     0.0004         53 of 4,384,707
+                             feedback  0.0835     0.0004         56 of 4,393,982
    saturated, 5 dB           feedback  0.0078     0.0077         0 of 29,859,328
    saturated, 25 dB          feedback  0.0696     0.0028         73 of 45,766,904
    ========================  ========  =========  =============  ==================
@@ -504,9 +504,11 @@ the interface chapter, and R_ij here is the integer of the record.
    R entries in W      s9.19        29 bits, the LDL working word
    L_R, to array B     s7.10        18 bits
    dmR, to array B     u0.18        D_R^-1 mantissa, common exponent eDR
-   k_x                 u6           0 to 45, X = X~ 2^-k_x
+   k_x                 u6           0 to 45, unit exponent of the whitening set
    xsh                 u4           1 to 14, output shift of X
-   hs (Whiten)         u4           column exponent, 0 to 11
+   hs (Whiten)         s4.0         5 bits, column exponent, -4 to 11, never -1
+   ex (Whiten)         u2           output exponent, 0 to 3
+   k_w (Whiten)        u6           0 to 45, k_x - ex, X = X~ 2^-k_w
    w (Whiten)          s17.0        18 bits, in units of 2^-hs_k H LSB
    v, z (Whiten)       s17.0        18 bits, v = 2^(1 - eDR) D_R^-1 w with D_R in W
    X~                  s15.0        16 bits, to array A's operand store
@@ -549,8 +551,9 @@ diagonal entry by more than a rounding step, eDR lies in 0 to 13, k_x in 0
 to 45 and xsh in 1 to 14. The shift of step 4 of the factorization is
 therefore at least 5. Where k >= 0, 2^k_x is the smallest pivot of R in
 y LSB squared to within a factor of two, and the whitened domain is scaled
-so that this noise level is one unit. A smaller R (noise below one LSB
-squared) keeps k_x = 0 and scales X down by xsh instead.
+so that this noise level is one unit. Whiten lowers that unit by its
+output exponent for a strong channel (section 10.5). A smaller R (noise
+below one LSB squared) keeps k_x = 0 and scales X down by xsh instead.
 
 10.4 Whitening set
 ------------------
@@ -583,28 +586,56 @@ Array B computes, for each column k < NL of H (s15.0) and with the
 whitening set of the task:
 
 1. Column exponent and forward substitution: with P_k the largest
-   magnitude of any component of column k of H, hs_k = max(11 -
-   msb(max(P_k, 1)), 0). w_0 = shl(H_0k, hs_k), and w_i = sat_18(rnd(shl(H_ik, 10 + hs_k) - sum over j
-   < i of LR_ij w_j, 10)).
+   magnitude of any component of column k of H and m_k = msb(max(P_k, 1)),
+   hs_k = 11 - m_k, except that hs_k = 0 where m_k = 12. Then w_i =
+   sat_18(rnd(shl(H_ik, 10 + hs_k) - sum over j < i of LR_ij w_j, 10)) for
+   i = 0 to 15, the sum being empty for i = 0.
 2. Scaling: v_j = sat_18(rnd(dmR_j w_j, 17)) per component. The guard bit
    keeps the precision of v in the directions of the large pivots, where
    dmR_j is small.
 3. Back substitution: z_15 = v_15, and z_i = sat_18(rnd(shl(v_i, 10) - sum
    over j > i of conj(LR_ji) z_j, 10)).
-4. Output: X~_ik = sat_16(rnd(z_i, xsh + hs_k)) per component.
+4. Output: with P the largest P_k over the columns k < NL, ex =
+   min(max(msb(max(P, 1)) - 12, 0), k_x), and X~_ik = sat_16(shl(z_i,
+   -(xsh + hs_k + ex))) per component.
 5. Gram: T_w,ij = sum over n of conj(H_ni) X~_nj, exact, for i <= j < NL.
    A diagonal entry keeps its in-phase part, and its quadrature is zero.
-6. Block exponent: g_w = max(max over k of T_w,kk, 2^k_x), s_w = msb(g_w).
+6. Block exponent: k_w = k_x - ex, g_w = max(max over k of T_w,kk,
+   2^k_w), and s_w = msb(g_w).
 7. Normalization: T~_w,ij = sat_24(shl(T_w,ij, 22 - s_w)) per component,
-   and N0~_w = usat_24(shl(2^k_x, 22 - s_w)).
+   and N0~_w = usat_24(shl(2^k_w, 22 - s_w)).
 
 Each sum is formed exactly and rounded once. Every component of w, v, z
 and X~ that saturates adds one to the task's H^H y saturation count. The
-normalization of step 7 runs in array B after its sums, and T~_w, N0~_w
-and s_w travel with X~ to array A's operand store. X~ of layers at or
-above NL and T~_w entries of those layers are zero. X = X~ 2^-k_x approximates R^-1 H in units of the
-inverse y LSB, so T_w 2^-k_x approximates H^H R^-1 H and 2^k_x is the unit
-noise of the whitened domain.
+normalization of step 7 runs in array B after its sums, and T~_w, N0~_w,
+s_w and k_w travel with X~ to array A's operand store. X~ of layers at or above NL and T~_w entries of those
+layers are zero. X = X~ 2^-k_w approximates R^-1 H in units of the inverse
+y LSB, so T_w 2^-k_w approximates H^H R^-1 H and 2^k_w is the unit noise
+of the whitened domain.
+
+The column exponent brings the peak of a column to bit 11 from below and
+from above. A peak at bit 12 keeps its scale, so every segment whose H
+has no component of 2^13 or more in magnitude gives the same results as a
+column exponent limited to 0 to 11. The shift 10 + hs_k of step 1 lies
+between 6 and 21, so H enters every row exactly, and where hs_k < 0 the
+first row w_0 is H_0k rounded by -hs_k bits. The initial term of a forward
+sum stays below 2^23 in magnitude.
+
+The output exponent ex lowers X~ and the unit noise together. Before
+saturation, the largest component of 2^k_x R^-1 H reached 1.90 times the
+peak of H with four interferers at 25 dB and 2.84 times with eight
+interferers at 20 dB (H at rms 2^13, 10,000 segments each, model probes).
+ex holds X~ below about 2^13 times that ratio, so X~ saturates only past a
+ratio of four, the headroom that a channel whose peak lies at bit 12 has
+with ex = 0. ex is limited to k_x so that the unit noise 2^k_w stays an
+integer.
+
+The output shift xsh + hs_k + ex lies between -4 and 29 over the values
+of the fields. With the sets of the covariance program (xsh >= 1) it is
+negative only where k_x limits ex. A negative shift is a left shift, and
+its result is saturated like any other. A shift of 18 or more gives X~ =
+0 for every 18-bit z. hs_k and ex appear in no token, register or record,
+and k_w replaces k_x on Whiten's output.
 
 10.6 Flagged covariance
 -----------------------
@@ -674,7 +705,8 @@ run and with the run of four interferers at 25 dB (``--irc --inr 25
 --channels 1000 --seed 1``), each with ``--column-peak`` as listed in the
 table below. A higher peak leaves less room for the growth of w in the
 directions of strong interference, and bit 11 is the highest that keeps the
-25 dB run free of saturations.
+25 dB run free of saturations. These runs were made with a column exponent
+limited to 0 to 11 and no output exponent.
 
 .. table:: Column peak of Whiten against the IRC spread run
 
@@ -688,6 +720,57 @@ directions of strong interference, and bit 11 is the highest that keeps the
    13          0.0645, 0.0617     0              0.4556, 0.4371     29
    14          0.0904, 0.0885     2              not run
    ==========  =================  =============  =================  =============
+
+Channels stronger than rms 2^11 take the negative column exponents and
+the output exponent of section 10.5. ``dv/model/accuracy.py --irc --h-rms
+13`` draws H at rms 2^13, with N0 and the interferers scaled with it, so
+that the column peaks lie at bits 12 to 14. With a column exponent limited
+to 0 to 11, four interferers at 25 dB (``--inr 25 --channels 1000 --seed
+1``) gave 39 saturations in 14 of the 995 segments whose condition number
+of R is at most 20,000, 7 segments were then flagged, the SINR of x missed
+its target (0.1505 dB on the first pass) and 0.93% of the strong LLRs
+changed sign. The runs of ``make accuracy`` at rms 2^13 give the figures
+of the table below. The SINR figures are the worst layer, fixed less
+double, and the saturations count every segment. Each run fails on any
+Whiten saturation in a segment whose condition number of R is at most
+20,000 (``--no-whiten-saturation 20000``). The 25 dB run is judged on that
+alone (``--saturation-only``), because 64 of its segments lie above that
+range and one of them is flagged, so its SINR figures are given for
+information. Eight layers at rms 2^13 put y at about rms 2^14.5, and the
+16-bit samples clip (4.9% of the components at 10 dB, 10.2% at 25 dB).
+Both models take the same clipped samples, which hold the SINR of x near
+17 dB. The run of two layers, which clips 0.06% of the components, gives
+the SINR of x at full quality.
+
+.. table:: Whiten with H at rms 2^13 (``make accuracy``, seed 1)
+
+   ==============================  ========  =========  ==========  ====================  ===========
+   Run                             Pass      SINR of x  Reported    Sign changes          Saturations
+   ==============================  ========  =========  ==========  ====================  ===========
+   8 layers, 10 dB, 2,000 chan.    first     0.0016     0.0004      28 of 9,129,644       0
+   8 layers, 10 dB, 2,000 chan.    feedback  0.0013     0.0004      18 of 9,129,765       0
+   2 layers, 10 dB, 2,000 chan.    first     0.0009     0.0003      0 of 2,303,922        0
+   2 layers, 10 dB, 2,000 chan.    feedback  0.0012     0.0003      0 of 2,303,919        0
+   8 layers, 25 dB, 10,000 chan.   first     0.0009     not finite  6,118 of 45,448,149   0
+   8 layers, 25 dB, 10,000 chan.   feedback  0.0005     not finite  5,968 of 45,449,303   0
+   ==============================  ========  =========  ==========  ====================  ===========
+
+The 10 dB runs had condition numbers of R from 148 to 502 and the 25 dB
+run from 5,420 to 73,991, and the reported SINR of its one flagged
+segment is not finite. Columns peaked at bit 12 in about 0.5% of the
+cases, at bit 13 in 85% and at bit 14 in 14%. No run drew a component of -2^15,
+which the unit set ``sub.irc_strong`` covers bit for bit (verification
+chapter, section 2.9).
+
+The IRC runs at rms 2^11 without a spread keep their figures, because no
+component of their H reaches 2^13. The spread run of ``make accuracy``
+has columns at bit 13 (84 of 8,000), and its SINR of x moved from 0.0766
+and 0.0742 dB to 0.0863 and 0.0835 dB, with 53 and 56 sign changes in
+place of 27 and 29. Most of the change comes from ex, which costs the weak
+columns of such a segment a bit of X~. A variant of the model with ex
+stepping from bit 14 instead gave 0.0779 and 0.0754 dB, but its X~ would
+saturate past a ratio of two (section 10.5), which eight interferers at 20
+dB reach.
 
 The widths that follow for the LDL unit and array B are listed in the
 table below. The covariance program runs on the LDL unit's lanes and keeps
@@ -707,7 +790,9 @@ below 2^59, and the sum of a flagged segment is not used.
    L_R, lane operand             18      s7.10, range from theta_R
    dmR, lane operand             18      u0.18, as dm
    w, v, z                       18      array B's data word
-   hs                            4       0 to 11, from the peak of one column of H
+   hs                            5       -4 to 11, from the peak of one column of H
+   ex                            2       0 to 3, from the peak of the task's H
+   Whiten output shift           6       xsh + hs + ex, -4 to 29
    forward and back sums         40      fifteen 18 by 18 products, rounded by 10
    X~, lane operand              16      H's own width, so T_w uses H's lane path
    T_w sum                       37      sixteen 16 by 16 complex products, s36.0
@@ -722,4 +807,6 @@ dB (``--inr 27 --seed 2``, condition numbers up to 246,936) 3 of 1,000
 segments were flagged and the figures missed their targets. At about 30 dB
 per interferer the 16-bit record of R no longer holds the noise floor and is not positive definite.
 The specification therefore states the range of R's condition number as 1
-to 20,000.
+to 20,000. Over that range Whiten takes H over its whole 16-bit range
+without a saturation, as the runs at rms 2^13 show for column peaks up to
+bit 14.
