@@ -371,8 +371,8 @@ with pivots of 63, 64 and 65 in turn. The rest are, in equal parts, tasks
 without IRC drawn as the random set and IRC tasks drawn as the case
 ``irc``, and the order of all of them is drawn from the seed.
 
-2.9 IRC sets of array B (sub, cases irc and irc_whiten_limits)
---------------------------------------------------------------
+2.9 IRC sets of array B (sub, cases irc, irc_whiten_limits and irc_strong)
+--------------------------------------------------------------------------
 
 The Whiten operation is given by ``whiten_in.txt`` and ``whiten_out.txt``,
 one block per IRC first-pass task. The first line of a block of
@@ -382,7 +382,7 @@ the columns of H in layer order with stream n in bits 32n + 31 to 32n
 (in-phase in the low 16 bits), as in the channel record.
 
 The first line of a block of ``whiten_out.txt`` is ``tok kx bexp n0 flag
-sat``, with k_x (2 digits), s_w (2 digits), N0~_w (6 digits), the
+sat``, with k_w = k_x - ex (2 digits), s_w (2 digits), N0~_w (6 digits), the
 covariance flag (1 digit) and the count of Whiten saturations (4 digits),
 which adds to the task's H^H y saturation count. NL lines of ``beat``
 follow, the columns of X~ in layer order packed as H, then NL (NL + 1) / 2
@@ -404,16 +404,35 @@ Whiten's column exponent and output shift (arithmetic chapter, section
 random stream and part, with every other component of smaller or equal
 magnitude. -2^m is where the magnitude test of the column exponent acts,
 and the other two lie one LSB inside it. In five tasks of seven the first
-column instead takes a peak and xsh that give an output shift xsh + hs of
-17, 18, 19, 25 or 26 in turn, 26 being the largest that a 4-bit xsh and
-hs = 11 allow, and these tasks take a whitening set whose substitutions
-saturate z. The other tasks keep the set of their own covariance. The
-generator stops unless every peak occurs in an unflagged task, and unless
-a column with each of these shifts has z of 2^16 or more in magnitude,
-so that a shift of 17 would give a nonzero X~. It also stops on any
-nonzero X~ at a shift above 17. At seed 1 the set holds 40 tasks, every
-peak in 2 to 8 columns, and 13, 14, 9, 9 and 2 such columns at the shifts
-17, 18, 19, 25 and 26.
+column instead takes a peak and xsh that give xsh + hs of 17, 18, 19, 25
+or 26 in turn, and these tasks take a whitening set whose substitutions
+saturate z. The output exponent ex of a task whose other columns are
+strong adds to that shift. The other tasks keep the set of their own
+covariance. The generator stops unless every peak occurs in an unflagged
+task, and unless a column with each of these output shifts xsh + hs + ex
+has z of 2^16 or more in magnitude, so that a shift of 17 would give a
+nonzero X~. It also stops on any nonzero X~ at a shift above 17. At seed
+1 the set holds 40 tasks, every peak in 2 to 8 columns, and 16, 13, 9, 8
+and 2 such columns at the shifts 17, 18, 19, 25 and 26.
+
+The case ``irc_strong`` writes the same files for channels over the top
+of H's range, where the column exponent is negative and the output
+exponent steps. The first column of task t takes the peak t mod 12 of the
+list -2^m, -2^m + 1 and 2^m - 1 for m = 12 to 15, at a random stream and
+part, and each other column takes a peak of that list or a weak peak
+below 2^11 in magnitude, with even odds. Every column is Rayleigh, scaled
+below its peak. N0 and the interferers (0 to 4, 0 to 25 dB each) are
+drawn at the level of a channel of rms 2^13 (10 to 40 dB SNR), and each
+task takes the whitening set of its own R. Every fifth task takes that set
+with k_x of 0 to 2 and xsh of 0 or 1 instead, so that k_x limits ex and the
+output shift of a strong column is negative. The generator stops unless
+every peak of the list occurs in an unflagged task, hs takes -4, -3, -2
+and 0, ex takes 0 to 3, a negative output shift meets a nonzero z, and a
+task mixes strong and weak columns. At seed 1 the set holds 40 tasks, 5
+to 17 columns at each peak of the list, 6, 23 and 36 columns at hs of -4,
+-3 and -2, 8, 12, 15 and 5 tasks at ex of 0 to 3, 8 columns at output
+shifts of -3 to -1, 32 tasks that mix strong and weak columns, and one
+task that saturates.
 
 The header of every file is its block count.
 
@@ -437,7 +456,7 @@ that includes the Whiten saturations.
 The first line of a block of ``mfg_irc.txt`` is ``kind cflag``, with the
 kind (1 digit, 0 to 5 in the order above, the flagged kinds after their
 unflagged ones) and the covariance flag that ``m_gram`` must carry. On an
-IRC first-pass task the line ``kx sat n0 bexp flag`` follows, with k_x (2
+IRC first-pass task the line ``kx sat n0 bexp flag`` follows, with k_w (2
 digits), the Whiten saturations (3 digits), N0~_w (6 digits), s_w (2
 digits) and the flag, as Whiten sends them on ``s_wx``. NL lines of
 ``beat`` follow, the columns of X~ packed as H, then NL (NL + 1) / 2 lines
@@ -511,8 +530,11 @@ named.
    sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
                                    arbitrary whitening set, flagged sets (section 2.9)
    sub     irc_whiten_limits       columns of H peaking at -2^m, -2^m + 1 and 2^m - 1 for m = 0
-                                   to 15, and output shifts xsh + hs of 17, 18, 19, 25 and 26
-                                   (section 2.9)
+                                   to 15, and output shifts xsh + hs + ex of 17, 18, 19, 25
+                                   and 26 (section 2.9)
+   sub     irc_strong              columns of H peaking at the edges of bits 12 to 15 beside
+                                   weak columns, negative column exponents, ex of 0 to 3 and
+                                   negative output shifts (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
                                    SINR terms, x over its whole range, random priors including
                                    -128, flagged tokens and clamped layers
@@ -616,8 +638,8 @@ also a make target of its own, ``run-<test>``.
 
 Array B's testbench runs the Whiten tasks of a set beside its Solve tasks
 in the run cut by a reset and in the runs with and without gaps. It then
-runs 32 random Whiten tasks of its own, full-range sets among them, and
-checks them against its own reference of the arithmetic chapter, section
+runs 32 random Whiten tasks of its own, full-range sets and columns of H
+over the whole 16-bit range among them, and checks them against its own reference of the arithmetic chapter, section
 10.5, which must agree with the model on every Whiten block of the set.
 
 The LDL testbench takes a set whose tokens carry the IRC bit in the order
@@ -995,6 +1017,11 @@ model, its generator stops unless the model shows it.
    rnd_irc_mix_2
    rnd_irc_err_5,          the error mixes with IRC jobs, of which these two meet a failed COV
    rnd_irc_err_10          beat and a failed whitened Gram record
+   irc_strong              H at rms 2^13 with -2^15, -2^14, 2^15 - 1 or -2^15 + 1 in one column
+                           of every segment, through an IRC first pass and an IRC feedback job
+                           over its records (4 layers, 16 segments). The generator stops
+                           unless every segment takes hs_k of -3 or less and ex of 2 or more
+                           with no flag and no Whiten saturation, and both jobs run clean
    irc_full_slot           the IRC first pass over the whole slot, 546 tasks of 8 layers of
                            256-QAM, run by ``irc-slot-first`` at the memory model of the
                            reference slot against 196,608 cycles
@@ -1047,7 +1074,11 @@ seed, by 662 to 1,089 cycles.
 
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does
-not fail on them. It holds no test in this release.
+not fail on them. It holds every test of array B's testbench and the cases
+``irc_strong`` and ``rnd_irc_mix_1``, which meet columns of H with a
+component of 2^13 or more. Array B does not yet process these by the
+arithmetic chapter, section 10.5. The random Whiten tasks of array B's
+testbench reach such columns in every run.
 
 3.3 Requirement corner cases
 ----------------------------
@@ -1150,17 +1181,19 @@ test``.
   memory image.
 
 ``selfcheck.py`` also checks the IRC model: its reciprocal and
-factorization against the LDL unit's own on random tasks, X~ 2^-k_x
+factorization against the LDL unit's own on random tasks, X~ 2^-k_w
 against R^-1 H and T~_w against H^H R^-1 H to 2^-8, the unit noise of the
-whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
+whitened domain and the absence of Whiten saturations, with H at rms 2^11
+and again at rms 2^13, that IRC beats MMSE with one interferer at 20 dB (8
 layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``selfcheck.py`` and reads back the random set of each unit, the IRC sets
 ``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``,
-``sub.irc`` and ``sub.irc_whiten_limits``, the sets ``ldl.spread20``,
-``sub.spread20``, ``ldl.weak_layer`` and ``sub.weak_layer``, and the top
-cases ``single_qpsk``, ``irc_feedback``, ``irc_cov_read_err`` and
-``irc_mode_changes``.
+``sub.irc``, ``sub.irc_whiten_limits`` and ``sub.irc_strong``, the sets
+``ldl.spread20``, ``sub.spread20``, ``ldl.weak_layer`` and
+``sub.weak_layer``, and the top
+cases ``single_qpsk``, ``irc_feedback``, ``irc_cov_read_err``,
+``irc_mode_changes`` and ``irc_strong``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
 ``readback.py`` on every set that ``make model-check`` reads, the two
@@ -1168,7 +1201,12 @@ Both passed when last run, ``selfcheck.py`` with its 29 checks and
 from an empty build folder, most of it in making the vectors. It passed
 again once the ``weak_layer`` sets, ``sub.irc_whiten_limits`` and
 ``irc_mode_changes`` had joined its lists, in 28 s on two jobs with the
-vectors already made.
+vectors already made. With the signed column exponent of the arithmetic
+chapter, section 10.5, ``selfcheck.py`` passed its 34 checks, and
+``readback.py`` passed on the IRC sets and the four IRC top cases of these
+lists, ``sub.irc_strong`` and ``irc_strong`` included, made afresh in 50 s.
+The other sets of ``make model-check`` were not run again, because the
+change reaches only the IRC model.
 
 3.7 RAM read data
 -----------------
@@ -2274,7 +2312,22 @@ option ``--saturated`` below at 5 and 25 dB SNR with a VAR_FLOOR of 1 over
 500 channels a layer for each modulation. Every run holds the same targets,
 and the saturated runs also require that no layer is clamped. Their
 figures are given in the arithmetic chapter, section 9.3, and the whole
-target took 3 min 55 s with ``ACC_JOBS=3`` on a shared machine of 8 cores.
+target took 3 min 55 s with ``ACC_JOBS=3`` on a shared machine of 8 cores,
+and 5 min 9 s with ``ACC_JOBS=2`` once the runs at rms 2^13 had joined it.
+
+``make accuracy`` closes with three IRC runs with H at rms 2^13
+(``--h-rms 13``), whose column peaks lie at bits 12 to 14: 2,000 channels
+of 8 layers and 2,000 of 2 layers (``--layers 2``) with the four
+interferers at 10 dB, held to the same targets, and 10,000 channels of 8
+layers with the interferers at 25 dB. ``--no-whiten-saturation 20000``
+makes each of them fail on any Whiten saturation in a segment whose
+condition number of R is at most 20,000, the range that the specification
+states (arithmetic chapter, section 10.7). The 25 dB run reaches past that
+range and is judged on the saturations alone (``--saturation-only``), with
+its accuracy figures printed for information. Eight layers at rms 2^13
+clip about 5% of the samples, and the two-layer run gives the SINR of x
+without that loss. All three passed, and their figures are given in the
+arithmetic chapter, section 10.7.
 
 ``--inr``, ``--interferers``, ``--lr-frac``, ``--v-guard`` and
 ``--column-peak`` set the interferers and the IRC widths, as used for the
@@ -2336,6 +2389,12 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py ldl|sub --case weak_layer``, 40     5 s on a loaded machine
    ``vectors.py sub --case irc_whiten_limits``, 40  4 s on a loaded machine
    ``vectors.py top --case irc_mode_changes``       5 s on a loaded machine
+   ``vectors.py sub --case irc_strong``, 40         1 s
+   ``vectors.py top --case irc_strong``             2.6 s
+   ``accuracy.py --irc --h-rms 13``, 2,000          17 s on two processes
+   ``accuracy.py --irc --h-rms 13 --layers 2``      4 s on two processes
+   ``accuracy.py --irc --h-rms 13 --inr 25``        66 s on two processes
+   ``make accuracy ACC_JOBS=2``                     5 min 9 s
    ===============================================  ======================
 
 6 Settled points
