@@ -166,8 +166,8 @@ def column_exponent(peak):
         return np.zeros_like(as_int(peak))
     top = msb(np.maximum(as_int(peak), 1))
 
-    # A peak one bit above the target keeps its scale, so that channels at
-    # rms 2^11 give the results of the shift that went up only.
+    # A peak one bit above the target keeps its scale, so that a channel
+    # without a component of 2^13 gives the results of an exponent of 0 to 11.
     return np.where(top == COLUMN_PEAK + 1, 0, COLUMN_PEAK - top)
 
 
@@ -224,8 +224,8 @@ def whiten(wset, h_re, h_im):
         z_im[..., i, :] = saturate(rnd(acc_im, LR_FRAC))
 
     # X~ and the unit noise drop by a bit for each bit of the channel's peak
-    # above bit 12, because 2^k_x R^-1 H reaches about 1.5 times the peak of
-    # H and X~ has only H's 16 bits. The unit stays an integer.
+    # above bit 12, because 2^k_x R^-1 H reaches up to about three times the
+    # peak of H and X~ has only H's 16 bits. The unit stays an integer.
     kx = as_int(wset["kx"])
     output_exp = np.minimum(np.maximum(msb(np.maximum(np.max(peak, axis=-1), 1)) - OUTPUT_PEAK, 0), kx)
     kx = kx - output_exp
