@@ -382,8 +382,8 @@ the columns of H in layer order with stream n in bits 32n + 31 to 32n
 (in-phase in the low 16 bits), as in the channel record.
 
 The first line of a block of ``whiten_out.txt`` is ``tok kx bexp n0 flag
-sat``, with k_w = k_x - ex (2 digits), s_w (2 digits), N0~_w (6 digits), the
-covariance flag (1 digit) and the count of Whiten saturations (4 digits),
+sat``, with k_w = k_x - ex (2 digits), s_w (2 digits), N0~_w (6
+digits), the covariance flag (1 digit) and the count of Whiten saturations (4 digits),
 which adds to the task's H^H y saturation count. NL lines of ``beat``
 follow, the columns of X~ in layer order packed as H, then NL (NL + 1) / 2
 lines of ``t``, the entries of T~_w row by row over the upper triangle. A
@@ -639,8 +639,9 @@ also a make target of its own, ``run-<test>``.
 Array B's testbench runs the Whiten tasks of a set beside its Solve tasks
 in the run cut by a reset and in the runs with and without gaps. It then
 runs 32 random Whiten tasks of its own, full-range sets and columns of H
-over the whole 16-bit range among them, and checks them against its own reference of the arithmetic chapter, section
-10.5, which must agree with the model on every Whiten block of the set.
+over the whole 16-bit range among them, and checks them against its own
+reference of the arithmetic chapter, section 10.5, which must agree with
+the model on every Whiten block of the set.
 
 The LDL testbench takes a set whose tokens carry the IRC bit in the order
 of the pipeline. The Gram entries of an IRC first-pass task wait until the
@@ -1191,9 +1192,8 @@ gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``,
 ``sub.irc``, ``sub.irc_whiten_limits`` and ``sub.irc_strong``, the sets
 ``ldl.spread20``, ``sub.spread20``, ``ldl.weak_layer`` and
-``sub.weak_layer``, and the top
-cases ``single_qpsk``, ``irc_feedback``, ``irc_cov_read_err``,
-``irc_mode_changes`` and ``irc_strong``.
+``sub.weak_layer``, and the top cases ``single_qpsk``, ``irc_feedback``,
+``irc_cov_read_err``, ``irc_mode_changes`` and ``irc_strong``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
 ``readback.py`` on every set that ``make model-check`` reads, the two
