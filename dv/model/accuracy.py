@@ -566,7 +566,10 @@ def main():
         print("IRC: %d Rayleigh interfering streams at %.1f dB over N0 each, double-precision IRC reference, "
               "L_R fraction bits %d, guard bits %d, column peak %d" % (args.interferers, args.inr, args.lr_frac,
                                                                 args.v_guard, args.column_peak))
-    failures = report_saturated(totals) if args.saturated else report(totals, args.no_whiten_saturation, not args.saturation_only)
+    if args.saturated:
+        failures = report_saturated(totals)
+    else:
+        failures = report(totals, args.no_whiten_saturation, not args.saturation_only)
     print("%.1f s, %s" % (time.time() - start, "PASS" if failures == 0 else "FAIL (%d figures)" % failures))
     return 1 if failures else 0
 

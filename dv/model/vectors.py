@@ -1260,7 +1260,8 @@ class WhitenTally:
                 raise SystemExit("Whiten task %d: column %d does not peak at %d" % (index, k, peak))
             self.peaks[peak] += 1
             shift = int(wset["xsh"]) + column_exponent(peak) + int(white["ex"])
-            large = shift >= 17 and np.any((np.abs(white["z_re"][:, k]) >= 1 << 16) | (np.abs(white["z_im"][:, k]) >= 1 << 16))
+            z_peak = max(np.max(np.abs(white["z_re"][:, k])), np.max(np.abs(white["z_im"][:, k])))
+            large = shift >= 17 and z_peak >= 1 << 16
             if shift > 17 and np.any(white["x_re"][:, k] | white["x_im"][:, k]):
                 raise SystemExit("Whiten task %d: column %d has X~ at shift %d" % (index, k, shift))
             counts = self.shifts.setdefault(shift, [0, 0])
@@ -1398,7 +1399,8 @@ class StrongTally:
     def check(self):
         print("sub irc_strong: strong columns by peak")
         print("  " + " ".join("%d:%d" % item for item in sorted(self.peaks.items())))
-        print("sub irc_strong: columns by hs " + " ".join("%d:%d" % item for item in sorted(self.column_exps.items())))
+        print("sub irc_strong: columns by hs " +
+              " ".join("%d:%d" % item for item in sorted(self.column_exps.items())))
         print("sub irc_strong: tasks by ex " + " ".join("%d:%d" % item for item in sorted(self.output_exps.items())))
         print("sub irc_strong: columns by shift xsh + hs + ex, all and with nonzero z")
         print("  " + " ".join("%d:%d/%d" % (shift, *counts) for shift, counts in sorted(self.shifts.items())))
