@@ -21,11 +21,12 @@ VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.f
               ldl.pivot_edge ldl.pivot_low ldl.spread20 ldl.weak_layer ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err \
               ldl.irc_mix ldl.q_hold \
               sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.weak_layer sub.irc \
-              sub.irc_whiten_limits \
+              sub.irc_whiten_limits sub.irc_strong \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
-IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits
+IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits \
+                sub.irc_strong
 # Layers 20 dB apart in power, and a layer at the largest layer exponent,
 # which the model check reads back too
 SPREAD_VEC_SETS := ldl.spread20 sub.spread20 ldl.weak_layer sub.weak_layer
@@ -44,7 +45,7 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
 # IRC top-level cases and variants, run by make test and make irc
 IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
                 irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
-                irc_mode_changes rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
+                irc_mode_changes irc_strong rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
 IRC_VARIANTS := irc_reset_in_traffic
 VAR_irc_reset_in_traffic := irc_reset_traffic +RESET_AT=4000
 
@@ -399,15 +400,27 @@ coverage: vectors
 # ----------------------------------------------------------------------------
 ACC_JOBS ?= 0
 
+# Largest condition number of R for which the specification claims the IRC
+# targets (arithmetic chapter, section 10.7)
+IRC_CONDITION_MAX := 20000
+
 # The requirements' runs without and with IRC, then a per-layer gain spread
-# of 20 dB, the precoder runs (8 layers, 1 to 8 layers, 20 dB spread), and
-# the spread with the priors of one layer at a time saturated at the
-# low-beta point and at 25 dB
+# of 20 dB, alone and with the priors of one layer at a time saturated at
+# the low-beta point and at 25 dB. The IRC runs at H rms 2^13 take 8 and 2
+# layers (8 clip y) and, with interferers at 25 dB, fail on any Whiten
+# saturation inside the stated range of R. The precoder runs take 8 layers,
+# 1 to 8 layers and a 20 dB spread.
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
 	$(PYTHON) dv/model/accuracy.py --channels 2000 --spread 20 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 1000 --spread 20 --seed 1 --jobs $(ACC_JOBS) --irc
+	$(PYTHON) dv/model/accuracy.py --channels 2000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX)
+	$(PYTHON) dv/model/accuracy.py --channels 2000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 --layers 2 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX)
+	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 --inr 25 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX) --saturation-only
 	$(PYTHON) dv/model/accuracy.py --precoder --layers 8 --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --precoder --layers 0 --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --precoder --layers 8 --channels 2000 --spread 20 --seed 1 --jobs $(ACC_JOBS)
@@ -432,7 +445,7 @@ accuracy-low-beta:
 	exit $$status
 
 # The models against independent references, and vector files read back
-IRC_READBACK := irc_feedback irc_cov_read_err irc_mode_changes
+IRC_READBACK := irc_feedback irc_cov_read_err irc_mode_changes irc_strong
 
 .PHONY: model-check
 model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done) $(foreach c,$(IRC_READBACK),$(BUILD)/top/$(c)/.done)
