@@ -74,6 +74,7 @@ module thm_pack (
   reg                            err_reg;
   reg                            flag_reg;
   reg                            cflag_reg;
+  reg                            znorm_reg;
   reg     [                 1:0] occ_reg;
   reg     [                 8:0] prb_reg;
   reg     [                 7:0] nre_reg;
@@ -251,6 +252,7 @@ module thm_pack (
       err_reg       <= s_tok_data[`THM_TK_ERR];
       flag_reg      <= tok_flag;
       cflag_reg     <= s_tok_data[`THM_SK_CFLAG];
+      znorm_reg     <= s_tok_data[`THM_SK_ZNORM];
       occ_reg       <= s_tok_data[`THM_TK_OCC];
       prb_reg       <= s_tok_data[`THM_TK_PRB];
       nre_reg       <= s_tok_data[`THM_TK_NRE];
@@ -294,6 +296,9 @@ module thm_pack (
   // --------------------------------------------------------------------------
   // The record is formed from the task registers, which hold until the beat
   // is accepted. Both halves of the beat carry it and the strobes pick one.
+  // A precoder task needs no case of its own in word 1, because its last
+  // weight beat carries WSAT as the LLR count and array A sends it a zero
+  // H^H y count.
   wire [255:0] record = {
     64'd0,
     db_reg,
@@ -302,7 +307,8 @@ module thm_pack (
     2'd0,
     bexp_reg,
     nre_reg,
-    2'd0,
+    1'b0,
+    znorm_reg,
     cflag_reg,
     err_reg,
     flag_reg,
@@ -369,6 +375,6 @@ module thm_pack (
                      s_tok_data[`THM_TK_BPR], s_tok_data[`THM_TK_QM], s_tok_data[`THM_TK_NSYM],
                      s_tok_data[`THM_TK_PASS], s_tok_data[`THM_TK_IRC], s_tok_data[`THM_TK_RANK], sta_reg[4:0],
                      tok_llra[5:0], s_tok_data[`THM_TK_PREC], s_tok_data[`THM_TK_NORM], s_tok_data[`THM_SK_RSC],
-                     s_tok_data[`THM_SK_ZNORM], s_tok_data[`THM_SK_WSAT]};
+                     s_tok_data[`THM_SK_WSAT]};
 
 endmodule

@@ -10,9 +10,22 @@ module thm_pack_chk (
     input logic                        s_tok_ready,
     input logic                        s_tok_flag,
     input logic                        s_tok_cflag,
+    input logic                        s_tok_err,
+    input logic                        s_tok_pass,
+    input logic                        s_tok_prec,
+    input logic                        s_tok_znorm,
+    input logic [                 3:0] s_tok_nl,
+    input logic [                 7:0] s_tok_nre,
+    input logic [                 5:0] s_tok_llra_ofs,
+    input logic [       `THM_SATW-1:0] s_tok_wsat,
+    input logic [`THM_NL*`THM_DBW-1:0] s_tok_db,
     input logic                        s_llr_valid,
     input logic                        s_llr_ready,
     input logic [      `THM_LLRCW-1:0] s_llr_cnt,
+    input logic                        s_llr_last,
+    input logic [       `THM_SATW-1:0] s_llr_sat,
+    input logic                        fsat_take,
+    input logic [       `THM_SATW-1:0] fsat_data,
     input logic                        m_wl_valid,
     input logic                        m_wl_ready,
     input logic [         `THM_AW-1:0] m_wl_addr,
@@ -108,36 +121,108 @@ module thm_pack_chk (
   assert property (@(posedge clk) disable iff (in_reset) s_tok_valid && s_tok_cflag |-> s_tok_flag)
   else $error("covariance flag without FLAG on a Solve token");
 
+  // --------------------------------------------------------------------------
+  // Precoder tasks
+  // --------------------------------------------------------------------------
+  logic              task_prec;
+  logic              task_pass;
+  logic [       3:0] task_nl;
+  logic [      15:0] task_wsat;
+  logic [       4:0] task_beats;
+
+  wire               tok_take = s_tok_valid && s_tok_ready;
+  wire               llr_take = s_llr_valid && s_llr_ready;
+
+  always_ff @(posedge clk) begin
+    if (tok_take) begin
+      task_prec  <= s_tok_prec;
+      task_pass  <= s_tok_pass;
+      task_nl    <= s_tok_nl;
+      task_wsat  <= s_tok_wsat;
+      task_beats <= 5'd0;
+    end else if (llr_take) begin
+      task_beats <= task_beats + 5'd1;
+    end
+  end
+
+  a_tok_znorm :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_tok_valid && s_tok_znorm |-> s_tok_prec && s_tok_flag)
+  else $error("ZNORM on a detector token or without FLAG");
+
+  a_tok_prec_err :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_tok_valid && s_tok_prec && s_tok_err |-> s_tok_flag)
+  else $error("precoder token with ERR but without FLAG");
+
+  a_tok_prec_flagged :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_tok_valid && s_tok_prec && s_tok_flag |-> s_tok_wsat == 16'd0 && s_tok_db == '0)
+  else $error("flagged precoder token with weight saturations or column powers");
+
+  a_tok_prec_shape :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s_tok_valid && s_tok_prec |-> s_tok_nre == 8'd16 && s_tok_llra_ofs == 6'd0 && !s_tok_pass)
+  else $error("precoder token with %0d REs at byte %0d of a beat", s_tok_nre, s_tok_llra_ofs);
+
+  a_llr_prec_row :
+  assert property (@(posedge clk) disable iff (in_reset)
+      llr_take && task_prec |-> s_llr_cnt == {task_nl, 2'b00} && s_llr_last == (task_beats == 5'd15))
+  else $error("weight beat %0d of %0d bytes, last %b", task_beats, s_llr_cnt, s_llr_last);
+
+  a_llr_prec_wsat :
+  assert property (@(posedge clk) disable iff (in_reset)
+      llr_take && task_prec && s_llr_last |-> s_llr_sat == task_wsat)
+  else $error("last weight beat with %0d saturations, token WSAT %0d", s_llr_sat, task_wsat);
+
+  a_fsat_zero :
+  assert property (@(posedge clk) disable iff (in_reset)
+      fsat_take && (task_prec || task_pass) |-> fsat_data == 16'd0)
+  else $error("H^H y saturation count %0d on a feedback or precoder task", fsat_data);
+
 endmodule
 
 bind thm_pack thm_pack_chk u_pack_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s_tok_valid(s_tok_valid),
-    .s_tok_ready(s_tok_ready),
-    .s_tok_flag (s_tok_data[`THM_SK_FLAG]),
-    .s_tok_cflag(s_tok_data[`THM_SK_CFLAG]),
-    .s_llr_valid(s_llr_valid),
-    .s_llr_ready(s_llr_ready),
-    .s_llr_cnt  (s_llr_cnt),
-    .m_wl_valid (m_wl_valid),
-    .m_wl_ready (m_wl_ready),
-    .m_wl_addr  (m_wl_addr),
-    .m_wl_data  (m_wl_data),
-    .m_wl_strb  (m_wl_strb),
-    .m_wl_last  (m_wl_last),
-    .m_wl_ctx   (m_wl_ctx),
-    .m_ws_valid (m_ws_valid),
-    .m_ws_ready (m_ws_ready),
-    .m_ws_addr  (m_ws_addr),
-    .m_ws_data  (m_ws_data),
-    .m_ws_strb  (m_ws_strb),
-    .m_ret_valid(m_ret_valid),
-    .m_ret_ready(m_ret_ready),
-    .m_ret_ctx  (m_ret_ctx),
-    .m_ret_last (m_ret_last),
-    .m_ret_tasks(m_ret_tasks),
-    .m_ret_sinr (m_ret_sinr)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_tok_valid   (s_tok_valid),
+    .s_tok_ready   (s_tok_ready),
+    .s_tok_flag    (s_tok_data[`THM_SK_FLAG]),
+    .s_tok_cflag   (s_tok_data[`THM_SK_CFLAG]),
+    .s_tok_err     (s_tok_data[`THM_TK_ERR]),
+    .s_tok_pass    (s_tok_data[`THM_TK_PASS]),
+    .s_tok_prec    (s_tok_data[`THM_TK_PREC]),
+    .s_tok_znorm   (s_tok_data[`THM_SK_ZNORM]),
+    .s_tok_nl      (s_tok_data[`THM_TK_NL]),
+    .s_tok_nre     (s_tok_data[`THM_TK_NRE]),
+    .s_tok_llra_ofs(s_tok_data[`THM_TK_LLRA_OFS]),
+    .s_tok_wsat    (s_tok_data[`THM_SK_WSAT]),
+    .s_tok_db      (s_tok_data[`THM_SK_DB]),
+    .s_llr_valid   (s_llr_valid),
+    .s_llr_ready   (s_llr_ready),
+    .s_llr_cnt     (s_llr_cnt),
+    .s_llr_last    (s_llr_last),
+    .s_llr_sat     (s_llr_sat),
+    .fsat_take     (fsat_take),
+    .fsat_data     (fsat_q_data),
+    .m_wl_valid    (m_wl_valid),
+    .m_wl_ready    (m_wl_ready),
+    .m_wl_addr     (m_wl_addr),
+    .m_wl_data     (m_wl_data),
+    .m_wl_strb     (m_wl_strb),
+    .m_wl_last     (m_wl_last),
+    .m_wl_ctx      (m_wl_ctx),
+    .m_ws_valid    (m_ws_valid),
+    .m_ws_ready    (m_ws_ready),
+    .m_ws_addr     (m_ws_addr),
+    .m_ws_data     (m_ws_data),
+    .m_ws_strb     (m_ws_strb),
+    .m_ret_valid   (m_ret_valid),
+    .m_ret_ready   (m_ret_ready),
+    .m_ret_ctx     (m_ret_ctx),
+    .m_ret_last    (m_ret_last),
+    .m_ret_tasks   (m_ret_tasks),
+    .m_ret_sinr    (m_ret_sinr)
 );
 
 // ============================================================================
