@@ -5,8 +5,18 @@
 
 module tb_pack;
 
-  localparam int NTASK = 240;
+  localparam int NTASK = 400;
   localparam int WATCHDOG = 400000;
+
+  // Job kinds
+  localparam int FIRST_PASS = 0;
+  localparam int FEEDBACK = 1;
+  localparam int PRECODER = 2;
+
+  // Causes of a flagged precoder task
+  localparam int PIVOT = 0;
+  localparam int ZERO_NORM = 1;
+  localparam int READ_FAIL = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -107,6 +117,7 @@ module tb_pack;
   logic [         15:0] lsat_of  [NTASK];
   logic [         15:0] fsat_of  [NTASK];
   logic [          7:0] salt_of  [NTASK];
+  logic                 prec_of  [NTASK];
 
   // Expected retire reports
   logic [            1:0] ectx     [NTASK];
@@ -119,9 +130,19 @@ module tb_pack;
   logic [           31:0] ellr     [NTASK];
   logic [           31:0] ehhy     [NTASK];
   logic [          127:0] esinr    [NTASK];
+  logic                   eall_flagged [NTASK];
 
   int   passed = 0;
   int   failed = 0;
+
+  // Kinds of traffic the run must hold
+  int   feedback_tasks = 0;
+  int   prec_tasks = 0;
+  int   prec_full_layers = 0;
+  int   prec_causes[3] = '{0, 0, 0};
+  int   all_flagged_jobs = 0;
+  int   all_flagged_checked = 0;
+  int   prec_beats_held = 0;
   int unsigned seed = 1;
 
   function automatic logic [7:0] llr_byte(int task_index, int offset);
@@ -144,6 +165,10 @@ module tb_pack;
   task automatic build_tasks();
     int     job_left [4];
     int     job_seq  [4];
+    int     job_kind [4];
+    int     job_nl   [4];
+    logic   job_all_flagged[4];
+    logic   prec_seen;
     logic [39:0] next_llr[4];
     logic [39:0] next_sta[4];
     longint tasks   [4];
@@ -155,6 +180,7 @@ module tb_pack;
     longint ssum    [4][8];
     logic [39:0] region;
     region = {8'h0, 32'($urandom) & 32'hff00_0000};
+    prec_seen = 1'b0;
     for (int c = 0; c < 4; c++) begin
       job_left[c] = 0;
     end
@@ -168,6 +194,10 @@ module tb_pack;
       logic cflag;
       logic err;
       logic [127:0] db;
+      logic znorm;
+      logic [15:0] wsat;
+      logic prec;
+      int cause;
       // Context, and a new job when its last one ended
       c = $urandom_range(0, 3);
       if (job_left[c] == 0) begin
@@ -176,6 +206,16 @@ module tb_pack;
         // Each job writes its own 64 KB window to keep jobs from sharing a byte
         region      = region + 40'h10000 + 40'($urandom_range(0, 15) * 40'h10000);
         next_llr[c] = region + 40'($urandom_range(0, 63));
+        job_kind[c] = $urandom_range(0, 9) < 4 ? FIRST_PASS : ($urandom_range(0, 9) < 4 ? FEEDBACK : PRECODER);
+        job_nl[c]   = ($urandom_range(0, 3) == 0) ? 8 : $urandom_range(1, 8);
+        // The first precoder job and one in four after it are flagged on every PRB
+        job_all_flagged[c] = (job_kind[c] == PRECODER) && (!prec_seen || $urandom_range(0, 3) == 0);
+        if (job_kind[c] == PRECODER) begin
+          // Weights of a task fill whole beats from a 64-byte aligned base
+          next_llr[c] = region + 40'(64 * $urandom_range(0, 63));
+          prec_seen   = 1'b1;
+          all_flagged_jobs += job_all_flagged[c];
+        end
         next_sta[c] = {8'h1, region[31:0]} + 40'(32 * $urandom_range(0, 1));
         tasks[c]    = 0;
         flagged[c]  = 0;
@@ -194,18 +234,33 @@ module tb_pack;
       cflag = flag && ($urandom_range(0, 1) == 0);
       err  = ($urandom_range(0, 9) == 0);
       db   = {$urandom, $urandom, $urandom, $urandom};
+      prec = (job_kind[c] == PRECODER);
+      znorm = 1'b0;
+      wsat = '0;
+      cause = PIVOT;
+      if (prec) begin
+        // A flagged precoder task carries zero WSAT and column powers
+        nl    = job_nl[c];
+        flag  = job_all_flagged[c] || ($urandom_range(0, 3) == 0);
+        cause = $urandom_range(PIVOT, READ_FAIL);
+        cflag = 1'b0;
+        err   = flag && (cause == READ_FAIL);
+        znorm = flag && (cause == ZERO_NORM);
+        wsat  = flag ? 16'd0 : (($urandom_range(0, 2) == 0) ? 16'd0 : 16'($urandom_range(1, 32 * nl)));
+        if (flag) db = '0;
+        prec_tasks++;
+        prec_full_layers += (nl == 8);
+        if (flag) prec_causes[cause]++;
+      end
+      feedback_tasks += (job_kind[c] == FEEDBACK);
 
       tok = '0;
       tok[`THM_TK_CTX]   = 2'(c);
       tok[`THM_TK_FIRST] = (job_seq[c] == 0);
       tok[`THM_TK_LAST]  = (job_left[c] == 1);
       tok[`THM_TK_ERR]   = err;
-      tok[`THM_TK_OCC]   = 2'($urandom);
       tok[`THM_TK_PRB]   = 9'($urandom_range(0, 272));
       tok[`THM_TK_NL]    = 4'(nl);
-      tok[`THM_TK_NSYM]  = 4'(nsym);
-      tok[`THM_TK_NRE]   = 8'(12 * nsym);
-      tok[`THM_TK_BPR]   = 6'(bpr);
       tok[`THM_TK_SEQ]   = 16'(job_seq[c]);
       tok[`THM_TK_LLRA]  = next_llr[c];
       tok[`THM_TK_STA]   = next_sta[c];
@@ -213,23 +268,42 @@ module tb_pack;
       tok[`THM_SK_CFLAG] = cflag;
       tok[`THM_SK_DB]    = db;
       tok[`THM_SK_BEXP]  = 6'($urandom);
-      tok[`THM_SK_SINRM] = {$urandom, $urandom, $urandom, $urandom};
+      if (prec) begin
+        tok[`THM_TK_NRE]   = 8'd16;
+        tok[`THM_TK_PREC]  = 1'b1;
+        tok[`THM_TK_NORM]  = 1'($urandom);
+        tok[`THM_SK_SINRE] = {$urandom, $urandom};
+        tok[`THM_SK_RSC]   = 5'($urandom);
+        tok[`THM_SK_ZNORM] = znorm;
+        tok[`THM_SK_WSAT]  = wsat;
+      end else begin
+        tok[`THM_TK_PASS]  = (job_kind[c] == FEEDBACK);
+        tok[`THM_TK_OCC]   = 2'($urandom);
+        tok[`THM_TK_NSYM]  = 4'(nsym);
+        tok[`THM_TK_NRE]   = 8'(12 * nsym);
+        tok[`THM_TK_BPR]   = 6'(bpr);
+        tok[`THM_SK_SINRM] = {$urandom, $urandom, $urandom, $urandom};
+      end
 
       tok_of[t]   = tok;
-      bytes_of[t] = 12 * nsym * bpr;
+      prec_of[t]  = prec;
+      bytes_of[t] = prec ? 64 * nl : 12 * nsym * bpr;
       llra_of[t]  = next_llr[c];
       sta_of[t]   = next_sta[c];
-      lsat_of[t]  = 16'($urandom);
-      fsat_of[t]  = 16'($urandom);
+      lsat_of[t]  = prec ? wsat : 16'($urandom);
+      fsat_of[t]  = (job_kind[c] == FIRST_PASS) ? 16'($urandom) : 16'd0;
       salt_of[t]  = 8'($urandom);
 
-      // Running sums of the job
+      // Running sums of the job. A precoder job sums its weight saturations
+      // in the LLR word and has no H^H y or covariance counts.
       tasks[c]++;
       flagged[c] += flag;
-      covs[c]    += cflag;
-      cov_tasks  += cflag;
-      lsum[c]    += lsat_of[t];
-      hsum[c]    += fsat_of[t];
+      if (!prec) begin
+        covs[c]   += cflag;
+        cov_tasks += cflag;
+      end
+      lsum[c]    += prec ? longint'(wsat) : longint'(lsat_of[t]);
+      if (job_kind[c] == FIRST_PASS) hsum[c] += fsat_of[t];
       if (!flag) begin
         count[c]++;
         for (int l = 0; l < nl; l++) ssum[c][l] += longint'($signed(db[16*l+:16]));
@@ -243,6 +317,7 @@ module tb_pack;
       ellr[t]     = 32'(lsum[c]);
       ehhy[t]     = 32'(hsum[c]);
       for (int l = 0; l < 8; l++) esinr[t][16*l+:16] = mean_of(ssum[c][l], count[c]);
+      eall_flagged[t] = job_all_flagged[c];
 
       next_llr[c] = next_llr[c] + 40'(bytes_of[t]);
       next_sta[c] = next_sta[c] + 40'd32;
@@ -276,9 +351,14 @@ module tb_pack;
         int cnt;
         logic ok;
         logic [255:0] data;
-        cnt = $urandom_range(1, 32);
-        if ($urandom_range(0, 3) == 0) cnt = 32;
-        if (cnt > bytes_of[t] - sent) cnt = bytes_of[t] - sent;
+        if (prec_of[t]) begin
+          // One beat per antenna, the 4 NL bytes of its row of weights
+          cnt = bytes_of[t] / 16;
+        end else begin
+          cnt = $urandom_range(1, 32);
+          if ($urandom_range(0, 3) == 0) cnt = 32;
+          if (cnt > bytes_of[t] - sent) cnt = bytes_of[t] - sent;
+        end
         data = {8{$urandom}};
         for (int i = 0; i < cnt; i++) data[8*i+:8] = llr_byte(t, sent + i);
         if ($urandom_range(0, 2) == 0) repeat ($urandom_range(1, 4)) @(negedge clk);
@@ -356,6 +436,8 @@ module tb_pack;
   // Outputs and readies are stable at the falling edge, so a transfer seen
   // there happens at the next rising edge.
   always @(negedge clk) begin
+    if (rst_n && m_wl_valid && !m_wl_ready && wl_task < NTASK && prec_of[wl_task]) prec_beats_held++;
+
     if (rst_n && m_wl_valid && m_wl_ready) begin
       logic [39:0] lo;
       logic [39:0] hi;
@@ -385,6 +467,9 @@ module tb_pack;
             else writes[a] = 1;
           end
         end
+        if (prec_of[wl_task] && m_wl_strb != {64{1'b1}}) begin
+          fail($sformatf("task %0d weight beat %h without every strobe", wl_task, m_wl_addr));
+        end
         if (m_wl_last != (longint'(m_wl_addr) + 64 >= longint'(hi))) begin
           fail($sformatf("task %0d last flag %b at %h, bytes %h to %h", wl_task, m_wl_last, m_wl_addr, lo, hi));
         end
@@ -410,15 +495,23 @@ module tb_pack;
         end
         rec = '0;
         rec[8:0]    = tok[`THM_TK_PRB];
-        rec[10:9]   = tok[`THM_TK_OCC];
         rec[11]     = tok[`THM_SK_FLAG];
         rec[12]     = tok[`THM_TK_ERR];
-        rec[`THM_STAT_COV] = tok[`THM_SK_CFLAG];
-        rec[23:16]  = tok[`THM_TK_NRE];
         rec[29:24]  = tok[`THM_SK_BEXP];
-        rec[47:32]  = lsat_of[ws_task];
-        rec[63:48]  = fsat_of[ws_task];
         rec[191:64] = db;
+        if (prec_of[ws_task]) begin
+          // Occasion 0, no covariance flag, 16 REs, and the weight
+          // saturations with no H^H y count in word 1
+          rec[14]    = tok[`THM_SK_ZNORM];
+          rec[23:16] = 8'd16;
+          rec[47:32] = tok[`THM_SK_WSAT];
+        end else begin
+          rec[10:9]  = tok[`THM_TK_OCC];
+          rec[`THM_STAT_COV] = tok[`THM_SK_CFLAG];
+          rec[23:16] = tok[`THM_TK_NRE];
+          rec[47:32] = lsat_of[ws_task];
+          if (!tok[`THM_TK_PASS]) rec[63:48] = fsat_of[ws_task];
+        end
         if (m_ws_addr != {sta_of[ws_task][39:6], 6'd0}) fail($sformatf("task %0d record address", ws_task));
         if (m_ws_ctx != ectx[ws_task] || !m_ws_last) fail($sformatf("task %0d record context or last", ws_task));
         if (sta_of[ws_task][5]) begin
@@ -446,6 +539,14 @@ module tb_pack;
             m_ret_llr_sat != ellr[t] || m_ret_hhy_sat != ehhy[t] || m_ret_sinr != esinr[t]) begin
           fail($sformatf("task %0d report: ctx %0d tasks %0d sinr %h, expected ctx %0d tasks %0d sinr %h",
                          t, m_ret_ctx, m_ret_tasks, m_ret_sinr, ectx[t], etasks[t], esinr[t]));
+        end
+        // A precoder job flagged on every PRB reports zero mean column powers
+        if (eall_flagged[t]) begin
+          if (m_ret_flagged != m_ret_tasks || m_ret_sinr != '0 || m_ret_llr_sat != 32'd0) begin
+            fail($sformatf("task %0d of a job flagged on every PRB: flagged %0d of %0d, means %h",
+                           t, m_ret_flagged, m_ret_tasks, m_ret_sinr));
+          end
+          all_flagged_checked += m_ret_last;
         end
         ret_task++;
       end
@@ -518,6 +619,18 @@ module tb_pack;
       failed++;
     end else begin
       $display("covariance-flagged tasks: %0d of %0d", cov_tasks, NTASK);
+      passed++;
+    end
+    $display("feedback tasks %0d, precoder tasks %0d (%0d at 8 layers), flagged by pivot %0d, zero norm %0d, read error %0d",
+             feedback_tasks, prec_tasks, prec_full_layers, prec_causes[PIVOT], prec_causes[ZERO_NORM],
+             prec_causes[READ_FAIL]);
+    $display("precoder jobs flagged on every PRB: %0d, %0d reported to their end; weight beats held %0d cycles",
+             all_flagged_jobs, all_flagged_checked, prec_beats_held);
+    if (feedback_tasks == 0 || prec_full_layers == 0 || prec_causes[PIVOT] == 0 || prec_causes[ZERO_NORM] == 0 ||
+        prec_causes[READ_FAIL] == 0 || all_flagged_checked == 0 || prec_beats_held == 0) begin
+      fail("a kind of feedback or precoder traffic is missing from the run");
+      failed++;
+    end else begin
       passed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
