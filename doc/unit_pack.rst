@@ -13,7 +13,8 @@ Statistics and output packer
 ``thm_dmp``, places the bytes in aligned 64-byte beats for write source 1,
 writes one statistics record per task on write source 2 and, once every beat
 of the task has been accepted by the DMA, reports the task to ``thm_seq``
-with the running sums of its job. It holds no multiplier.
+with the running sums of its job. The weights of a precoder task take the
+path of LLR bytes (section 5). It holds no multiplier.
 
 The unit is built from the modules in the table below.
 
@@ -38,11 +39,12 @@ stream follows the handshake rule of the microarchitecture chapter, section
    ====================  =====  ======  ==============================================
    Signal                Dir    Width   Description
    ====================  =====  ======  ==============================================
-   ``s_tok_*``           in     526     Solve token of the task
+   ``s_tok_*``           in     550     Solve token of the task
    ``s_llr_data``        in     256     ``cnt`` bytes from byte 0
    ``s_llr_cnt``         in     6       bytes in the beat, 1 to 32
    ``s_llr_last``        in     1       final beat of the task
-   ``s_llr_sat``         in     16      LLR saturations of the task, with ``last``
+   ``s_llr_sat``         in     16      LLR saturations of the task, or WSAT of a
+                                        precoder task, with ``last``
    ``s_fsat_*``          in     16      H^H y saturations, one per task in order
    ``m_wl_*``            out    512     LLR beats (write source 1)
    ``m_ws_*``            out    512     statistics records (write source 2)
@@ -54,9 +56,10 @@ stream follows the handshake rule of the microarchitecture chapter, section
    ``m_ret_tasks``       out    16      tasks of the job so far
    ``m_ret_flagged``     out    16      flagged tasks of the job so far
    ``m_ret_cov``         out    16      tasks of the job so far flagged by their covariance
-   ``m_ret_llr_sat``     out    32      LLR saturations of the job so far
+   ``m_ret_llr_sat``     out    32      LLR or weight saturations of the job so far
    ``m_ret_hhy_sat``     out    32      H^H y saturations of the job so far
-   ``m_ret_sinr``        out    128     mean SINR of layer l at 16l, s7.8
+   ``m_ret_sinr``        out    128     mean SINR, or mean column power of a
+                                        precoder job, of layer l at 16l, s7.8
    ``m_perf_mul``        out    8       always 0
    ====================  =====  ======  ==============================================
 
@@ -118,8 +121,8 @@ emptied in the same cycle, so ``s_llr_ready`` follows ``m_wl_ready``.
 
 The record of interface section 6.3 is built from the token and the two
 saturation counts. FLAGGED is the token's FLAG, COV_FLAG the token's
-CFLAG, READ_ERR the token's ERR, the RE count its NRE and the block
-exponent its BEXP. The SINR of layer l is the token's DB field of layer l,
+CFLAG, ZNORM the token's ZNORM, READ_ERR the token's ERR, the RE count its
+NRE and the block exponent its BEXP. The SINR of layer l is the token's DB field of layer l,
 or zero for a layer at or above NL and for a flagged task. The LDL unit
 sets CFLAG only together with FLAG, which the packer's checker asserts
 (``a_tok_cflag``). The 32 bytes go out as one beat at STA rounded down to 64
@@ -195,3 +198,57 @@ its task is taken, and the packer meanwhile carries on with the next task.
    ``R_SIGN``   apply the sign
    ``R_OUT``    ``m_ret_valid`` high until taken
    ===========  ==============================================================
+
+5 Precoder tasks
+================
+
+A precoder task passes through the same states as a detector task and uses
+no logic of its own. The demapper sends its weights as 16 beats of 4 NL
+bytes, one per antenna in order, each holding that antenna's weights in
+layer order. Because LLRA of a precoder task is 64-byte aligned and the task
+has 64 NL bytes, the byte placement of section 3.2 fills NL whole beats with
+every strobe set, and the final beat never spills, so ``P_FLUSH`` is not
+entered.
+
+The record and the job sums take the precoder values from the fields that
+carry them on a detector task, as listed in the table below.
+
+.. table:: Fields of a precoder task
+
+   ======================  ===========================================================
+   Record field or sum     Source
+   ======================  ===========================================================
+   occasion, RE count      the token's OCC (0) and NRE (16)
+   FLAGGED, READ_ERR       FLAG and ERR. The demapper sets FLAG on ERR and on ZNORM
+   ZNORM                   the token's ZNORM
+   COV_FLAG                CFLAG, which the LDL unit leaves clear on precoder tasks
+   word 1, bits 15:0       ``s_llr_sat`` of the last beat, which carries WSAT
+   word 1, bits 31:16      ``s_fsat_data``, which array A sends as zero
+   words 2 to 5            the token's DB fields, the column powers, zero for a
+                           flagged task and for layers at or above NL
+   job sums                LLR saturations sum WSAT, H^H y saturations and
+                           covariance stay zero, and the mean SINR of section 4.2
+                           gives the mean column power over the unflagged PRBs, or
+                           zero when every PRB is flagged
+   ======================  ===========================================================
+
+The packer relies on these token and beat values. The checker asserts each
+of them, as listed in the table below, so that a fault upstream shows at
+the packer's ports rather than in a record.
+
+.. table:: Assertions on precoder tasks
+
+   ======================  ===========================================================
+   Assertion               Rule
+   ======================  ===========================================================
+   ``a_tok_znorm``         ZNORM only on a precoder token and only with FLAG
+   ``a_tok_prec_err``      ERR on a precoder token only with FLAG
+   ``a_tok_prec_flagged``  a flagged precoder token carries zero WSAT and DB
+   ``a_tok_prec_shape``    a precoder token has NRE 16, PASS 0 and a 64-byte aligned
+                           LLRA
+   ``a_llr_prec_row``      every weight beat holds 4 NL bytes, and the 16th has
+                           ``last``
+   ``a_llr_prec_wsat``     ``s_llr_sat`` of the last weight beat equals the token's
+                           WSAT
+   ``a_fsat_zero``         the H^H y count of a feedback or precoder task is zero
+   ======================  ===========================================================
