@@ -622,6 +622,27 @@ paces the COV reader at one record every 288 cycles against a memory of
 600 cycles of latency and passes only if the reader never waits for a beat
 from its first record to its last.
 
+The packer testbench sends 400 tasks of jobs of 1 to 9 tasks on the four
+contexts, interleaved task by task, with bursts of backpressure on both
+write sources and on the retire port. A job is a first pass, a feedback
+pass or a precoder job. Its reference follows sections 6.3 to 6.5 of the
+interface chapter and checks every LLR and weight byte, every record and
+every retire report. The demapper's side is modelled as the
+microarchitecture chapter, section 2.6, gives it, so a precoder task sends
+16 beats of 4 NL bytes with WSAT on the last, and a feedback or precoder
+task has an H^H y count of zero. Its weight beats must carry every strobe.
+A precoder PRB is flagged by a pivot, by the zero-norm threshold (ZNORM) or
+by a read error (READ_ERR), and a flagged PRB carries zero WSAT and column
+powers. The first precoder job of a run, and one in four after it, is
+flagged on every PRB, and each report of such a job must give its flagged
+count equal to its task count, zero saturations and zero mean column powers.
+A run fails unless it holds a feedback task, a precoder task of 8 layers, a
+PRB flagged by each of the three causes, a job flagged on every PRB that
+reports its last task, and a cycle in which a weight beat is held. At seed
+1 it holds 137 feedback and 134 precoder tasks (26 of 8 layers), 20, 20 and
+30 PRBs flagged by the three causes, and 8 jobs flagged on every PRB, and
+weight beats are held for 1,801 cycles (``make run-sim-pack``).
+
 ``make test`` runs the unit tests listed in the table below. Each test is
 also a make target of its own, ``run-<test>``.
 
