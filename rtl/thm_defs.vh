@@ -324,6 +324,22 @@
 `define THM_JSATW           32      // saturation count of a job
 `define THM_SEQ_BYTESW      14      // LLR bytes of a task
 `define THM_SEQ_BALW        16      // balance change, quarter cycles
+`define THM_SEGW            11      // segment index, 273 o + r
+`define THM_DESC_LEN        16'd128 // bytes of a descriptor
+
+// Descriptor fields of beat 0, and words of the ranges and buffers
+`define THM_DESC_TAG        31:0
+`define THM_DESC_PASS       32
+`define THM_DESC_NL         39:36
+`define THM_DESC_NRNG       42:40   // NRANGES minus one
+`define THM_DESC_FLOOR      63:48   // VAR_FLOOR
+`define THM_DESC_QM         79:64
+`define THM_DESC_DMRS       109:96
+`define THM_DESC_WFIRST     115:112 // first symbol of the window
+`define THM_DESC_WLAST      119:116 // last symbol of the window
+`define THM_DESC_RNG        4       // word of PRB range 0, one word a range
+`define THM_DESC_RLAST      16      // last PRB in a range word
+`define THM_DESC_BUF        12      // word of the Y base, three words a buffer
 
 // ----------------------------------------------------------------------------
 // IRC fields of descriptors, reads and records

@@ -84,60 +84,60 @@ module thm_seq (
 );
 
   genvar ring;
-  integer                   c;
+  integer                            c;
 
   // --------------------------------------------------------------------------
   // Context records
   // --------------------------------------------------------------------------
-  reg     [            2:0] rec_status                             [0:3];
-  reg                       rec_pass                               [0:3];
-  reg                       rec_irc                                [0:3];
-  reg     [            3:0] rec_nl                                 [0:3];
-  reg     [           15:0] rec_qm                                 [0:3];
-  reg     [            6:0] rec_bpr                                [0:3];
-  reg     [           15:0] rec_floor                              [0:3];
-  reg     [            2:0] rec_nrng                               [0:3];
-  reg     [           71:0] rec_first                              [0:3];
-  reg     [           71:0] rec_last                               [0:3];
-  reg     [           55:0] rec_symmask                            [0:3];
-  reg     [           15:0] rec_q0                                 [0:3];
-  reg     [           15:0] rec_nsym                               [0:3];
-  reg     [            1:0] rec_omax                               [0:3];
-  reg     [    `THM_AW-1:0] rec_chan                               [0:3];
-  reg     [    `THM_AW-1:0] rec_mf                                 [0:3];
-  reg     [    `THM_AW-1:0] rec_aux                                [0:3];
-  reg     [    `THM_AW-1:0] rec_llr                                [0:3];
-  reg     [    `THM_AW-1:0] rec_stat                               [0:3];
-  reg     [           31:0] rec_tag                                [0:3];
-  reg     [           15:0] rec_index                              [0:3];
+  reg     [            `THM_STW-1:0] rec_status_reg                         [0:`THM_NCTX-1];
+  reg                                rec_pass_reg                           [0:`THM_NCTX-1];
+  reg                                rec_irc_reg                            [0:`THM_NCTX-1];
+  reg     [            `THM_NLW-1:0] rec_nl_reg                             [0:`THM_NCTX-1];
+  reg     [            `THM_QMW-1:0] rec_qm_reg                             [0:`THM_NCTX-1];
+  reg     [          `THM_JBPRW-1:0] rec_bpr_reg                            [0:`THM_NCTX-1];
+  reg     [           `THM_VARW-1:0] rec_floor_reg                          [0:`THM_NCTX-1];
+  reg     [          `THM_NRNGW-1:0] rec_nrng_reg                           [0:`THM_NCTX-1];
+  reg     [ `THM_NRNG*`THM_PRBW-1:0] rec_first_reg                          [0:`THM_NCTX-1];
+  reg     [ `THM_NRNG*`THM_PRBW-1:0] rec_last_reg                           [0:`THM_NCTX-1];
+  reg     [ `THM_NOCC*`THM_SYMW-1:0] rec_symmask_reg                        [0:`THM_NCTX-1];
+  reg     [`THM_NOCC*`THM_SYMAW-1:0] rec_q0_reg                             [0:`THM_NCTX-1];
+  reg     [`THM_NOCC*`THM_NSYMW-1:0] rec_nsym_reg                           [0:`THM_NCTX-1];
+  reg     [           `THM_OCCW-1:0] rec_omax_reg                           [0:`THM_NCTX-1];
+  reg     [             `THM_AW-1:0] rec_chan_reg                           [0:`THM_NCTX-1];
+  reg     [             `THM_AW-1:0] rec_mf_reg                             [0:`THM_NCTX-1];
+  reg     [             `THM_AW-1:0] rec_aux_reg                            [0:`THM_NCTX-1];
+  reg     [             `THM_AW-1:0] rec_llr_reg                            [0:`THM_NCTX-1];
+  reg     [             `THM_AW-1:0] rec_stat_reg                           [0:`THM_NCTX-1];
+  reg     [          `THM_JTAGW-1:0] rec_tag_reg                            [0:`THM_NCTX-1];
+  reg     [          `THM_RINGW-1:0] rec_index_reg                          [0:`THM_NCTX-1];
 
   // Running job sums
-  reg     [           15:0] sum_flagged                            [0:3];
-  reg     [`THM_TASKSW-1:0] sum_cov                                [0:3];
-  reg     [           31:0] sum_llr_sat                            [0:3];
-  reg     [           31:0] sum_hhy_sat                            [0:3];
-  reg     [          127:0] sum_sinr                               [0:3];
+  reg     [         `THM_TASKSW-1:0] sum_flagged_reg                        [0:`THM_NCTX-1];
+  reg     [         `THM_TASKSW-1:0] sum_cov_reg                            [0:`THM_NCTX-1];
+  reg     [          `THM_JSATW-1:0] sum_llr_sat_reg                        [0:`THM_NCTX-1];
+  reg     [          `THM_JSATW-1:0] sum_hhy_sat_reg                        [0:`THM_NCTX-1];
+  reg     [    `THM_NL*`THM_DBW-1:0] sum_sinr_reg                           [0:`THM_NCTX-1];
 
   // --------------------------------------------------------------------------
   // Context flags
   // --------------------------------------------------------------------------
-  reg     [  `THM_NCTX-1:0] busy_reg;
-  reg     [            3:0] decoded_reg;
-  reg     [            3:0] taken_reg;
-  reg     [            3:0] issue_done_reg;
-  reg     [            3:0] rerr_reg;
-  reg     [            3:0] werr_reg;
-  reg     [            3:0] abort_reg;
-  reg     [           15:0] issued_reg                             [0:3];
-  reg     [           15:0] retired_reg                            [0:3];
+  reg     [           `THM_NCTX-1:0] busy_reg;
+  reg     [           `THM_NCTX-1:0] decoded_reg;
+  reg     [           `THM_NCTX-1:0] taken_reg;
+  reg     [           `THM_NCTX-1:0] issue_done_reg;
+  reg     [           `THM_NCTX-1:0] rerr_reg;
+  reg     [           `THM_NCTX-1:0] werr_reg;
+  reg     [           `THM_NCTX-1:0] abort_reg;
+  reg     [         `THM_TASKSW-1:0] issued_reg                             [0:`THM_NCTX-1];
+  reg     [         `THM_TASKSW-1:0] retired_reg                            [0:`THM_NCTX-1];
 
   // A write error may be reported in the cycle that its context's busy flag
   // falls, so that cycle does not count as drained.
-  wire    [            3:0] stop = rerr_reg | werr_reg | abort_reg;
-  reg     [            3:0] drained;
+  wire    [           `THM_NCTX-1:0] stop = rerr_reg | werr_reg | abort_reg;
+  reg     [           `THM_NCTX-1:0] drained;
 
   always @(*) begin
-    for (c = 0; c < 4; c = c + 1) begin
+    for (c = 0; c < `THM_NCTX; c = c + 1) begin
       drained[c] = busy_reg[c] && decoded_reg[c] && issue_done_reg[c] &&
                    (issued_reg[c] == retired_reg[c]) && !s_ctx_wbusy[c] &&
                    !(s_wev_valid && s_wev_ctx == c[1:0]);
@@ -147,7 +147,7 @@ module thm_seq (
   // --------------------------------------------------------------------------
   // Ring heads and fetch start
   // --------------------------------------------------------------------------
-  reg  [                      1:0] cpl_slot_reg;
+  reg  [           `THM_RINGS-1:0] cpl_slot_reg;
   wire [`THM_RINGS*`THM_RINGW-1:0] ring_head;
   wire [           `THM_RINGS-1:0] abort_busy;
   wire [           `THM_RINGS-1:0] skip_pending;
@@ -160,9 +160,9 @@ module thm_seq (
   wire                             head_adv;
   wire                             cpl_done;
   wire                             cpl_ring;
-  wire [                      1:0] gen_take;
-  wire [                      1:0] gen_done;
-  wire [                      1:0] gen_slot;
+  wire [           `THM_RINGS-1:0] gen_take;
+  wire [           `THM_RINGS-1:0] gen_done;
+  wire [           `THM_RINGS-1:0] gen_slot;
   wire                             issued;
   wire [            `THM_CTXW-1:0] issued_ctx;
 
@@ -225,7 +225,7 @@ module thm_seq (
       .start_ring  (fetch_pick),
       .start_slot  (fetch_ctx[0]),
       .start_base  (cfg_rbase[`THM_AW*fetch_pick+:`THM_AW]),
-      .start_index (ring_head[16*fetch_pick+:16]),
+      .start_index (ring_head[`THM_RINGW*fetch_pick+:`THM_RINGW]),
       .busy        (dec_busy),
       .fetch_ring  (dec_ring),
       .head_adv    (head_adv),
@@ -233,7 +233,7 @@ module thm_seq (
       .m_cmd_ready (m_rcmd_ready[`THM_RS_DESC]),
       .m_cmd_addr  (m_rcmd_addr[`THM_RS_DESC*`THM_AW+:`THM_AW]),
       .m_cmd_len   (m_rcmd_len[`THM_RS_DESC*`THM_LENW+:`THM_LENW]),
-      .m_cmd_ctx   (m_rcmd_ctx[`THM_RS_DESC*2+:2]),
+      .m_cmd_ctx   (m_rcmd_ctx[`THM_RS_DESC*`THM_CTXW+:`THM_CTXW]),
       .s_desc_valid(s_desc_valid),
       .s_desc_ready(s_desc_ready),
       .s_desc_data (s_desc_data),
@@ -271,27 +271,27 @@ module thm_seq (
 
   always @(posedge clk) begin
     if (dec_we) begin
-      rec_status[dec_ctx]  <= dec_status;
-      rec_pass[dec_ctx]    <= dec_pass;
-      rec_irc[dec_ctx]     <= dec_irc;
-      rec_nl[dec_ctx]      <= dec_nl;
-      rec_qm[dec_ctx]      <= dec_qm;
-      rec_bpr[dec_ctx]     <= dec_bpr;
-      rec_floor[dec_ctx]   <= dec_floor;
-      rec_nrng[dec_ctx]    <= dec_nrng;
-      rec_first[dec_ctx]   <= dec_first;
-      rec_last[dec_ctx]    <= dec_last;
-      rec_symmask[dec_ctx] <= dec_symmask;
-      rec_q0[dec_ctx]      <= dec_q0;
-      rec_nsym[dec_ctx]    <= dec_nsym;
-      rec_omax[dec_ctx]    <= dec_omax;
-      rec_chan[dec_ctx]    <= dec_chan;
-      rec_mf[dec_ctx]      <= dec_mf;
-      rec_aux[dec_ctx]     <= dec_aux;
-      rec_llr[dec_ctx]     <= dec_llr;
-      rec_stat[dec_ctx]    <= dec_stat;
-      rec_tag[dec_ctx]     <= dec_tag;
-      rec_index[dec_ctx]   <= dec_index;
+      rec_status_reg[dec_ctx]  <= dec_status;
+      rec_pass_reg[dec_ctx]    <= dec_pass;
+      rec_irc_reg[dec_ctx]     <= dec_irc;
+      rec_nl_reg[dec_ctx]      <= dec_nl;
+      rec_qm_reg[dec_ctx]      <= dec_qm;
+      rec_bpr_reg[dec_ctx]     <= dec_bpr;
+      rec_floor_reg[dec_ctx]   <= dec_floor;
+      rec_nrng_reg[dec_ctx]    <= dec_nrng;
+      rec_first_reg[dec_ctx]   <= dec_first;
+      rec_last_reg[dec_ctx]    <= dec_last;
+      rec_symmask_reg[dec_ctx] <= dec_symmask;
+      rec_q0_reg[dec_ctx]      <= dec_q0;
+      rec_nsym_reg[dec_ctx]    <= dec_nsym;
+      rec_omax_reg[dec_ctx]    <= dec_omax;
+      rec_chan_reg[dec_ctx]    <= dec_chan;
+      rec_mf_reg[dec_ctx]      <= dec_mf;
+      rec_aux_reg[dec_ctx]     <= dec_aux;
+      rec_llr_reg[dec_ctx]     <= dec_llr;
+      rec_stat_reg[dec_ctx]    <= dec_stat;
+      rec_tag_reg[dec_ctx]     <= dec_tag;
+      rec_index_reg[dec_ctx]   <= dec_index;
     end
   end
 
@@ -326,8 +326,8 @@ module thm_seq (
   wire [`THM_RINGS*`THM_AW-1:0] task_sta;
 
   generate
-    for (ring = 0; ring < 2; ring = ring + 1) begin : g_gen
-      wire [1:0] ctx = {ring[0], gen_slot[ring]};
+    for (ring = 0; ring < `THM_RINGS; ring = ring + 1) begin : g_gen
+      wire [`THM_CTXW-1:0] ctx = {ring[0], gen_slot[ring]};
 
       thm_seq_gen #(
           .RING(ring)
@@ -336,46 +336,46 @@ module thm_seq (
           .rst_n       (rst_n),
           .slot        (gen_slot[ring]),
           .job_ready   (busy_reg[ctx] && decoded_reg[ctx] && !taken_reg[ctx]),
-          .job_status  (rec_status[ctx]),
+          .job_status  (rec_status_reg[ctx]),
           .job_stop    (stop[ctx]),
-          .job_pass    (rec_pass[ctx]),
-          .job_irc     (rec_irc[ctx]),
-          .job_nl      (rec_nl[ctx]),
-          .job_qm      (rec_qm[ctx]),
-          .job_bpr     (rec_bpr[ctx]),
-          .job_nrng    (rec_nrng[ctx]),
-          .job_first   (rec_first[ctx]),
-          .job_last    (rec_last[ctx]),
-          .job_symmask (rec_symmask[ctx]),
-          .job_q0      (rec_q0[ctx]),
-          .job_nsym    (rec_nsym[ctx]),
-          .job_omax    (rec_omax[ctx]),
-          .job_chan    (rec_chan[ctx]),
-          .job_mf      (rec_mf[ctx]),
-          .job_aux     (rec_aux[ctx]),
-          .job_llr     (rec_llr[ctx]),
-          .job_stat    (rec_stat[ctx]),
+          .job_pass    (rec_pass_reg[ctx]),
+          .job_irc     (rec_irc_reg[ctx]),
+          .job_nl      (rec_nl_reg[ctx]),
+          .job_qm      (rec_qm_reg[ctx]),
+          .job_bpr     (rec_bpr_reg[ctx]),
+          .job_nrng    (rec_nrng_reg[ctx]),
+          .job_first   (rec_first_reg[ctx]),
+          .job_last    (rec_last_reg[ctx]),
+          .job_symmask (rec_symmask_reg[ctx]),
+          .job_q0      (rec_q0_reg[ctx]),
+          .job_nsym    (rec_nsym_reg[ctx]),
+          .job_omax    (rec_omax_reg[ctx]),
+          .job_chan    (rec_chan_reg[ctx]),
+          .job_mf      (rec_mf_reg[ctx]),
+          .job_aux     (rec_aux_reg[ctx]),
+          .job_llr     (rec_llr_reg[ctx]),
+          .job_stat    (rec_stat_reg[ctx]),
           .job_take    (gen_take[ring]),
           .job_done    (gen_done[ring]),
           .offer       (gen_offer[ring]),
           .grant       (iss_grant[ring]),
-          .task_ctx    (task_ctx[2*ring+:2]),
+          .task_ctx    (task_ctx[`THM_CTXW*ring+:`THM_CTXW]),
           .task_pass   (task_pass[ring]),
           .task_irc    (task_irc[ring]),
-          .task_rank   (task_rank[4*ring+:4]),
+          .task_rank   (task_rank[`THM_RANKW*ring+:`THM_RANKW]),
           .task_first  (task_first[ring]),
           .task_last   (task_last[ring]),
-          .task_occ    (task_occ[2*ring+:2]),
-          .task_prb    (task_prb[9*ring+:9]),
-          .task_nl     (task_nl[4*ring+:4]),
-          .task_nsym   (task_nsym[4*ring+:4]),
-          .task_nre    (task_nre[8*ring+:8]),
-          .task_qm     (task_qm[16*ring+:16]),
-          .task_bpr    (task_bpr[6*ring+:6]),
-          .task_seq    (task_seq[16*ring+:16]),
-          .task_symmask(task_symmask[14*ring+:14]),
-          .task_bytes  (task_bytes[14*ring+:14]),
-          .task_change (task_change[16*ring+:16]),
+          .task_occ    (task_occ[`THM_OCCW*ring+:`THM_OCCW]),
+          .task_prb    (task_prb[`THM_PRBW*ring+:`THM_PRBW]),
+          .task_nl     (task_nl[`THM_NLW*ring+:`THM_NLW]),
+          .task_nsym   (task_nsym[`THM_NSYMW*ring+:`THM_NSYMW]),
+          .task_nre    (task_nre[`THM_NREW*ring+:`THM_NREW]),
+          .task_qm     (task_qm[`THM_QMW*ring+:`THM_QMW]),
+          .task_bpr    (task_bpr[`THM_BPRW*ring+:`THM_BPRW]),
+          .task_seq    (task_seq[`THM_SEQW*ring+:`THM_SEQW]),
+          .task_symmask(task_symmask[`THM_SYMW*ring+:`THM_SYMW]),
+          .task_bytes  (task_bytes[`THM_SEQ_BYTESW*ring+:`THM_SEQ_BYTESW]),
+          .task_change (task_change[`THM_SEQ_BALW*ring+:`THM_SEQ_BALW]),
           .task_chan   (task_chan[`THM_AW*ring+:`THM_AW]),
           .task_cova   (task_cova[`THM_AW*ring+:`THM_AW]),
           .task_ya     (task_ya[`THM_AW*ring+:`THM_AW]),
@@ -441,7 +441,7 @@ module thm_seq (
       assign m_rcmd_valid[ring]                    = iss_valid[ring];
       assign m_rcmd_addr[`THM_AW*ring+:`THM_AW]    = iss_addr;
       assign m_rcmd_len[`THM_LENW*ring+:`THM_LENW] = iss_len;
-      assign m_rcmd_ctx[2*ring+:2]                 = iss_ctx;
+      assign m_rcmd_ctx[`THM_CTXW*ring+:`THM_CTXW] = iss_ctx;
     end
   endgenerate
 
@@ -461,24 +461,25 @@ module thm_seq (
   wire [`THM_RINGS*`THM_NL*`THM_DBW-1:0] cand_sinr;
 
   generate
-    for (ring = 0; ring < 2; ring = ring + 1) begin : g_cand
-      wire [1:0] ctx = {ring[0], cpl_slot_reg[ring]};
-      wire [2:0] status = (rec_status[ctx] != `THM_ST_DONE) ? rec_status[ctx] :
+    for (ring = 0; ring < `THM_RINGS; ring = ring + 1) begin : g_cand
+      wire [`THM_CTXW-1:0] ctx = {ring[0], cpl_slot_reg[ring]};
+      wire [`THM_STW-1:0] status = (rec_status_reg[ctx] != `THM_ST_DONE) ? rec_status_reg[ctx] :
                           rerr_reg[ctx] ? `THM_ST_READ_ERR :
                           werr_reg[ctx] ? `THM_ST_WRITE_ERR : `THM_ST_DONE;
       wire skip = skip_pending[ring];
 
       assign cand[ring] = skip || drained[ctx];
-      assign cand_ctx[2*ring+:2] = ctx;
-      assign cand_tag[32*ring+:32] = skip ? 32'd0 : rec_tag[ctx];
-      assign cand_index[16*ring+:16] = skip ? ring_head[16*ring+:16] : rec_index[ctx];
-      assign cand_status[3*ring+:3] = skip ? `THM_ST_ABORTED : status;
-      assign cand_tasks[16*ring+:16] = skip ? 16'd0 : retired_reg[ctx];
-      assign cand_flagged[16*ring+:16] = skip ? 16'd0 : sum_flagged[ctx];
-      assign cand_cov[`THM_TASKSW*ring+:`THM_TASKSW] = skip ? {`THM_TASKSW{1'b0}} : sum_cov[ctx];
-      assign cand_llr_sat[32*ring+:32] = skip ? 32'd0 : sum_llr_sat[ctx];
-      assign cand_hhy_sat[32*ring+:32] = skip ? 32'd0 : sum_hhy_sat[ctx];
-      assign cand_sinr[128*ring+:128] = skip ? 128'd0 : sum_sinr[ctx];
+      assign cand_ctx[`THM_CTXW*ring+:`THM_CTXW] = ctx;
+      assign cand_tag[`THM_JTAGW*ring+:`THM_JTAGW] = skip ? 32'd0 : rec_tag_reg[ctx];
+      assign cand_index[`THM_RINGW*ring+:`THM_RINGW] = skip ? ring_head[`THM_RINGW*ring+:`THM_RINGW] :
+                                                       rec_index_reg[ctx];
+      assign cand_status[`THM_STW*ring+:`THM_STW] = skip ? `THM_ST_ABORTED : status;
+      assign cand_tasks[`THM_TASKSW*ring+:`THM_TASKSW] = skip ? 16'd0 : retired_reg[ctx];
+      assign cand_flagged[`THM_TASKSW*ring+:`THM_TASKSW] = skip ? 16'd0 : sum_flagged_reg[ctx];
+      assign cand_cov[`THM_TASKSW*ring+:`THM_TASKSW] = skip ? {`THM_TASKSW{1'b0}} : sum_cov_reg[ctx];
+      assign cand_llr_sat[`THM_JSATW*ring+:`THM_JSATW] = skip ? 32'd0 : sum_llr_sat_reg[ctx];
+      assign cand_hhy_sat[`THM_JSATW*ring+:`THM_JSATW] = skip ? 32'd0 : sum_hhy_sat_reg[ctx];
+      assign cand_sinr[`THM_NL*`THM_DBW*ring+:`THM_NL*`THM_DBW] = skip ? 128'd0 : sum_sinr_reg[ctx];
     end
   endgenerate
 
@@ -527,13 +528,13 @@ module thm_seq (
   // --------------------------------------------------------------------------
   // A completion is freed in the ring that wrote it unless that ring was
   // writing a skipped descriptor, which holds no context.
-  wire [1:0] free_ctx = {cpl_ring, cpl_slot_reg[cpl_ring]};
-  wire       free_en = cpl_done && !skip_pending[cpl_ring];
+  wire [`THM_CTXW-1:0] free_ctx = {cpl_ring, cpl_slot_reg[cpl_ring]};
+  wire                 free_en = cpl_done && !skip_pending[cpl_ring];
 
   genvar ctx_index;
   generate
-    for (ctx_index = 0; ctx_index < 4; ctx_index = ctx_index + 1) begin : g_ctx
-      localparam [1:0] CTX = ctx_index;
+    for (ctx_index = 0; ctx_index < `THM_NCTX; ctx_index = ctx_index + 1) begin : g_ctx
+      localparam [`THM_CTXW-1:0] CTX = ctx_index;
       localparam RING = ctx_index / 2;
 
       always @(posedge clk) begin
@@ -587,18 +588,18 @@ module thm_seq (
 
   always @(posedge clk) begin
     if (fetch_start) begin
-      sum_flagged[fetch_ctx] <= 16'd0;
-      sum_cov[fetch_ctx]     <= {`THM_TASKSW{1'b0}};
-      sum_llr_sat[fetch_ctx] <= 32'd0;
-      sum_hhy_sat[fetch_ctx] <= 32'd0;
-      sum_sinr[fetch_ctx]    <= 128'd0;
+      sum_flagged_reg[fetch_ctx] <= 16'd0;
+      sum_cov_reg[fetch_ctx]     <= {`THM_TASKSW{1'b0}};
+      sum_llr_sat_reg[fetch_ctx] <= 32'd0;
+      sum_hhy_sat_reg[fetch_ctx] <= 32'd0;
+      sum_sinr_reg[fetch_ctx]    <= 128'd0;
     end
     if (s_ret_valid) begin
-      sum_flagged[s_ret_ctx] <= s_ret_flagged;
-      sum_cov[s_ret_ctx]     <= s_ret_cov;
-      sum_llr_sat[s_ret_ctx] <= s_ret_llr_sat;
-      sum_hhy_sat[s_ret_ctx] <= s_ret_hhy_sat;
-      sum_sinr[s_ret_ctx]    <= s_ret_sinr;
+      sum_flagged_reg[s_ret_ctx] <= s_ret_flagged;
+      sum_cov_reg[s_ret_ctx]     <= s_ret_cov;
+      sum_llr_sat_reg[s_ret_ctx] <= s_ret_llr_sat;
+      sum_hhy_sat_reg[s_ret_ctx] <= s_ret_hhy_sat;
+      sum_sinr_reg[s_ret_ctx]    <= s_ret_sinr;
     end
   end
 
@@ -613,6 +614,6 @@ module thm_seq (
   assign ev_task       = s_ret_valid;
   assign st_busy       = (busy_reg != 4'd0) || dec_busy;
   assign st_abort_busy = abort_busy;
-  assign m_floor       = {rec_floor[3], rec_floor[2], rec_floor[1], rec_floor[0]};
+  assign m_floor       = {rec_floor_reg[3], rec_floor_reg[2], rec_floor_reg[1], rec_floor_reg[0]};
 
 endmodule

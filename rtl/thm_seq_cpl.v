@@ -35,8 +35,8 @@ module thm_seq_cpl (
     output wire                                   m_cw_last,
     output wire [                  `THM_CTXW-1:0] m_cw_ctx,
     output wire                                   m_cw_abort,
-    output reg  [                    `THM_AW-1:0] m_cbnd_lo,
-    output reg  [                    `THM_AW-1:0] m_cbnd_hi,
+    output wire [                    `THM_AW-1:0] m_cbnd_lo,
+    output wire [                    `THM_AW-1:0] m_cbnd_hi,
     input  wire                                   s_cpl_done,
     input  wire                                   s_cpl_fail,
     input  wire                                   s_cpl_aw,
@@ -57,28 +57,28 @@ module thm_seq_cpl (
 
   reg [2:0] state_reg;
   reg [2:0] state_next;
-  reg [15:0] ctail_reg;
+  reg [`THM_RINGW-1:0] ctail_reg;
   reg last_ring_reg;
   reg ring_reg;
 
   // Entry fields
-  reg [1:0] ctx_reg;
-  reg [31:0] tag_reg;
-  reg [15:0] index_reg;
-  reg [2:0] status_reg;
-  reg [15:0] tasks_reg;
-  reg [15:0] flagged_reg;
+  reg [`THM_CTXW-1:0] ctx_reg;
+  reg [`THM_JTAGW-1:0] tag_reg;
+  reg [`THM_RINGW-1:0] index_reg;
+  reg [`THM_STW-1:0] status_reg;
+  reg [`THM_TASKSW-1:0] tasks_reg;
+  reg [`THM_TASKSW-1:0] flagged_reg;
   reg [`THM_TASKSW-1:0] cov_reg;
-  reg [31:0] llr_sat_reg;
-  reg [31:0] hhy_sat_reg;
-  reg [127:0] sinr_reg;
+  reg [`THM_JSATW-1:0] llr_sat_reg;
+  reg [`THM_JSATW-1:0] hhy_sat_reg;
+  reg [`THM_NL*`THM_DBW-1:0] sinr_reg;
   reg [`THM_AW-1:0] addr_reg;
 
   // --------------------------------------------------------------------------
   // Ring full test
   // --------------------------------------------------------------------------
-  wire [15:0] ctail_inc = ctail_reg + 16'd1;
-  wire [15:0] ctail_next = (ctail_inc == cfg_csize) ? 16'd0 : ctail_inc;
+  wire [`THM_RINGW-1:0] ctail_inc = ctail_reg + 16'd1;
+  wire [`THM_RINGW-1:0] ctail_next = (ctail_inc == cfg_csize) ? 16'd0 : ctail_inc;
   wire full = (cfg_csize == 16'd0) || (ctail_next == cfg_chead);
 
   wire pick = (cand == 2'b10) || ((cand == 2'b11) && !last_ring_reg);
@@ -129,28 +129,31 @@ module thm_seq_cpl (
       ctx_reg  <= 2'd0;
     end else if (start) begin
       ring_reg <= pick;
-      ctx_reg  <= cand_ctx[2*pick+:2];
+      ctx_reg  <= cand_ctx[`THM_CTXW*pick+:`THM_CTXW];
     end
   end
 
   always @(posedge clk) begin
     if (start) begin
-      tag_reg     <= cand_tag[32*pick+:32];
-      index_reg   <= cand_index[16*pick+:16];
-      status_reg  <= cand_status[3*pick+:3];
-      tasks_reg   <= cand_tasks[16*pick+:16];
-      flagged_reg <= cand_flagged[16*pick+:16];
+      tag_reg     <= cand_tag[`THM_JTAGW*pick+:`THM_JTAGW];
+      index_reg   <= cand_index[`THM_RINGW*pick+:`THM_RINGW];
+      status_reg  <= cand_status[`THM_STW*pick+:`THM_STW];
+      tasks_reg   <= cand_tasks[`THM_TASKSW*pick+:`THM_TASKSW];
+      flagged_reg <= cand_flagged[`THM_TASKSW*pick+:`THM_TASKSW];
       cov_reg     <= cand_cov[`THM_TASKSW*pick+:`THM_TASKSW];
-      llr_sat_reg <= cand_llr_sat[32*pick+:32];
-      hhy_sat_reg <= cand_hhy_sat[32*pick+:32];
-      sinr_reg    <= cand_sinr[128*pick+:128];
+      llr_sat_reg <= cand_llr_sat[`THM_JSATW*pick+:`THM_JSATW];
+      hhy_sat_reg <= cand_hhy_sat[`THM_JSATW*pick+:`THM_JSATW];
+      sinr_reg    <= cand_sinr[`THM_NL*`THM_DBW*pick+:`THM_NL*`THM_DBW];
       addr_reg    <= cfg_cbase + {18'd0, ctail_reg, 6'd0};
     end
   end
 
+  reg [`THM_AW-1:0] cbnd_lo_reg;
+  reg [`THM_AW-1:0] cbnd_hi_reg;
+
   always @(posedge clk) begin
-    m_cbnd_lo <= cfg_cbase;
-    m_cbnd_hi <= cfg_cbase + {18'd0, cfg_csize, 6'd0};
+    cbnd_lo_reg <= cfg_cbase;
+    cbnd_hi_reg <= cfg_cbase + {18'd0, cfg_csize, 6'd0};
   end
 
   // --------------------------------------------------------------------------
@@ -200,6 +203,8 @@ module thm_seq_cpl (
   assign m_cw_last = 1'b1;
   assign m_cw_ctx = ctx_reg;
   assign m_cw_abort = abort_reg;
+  assign m_cbnd_lo = cbnd_lo_reg;
+  assign m_cbnd_hi = cbnd_hi_reg;
   assign done = ev_cpl_ok;
   assign done_ring = ring_reg;
   assign st_ctail = ctail_reg;

@@ -14,7 +14,7 @@ module thm_seq_dec (
     input  wire [          `THM_RINGW-1:0] start_index,
     output wire                            busy,
     output wire                            fetch_ring,
-    output reg                             head_adv,
+    output wire                            head_adv,
     // DESC command
     output wire                            m_cmd_valid,
     input  wire                            m_cmd_ready,
@@ -28,13 +28,13 @@ module thm_seq_dec (
     input  wire                            s_desc_err,
     input  wire                            s_desc_last,
     // Bounds
-    output reg                             m_bnd_valid,
+    output wire                            m_bnd_valid,
     output wire [           `THM_CTXW-1:0] m_bnd_ctx,
-    output reg  [            `THM_WBW-1:0] m_bnd_buf,
-    output reg  [             `THM_AW-1:0] m_bnd_lo,
-    output reg  [             `THM_AW-1:0] m_bnd_hi,
+    output wire [            `THM_WBW-1:0] m_bnd_buf,
+    output wire [             `THM_AW-1:0] m_bnd_lo,
+    output wire [             `THM_AW-1:0] m_bnd_hi,
     // Decoded record
-    output reg                             rec_we,
+    output wire                            rec_we,
     output wire [           `THM_CTXW-1:0] rec_ctx,
     output wire [            `THM_STW-1:0] rec_status,
     output wire                            rec_pass,
@@ -80,37 +80,40 @@ module thm_seq_dec (
   localparam NOSYM = 4'd15;
   localparam MAXPRB = 9'd272;
 
-  reg  [        3:0] state_reg;
-  reg  [        3:0] state_next;
-  reg  [        3:0] count_reg;
-  reg  [        1:0] phase_reg;
-  wire               count_end;
+  reg  [                    3:0] state_reg;
+  reg  [                    3:0] state_next;
+  reg  [                    3:0] count_reg;
+  reg  [                    1:0] phase_reg;
+  wire                           count_end;
+  reg                            head_adv_reg;
+  reg                            rec_we_reg;
+  reg                            bnd_valid_reg;
 
-  reg                ring_reg;
-  reg                slot_reg;
-  reg  [       15:0] index_reg;
-  reg  [`THM_AW-1:0] cmd_addr_reg;
-  reg                beat_reg;
-  reg                ferr_reg;
-  reg  [        2:0] status_reg;
+  reg                            ring_reg;
+  reg                            slot_reg;
+  reg  [         `THM_RINGW-1:0] index_reg;
+  reg  [            `THM_AW-1:0] cmd_addr_reg;
+  reg                            beat_reg;
+  reg                            ferr_reg;
+  reg  [           `THM_STW-1:0] status_reg;
 
   // --------------------------------------------------------------------------
   // Descriptor fields
   // --------------------------------------------------------------------------
-  reg  [       31:0] tag_reg;
-  reg                pass_reg;
-  reg                irc_reg;
-  reg  [        3:0] nl_reg;
-  reg  [        2:0] nrng_reg;
-  reg  [       15:0] floor_reg;
-  reg  [       15:0] qm_reg;
-  reg  [       13:0] dmrs_reg;
-  reg  [        3:0] wfirst_reg;
-  reg  [        3:0] wlast_reg;
-  reg  [       71:0] rfirst_reg;
-  reg  [       71:0] rlast_reg;
-  reg  [`THM_AW-1:0] base_reg     [0:5];
-  reg  [       31:0] size_reg     [0:5];
+  reg  [         `THM_JTAGW-1:0] tag_reg;
+  reg                            pass_reg;
+  reg                            irc_reg;
+  reg  [           `THM_NLW-1:0] nl_reg;
+  reg  [         `THM_NRNGW-1:0] nrng_reg;
+  reg  [          `THM_VARW-1:0] floor_reg;
+  reg  [           `THM_QMW-1:0] qm_reg;
+  reg  [          `THM_SYMW-1:0] dmrs_reg;
+  reg  [         `THM_SYMAW-1:0] wfirst_reg;
+  reg  [         `THM_SYMAW-1:0] wlast_reg;
+  reg  [`THM_NRNG*`THM_PRBW-1:0] rfirst_reg;
+  reg  [`THM_NRNG*`THM_PRBW-1:0] rlast_reg;
+  reg  [            `THM_AW-1:0] base_reg      [0:5];
+  reg  [                   31:0] size_reg      [0:5];
 
   localparam B_Y = 0;
   localparam B_CHAN = 1;
@@ -118,6 +121,17 @@ module thm_seq_dec (
   localparam B_PRIOR = 3;
   localparam B_LLR = 4;
   localparam B_STAT = 5;
+
+  // Descriptor words within their beat. A buffer's base, base bits 39:32 and
+  // size take three words, and the CHAN base spans both beats.
+  localparam BEAT_WORDS = `THM_DW / 32;
+  localparam W_RANGE = `THM_DESC_RNG;
+  localparam W_Y = `THM_DESC_BUF + 3 * B_Y;
+  localparam W_CHAN = `THM_DESC_BUF + 3 * B_CHAN;
+  localparam W_MF = `THM_DESC_BUF + 3 * B_MF - BEAT_WORDS;
+  localparam W_PRIOR = `THM_DESC_BUF + 3 * B_PRIOR - BEAT_WORDS;
+  localparam W_LLR = `THM_DESC_BUF + 3 * B_LLR - BEAT_WORDS;
+  localparam W_STAT = `THM_DESC_BUF + 3 * B_STAT - BEAT_WORDS;
 
   function [31:0] word0;
     input [`THM_DW-1:0] data;
@@ -131,37 +145,37 @@ module thm_seq_dec (
   // Scan and job quantities
   // --------------------------------------------------------------------------
   reg [63:0] dist_reg;
-  reg [3:0] near_reg;
+  reg [`THM_SYMAW-1:0] near_reg;
   reg near_valid_reg;
   reg [2:0] runs_reg;
   reg runs_err_reg;
-  reg [15:0] rank_reg;
-  reg [55:0] symmask_reg;
-  reg [15:0] q0_reg;
-  reg [15:0] nsym_reg;
-  reg [3:0] nd_reg;
-  reg [3:0] smax_reg;
+  reg [`THM_NOCC*`THM_SYMAW-1:0] rank_reg;
+  reg [`THM_NOCC*`THM_SYMW-1:0] symmask_reg;
+  reg [`THM_NOCC*`THM_SYMAW-1:0] q0_reg;
+  reg [`THM_NOCC*`THM_NSYMW-1:0] nsym_reg;
+  reg [`THM_NSYMW-1:0] nd_reg;
+  reg [`THM_SYMAW-1:0] smax_reg;
   reg [9:0] nprb_reg;
-  reg [8:0] rmax_reg;
+  reg [`THM_PRBW-1:0] rmax_reg;
   reg range_err_reg;
-  reg [6:0] bpr_reg;
+  reg [`THM_JBPRW-1:0] bpr_reg;
 
   reg [23:0] mul_a_reg;
   reg [9:0] mul_b_reg;
   reg [23:0] mul_p_reg;
   reg [23:0] llr_need_reg;
-  reg [15:0] nt_reg;
+  reg [`THM_TASKSW-1:0] nt_reg;
 
   reg [23:0] acc_reg;
   reg [23:0] chan_need_reg;
   reg [23:0] mf_need_reg;
   reg [23:0] y_need_reg;
-  reg [10:0] seg_reg;
+  reg [`THM_SEGW-1:0] seg_reg;
 
   reg [8:0] check_reg;
 
   // Current symbol and its neighbours
-  wire [3:0] sym = count_reg;
+  wire [`THM_SYMAW-1:0] sym = count_reg;
   wire [15:0] dmrs_wide = {2'b00, dmrs_reg};
   wire sym_dmrs = dmrs_wide[sym];
   wire prev_dmrs = (sym == 4'd0) ? 1'b0 : dmrs_wide[sym-4'd1];
@@ -169,28 +183,28 @@ module thm_seq_dec (
   wire [3:0] dist_down = near_valid_reg ? sym - near_reg : NOSYM;
   wire take_down = near_valid_reg && (dist_down <= dist_up);
   wire [2:0] occ_wide = take_down ? runs_reg - 3'd1 : runs_reg;
-  wire [1:0] occ = occ_wide[1:0];
+  wire [`THM_OCCW-1:0] occ = occ_wide[1:0];
   wire occ_ok = !occ_wide[2];
   wire in_window = (sym >= wfirst_reg) && (sym <= wlast_reg);
-  wire [3:0] occ_rank = rank_reg[4*occ+:4];
-  wire [3:0] occ_nsym = nsym_reg[4*occ+:4];
+  wire [`THM_SYMAW-1:0] occ_rank = rank_reg[`THM_SYMAW*occ+:`THM_SYMAW];
+  wire [`THM_NSYMW-1:0] occ_nsym = nsym_reg[`THM_NSYMW*occ+:`THM_NSYMW];
 
   // Occasions in use
   wire [3:0] occ_used = {
     nsym_reg[15:12] != 4'd0, nsym_reg[11:8] != 4'd0, nsym_reg[7:4] != 4'd0, nsym_reg[3:0] != 4'd0
   };
-  wire [1:0] omax = occ_used[3] ? 2'd3 : occ_used[2] ? 2'd2 : occ_used[1] ? 2'd1 : 2'd0;
+  wire [`THM_OCCW-1:0] omax = occ_used[3] ? 2'd3 : occ_used[2] ? 2'd2 : occ_used[1] ? 2'd1 : 2'd0;
   wire [ 2:0] nocc = {2'b00, occ_used[0]} + {2'b00, occ_used[1]} +
                      {2'b00, occ_used[2]} + {2'b00, occ_used[3]};
 
   // Range under scan
   wire [2:0] rix = count_reg[2:0];
-  wire [8:0] rng_first = rfirst_reg[9*rix+:9];
-  wire [8:0] rng_last = rlast_reg[9*rix+:9];
+  wire [`THM_PRBW-1:0] rng_first = rfirst_reg[`THM_PRBW*rix+:`THM_PRBW];
+  wire [`THM_PRBW-1:0] rng_last = rlast_reg[`THM_PRBW*rix+:`THM_PRBW];
   wire [2:0] prev_rix = rix - 3'd1;
-  wire [8:0] prev_last = rlast_reg[9*prev_rix+:9];
+  wire [`THM_PRBW-1:0] prev_last = rlast_reg[`THM_PRBW*prev_rix+:`THM_PRBW];
   wire rng_used = (rix <= nrng_reg);
-  wire [1:0] layer_qm = qm_reg[2*rix+:2];
+  wire [`THM_QMCW-1:0] layer_qm = qm_reg[`THM_QMCW*rix+:`THM_QMCW];
   wire layer_used = ({1'b0, rix} < nl_reg);
 
   // --------------------------------------------------------------------------
@@ -218,7 +232,8 @@ module thm_seq_dec (
     end
   endfunction
 
-  wire [3:0] qe = q0_reg[4*omax+:4] + nsym_reg[4*omax+:4];
+  wire [`THM_SYMAW-1:0] qe = q0_reg[`THM_SYMAW*omax+:`THM_SYMAW] +
+                             nsym_reg[`THM_NSYMW*omax+:`THM_NSYMW];
 
   // An IRC job's last segment is read or written to its end
   localparam [23:0] IRC_CHAN_STRIDE = 24'd1152;
@@ -296,15 +311,15 @@ module thm_seq_dec (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg   <= D_IDLE;
-      head_adv    <= 1'b0;
-      rec_we      <= 1'b0;
-      m_bnd_valid <= 1'b0;
+      state_reg     <= D_IDLE;
+      head_adv_reg  <= 1'b0;
+      rec_we_reg    <= 1'b0;
+      bnd_valid_reg <= 1'b0;
     end else begin
-      state_reg   <= state_next;
-      head_adv    <= (state_reg == D_BEAT) && beat_take && s_desc_last;
-      rec_we      <= (state_reg == D_DONE);
-      m_bnd_valid <= (state_reg == D_BND) && (count_reg != 4'd3);
+      state_reg     <= state_next;
+      head_adv_reg  <= (state_reg == D_BEAT) && beat_take && s_desc_last;
+      rec_we_reg    <= (state_reg == D_DONE);
+      bnd_valid_reg <= (state_reg == D_BND) && (count_reg != 4'd3);
     end
   end
 
@@ -356,50 +371,50 @@ module thm_seq_dec (
     end
     if (state_reg == D_BEAT && beat_take) begin
       if (!beat_reg) begin
-        tag_reg <= word0(s_desc_data, 0);
-        pass_reg <= s_desc_data[32];
+        tag_reg <= s_desc_data[`THM_DESC_TAG];
+        pass_reg <= s_desc_data[`THM_DESC_PASS];
         irc_reg <= s_desc_data[`THM_DESC_IRC];
-        nl_reg <= s_desc_data[39:36];
-        nrng_reg <= s_desc_data[42:40];
-        floor_reg <= s_desc_data[63:48];
-        qm_reg <= s_desc_data[79:64];
-        dmrs_reg <= s_desc_data[109:96];
-        wfirst_reg <= s_desc_data[115:112];
-        wlast_reg <= s_desc_data[119:116];
+        nl_reg <= s_desc_data[`THM_DESC_NL];
+        nrng_reg <= s_desc_data[`THM_DESC_NRNG];
+        floor_reg <= s_desc_data[`THM_DESC_FLOOR];
+        qm_reg <= s_desc_data[`THM_DESC_QM];
+        dmrs_reg <= s_desc_data[`THM_DESC_DMRS];
+        wfirst_reg <= s_desc_data[`THM_DESC_WFIRST];
+        wlast_reg <= s_desc_data[`THM_DESC_WLAST];
         rfirst_reg <= {
-          s_desc_data[11*32+:9],
-          s_desc_data[10*32+:9],
-          s_desc_data[9*32+:9],
-          s_desc_data[8*32+:9],
-          s_desc_data[7*32+:9],
-          s_desc_data[6*32+:9],
-          s_desc_data[5*32+:9],
-          s_desc_data[4*32+:9]
+          s_desc_data[32*(W_RANGE+7)+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+6)+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+5)+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+4)+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+3)+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+2)+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+1)+:`THM_PRBW],
+          s_desc_data[32*W_RANGE+:`THM_PRBW]
         };
         rlast_reg <= {
-          s_desc_data[11*32+16+:9],
-          s_desc_data[10*32+16+:9],
-          s_desc_data[9*32+16+:9],
-          s_desc_data[8*32+16+:9],
-          s_desc_data[7*32+16+:9],
-          s_desc_data[6*32+16+:9],
-          s_desc_data[5*32+16+:9],
-          s_desc_data[4*32+16+:9]
+          s_desc_data[32*(W_RANGE+7)+`THM_DESC_RLAST+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+6)+`THM_DESC_RLAST+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+5)+`THM_DESC_RLAST+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+4)+`THM_DESC_RLAST+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+3)+`THM_DESC_RLAST+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+2)+`THM_DESC_RLAST+:`THM_PRBW],
+          s_desc_data[32*(W_RANGE+1)+`THM_DESC_RLAST+:`THM_PRBW],
+          s_desc_data[32*W_RANGE+`THM_DESC_RLAST+:`THM_PRBW]
         };
-        base_reg[B_Y] <= {s_desc_data[13*32+:8], word0(s_desc_data, 12)};
-        size_reg[B_Y] <= word0(s_desc_data, 14);
-        base_reg[B_CHAN][31:0] <= word0(s_desc_data, 15);
+        base_reg[B_Y] <= {s_desc_data[32*(W_Y+1)+:8], word0(s_desc_data, W_Y)};
+        size_reg[B_Y] <= word0(s_desc_data, W_Y + 2);
+        base_reg[B_CHAN][31:0] <= word0(s_desc_data, W_CHAN);
       end else begin
-        base_reg[B_CHAN][39:32] <= s_desc_data[0*32+:8];
-        size_reg[B_CHAN]        <= word0(s_desc_data, 1);
-        base_reg[B_MF]          <= {s_desc_data[3*32+:8], word0(s_desc_data, 2)};
-        size_reg[B_MF]          <= word0(s_desc_data, 4);
-        base_reg[B_PRIOR]       <= {s_desc_data[6*32+:8], word0(s_desc_data, 5)};
-        size_reg[B_PRIOR]       <= word0(s_desc_data, 7);
-        base_reg[B_LLR]         <= {s_desc_data[9*32+:8], word0(s_desc_data, 8)};
-        size_reg[B_LLR]         <= word0(s_desc_data, 10);
-        base_reg[B_STAT]        <= {s_desc_data[12*32+:8], word0(s_desc_data, 11)};
-        size_reg[B_STAT]        <= word0(s_desc_data, 13);
+        base_reg[B_CHAN][39:32] <= s_desc_data[32*(W_CHAN+1-BEAT_WORDS)+:8];
+        size_reg[B_CHAN]        <= word0(s_desc_data, W_CHAN + 2 - BEAT_WORDS);
+        base_reg[B_MF]          <= {s_desc_data[32*(W_MF+1)+:8], word0(s_desc_data, W_MF)};
+        size_reg[B_MF]          <= word0(s_desc_data, W_MF + 2);
+        base_reg[B_PRIOR]       <= {s_desc_data[32*(W_PRIOR+1)+:8], word0(s_desc_data, W_PRIOR)};
+        size_reg[B_PRIOR]       <= word0(s_desc_data, W_PRIOR + 2);
+        base_reg[B_LLR]         <= {s_desc_data[32*(W_LLR+1)+:8], word0(s_desc_data, W_LLR)};
+        size_reg[B_LLR]         <= word0(s_desc_data, W_LLR + 2);
+        base_reg[B_STAT]        <= {s_desc_data[32*(W_STAT+1)+:8], word0(s_desc_data, W_STAT)};
+        size_reg[B_STAT]        <= word0(s_desc_data, W_STAT + 2);
       end
       if (s_desc_last && (ferr_reg || s_desc_err)) begin
         tag_reg <= 32'd0;
@@ -432,7 +447,7 @@ module thm_seq_dec (
           runs_reg <= runs_reg + 3'd1;
         end
       end else if (occ_ok) begin
-        rank_reg[4*occ+:4] <= occ_rank + 4'd1;
+        rank_reg[`THM_SYMAW*occ+:`THM_SYMAW] <= occ_rank + 4'd1;
         if (in_window) begin
           nd_reg <= nd_reg + 4'd1;
         end
@@ -591,18 +606,22 @@ module thm_seq_dec (
   wire [31:0] bnd_size = (count_reg == 4'd0) ? size_reg[B_MF] :
                          (count_reg == 4'd1) ? size_reg[B_LLR] : size_reg[B_STAT];
 
+  reg [`THM_WBW-1:0] bnd_buf_reg;
+  reg [`THM_AW-1:0] bnd_lo_reg;
+  reg [`THM_AW-1:0] bnd_hi_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_bnd_buf <= 2'd0;
+      bnd_buf_reg <= 2'd0;
     end else if (state_reg == D_BND) begin
-      m_bnd_buf <= count_reg[1:0];
+      bnd_buf_reg <= count_reg[1:0];
     end
   end
 
   always @(posedge clk) begin
     if (state_reg == D_BND) begin
-      m_bnd_lo <= bnd_base;
-      m_bnd_hi <= bnd_base + {8'd0, bnd_size};
+      bnd_lo_reg <= bnd_base;
+      bnd_hi_reg <= bnd_base + {8'd0, bnd_size};
     end
   end
 
@@ -610,14 +629,20 @@ module thm_seq_dec (
   // Outputs
   // --------------------------------------------------------------------------
   assign busy         = (state_reg != D_IDLE);
+  assign head_adv     = head_adv_reg;
   assign fetch_ring   = ring_reg;
   assign m_cmd_valid  = (state_reg == D_CMD);
   assign m_cmd_addr   = cmd_addr_reg;
-  assign m_cmd_len    = 16'd128;
+  assign m_cmd_len    = `THM_DESC_LEN;
   assign m_cmd_ctx    = {ring_reg, slot_reg};
   assign s_desc_ready = (state_reg == D_BEAT);
+  assign m_bnd_valid  = bnd_valid_reg;
   assign m_bnd_ctx    = {ring_reg, slot_reg};
+  assign m_bnd_buf    = bnd_buf_reg;
+  assign m_bnd_lo     = bnd_lo_reg;
+  assign m_bnd_hi     = bnd_hi_reg;
 
+  assign rec_we       = rec_we_reg;
   assign rec_ctx      = {ring_reg, slot_reg};
   assign rec_status   = status_reg;
   assign rec_pass     = pass_reg;

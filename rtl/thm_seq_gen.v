@@ -51,7 +51,7 @@ module thm_seq_gen #(
     output wire [           `THM_SEQW-1:0] task_seq,
     output wire [           `THM_SYMW-1:0] task_symmask,
     output wire [     `THM_SEQ_BYTESW-1:0] task_bytes,
-    output reg  [       `THM_SEQ_BALW-1:0] task_change,
+    output wire [       `THM_SEQ_BALW-1:0] task_change,
     output wire [             `THM_AW-1:0] task_chan,
     output wire [             `THM_AW-1:0] task_cova,
     output wire [             `THM_AW-1:0] task_ya,
@@ -71,18 +71,30 @@ module thm_seq_gen #(
   localparam G_OFFER = 3'd4;
   localparam G_END = 3'd5;
 
+  // Field widths
+  localparam OCCW = `THM_OCCW;
+  localparam RNGW = `THM_NRNGW;
+  localparam PRBW = `THM_PRBW;
+  localparam SEQW = `THM_SEQW;
+  localparam SEGW = `THM_SEGW;
+  localparam BYTESW = `THM_SEQ_BYTESW;
+  localparam NSYMW = `THM_NSYMW;
+  localparam SYMAW = `THM_SYMAW;
+  localparam SYMW = `THM_SYMW;
+  localparam NREW = `THM_NREW;
+
   reg  [        2:0] state_reg;
   reg  [        2:0] state_next;
   reg                slot_reg;
   reg  [        2:0] step_reg;
 
-  reg  [        1:0] occ_reg;
-  reg  [        2:0] rng_reg;
-  reg  [        8:0] prb_reg;
-  reg  [       15:0] seq_reg;
-  reg  [       10:0] seg_occ_reg;
-  reg  [       10:0] seg_reg;
-  reg  [       13:0] bytes_reg;
+  reg  [   OCCW-1:0] occ_reg;
+  reg  [   RNGW-1:0] rng_reg;
+  reg  [   PRBW-1:0] prb_reg;
+  reg  [   SEQW-1:0] seq_reg;
+  reg  [   SEGW-1:0] seg_occ_reg;
+  reg  [   SEGW-1:0] seg_reg;
+  reg  [ BYTESW-1:0] bytes_reg;
   reg  [`THM_AW-1:0] chan_reg;
   reg  [`THM_AW-1:0] cova_reg;
   reg  [`THM_AW-1:0] mfa_reg;
@@ -91,17 +103,17 @@ module thm_seq_gen #(
   reg  [`THM_AW-1:0] llra_reg;
   reg  [`THM_AW-1:0] sta_reg;
 
-  wire [        3:0] nsym = job_nsym[4*occ_reg+:4];
-  wire [        3:0] q0 = job_q0[4*occ_reg+:4];
-  wire [        8:0] rng_last = job_last[9*rng_reg+:9];
-  wire [        2:0] next_rng = rng_reg + 3'd1;
-  wire [        8:0] next_first = job_first[9*next_rng+:9];
+  wire [  NSYMW-1:0] nsym = job_nsym[NSYMW*occ_reg+:NSYMW];
+  wire [  SYMAW-1:0] q0 = job_q0[SYMAW*occ_reg+:SYMAW];
+  wire [   PRBW-1:0] rng_last = job_last[PRBW*rng_reg+:PRBW];
+  wire [   RNGW-1:0] next_rng = rng_reg + 3'd1;
+  wire [   PRBW-1:0] next_first = job_first[PRBW*next_rng+:PRBW];
   wire               prb_end = (prb_reg == rng_last);
   wire               rng_end = (rng_reg == job_nrng);
   wire               is_last = (occ_reg == job_omax) && rng_end && prb_end;
   wire [       10:0] bpr12 = {1'b0, job_bpr, 3'd0} + {2'b00, job_bpr, 2'd0};
   wire               start_ok = (job_status == `THM_ST_DONE) && !job_stop;
-  wire [        7:0] nre = {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
+  wire [   NREW-1:0] nre = {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
   wire               addr_step = (state_reg == G_ADDR);
 
   // --------------------------------------------------------------------------
@@ -243,7 +255,7 @@ module thm_seq_gen #(
         end
         G_OCC: begin
           rng_reg     <= 3'd0;
-          prb_reg     <= job_first[8:0];
+          prb_reg     <= job_first[PRBW-1:0];
           seg_occ_reg <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
           bytes_reg   <= 14'd0;
           if (nsym == 4'd0) begin
@@ -279,9 +291,11 @@ module thm_seq_gen #(
   end
 
   // Balance change of the task
+  reg [`THM_SEQ_BALW-1:0] change_reg;
+
   always @(posedge clk) begin
     if (state_reg == G_ADDR) begin
-      task_change <= (sym_eighths >>> 1) + task_fixed;
+      change_reg <= (sym_eighths >>> 1) + task_fixed;
     end
   end
 
@@ -341,10 +355,11 @@ module thm_seq_gen #(
   assign task_nre     = nre;
   assign task_qm      = job_qm;
   // The token's BPR field is six bits wide, so a BPR of 64 is sent as 0.
-  assign task_bpr     = job_bpr[5:0];
+  assign task_bpr     = job_bpr[`THM_BPRW-1:0];
   assign task_seq     = seq_reg;
-  assign task_symmask = job_symmask[14*occ_reg+:14];
+  assign task_symmask = job_symmask[SYMW*occ_reg+:SYMW];
   assign task_bytes   = bytes_reg;
+  assign task_change  = change_reg;
   assign task_chan    = chan_reg;
   assign task_cova    = cova_reg;
   assign task_ya      = ya_reg;

@@ -66,23 +66,23 @@ module thm_seq_iss (
   localparam signed [16:0] BAL_MAX = 17'sd16383;
   localparam signed [16:0] BAL_MIN = -17'sd16384;
 
-  reg         [ 3:0] state_reg;
-  reg         [ 3:0] state_next;
-  wire               tok_room;
-  wire        [ 2:0] tok_count;
+  reg         [              3:0] state_reg;
+  reg         [              3:0] state_next;
+  wire                            tok_room;
+  wire        [              2:0] tok_count;
 
   // --------------------------------------------------------------------------
   // Balance rule
   // --------------------------------------------------------------------------
-  reg signed  [15:0] balance_reg;
-  reg         [ 3:0] passed_reg;
-  reg                passed_ring_reg;
-  reg                last_ring_reg;
+  reg signed  [`THM_SEQ_BALW-1:0] balance_reg;
+  reg         [              3:0] passed_reg;
+  reg                             passed_ring_reg;
+  reg                             last_ring_reg;
 
-  wire signed [15:0] change0 = task_change[15:0];
-  wire signed [15:0] change1 = task_change[31:16];
+  wire signed [`THM_SEQ_BALW-1:0] change0 = task_change[0+:`THM_SEQ_BALW];
+  wire signed [`THM_SEQ_BALW-1:0] change1 = task_change[`THM_SEQ_BALW+:`THM_SEQ_BALW];
 
-  reg                pick;
+  reg                             pick;
 
   // A ring passed over eight times in a row is taken next, whatever the
   // balance, so that neither ring waits without bound.
@@ -135,29 +135,29 @@ module thm_seq_iss (
   // --------------------------------------------------------------------------
   // Task under issue
   // --------------------------------------------------------------------------
-  reg [        1:0] ctx_reg;
-  reg               pass_reg;
-  reg               irc_reg;
-  reg               first_reg;
-  reg               last_reg;
-  reg [        1:0] occ_reg;
-  reg [        8:0] prb_reg;
-  reg [        3:0] nl_reg;
-  reg [        3:0] rank_reg;
-  reg [        3:0] nsym_reg;
-  reg [        7:0] nre_reg;
-  reg [       15:0] qm_reg;
-  reg [        5:0] bpr_reg;
-  reg [       15:0] seq_reg;
-  reg [       13:0] ymask_reg;
-  reg [       13:0] bytes_reg;
-  reg [`THM_AW-1:0] cova_reg;
-  reg [`THM_AW-1:0] ya_reg;
-  reg [`THM_AW-1:0] pria_reg;
-  reg [`THM_AW-1:0] mfa_reg;
-  reg [`THM_AW-1:0] llra_reg;
-  reg [`THM_AW-1:0] sta_reg;
-  reg [        3:0] ysym_reg;
+  reg [      `THM_CTXW-1:0] ctx_reg;
+  reg                       pass_reg;
+  reg                       irc_reg;
+  reg                       first_reg;
+  reg                       last_reg;
+  reg [      `THM_OCCW-1:0] occ_reg;
+  reg [      `THM_PRBW-1:0] prb_reg;
+  reg [       `THM_NLW-1:0] nl_reg;
+  reg [     `THM_RANKW-1:0] rank_reg;
+  reg [     `THM_NSYMW-1:0] nsym_reg;
+  reg [      `THM_NREW-1:0] nre_reg;
+  reg [       `THM_QMW-1:0] qm_reg;
+  reg [      `THM_BPRW-1:0] bpr_reg;
+  reg [      `THM_SEQW-1:0] seq_reg;
+  reg [      `THM_SYMW-1:0] ymask_reg;
+  reg [`THM_SEQ_BYTESW-1:0] bytes_reg;
+  reg [        `THM_AW-1:0] cova_reg;
+  reg [        `THM_AW-1:0] ya_reg;
+  reg [        `THM_AW-1:0] pria_reg;
+  reg [        `THM_AW-1:0] mfa_reg;
+  reg [        `THM_AW-1:0] llra_reg;
+  reg [        `THM_AW-1:0] sta_reg;
+  reg [     `THM_SYMAW-1:0] ysym_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -168,12 +168,12 @@ module thm_seq_iss (
       last_reg  <= 1'b0;
       ymask_reg <= 14'd0;
     end else if (take) begin
-      ctx_reg   <= task_ctx[2*pick+:2];
+      ctx_reg   <= task_ctx[`THM_CTXW*pick+:`THM_CTXW];
       pass_reg  <= task_pass[pick];
       irc_reg   <= task_irc[pick];
       first_reg <= task_first[pick];
       last_reg  <= task_last[pick];
-      ymask_reg <= task_symmask[14*pick+:14];
+      ymask_reg <= task_symmask[`THM_SYMW*pick+:`THM_SYMW];
     end else if (state_reg == I_YPICK) begin
       ymask_reg <= ymask_reg & (ymask_reg - 14'd1);
     end
@@ -181,17 +181,17 @@ module thm_seq_iss (
 
   always @(posedge clk) begin
     if (take) begin
-      occ_reg   <= task_occ[2*pick+:2];
-      prb_reg   <= task_prb[9*pick+:9];
-      nl_reg    <= task_nl[4*pick+:4];
-      rank_reg  <= task_rank[4*pick+:4];
+      occ_reg   <= task_occ[`THM_OCCW*pick+:`THM_OCCW];
+      prb_reg   <= task_prb[`THM_PRBW*pick+:`THM_PRBW];
+      nl_reg    <= task_nl[`THM_NLW*pick+:`THM_NLW];
+      rank_reg  <= task_rank[`THM_RANKW*pick+:`THM_RANKW];
       cova_reg  <= task_cova[`THM_AW*pick+:`THM_AW];
-      nsym_reg  <= task_nsym[4*pick+:4];
-      nre_reg   <= task_nre[8*pick+:8];
-      qm_reg    <= task_qm[16*pick+:16];
-      bpr_reg   <= task_bpr[6*pick+:6];
-      seq_reg   <= task_seq[16*pick+:16];
-      bytes_reg <= task_bytes[14*pick+:14];
+      nsym_reg  <= task_nsym[`THM_NSYMW*pick+:`THM_NSYMW];
+      nre_reg   <= task_nre[`THM_NREW*pick+:`THM_NREW];
+      qm_reg    <= task_qm[`THM_QMW*pick+:`THM_QMW];
+      bpr_reg   <= task_bpr[`THM_BPRW*pick+:`THM_BPRW];
+      seq_reg   <= task_seq[`THM_SEQW*pick+:`THM_SEQW];
+      bytes_reg <= task_bytes[`THM_SEQ_BYTESW*pick+:`THM_SEQ_BYTESW];
       ya_reg    <= task_ya[`THM_AW*pick+:`THM_AW];
       pria_reg  <= task_pria[`THM_AW*pick+:`THM_AW];
       mfa_reg   <= task_mfa[`THM_AW*pick+:`THM_AW];
@@ -288,7 +288,7 @@ module thm_seq_iss (
         if (task_irc[pick] && task_pass[pick]) begin
           cmd_len_reg <= `THM_WREC_LEN;
         end else begin
-          cmd_len_reg <= {5'd0, {1'b0, task_nl[4*pick+:4]} + 5'd1, 6'd0};
+          cmd_len_reg <= {5'd0, {1'b0, task_nl[`THM_NLW*pick+:`THM_NLW]} + 5'd1, 6'd0};
         end
       end
       I_CHAN: begin
@@ -371,7 +371,7 @@ module thm_seq_iss (
   assign m_rcmd_len   = cmd_len_reg;
   assign m_rcmd_ctx   = ctx_reg;
   assign issued       = take;
-  assign issued_ctx   = task_ctx[2*pick+:2];
+  assign issued_ctx   = task_ctx[`THM_CTXW*pick+:`THM_CTXW];
 
   // The queue's fill level is not needed
   wire unused_ok = &{1'b0, tok_count};

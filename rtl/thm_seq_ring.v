@@ -35,29 +35,29 @@ module thm_seq_ring (
 
   genvar ring;
 
-  reg  [15:0] head_reg       [0:1];
-  reg  [ 1:0] fetch_slot_reg;
-  reg         fetch_last_reg;
-  reg  [ 1:0] abort_state_reg[0:1];
-  reg  [15:0] abort_tail_reg [0:1];
-  wire [ 1:0] fetch_ok;
+  reg  [`THM_RINGW-1:0] head_reg       [0:`THM_RINGS-1];
+  reg  [`THM_RINGS-1:0] fetch_slot_reg;
+  reg                   fetch_last_reg;
+  reg  [           1:0] abort_state_reg[0:`THM_RINGS-1];
+  reg  [`THM_RINGW-1:0] abort_tail_reg [0:`THM_RINGS-1];
+  wire [`THM_RINGS-1:0] fetch_ok;
 
   // --------------------------------------------------------------------------
   // Ring heads and abort control
   // --------------------------------------------------------------------------
-  function [15:0] wrap_inc;
-    input [15:0] value;
-    input [15:0] size;
+  function [`THM_RINGW-1:0] wrap_inc;
+    input [`THM_RINGW-1:0] value;
+    input [`THM_RINGW-1:0] size;
     begin
       wrap_inc = (value + 16'd1 == size) ? 16'd0 : value + 16'd1;
     end
   endfunction
 
   generate
-    for (ring = 0; ring < 2; ring = ring + 1) begin : g_ring
-      wire [15:0] size = cfg_rsize[16*ring+:16];
-      wire [15:0] tail = cfg_rtail[16*ring+:16];
-      wire        ring_busy = busy[2*ring] || busy[2*ring+1];
+    for (ring = 0; ring < `THM_RINGS; ring = ring + 1) begin : g_ring
+      wire [`THM_RINGW-1:0] size = cfg_rsize[`THM_RINGW*ring+:`THM_RINGW];
+      wire [`THM_RINGW-1:0] tail = cfg_rtail[`THM_RINGW*ring+:`THM_RINGW];
+      wire                  ring_busy = busy[2*ring] || busy[2*ring+1];
 
       assign abort_busy[ring] = (abort_state_reg[ring] != A_IDLE);
       assign skip_pending[ring] = (abort_state_reg[ring] == A_SKIP) &&
@@ -68,7 +68,7 @@ module thm_seq_ring (
                               !cfg_rreset[ring] && !abort_busy[ring] && !cfg_abort[ring] &&
                               !busy[{ring[0], fetch_slot_reg[ring]}];
       assign st_ring_active[ring] = (head_reg[ring] != tail) || ring_busy || abort_busy[ring];
-      assign st_rhead[16*ring+:16] = head_reg[ring];
+      assign st_rhead[`THM_RINGW*ring+:`THM_RINGW] = head_reg[ring];
 
       // Head pointer
       always @(posedge clk) begin
