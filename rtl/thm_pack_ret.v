@@ -52,13 +52,13 @@ module thm_pack_ret (
   // --------------------------------------------------------------------------
   // Sums per context
   // --------------------------------------------------------------------------
-  reg  [           15:0] tasks_sum                                                   [0:3];
-  reg  [           15:0] flagged_sum                                                 [0:3];
-  reg  [`THM_TASKSW-1:0] cov_sum                                                     [0:3];
-  reg  [           31:0] llr_sum                                                     [0:3];
-  reg  [           31:0] hhy_sum                                                     [0:3];
-  reg  [           15:0] count_sum                                                   [0:3];
-  reg  [       8*SW-1:0] sinr_sum                                                    [0:3];
+  reg  [           15:0] tasks_sum_reg                                                   [0:3];
+  reg  [           15:0] flagged_sum_reg                                                 [0:3];
+  reg  [`THM_TASKSW-1:0] cov_sum_reg                                                     [0:3];
+  reg  [           31:0] llr_sum_reg                                                     [0:3];
+  reg  [           31:0] hhy_sum_reg                                                     [0:3];
+  reg  [           15:0] count_sum_reg                                                   [0:3];
+  reg  [       8*SW-1:0] sinr_sum_reg                                                    [0:3];
 
   reg  [            1:0] ctx_reg;
   reg                    last_reg;
@@ -72,13 +72,13 @@ module thm_pack_ret (
   reg  [           15:0] count_reg;
   reg  [       8*SW-1:0] sinr_reg;
 
-  wire [           15:0] tasks_base = s_first ? 16'd0 : tasks_sum[ctx_reg];
-  wire [           15:0] flagged_base = s_first ? 16'd0 : flagged_sum[ctx_reg];
-  wire [`THM_TASKSW-1:0] cov_base = s_first ? {`THM_TASKSW{1'b0}} : cov_sum[ctx_reg];
-  wire [           31:0] llr_base = s_first ? 32'd0 : llr_sum[ctx_reg];
-  wire [           31:0] hhy_base = s_first ? 32'd0 : hhy_sum[ctx_reg];
-  wire [           15:0] count_base = s_first ? 16'd0 : count_sum[ctx_reg];
-  wire [       8*SW-1:0] sinr_base = s_first ? {8 * SW{1'b0}} : sinr_sum[ctx_reg];
+  wire [           15:0] tasks_base = s_first ? 16'd0 : tasks_sum_reg[ctx_reg];
+  wire [           15:0] flagged_base = s_first ? 16'd0 : flagged_sum_reg[ctx_reg];
+  wire [`THM_TASKSW-1:0] cov_base = s_first ? {`THM_TASKSW{1'b0}} : cov_sum_reg[ctx_reg];
+  wire [           31:0] llr_base = s_first ? 32'd0 : llr_sum_reg[ctx_reg];
+  wire [           31:0] hhy_base = s_first ? 32'd0 : hhy_sum_reg[ctx_reg];
+  wire [           15:0] count_base = s_first ? 16'd0 : count_sum_reg[ctx_reg];
+  wire [       8*SW-1:0] sinr_base = s_first ? {8 * SW{1'b0}} : sinr_sum_reg[ctx_reg];
 
   // --------------------------------------------------------------------------
   // Control
@@ -147,13 +147,13 @@ module thm_pack_ret (
 
   always @(posedge clk) begin
     if (state_reg == R_LOAD) begin
-      tasks_sum[ctx_reg]   <= tasks_reg;
-      flagged_sum[ctx_reg] <= flagged_reg;
-      cov_sum[ctx_reg]     <= cov_reg;
-      llr_sum[ctx_reg]     <= llr_reg;
-      hhy_sum[ctx_reg]     <= hhy_reg;
-      count_sum[ctx_reg]   <= count_reg;
-      sinr_sum[ctx_reg]    <= sinr_reg;
+      tasks_sum_reg[ctx_reg]   <= tasks_reg;
+      flagged_sum_reg[ctx_reg] <= flagged_reg;
+      cov_sum_reg[ctx_reg]     <= cov_reg;
+      llr_sum_reg[ctx_reg]     <= llr_reg;
+      hhy_sum_reg[ctx_reg]     <= hhy_reg;
+      count_sum_reg[ctx_reg]   <= count_reg;
+      sinr_sum_reg[ctx_reg]    <= sinr_reg;
     end
   end
 

@@ -219,16 +219,16 @@ module thm_pack_ret_probe (
 endmodule
 
 bind thm_pack_ret thm_pack_ret_probe u_probe (
-    .tasks0  (tasks_sum[0]),
-    .tasks1  (tasks_sum[1]),
-    .tasks2  (tasks_sum[2]),
-    .tasks3  (tasks_sum[3]),
-    .flagged0(flagged_sum[0]),
-    .flagged1(flagged_sum[1]),
-    .flagged2(flagged_sum[2]),
-    .flagged3(flagged_sum[3]),
-    .llr0    (llr_sum[0]),
-    .llr1    (llr_sum[1]),
-    .llr2    (llr_sum[2]),
-    .llr3    (llr_sum[3])
+    .tasks0  (tasks_sum_reg[0]),
+    .tasks1  (tasks_sum_reg[1]),
+    .tasks2  (tasks_sum_reg[2]),
+    .tasks3  (tasks_sum_reg[3]),
+    .flagged0(flagged_sum_reg[0]),
+    .flagged1(flagged_sum_reg[1]),
+    .flagged2(flagged_sum_reg[2]),
+    .flagged3(flagged_sum_reg[3]),
+    .llr0    (llr_sum_reg[0]),
+    .llr1    (llr_sum_reg[1]),
+    .llr2    (llr_sum_reg[2]),
+    .llr3    (llr_sum_reg[3])
 );
