@@ -189,6 +189,8 @@
 `define THM_DMP_PREW        5       // LLR byte position of a slot in its group
 `define THM_DMP_SYMW        56      // scaled symbol, I in the low half
 `define THM_DMP_GW          24      // symbol gain
+`define THM_DMP_AXW         28      // scaled symbol, one axis
+`define THM_DMP_SATW        8       // saturation flags of one layer symbol
 
 // Mapper
 `define THM_MAP_MULW        5       // multipliers busy in a cycle
@@ -203,6 +205,8 @@
 `define THM_MAP_TAUW        16      // soft bit, signed
 `define THM_MAP_MAGW        7       // LLR magnitude
 `define THM_MAP_TANHW       15      // tanh of half an LLR, u0.15
+`define THM_MAP_SKIPW       6       // first byte of a prior window in its beat
+`define THM_MAP_CNTW        7       // bytes of a prior window, up to 64
 
 // Packer and totals
 `define THM_PACK_MULW       8       // multipliers busy in a cycle

@@ -1,15 +1,17 @@
 // ============================================================================
 // thm_dmp_slot.v : max-log search for one layer symbol
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_dmp_slot (
-    input  wire        clk,
-    input  wire [ 1:0] s_qm,
-    input  wire [27:0] s_p_i,
-    input  wire [27:0] s_p_q,
-    input  wire [23:0] s_g,
-    input  wire [63:0] s_pri,
-    output reg  [63:0] m_llr,
-    output reg  [ 7:0] m_sat
+    input  wire                     clk,
+    input  wire [    `THM_QMCW-1:0] s_qm,
+    input  wire [ `THM_DMP_AXW-1:0] s_p_i,
+    input  wire [ `THM_DMP_AXW-1:0] s_p_q,
+    input  wire [  `THM_DMP_GW-1:0] s_g,
+    input  wire [ `THM_SYMLLRW-1:0] s_pri,
+    output reg  [ `THM_SYMLLRW-1:0] m_llr,
+    output reg  [`THM_DMP_SATW-1:0] m_sat
 );
 
   localparam MW = 30;

@@ -1,25 +1,27 @@
 // ============================================================================
 // thm_map_unpack.v : byte window over a 64-byte beat stream
 // ============================================================================
+`include "thm_defs.vh"
+
 module thm_map_unpack #(
     parameter OUTB = 32
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              s_valid,
-    output wire              s_ready,
-    input  wire [     511:0] s_data,
-    input  wire              s_err,
-    input  wire              s_last,
-    input  wire              req_first,
-    input  wire [       5:0] req_skip,
-    input  wire [       6:0] req_cnt,
-    input  wire              req_end,
-    input  wire              take,
-    output wire              avail,
-    output wire [OUTB*8-1:0] win,
-    output wire              win_err,
-    output wire              win_last
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      s_valid,
+    output wire                      s_ready,
+    input  wire [       `THM_DW-1:0] s_data,
+    input  wire                      s_err,
+    input  wire                      s_last,
+    input  wire                      req_first,
+    input  wire [`THM_MAP_SKIPW-1:0] req_skip,
+    input  wire [ `THM_MAP_CNTW-1:0] req_cnt,
+    input  wire                      req_end,
+    input  wire                      take,
+    output wire                      avail,
+    output wire [        OUTB*8-1:0] win,
+    output wire                      win_err,
+    output wire                      win_last
 );
 
   // Two-beat buffer
