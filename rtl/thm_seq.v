@@ -471,7 +471,8 @@ module thm_seq (
       assign cand[ring] = skip || drained[ctx];
       assign cand_ctx[`THM_CTXW*ring+:`THM_CTXW] = ctx;
       assign cand_tag[`THM_JTAGW*ring+:`THM_JTAGW] = skip ? 32'd0 : rec_tag_reg[ctx];
-      assign cand_index[`THM_RINGW*ring+:`THM_RINGW] = skip ? ring_head[`THM_RINGW*ring+:`THM_RINGW] : rec_index_reg[ctx];
+      assign cand_index[`THM_RINGW*ring+:`THM_RINGW] = skip ? ring_head[`THM_RINGW*ring+:`THM_RINGW] :
+                                                       rec_index_reg[ctx];
       assign cand_status[`THM_STW*ring+:`THM_STW] = skip ? `THM_ST_ABORTED : status;
       assign cand_tasks[`THM_TASKSW*ring+:`THM_TASKSW] = skip ? 16'd0 : retired_reg[ctx];
       assign cand_flagged[`THM_TASKSW*ring+:`THM_TASKSW] = skip ? 16'd0 : sum_flagged_reg[ctx];
