@@ -363,6 +363,9 @@
 `define THM_DESC_RNG        4       // word of PRB range 0, one word a range
 `define THM_DESC_RLAST      16      // last PRB in a range word
 `define THM_DESC_BUF        12      // word of the Y base, three words a buffer
+`define THM_DESC_PREC       34      // precoder job (word 1 bit 2)
+`define THM_DESC_NORM       35      // precoder normalization (word 1 bit 3)
+`define THM_PREC_NRE        8'd16   // REs of a precoder task, one per antenna
 
 // ----------------------------------------------------------------------------
 // IRC fields of descriptors, reads and records

@@ -92,6 +92,8 @@ module thm_seq (
   reg     [            `THM_STW-1:0] rec_status_reg                         [0:`THM_NCTX-1];
   reg                                rec_pass_reg                           [0:`THM_NCTX-1];
   reg                                rec_irc_reg                            [0:`THM_NCTX-1];
+  reg                                rec_prec_reg                           [0:`THM_NCTX-1];
+  reg                                rec_norm_reg                           [0:`THM_NCTX-1];
   reg     [            `THM_NLW-1:0] rec_nl_reg                             [0:`THM_NCTX-1];
   reg     [            `THM_QMW-1:0] rec_qm_reg                             [0:`THM_NCTX-1];
   reg     [          `THM_JBPRW-1:0] rec_bpr_reg                            [0:`THM_NCTX-1];
@@ -199,6 +201,8 @@ module thm_seq (
   wire [            `THM_STW-1:0] dec_status;
   wire                            dec_pass;
   wire                            dec_irc;
+  wire                            dec_prec;
+  wire                            dec_norm;
   wire [            `THM_NLW-1:0] dec_nl;
   wire [            `THM_QMW-1:0] dec_qm;
   wire [          `THM_JBPRW-1:0] dec_bpr;
@@ -249,6 +253,8 @@ module thm_seq (
       .rec_status  (dec_status),
       .rec_pass    (dec_pass),
       .rec_irc     (dec_irc),
+      .rec_prec    (dec_prec),
+      .rec_norm    (dec_norm),
       .rec_nl      (dec_nl),
       .rec_qm      (dec_qm),
       .rec_bpr     (dec_bpr),
@@ -274,6 +280,8 @@ module thm_seq (
       rec_status_reg[dec_ctx]  <= dec_status;
       rec_pass_reg[dec_ctx]    <= dec_pass;
       rec_irc_reg[dec_ctx]     <= dec_irc;
+      rec_prec_reg[dec_ctx]    <= dec_prec;
+      rec_norm_reg[dec_ctx]    <= dec_norm;
       rec_nl_reg[dec_ctx]      <= dec_nl;
       rec_qm_reg[dec_ctx]      <= dec_qm;
       rec_bpr_reg[dec_ctx]     <= dec_bpr;

@@ -39,6 +39,8 @@ module thm_seq_dec (
     output wire [            `THM_STW-1:0] rec_status,
     output wire                            rec_pass,
     output wire                            rec_irc,
+    output wire                            rec_prec,
+    output wire                            rec_norm,
     output wire [            `THM_NLW-1:0] rec_nl,
     output wire [            `THM_QMW-1:0] rec_qm,
     output wire [          `THM_JBPRW-1:0] rec_bpr,
@@ -103,6 +105,8 @@ module thm_seq_dec (
   reg  [         `THM_JTAGW-1:0] tag_reg;
   reg                            pass_reg;
   reg                            irc_reg;
+  reg                            prec_reg;
+  reg                            norm_reg;
   reg  [           `THM_NLW-1:0] nl_reg;
   reg  [         `THM_NRNGW-1:0] nrng_reg;
   reg  [          `THM_VARW-1:0] floor_reg;
@@ -172,7 +176,9 @@ module thm_seq_dec (
   reg [23:0] y_need_reg;
   reg [`THM_SEGW-1:0] seg_reg;
 
-  reg [8:0] check_reg;
+  localparam CHECKS = 10;
+
+  reg [CHECKS-1:0] check_reg;
 
   // Current symbol and its neighbours
   wire [`THM_SYMAW-1:0] sym = count_reg;
@@ -185,7 +191,7 @@ module thm_seq_dec (
   wire [2:0] occ_wide = take_down ? runs_reg - 3'd1 : runs_reg;
   wire [`THM_OCCW-1:0] occ = occ_wide[1:0];
   wire occ_ok = !occ_wide[2];
-  wire in_window = (sym >= wfirst_reg) && (sym <= wlast_reg);
+  wire in_window = !prec_reg && (sym >= wfirst_reg) && (sym <= wlast_reg);
   wire [`THM_SYMAW-1:0] occ_rank = rank_reg[`THM_SYMAW*occ+:`THM_SYMAW];
   wire [`THM_NSYMW-1:0] occ_nsym = nsym_reg[`THM_NSYMW*occ+:`THM_NSYMW];
 
@@ -303,7 +309,7 @@ module thm_seq_dec (
       D_MUL:     if (count_end && phase_reg == 2'd2) state_next = D_SIZE;
       D_SIZE:    if (count_end) state_next = D_CHECK;
       D_CHECK:   state_next = D_VERDICT;
-      D_VERDICT: state_next = (check_reg != 9'd0) ? D_DONE : D_BND;
+      D_VERDICT: state_next = (check_reg != {CHECKS{1'b0}}) ? D_DONE : D_BND;
       D_BND:     if (count_end) state_next = D_DONE;
       default:   state_next = D_IDLE;
     endcase
@@ -374,6 +380,8 @@ module thm_seq_dec (
         tag_reg <= s_desc_data[`THM_DESC_TAG];
         pass_reg <= s_desc_data[`THM_DESC_PASS];
         irc_reg <= s_desc_data[`THM_DESC_IRC];
+        prec_reg <= s_desc_data[`THM_DESC_PREC];
+        norm_reg <= s_desc_data[`THM_DESC_NORM];
         nl_reg <= s_desc_data[`THM_DESC_NL];
         nrng_reg <= s_desc_data[`THM_DESC_NRNG];
         floor_reg <= s_desc_data[`THM_DESC_FLOOR];
@@ -516,22 +524,27 @@ module thm_seq_dec (
   // Sequential products
   // --------------------------------------------------------------------------
   // Phase 0 forms ND x BPR, phase 1 the LLR bytes as NPRB x 12 x ND x BPR,
-  // phase 2 the task count NPRB x NOCC. One multiplier bit a cycle.
+  // phase 2 the task count NPRB x NOCC. One multiplier bit a cycle. A
+  // precoder job has one task per PRB and 64 NL weight bytes a task.
   always @(posedge clk) begin
     if (state_reg == D_PREP) begin
-      mul_a_reg <= {17'd0, bpr_reg};
-      mul_b_reg <= {6'd0, nd_reg};
+      mul_a_reg <= prec_reg ? {20'd0, nl_reg} : {17'd0, bpr_reg};
+      mul_b_reg <= prec_reg ? 10'd1 : {6'd0, nd_reg};
       mul_p_reg <= 24'd0;
     end else if (state_reg == D_MUL) begin
       if (count_end) begin
         case (phase_reg)
           2'd0: begin
-            mul_a_reg <= {mul_p_reg[20:0], 3'd0} + {mul_p_reg[21:0], 2'd0};
+            if (prec_reg) begin
+              mul_a_reg <= {mul_p_reg[17:0], 6'd0};
+            end else begin
+              mul_a_reg <= {mul_p_reg[20:0], 3'd0} + {mul_p_reg[21:0], 2'd0};
+            end
             mul_b_reg <= nprb_reg;
           end
           default: begin
             mul_a_reg <= {14'd0, nprb_reg};
-            mul_b_reg <= {7'd0, nocc};
+            mul_b_reg <= prec_reg ? 10'd1 : {7'd0, nocc};
           end
         endcase
         mul_p_reg <= 24'd0;
@@ -565,28 +578,35 @@ module thm_seq_dec (
   // --------------------------------------------------------------------------
   // Checks
   // --------------------------------------------------------------------------
+  // A precoder job uses CHAN, LLR and STAT only, and has no symbol window.
+  // Its CHAN need is that of occasion 0, because its scan finds no data
+  // symbol.
   wire fb = pass_reg;
   wire chan_used = !(irc_reg && pass_reg);
+  wire y_used = !fb && !prec_reg;
+  wire mf_used = !prec_reg;
 
   always @(posedge clk) begin
     if (state_reg == D_CHECK) begin
       check_reg[0] <= (nl_reg == 4'd0) || (nl_reg > 4'd8);
       check_reg[1] <= range_err_reg;
-      check_reg[2] <= (wlast_reg < wfirst_reg) || (wlast_reg > 4'd13);
-      check_reg[3] <= (dmrs_reg == 14'd0) || runs_err_reg || (nd_reg == 4'd0) || (nd_reg > 4'd12);
-      check_reg[4] <= (!fb && base_reg[B_Y][5:0] != 6'd0) ||
+      check_reg[2] <= !prec_reg && ((wlast_reg < wfirst_reg) || (wlast_reg > 4'd13));
+      check_reg[3] <= !prec_reg &&
+                      ((dmrs_reg == 14'd0) || runs_err_reg || (nd_reg == 4'd0) || (nd_reg > 4'd12));
+      check_reg[4] <= (y_used && base_reg[B_Y][5:0] != 6'd0) ||
                       (chan_used && base_reg[B_CHAN][5:0] != 6'd0) ||
-                      (base_reg[B_MF][5:0] != 6'd0) ||
+                      (mf_used && base_reg[B_MF][5:0] != 6'd0) ||
                       (fb && base_reg[B_PRIOR][5:0] != 6'd0) ||
                       (base_reg[B_LLR][5:0] != 6'd0) ||
                       (base_reg[B_STAT][5:0] != 6'd0);
-      check_reg[5] <= (!fb && size_reg[B_Y] < {8'd0, y_need_reg}) ||
+      check_reg[5] <= (y_used && size_reg[B_Y] < {8'd0, y_need_reg}) ||
                       (chan_used && size_reg[B_CHAN] < {8'd0, chan_need_reg});
-      check_reg[6] <= (size_reg[B_MF] < {8'd0, mf_need_reg}) ||
+      check_reg[6] <= (mf_used && size_reg[B_MF] < {8'd0, mf_need_reg}) ||
                       (fb && size_reg[B_PRIOR] < {8'd0, llr_need_reg});
       check_reg[7] <= (size_reg[B_LLR] < {8'd0, llr_need_reg}) ||
                       (size_reg[B_STAT] < {11'd0, nt_reg, 5'd0});
       check_reg[8] <= fb && (floor_reg == 16'd0);
+      check_reg[9] <= prec_reg && (irc_reg || pass_reg);
     end
   end
 
@@ -594,7 +614,7 @@ module thm_seq_dec (
     if (state_reg == D_BEAT && beat_take && s_desc_last && (ferr_reg || s_desc_err)) begin
       status_reg <= `THM_ST_FETCH_ERR;
     end else if (state_reg == D_VERDICT) begin
-      status_reg <= (check_reg != 9'd0) ? `THM_ST_DESC_ERR : `THM_ST_DONE;
+      status_reg <= (check_reg != {CHECKS{1'b0}}) ? `THM_ST_DESC_ERR : `THM_ST_DONE;
     end
   end
 
@@ -618,10 +638,14 @@ module thm_seq_dec (
     end
   end
 
+  // A precoder job writes no MF, so its MF bounds are left empty and any
+  // such beat is dropped as a write error.
+  wire bnd_empty = prec_reg && (count_reg == 4'd0);
+
   always @(posedge clk) begin
     if (state_reg == D_BND) begin
-      bnd_lo_reg <= bnd_base;
-      bnd_hi_reg <= bnd_base + {8'd0, bnd_size};
+      bnd_lo_reg <= bnd_empty ? {`THM_AW{1'b0}} : bnd_base;
+      bnd_hi_reg <= bnd_empty ? {`THM_AW{1'b0}} : bnd_base + {8'd0, bnd_size};
     end
   end
 
@@ -647,9 +671,11 @@ module thm_seq_dec (
   assign rec_status   = status_reg;
   assign rec_pass     = pass_reg;
   assign rec_irc      = irc_reg;
+  assign rec_prec     = prec_reg;
+  assign rec_norm     = norm_reg && prec_reg;
   assign rec_nl       = nl_reg;
-  assign rec_qm       = qm_reg & ~(16'hffff << {nl_reg, 1'b0});
-  assign rec_bpr      = bpr_reg;
+  assign rec_qm       = prec_reg ? {`THM_QMW{1'b0}} : qm_reg & ~(16'hffff << {nl_reg, 1'b0});
+  assign rec_bpr      = prec_reg ? {`THM_JBPRW{1'b0}} : bpr_reg;
   assign rec_floor    = floor_reg;
   assign rec_nrng     = nrng_reg;
   assign rec_first    = rfirst_reg;

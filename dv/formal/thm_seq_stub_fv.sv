@@ -42,6 +42,8 @@ module thm_seq_dec (
     output wire [            `THM_STW-1:0] rec_status,
     output wire                            rec_pass,
     output wire                            rec_irc,
+    output wire                            rec_prec,
+    output wire                            rec_norm,
     output wire [            `THM_NLW-1:0] rec_nl,
     output wire [            `THM_QMW-1:0] rec_qm,
     output wire [          `THM_JBPRW-1:0] rec_bpr,
@@ -127,6 +129,8 @@ module thm_seq_dec (
   assign rec_status   = status_reg;
   assign rec_pass     = 1'b0;
   assign rec_irc      = 1'b0;
+  assign rec_prec     = 1'b0;
+  assign rec_norm     = 1'b0;
   assign rec_nl       = 4'd1;
   assign rec_qm       = 16'd0;
   assign rec_bpr      = 7'd2;
