@@ -311,6 +311,8 @@ module thm_seq (
   wire [`THM_RINGS*`THM_CTXW-1:0] task_ctx;
   wire [`THM_RINGS-1:0] task_pass;
   wire [`THM_RINGS-1:0] task_irc;
+  wire [`THM_RINGS-1:0] task_prec;
+  wire [`THM_RINGS-1:0] task_norm;
   wire [`THM_RINGS*`THM_RANKW-1:0] task_rank;
   wire [`THM_RINGS-1:0] task_first;
   wire [`THM_RINGS-1:0] task_last;
@@ -348,6 +350,8 @@ module thm_seq (
           .job_stop    (stop[ctx]),
           .job_pass    (rec_pass_reg[ctx]),
           .job_irc     (rec_irc_reg[ctx]),
+          .job_prec    (rec_prec_reg[ctx]),
+          .job_norm    (rec_norm_reg[ctx]),
           .job_nl      (rec_nl_reg[ctx]),
           .job_qm      (rec_qm_reg[ctx]),
           .job_bpr     (rec_bpr_reg[ctx]),
@@ -370,6 +374,8 @@ module thm_seq (
           .task_ctx    (task_ctx[`THM_CTXW*ring+:`THM_CTXW]),
           .task_pass   (task_pass[ring]),
           .task_irc    (task_irc[ring]),
+          .task_prec   (task_prec[ring]),
+          .task_norm   (task_norm[ring]),
           .task_rank   (task_rank[`THM_RANKW*ring+:`THM_RANKW]),
           .task_first  (task_first[ring]),
           .task_last   (task_last[ring]),
@@ -411,6 +417,8 @@ module thm_seq (
       .task_ctx    (task_ctx),
       .task_pass   (task_pass),
       .task_irc    (task_irc),
+      .task_prec   (task_prec),
+      .task_norm   (task_norm),
       .task_rank   (task_rank),
       .task_first  (task_first),
       .task_last   (task_last),

@@ -15,6 +15,8 @@ module thm_seq_gen #(
     input  wire                            job_stop,
     input  wire                            job_pass,
     input  wire                            job_irc,
+    input  wire                            job_prec,
+    input  wire                            job_norm,
     input  wire [            `THM_NLW-1:0] job_nl,
     input  wire [            `THM_QMW-1:0] job_qm,
     input  wire [          `THM_JBPRW-1:0] job_bpr,
@@ -38,6 +40,8 @@ module thm_seq_gen #(
     output wire [           `THM_CTXW-1:0] task_ctx,
     output wire                            task_pass,
     output wire                            task_irc,
+    output wire                            task_prec,
+    output wire                            task_norm,
     output wire [          `THM_RANKW-1:0] task_rank,
     output wire                            task_first,
     output wire                            task_last,
@@ -113,7 +117,8 @@ module thm_seq_gen #(
   wire               is_last = (occ_reg == job_omax) && rng_end && prb_end;
   wire [       10:0] bpr12 = {1'b0, job_bpr, 3'd0} + {2'b00, job_bpr, 2'd0};
   wire               start_ok = (job_status == `THM_ST_DONE) && !job_stop;
-  wire [   NREW-1:0] nre = {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
+  wire [   NREW-1:0] nre = job_prec ? `THM_PREC_NRE : {1'b0, nsym, 3'd0} + {2'b00, nsym, 2'd0};
+  wire               occ_live = job_prec || (nsym != 4'd0);
   wire               addr_step = (state_reg == G_ADDR);
 
   // --------------------------------------------------------------------------
@@ -126,7 +131,7 @@ module thm_seq_gen #(
       G_OCC: begin
         if (job_stop) begin
           state_next = G_END;
-        end else if (nsym != 4'd0) begin
+        end else if (occ_live) begin
           state_next = G_MUL;
         end
       end
@@ -164,10 +169,14 @@ module thm_seq_gen #(
   // on array A, and Solve NL (NL + 1) lane operations an RE on the first
   // pass and NL (2 NL + 1) on the feedback pass over 32 lanes of array B.
   // Whiten takes 256 NL + 8 NL (NL + 1) lane operations of array B.
+  // A precoder task solves 16 REs, NL (NL + 1) / 2 cycles of array B, and
+  // takes one LDL interval of 16 NL + 32 cycles, at least 80.
   reg signed [15:0] first_per_sym;
   reg signed [15:0] fb_per_sym;
   reg        [ 4:0] gram_cycles;
   reg        [10:0] whiten_quarters;
+  reg        [ 5:0] prec_solve;
+  reg        [ 7:0] ldl_cycles;
 
   always @(*) begin
     case (job_nl)
@@ -176,48 +185,64 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd9;
         gram_cycles     = 5'd4;
         whiten_quarters = 11'd34;
+        prec_solve      = 6'd1;
+        ldl_cycles      = 8'd80;
       end
       4'd2: begin
         first_per_sym   = 16'sd366;
         fb_per_sym      = -16'sd30;
         gram_cycles     = 5'd6;
         whiten_quarters = 11'd70;
+        prec_solve      = 6'd3;
+        ldl_cycles      = 8'd80;
       end
       4'd3: begin
         first_per_sym   = 16'sd348;
         fb_per_sym      = -16'sd63;
         gram_cycles     = 5'd10;
         whiten_quarters = 11'd108;
+        prec_solve      = 6'd6;
+        ldl_cycles      = 8'd80;
       end
       4'd4: begin
         first_per_sym   = 16'sd324;
         fb_per_sym      = -16'sd108;
         gram_cycles     = 5'd10;
         whiten_quarters = 11'd148;
+        prec_solve      = 6'd10;
+        ldl_cycles      = 8'd96;
       end
       4'd5: begin
         first_per_sym   = 16'sd294;
         fb_per_sym      = -16'sd165;
         gram_cycles     = 5'd14;
         whiten_quarters = 11'd190;
+        prec_solve      = 6'd15;
+        ldl_cycles      = 8'd112;
       end
       4'd6: begin
         first_per_sym   = 16'sd258;
         fb_per_sym      = -16'sd234;
         gram_cycles     = 5'd14;
         whiten_quarters = 11'd234;
+        prec_solve      = 6'd21;
+        ldl_cycles      = 8'd128;
       end
       4'd7: begin
         first_per_sym   = 16'sd216;
         fb_per_sym      = -16'sd315;
         gram_cycles     = 5'd18;
         whiten_quarters = 11'd280;
+        prec_solve      = 6'd28;
+        ldl_cycles      = 8'd144;
       end
       default: begin
         first_per_sym   = 16'sd168;
         fb_per_sym      = -16'sd408;
         gram_cycles     = 5'd18;
         whiten_quarters = 11'd328;
+        prec_solve      = 6'd36;
+        ldl_cycles      = 8'd160;
       end
     endcase
   end
@@ -231,9 +256,15 @@ module thm_seq_gen #(
   wire signed [15:0] gram_quarters = $signed({9'd0, gram_cycles, 2'd0});
   wire signed [15:0] whiten_change = -$signed({5'd0, whiten_quarters});
 
+  // A precoder task counts the larger of array B and the LDL interval, so
+  // that a run of them cannot hold the LDL unit ahead of array A.
+  wire [7:0] prec_cycles = ({2'd0, prec_solve} > ldl_cycles) ? {2'd0, prec_solve} : ldl_cycles;
+  wire signed [15:0] prec_change = gram_quarters + 16'sd64 - $signed({6'd0, prec_cycles, 2'd0});
+
   // Whiten adds to array B on an IRC first pass, and an IRC task has no Gram
   // on array A.
-  wire signed [15:0] task_fixed = !job_irc ? gram_quarters : job_pass ? 16'sd0 : whiten_change;
+  wire signed [15:0] task_fixed = job_prec ? prec_change :
+                                  !job_irc ? gram_quarters : job_pass ? 16'sd0 : whiten_change;
 
   // --------------------------------------------------------------------------
   // Walk over occasions, ranges and PRBs
@@ -257,8 +288,8 @@ module thm_seq_gen #(
           rng_reg     <= 3'd0;
           prb_reg     <= job_first[PRBW-1:0];
           seg_occ_reg <= {1'b0, occ_reg, 8'd0} + {5'd0, occ_reg, 4'd0} + {9'd0, occ_reg};
-          bytes_reg   <= 14'd0;
-          if (nsym == 4'd0) begin
+          bytes_reg   <= job_prec ? {4'd0, job_nl, 6'd0} : 14'd0;
+          if (!occ_live) begin
             occ_reg <= occ_reg + 2'd1;
           end
         end
@@ -345,6 +376,8 @@ module thm_seq_gen #(
   assign task_ctx     = {RING[0], slot_reg};
   assign task_pass    = job_pass;
   assign task_irc     = job_irc;
+  assign task_prec    = job_prec;
+  assign task_norm    = job_norm;
   assign task_rank    = q0;
   assign task_first   = (seq_reg == 16'd0);
   assign task_last    = is_last;
@@ -364,7 +397,7 @@ module thm_seq_gen #(
   assign task_cova    = cova_reg;
   assign task_ya      = ya_reg;
   assign task_pria    = pria_reg;
-  assign task_mfa     = mfa_reg;
+  assign task_mfa     = job_prec ? {`THM_AW{1'b0}} : mfa_reg;
   assign task_llra    = llra_reg;
   assign task_sta     = sta_reg;
 

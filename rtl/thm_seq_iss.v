@@ -12,6 +12,8 @@ module thm_seq_iss (
     input  wire [      `THM_RINGS*`THM_CTXW-1:0] task_ctx,
     input  wire [                `THM_RINGS-1:0] task_pass,
     input  wire [                `THM_RINGS-1:0] task_irc,
+    input  wire [                `THM_RINGS-1:0] task_prec,
+    input  wire [                `THM_RINGS-1:0] task_norm,
     input  wire [     `THM_RINGS*`THM_RANKW-1:0] task_rank,
     input  wire [                `THM_RINGS-1:0] task_first,
     input  wire [                `THM_RINGS-1:0] task_last,
@@ -138,6 +140,8 @@ module thm_seq_iss (
   reg [      `THM_CTXW-1:0] ctx_reg;
   reg                       pass_reg;
   reg                       irc_reg;
+  reg                       prec_reg;
+  reg                       norm_reg;
   reg                       first_reg;
   reg                       last_reg;
   reg [      `THM_OCCW-1:0] occ_reg;
@@ -164,6 +168,8 @@ module thm_seq_iss (
       ctx_reg   <= 2'd0;
       pass_reg  <= 1'b0;
       irc_reg   <= 1'b0;
+      prec_reg  <= 1'b0;
+      norm_reg  <= 1'b0;
       first_reg <= 1'b0;
       last_reg  <= 1'b0;
       ymask_reg <= 14'd0;
@@ -171,6 +177,8 @@ module thm_seq_iss (
       ctx_reg   <= task_ctx[`THM_CTXW*pick+:`THM_CTXW];
       pass_reg  <= task_pass[pick];
       irc_reg   <= task_irc[pick];
+      prec_reg  <= task_prec[pick];
+      norm_reg  <= task_norm[pick];
       first_reg <= task_first[pick];
       last_reg  <= task_last[pick];
       ymask_reg <= task_symmask[`THM_SYMW*pick+:`THM_SYMW];
@@ -340,6 +348,8 @@ module thm_seq_iss (
     token[`THM_TK_STA]   = sta_reg;
     token[`THM_TK_IRC]   = irc_reg;
     token[`THM_TK_RANK]  = rank_reg;
+    token[`THM_TK_PREC]  = prec_reg;
+    token[`THM_TK_NORM]  = norm_reg;
   end
 
   // Tokens wait in a queue to let the commands of the next tasks go out ahead

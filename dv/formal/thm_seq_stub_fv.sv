@@ -164,6 +164,8 @@ module thm_seq_gen #(
     input  wire                            job_stop,
     input  wire                            job_pass,
     input  wire                            job_irc,
+    input  wire                            job_prec,
+    input  wire                            job_norm,
     input  wire [            `THM_NLW-1:0] job_nl,
     input  wire [            `THM_QMW-1:0] job_qm,
     input  wire [          `THM_JBPRW-1:0] job_bpr,
@@ -187,6 +189,8 @@ module thm_seq_gen #(
     output wire [           `THM_CTXW-1:0] task_ctx,
     output wire                            task_pass,
     output wire                            task_irc,
+    output wire                            task_prec,
+    output wire                            task_norm,
     output wire [          `THM_RANKW-1:0] task_rank,
     output wire                            task_first,
     output wire                            task_last,
@@ -248,6 +252,8 @@ module thm_seq_gen #(
   assign task_ctx     = {RING[0], slot_reg};
   assign task_pass    = 1'b0;
   assign task_irc     = 1'b0;
+  assign task_prec    = 1'b0;
+  assign task_norm    = 1'b0;
   assign task_rank    = 4'd0;
   assign task_first   = 1'b0;
   assign task_last    = 1'b0;
@@ -281,6 +287,8 @@ module thm_seq_iss (
     input  wire [      `THM_RINGS*`THM_CTXW-1:0] task_ctx,
     input  wire [                `THM_RINGS-1:0] task_pass,
     input  wire [                `THM_RINGS-1:0] task_irc,
+    input  wire [                `THM_RINGS-1:0] task_prec,
+    input  wire [                `THM_RINGS-1:0] task_norm,
     input  wire [     `THM_RINGS*`THM_RANKW-1:0] task_rank,
     input  wire [                `THM_RINGS-1:0] task_first,
     input  wire [                `THM_RINGS-1:0] task_last,
