@@ -117,6 +117,25 @@ module thm_seq_chk (
   assert property (@(posedge clk) disable iff (in_reset) tok_take |-> seq_ok)
   else $error("task token SEQ out of order in its context");
 
+  // --------------------------------------------------------------------------
+  // Precoder tokens
+  // --------------------------------------------------------------------------
+  wire tok_prec = m_tok_data[`THM_TK_PREC];
+  wire prec_fields_ok = !m_tok_data[`THM_TK_PASS] && !m_tok_data[`THM_TK_IRC] &&
+                        m_tok_data[`THM_TK_OCC] == 2'd0 && m_tok_data[`THM_TK_NSYM] == 4'd0 &&
+                        m_tok_data[`THM_TK_NRE] == `THM_PREC_NRE && m_tok_data[`THM_TK_QM] == 16'd0 &&
+                        m_tok_data[`THM_TK_BPR] == 6'd0 && m_tok_data[`THM_TK_MFA] == 40'd0 &&
+                        m_tok_data[`THM_TK_RANK] == 4'd0 && m_tok_data[`THM_TK_LLRA_OFS] == 6'd0;
+
+  a_prec_token :
+  assert property (@(posedge clk) disable iff (in_reset) m_tok_valid && tok_prec |-> prec_fields_ok)
+  else $error("precoder token with a detector field set");
+
+  a_norm_prec :
+  assert property (@(posedge clk) disable iff (in_reset)
+      m_tok_valid && m_tok_data[`THM_TK_NORM] |-> tok_prec)
+  else $error("NORM set on a detector token");
+
   a_ret_issued :
   assert property (@(posedge clk) disable iff (in_reset) ret_take |-> ret_known)
   else $error("retire report without an issued task");
@@ -412,4 +431,71 @@ bind thm_seq thm_seq_ring_chk u_seq_ring_chk (
     .m_cw_abort (m_cw_abort),
     .abort_mark (abort_reg),
     .ev_cpl_ok  (ev_cpl_ok)
+);
+
+// ============================================================================
+// Issue: read commands of a precoder task, bound on passing over a ring
+// ============================================================================
+module thm_seq_iss_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  take,
+    input logic [           1:0] offer,
+    input logic [           1:0] grant,
+    input logic                  idle,
+    input logic                  prec,
+    input logic [`THM_NRS-1:0]   m_rcmd_valid,
+    input logic [`THM_LENW-1:0]  m_rcmd_len,
+    input logic [`THM_NLW-1:0]   nl
+);
+
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  // A ring that offers at a take and is not granted is passed over. A take
+  // at which it does not offer ends the run.
+  logic [4:0] passed[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed[0] <= 5'd0;
+      passed[1] <= 5'd0;
+    end else if (take) begin
+      for (int r = 0; r < 2; r++) begin
+        passed[r] <= (offer[r] && !grant[r]) ? passed[r] + 5'd1 : 5'd0;
+      end
+    end
+  end
+
+  a_passed_bound :
+  assert property (@(posedge clk) disable iff (in_reset) passed[0] <= 5'd8 && passed[1] <= 5'd8)
+  else $error("a ring passed over more than eight times in a row");
+
+  a_prec_chan_only :
+  assert property (@(posedge clk) disable iff (in_reset)
+      !idle && prec |-> (m_rcmd_valid & ~(`THM_NRS'(1) << `THM_RS_CHAN)) == '0)
+  else $error("precoder task with a read command other than CHAN");
+
+  a_prec_chan_len :
+  assert property (@(posedge clk) disable iff (in_reset)
+      !idle && prec && m_rcmd_valid[`THM_RS_CHAN] |-> m_rcmd_len == {5'd0, {1'b0, nl} + 5'd1, 6'd0})
+  else $error("precoder CHAN command not of 64 (NL + 1) bytes");
+
+endmodule
+
+bind thm_seq_iss thm_seq_iss_chk u_seq_iss_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .take        (take),
+    .offer       (offer),
+    .grant       (grant),
+    .idle        (state_reg == 4'd0),
+    .prec        (prec_reg),
+    .m_rcmd_valid(m_rcmd_valid),
+    .m_rcmd_len  (m_rcmd_len),
+    .nl          (nl_reg)
 );
