@@ -106,6 +106,8 @@
 #define THM_PASS_FEEDBACK      1u
 
 #define THM_DESC_IRC           (1u << 1)       /* OR into the mode word of an IRC job */
+#define THM_DESC_PREC          (1u << 2)       /* OR into the mode word of a precoder job */
+#define THM_DESC_NORM          (1u << 3)       /* precoder normalization: 0 per layer, 1 total */
 
 #define THM_QM_QPSK            0u
 #define THM_QM_16QAM           1u
@@ -130,7 +132,8 @@ struct thm_buffer_ref {
 
 struct thm_descriptor {
     uint32_t tag;
-    uint32_t mode;              /* [0] pass, [1] IRC, [7:4] NL, [10:8] ranges - 1, [31:16] variance floor u2.14 */
+    uint32_t mode;              /* [0] pass, [1] IRC, [2] PREC, [3] NORM, [7:4] NL, [10:8] ranges - 1,
+                                   [31:16] variance floor u2.14 */
     uint32_t qm;                /* 2 bits per layer */
     uint32_t symbols;           /* [13:0] DMRS mask, [19:16] first, [23:20] last symbol */
     uint32_t prb_range[8];      /* [8:0] first PRB, [24:16] last PRB */
