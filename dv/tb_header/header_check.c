@@ -199,8 +199,12 @@ static void build_descriptor(const char *id, const unsigned long long *v)
     memset(&desc, 0, sizeof desc);
     desc.tag = (uint32_t)v[0];
     desc.mode = THM_DESC_MODE(v[1], nl, nranges, v[5]);
-    if (v[2])
+    if (v[2] & 1u)
         desc.mode |= THM_DESC_IRC;
+    if (v[2] & 2u)
+        desc.mode |= THM_DESC_PREC;
+    if (v[2] & 4u)
+        desc.mode |= THM_DESC_NORM;
     desc.symbols = THM_DESC_SYMBOLS(v[6], v[7], v[8]);
     for (layer = 0; layer < nl; layer++)
         desc.qm |= THM_DESC_QM(layer, v[9 + layer]);

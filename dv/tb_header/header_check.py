@@ -211,7 +211,8 @@ def job_descriptor(rng, number, pass_, irc, edge=False):
 
 def add_descriptor(expected, name, desc):
     nl = desc["nl"]
-    values = [desc["tag"], desc["pass"], desc["irc"], nl, len(desc["ranges"]), desc["floor"], desc["mask"],
+    mode = desc["irc"] | desc.get("prec", 0) << 1 | desc.get("norm", 0) << 2
+    values = [desc["tag"], desc["pass"], mode, nl, len(desc["ranges"]), desc["floor"], desc["mask"],
               desc["first_sym"], desc["last_sym"]]
     values += [(desc["qm"] >> (2 * layer)) & 3 if layer < nl else 0 for layer in range(8)]
     for index in range(8):
@@ -358,6 +359,8 @@ def build(args):
         name = "job%d" % number
         add_descriptor(expected, name, desc)
         add_layouts(expected, rng, name, desc, plan)
+        if not pass_ and not irc:
+            add_descriptor(expected, name + "p", dict(desc, prec=1, norm=number // len(kinds) % 2))
         add_n0(expected, rng, name)
         add_completion(expected, rng, name, irc)
         stat_bytes = add_statistics(expected, rng, name, irc)
