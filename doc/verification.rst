@@ -1356,7 +1356,8 @@ holds only for the stated number of cycles after reset. Run times were
 measured by ``make formal JOBS=1`` on a machine of 8 cores, where the whole
 target took 1 min 46 s. The rows of thm_wset and thm_slot come from a later
 run of the same target with the machine shared, which took 5 min 8 s in
-all and 38 s for thm_pset.
+all and 38 s for thm_pset. The row of thm_seq_iss comes from
+``make formal-thm_seq_iss`` alone.
 
 .. table:: Formal proofs
 
@@ -1375,6 +1376,7 @@ all and 38 s for thm_pset.
    thm_pack_ret      thm_pack_ret                 prove, smtbmc yices   4      4 s
    thm_seq           thm_seq, thm_seq_ring,       bmc, abc bmc3         14     9 s
                      thm_seq_cpl
+   thm_seq_iss       thm_seq_iss, thm_fifo        prove, smtbmc yices   4      below 1 s
    thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      11 s
                      submodules, four sets
    thm_cov_issue     thm_ldl_cov_issue            prove, smtbmc yices   12     20 s
@@ -1422,6 +1424,9 @@ asserts the same properties in simulation.
                      to the retired count, a skipped descriptor completes
                      as ABORTED with no tasks, and an entry is forced to
                      ABORTED only for a context that an abort marked
+   thm_seq_iss       a ring that offers is passed over at most eight times in   thm_seq_iss_chk
+                     a row, whatever the balance changes of the tasks, and
+                     at most one ring is granted, only one that offers
    thm_pset          Factor and the tail never write a set that array B holds,  thm_ldl_chk,
                      from its Solve token to its release, sets are handed over  thm_sub_chk
                      and released round robin, each release frees a set that
@@ -1476,6 +1481,9 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      descriptors, the completion ring two to four entries, and each doorbell is
                      rung once at the start. At most three tasks are in the pipeline, which
                      retires them in issue order. Ring resets are not driven
+   thm_seq_iss       offers, balance changes, command and token readies and the fields that steer
+                     the command sequence are free. Addresses and the other token fields are tied
+                     to zero
    thm_pset          every arithmetic and progress submodule of the LDL unit (thm_ldl_fprog,
                      iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store,
                      groups and Whiten operations are cut, so their outputs are free. Whiten's

@@ -475,6 +475,10 @@ module thm_seq_iss_chk (
   assert property (@(posedge clk) disable iff (in_reset) passed[0] <= 5'd8 && passed[1] <= 5'd8)
   else $error("a ring passed over more than eight times in a row");
 
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (in_reset) grant != 2'b11 && (grant & ~offer) == 2'b00)
+  else $error("grant to both rings or to a ring that does not offer");
+
   a_prec_chan_only :
   assert property (@(posedge clk) disable iff (in_reset)
       !idle && prec |-> (m_rcmd_valid & ~(`THM_NRS'(1) << `THM_RS_CHAN)) == '0)
