@@ -10,10 +10,10 @@ Task sequencer thm_seq
 ========
 
 ``thm_seq`` reads job descriptors from the two job rings, checks them, splits
-each job into segment tasks, queues the tasks' read commands in the DMA and
-sends one task token per task to ``thm_map``. At the end of the pipeline it
-takes the retire reports of ``thm_pack`` in issue order and writes one
-completion entry per job.
+each job into segment tasks (one task per PRB for a precoder job), queues the
+tasks' read commands in the DMA and sends one task token per task to
+``thm_map``. At the end of the pipeline it takes the retire reports of
+``thm_pack`` in issue order and writes one completion entry per job.
 
 The unit holds four job contexts, two per ring (context c = 2 ring + slot).
 Each context holds the decoded fields of one job from its descriptor fetch
@@ -79,7 +79,7 @@ register-side signals follow the microarchitecture chapter, section 2.7.
    ``s_cpl_done``        in     1       completion write answered OKAY
    ``s_cpl_fail``        in     1       completion write answered otherwise
    ``s_cpl_aw``          in     1       pulse, first AW cycle of the completion write
-   ``m_tok_*``           out    196     task token to ``thm_map``
+   ``m_tok_*``           out    198     task token to ``thm_map``
    ``s_ret_*``           in             retire report of ``thm_pack``
    ``s_ret_cov``         in     16      covariance-flagged segments of the job so far
    ``m_floor``           out    64      VAR_FLOOR of context c at 16c
@@ -119,7 +119,7 @@ The decoder's states are listed in the table below. A descriptor takes about
    ``D_SCANF``    forward scan, occasions and ranks, 14 cycles
    ``D_RANGE``    range checks, NPRB, RMAX and BPR, 8 cycles
    ``D_PREP``     load the multiplier
-   ``D_MUL``      three products of section 4.2, 10 cycles each
+   ``D_MUL``      three products of sections 4.2 and 4.3, 10 cycles each
    ``D_SIZE``     CHAN, MF and Y needs, 13 shift-add steps, at the IRC strides
                   for an IRC job
    ``D_CHECK``    compare every check
@@ -180,20 +180,47 @@ range and BPR the sum of Qm over the layers below NL.
 
 Every check of interface section 5.1 is applied, with the buffer size
 compared against its need for the buffers that the pass uses. The IRC bit is
-descriptor word 1 bit 1. An IRC feedback pass uses no CHAN buffer, so its
-CHAN base and size are neither aligned nor compared. An IRC job's last
-segment is read (CHAN) or written (MF) to its end, because the covariance
-half is read whole and the whitened Gram record closes the segment. The
-check order has no effect on the result. A job that fails gets DESC_ERR,
-loads no bounds and issues no task.
+descriptor word 1 bit 1, PREC bit 2 and NORM bit 3. An IRC feedback pass uses
+no CHAN buffer, so its CHAN base and size are neither aligned nor compared.
+An IRC job's last segment is read (CHAN) or written (MF) to its end, because
+the covariance half is read whole and the whitened Gram record closes the
+segment. The check order has no effect on the result. A job that fails gets
+DESC_ERR, loads no bounds and issues no task.
 
-4.3 Bounds
+4.3 Precoder jobs
+-----------------
+
+A descriptor with PREC set is decoded as a precoder job (interface section
+5.3). Its scans run as for any job, but no symbol counts as inside the
+window, so every ``nsym[o]`` is zero, OMAX is 0 and the window and DMRS
+checks are not applied. The multiplier forms the quantities of the table
+below in its three phases, in the same cycles as for other jobs.
+
+.. table:: Job quantities of a precoder job
+
+   ============  ===============================================================
+   Quantity      Value
+   ============  ===============================================================
+   NT            NPRB
+   LLR bytes     64 NL NPRB, the weights
+   CHAN need     576 RMAX + 64 (NL + 1)
+   ============  ===============================================================
+
+The checks of a precoder job are those of NL and the ranges, the alignment
+and size of CHAN, LLR and STAT, and one more that fails when PREC is set
+with IRC or PASS. The Y, MF and PRIOR buffers, VAR_FLOOR, the QM codes, the
+DMRS mask and the window are not checked. The record of the job holds QM,
+BPR and every ``nsym[o]`` as zero, and NORM only with PREC.
+
+4.4 Bounds
 ----------
 
 A job that passes loads three bounds for its context, one a cycle, before
 its first task: MF, LLR and STAT, each from the buffer base to base + size,
-whatever the pass. ``m_cbnd_lo`` is C_BASE and ``m_cbnd_hi`` is C_BASE + 64
-C_SIZE, both registered from the configuration.
+whatever the pass. A precoder job loads its MF bounds as zero to zero, so
+any MF beat of its context is dropped and marks the job WRITE_ERR. Its
+weights are checked against the LLR bounds. ``m_cbnd_lo`` is C_BASE and
+``m_cbnd_hi`` is C_BASE + 64 C_SIZE, both registered from the configuration.
 
 5 Task generation
 =================
@@ -225,8 +252,30 @@ counting from 0 within the job.
    STA        STAT base + 32 SEQ
    =========  ===========================================================
 
+A precoder job walks the used ranges and their PRBs at occasion 0, one
+task per PRB. Its tasks differ from first-pass tasks in the fields of the
+table below (microarchitecture chapter, section 2.2). CHAN, STA, FIRST and
+LAST are formed as above.
+
+.. table:: Task fields of a precoder task
+
+   =========  ===========================================================
+   Field      Value
+   =========  ===========================================================
+   PASS, IRC  0
+   OCC, NSYM  0
+   NRE        16, one RE per antenna
+   QM, BPR    0
+   MFA        0
+   RANK       0
+   LLRA       LLR base + 64 NL SEQ
+   PREC       1
+   NORM       the descriptor's NORM bit
+   =========  ===========================================================
+
 The bytes of one task, NRE x BPR, are formed once per occasion by a four-step
-shift-add of 12 BPR over the bits of NSYM. LLRA, the PRIOR address and STA
+shift-add of 12 BPR over the bits of NSYM. A precoder task's bytes are
+64 NL, loaded at the start of the job. LLRA, the PRIOR address and STA
 are running sums. MFA and the CHAN and Y addresses are formed per task by a
 sequence of shift-add steps into registers, one add a cycle.
 
@@ -238,7 +287,8 @@ The generator's states are listed in the table below.
    State         Action
    ============  ===============================================================
    ``G_IDLE``    wait for the decoded job of the slot, load the running sums
-   ``G_OCC``     skip occasions without data symbols, start the first range
+   ``G_OCC``     skip occasions without data symbols (never occasion 0 of a
+                 precoder job), start the first range
    ``G_MUL``     task bytes of the occasion, 4 cycles
    ``G_ADDR``    segment, CHAN, COV, MF and Y addresses and balance change,
                  7 cycles
@@ -253,19 +303,20 @@ first task, goes from ``G_IDLE`` to ``G_END`` and issues nothing.
 5.2 Read commands
 -----------------
 
-Each task pushes its read commands into the DMA's command queues, one
-command at a time in the order of the table below, and then writes its token
-into a queue of four tokens that drives ``m_tok``. The issue stage waits
-only for command queue space and for room in the token queue, never for read
-data, so the commands of later tasks run up to four tasks ahead of the token
-that ``thm_map`` takes. This lead lets the prescan of a feedback task find
-its priors already requested. The address, length and context registers are
-shared by the six streams, and only the valid of the stream in turn is
-high. The token carries ERR as 0 and the QM codes of layers at or above NL
-as 0. Its IRC bit is the job's and its RANK field is ``q0[o]``, from which
-array A places the whitened Gram record of an IRC first-pass task. BPR
-reaches 64 for eight layers of 256-QAM. The unit keeps it in 7 bits, and the
-token's 6-bit BPR field carries BPR modulo 64. No unit reads that field.
+Each task pushes its read commands into the DMA's command queues, one command
+at a time in the order of the table below, and then writes its token into a
+queue of four tokens that drives ``m_tok``. The issue stage waits only for
+command queue space and for room in the token queue, never for read data, so
+the commands of later tasks run up to four tasks ahead of the token that
+``thm_map`` takes. This lead lets the prescan of a feedback task find its
+priors already requested. The address, length and context registers are
+shared by the six streams, and only the valid of the stream in turn is high.
+The token carries ERR as 0 and the QM codes of layers at or above NL as 0,
+and PREC and NORM from the job. Its IRC bit is the job's and its RANK field
+is ``q0[o]``, from which array A places the whitened Gram record of an IRC
+first-pass task. BPR reaches 64 for eight layers of 256-QAM. The unit keeps
+it in 7 bits, and the token's 6-bit BPR field carries BPR modulo 64. No unit
+reads that field.
 
 .. table:: Read commands of a task
 
@@ -284,6 +335,7 @@ token's 6-bit BPR field carries BPR modulo 64. No unit reads that field.
    PRI1    feedback  PRIOR base + (LLRA - LLR base)         NRE x BPR
    PRI2    feedback  same as PRI1                           NRE x BPR
    HHY     feedback  MFA                                    32 NRE
+   CHAN    precoder  CHAN base + 576 r, the only command    64 (NL + 1)
    ======  ========  =====================================  ================
 
 The issue stage's states are listed in the table below.
@@ -309,11 +361,12 @@ The issue stage's states are listed in the table below.
 ---------------
 
 When both generators offer a task, the issue stage keeps a signed balance of
-the array A cycles less the array B cycles committed, in quarter cycles. The
-cycles of a task are derived from NL and NRE, as listed in the table below.
-G is the Gram cycle count of array A at NL (4, 6, 10, 10, 14, 14, 18 and
-18 for NL = 1 to 8), and array B's cycles are its lane operations over 32
-lanes.
+the array A cycles less the array B cycles committed, in quarter cycles. A
+precoder task counts the larger of its array B cycles and its LDL interval
+in place of its array B cycles. The cycles of a task are derived from NL and
+NRE, as listed in the table below. G is the Gram cycle count of array A at
+NL (4, 6, 10, 10, 14, 14, 18 and 18 for NL = 1 to 8), and array B's cycles
+are its lane operations over 32 lanes.
 
 .. table:: Array cycles per task
 
@@ -325,6 +378,8 @@ lanes.
    IRC first pass      4 NRE              NL (NL + 1) NRE / 32 + NL (NL + 33)
                                           / 4
    IRC feedback        0                  NL (2 NL + 1) NRE / 32
+   precoder            G + 16             NL (NL + 1) / 2, or the LDL
+                                          interval if larger
    ==================  =================  ===================================
 
 The last term of an IRC first pass is Whiten, 256 NL + 8 NL (NL + 1) lane
@@ -336,6 +391,41 @@ changes are 576 and -1,152 quarters, equal to the fixed counts of the first
 release, so the reference slot issues in the same order. Its last completion
 came at 187,999, 188,155 and 188,313 cycles on seeds 1 to 3, the figures of
 the first release (``make slot-seeds``).
+
+A precoder task takes Gram and 16 writes of its right-hand sides on array
+A, and Solve of 16 REs on array B. The LDL interval of a precoder task is
+taken as 16 NL + 32 cycles and at least 80. The 16 cycles per layer are the
+chain from one pivot to the next (LDL chapter, section 4.4), and 80 cycles
+are the parameter words that every task writes through one port (LDL
+chapter, section 5.3). At NL = 8 this gives the LDL unit's limit of 160
+cycles. The intervals below NL = 8 are not measured, so the formula is an
+estimate there. The interval always exceeds array B's 1 to 36 cycles, and
+the change of a precoder task is listed in the table below.
+
+.. table:: Balance change of a precoder task
+
+   ====  ============  ============  =====================
+   NL    Array A       LDL interval  Change (quarters)
+   ====  ============  ============  =====================
+   1     20            80            -240
+   2     22            80            -232
+   3     26            80            -216
+   4     26            96            -280
+   5     30            112           -328
+   6     30            128           -392
+   7     34            144           -440
+   8     34            160           -504
+   ====  ============  ============  =====================
+
+Counted by array B alone, a precoder task at NL = 8 would change the
+balance by -8 quarters, and a ring of them would take every grant up to the
+bound below while the LDL unit, at 160 cycles a task, held back array A.
+With the LDL interval a precoder task at NL = 8 offsets most of a
+first-pass task of 72 REs (576 quarters), so the two rings issue about one
+for one. The other tasks keep array B's count, which keeps the issue order
+of the earlier releases. At 72 REs and NL = 8 array B's cycles exceed the
+LDL interval anyway (162 on the first pass and 306 on feedback, against
+160).
 
 The balance is 16 bits, updated on every issued task and saturated to the
 range -16,384 to 16,383. With a positive balance the ring whose task has the
@@ -386,6 +476,12 @@ covariance-flagged segments, the running count of ``s_ret_cov``. STATUS is
 the lowest non-zero code among the context's marks (DESC_ERR, FETCH_ERR,
 READ_ERR, WRITE_ERR), or DONE, unless the abort of section 8 overrides it
 with ABORTED, which is the lowest non-zero code.
+
+The entry of a precoder job is formed in the same way. The packer's sums of
+its tasks carry the weight saturations in place of the LLR saturations and
+the column powers in place of the SINR, with zero H^H y saturations and
+zero covariance-flagged PRBs, so words 3 to 9 of interface section 6.4 come
+out as that section gives them for a precoder job.
 
 The abort mark is taken into the entry at its first AW rather than when the
 entry is formed, because the interface chapter, section 4.6, bounds the
