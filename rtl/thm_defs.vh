@@ -195,6 +195,7 @@
 `define THM_MFG_REC_BEXP    293:288 // s_w in beat 4 of the record
 `define THM_MFG_REC_FLAG    296     // COV_FLAG in beat 4 of the record
 `define THM_MFG_SATW        3       // saturations of one RE
+`define THM_MFG_ANTW        4       // antenna of a precoder right-hand side
 
 // Demapper
 `define THM_DMP_MULW        4       // multipliers busy in a cycle

@@ -39,6 +39,7 @@ module thm_mfg (
     output wire [       `THM_TW-1:0] m_gram_n0,
     output wire [    `THM_BEXPW-1:0] m_gram_bexp,
     output wire                      m_gram_cflag,
+    output wire [     `THM_RSCW-1:0] m_gram_rsc,
     // H^H y to the segment buffer
     output wire                      m_seg_valid,
     input  wire                      m_seg_ready,
@@ -108,6 +109,8 @@ module thm_mfg (
   // ==========================================================================
   reg     [3:0] fb_reg;
   reg     [3:0] irc_reg;
+  reg     [3:0] prec_reg;
+  reg     [3:0] rsc_ok_reg;
   reg     [3:0] err_reg;
   reg     [3:0] rec_err_reg;
   reg     [3:0] wdone_reg;
@@ -286,6 +289,11 @@ module thm_mfg (
   wire                               skip;
   wire                               gram_start;
   wire                               re_start;
+  wire                               rhs_push;
+  wire [               `THM_REW-1:0] rhs_word;
+  wire [         `THM_MFG_TASKW-1:0] rhs_task;
+  wire                               rhs_last;
+  wire [              `THM_RSCW-1:0] arr_rsc;
   wire [                   TAGW-1:0] tag6;
   wire [                   TAGW-1:0] tag7;
   wire [                   TAGW-1:0] tag8;
@@ -309,6 +317,9 @@ module thm_mfg (
       .arr_irc     (arr_irc),
       .arr_nre     (arr_nre),
       .arr_loaded  (arr_loaded),
+      .arr_prec    (prec_reg[arr_idx]),
+      .arr_rsc_ok  (rsc_ok_reg[arr_idx]),
+      .arr_rsc     (arr_rsc),
       .gram_ok     (gram_ok),
       .whiten_ok   (whiten_ok),
       .s_y_valid   (s_y_valid),
@@ -321,6 +332,10 @@ module thm_mfg (
       .skip        (skip),
       .gram_start  (gram_start),
       .re_start    (re_start),
+      .rhs_push    (rhs_push),
+      .rhs_word    (rhs_word),
+      .rhs_task    (rhs_task),
+      .rhs_last    (rhs_last),
       .tag6        (tag6),
       .tag7        (tag7),
       .tag8        (tag8),
@@ -376,6 +391,9 @@ module thm_mfg (
   wire wr_filt = tag13[T_VALID] && tag13[T_FILT];
   wire re_push;
   wire [`THM_REW-1:0] re_word;
+  wire rsc_we;
+  wire [`THM_MFG_TASKW-1:0] rsc_idx;
+  wire [`THM_RSCW-1:0] store_gram_rsc;
   wire [`THM_MFG_SATW-1:0] sat_count;
   wire [`THM_MFG_TASKW-1:0] gr_idx = gram_ptr_reg[1:0];
   wire [`THM_MFG_BANKW-1:0] gr_bank = tbank_reg[gr_idx];
@@ -404,6 +422,7 @@ module thm_mfg (
   assign m_gram_n0    = gram_zero ? {`THM_TW{1'b0}} : store_gram_n0;
   assign m_gram_bexp  = gram_zero ? {`THM_BEXPW{1'b0}} : store_gram_bexp;
   assign m_gram_cflag = !gram_zero && store_gram_cflag;
+  assign m_gram_rsc   = prec_reg[gr_idx] ? store_gram_rsc : {`THM_RSCW{1'b0}};
 
   thm_mfg_tstore #(
       .AW  (AW),
@@ -452,7 +471,12 @@ module thm_mfg (
       .m_gram_data (store_gram_data),
       .m_gram_n0   (store_gram_n0),
       .m_gram_bexp (store_gram_bexp),
-      .m_gram_cflag(store_gram_cflag)
+      .m_gram_cflag(store_gram_cflag),
+      .rsc_we      (rsc_we),
+      .rsc_idx     (rsc_idx),
+      .arr_idx     (arr_idx),
+      .arr_rsc     (arr_rsc),
+      .m_gram_rsc  (store_gram_rsc)
   );
 
   // ==========================================================================
@@ -472,10 +496,11 @@ module thm_mfg (
       .clk        (clk),
       .rst_n      (rst_n),
       .re_start   (re_start),
-      .re_push    (re_push),
-      .re_word    (re_word),
-      .re_task    (idx13),
-      .re_last    (tag13[T_RLAST]),
+      .re_push    (re_push || rhs_push),
+      .re_word    (rhs_push ? rhs_word : re_word),
+      .re_task    (rhs_push ? rhs_task : idx13),
+      .re_last    (rhs_push ? rhs_last : tag13[T_RLAST]),
+      .re_store   (!rhs_push),
       .re_occ     (re_occ),
       .re_inflight(re_inflight),
       .head_task  (head_task),
@@ -563,7 +588,7 @@ module thm_mfg (
   wire free_go = (free_ptr_reg != alloc_ptr_reg) && (gram_ptr_reg != free_ptr_reg) &&
                  (fsat_ptr_reg != free_ptr_reg) && wdone_reg[free_idx];
   wire gdone_step = wr_gram && tag13[T_GLAST];
-  wire fdone_step = (gdone_step && fb_reg[idx13]) || (wr_filt && tag13[T_RLAST]);
+  wire fdone_step = (gdone_step && (fb_reg[idx13] || prec_reg[idx13])) || (wr_filt && tag13[T_RLAST]);
 
   // Whiten's X~ saturations join the count of its task
   always @(posedge clk) begin
@@ -594,6 +619,8 @@ module thm_mfg (
       rec_err_reg   <= 4'd0;
       fb_reg        <= 4'd0;
       irc_reg       <= 4'd0;
+      prec_reg      <= 4'd0;
+      rsc_ok_reg    <= 4'd0;
       wdone_reg     <= 4'd0;
       tready_reg    <= 4'd0;
       fready_reg    <= 4'd0;
@@ -649,9 +676,11 @@ module thm_mfg (
         if (tok_fire && (alloc_idx == flag_index[1:0])) begin
           fb_reg[flag_index]      <= s_tok_data[`THM_TK_PASS];
           irc_reg[flag_index]     <= s_tok_data[`THM_TK_IRC];
+          prec_reg[flag_index]    <= s_tok_data[`THM_TK_PREC];
+          rsc_ok_reg[flag_index]  <= 1'b0;
           err_reg[flag_index]     <= s_tok_data[`THM_TK_ERR];
           rec_err_reg[flag_index] <= 1'b0;
-          wdone_reg[flag_index]   <= s_tok_data[`THM_TK_PASS];
+          wdone_reg[flag_index]   <= s_tok_data[`THM_TK_PASS] || s_tok_data[`THM_TK_PREC];
           tready_reg[flag_index]  <= 1'b0;
           fready_reg[flag_index]  <= 1'b0;
           xready_reg[flag_index]  <= 1'b0;
@@ -668,6 +697,9 @@ module thm_mfg (
           end
           if (wx_end && (wx_idx == flag_index[1:0])) begin
             xready_reg[flag_index] <= 1'b1;
+          end
+          if (rsc_we && (rsc_idx == flag_index[1:0])) begin
+            rsc_ok_reg[flag_index] <= 1'b1;
           end
           if ((ch_fire && s_ch_err && (ld_idx == flag_index[1:0])) || (s_y_ready && s_y_valid && s_y_err && (arr_idx == flag_index[1:0]))) begin
             err_reg[flag_index] <= 1'b1;

@@ -25,7 +25,9 @@ module thm_mfg_array #(
     output wire [                 `THM_LANES-1:0] m_busy,
     output wire [         `THM_MFG_GROUPS*AW-1:0] m_acc_re,
     output wire [         `THM_MFG_GROUPS*AW-1:0] m_comb_re,
-    output wire [         `THM_MFG_GROUPS*AW-1:0] m_comb_im
+    output wire [         `THM_MFG_GROUPS*AW-1:0] m_comb_im,
+    // Even stream quarter of every column, for the right-hand sides
+    output wire [  `THM_NL*`THM_NR*`THM_CW/4-1:0] m_row
 );
 
   localparam PW = 34;
@@ -49,6 +51,8 @@ module thm_mfg_array #(
   endgenerate
 
   wire [127:0] y_quarter = s_y[128*s_quarter_even+:128];
+
+  assign m_row = row_even;
 
   // --------------------------------------------------------------------------
   // Lanes

@@ -17,6 +17,9 @@ module thm_mfg_issue #(
     input  wire                               arr_irc,
     input  wire [              `THM_NREW-1:0] arr_nre,
     input  wire                               arr_loaded,
+    input  wire                               arr_prec,
+    input  wire                               arr_rsc_ok,
+    input  wire [              `THM_RSCW-1:0] arr_rsc,
     input  wire                               gram_ok,
     input  wire                               whiten_ok,
     // Samples and the room of the RE buffer
@@ -32,6 +35,11 @@ module thm_mfg_issue #(
     output wire                               skip,
     output wire                               gram_start,
     output wire                               re_start,
+    // Right-hand sides of a precoder task
+    output wire                               rhs_push,
+    output wire [               `THM_REW-1:0] rhs_word,
+    output wire [         `THM_MFG_TASKW-1:0] rhs_task,
+    output wire                               rhs_last,
     // Stage tags and lane results
     output wire [                   TAGW-1:0] tag6,
     output wire [                   TAGW-1:0] tag7,
@@ -74,6 +82,8 @@ module thm_mfg_issue #(
   reg [`THM_MFG_ROUNDW-1:0] round_reg;
   reg [`THM_MFG_QUARTERW-1:0] cyc_reg;
   reg [7:0] re_reg;
+  reg rhs_reg;
+  reg [`THM_MFG_ANTW-1:0] antenna_reg;
 
   // RE buffer room, pipeline included
   wire [4:0] re_claim = {1'b0, re_occ} + {1'b0, re_inflight};
@@ -81,12 +91,20 @@ module thm_mfg_issue #(
 
   // An IRC first-pass task starts in Filter, and an IRC feedback task
   // leaves the array without an operation.
-  wire at_bound = !filt_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0);
+  wire at_bound = !filt_reg && !rhs_reg && (round_reg == ROUND_DIAG) && (cyc_reg == 2'd0);
   wire filt_now = filt_reg || (at_bound && arr_irc && !arr_fb && whiten_ok);
+  wire gram_now = !filt_now && !rhs_reg;
   assign skip = at_bound && arr_irc && arr_fb && arr_loaded;
   wire gram_wait = at_bound && (arr_irc ? !filt_now : !gram_ok);
   wire filt_wait = filt_now && (cyc_reg == 2'd0) && !y_ok;
-  wire go = !gram_wait && !filt_wait;
+
+  // A precoder task writes its right-hand sides one RE a cycle once its
+  // scale is known. They skip the lanes, so the first waits until every
+  // RE of the task before has reached the buffer.
+  wire rhs_room = (re_claim < RE_DEPTH) && ((antenna_reg != {`THM_MFG_ANTW{1'b0}}) || (re_inflight == 0));
+  wire rhs_wait = rhs_reg && !(arr_rsc_ok && rhs_room);
+  wire go = !gram_wait && !filt_wait && !rhs_wait;
+  wire iss_go = go && !rhs_reg;
 
   // A round runs when one of its entries lies inside the task's layers.
   function [2:0] next_round;
@@ -104,29 +122,40 @@ module thm_mfg_issue #(
   endfunction
 
   wire [2:0] round_after = next_round(round_reg, arr_last);
-  wire       round_end = (round_reg == ROUND_HALF) ? (cyc_reg == 2'd1) : (cyc_reg == 2'd3);
-  wire       gram_end = !filt_now && round_end && (round_after == ROUND_END);
-  wire       re_end = filt_now && (cyc_reg == 2'd3);
-  wire       task_end = filt_now ? (re_end && (re_reg == arr_nre - 8'd1)) : (gram_end && arr_fb);
-  assign re_start = go && filt_now && (cyc_reg == 2'd0);
+  wire round_end = (round_reg == ROUND_HALF) ? (cyc_reg == 2'd1) : (cyc_reg == 2'd3);
+  wire gram_end = gram_now && round_end && (round_after == ROUND_END);
+  wire re_end = filt_now && (cyc_reg == 2'd3);
+  wire rhs_end = rhs_reg && (antenna_reg == {`THM_MFG_ANTW{1'b1}});
+  wire       task_end = filt_now ? (re_end && (re_reg == arr_nre - 8'd1)) :
+                        (rhs_reg ? rhs_end : (gram_end && arr_fb));
+  wire rhs_issue = go && rhs_reg;
+  assign re_start = (go && filt_now && (cyc_reg == 2'd0)) || rhs_issue;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      filt_reg  <= 1'b0;
-      round_reg <= ROUND_DIAG;
-      cyc_reg   <= 2'd0;
-      re_reg    <= 8'd0;
+      filt_reg    <= 1'b0;
+      rhs_reg     <= 1'b0;
+      antenna_reg <= {`THM_MFG_ANTW{1'b0}};
+      round_reg   <= ROUND_DIAG;
+      cyc_reg     <= 2'd0;
+      re_reg      <= 8'd0;
     end else if (go) begin
       cyc_reg  <= cyc_reg + 2'd1;
       filt_reg <= filt_now;
       if (task_end) begin
-        filt_reg  <= 1'b0;
-        round_reg <= ROUND_DIAG;
-        cyc_reg   <= 2'd0;
-        re_reg    <= 8'd0;
+        filt_reg    <= 1'b0;
+        rhs_reg     <= 1'b0;
+        antenna_reg <= {`THM_MFG_ANTW{1'b0}};
+        round_reg   <= ROUND_DIAG;
+        cyc_reg     <= 2'd0;
+        re_reg      <= 8'd0;
       end else if (gram_end) begin
-        filt_reg <= 1'b1;
+        filt_reg <= !arr_prec;
+        rhs_reg  <= arr_prec;
         cyc_reg  <= 2'd0;
+      end else if (rhs_reg) begin
+        antenna_reg <= antenna_reg + {{(`THM_MFG_ANTW - 1) {1'b0}}, 1'b1};
+        cyc_reg     <= 2'd0;
       end else if (!filt_now && round_end) begin
         round_reg <= round_after;
         cyc_reg   <= 2'd0;
@@ -158,20 +187,21 @@ module thm_mfg_issue #(
 
   assign iss_layer  = 8'hFF >> (~arr_last);
 
-  assign lane_valid = {8{go}} & (filt_now ? iss_layer : iss_active);
+  assign lane_valid = {8{iss_go}} & (filt_now ? iss_layer : iss_active);
   assign s_y_ready  = go && re_end;
 
+  wire [`THM_MFG_QUARTERW-1:0] quarter_even = rhs_reg ? antenna_reg[`THM_MFG_ANTW-1-:`THM_MFG_QUARTERW] : cyc_reg;
   wire [`THM_MFG_QUARTERW-1:0] quarter_odd = (!filt_now && (round_reg == ROUND_HALF)) ? cyc_reg + 2'd2 : cyc_reg;
   wire [TAGW-1:0] iss_tag = {
     go && at_bound && filt_now,
     arr_idx,
     go && task_end && filt_now,
     go && gram_end,
-    go && (filt_now ? re_end : round_end),
+    iss_go && (filt_now ? re_end : round_end),
     cyc_reg,
     round_reg,
     filt_now,
-    go
+    iss_go
   };
 
   // ==========================================================================
@@ -204,6 +234,7 @@ module thm_mfg_issue #(
   // ==========================================================================
   wire [`THM_LANES-1:0] lane_busy;
   wire [`THM_MFG_GROUPS-1:0] comb_rev;
+  wire [`THM_NL*`THM_NR*`THM_CW/4-1:0] row;
 
   thm_mfg_sched u_sched_comb (
       .s_round     (tag_reg[5][T_ROUND+:3]),
@@ -244,7 +275,7 @@ module thm_mfg_issue #(
       .s_y           (s_y_data),
       .s_valid       (lane_valid),
       .s_filter      (filt_now),
-      .s_quarter_even(cyc_reg),
+      .s_quarter_even(quarter_even),
       .s_quarter_odd (quarter_odd),
       .s_colb        (iss_colb),
       .acc_first     (acc_first_reg),
@@ -254,7 +285,27 @@ module thm_mfg_issue #(
       .m_busy        (lane_busy),
       .m_acc_re      (acc_re),
       .m_comb_re     (comb_re),
-      .m_comb_im     (comb_im)
+      .m_comb_im     (comb_im),
+      .m_row         (row)
+  );
+
+  // ==========================================================================
+  // Right-hand sides
+  // ==========================================================================
+  thm_mfg_rhs u_rhs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rhs_issue),
+      .s_lane (antenna_reg[`THM_MFG_QUARTERW-1:0]),
+      .s_row  (row),
+      .s_rsc  (arr_rsc),
+      .s_last (arr_last),
+      .s_task (arr_idx),
+      .s_end  (rhs_end),
+      .m_valid(rhs_push),
+      .m_word (rhs_word),
+      .m_task (rhs_task),
+      .m_end  (rhs_last)
   );
 
   // ==========================================================================

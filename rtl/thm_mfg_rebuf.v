@@ -14,6 +14,7 @@ module thm_mfg_rebuf #(
     input  wire [       `THM_REW-1:0] re_word,
     input  wire [ `THM_MFG_TASKW-1:0] re_task,
     input  wire                       re_last,
+    input  wire                       re_store,
     output wire [`THM_MFG_REOCCW-1:0] re_occ,
     output wire [`THM_MFG_REOCCW-1:0] re_inflight,
     // Task of the store head
@@ -47,6 +48,7 @@ module thm_mfg_rebuf #(
   reg  [         3:0] inflight_reg;
 
   reg  [RE_DEPTH-1:0] rf_last_reg;
+  reg  [RE_DEPTH-1:0] rf_store_reg;
   reg  [         3:0] rf_wptr_reg;
   reg  [         3:0] rf_sptr_reg;
   reg  [         3:0] rf_mptr_reg;
@@ -61,9 +63,10 @@ module thm_mfg_rebuf #(
 
   always @(posedge clk) begin
     if (re_push) begin
-      rf_word_reg[rf_wptr_reg[2:0]] <= re_word;
-      rf_task_reg[rf_wptr_reg[2:0]] <= re_task;
-      rf_last_reg[rf_wptr_reg[2:0]] <= re_last;
+      rf_word_reg[rf_wptr_reg[2:0]]  <= re_word;
+      rf_task_reg[rf_wptr_reg[2:0]]  <= re_task;
+      rf_last_reg[rf_wptr_reg[2:0]]  <= re_last;
+      rf_store_reg[rf_wptr_reg[2:0]] <= re_store;
     end
   end
 
@@ -83,6 +86,11 @@ module thm_mfg_rebuf #(
   wire [2:0] head = rf_mptr_reg[2:0];
   wire [2:0] head_next = head + 3'd1;
   wire head_last = rf_last_reg[head];
+
+  // The right-hand sides of a precoder task pass the store side unwritten.
+  // Their ring entry may be reused while they wait here, so the entry's own
+  // bit marks them.
+  wire head_pass = (occ_mf != 4'd0) && !rf_store_reg[head];
   wire st_valid;
   wire st_ready;
   wire [`THM_DW-1:0] st_data;
@@ -91,9 +99,9 @@ module thm_mfg_rebuf #(
   wire [1:0] st_ctx;
   wire [`THM_AW-1:0] st_addr;
   wire wr_fire = st_valid && st_ready;
-  wire rec_phase = (occ_mf != 4'd0) && wr_first_reg && head_irc && !rec_sent_reg;
+  wire rec_phase = (occ_mf != 4'd0) && !head_pass && wr_first_reg && head_irc && !rec_sent_reg;
   wire re_fire = wr_fire && !rec_phase;
-  wire re_valid = (occ_mf != 4'd0) && (head_last || (occ_mf >= 4'd2));
+  wire re_valid = (occ_mf != 4'd0) && !head_pass && (head_last || (occ_mf >= 4'd2));
   wire pair_last = head_last || rf_last_reg[head_next];
   wire [`THM_AW-1:0] re_addr = wr_first_reg ? head_mfa : wr_addr_reg;
   wire [`THM_DW-1:0] re_data = head_last ? {{`THM_REW{1'b0}}, rf_word_reg[head]} :
@@ -148,6 +156,9 @@ module thm_mfg_rebuf #(
       end
       if (seg_fire) begin
         rf_sptr_reg <= rf_sptr_reg + 4'd1;
+      end
+      if (head_pass) begin
+        rf_mptr_reg <= rf_mptr_reg + 4'd1;
       end
       if (re_fire) begin
         rf_mptr_reg  <= rf_mptr_reg + (head_last ? 4'd1 : 4'd2);

@@ -58,7 +58,13 @@ module thm_mfg_tstore #(
     output reg  [        `THM_GRAMW-1:0] m_gram_data,
     output wire [           `THM_TW-1:0] m_gram_n0,
     output wire [        `THM_BEXPW-1:0] m_gram_bexp,
-    output wire                          m_gram_cflag
+    output wire                          m_gram_cflag,
+    // Right-hand-side scale of a precoder task
+    output wire                          rsc_we,
+    output wire [    `THM_MFG_TASKW-1:0] rsc_idx,
+    input  wire [    `THM_MFG_TASKW-1:0] arr_idx,
+    output wire [         `THM_RSCW-1:0] arr_rsc,
+    output wire [         `THM_RSCW-1:0] m_gram_rsc
 );
 
   localparam [5:0] T_LAST = 6'd35;
@@ -84,6 +90,7 @@ module thm_mfg_tstore #(
   reg [`THM_BEXPW-1:0] bexp_reg [0:3];
   reg [   `THM_TW-1:0] n0n_reg  [0:3];
   reg                  cflag_reg[0:3];
+  reg [ `THM_RSCW-1:0] rsc_reg  [0:3];
 
   // Last cycle of a diagonal round
   function is_diag_final;
@@ -140,7 +147,27 @@ module thm_mfg_tstore #(
   wire [5:0] max23 = larger(msb_reg[12+:6], msb_reg[18+:6]);
   wire [5:0] max45 = larger(msb_reg[24+:6], msb_reg[30+:6]);
   wire [5:0] max67 = larger(msb_reg[36+:6], msb_reg[42+:6]);
-  wire [5:0] exp_next = larger(larger(larger(max01, max23), larger(max45, max67)), msb_reg[48+:6]);
+  wire [5:0] peak = larger(larger(max01, max23), larger(max45, max67));
+  wire [5:0] exp_next = larger(peak, msb_reg[48+:6]);
+
+  // RSC = floor((27 - t) / 2) = 13 - floor(t / 2), with t the msb of the
+  // largest diagonal entry alone, so that a large lambda does not lower the
+  // right-hand sides.
+  localparam [`THM_RSCW-1:0] RSC_TOP = 5'd13;
+
+  wire [1:0] idx7 = tag7[T_TASK+:2];
+
+  assign rsc_we  = is_diag_final(tag7);
+  assign rsc_idx = idx7;
+
+  always @(posedge clk) begin
+    if (rsc_we) begin
+      rsc_reg[idx7] <= RSC_TOP - peak[`THM_RSCW:1];
+    end
+  end
+
+  assign arr_rsc    = rsc_reg[arr_idx];
+  assign m_gram_rsc = rsc_reg[gr_idx];
 
   // Filter of an IRC task takes s_w from its first operation on, which
   // reaches the shift stage in the cycle after this one.

@@ -27,6 +27,7 @@ module thm_mfg_chk (
     input logic [   `THM_TW-1:0] m_gram_n0,
     input logic [    `THM_BEXPW-1:0] m_gram_bexp,
     input logic                  m_gram_cflag,
+    input logic [ `THM_RSCW-1:0] m_gram_rsc,
     input logic                  m_seg_valid,
     input logic                  m_seg_ready,
     input logic [  `THM_REW-1:0] m_seg_data,
@@ -83,6 +84,7 @@ module thm_mfg_chk (
     input logic                  chk_wx_x,
     input logic [           2:0] chk_wx_col,
     input logic                  chk_task_done,
+    input logic                  chk_rhs_read,
     input logic                  chk_ld_waits
 );
 
@@ -123,7 +125,7 @@ module thm_mfg_chk (
   assert property (@(posedge clk) disable iff (in_reset)
     m_gram_valid && !m_gram_ready |=> m_gram_valid &&
       $stable(
-      {m_gram_data, m_gram_last, m_gram_tok, m_gram_n0, m_gram_bexp}
+      {m_gram_data, m_gram_last, m_gram_tok, m_gram_n0, m_gram_bexp, m_gram_rsc}
   ));
   a_seg_stable :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -250,7 +252,7 @@ module thm_mfg_chk (
   wire       h_slot = chk_slot[chk_ld_idx];
   wire       x_slot = chk_slot[wx_idx];
   wire       arr_slot = chk_slot[arr_idx];
-  wire       slot_reads = |chk_lane_valid;
+  wire       slot_reads = |chk_lane_valid || chk_rhs_read;
   wire       x_last = chk_wx_x && chk_wx_col == slot_last[wx_idx];
   wire [7:0] arr_cols = 8'hff >> (3'd7 - slot_last[arr_idx]);
   wire [1:0] x_waiting = slot_held & slot_whiten & ~slot_x_in;
@@ -346,7 +348,7 @@ module thm_mfg_chk (
   logic [    3:0] fsat_count;
   logic           in_gram;
   logic [TKW-1:0] held_tok;
-  logic [   30:0] held_side;
+  logic [   35:0] held_side;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -368,7 +370,7 @@ module thm_mfg_chk (
       if (gram_fire) begin
         in_gram   <= !m_gram_last;
         held_tok  <= m_gram_tok;
-        held_side <= {m_gram_n0, m_gram_bexp, m_gram_cflag};
+        held_side <= {m_gram_n0, m_gram_bexp, m_gram_cflag, m_gram_rsc};
       end
     end
   end
@@ -382,7 +384,13 @@ module thm_mfg_chk (
     m_gram_valid && tok_q[gram_count[2:0]][`THM_TK_ERR] |-> m_gram_tok[`THM_TK_ERR]);
   a_gram_side :
   assert property (@(posedge clk) disable iff (in_reset)
-    m_gram_valid && in_gram |-> m_gram_tok == held_tok && {m_gram_n0, m_gram_bexp, m_gram_cflag} == held_side);
+    m_gram_valid && in_gram |-> m_gram_tok == held_tok &&
+      {m_gram_n0, m_gram_bexp, m_gram_cflag, m_gram_rsc} == held_side);
+  // RSC lies in -4 to 13 on a precoder task and is zero on any other
+  a_gram_rsc :
+  assert property (@(posedge clk) disable iff (in_reset)
+    m_gram_valid |-> m_gram_tok[`THM_TK_PREC] ?
+      $signed(m_gram_rsc) >= -5'sd4 && $signed(m_gram_rsc) <= 5'sd13 : m_gram_rsc == '0);
   a_fsat_order :
   assert property (@(posedge clk) disable iff (in_reset) m_fsat_valid |-> fsat_count != tok_count);
   a_tok_room :
@@ -415,6 +423,7 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .m_gram_n0    (m_gram_n0),
     .m_gram_bexp  (m_gram_bexp),
     .m_gram_cflag (m_gram_cflag),
+    .m_gram_rsc   (m_gram_rsc),
     .m_seg_valid  (m_seg_valid),
     .m_seg_ready  (m_seg_ready),
     .m_seg_data   (m_seg_data),
@@ -447,7 +456,7 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_ch_end   (ch_end),
     .chk_re_occ   (re_occ),
     .chk_inflight (re_inflight),
-    .chk_re_push  (re_push),
+    .chk_re_push  (re_push || rhs_push),
     .chk_alloc_ptr(alloc_ptr_reg),
     .chk_load_ptr (load_ptr_reg),
     .chk_arr_ptr  (arr_ptr_reg),
@@ -470,6 +479,7 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_wx_x     (wx_x),
     .chk_wx_col   (wx_col_reg),
     .chk_task_done(task_done),
+    .chk_rhs_read (u_issue.rhs_issue),
     .chk_ld_waits (ld_start && s_ch_valid && load_ptr_reg != alloc_ptr_reg && !ld_record)
 );
 

@@ -16,7 +16,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I. --top thm_slot_fv thm_cmac.v thm_skid.v thm_mfg_norm.v thm_mfg_sched.v thm_mfg_array.v thm_mfg_issue.v thm_mfg_rebuf.v thm_mfg_tstore.v thm_mfg.v thm_slot_fv.sv
+read_slang -I. --top thm_slot_fv thm_cmac.v thm_skid.v thm_mfg_norm.v thm_mfg_sched.v thm_mfg_array.v thm_mfg_issue.v thm_mfg_rebuf.v thm_mfg_rhs.v thm_mfg_tstore.v thm_mfg.v thm_slot_fv.sv
 cutpoint w:u_mfg.u_issue.u_array.m_* w:u_mfg.tag6 w:u_mfg.tag7 w:u_mfg.tag8 w:u_mfg.tag10 w:u_mfg.tag11 w:u_mfg.tag13
 cutpoint w:u_mfg.re_occ w:u_mfg.re_inflight w:u_mfg.head_task w:u_mfg.wr_done w:u_mfg.rec_beat
 prep -top thm_slot_fv
@@ -37,6 +37,7 @@ setundef -anyseq
 ../../rtl/thm_mfg_array.v
 ../../rtl/thm_mfg_issue.v
 ../../rtl/thm_mfg_rebuf.v
+../../rtl/thm_mfg_rhs.v
 ../../rtl/thm_mfg_tstore.v
 ../../rtl/thm_mfg.v
 thm_slot_fv.sv

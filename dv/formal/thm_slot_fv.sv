@@ -65,6 +65,7 @@ module thm_slot_fv (
       .m_gram_n0   (),
       .m_gram_bexp (),
       .m_gram_cflag(),
+      .m_gram_rsc  (),
       .m_seg_valid (),
       .m_seg_ready (m_seg_ready),
       .m_seg_data  (),
@@ -140,7 +141,7 @@ module thm_slot_fv (
   wire       x_slot = u_mfg.slot_reg[x_task];
   wire [2:0] x_col = u_mfg.wx_col_reg;
 
-  wire       read = |u_mfg.u_issue.lane_valid;
+  wire       read = |u_mfg.u_issue.lane_valid || u_mfg.u_issue.rhs_issue;
   wire       release_slot = u_mfg.task_done;
   wire [1:0] array_task = u_mfg.arr_idx;
   wire       array_slot = u_mfg.slot_reg[array_task];
@@ -266,8 +267,8 @@ module thm_slot_fv (
   wire [2:0] wx_pos = u_mfg.wx_ptr_reg - u_mfg.free_ptr_reg;
   wire [2:0] gram_pos = u_mfg.gram_ptr_reg - u_mfg.free_ptr_reg;
   wire       loading = u_mfg.ld_beat_reg != 4'd0;
-  wire       at_bound = !u_mfg.u_issue.filt_reg && u_mfg.u_issue.round_reg == 3'd0 &&
-      u_mfg.u_issue.cyc_reg == 2'd0;
+  wire       at_bound = !u_mfg.u_issue.filt_reg && !u_mfg.u_issue.rhs_reg &&
+      u_mfg.u_issue.round_reg == 3'd0 && u_mfg.u_issue.cyc_reg == 2'd0;
 
   reg  [1:0] holders;
   reg  [2:0] whiten_loaded;
@@ -325,6 +326,11 @@ module thm_slot_fv (
                               !(u_mfg.irc_reg[array_task] && u_mfg.fb_reg[array_task]) &&
                               (!(u_mfg.irc_reg[array_task] && !u_mfg.fb_reg[array_task]) ||
                                (u_mfg.u_issue.filt_reg && array_pos < wx_pos))));
+      i_rhs : assert (!(u_mfg.u_issue.rhs_reg && u_mfg.u_issue.filt_reg) &&
+                      (u_mfg.u_issue.rhs_reg || u_mfg.u_issue.antenna_reg == 4'd0) &&
+                      (!u_mfg.u_issue.rhs_reg || (u_mfg.prec_reg[array_task] &&
+                                                  !u_mfg.irc_reg[array_task] &&
+                                                  !u_mfg.fb_reg[array_task])));
     end
   end
 
@@ -392,6 +398,7 @@ module thm_slot_fv (
       c_two_whiten : cover (given == 2'd2);
       c_whiten_read : cover (read && whiten[array_slot]);
       c_h_read : cover (read && !whiten[array_slot]);
+      c_rhs_read : cover (u_mfg.u_issue.rhs_issue);
     end
   end
 
