@@ -16,6 +16,7 @@ module thm_ldl #(
     input  wire [      `THM_TW-1:0] s_gram_n0,
     input  wire [   `THM_BEXPW-1:0] s_gram_bexp,
     input  wire                     s_gram_cflag,
+    input  wire [    `THM_RSCW-1:0] s_gram_rsc,
     input  wire                     s_var_valid,
     output wire                     s_var_ready,
     input  wire [   `THM_VARSW-1:0] s_var_data,
@@ -62,6 +63,7 @@ module thm_ldl #(
   wire [  `THM_TK_W-1:0] f_tok;
   wire [    `THM_TW-1:0] f_n0;
   wire [ `THM_BEXPW-1:0] f_bexp;
+  wire [  `THM_RSCW-1:0] f_rsc;
   wire [   `THM_NLW-1:0] f_nl;
   wire                   f_pass;
   wire [`THM_LAYERW-1:0] in_row;
@@ -87,6 +89,7 @@ module thm_ldl #(
       .s_gram_n0    (s_gram_n0),
       .s_gram_bexp  (s_gram_bexp),
       .s_gram_cflag (s_gram_cflag),
+      .s_gram_rsc   (s_gram_rsc),
       .s_var_valid  (s_var_valid),
       .s_var_ready  (s_var_ready),
       .s_handoff    (handoff),
@@ -101,6 +104,7 @@ module thm_ldl #(
       .m_n0         (f_n0),
       .m_bexp       (f_bexp),
       .m_cflag      (f_cflag),
+      .m_rsc        (f_rsc),
       .m_nl         (f_nl),
       .m_pass       (f_pass),
       .m_in_row     (in_row),
@@ -643,6 +647,7 @@ module thm_ldl #(
       .m_factor_done  (fw_done),
       .s_f_tok        (f_tok),
       .s_f_bexp       (f_bexp),
+      .s_f_rsc        (f_rsc),
       .m_sinr_layer   (sinr_layer),
       .s_sinr_prod    (sinr_prod),
       .s_sinr_eden    (sinr_eden),

@@ -13,6 +13,7 @@ module thm_ldl_input (
     input  wire [    `THM_TW-1:0] s_gram_n0,
     input  wire [ `THM_BEXPW-1:0] s_gram_bexp,
     input  wire                   s_gram_cflag,
+    input  wire [  `THM_RSCW-1:0] s_gram_rsc,
     input  wire                   s_var_valid,
     output wire                   s_var_ready,
     input  wire                   s_handoff,
@@ -27,6 +28,7 @@ module thm_ldl_input (
     output wire [    `THM_TW-1:0] m_n0,
     output wire [ `THM_BEXPW-1:0] m_bexp,
     output wire                   m_cflag,
+    output wire [  `THM_RSCW-1:0] m_rsc,
     output wire [   `THM_NLW-1:0] m_nl,
     output wire                   m_pass,
     output wire [`THM_LAYERW-1:0] m_in_row,
@@ -40,6 +42,7 @@ module thm_ldl_input (
   reg  [          23:0] n0_reg;
   reg  [`THM_BEXPW-1:0] bexp_reg;
   reg                   cflag_reg;
+  reg  [ `THM_RSCW-1:0] rsc_reg;
   reg  [           3:0] nl_reg;
   reg                   pass_reg;
 
@@ -125,6 +128,7 @@ module thm_ldl_input (
       n0_reg <= s_gram_n0;
       bexp_reg <= s_gram_bexp;
       cflag_reg <= s_gram_cflag;
+      rsc_reg <= s_gram_rsc;
       nl_reg <= gram_nl;
       pass_reg <= s_gram_tok[`THM_TK_PASS];
     end
@@ -138,6 +142,7 @@ module thm_ldl_input (
   assign m_n0          = n0_reg;
   assign m_bexp        = bexp_reg;
   assign m_cflag       = cflag_reg;
+  assign m_rsc         = rsc_reg;
   assign m_nl          = nl_reg;
   assign m_pass        = pass_reg;
   assign m_in_row      = in_row_reg;

@@ -42,6 +42,7 @@ module thm_ldl_out #(
     output wire                          m_factor_done,
     input  wire [         `THM_TK_W-1:0] s_f_tok,
     input  wire [        `THM_BEXPW-1:0] s_f_bexp,
+    input  wire [         `THM_RSCW-1:0] s_f_rsc,
     output wire [       `THM_LAYERW-1:0] m_sinr_layer,
     input  wire [      `THM_LDL_PPW-1:0] s_sinr_prod,
     input  wire [        `THM_RCPEW-1:0] s_sinr_eden,
@@ -71,10 +72,12 @@ module thm_ldl_out #(
   // The covariance flag of an IRC task arrives with T~_w and flags the
   // segment whatever its own pivots.
   reg t_cflag_reg;
+  reg t_prec_reg;
 
   always @(posedge clk) begin
     if (s_handoff) begin
       t_cflag_reg <= s_f_cflag;
+      t_prec_reg  <= s_f_tok[`THM_TK_PREC];
     end
   end
 
@@ -117,6 +120,7 @@ module thm_ldl_out #(
       .s_beta_valid (s_beta_valid),
       .s_rb_valid   (s_rb_valid),
       .s_t_flag     (s_t_flag_now),
+      .s_t_prec     (t_prec_reg),
       .s_t_emin     (s_t_emin),
       .m_fw_low     (m_fw_low),
       .m_fw_up      (m_fw_up),
@@ -156,6 +160,7 @@ module thm_ldl_out #(
       .s_handoff      (s_handoff),
       .s_f_tok        (s_f_tok),
       .s_f_bexp       (s_f_bexp),
+      .s_f_rsc        (s_f_rsc),
       .s_t_active     (s_t_active),
       .s_t_nl         (s_t_nl),
       .s_t_set        (t_set),

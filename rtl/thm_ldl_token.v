@@ -12,6 +12,7 @@ module thm_ldl_token #(
     input  wire                   s_handoff,
     input  wire [  `THM_TK_W-1:0] s_f_tok,
     input  wire [ `THM_BEXPW-1:0] s_f_bexp,
+    input  wire [  `THM_RSCW-1:0] s_f_rsc,
     input  wire                   s_t_active,
     input  wire [   `THM_NLW-1:0] s_t_nl,
     input  wire [ `THM_PSETW-1:0] s_t_set,
@@ -41,6 +42,11 @@ module thm_ldl_token #(
 
   // beta clamp, 2^-16 in s1.21
   localparam signed [BW-1:0] BETA_MIN = 32;
+
+  // z of a precoder layer is close to its weights times 2^f, f = BEXP + RSC
+  // + emin - 18 - u_k
+  localparam EXPW = `THM_SINREW;
+  localparam [EXPW-1:0] EXP_OFFSET = 18;
 
   // ==========================================================================
   // SINR
@@ -90,11 +96,29 @@ module thm_ldl_token #(
       .m_db      (sinr_db_out)
   );
 
+  // A precoder task keeps its exponent f_k in place of the SINR exponent.
+  // It is formed when the layer is fed, while u_k of the layer is read.
+  reg [`THM_TK_W-1:0] tok_reg;
+  reg [`THM_BEXPW-1:0] bexp_reg;
+  reg [`THM_RSCW-1:0] rsc_reg;
+
+  wire t_prec = tok_reg[`THM_TK_PREC];
+  wire [EXPW-1:0] bexp_ext = {{(EXPW - `THM_BEXPW) {1'b0}}, bexp_reg};
+  wire [EXPW-1:0] rsc_ext = {{(EXPW - `THM_RSCW) {rsc_reg[`THM_RSCW-1]}}, rsc_reg};
+  wire [EXPW-1:0] emin_ext = {{(EXPW - `THM_RCPEW) {1'b0}}, s_t_emin};
+  wire [EXPW-1:0] u_ext = {{(EXPW - `THM_LEXPW) {s_sinr_u[`THM_LEXPW-1]}}, s_sinr_u};
+  wire [EXPW-1:0] prec_exp = bexp_ext + rsc_ext + emin_ext - EXP_OFFSET - u_ext;
+
   always @(posedge clk) begin
     if (sinr_valid) begin
       sinr_mant[sinr_layer] <= sinr_mant_out;
-      sinr_exp[sinr_layer]  <= sinr_exp_out;
       sinr_db[sinr_layer]   <= sinr_db_out;
+      if (!t_prec) begin
+        sinr_exp[sinr_layer] <= sinr_exp_out;
+      end
+    end
+    if (sinr_feed && t_prec) begin
+      sinr_exp[sinr_feed_reg[2:0]] <= prec_exp;
     end
   end
 
@@ -103,14 +127,13 @@ module thm_ldl_token #(
   // ==========================================================================
   // Solve token
   // ==========================================================================
-  reg [ `THM_TK_W-1:0] tok_reg;
-  reg [`THM_BEXPW-1:0] bexp_reg;
-  reg                  write_last_reg;
+  reg write_last_reg;
 
   always @(posedge clk) begin
     if (s_handoff) begin
       tok_reg  <= s_f_tok;
       bexp_reg <= s_f_bexp;
+      rsc_reg  <= s_f_tok[`THM_TK_PREC] ? s_f_rsc : {`THM_RSCW{1'b0}};
     end
   end
 
@@ -133,11 +156,14 @@ module thm_ldl_token #(
     m_tok_data[`THM_SK_PSET] = s_t_set;
     m_tok_data[`THM_SK_FLAG] = s_t_flag;
     m_tok_data[`THM_SK_BEXP] = bexp_reg;
+    m_tok_data[`THM_SK_RSC]  = rsc_reg;
     for (k = 0; k < NLMAX; k = k + 1) begin
       if (!s_t_flag && k < s_t_nl) begin
-        m_tok_data[SINRM_LOW+`THM_SINRW*k+:`THM_SINRW] = sinr_mant[k];
         m_tok_data[SINRE_LOW+`THM_SINREW*k+:`THM_SINREW] = sinr_exp[k];
-        m_tok_data[DB_LOW+`THM_DBW*k+:`THM_DBW] = sinr_db[k];
+        if (!t_prec) begin
+          m_tok_data[SINRM_LOW+`THM_SINRW*k+:`THM_SINRW] = sinr_mant[k];
+          m_tok_data[DB_LOW+`THM_DBW*k+:`THM_DBW] = sinr_db[k];
+        end
       end
     end
   end

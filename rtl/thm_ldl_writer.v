@@ -18,6 +18,7 @@ module thm_ldl_writer (
     input  wire [           `THM_NL-1:0] s_beta_valid,
     input  wire [           `THM_NL-1:0] s_rb_valid,
     input  wire                          s_t_flag,
+    input  wire                          s_t_prec,
     input  wire [        `THM_RCPEW-1:0] s_t_emin,
     output wire [    `THM_LDL_LOWAW-1:0] m_fw_low,
     output wire [     `THM_LDL_UPAW-1:0] m_fw_up,
@@ -46,6 +47,10 @@ module thm_ldl_writer (
   `include "thm_ldl_ops.vh"
 
   localparam signed [22:0] BETA_MIN = 23'sd32;
+
+  // A precoder task takes gm = 2^17 and sh = 19, so that array B gives
+  // x = rnd(z, 2).
+  localparam [35:0] PREC_BIAS = {12'd0, 6'd19, 18'h20000};
 
   // parameter word addresses
   localparam [6:0] ADDR_DM = 7'd28;
@@ -266,7 +271,7 @@ module thm_ldl_writer (
         end else begin
           tw_word = s_beta_valid[m_tw_layer] &
               (($signed(s_tw_beta) < BETA_MIN) | s_rb_valid[m_tw_layer]);
-          tw_data = bias_word(s_tw_beta, s_tw_rb, s_tw_eb, t_eden, s_tw_u);
+          tw_data = s_t_prec ? PREC_BIAS : bias_word(s_tw_beta, s_tw_rb, s_tw_eb, t_eden, s_tw_u);
         end
       end
       TW_ZERO: tw_word = 1'b1;

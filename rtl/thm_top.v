@@ -192,6 +192,7 @@ module thm_top (
 
   // Whitening
   wire                             gram_cflag;
+  wire [            `THM_RSCW-1:0] gram_rsc;
   wire                             wset_we;
   wire [         `THM_WSET_IW-1:0] wset_set;
   wire [         `THM_WSET_AW-1:0] wset_addr;
@@ -445,6 +446,7 @@ module thm_top (
       .m_gram_n0   (gram_n0),
       .m_gram_bexp (gram_bexp),
       .m_gram_cflag(gram_cflag),
+      .m_gram_rsc  (gram_rsc),
       .m_seg_valid (seg_wr_valid),
       .m_seg_ready (seg_wr_ready),
       .m_seg_data  (seg_wr_data),
@@ -517,6 +519,7 @@ module thm_top (
       .m_tok_ready (ldl_tok_ready),
       .m_tok_data  (ldl_tok_raw),
       .s_gram_cflag(gram_cflag),
+      .s_gram_rsc  (gram_rsc),
       .m_tok_cflag (ldl_tok_cflag),
       .s_cov_valid (rdat_valid[`THM_RD_COV]),
       .s_cov_ready (rdat_ready[`THM_RD_COV]),

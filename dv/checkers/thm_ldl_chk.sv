@@ -15,6 +15,7 @@ module thm_ldl_chk #(
     input logic [     `THM_TK_W-1:0] s_gram_tok,
     input logic [       `THM_TW-1:0] s_gram_n0,
     input logic [    `THM_BEXPW-1:0] s_gram_bexp,
+    input logic [     `THM_RSCW-1:0] s_gram_rsc,
     input logic                      s_var_valid,
     input logic                      s_var_ready,
     input logic [    `THM_VARSW-1:0] s_var_data,
@@ -66,6 +67,8 @@ module thm_ldl_chk #(
       s_gram_n0
   ) && $stable(
       s_gram_bexp
+  ) && $stable(
+      s_gram_rsc
   ));
 
   var_stable :
@@ -189,6 +192,14 @@ module thm_ldl_chk #(
       m_tok_valid && m_tok_data[`THM_SK_FLAG] |-> m_tok_data[`THM_SK_DB] == '0
       && m_tok_data[`THM_SK_SINRM] == '0 && m_tok_data[`THM_SK_SINRE] == '0);
 
+  // A precoder token carries f_k in SINRE alone, and only a precoder token
+  // carries RSC
+  precoder_fields :
+  assert property (@(posedge clk) disable iff (in_reset)
+      m_tok_valid |-> (m_tok_data[`THM_TK_PREC] ?
+      m_tok_data[`THM_SK_DB] == '0 && m_tok_data[`THM_SK_SINRM] == '0 :
+      m_tok_data[`THM_SK_RSC] == '0));
+
 endmodule
 
 bind thm_ldl thm_ldl_chk #(
@@ -203,6 +214,7 @@ bind thm_ldl thm_ldl_chk #(
     .s_gram_tok  (s_gram_tok),
     .s_gram_n0   (s_gram_n0),
     .s_gram_bexp (s_gram_bexp),
+    .s_gram_rsc  (s_gram_rsc),
     .s_var_valid (s_var_valid),
     .s_var_ready (s_var_ready),
     .s_var_data  (s_var_data),

@@ -66,6 +66,7 @@ module thm_pset_fv (
       .m_tok_ready (tok_ready),
       .m_tok_data  (tok_data),
       .s_gram_cflag(1'b0),
+      .s_gram_rsc  ('0),
       .m_tok_cflag (),
       .s_cov_valid (1'b0),
       .s_cov_ready (),

@@ -86,6 +86,7 @@ module thm_wset_fv (
       .m_tok_ready (tok_ready),
       .m_tok_data  (tok_data),
       .s_gram_cflag(s_gram_cflag),
+      .s_gram_rsc  ('0),
       .m_tok_cflag (tok_cflag),
       .s_cov_valid (s_cov_valid),
       .s_cov_ready (),
