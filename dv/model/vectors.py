@@ -15,6 +15,7 @@ import arrays
 import double_model
 import irc
 import ldl
+import precoder
 import stimulus
 import thm_model
 from fixedpoint import hexfield, msb
@@ -197,6 +198,9 @@ def gen_mfg(args, rng):
     if args.case in IRC_CASES:
         gen_mfg_irc(args, rng)
         return
+    if args.case in PREC_CASES:
+        gen_mfg_prec(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.2)
     files = {name: VectorFile(args.out, name) for name in ("mfg_in.txt", "mfg_gram.txt", "mfg_hhy.txt")}
     for index in range(args.count):
@@ -252,6 +256,65 @@ def mfg_irc_task(rng, source, kind):
     return task, record
 
 
+def mfg_irc_lines(rng, source, kind):
+    """One task of the given kind: the token, the channel and sample beats,
+    the Gram values, the H^H y vectors and, for an IRC first-pass task,
+    Whiten's answer and the record as lines of mfg_irc.txt."""
+    task, record = mfg_irc_task(rng, source, kind)
+    nl = task["nl"]
+    irc_lines = []
+    cflag = 0
+
+    if record is None:
+        segment = random_segment(rng, task)
+        chan = [(0, beat) for beat in channel_beats(segment, nl)]
+        samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
+        out, s, n0t, entries, hhy, fsat = mfg_task(task, chan, samples)
+    else:
+        segment = irc_segment(rng, task)
+        if kind.endswith("flagged"):
+            segment["cov_err"] = True
+        chan = [(0, beat) for beat in channel_beats(segment, nl)]
+        samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
+        front = thm_model.irc_front_task(nl, irc_channel_bytes(segment, nl),
+                                         [beat.to_bytes(64, "little") for _, beat in samples],
+                                         segment["cov_err"])
+        white = front["white"]
+        beats = [int.from_bytes(front["record"][64 * k:64 * k + 64], "little") for k in range(6)]
+        out = dict(task)
+        s, n0t, cflag = front["bexp"], front["n0t"], front["cflag"]
+        entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j]))
+                   for i in range(nl) for j in range(i, nl)]
+        if task["pass"]:
+            chan = [(0, beat) for beat in beats]
+            hhy, fsat = [], 0
+        else:
+            hhy = [(front["b_re"][r], front["b_im"][r]) for r in range(task["nre"])]
+            fsat = front["fsat"]
+            if int(white["xsat"]) >> 10:
+                raise SystemExit("%d Whiten saturations pass the 10 bits of the port" % int(white["xsat"]))
+            irc_lines = ([fields((int(front["wset"]["kx"]), 6), (int(white["xsat"]), 10), (n0t, 24), (s, 6),
+                                 (cflag, 1))] +
+                         [hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])] +
+                         [fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries] +
+                         [hexfield(record, 40)] + [hexfield(beat, 512) for beat in beats])
+    return task, chan, samples, out, s, n0t, entries, hhy, fsat, cflag, irc_lines
+
+
+def write_mfg_task(files, task, chan, samples, out, s, n0t, entries, hhy, fsat, extra=()):
+    """The lines of one task in mfg_in.txt, mfg_gram.txt and mfg_hhy.txt.
+    extra holds the further fields of the Gram line."""
+    files["mfg_in.txt"].transaction(
+        hexfield(pack_token(task), TOKEN_BITS),
+        *[fields((err, 1), (beat, 512)) for err, beat in chan + samples])
+    files["mfg_gram.txt"].transaction(
+        fields((pack_token(out), TOKEN_BITS), (s, 6), (n0t, 24), *extra),
+        *[fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries])
+    files["mfg_hhy.txt"].transaction(
+        fields((fsat, 16), (len(hhy), 8)),
+        *[hexfield(pack_vector(re, im), 256) for re, im in hhy])
+
+
 def gen_mfg_irc(args, rng):
     """Array A on tasks with and without IRC. For an IRC first-pass task the
     vectors hold Whiten's answer (X~, T~_w and its side values) for the
@@ -264,55 +327,8 @@ def gen_mfg_irc(args, rng):
     for index in range(args.count):
         pick = index if index < len(MFG_IRC_KINDS) else int(rng.choice(len(MFG_IRC_KINDS), p=MFG_IRC_SHARES))
         kind = MFG_IRC_KINDS[pick]
-        task, record = mfg_irc_task(rng, source, kind)
-        nl = task["nl"]
-        irc_lines = []
-        cflag = 0
-
-        if record is None:
-            segment = random_segment(rng, task)
-            chan = [(0, beat) for beat in channel_beats(segment, nl)]
-            samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
-            out, s, n0t, entries, hhy, fsat = mfg_task(task, chan, samples)
-        else:
-            segment = irc_segment(rng, task)
-            if kind.endswith("flagged"):
-                segment["cov_err"] = True
-            chan = [(0, beat) for beat in channel_beats(segment, nl)]
-            samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
-            front = thm_model.irc_front_task(nl, irc_channel_bytes(segment, nl),
-                                             [beat.to_bytes(64, "little") for _, beat in samples],
-                                             segment["cov_err"])
-            white = front["white"]
-            beats = [int.from_bytes(front["record"][64 * k:64 * k + 64], "little") for k in range(6)]
-            out = dict(task)
-            s, n0t, cflag = front["bexp"], front["n0t"], front["cflag"]
-            entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j]))
-                       for i in range(nl) for j in range(i, nl)]
-            if task["pass"]:
-                chan = [(0, beat) for beat in beats]
-                hhy, fsat = [], 0
-            else:
-                hhy = [(front["b_re"][r], front["b_im"][r]) for r in range(task["nre"])]
-                fsat = front["fsat"]
-                if int(white["xsat"]) >> 10:
-                    raise SystemExit("task %d: %d Whiten saturations pass the 10 bits of the port"
-                                     % (index, int(white["xsat"])))
-                irc_lines = ([fields((int(front["wset"]["kx"]), 6), (int(white["xsat"]), 10), (n0t, 24), (s, 6),
-                                     (cflag, 1))] +
-                             [hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])] +
-                             [fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries] +
-                             [hexfield(record, 40)] + [hexfield(beat, 512) for beat in beats])
-
-        files["mfg_in.txt"].transaction(
-            hexfield(pack_token(task), TOKEN_BITS),
-            *[fields((err, 1), (beat, 512)) for err, beat in chan + samples])
-        files["mfg_gram.txt"].transaction(
-            fields((pack_token(out), TOKEN_BITS), (s, 6), (n0t, 24)),
-            *[fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries])
-        files["mfg_hhy.txt"].transaction(
-            fields((fsat, 16), (len(hhy), 8)),
-            *[hexfield(pack_vector(re, im), 256) for re, im in hhy])
+        task, chan, samples, out, s, n0t, entries, hhy, fsat, cflag, irc_lines = mfg_irc_lines(rng, source, kind)
+        write_mfg_task(files, task, chan, samples, out, s, n0t, entries, hhy, fsat)
         files["mfg_irc.txt"].transaction(fields((pick, 4), (cflag, 1)), *irc_lines)
     for handle in files.values():
         handle.write()
@@ -664,6 +680,9 @@ PARAMETER_SETS = 4
 def gen_ldl(args, rng):
     if args.case in IRC_CASES:
         gen_ldl_irc(args, rng)
+        return
+    if args.case in PREC_CASES:
+        gen_ldl_prec(args, rng)
         return
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
     files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
@@ -1447,6 +1466,163 @@ def gen_dmp(args, rng):
 
 
 # -----------------------------------------------------------------------------
+# Precoder tasks of array A and the LDL unit
+# -----------------------------------------------------------------------------
+
+PREC_CASES = ("prec",)
+PREC_UNITS = ("mfg", "ldl")
+
+# Channels of precoder tasks: Rayleigh at an RZF lambda, a zero column, a
+# column with an entry at -32768 (RSC down to -1), a full-scale column
+# (T_kk = 2^35, RSC = -4), a faint channel of a few unit entries (RSC up to
+# 13), two identical columns at a lambda that flags the pivot, and
+# zero-forcing with lambda = 0 (flagged with a zero column)
+PREC_KINDS = ("random", "zero_column", "peak_column", "full_scale", "faint", "twin_columns", "zero_forcing")
+PREC_SHARES = (0.35, 0.1, 0.15, 0.1, 0.1, 0.1, 0.1)
+
+
+def precoder_token(source, nl):
+    """A task of a precoder job with the fields of the microarchitecture
+    chapter, section 2.2."""
+    task = source.next(nl=nl, feedback=False)
+    task.update({"prec": 1, "norm": int(source.rng.integers(0, 2)), "occ": 0, "nsym": 0,
+                 "nre": thm_model.PRECODER_RE,
+                 "qm": 0, "bpr": 0, "mfa": 0, "rank": 0, "irc": 0})
+    return task
+
+
+def precoder_channel(rng, nl, kind):
+    """S and the encoded lambda of one PRB."""
+    snr_db = rng.uniform(0, 40)
+    h = stimulus.rayleigh(rng, (), nl, rng.uniform(0, 20))
+    s_re, s_im = stimulus.quantize(h)
+    lam = nl * float(stimulus.noise_variance(snr_db))
+    layer = int(rng.integers(0, nl))
+    if kind == "zero_column":
+        s_re[:, layer] = 0
+        s_im[:, layer] = 0
+    elif kind == "peak_column":
+        stream = int(rng.integers(0, 16))
+        target = s_re if rng.random() < 0.5 else s_im
+        target[stream, layer] = -(1 << 15)
+    elif kind == "full_scale":
+        s_re[:, layer] = -(1 << 15)
+        s_im[:, layer] = -(1 << 15)
+    elif kind == "faint":
+        s_re = rng.integers(-1, 2, size=(16, nl)) * (rng.random((16, nl)) < 0.2)
+        s_im = rng.integers(-1, 2, size=(16, nl)) * (rng.random((16, nl)) < 0.2)
+        lam = float(rng.uniform(0, 4))
+    elif kind == "twin_columns" and nl >= 2:
+        other = (layer + 1) % nl
+        s_re[:, other] = s_re[:, layer]
+        s_im[:, other] = s_im[:, layer]
+        peak = max(int(np.sum(s_re[:, k] ** 2 + s_im[:, k] ** 2)) for k in range(nl))
+        lam = peak * precoder.TWIN_FLAG * rng.uniform(0.01, 1.0)
+    elif kind == "zero_forcing":
+        lam = 0.0
+        if rng.random() < 0.5:
+            s_re[:, layer] = 0
+            s_im[:, layer] = 0
+    n0_mant, n0_exp = stimulus.encode_n0(lam, rng)
+    return s_re.astype(np.int64), s_im.astype(np.int64), n0_mant, n0_exp
+
+
+def precoder_unit_task(rng, source, nl, kind):
+    """Token, channel beats and the model's values of one precoder task.
+    The Gram values come from the first-pass model and must agree with the
+    precoder model's block exponent and N0~."""
+    task = precoder_token(source, nl)
+    s_re, s_im, n0_mant, n0_exp = precoder_channel(rng, nl, kind)
+    record = precoder.pack_record(s_re, s_im, n0_mant, n0_exp)
+    result = precoder.precoder_task(nl, record, task["norm"], False)
+    front = thm_model.array_a_task(nl, record, [])
+    if front["bexp"] != result["bexp"] or front["n0t"] != result["n0t"]:
+        raise SystemExit("precoder task: the models disagree on s or N0~")
+    chan = [int.from_bytes(record[64 * b:64 * b + 64], "little") for b in range(nl + 1)]
+    return task, chan, front, result
+
+
+def gen_mfg_prec(args, rng):
+    """Array A on precoder tasks of 1 to 8 layers between tasks with and
+    without IRC. A precoder task sends no sample and no store beat, its
+    Gram line adds RSC, and its 16 segment vectors are the model's b~."""
+    source = TaskSource(rng, feedback_share=0.0)
+    names = ("mfg_in.txt", "mfg_gram.txt", "mfg_hhy.txt", "mfg_irc.txt")
+    files = {name: VectorFile(args.out, name) for name in names}
+    prec_pick = len(MFG_IRC_KINDS)
+    seen = set()
+    for index in range(args.count):
+        if index % 2 == 1:
+            pick = int(rng.choice(len(MFG_IRC_KINDS), p=MFG_IRC_SHARES))
+            task, chan, samples, out, s, n0t, entries, hhy, fsat, cflag, irc_lines = mfg_irc_lines(
+                rng, source, MFG_IRC_KINDS[pick])
+            write_mfg_task(files, task, chan, samples, out, s, n0t, entries, hhy, fsat)
+            files["mfg_irc.txt"].transaction(fields((pick, 4), (cflag, 1)), *irc_lines)
+            continue
+        turn = index // 2
+        nl = 1 + turn % 8
+        kind = PREC_KINDS[turn] if turn < len(PREC_KINDS) else str(rng.choice(PREC_KINDS, p=PREC_SHARES))
+        task, chan, front, result = precoder_unit_task(rng, source, nl, kind)
+        seen.add(kind)
+        entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j])) for i in range(nl) for j in range(i, nl)]
+        hhy = [(result["rhs_re"][m], result["rhs_im"][m]) for m in range(16)]
+        write_mfg_task(files, task, [(0, beat) for beat in chan], [], dict(task), result["bexp"], result["n0t"],
+                       entries, hhy, 0, extra=((result["rsc"], 5),))
+        files["mfg_irc.txt"].transaction(fields((prec_pick, 4), (0, 1)))
+    if seen != set(PREC_KINDS):
+        raise SystemExit("mfg prec set lacks %s" % ", ".join(sorted(set(PREC_KINDS) - seen)))
+    for handle in files.values():
+        handle.write()
+
+
+def gen_ldl_prec(args, rng):
+    """The LDL unit on precoder tasks between first-pass and feedback tasks.
+    The input line of a precoder task adds RSC, and its Solve token and
+    parameter set are the precoder model's."""
+    source = TaskSource(rng, feedback_share=0.5)
+    files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
+    counts = {"flagged": 0, "unflagged": 0}
+    for index in range(args.count):
+        pset_index = index % PARAMETER_SETS
+        if index % 3 == 2:
+            task = source.next()
+            nl = task["nl"]
+            segment = random_segment(rng, task)
+            _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
+                                                     segment["n0_mant"], segment["n0_exp"])
+            variance = random_variances(rng, nl, "random") if task["pass"] == 1 else None
+            result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+            var_word = 0 if variance is None else pack_vector_u16(variance)
+            head = fields((pack_token(task), TOKEN_BITS), (int(s), 6), (int(n0t), 24), (var_word, 128))
+            stok = pack_solve_token(task, solve_fields(result, pset_index, int(s)))
+            pset = result["pset"]
+        else:
+            turn = index - index // 3
+            nl = 1 + turn % 8
+            kind = PREC_KINDS[turn] if turn < len(PREC_KINDS) else str(rng.choice(PREC_KINDS, p=PREC_SHARES))
+            task, _, front, result = precoder_unit_task(rng, source, nl, kind)
+            tt_re, tt_im = front["tt_re"], front["tt_im"]
+            flag = int(result["ldl_flag"])
+            counts["flagged" if flag else "unflagged"] += 1
+            head = fields((pack_token(task), TOKEN_BITS), (result["bexp"], 6), (result["n0t"], 24), (0, 128),
+                          (result["rsc"], 5))
+            stok = pack_solve_token(task, {"pset": pset_index, "flag": flag, "bexp": result["bexp"],
+                                           "rsc": result["rsc"], "sinrm": [0] * 8, "sinre": result["exp"],
+                                           "db": [0] * 8})
+            pset = result["pset"]
+        files["ldl_in.txt"].transaction(
+            head, *[fields((int(tt_re[i, j]) & 0xFFFFFF | (int(tt_im[i, j]) & 0xFFFFFF) << 24, 48))
+                    for i in range(nl) for j in range(i, nl)])
+        files["ldl_out.txt"].transaction(hexfield(stok, SOLVE_BITS),
+                                         *[hexfield(word, 36) for word in pack_pset(pset, nl)])
+    print("ldl prec: %d flagged and %d unflagged precoder tasks" % (counts["flagged"], counts["unflagged"]))
+    if not counts["flagged"] or not counts["unflagged"]:
+        raise SystemExit("ldl prec set lacks flagged or unflagged precoder tasks")
+    for handle in files.values():
+        handle.write()
+
+
+# -----------------------------------------------------------------------------
 # Command line
 # -----------------------------------------------------------------------------
 
@@ -1483,8 +1659,12 @@ def main():
     if args.case in IRC_CASES:
         if args.unit not in IRC_UNITS[args.case]:
             parser.error("case %s is made for %s only" % (args.case, " and ".join(IRC_UNITS[args.case])))
+    elif args.case in PREC_CASES:
+        if args.unit not in PREC_UNITS:
+            parser.error("case %s is made for %s only" % (args.case, " and ".join(PREC_UNITS)))
     elif args.case not in UNIT_CASES:
-        parser.error("unknown case %s, expected one of %s" % (args.case, ", ".join(UNIT_CASES + IRC_CASES)))
+        parser.error("unknown case %s, expected one of %s" % (args.case,
+                                                            ", ".join(UNIT_CASES + IRC_CASES + PREC_CASES)))
     GENERATORS[args.unit](args, rng)
 
 

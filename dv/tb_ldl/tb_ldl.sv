@@ -44,6 +44,7 @@ module tb_ldl;
   logic [    `THM_SK_W-1:0] m_tok_data;
   logic [`THM_LDL_MULW-1:0] m_perf_mul;
   logic                     s_gram_cflag;
+  logic [    `THM_RSCW-1:0] s_gram_rsc;
   logic                     m_tok_cflag;
   logic                     s_cov_valid;
   logic                     s_cov_ready;
@@ -82,6 +83,7 @@ module tb_ldl;
       .m_tok_ready (m_tok_ready),
       .m_tok_data  (m_tok_data),
       .s_gram_cflag(s_gram_cflag),
+      .s_gram_rsc  (s_gram_rsc),
       .m_tok_cflag (m_tok_cflag),
       .s_cov_valid (s_cov_valid),
       .s_cov_ready (s_cov_ready),
@@ -104,6 +106,7 @@ module tb_ldl;
   logic  [          5:0] in_bexp    [MAXT];
   logic  [         23:0] in_n0      [MAXT];
   logic  [        127:0] in_var     [MAXT];
+  logic  [          4:0] in_rsc     [MAXT];
   logic  [         47:0] in_beat    [MAXT] [36];
   logic  [`THM_SK_W-1:0] exp_stok   [MAXT];
   logic  [         35:0] exp_word   [MAXT] [80];
@@ -188,6 +191,11 @@ module tb_ldl;
       in_bexp[t] = bexp;
       in_n0[t]   = n0;
       in_var[t]  = var_word;
+      in_rsc[t]  = '0;
+      if (tok[`THM_TK_PREC]) begin
+        code = $fscanf(fd_in, "%h", in_rsc[t]);
+        expect_fields(code, 1, "the RSC of a precoder task");
+      end
       nbeats     = task_nl(t) * (task_nl(t) + 1) / 2;
       for (int b = 0; b < nbeats; b++) begin
         code = $fscanf(fd_in, "%h", beat);
@@ -800,6 +808,7 @@ module tb_ldl;
       s_gram_n0    = in_n0[t];
       s_gram_bexp  = in_bexp[t];
       s_gram_cflag = in_cflag[t];
+      s_gram_rsc   = in_rsc[t];
       #1;
       while (!s_gram_ready) begin
         @(negedge clk);
@@ -929,6 +938,7 @@ module tb_ldl;
     s_var_valid  = 1'b0;
     s_var_data   = '0;
     s_gram_cflag = 1'b0;
+    s_gram_rsc   = '0;
     apply_reset(5);
 
     // random tasks, with a reset in the middle of one of them

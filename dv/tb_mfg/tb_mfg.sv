@@ -37,6 +37,7 @@ module tb_mfg;
   logic [       `THM_TW-1:0] m_gram_n0;
   logic [    `THM_BEXPW-1:0] m_gram_bexp;
   logic                      m_gram_cflag;
+  logic [     `THM_RSCW-1:0] m_gram_rsc;
   logic                      m_seg_valid;
   logic                      m_seg_ready;
   logic [      `THM_REW-1:0] m_seg_data;
@@ -92,6 +93,7 @@ module tb_mfg;
       .m_gram_n0   (m_gram_n0),
       .m_gram_bexp (m_gram_bexp),
       .m_gram_cflag(m_gram_cflag),
+      .m_gram_rsc  (m_gram_rsc),
       .m_seg_valid (m_seg_valid),
       .m_seg_ready (m_seg_ready),
       .m_seg_data  (m_seg_data),
@@ -143,6 +145,7 @@ module tb_mfg;
   logic           exp_wlast  [$];
   logic [    1:0] exp_wctx   [$];
   logic           exp_cflag  [$];
+  logic [    4:0] exp_rsc    [$];
   longint         exp_lanes;
   bit             check_gram;
   bit             check_hhy;
@@ -180,6 +183,7 @@ module tb_mfg;
     exp_wlast.delete();
     exp_wctx.delete();
     exp_cflag.delete();
+    exp_rsc.delete();
     wh_exp.delete();
     wh_count.delete();
     wx_beats.delete();
@@ -190,10 +194,12 @@ module tb_mfg;
 
   // Lane products of one task: 16 streams for every Gram entry of the upper
   // triangle, and 16 streams for every layer of every RE in Filter. An IRC
-  // task has no Gram, and an IRC feedback task no operation at all.
+  // task has no Gram, an IRC feedback task no operation at all, and a
+  // precoder task writes its right-hand sides without the lanes.
   function automatic longint task_lanes(input int nl, input int nre, input bit feedback,
-                                        input bit irc = 1'b0);
-    return (irc ? 64'd0 : 64'(16 * nl * (nl + 1) / 2)) + (feedback ? 64'd0 : 64'(16 * nl * nre));
+                                        input bit irc = 1'b0, input bit prec = 1'b0);
+    return (irc ? 64'd0 : 64'(16 * nl * (nl + 1) / 2)) +
+        ((feedback || prec) ? 64'd0 : 64'(16 * nl * nre));
   endfunction
 
   // Whitened Gram record of an IRC first-pass task, ahead of its REs
@@ -255,6 +261,7 @@ module tb_mfg;
     logic [TKW-1:0] gtok;
     logic [    5:0] bexp;
     logic [   23:0] n0;
+    logic [    4:0] rsc;
     logic [   15:0] fsat;
     logic [    7:0] nvec;
     logic [    0:0] err;
@@ -310,7 +317,7 @@ module tb_mfg;
         in_ch.push_back({b == nch - 1, err, beat});
         if (tok[`THM_TK_IRC] && !tok[`THM_TK_PASS] && b > 0) wh_exp.push_back(beat);
       end
-      if (!tok[`THM_TK_PASS]) begin
+      if (!tok[`THM_TK_PASS] && !tok[`THM_TK_PREC]) begin
         y_first.push_back(in_y.size());
         for (int r = 0; r < nre; r++) begin
           code = $fscanf(fin, "%h %h", err, beat);
@@ -321,6 +328,12 @@ module tb_mfg;
 
       code = $fscanf(fgram, "%h %h %h", gtok, bexp, n0);
       expect_fields(code, 3, "a Gram token");
+      rsc = '0;
+      if (gtok[`THM_TK_PREC]) begin
+        code = $fscanf(fgram, "%h", rsc);
+        expect_fields(code, 1, "the RSC of a precoder task");
+      end
+      exp_rsc.push_back(rsc);
       rec_zero = 1'b0;
       if (chance(inject_pct)) begin
         hit = $urandom_range(0, in_ch.size() + in_y.size() - ch_at - y_at - 1);
@@ -335,7 +348,7 @@ module tb_mfg;
       exp_gtok.push_back(gtok);
       exp_side.push_back(rec_zero ? '0 : {n0, bexp});
       exp_gcount.push_back(nl * (nl + 1) / 2);
-      exp_lanes += task_lanes(nl, nre, tok[`THM_TK_PASS], tok[`THM_TK_IRC]);
+      exp_lanes += task_lanes(nl, nre, tok[`THM_TK_PASS], tok[`THM_TK_IRC], tok[`THM_TK_PREC]);
       for (int e = 0; e < nl * (nl + 1) / 2; e++) begin
         code = $fscanf(fgram, "%h", t);
         expect_fields(code, 1, "a Gram entry");
@@ -386,7 +399,7 @@ module tb_mfg;
         exp_vec.push_back(vec);
         vecs.push_back(vec);
       end
-      if (!tok[`THM_TK_PASS]) begin
+      if (!tok[`THM_TK_PASS] && !tok[`THM_TK_PREC]) begin
         if (tok[`THM_TK_IRC]) add_record(tok, rec_addr, rec_beats);
         add_store(tok, vecs);
       end
@@ -419,6 +432,7 @@ module tb_mfg;
       tok[`THM_TK_PASS] = (period != 0) && (i % period >= first_pass);
       tok[`THM_TK_ERR]  = 1'b0;
       tok[`THM_TK_IRC]  = 1'b0;
+      tok[`THM_TK_PREC] = 1'b0;
       tok[`THM_TK_NL]   = 4'd8;
       tok[`THM_TK_NSYM] = 4'd6;
       tok[`THM_TK_NRE]  = 8'd72;
@@ -428,6 +442,7 @@ module tb_mfg;
       exp_side.push_back('0);
       exp_gcount.push_back(36);
       exp_cflag.push_back(1'b0);
+      exp_rsc.push_back('0);
       exp_lanes += task_lanes(8, 72, tok[`THM_TK_PASS]);
       exp_fsat.push_back('0);
       for (int b = 0; b <= 8; b++) begin
@@ -471,6 +486,7 @@ module tb_mfg;
       for (int w = 0; w < TKW; w += 32) tok[w+:32] = $urandom;
       tok[`THM_TK_PASS] = feedback;
       tok[`THM_TK_IRC]  = irc;
+      tok[`THM_TK_PREC] = 1'b0;
       tok[`THM_TK_ERR]  = 1'b0;
       tok[`THM_TK_NL]   = 4'd8;
       tok[`THM_TK_NSYM] = 4'd6;
@@ -482,6 +498,7 @@ module tb_mfg;
       exp_gtok.push_back(tok);
       exp_side.push_back('0);
       exp_cflag.push_back(1'b0);
+      exp_rsc.push_back('0);
       exp_gcount.push_back(36);
       exp_lanes += task_lanes(8, 72, feedback, irc);
       exp_fsat.push_back('0);
@@ -521,6 +538,43 @@ module tb_mfg;
   endtask
 
   // --------------------------------------------------------------------------
+  // Precoder rate set at NL = 8, values not checked. Every task writes its
+  // 16 right-hand sides and no store beat.
+  // --------------------------------------------------------------------------
+  task automatic make_prec_rate_set(input int ntask);
+    logic [TKW-1:0] tok;
+    logic [  511:0] beat;
+
+    clear_sets();
+    check_gram = 1'b0;
+    check_hhy  = 1'b0;
+    for (int i = 0; i < ntask; i++) begin
+      tok = '0;
+      for (int w = 0; w < TKW; w += 32) tok[w+:32] = $urandom;
+      tok[`THM_TK_PASS] = 1'b0;
+      tok[`THM_TK_ERR]  = 1'b0;
+      tok[`THM_TK_IRC]  = 1'b0;
+      tok[`THM_TK_PREC] = 1'b1;
+      tok[`THM_TK_NL]   = 4'd8;
+      tok[`THM_TK_NRE]  = 8'd16;
+      in_tok.push_back(tok);
+      exp_gtok.push_back(tok);
+      exp_side.push_back('0);
+      exp_gcount.push_back(36);
+      exp_cflag.push_back(1'b0);
+      exp_rsc.push_back('0);
+      exp_lanes += task_lanes(8, 16, 1'b0, 1'b0, 1'b1);
+      exp_fsat.push_back('0);
+      for (int b = 0; b <= 8; b++) begin
+        for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
+        if (b == 0) beat = {491'd0, 5'd3, 16'($urandom)};
+        in_ch.push_back({b == 8, 1'b0, beat});
+      end
+      for (int m = 0; m < 16; m++) exp_vec.push_back('0);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Odd RE counts with zero samples. H^H y~ and the count are then zero
   // whatever the channel, and Gram values are not checked.
   // --------------------------------------------------------------------------
@@ -543,6 +597,7 @@ module tb_mfg;
       tok[`THM_TK_PASS] = 1'b0;
       tok[`THM_TK_ERR]  = 1'b0;
       tok[`THM_TK_IRC]  = 1'b0;
+      tok[`THM_TK_PREC] = 1'b0;
       tok[`THM_TK_NL]   = 4'(nl);
       tok[`THM_TK_NRE]  = 8'(nre);
       tok[`THM_TK_MFA]  = {8'($urandom_range(0, 255)), 26'($urandom_range(0, (1 << 26) - 1)), 6'd0};
@@ -551,6 +606,7 @@ module tb_mfg;
       exp_side.push_back('0);
       exp_gcount.push_back(nl * (nl + 1) / 2);
       exp_cflag.push_back(1'b0);
+      exp_rsc.push_back('0);
       exp_lanes += task_lanes(nl, nre, 1'b0);
       exp_fsat.push_back('0);
       for (int b = 0; b <= nl; b++) begin
@@ -587,6 +643,7 @@ module tb_mfg;
     tok[`THM_TK_PASS] = 1'b0;
     tok[`THM_TK_ERR] = 1'b0;
     tok[`THM_TK_IRC] = 1'b0;
+    tok[`THM_TK_PREC] = 1'b0;
     tok[`THM_TK_NL] = 4'(nl);
     tok[`THM_TK_NRE] = 8'(nre);
     tok[`THM_TK_MFA] = {8'($urandom_range(0, 255)), 26'($urandom_range(0, (1 << 26) - 1)), 6'd0};
@@ -596,6 +653,7 @@ module tb_mfg;
     exp_side.push_back({24'd0, full_scale ? 6'd35 : 6'd4});
     exp_gcount.push_back(nl * (nl + 1) / 2);
     exp_cflag.push_back(1'b0);
+    exp_rsc.push_back('0);
     exp_lanes += task_lanes(nl, nre, 1'b0);
     for (int e = 0; e < nl * (nl + 1) / 2; e++) exp_t.push_back(48'h000000_400000);
     exp_fsat.push_back(full_scale ? 16'd0 : 16'(2 * nl * nre));
@@ -814,6 +872,7 @@ module tb_mfg;
           check(1'b0, "extra Gram beat");
         end else begin
           check(m_gram_tok == exp_gtok[g_task], "Gram token");
+          if (check_gram || !m_gram_tok[`THM_TK_PREC]) check(m_gram_rsc == exp_rsc[g_task], "Gram RSC");
           if (check_gram) begin
             check(m_gram_data == exp_t[g_flat], "Gram entry");
             check({m_gram_n0, m_gram_bexp} == exp_side[g_task], "Gram N0 and exponent");
@@ -1018,6 +1077,17 @@ module tb_mfg;
     restart(3);
     run_to_end("mixed rate set, one first-pass task to two feedback tasks");
     check_mix("one first-pass task to two feedback tasks", 5 * 306 + 10 * 18);
+
+    // Precoder tasks at NL = 8: 18 Gram cycles and 16 right-hand sides each.
+    // The lanes are busy in the Gram cycles only, so the span from the first
+    // to the last busy cycle holds 11 whole tasks and one Gram.
+    make_prec_rate_set(12);
+    restart(3);
+    run_to_end("precoder rate set");
+    $display("precoder tasks at NL = 8: %0d cycles from the first to the last Gram issue, limit %0d",
+             busy_last - busy_first + 1, 11 * 34 + 18);
+    check(busy_count == 12 * 18, "Gram cycles of the precoder rate set");
+    check(busy_last - busy_first + 1 <= 11 * 34 + 18, "cycles per precoder task");
 
     // IRC first-pass tasks, Whiten answering a stated time after its H and
     // slot. Array A must not idle between tasks while Whiten ends within the
