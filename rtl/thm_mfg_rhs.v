@@ -22,9 +22,7 @@ module thm_mfg_rhs (
   localparam IQW = `THM_IQW;
   localparam VW = IQW + 1;
   localparam SHW = 5;
-  localparam SHIFT_MAX = 17;
-  localparam XW = VW + SHIFT_MAX;
-  localparam RW = XW - 3;
+  localparam XW = IQW + 4;
 
   // rsc + 4, the left shift before the rounding by 4 bits
   localparam [SHW-1:0] RSC_BIAS = 5'd4;
@@ -34,21 +32,21 @@ module thm_mfg_rhs (
   // ==========================================================================
   // Scale
   // ==========================================================================
-  // sat_16(shl(v, rsc)) for rsc in -4 to 13: v is shifted left by rsc + 4
-  // and rounded half up by 4 bits, which is exact for rsc >= 0.
+  // shl(v, rsc) for rsc in -4 to 13: v is shifted left by rsc + 4 and
+  // rounded half up by 4 bits, which is exact for rsc >= 0. The bits above
+  // the 16 of the result are dropped, and so is the saturation, because
+  // abs(S_mk)^2 <= T_kk < 2^(t + 1) keeps every result within 2^14 in
+  // magnitude (arithmetic chapter, section 11.3). The checker asserts that.
   function [IQW-1:0] scale;
     input signed [VW-1:0] value;
     input [SHW-1:0] amount;
-    reg signed [XW-1:0] wide;
-    reg signed [RW-1:0] rounded;
+    // Bits 2 to 0 lie below the rounding bit
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [XW-1:0] wide;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      wide = {{(XW - VW) {value[VW-1]}}, value} <<< amount;
-      rounded = {wide[XW-1], wide[XW-1:4]} + {{(RW - 1) {1'b0}}, wide[3]};
-      if (rounded[RW-1:IQW-1] == {(RW - IQW + 1) {rounded[RW-1]}}) begin
-        scale = rounded[IQW-1:0];
-      end else begin
-        scale = rounded[RW-1] ? {1'b1, {(IQW - 1) {1'b0}}} : {1'b0, {(IQW - 1) {1'b1}}};
-      end
+      wide  = {{(XW - VW) {value[VW-1]}}, value} << amount;
+      scale = wide[XW-1:4] + {{(IQW - 1) {1'b0}}, wide[3]};
     end
   endfunction
 

@@ -85,6 +85,8 @@ module thm_mfg_chk (
     input logic [           2:0] chk_wx_col,
     input logic                  chk_task_done,
     input logic                  chk_rhs_read,
+    input logic                  chk_rhs_push,
+    input logic [  `THM_REW-1:0] chk_rhs_word,
     input logic                  chk_ld_waits
 );
 
@@ -194,6 +196,18 @@ module thm_mfg_chk (
   a_re_push :
   assert property (@(posedge clk) disable iff (in_reset)
     chk_re_push |-> chk_re_occ < 4'd8 && chk_inflight != 4'd0);
+
+  // The right-hand sides are formed without saturation, which their scale
+  // makes unreachable: every component lies within 2^14 in magnitude.
+  function automatic bit rhs_in_range(input logic [`THM_REW-1:0] word);
+    for (int part = 0; part < 2 * `THM_NL; part++) begin
+      if ($signed(word[16*part+:16]) > 16'sd16384 || $signed(word[16*part+:16]) < -16'sd16384) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_rhs_range :
+  assert property (@(posedge clk) disable iff (in_reset) chk_rhs_push |-> rhs_in_range(chk_rhs_word));
 
   // --------------------------------------------------------------------------
   // Task ring, channel banks and T~ banks
@@ -480,6 +494,8 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_wx_col   (wx_col_reg),
     .chk_task_done(task_done),
     .chk_rhs_read (u_issue.rhs_issue),
+    .chk_rhs_push (rhs_push),
+    .chk_rhs_word (rhs_word),
     .chk_ld_waits (ld_start && s_ch_valid && load_ptr_reg != alloc_ptr_reg && !ld_record)
 );
 
