@@ -23,6 +23,10 @@ whitening sets of array B (arithmetic chapter, section 10). The factor
 program later receives T~_w and N0~_w of the same task in place of T~ and
 N0~, together with the covariance flag, and is otherwise unchanged.
 
+A precoder task is factored as a first-pass task. Its parameter set passes
+z through array B, and its Solve token carries the exponents of the
+weights in place of the SINR terms (section 2.13).
+
 2 Arithmetic
 ============
 
@@ -288,7 +292,7 @@ below.
 
 ``m_tok_cflag`` is the ``s_gram_cflag`` of the token's task, held from the
 hand-off to the tail until the token has been sent, so it is stable with
-the token. When it is set, FLAG is set too. The top places it in bit 525
+the token. When it is set, FLAG is set too. The top places it in bit 527
 of the Solve token (CFLAG, microarchitecture chapter, section 2.2), which
 the packer reads as the covariance cause of the statistics record.
 
@@ -332,6 +336,41 @@ whose absolute error grows with p_k (A^-1)_kk, so it is largest for a
 layer with a small pivot. The accuracy run of the arithmetic chapter,
 section 9, covers the whole detector.
 
+2.13 Precoder tasks
+-------------------
+
+A task with PREC set arrives as a first-pass task, with T~ and N0~ formed
+from S and lambda and with RSC on ``s_gram_rsc`` (arithmetic chapter,
+section 11). The unit takes RSC with the first Gram entry, as it takes the
+block exponent. The factor, inverse and tail programs run unchanged, so
+p_k = rnd(N0~, 3), the flags of section 2.6 and the interval of the task
+are those of a first pass. The bias and SINR terms are formed and then
+left unused.
+
+On an unflagged precoder task the tail writes the bias word of every
+layer k < NL as gm_k = 2^17 and sh_k = 19, whatever beta_k, so that array
+B gives x = rnd(z, 2). The words wait for beta as on a first pass, because
+the flag is final only then. A flagged precoder task writes the all-zero
+set of section 2.6. The Solve token of a precoder task carries the fields
+of the table below. The other fields are those of section 2.10.
+
+.. table:: Solve token of a precoder task
+
+   ======  ================================================================
+   Field   Value
+   ======  ================================================================
+   SINRE   f_k = BEXP + RSC + emin - 18 - u_k per layer k < NL, 8 bits
+           signed, 0 for the layers above and for a flagged task
+   SINRM   0
+   DB      0
+   RSC     RSC of the Gram transfer, also on a flagged task
+   ======  ================================================================
+
+f_k is formed in ``thm_ldl_token`` when layer k enters the SINR pipeline,
+from the tail's u_k, emin, BEXP and RSC, and it takes the place of the SINR
+exponent of that layer. RSC is zero in the Solve token of every other
+task.
+
 3 Ports
 =======
 
@@ -351,10 +390,12 @@ IRC ports are named in ``rtl/thm_defs.vh`` (``THM_DW``, ``THM_WSET_IW``,
    ``s_gram_ready``    1      out  Gram entry accepted
    ``s_gram_data``     48     in   T~ entry, in-phase in [23:0], quadrature in [47:24]
    ``s_gram_last``     1      in   last entry of the task
-   ``s_gram_tok``      196    in   task token, stable for the transfer
+   ``s_gram_tok``      198    in   task token, stable for the transfer
    ``s_gram_n0``       24     in   N0~, stable for the transfer
    ``s_gram_bexp``     6      in   block exponent, stable for the transfer
    ``s_gram_cflag``    1      in   covariance flag, stable for the transfer
+   ``s_gram_rsc``      5      in   RSC of a precoder task, two's complement, stable for the
+                                   transfer
    ``s_var_valid``     1      in   variance beat valid, feedback tasks only
    ``s_var_ready``     1      out  variance beat accepted
    ``s_var_data``      128    in   u2.14 variance of layer l in [16l+15:16l]
@@ -365,7 +406,7 @@ IRC ports are named in ``rtl/thm_defs.vh`` (``THM_DW``, ``THM_WSET_IW``,
    ``s_pfree``         1      in   pulse, array B released its oldest set
    ``m_tok_valid``     1      out  Solve token valid
    ``m_tok_ready``     1      in   Solve token accepted
-   ``m_tok_data``      526    out  Solve token, CFLAG (bit 525) zero
+   ``m_tok_data``      550    out  Solve token, CFLAG (bit 527) zero
    ``m_tok_cflag``     1      out  CFLAG of the token, stable with it (section 2.10)
    ``s_cov_valid``     1      in   COV beat valid, IRC first-pass tasks only
    ``s_cov_ready``     1      out  COV beat accepted
@@ -871,9 +912,10 @@ lane takes in the cycle after the read.
 
 The results of the unit synthesized alone at the slow corner with four
 parameter sets, as the top builds it (``make synth-unit-thm_ldl``), are
-listed in the table below. The unit as it stands holds the covariance
-program on banked storage and the layer exponents of section 2.3, with the
-storage of sections 4.4 and 4.7. The other columns give the same target on
+listed in the table below for the unit before the precoder tasks of
+section 2.13. That unit holds the covariance program on banked storage and
+the layer exponents of section 2.3, with the storage of sections 4.4 and
+4.7. The other columns give the same target on
 three earlier builds. The first held S'' in registers, o_k apart from its
 operand, a copy of q in the tail store and a register for the COV beat. The
 second held the covariance contexts in flops, before the layer exponents,
@@ -892,8 +934,17 @@ and the third had no covariance program.
    slack, layout estimate      +865 ps          +880 ps          +463 ps          +1,015 ps
    ==========================  ===============  ===============  ===============  ==================
 
-The budget of the unit with the covariance program is 30,000 um^2, and the
-unit is 787 um^2 below it. S'' formed on the read, o_k written over its
+With the precoder tasks the unit gives 196,659 cells, 27,207 of them
+registers, and 29,721 um^2, with a slack of +474 ps by ideal wires and
++908 ps by the layout estimate. The same target on the RTL just before
+them gave 191,924 cells, 27,204 registers and 29,146 um^2. The three
+modules that changed (``thm_ldl_input``, ``thm_ldl_writer`` and
+``thm_ldl_token``) grow by 6.5 um^2 in all when synthesized alone, so the
+rest of the difference lies in the synthesis of unchanged logic.
+
+The budget of the unit with the covariance program is 30,000 um^2. The
+build of the table's first column is 787 um^2 below it, and the unit with
+the precoder tasks 279 um^2. S'' formed on the read, o_k written over its
 operand and q read by the tail from the factor store took 719 um^2 from
 the earlier build, and the COV beat written from the port another
 575 um^2.
@@ -1041,7 +1092,10 @@ below, at and above theta_R), and its generator stops unless the model
 forms that pivot and flags the record exactly when the pivot is 63. The
 ``irc`` set holds random records with failed COV beats, rank-deficient R
 and R = N0 I among them, and first-pass and feedback tasks whose
-covariance flags the factor program must pass on.
+covariance flags the factor program must pass on. The ``prec`` set holds
+precoder tasks of 1 to 8 layers between first-pass and feedback tasks,
+flagged ones among them, and the testbench drives RSC with each precoder
+task's Gram transfer.
 
 The bound checkers of ``dv/checkers/thm_ldl_chk.sv`` hold the assertions
 listed in the table below. The three ``a_set`` assertions are bound to
@@ -1067,6 +1121,8 @@ four ``wset`` assertions of the whitening-set proof to ``thm_ldl_cov``,
                              and the sets that array B holds add up to SETS
    ``pivot_flagged``         a task with a pivot below 2^-11 leaves with FLAG set
    ``flagged_silent``        a flagged token carries zero SINR terms
+   ``precoder_fields``       a precoder token carries zero SINRM and DB, and any other
+                             token a zero RSC
    ``late_q_lane0/1``        a q entry landing after the hand-off fills a missing entry of
                              the tail
    ``a_set_credit_range``    the free sets never exceed SETS

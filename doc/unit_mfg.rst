@@ -22,6 +22,10 @@ channel loader passes H to array B's Whiten, its operand store takes the
 X and T~_w that Whiten returns, Filter forms G y = X^H y with the block
 exponent s_w, and the Gram output carries T~_w in place of T~ (section 3.8).
 
+A precoder task runs Gram on its channel record S and then writes its 16
+right-hand sides into the segment buffer from the operand store, without
+lane work, a sample read or a matched-filter write (section 3.9).
+
 2 Ports
 =======
 
@@ -36,7 +40,7 @@ microarchitecture chapter, section 2.1.
    ====================  =====  ======  ===============================================
    ``s_tok_valid``       in     1       task token from ``thm_map``
    ``s_tok_ready``       out    1
-   ``s_tok_data``        in     196     task token
+   ``s_tok_data``        in     198     task token
    ``s_ch_valid``        in     1       channel record beats, DMA reader 1
    ``s_ch_ready``        out    1
    ``s_ch_data``         in     512
@@ -51,10 +55,12 @@ microarchitecture chapter, section 2.1.
    ``m_gram_ready``      in     1
    ``m_gram_data``       out    48      T~_ij, in-phase in bits 23 to 0
    ``m_gram_last``       out    1       final entry of the task
-   ``m_gram_tok``        out    196     task token, ERR updated
+   ``m_gram_tok``        out    198     task token, ERR updated
    ``m_gram_n0``         out    24      N0~, u1.22
    ``m_gram_bexp``       out    6       block exponent
    ``m_gram_cflag``      out    1       covariance flag, 0 on a task without IRC
+   ``m_gram_rsc``        out    5       RSC of a precoder task, two's complement, 0 on
+                                        other tasks
    ``m_seg_valid``       out    1       H^H y~ of one RE to ``thm_segbuf``
    ``m_seg_ready``       in     1
    ``m_seg_data``        out    256
@@ -88,7 +94,7 @@ microarchitecture chapter, section 2.1.
 
 HC (``THM_HCOLW``, 512), XE (``THM_XEXPW``, 6) and XS (``THM_XSATW``, 10)
 are the widths named in ``rtl/thm_defs.vh``. The token, N0~, block
-exponent and covariance flag on ``m_gram`` are stable for the whole
+exponent, covariance flag and RSC on ``m_gram`` are stable for the whole
 transfer of a task, and so are the side values of ``s_wx`` from the first
 X column of a task to its last T~_w entry. ``m_gram`` and ``m_fsat`` carry
 exactly one transfer per task in task order, and ``m_wh``, ``m_wslot`` and
@@ -113,6 +119,7 @@ The unit is built from the modules in the table below.
    ``thm_mfg_tstore``  block exponent, normalization, T~ banks and Gram read
    ``thm_mfg_norm``    shift, round and saturate of one value
    ``thm_mfg_rebuf``   RE buffer, segment buffer side and matched-filter store
+   ``thm_mfg_rhs``     right-hand sides of a precoder task
    ==================  ============================================================
 
 3.1 Task ring and channel banks
@@ -376,6 +383,66 @@ second write port and the record read of the T~ banks. The worst slack, +389
 ps by ideal wires, is on the path from ``m_wh_ready`` through the loader to
 ``s_ch_ready``, because H passes to Whiten without a register.
 
+3.9 Precoder tasks
+------------------
+
+A task with PREC set loads its channel record into a slot and runs Gram as
+a first-pass task, with S in place of H and lambda in the N0 field. In
+place of Filter it writes the 16 right-hand sides of the arithmetic
+chapter, section 11.3. RE m holds b~_mk = conj(S_mk) 2^RSC for every layer
+k < NL, rounded half up where RSC is negative, and zero for the layers
+above.
+
+RSC comes from the msb registers of the block exponent. The exponent stage
+takes t, the largest msb of the diagonal entries without that of N0, and
+writes RSC = 13 - floor(t / 2) into the task's ring entry, which equals
+floor((27 - t) / 2). RSC is in 11 cycles after the task's first Gram
+cycle.
+
+The right-hand sides take no lane. RE m issues in one cycle, with the
+stream quarter of antenna m on the operand selection of the even groups.
+``thm_mfg_rhs`` takes stream m of every column from that quarter, scales
+it and registers the RE word, which enters the RE buffer in the next
+cycle. The scale keeps 16 bits and leaves out the saturation of the
+arithmetic chapter, because RSC keeps every right-hand side within 2^14 in
+magnitude (arithmetic chapter, section 11.3). The checker assertion
+``a_rhs_range`` states that bound on every right-hand side. No RE issues before RSC is in, and each needs room in the RE
+buffer as a Filter RE does. Because the words bypass the lane pipeline,
+the first RE of a task also waits until every RE of the task before has
+reached the buffer. The slot is released with the last RE.
+
+The right-hand sides go to ``m_seg`` only. Each RE buffer entry carries a
+bit by which the store side passes it without a write beat. A bit of the
+task's ring entry would not do, because the entry can be freed and taken
+by a new token while the REs still wait for ``m_seg``. The task reads no
+sample beat, writes no matched-filter beat and sends 0 on ``m_fsat``. Its
+``m_gram`` transfer starts once its last RE has issued, with RSC on
+``m_gram_rsc``.
+
+A precoder task occupies array A for the cycles of the table below, which
+follow from the issue rules. After a first-pass task at NL = 1 to 4, the
+wait for the REs in the lane pipeline can add a few cycles. The unit
+testbench measures 34 cycles per task over 12 precoder tasks at NL = 8 with
+every output ready (``make run-sim-mfg``). Tasks of other kinds keep the
+rates of sections 3.7 and 3.8.
+
+.. table:: Cycles of a precoder task
+
+   ======  =====  =====  =====  =====  =====  =====  =====  =====
+   NL      1      2      3      4      5      6      7      8
+   ======  =====  =====  =====  =====  =====  =====  =====  =====
+   Gram    4      6      10     10     14     14     18     18
+   Total   27     27     27     27     30     30     34     34
+   ======  =====  =====  =====  =====  =====  =====  =====  =====
+
+Synthesis of the unit with the precoder path gives 192,317 cells, 31,910
+of them registers, and 27,543 um^2, with a slack of +348 ps by ideal
+wires and +874 ps by the layout estimate (``make synth-unit-thm_mfg``).
+The same target on the RTL just before the precoder path gave 185,492
+cells, 31,609 registers and 26,772 um^2, so the path costs 771 um^2
+(2.9%). ``thm_mfg_rhs`` synthesized alone takes 490 um^2 in 4,158 cells,
+260 of them registers.
+
 4 Segment buffer
 ================
 
@@ -416,9 +483,9 @@ The testbench ``dv/tb_mfg`` reads ``mfg_in.txt``, ``mfg_gram.txt``,
 ``mfg_hhy.txt`` and, in the IRC set, ``mfg_irc.txt`` from ``+VEC``, drives
 the tokens, channel beats and sample beats with random valid gaps and holds
 every output with random ready and occasional long stalls. It compares
-``m_gram`` (entries, token, N0~ and block exponent), ``m_fsat``, ``m_seg``
-and ``m_wr`` with the model's values. The sets that it runs are listed in
-the table below.
+``m_gram`` (entries, token, N0~, block exponent and RSC), ``m_fsat``,
+``m_seg`` and ``m_wr`` with the model's values. The sets that it runs are
+listed in the table below.
 
 .. table:: Sets of the unit testbench
 
@@ -439,6 +506,9 @@ the table below.
                        without the covariance flag and IRC feedback tasks with and
                        without it, through the model vector phases above
    IRC rate            the runs of section 3.8, values not checked
+   Precoder vectors    ``mfg.prec``: precoder tasks of 1 to 8 layers among tasks with
+                       and without IRC, through the model vector phases above
+   Precoder rate       twelve precoder tasks at NL = 8, values not checked
    ==================  ==============================================================
 
 On IRC sets the testbench also compares the H columns on ``m_wh`` with the

@@ -448,6 +448,51 @@ with the record address (10 digits) and the six beats of the whitened Gram
 record, which are expected on write source 0 at that address ahead of the
 task's RE beats.
 
+2.11 Precoder sets of array A and the LDL unit (mfg and ldl, case prec)
+-----------------------------------------------------------------------
+
+The case ``prec`` mixes precoder tasks (PREC set, NRE 16) with the tasks of
+other sets. Its precoder tasks take NL = 1 to 8 in turn and draw their
+channel from the kinds of the table below, the first task of each kind in
+turn and the rest by the listed shares. The generator stops unless array
+A's set holds every kind, and unless the LDL unit's set holds flagged and
+unflagged precoder tasks. Their values come from the precoder model
+(``precoder.precoder_task``), and the Gram values from the first-pass
+model, which must agree with it on the block exponent and N0~.
+
+.. table:: Channel kinds of precoder tasks
+
+   ================  =====  ==================================================================
+   Kind              Share  Channel and lambda
+   ================  =====  ==================================================================
+   random            35%    Rayleigh with a layer spread up to 20 dB, lambda = NL N0 at 0 to
+                            40 dB
+   zero_column       10%    as random, one column zero
+   peak_column       15%    as random, one component of one column at -32768
+   full_scale        10%    as random, one column at -32768 in both parts (T_kk = 2^35,
+                            RSC = -4)
+   faint             10%    entries of -1, 0 and 1, four in five zero, lambda below 4 (RSC
+                            up to 13)
+   twin_columns      10%    as random, two identical columns at lambda below 2^-11 T_max
+   zero_forcing      10%    as random, lambda = 0, half of them with a zero column
+   ================  =====  ==================================================================
+
+Array A's set alternates precoder tasks with tasks of the case ``irc`` and
+holds the four files of section 2.10. For a precoder task, ``mfg_in.txt``
+holds the token and the NL + 1 beats of its channel record and no sample
+beat. Its line of ``mfg_gram.txt`` is ``tok bexp n0 rsc``, with RSC (2
+digits, two's complement in 5 bits), which ``m_gram_rsc`` must carry and
+which is zero on every other task. ``mfg_hhy.txt`` holds a count of 0 and
+the 16 right-hand sides b~ in RE order, which are expected on ``m_seg``
+and never on the write source. ``mfg_irc.txt`` holds the kind 6 and a
+flag of 0.
+
+The LDL unit's set holds two precoder tasks for every first-pass or
+feedback task of the random kind. The first line of a precoder block of
+``ldl_in.txt`` is ``tok bexp n0 var rsc``, with ``var`` zero and RSC as
+above, driven on ``s_gram_rsc``. Its block of ``ldl_out.txt`` holds the
+Solve token and parameter set of the arithmetic chapter, section 11.4.
+
 3 Test plan
 ===========
 
@@ -476,6 +521,9 @@ named.
    mfg     faded                   every segment faded, block exponent set by N0
    mfg     irc                     IRC first-pass and feedback tasks among tasks without IRC,
                                    covariance flag on both IRC kinds, Whiten answers (section 2.10)
+   mfg     prec                    precoder tasks of NL = 1 to 8 among the tasks of ``irc``, RSC
+                                   of -4 to 13, right-hand sides rounded and exact, a zero column,
+                                   no sample or store beat (section 2.11)
    ldl     random                  both passes, variances of 0 (taken as 1 LSB) and 1 LSB, prior term
                                    limit, SINR and dB terms
    ldl     identical_columns       pivot threshold, flagged all-zero sets, and first a pair at
@@ -501,6 +549,10 @@ named.
                                    beat, ERR in the Solve token, IRC tokens (section 2.8)
    ldl     irc_mix                 tasks without IRC, IRC tasks and records of ``irc_pivot_edge``
                                    in a random order, IRC tokens, bursts of backpressure
+   ldl     prec                    precoder tasks of NL = 1 to 8 between first-pass and feedback
+                                   tasks, their bias words, f_k and RSC in the Solve token,
+                                   flagged ones by two identical columns or zero-forcing
+                                   (section 2.11)
    sub     random                  LDL sets of both passes and one task in ten with an arbitrary
                                    set (saturation of every step, bias shifts up to 63)
    sub     single_layer            NL = 1
@@ -686,7 +738,7 @@ listed in the table below.
    Unit              Port              Count per task                                  Check
    ================  ================  ==============================================  ===============================
    Array A           ``m_perf_lanes``  8 NL (NL + 1), plus 16 NL NRE on a first pass   exact, and ``m_perf_mul`` three
-                                                                                       times it in every cycle
+                                       other than a precoder task                      times it in every cycle
    Array B           ``m_perf_lanes``  NRE NL (NL + 1), plus NRE NL^2 on feedback      exact, at most 32 a cycle
    Array B           ``m_perf_mul``    NRE (3 NL^2 + NL), plus 3 NRE NL^2 on feedback  exact, two or three per lane
                                                                                        in every cycle
@@ -709,6 +761,7 @@ printed and not checked, because its chapter gives no limit for them.
    Array A  12 first-pass tasks of 72 REs at NL = 8                          306 cycles a task, every lane busy
    Array A  15 tasks, two first-pass to one feedback, repeated              3,150 issue cycles without a gap
    Array A  15 tasks, one first-pass to two feedback, repeated              1,710 issue cycles without a gap
+   Array A  12 precoder tasks at NL = 8                                     34 cycles a task
    Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
    Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
    Array B  24 IRC first-pass tasks of 72 REs, a Whiten and a Solve each    288 cycles a task (array A's Filter)
