@@ -538,10 +538,10 @@ module tb_mfg;
   endtask
 
   // --------------------------------------------------------------------------
-  // Precoder rate set at NL = 8, values not checked. Every task writes its
-  // 16 right-hand sides and no store beat.
+  // Precoder rate set, values not checked. Every task writes its 16
+  // right-hand sides and no store beat.
   // --------------------------------------------------------------------------
-  task automatic make_prec_rate_set(input int ntask);
+  task automatic make_prec_rate_set(input int ntask, input int nl);
     logic [TKW-1:0] tok;
     logic [  511:0] beat;
 
@@ -555,20 +555,20 @@ module tb_mfg;
       tok[`THM_TK_ERR]  = 1'b0;
       tok[`THM_TK_IRC]  = 1'b0;
       tok[`THM_TK_PREC] = 1'b1;
-      tok[`THM_TK_NL]   = 4'd8;
+      tok[`THM_TK_NL]   = 4'(nl);
       tok[`THM_TK_NRE]  = 8'd16;
       in_tok.push_back(tok);
       exp_gtok.push_back(tok);
       exp_side.push_back('0);
-      exp_gcount.push_back(36);
+      exp_gcount.push_back(nl * (nl + 1) / 2);
       exp_cflag.push_back(1'b0);
       exp_rsc.push_back('0);
-      exp_lanes += task_lanes(8, 16, 1'b0, 1'b0, 1'b1);
+      exp_lanes += task_lanes(nl, 16, 1'b0, 1'b0, 1'b1);
       exp_fsat.push_back('0);
-      for (int b = 0; b <= 8; b++) begin
+      for (int b = 0; b <= nl; b++) begin
         for (int w = 0; w < 512; w += 32) beat[w+:32] = $urandom;
         if (b == 0) beat = {491'd0, 5'd3, 16'($urandom)};
-        in_ch.push_back({b == 8, 1'b0, beat});
+        in_ch.push_back({b == nl, 1'b0, beat});
       end
       for (int m = 0; m < 16; m++) exp_vec.push_back('0);
     end
@@ -996,6 +996,10 @@ module tb_mfg;
     if (limit >= 0) check(idle <= longint'(limit), "idle cycles of the IRC set");
   endtask
 
+  // Gram cycles of a task and the cycles of a precoder task, by NL
+  localparam int GRAM_CYCLES[8] = '{4, 6, 10, 10, 14, 14, 18, 18};
+  localparam int PREC_CYCLES[8] = '{27, 27, 27, 27, 30, 30, 34, 34};
+
   // Whiten answer delays of the IRC rate runs, and the longest that Filter
   // of the task before covers
   localparam int IRC_DELAYS[3] = '{120, 200, 300};
@@ -1078,16 +1082,20 @@ module tb_mfg;
     run_to_end("mixed rate set, one first-pass task to two feedback tasks");
     check_mix("one first-pass task to two feedback tasks", 5 * 306 + 10 * 18);
 
-    // Precoder tasks at NL = 8: 18 Gram cycles and 16 right-hand sides each.
-    // The lanes are busy in the Gram cycles only, so the span from the first
-    // to the last busy cycle holds 11 whole tasks and one Gram.
-    make_prec_rate_set(12);
-    restart(3);
-    run_to_end("precoder rate set");
-    $display("precoder tasks at NL = 8: %0d cycles from the first to the last Gram issue, limit %0d",
-             busy_last - busy_first + 1, 11 * 34 + 18);
-    check(busy_count == 12 * 18, "Gram cycles of the precoder rate set");
-    check(busy_last - busy_first + 1 <= 11 * 34 + 18, "cycles per precoder task");
+    // Precoder tasks: Gram, then 16 right-hand sides from the cycle after RSC
+    // is in, 11 cycles after the first Gram cycle. The lanes are busy in the
+    // Gram cycles only, so the span from the first to the last busy cycle
+    // holds 11 whole tasks and one Gram.
+    for (int nl = 1; nl <= 8; nl++) begin
+      make_prec_rate_set(12, nl);
+      restart(3);
+      run_to_end($sformatf("precoder rate set at NL = %0d", nl));
+      $display("precoder tasks at NL = %0d: %0d cycles a task", nl,
+               (busy_last - busy_first + 1 - GRAM_CYCLES[nl-1]) / 11);
+      check(busy_count == 12 * GRAM_CYCLES[nl-1], "Gram cycles of the precoder rate set");
+      check(busy_last - busy_first + 1 <= 11 * PREC_CYCLES[nl-1] + GRAM_CYCLES[nl-1],
+            "cycles per precoder task");
+    end
 
     // IRC first-pass tasks, Whiten answering a stated time after its H and
     // slot. Array A must not idle between tasks while Whiten ends within the
