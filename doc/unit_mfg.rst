@@ -419,12 +419,12 @@ sample beat, writes no matched-filter beat and sends 0 on ``m_fsat``. Its
 ``m_gram`` transfer starts once its last RE has issued, with RSC on
 ``m_gram_rsc``.
 
-A precoder task occupies array A for the cycles of the table below, which
-follow from the issue rules. After a first-pass task at NL = 1 to 4, the
-wait for the REs in the lane pipeline can add a few cycles. The unit
-testbench measures 34 cycles per task over 12 precoder tasks at NL = 8 with
-every output ready (``make run-sim-mfg``). Tasks of other kinds keep the
-rates of sections 3.7 and 3.8.
+A precoder task occupies array A for the cycles of the table below. The
+unit testbench measures them over 12 precoder tasks at each NL with every
+output ready, and fails on a task that takes longer (``make
+run-sim-mfg``). After a first-pass task at NL = 1 to 4, the wait for the
+REs in the lane pipeline can add a few cycles. Tasks of other kinds keep
+the rates of sections 3.7 and 3.8.
 
 .. table:: Cycles of a precoder task
 
@@ -508,7 +508,7 @@ listed in the table below.
    IRC rate            the runs of section 3.8, values not checked
    Precoder vectors    ``mfg.prec``: precoder tasks of 1 to 8 layers among tasks with
                        and without IRC, through the model vector phases above
-   Precoder rate       twelve precoder tasks at NL = 8, values not checked
+   Precoder rate       twelve precoder tasks at each NL of 1 to 8, values not checked
    ==================  ==============================================================
 
 On IRC sets the testbench also compares the H columns on ``m_wh`` with the

@@ -761,7 +761,8 @@ printed and not checked, because its chapter gives no limit for them.
    Array A  12 first-pass tasks of 72 REs at NL = 8                          306 cycles a task, every lane busy
    Array A  15 tasks, two first-pass to one feedback, repeated              3,150 issue cycles without a gap
    Array A  15 tasks, one first-pass to two feedback, repeated              1,710 issue cycles without a gap
-   Array A  12 precoder tasks at NL = 8                                     34 cycles a task
+   Array A  12 precoder tasks at each NL of 1 to 8                          27 cycles a task at NL = 1 to 4,
+                                                                            30 at 5 and 6, 34 at 7 and 8
    Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
    Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
    Array B  24 IRC first-pass tasks of 72 REs, a Whiten and a Solve each    288 cycles a task (array A's Filter)
