@@ -1215,9 +1215,10 @@ The proofs, their mode, engine and depth are listed in the table below. A
 proof in prove mode holds in every reachable state. A proof in bmc mode
 holds only for the stated number of cycles after reset. Run times were
 measured by ``make formal JOBS=1`` on a machine of 8 cores, where the whole
-target took 1 min 46 s. The rows of thm_wset and thm_slot come from a later
-run of the same target with the machine shared, which took 5 min 8 s in
-all and 38 s for thm_pset.
+target took 1 min 46 s. A later run of the same target with the machine
+shared took 5 min 8 s in all and 38 s for thm_pset. The rows of thm_wset and
+thm_slot come from ``make formal-thm_wset`` and ``make formal-thm_slot``,
+each run alone on the shared machine.
 
 .. table:: Formal proofs
 
@@ -1241,7 +1242,7 @@ all and 38 s for thm_pset.
    thm_cov_issue     thm_ldl_cov_issue            prove, smtbmc yices   12     20 s
    thm_wset          thm_ldl, thm_sub with their  prove, smtbmc yices   4      59 s
                      submodules, four sets
-   thm_slot          thm_mfg with its submodules  prove, smtbmc yices   4      62 s
+   thm_slot          thm_mfg with its submodules  prove, smtbmc yices   9      17 s
                                                   and cover to 12
    ================  ===========================  ====================  =====  ========
 
@@ -1301,7 +1302,9 @@ asserts the same properties in simulation.
                      sets being written and the sets that array B holds add
                      up to two
    thm_slot          slots are claimed free and in turn and released in turn    thm_mfg_chk
-                     by the last operation of their task. H and X~ are
+                     by the last operation of their task, and a slot's busy
+                     bit clears only in the cycle after the last operation
+                     of the task that holds it. H and X~ are
                      written only into the slot of their own task, H for a
                      task without IRC and X~ for an IRC first-pass task,
                      before the task's first operation, and every operation
@@ -1392,6 +1395,20 @@ context waits for a credit and a set is taken for the third time, and on
 ``sub.irc`` both sets are held and Whiten starts on set 1. The slot cover
 properties of thm_mfg_chk are hit on ``mfg.irc``. The simulator does not
 report cover properties, so these counts come from that build alone.
+
+A fault in ``thm_mfg`` that clears the busy bit of the slot to be claimed
+next (``slot_busy_reg[slot_next_reg]``) in place of the bit of the slot that
+the ending task holds was planted in a copy of the RTL. A slot then stays
+marked busy after its task has ended until a later task ends, and the
+loader waits for it. Every check of the unit testbench passes on the copy,
+its throughput checks among them (58,479 on ``mfg.irc``). With a depth of 4
+thm_slot failed on it only in its induction step. At the depth of 9 the
+base case fails at step 8 on ``i_slot_regs``, with a trace from reset, and a
+bounded run to 24 cycles of a copy of the harness without ``i_slot_regs``
+fails on ``a_busy_clear`` at step 13. In simulation the checker's
+``a_slot_busy_clear`` fails 76 times on ``mfg.irc`` and 3 times on the
+random set (``make run-sim-mfg.irc`` and ``make run-sim-mfg`` on the copy).
+The copy was not committed.
 
 3.9 Random job mixes
 --------------------

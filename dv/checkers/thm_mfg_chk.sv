@@ -75,6 +75,7 @@ module thm_mfg_chk (
     input logic                  chk_wx_end,
     input logic                  chk_skip,
     input logic                  chk_slot_next,
+    input logic [           1:0] chk_slot_busy,
     input logic [           3:0] chk_slot_mem,
     input logic [           1:0] chk_ld_idx,
     input logic                  chk_ld_whiten,
@@ -227,11 +228,12 @@ module thm_mfg_chk (
   // Task slots
   // --------------------------------------------------------------------------
   // A slot is held from its claim by the first channel beat of its task
-  // until array A issues the task's last operation. It takes H or X~ of its
-  // own task only, before the task's first operation, which finds every
-  // column of its layers written. m_wslot follows the claim of an IRC
-  // first-pass task by one cycle, and the pulses given less the X~ returned
-  // count the IRC slots that wait for X~.
+  // until array A issues the task's last operation, and its busy bit clears
+  // only then. It takes H or X~ of its own task only, before the task's
+  // first operation, which finds every column of its layers written.
+  // m_wslot follows the claim of an IRC first-pass task by one cycle, and
+  // the pulses given less the X~ returned count the IRC slots that wait for
+  // X~.
   logic [2:0] slot_last   [4];
   logic       slot_claim_ptr;
   logic       slot_free_ptr;
@@ -254,6 +256,7 @@ module thm_mfg_chk (
   wire       x_last = chk_wx_x && chk_wx_col == slot_last[wx_idx];
   wire [7:0] arr_cols = 8'hff >> (3'd7 - slot_last[arr_idx]);
   wire [1:0] x_waiting = slot_held & slot_whiten & ~slot_x_in;
+  wire [1:0] slot_done_mask = chk_task_done ? 2'b01 << arr_slot : 2'b00;
 
   always_ff @(posedge clk) begin
     if (tok_fire) begin
@@ -315,6 +318,9 @@ module thm_mfg_chk (
   assert property (@(posedge clk) disable iff (in_reset)
     chk_task_done |-> arr_slot == slot_free_ptr && slot_held[slot_free_ptr] &&
       slot_owner[slot_free_ptr] == arr_idx);
+  a_slot_busy_clear :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ($past(chk_slot_busy) & ~chk_slot_busy & ~$past(slot_done_mask)) == 2'b00);
   a_wslot_claim :
   assert property (@(posedge clk) disable iff (in_reset)
     chk_slot_claim && chk_ld_whiten |=> m_wslot);
@@ -462,6 +468,7 @@ bind thm_mfg thm_mfg_chk u_mfg_chk (
     .chk_wx_end   (wx_end),
     .chk_skip     (skip),
     .chk_slot_next(slot_next_reg),
+    .chk_slot_busy(slot_busy_reg),
     .chk_slot_mem (slot_mem),
     .chk_ld_idx   (ld_idx),
     .chk_ld_whiten(ld_whiten),

@@ -225,6 +225,17 @@ module thm_slot_fv (
     end
   end
 
+  // Busy bits of the cycle before, and the slot that its task end frees
+  logic       stepped = 1'b0;
+  logic [1:0] busy_last;
+  logic [1:0] done_last;
+
+  always @(posedge clk) begin
+    stepped   <= rst_n;
+    busy_last <= u_mfg.slot_busy_reg;
+    done_last <= release_slot ? 2'b01 << array_slot : 2'b00;
+  end
+
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
@@ -249,6 +260,7 @@ module thm_slot_fv (
                                          x_cols[array_slot] == 8'd0)));
       a_release_turn : assert (!release_slot || (array_slot == free_ptr && held[free_ptr] &&
                                                  owner[free_ptr] == array_task));
+      a_busy_clear : assert (!stepped || (busy_last & ~u_mfg.slot_busy_reg & ~done_last) == 2'b00);
       a_wslot_pulse : assert (wslot == pulse_due);
       a_wslot_count : assert (given + {1'b0, pulse_due} == waiting_count);
     end
