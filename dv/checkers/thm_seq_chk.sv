@@ -232,7 +232,10 @@ module thm_seq_cpl_chk (
   logic aborted;
 
   always_ff @(posedge clk) begin
-    if (m_cw_valid && m_cw_ready && !retry) begin
+    if (!rst_n) begin
+      begun   <= 1'b0;
+      aborted <= 1'b0;
+    end else if (m_cw_valid && m_cw_ready && !retry) begin
       begun   <= 1'b0;
       aborted <= 1'b0;
     end else if (s_cpl_aw && !begun) begin
