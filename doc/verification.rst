@@ -1980,7 +1980,9 @@ the first operator found on a line is replaced. Later draws only add rows. A
 row leaves the table only when it no longer builds or its line is gone.
 
 Every row must be killed by its test, proved equivalent, or waived with its
-reason, and at most two rows of the whole table may be waived. A proved row
+reason, and at most two rows of the whole table may be waived. Of the 73
+rows, 58 are killed, 14 are proved equivalent and one, M06, is waived. Each
+outcome is that of the last run of its row, and M51 was last run alone. A proved row
 is listed in ``dv/mutants_proved.txt`` with its proof in ``dv/formal``, and
 ``python3 dv/formal/eqy_mutant.py ID`` runs that proof outside CI. An
 ``.eqy`` proof shows the copy equivalent to the product. An ``.sby`` proof
@@ -2019,7 +2021,7 @@ level has one candidate line for its share of two.
    seq       544        4      2        M47-50   sim-top-irc_feedback,
                                                  sim-top-rnd_irc_err_5,
                                                  sim-top-abort_modes
-   dma       91         1      1        M51      sim-top-irc_feedback,
+   dma       91         1      1        M51      sim-dma, sim-top-irc_feedback,
                                                  sim-top-abort_modes
    pack      121        1      1        M52      sim-top-irc_singular,
                                                  sim-top-single_qpsk
@@ -2048,11 +2050,11 @@ below.
    Rows                                      Outcome
    ========================================  ============================================================
    M35-38, M40, M42, M43-50, M52, M55, M56   killed by their tests
+   M51                                       killed by ``sim-dma``
    M54                                       killed by ``sim-top-irc_interferer`` on the bounds of MBUSY
    M39                                       proved equivalent by ``dv/formal/M39.sby``
    M41                                       proved equivalent by ``dv/formal/M41.sby``
    M53                                       proved equivalent by ``dv/formal/M53.sby``
-   M51                                       waived
    ========================================  ============================================================
 
 M54 is killed by a check that the top testbench makes at the end of every
@@ -2066,8 +2068,11 @@ are read.
 M51 moves the end of the COV ring past its last position. The block reads
 COV only in whole records of 576 bytes, and the ring holds exactly four, so
 no COV burst of a top-level run crosses the ring's end. The DMA unit test,
-whose COV bursts take any length, hangs on the row at its watchdog, but it
-is not among the row's tests, so the row is waived.
+whose COV bursts take any length, is therefore the row's first test. On
+the row it reports 49 failed checks, read beats written at the wrong ring
+positions and COV data that differ from memory among them, and then stops
+at its watchdog of 4,000,000 cycles. ``scripts/mutants.py run --only M51``
+reports the row killed by ``sim-dma`` in 35 s.
 
 M39 sets array B's first Whiten stage flag in reset, so the accumulators of
 each lane take one step in the third cycle after reset. No operation is in
