@@ -1240,7 +1240,7 @@ each run alone on the shared machine.
    thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      11 s
                      submodules, four sets
    thm_cov_issue     thm_ldl_cov_issue            prove, smtbmc yices   12     20 s
-   thm_wset          thm_ldl, thm_sub with their  prove, smtbmc yices   4      59 s
+   thm_wset          thm_ldl, thm_sub with their  prove, smtbmc yices   4      19 s
                      submodules, four sets
    thm_slot          thm_mfg with its submodules  prove, smtbmc yices   9      17 s
                                                   and cover to 12
@@ -1409,6 +1409,38 @@ fails on ``a_busy_clear`` at step 13. In simulation the checker's
 ``a_slot_busy_clear`` fails 76 times on ``mfg.irc`` and 3 times on the
 random set (``make run-sim-mfg.irc`` and ``make run-sim-mfg`` on the copy).
 The copy was not committed.
+
+A fault in ``thm_ldl_cov_words`` that lets a context write word 136 while
+it is the younger one (the write enable of that word without
+``s_oldest``) was planted in another copy. It passes the LDL sets ``irc``,
+``irc_mix``, ``irc_cov_err`` and ``irc_pivot_edge``, ``make
+run-interval-ldl-irc`` and the top-level case ``rnd_irc_mix_1``, and
+thm_wset fails on it only in its induction step, on ``a_done_order`` and
+``i_last_word``. The copy runs exactly as the product until a context that
+is not the older one holds the reciprocals of all its pivots in the state
+of word 136. An invariant that holds on the product therefore holds on the
+copy up to that cycle, so the base case can fail only at that depth, and
+added invariants can close the induction on the copy only if the state is
+unreachable. The runs below show that the model of the proof reaches it.
+
+* Random simulation of the proof's model, as the proof flow writes it in
+  BTOR form, with ``btorsim`` (harness reduced to ``a_done_order``, reset
+  low for three cycles). In this run the lanes return no result to the
+  older context, which the cut lanes allow. On the copy ``a_done_order``
+  fails at step 2,004 (seed 2). The younger context, which took set 1,
+  writes word 136 while the older one still waits for rows of its L
+  words.
+* The same run on the product RTL reaches the younger context waiting in
+  that state with all its reciprocals at step 2,742 (seed 1).
+* A bounded run of the reduced harness on the copy (ABC ``bmc3``) found no
+  failure within 164 cycles and was stopped after 15 min.
+
+The fault is therefore killed in the model of the proof, by a trace from
+reset, and no invariant was added to thm_wset. Whether the LDL unit itself
+reaches the state is not settled, because the trace needs lane results that
+reach the younger context and never the older one, and the proof leaves the
+lanes and the reciprocal free. The copies, the search model and the traces
+were not committed.
 
 3.9 Random job mixes
 --------------------
