@@ -2014,13 +2014,14 @@ row leaves the table only when it no longer builds or its line is gone.
 Every row must be killed by its test, proved equivalent, or waived with its
 reason, and at most two rows of the whole table may be waived. Of the 73
 rows, 58 are killed, 14 are proved equivalent and one, M06, is waived. Each
-outcome is that of the last run of its row, and M51 was last run alone. A proved row
-is listed in ``dv/mutants_proved.txt`` with its proof in ``dv/formal``, and
-``python3 dv/formal/eqy_mutant.py ID`` runs that proof outside CI. An
-``.eqy`` proof shows the copy equivalent to the product. An ``.sby`` proof
-is a miter of the two that states the rules of the unit's environment, such
-as a register of another unit that reset clears, as assumptions. A waived row is listed in
-``dv/mutants_waived.txt`` with its reason.
+outcome is that of the last run of its row, and M51 was last run alone. A
+proved row is listed in ``dv/mutants_proved.txt`` with its proof in
+``dv/formal``, and ``python3 dv/formal/eqy_mutant.py ID`` runs that proof
+outside CI. An ``.eqy`` proof shows the copy equivalent to the product. An
+``.sby`` proof is a miter of the two that states the rules of the unit's
+environment, such as a register of another unit that reset clears, as
+assumptions. A waived row is listed in ``dv/mutants_waived.txt`` with its
+reason.
 
 3.14 Mutant rows of release 1.1
 -------------------------------
