@@ -1434,6 +1434,10 @@ unreachable. The runs below show that the model of the proof reaches it.
   that state with all its reciprocals at step 2,742 (seed 1).
 * A bounded run of the reduced harness on the copy (ABC ``bmc3``) found no
   failure within 164 cycles and was stopped after 15 min.
+* A display on the copy, for a younger context in the state of word 136
+  with all its reciprocals, never fired in the four LDL sets above, ``make
+  run-interval-ldl-irc`` or the 16 IRC top-level cases, so the fault never
+  acts in them.
 
 The fault is therefore killed in the model of the proof, by a trace from
 reset, and no invariant was added to thm_wset. Whether the LDL unit itself
