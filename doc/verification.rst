@@ -1429,10 +1429,11 @@ The proofs, their mode, engine and depth are listed in the table below. A
 proof in prove mode holds in every reachable state. A proof in bmc mode
 holds only for the stated number of cycles after reset. Run times were
 measured by ``make formal JOBS=1`` on a machine of 8 cores, where the whole
-target took 1 min 46 s. The rows of thm_wset and thm_slot come from a later
-run of the same target with the machine shared, which took 5 min 8 s in
-all and 38 s for thm_pset. The row of thm_seq_iss comes from
-``make formal-thm_seq_iss`` alone.
+target took 1 min 46 s. A later run of the same target with the machine
+shared took 5 min 8 s in all and 38 s for thm_pset. The rows of thm_wset and
+thm_slot come from ``make formal-thm_wset`` and ``make formal-thm_slot``,
+and the row of thm_seq_iss from ``make formal-thm_seq_iss``, each run alone
+on the shared machine.
 
 .. table:: Formal proofs
 
@@ -1455,9 +1456,9 @@ all and 38 s for thm_pset. The row of thm_seq_iss comes from
    thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      11 s
                      submodules, four sets
    thm_cov_issue     thm_ldl_cov_issue            prove, smtbmc yices   12     20 s
-   thm_wset          thm_ldl, thm_sub with their  prove, smtbmc yices   4      59 s
+   thm_wset          thm_ldl, thm_sub with their  prove, smtbmc yices   4      19 s
                      submodules, four sets
-   thm_slot          thm_mfg with its submodules  prove, smtbmc yices   4      62 s
+   thm_slot          thm_mfg with its submodules  prove, smtbmc yices   9      17 s
                                                   and cover to 12
    ================  ===========================  ====================  =====  ========
 
@@ -1520,7 +1521,9 @@ asserts the same properties in simulation.
                      sets being written and the sets that array B holds add
                      up to two
    thm_slot          slots are claimed free and in turn and released in turn    thm_mfg_chk
-                     by the last operation of their task. H and X~ are
+                     by the last operation of their task, and a slot's busy
+                     bit clears only in the cycle after the last operation
+                     of the task that holds it. H and X~ are
                      written only into the slot of their own task, H for a
                      task without IRC and X~ for an IRC first-pass task,
                      before the task's first operation, and every operation
@@ -1614,6 +1617,56 @@ context waits for a credit and a set is taken for the third time, and on
 ``sub.irc`` both sets are held and Whiten starts on set 1. The slot cover
 properties of thm_mfg_chk are hit on ``mfg.irc``. The simulator does not
 report cover properties, so these counts come from that build alone.
+
+A fault in ``thm_mfg`` that clears the busy bit of the slot to be claimed
+next (``slot_busy_reg[slot_next_reg]``) in place of the bit of the slot that
+the ending task holds was planted in a copy of the RTL. A slot then stays
+marked busy after its task has ended until a later task ends, and the
+loader waits for it. Every check of the unit testbench passes on the copy,
+its throughput checks among them (58,479 on ``mfg.irc``). With a depth of 4
+thm_slot failed on it only in its induction step. At the depth of 9 the
+base case fails at step 8 on ``i_slot_regs``, with a trace from reset, and a
+bounded run to 24 cycles of a copy of the harness without ``i_slot_regs``
+fails on ``a_busy_clear`` at step 13. In simulation the checker's
+``a_slot_busy_clear`` fails 76 times on ``mfg.irc`` and 3 times on the
+random set (``make run-sim-mfg.irc`` and ``make run-sim-mfg`` on the copy).
+The copy was not committed.
+
+A fault in ``thm_ldl_cov_words`` that lets a context write word 136 while
+it is the younger one (the write enable of that word without
+``s_oldest``) was planted in another copy. It passes the LDL sets ``irc``,
+``irc_mix``, ``irc_cov_err`` and ``irc_pivot_edge``, ``make
+run-interval-ldl-irc`` and the top-level case ``rnd_irc_mix_1``, and
+thm_wset fails on it only in its induction step, on ``a_done_order`` and
+``i_last_word``. The copy runs exactly as the product until a context that
+is not the older one holds the reciprocals of all its pivots in the state
+of word 136. An invariant that holds on the product therefore holds on the
+copy up to that cycle, so the base case can fail only at that depth, and
+added invariants can close the induction on the copy only if the state is
+unreachable. The runs below show that the model of the proof reaches it.
+
+* Random simulation of the proof's model, as the proof flow writes it in
+  BTOR form, with ``btorsim`` (harness reduced to ``a_done_order``, reset
+  low for three cycles). In this run the lanes return no result to the
+  older context, which the cut lanes allow. On the copy ``a_done_order``
+  fails at step 2,004 (seed 2). The younger context, which took set 1,
+  writes word 136 while the older one still waits for rows of its L
+  words.
+* The same run on the product RTL reaches the younger context waiting in
+  that state with all its reciprocals at step 2,742 (seed 1).
+* A bounded run of the reduced harness on the copy (ABC ``bmc3``) found no
+  failure within 164 cycles and was stopped after 15 min.
+* A display on the copy, for a younger context in the state of word 136
+  with all its reciprocals, never fired in the four LDL sets above, ``make
+  run-interval-ldl-irc`` or the 16 IRC top-level cases, so the fault never
+  acts in them.
+
+The fault is therefore killed in the model of the proof, by a trace from
+reset, and no invariant was added to thm_wset. Whether the LDL unit itself
+reaches the state is not settled, because the trace needs lane results that
+reach the younger context and never the older one, and the proof leaves the
+lanes and the reciprocal free. The copies, the search model and the traces
+were not committed.
 
 3.9 Random job mixes
 --------------------
@@ -2186,13 +2239,16 @@ the first operator found on a line is replaced. Later draws only add rows. A
 row leaves the table only when it no longer builds or its line is gone.
 
 Every row must be killed by its test, proved equivalent, or waived with its
-reason, and at most two rows of the whole table may be waived. A proved row
-is listed in ``dv/mutants_proved.txt`` with its proof in ``dv/formal``, and
-``python3 dv/formal/eqy_mutant.py ID`` runs that proof outside CI. An
-``.eqy`` proof shows the copy equivalent to the product. An ``.sby`` proof
-is a miter of the two that states the rules of the unit's environment, such
-as a register of another unit that reset clears, as assumptions. A waived row is listed in
-``dv/mutants_waived.txt`` with its reason.
+reason, and at most two rows of the whole table may be waived. Of the 73
+rows, 58 are killed, 14 are proved equivalent and one, M06, is waived. Each
+outcome is that of the last run of its row, and M51 was last run alone. A
+proved row is listed in ``dv/mutants_proved.txt`` with its proof in
+``dv/formal``, and ``python3 dv/formal/eqy_mutant.py ID`` runs that proof
+outside CI. An ``.eqy`` proof shows the copy equivalent to the product. An
+``.sby`` proof is a miter of the two that states the rules of the unit's
+environment, such as a register of another unit that reset clears, as
+assumptions. A waived row is listed in ``dv/mutants_waived.txt`` with its
+reason.
 
 3.14 Mutant rows of release 1.1
 -------------------------------
@@ -2225,7 +2281,7 @@ level has one candidate line for its share of two.
    seq       544        4      2        M47-50   sim-top-irc_feedback,
                                                  sim-top-rnd_irc_err_5,
                                                  sim-top-abort_modes
-   dma       91         1      1        M51      sim-top-irc_feedback,
+   dma       91         1      1        M51      sim-dma, sim-top-irc_feedback,
                                                  sim-top-abort_modes
    pack      121        1      1        M52      sim-top-irc_singular,
                                                  sim-top-single_qpsk
@@ -2254,11 +2310,11 @@ below.
    Rows                                      Outcome
    ========================================  ============================================================
    M35-38, M40, M42, M43-50, M52, M55, M56   killed by their tests
+   M51                                       killed by ``sim-dma``
    M54                                       killed by ``sim-top-irc_interferer`` on the bounds of MBUSY
    M39                                       proved equivalent by ``dv/formal/M39.sby``
    M41                                       proved equivalent by ``dv/formal/M41.sby``
    M53                                       proved equivalent by ``dv/formal/M53.sby``
-   M51                                       waived
    ========================================  ============================================================
 
 M54 is killed by a check that the top testbench makes at the end of every
@@ -2272,8 +2328,11 @@ are read.
 M51 moves the end of the COV ring past its last position. The block reads
 COV only in whole records of 576 bytes, and the ring holds exactly four, so
 no COV burst of a top-level run crosses the ring's end. The DMA unit test,
-whose COV bursts take any length, hangs on the row at its watchdog, but it
-is not among the row's tests, so the row is waived.
+whose COV bursts take any length, is therefore the row's first test. On
+the row it reports 49 failed checks, read beats written at the wrong ring
+positions and COV data that differ from memory among them, and then stops
+at its watchdog of 4,000,000 cycles. ``scripts/mutants.py run --only M51``
+reports the row killed by ``sim-dma`` in 35 s.
 
 M39 sets array B's first Whiten stage flag in reset, so the accumulators of
 each lane take one step in the third cycle after reset. No operation is in
