@@ -6,6 +6,10 @@ rtl/thm_dma_rstream.v
 rtl/thm_dma_wr.v
 rtl/thm_dma_wsrc.v
 rtl/thm_dmp.v
+rtl/thm_dmp_norm.v
+rtl/thm_dmp_root_table.v
+rtl/thm_dmp_rows.v
+rtl/thm_dmp_rsqrt_table.v
 rtl/thm_dmp_slot.v
 rtl/thm_dmp_term.v
 rtl/thm_fifo.v

@@ -202,6 +202,18 @@
 `define THM_DMP_PREW        5       // LLR byte position of a slot in its group
 `define THM_DMP_SYMW        56      // scaled symbol, I in the low half
 `define THM_DMP_GW          24      // symbol gain
+`define THM_DMP_LANES       8       // multipliers
+`define THM_DMP_OPAW        18      // unsigned operand of a precoder product
+`define THM_DMP_OPBW        16      // signed operand of a precoder product
+`define THM_DMP_SHW         6       // rounding shift of a weight product
+`define THM_DMP_PRODW       36      // exact product, signed
+`define THM_DMP_RNDW        28      // rounded product, signed
+`define THM_DMP_OPASW       144     // unsigned operands of the eight multipliers
+`define THM_DMP_OPBSW       128     // signed operands of the eight multipliers
+`define THM_DMP_SHSW        48      // weight shifts of the eight multipliers
+`define THM_DMP_PRODSW      288     // exact products of the eight multipliers
+`define THM_DMP_BUFAW       6       // precoder buffer word address
+`define THM_DMP_BUFW        128     // precoder buffer word, half a row
 
 // Mapper
 `define THM_MAP_MULW        5       // multipliers busy in a cycle

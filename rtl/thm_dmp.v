@@ -33,6 +33,7 @@ module thm_dmp (
   localparam ST_PREP = 3'd1;
   localparam ST_WAIT = 3'd2;
   localparam ST_RUN = 3'd3;
+  localparam ST_PREC = 3'd4;
 
   localparam LDEPTH = 12;
   localparam LW = 256 + 6 + 1;
@@ -49,6 +50,7 @@ module thm_dmp (
   wire                                       tok_flag = s_tok_data[`THM_SK_FLAG];
   wire    [          `THM_NL*`THM_SINRW-1:0] tok_sinrm = s_tok_data[`THM_SK_SINRM];
   wire    [         `THM_NL*`THM_SINREW-1:0] tok_sinre = s_tok_data[`THM_SK_SINRE];
+  wire                                       tok_prec = s_tok_data[`THM_TK_PREC];
 
   // --------------------------------------------------------------------------
   // Task control
@@ -69,6 +71,11 @@ module thm_dmp (
   wire                                       lf_valid;
   wire    [                             3:0] lf_count;
   reg     [                             3:0] inflight_reg;
+
+  wire                                       nm_x_ready;
+  wire                                       nm_x_last;
+  wire                                       nm_row_issue;
+  wire                                       nm_row_busy;
 
   wire                                       up_avail;
   wire    [                  `THM_LLRDW-1:0] up_win;
@@ -103,22 +110,25 @@ module thm_dmp (
   end
 
   wire credit_ok = ({1'b0, inflight_reg} + {1'b0, lf_count}) < LDEPTH;
-  wire run_issue = (state_reg == ST_RUN) && s_x_valid && (!pass_reg || up_avail) && credit_ok;
+  // Groups wait while the rows of a precoder PRB are read out, so that they
+  // reach the output FIFO behind them
+  wire run_issue = (state_reg == ST_RUN) && s_x_valid && (!pass_reg || up_avail) && credit_ok && !nm_row_busy;
   // The lower per-layer terms are formed from the offered token a cycle
   // before it is taken. The handshake rule holds the data until the transfer.
   wire prep_issue = ((state_reg == ST_IDLE) && s_tok_valid && !tok_full_reg) || (state_reg == ST_PREP);
   wire tok_take = (state_reg == ST_PREP);
 
   assign s_tok_ready = tok_take;
-  assign s_x_ready   = run_issue && group_last;
+  assign s_x_ready   = (run_issue && group_last) || nm_x_ready;
 
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
       ST_IDLE: if (prep_issue) state_next = ST_PREP;
-      ST_PREP: state_next = ST_WAIT;
+      ST_PREP: state_next = tok_prec ? ST_PREC : ST_WAIT;
       ST_WAIT: if (wait_reg == 2'd2) state_next = ST_RUN;
       ST_RUN:  if (run_issue && task_last) state_next = ST_IDLE;
+      ST_PREC: if (nm_x_last) state_next = ST_IDLE;
       default: state_next = ST_IDLE;
     endcase
   end
@@ -195,6 +205,13 @@ module thm_dmp (
   wire                                    s4_last;
   wire                                    s4_flag;
 
+  wire                                    nm_issue;
+  wire [              `THM_DMP_OPASW-1:0] nm_opa;
+  wire [              `THM_DMP_OPBSW-1:0] nm_opb;
+  wire [               `THM_DMP_SHSW-1:0] nm_shift;
+  wire [              `THM_DMP_LANES-1:0] nm_lanes;
+  wire [             `THM_DMP_PRODSW-1:0] s3_exact;
+
   thm_dmp_term u_term (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -215,6 +232,13 @@ module thm_dmp (
       .tok_sinre (tok_sinre),
       .s_x_data  (s_x_data),
       .up_win    (up_win),
+      .prep_quiet(tok_prec),
+      .prec_issue(nm_issue),
+      .prec_opa  (nm_opa),
+      .prec_opb  (nm_opb),
+      .prec_shift(nm_shift),
+      .prec_lanes(nm_lanes),
+      .s3_exact  (s3_exact),
       .s4_valid  (s4_valid),
       .s4_prep   (s4_prep),
       .s4_used   (s4_used),
@@ -227,6 +251,57 @@ module thm_dmp (
       .s4_last   (s4_last),
       .s4_flag   (s4_flag),
       .m_perf_mul(m_perf_mul)
+  );
+
+  // --------------------------------------------------------------------------
+  // Precoder normalization
+  // --------------------------------------------------------------------------
+  wire                        nm_done;
+  wire                        nm_flag;
+  wire                        nm_znorm;
+  wire [       `THM_SATW-1:0] nm_wsat;
+  wire [`THM_NL*`THM_DBW-1:0] nm_db;
+  wire                        nm_valid;
+  wire [      `THM_LLRDW-1:0] nm_data;
+  wire [      `THM_LLRCW-1:0] nm_cnt;
+  wire                        nm_last;
+  wire [       `THM_SATW-1:0] nm_sat;
+  reg                         hold_prec_reg;
+  wire                        tok_leave;
+
+  thm_dmp_norm u_norm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (tok_take && tok_prec),
+      .start_nl  (tok_nl),
+      .start_norm(s_tok_data[`THM_TK_NORM]),
+      .start_dead(tok_flag || s_tok_data[`THM_TK_ERR]),
+      .start_exp (tok_sinre),
+      .s_x_valid (s_x_valid),
+      .s_x_ready (nm_x_ready),
+      .s_x_data  (s_x_data),
+      .x_last    (nm_x_last),
+      .mul_issue (nm_issue),
+      .mul_opa   (nm_opa),
+      .mul_opb   (nm_opb),
+      .mul_shift (nm_shift),
+      .mul_lanes (nm_lanes),
+      .mul_exact (s3_exact),
+      .mul_round (s4_p),
+      .done      (nm_done),
+      .res_flag  (nm_flag),
+      .res_znorm (nm_znorm),
+      .res_wsat  (nm_wsat),
+      .res_db    (nm_db),
+      .tok_leave (tok_leave),
+      .credit_ok (credit_ok),
+      .row_issue (nm_row_issue),
+      .row_busy  (nm_row_busy),
+      .m_valid   (nm_valid),
+      .m_data    (nm_data),
+      .m_cnt     (nm_cnt),
+      .m_last    (nm_last),
+      .m_sat     (nm_sat)
   );
 
   // --------------------------------------------------------------------------
@@ -320,12 +395,16 @@ module thm_dmp (
     end
   end
 
+  // Rows of a precoder PRB share the FIFO with the groups
+  wire          fifo_push = push_v || nm_valid;
+  wire [LW-1:0] fifo_data = nm_valid ? {nm_last, nm_cnt, nm_data} : {push_last, push_cnt, pk_data};
+
   // Groups in flight between issue and the output FIFO
   always @(posedge clk) begin
     if (!rst_n) begin
       inflight_reg <= 4'd0;
     end else begin
-      inflight_reg <= inflight_reg + {3'd0, run_issue} - {3'd0, push_v};
+      inflight_reg <= inflight_reg + {3'd0, run_issue || nm_row_issue} - {3'd0, fifo_push};
     end
   end
 
@@ -355,9 +434,9 @@ module thm_dmp (
   ) u_llr_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(push_v),
+      .s_valid(fifo_push),
       .s_ready(lf_ready),
-      .s_data ({push_last, push_cnt, pk_data}),
+      .s_data (fifo_data),
       .m_valid(lf_valid),
       .m_ready(lf_pop),
       .m_data (lf_data),
@@ -374,9 +453,9 @@ module thm_dmp (
   ) u_sat_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(push_v && push_last),
+      .s_valid((push_v && push_last) || (nm_valid && nm_last)),
       .s_ready(sf_ready),
-      .s_data (task_sat),
+      .s_data (nm_valid ? nm_sat : task_sat),
       .m_valid(sf_valid),
       .m_ready(lf_pop && m_llr_last),
       .m_data (sf_data),
@@ -397,11 +476,33 @@ module thm_dmp (
     end
   end
 
+  // A precoder token waits for its PRB's results, written into its fields
+  reg tok_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tok_wait_reg  <= 1'b0;
+      hold_prec_reg <= 1'b0;
+    end else if (tok_take) begin
+      tok_wait_reg  <= tok_prec;
+      hold_prec_reg <= tok_prec;
+    end else if (nm_done) begin
+      tok_wait_reg <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (tok_take) begin
       tok_hold_reg <= s_tok_data;
+    end else if (nm_done) begin
+      tok_hold_reg[`THM_SK_FLAG]  <= nm_flag;
+      tok_hold_reg[`THM_SK_ZNORM] <= nm_znorm;
+      tok_hold_reg[`THM_SK_WSAT]  <= nm_wsat;
+      tok_hold_reg[`THM_SK_DB]    <= nm_db;
     end
   end
+
+  assign tok_leave  = tf_pop && hold_prec_reg;
 
   assign m_tok_data = tok_hold_reg;
 
@@ -415,7 +516,7 @@ module thm_dmp (
     end
   end
 
-  assign m_tok_valid = out_tok_reg && tok_full_reg;
+  assign m_tok_valid = out_tok_reg && tok_full_reg && !tok_wait_reg;
   assign m_llr_valid = !out_tok_reg && lf_valid;
   assign m_llr_data  = lf_data[255:0];
   assign m_llr_cnt   = lf_data[261:256];

@@ -25,6 +25,14 @@ module thm_dmp_term (
     input  wire [         `THM_NL*`THM_SINREW-1:0] tok_sinre,
     input  wire [                    `THM_REW-1:0] s_x_data,
     input  wire [                  `THM_LLRDW-1:0] up_win,
+    // Precoder products
+    input  wire                                    prep_quiet,
+    input  wire                                    prec_issue,
+    input  wire [              `THM_DMP_OPASW-1:0] prec_opa,
+    input  wire [              `THM_DMP_OPBSW-1:0] prec_opb,
+    input  wire [               `THM_DMP_SHSW-1:0] prec_shift,
+    input  wire [              `THM_DMP_LANES-1:0] prec_lanes,
+    output wire [             `THM_DMP_PRODSW-1:0] s3_exact,
     // Stage 4
     output wire                                    s4_valid,
     output wire                                    s4_prep,
@@ -91,9 +99,16 @@ module thm_dmp_term (
     end
   endfunction
 
-  reg        [  5:0] psh_reg     [0:7];
-  reg        [ 17:0] amp_reg     [0:7];
-  reg        [ 23:0] pow_reg     [0:7];
+  function [3:0] count8;
+    input [7:0] bits;
+    begin
+      count8 = {1'b0, count4(bits[3:0])} + {1'b0, count4(bits[7:4])};
+    end
+  endfunction
+
+  reg        [  5:0] psh_reg      [0:7];
+  reg        [ 17:0] amp_reg      [0:7];
+  reg        [ 23:0] pow_reg      [0:7];
 
   // --------------------------------------------------------------------------
   // Stage 1, operands (per-layer terms or x)
@@ -102,23 +117,26 @@ module thm_dmp_term (
   reg                s1_prep_reg;
   reg                s1_half_reg;
   reg        [  3:0] s1_used_reg;
-  reg        [ 20:0] s1_opa_reg  [0:7];
-  reg        [ 16:0] s1_opb_reg  [0:7];
-  reg        [  5:0] s1_sh_reg   [0:7];
-  reg        [  1:0] s1_qm_reg   [0:3];
-  reg        [ 23:0] s1_pow_reg  [0:3];
-  reg        [  4:0] s1_pre_reg  [0:3];
+  reg        [ 20:0] s1_opa_reg   [0:7];
+  reg        [ 16:0] s1_opb_reg   [0:7];
+  reg        [  5:0] s1_sh_reg    [0:7];
+  reg        [  1:0] s1_qm_reg    [0:3];
+  reg        [ 23:0] s1_pow_reg   [0:3];
+  reg        [  4:0] s1_pre_reg   [0:3];
   reg        [255:0] s1_win_reg;
   reg        [  5:0] s1_cnt_reg;
   reg                s1_last_reg;
   reg                s1_flag_reg;
+  reg                s1_quiet_reg;
+  reg                s1_prec_reg;
+  reg        [  7:0] s1_lanes_reg;
 
   // Operand selection
   reg        [  3:0] used1;
-  reg        [ 20:0] opa1        [0:7];
-  reg        [ 16:0] opb1        [0:7];
-  reg        [  5:0] sh1         [0:7];
-  reg        [  5:0] psh1        [0:3];
+  reg        [ 20:0] opa1         [0:7];
+  reg        [ 16:0] opb1         [0:7];
+  reg        [  5:0] sh1          [0:7];
+  reg        [  5:0] psh1         [0:3];
   reg        [  2:0] layer1;
   reg        [  1:0] code1;
   reg        [ 15:0] mant1;
@@ -166,22 +184,34 @@ module thm_dmp_term (
     if (!rst_n) begin
       s1_v_reg <= 1'b0;
     end else begin
-      s1_v_reg <= prep_issue || run_issue;
+      s1_v_reg    <= prep_issue || run_issue;
+      s1_prec_reg <= prec_issue;
     end
   end
 
   always @(posedge clk) begin
-    s1_prep_reg <= prep_issue;
-    s1_half_reg <= prep_issue ? prep_upper : half;
-    s1_used_reg <= used1;
-    s1_win_reg  <= pass ? up_win : 256'd0;
-    s1_cnt_reg  <= group_cnt;
-    s1_last_reg <= task_last;
-    s1_flag_reg <= flag;
+    s1_prep_reg  <= prep_issue;
+    s1_half_reg  <= prep_issue ? prep_upper : half;
+    s1_used_reg  <= used1;
+    s1_win_reg   <= pass ? up_win : 256'd0;
+    s1_cnt_reg   <= group_cnt;
+    s1_last_reg  <= task_last;
+    s1_flag_reg  <= flag;
+    s1_quiet_reg <= prep_issue && prep_quiet;
+    s1_lanes_reg <= prec_lanes;
+    // Precoder operands take the multipliers in cycles without a group
     for (k1 = 0; k1 < 8; k1 = k1 + 1) begin
-      s1_opa_reg[k1] <= opa1[k1];
-      s1_opb_reg[k1] <= opb1[k1];
-      s1_sh_reg[k1]  <= sh1[k1];
+      if (prec_issue) begin
+        s1_opa_reg[k1] <= {3'd0, prec_opa[`THM_DMP_OPAW*k1+:`THM_DMP_OPAW]};
+        s1_opb_reg[k1] <= {
+          prec_opb[`THM_DMP_OPBW*k1+`THM_DMP_OPBW-1], prec_opb[`THM_DMP_OPBW*k1+:`THM_DMP_OPBW]
+        };
+        s1_sh_reg[k1] <= prec_shift[`THM_DMP_SHW*k1+:`THM_DMP_SHW];
+      end else begin
+        s1_opa_reg[k1] <= opa1[k1];
+        s1_opb_reg[k1] <= opb1[k1];
+        s1_sh_reg[k1]  <= sh1[k1];
+      end
     end
     for (k1 = 0; k1 < 4; k1 = k1 + 1) begin
       s1_qm_reg[k1]  <= slot_qm[2*k1+:2];
@@ -372,7 +402,9 @@ module thm_dmp_term (
   always @(posedge clk) begin
     if (!rst_n) begin
       m_perf_mul <= 4'd0;
-    end else if (s1_v_reg && (s1_prep_reg || !s1_flag_reg)) begin
+    end else if (s1_prec_reg) begin
+      m_perf_mul <= count8(s1_lanes_reg);
+    end else if (s1_v_reg && (s1_prep_reg ? !s1_quiet_reg : !s1_flag_reg)) begin
       m_perf_mul <= {count4(s1_used_reg), 1'b0};
     end else begin
       m_perf_mul <= 4'd0;
@@ -386,6 +418,7 @@ module thm_dmp_term (
   generate
     for (lane = 0; lane < 8; lane = lane + 1) begin : g_p
       assign s4_p[28*lane+:28] = s4_p_reg[lane];
+      assign s3_exact[`THM_DMP_PRODW*lane+:`THM_DMP_PRODW] = s3_sum_reg[lane][`THM_DMP_PRODW-1:0];
     end
     for (lane = 0; lane < 4; lane = lane + 1) begin : g_slot
       assign s4_qm[2*lane+:2] = s4_qm_reg[lane];
