@@ -35,7 +35,14 @@ module thm_dmp_chk (
     input logic                 tok_push_ready,
     input logic                 pri_take,
     input logic                 pri_end,
-    input logic                 pri_win_last
+    input logic                 pri_win_last,
+    input logic                 prep_issue,
+    input logic                 run_issue,
+    input logic                 prec_issue,
+    input logic                 slot_push,
+    input logic                 row_push,
+    input logic                 tok_wait,
+    input logic                 hold_prec
 );
 
   // Properties resume one edge after reset, so that none samples across the
@@ -99,6 +106,17 @@ module thm_dmp_chk (
   assert property (@(posedge clk) disable iff (in_reset) pri_take && pri_end |-> pri_win_last);
 
   // --------------------------------------------------------------------------
+  // Shared multipliers and output FIFO
+  // --------------------------------------------------------------------------
+  a_mul_one_issuer :
+  assert property (@(posedge clk) disable iff (in_reset)
+    $onehot0({prep_issue, run_issue, prec_issue}));
+  a_fifo_one_source :
+  assert property (@(posedge clk) disable iff (in_reset) !(slot_push && row_push));
+  a_prec_tok_waits :
+  assert property (@(posedge clk) disable iff (in_reset) m_tok_valid && hold_prec |-> !tok_wait);
+
+  // --------------------------------------------------------------------------
   // Output beats
   // --------------------------------------------------------------------------
   a_llr_count :
@@ -153,7 +171,7 @@ bind thm_dmp thm_dmp_chk u_thm_dmp_chk (
     .m_llr_last    (m_llr_last),
     .m_llr_sat     (m_llr_sat),
     .m_perf_mul    (m_perf_mul),
-    .llr_push      (push_v),
+    .llr_push      (fifo_push),
     .llr_push_ready(lf_ready),
     .llr_count     (lf_count),
     .inflight      (inflight_reg),
@@ -161,5 +179,12 @@ bind thm_dmp thm_dmp_chk u_thm_dmp_chk (
     .tok_push_ready(!tok_full_reg),
     .pri_take      (run_issue && pass_reg),
     .pri_end       (task_last),
-    .pri_win_last  (up_last)
+    .pri_win_last  (up_last),
+    .prep_issue    (prep_issue),
+    .run_issue     (run_issue),
+    .prec_issue    (nm_issue),
+    .slot_push     (push_v),
+    .row_push      (nm_valid),
+    .tok_wait      (tok_wait_reg),
+    .hold_prec     (hold_prec_reg)
 );

@@ -9,6 +9,8 @@ dv/checkers/thm_ldl_chk.sv
 dv/checkers/thm_sub_chk.sv
 dv/checkers/thm_segbuf_chk.sv
 dv/checkers/thm_dmp_chk.sv
+dv/checkers/thm_dmp_norm_chk.sv
+dv/checkers/thm_dmp_rows_chk.sv
 dv/checkers/thm_pack_chk.sv
 dv/checkers/thm_top_chk.sv
 dv/bfm/thm_axi_mem.sv
