@@ -15,6 +15,7 @@ import arrays
 import double_model
 import irc
 import ldl
+import precoder
 import stimulus
 import thm_model
 from fixedpoint import hexfield, msb
@@ -194,7 +195,10 @@ def mfg_task(task, chan, samples):
 
 
 def gen_mfg(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_mfg_irc(args, rng)
         return
     source = TaskSource(rng, feedback_share=0.2)
@@ -322,6 +326,9 @@ def gen_mfg_irc(args, rng):
 # Corner cases shared by the unit generators
 # -----------------------------------------------------------------------------
 
+PREC_CASES = ("prec",)
+PREC_RE = 16
+PREC_TRIES = 50
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
               "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20", "weak_layer")
 
@@ -662,7 +669,10 @@ PARAMETER_SETS = 4
 
 
 def gen_ldl(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_ldl_irc(args, rng)
         return
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
@@ -753,7 +763,10 @@ def random_priors(rng, index, qm_list_of_task, sigma):
 
 
 def gen_sub(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_sub_irc(args, rng)
         return
     source = TaskSource(rng, feedback_share=0.5)
@@ -1407,41 +1420,139 @@ def random_solve(rng, task, pset_index):
 
 
 def gen_dmp(args, rng):
+    if args.case == "prec":
+        gen_dmp_prec(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.5)
     files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
     for index in range(args.count):
-        task = case_task(args.case, source, index)
-        nl = task["nl"]
-        priors = None
-        if args.case == "random" and rng.random() < 0.2:
-            # extreme SINR terms and x over the whole s2.13 range
-            solve = random_solve(rng, task, index % 3)
-            x_re = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
-            x_im = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
-            if task["pass"] == 1:
-                priors = rng.integers(-128, 128, size=(task["nre"], task["bpr"]))
+        write_dmp_task(args, rng, files, case_task(args.case, source, index), index)
+    for handle in files.values():
+        handle.write()
+
+
+def write_dmp_task(args, rng, files, task, index):
+    nl = task["nl"]
+    priors = None
+    if args.case == "random" and rng.random() < 0.2:
+        # extreme SINR terms and x over the whole s2.13 range
+        solve = random_solve(rng, task, index % 3)
+        x_re = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
+        x_im = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
+        if task["pass"] == 1:
+            priors = rng.integers(-128, 128, size=(task["nre"], task["bpr"]))
+    else:
+        if task["pass"] == 1:
+            segment, priors, floor = feedback_chain(rng, task, args.case)
+            mu_re, mu_im, variance = thm_model.mapper_task(task, priors, priors, floor)
         else:
-            if task["pass"] == 1:
-                segment, priors, floor = feedback_chain(rng, task, args.case)
-                mu_re, mu_im, variance = thm_model.mapper_task(task, priors, priors, floor)
-            else:
-                segment = random_segment(rng, task, **case_segment(args.case, rng))
-                mu_re = mu_im = variance = None
-            front = thm_model.array_a_task(
-                nl, b"".join(beat.to_bytes(64, "little") for beat in channel_beats(segment, nl)),
-                [beat.to_bytes(64, "little") for beat in sample_beats(segment)])
-            solve, _, x_re, x_im = thm_model.solve_task(task, front, variance, mu_re, mu_im,
-                                                        front["b_re"], front["b_im"], index % 3)
-        llr, sat_count = thm_model.demap_task(task, solve, x_re, x_im, priors)
-        stok = pack_solve_token(task, solve)
-        lines = [hexfield(stok, SOLVE_BITS)]
-        for r in range(task["nre"]):
-            prior_word = 0 if priors is None else pack_prior(priors[r])
-            lines.append(fields((pack_vector(x_re[r], x_im[r]), 256), (prior_word, 8 * task["bpr"])))
-        files["dmp_in.txt"].transaction(*lines)
-        files["dmp_out.txt"].transaction(
-            fields((stok, SOLVE_BITS), (sat_count, 16)),
-            *[hexfield(pack_prior(llr[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+            segment = random_segment(rng, task, **case_segment(args.case, rng))
+            mu_re = mu_im = variance = None
+        front = thm_model.array_a_task(
+            nl, b"".join(beat.to_bytes(64, "little") for beat in channel_beats(segment, nl)),
+            [beat.to_bytes(64, "little") for beat in sample_beats(segment)])
+        solve, _, x_re, x_im = thm_model.solve_task(task, front, variance, mu_re, mu_im,
+                                                    front["b_re"], front["b_im"], index % 3)
+    llr, sat_count = thm_model.demap_task(task, solve, x_re, x_im, priors)
+    stok = pack_solve_token(task, solve)
+    lines = [hexfield(stok, SOLVE_BITS)]
+    for r in range(task["nre"]):
+        prior_word = 0 if priors is None else pack_prior(priors[r])
+        lines.append(fields((pack_vector(x_re[r], x_im[r]), 256), (prior_word, 8 * task["bpr"])))
+    files["dmp_in.txt"].transaction(*lines)
+    files["dmp_out.txt"].transaction(
+        fields((stok, SOLVE_BITS), (sat_count, 16)),
+        *[hexfield(pack_prior(llr[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+
+
+# Precoder tasks of the prec set: (kind, NL, NORM). Every NL is run under
+# both normalizations, and the special kinds must show their effect.
+PREC_KINDS = ([("plain", nl, norm) for norm in (0, 1) for nl in range(1, 9)] +
+              [("spread", 8, 1), ("spread", 3, 1), ("zero_column", 8, 0), ("zero_column", 5, 1),
+               ("saturate", 8, 1), ("saturate", 6, 1), ("pivot", 4, 0), ("pivot", 7, 1),
+               ("read_err", 8, 0), ("read_err", 2, 1)])
+
+
+def prec_record(rng, kind, nl):
+    """Channel record of one precoder PRB of the given kind."""
+    spread = 20.0 if kind == "spread" else 10.0
+    s_re, s_im = stimulus.quantize(stimulus.rayleigh(rng, (), nl, spread))
+    lam = nl * float(stimulus.noise_variance(25.0))
+    if kind == "zero_column":
+        layer = int(rng.integers(0, nl))
+        s_re[:, layer] = 0
+        s_im[:, layer] = 0
+    elif kind == "saturate":
+        # a weak column on one antenna takes most of the power NL
+        layer = int(rng.integers(0, nl))
+        antenna = int(rng.integers(0, 16))
+        s_re[:, layer] = 0
+        s_im[:, layer] = 0
+        s_re[antenna, layer] = int(rng.choice([-1, 1])) * int(rng.integers(150, 400))
+    elif kind == "pivot":
+        s_re[:, 1] = s_re[:, 0]
+        s_im[:, 1] = s_im[:, 0]
+        lam = 0.0
+    mantissa, exponent = stimulus.encode_n0(lam)
+    return precoder.pack_record(s_re, s_im, mantissa, exponent)
+
+
+def prec_effect(kind, result):
+    if kind == "zero_column":
+        return result["znorm"] and not result["ldl_flag"]
+    if kind == "saturate":
+        return result["wsat"] > 0 and not result["flag"]
+    if kind == "pivot":
+        return result["ldl_flag"]
+    if kind == "read_err":
+        return result["flag"] and not result["znorm"]
+    return not result["flag"]
+
+
+def write_prec_task(rng, files, task, kind, pset_index):
+    nl = task["nl"]
+    for _ in range(PREC_TRIES):
+        chan = prec_record(rng, kind, nl)
+        result = precoder.precoder_task(nl, chan, task["norm"], kind == "read_err")
+        if prec_effect(kind, result):
+            break
+    else:
+        sys.exit("dmp prec: no %s PRB at NL = %d shows its effect in %d draws" % (kind, nl, PREC_TRIES))
+    solve_in = {"pset": pset_index, "flag": int(result["ldl_flag"]), "bexp": result["bexp"], "rsc": result["rsc"],
+                "sinrm": [0] * 8, "sinre": result["exp"], "db": [0] * 8}
+    solve_out = dict(solve_in, flag=int(result["flag"]), znorm=int(result["znorm"]), wsat=result["wsat"],
+                     db=[int(value) for value in result["col_db"]])
+    files["dmp_in.txt"].transaction(
+        hexfield(pack_solve_token(task, solve_in), SOLVE_BITS),
+        *[fields((pack_vector(result["z_re"][m], result["z_im"][m]), 256), (0, 8)) for m in range(16)])
+    files["dmp_out.txt"].transaction(
+        fields((pack_solve_token(task, solve_out), SOLVE_BITS), (solve_out["wsat"], 16)),
+        *[hexfield(pack_vector(result["w_re"][m], result["w_im"][m]), 32 * nl) for m in range(16)])
+    return result
+
+
+def gen_dmp_prec(args, rng):
+    """Precoder PRBs between first-pass and feedback tasks, with runs of
+    PRBs back to back."""
+    source = TaskSource(rng, feedback_share=0.5)
+    files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
+    kinds = [PREC_KINDS[i] for i in rng.permutation(len(PREC_KINDS))]
+    others = max(args.count - len(kinds), 8)
+    order = ["prec"] * len(kinds) + ["detector"] * others
+    order = [order[i] for i in rng.permutation(len(order))]
+    seq = 0
+    llr_base = int(rng.integers(0, 1 << 24)) * 64
+    for index, which in enumerate(order):
+        if which == "detector":
+            write_dmp_task(args, rng, files, source.next(feedback=bool(index % 2)), index)
+            continue
+        kind, nl, norm = kinds.pop()
+        task = {"ctx": 1, "pass": 0, "first": int(seq == 0), "last": 0, "err": int(kind == "read_err"),
+                "occ": 0, "prb": int(rng.integers(0, 273)), "nl": nl, "nsym": 0, "nre": PREC_RE, "qm": 0,
+                "bpr": 0, "seq": seq, "mfa": 0, "llra": llr_base + 64 * nl * seq, "sta": 32 * seq,
+                "prec": 1, "norm": norm}
+        write_prec_task(rng, files, task, kind, index % 3)
+        seq += 1
     for handle in files.values():
         handle.write()
 
@@ -1480,7 +1591,10 @@ def main():
         prec_cases.register(top_cases.CASES)
         top_cases.generate(args, rng)
         return
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         if args.unit not in IRC_UNITS[args.case]:
             parser.error("case %s is made for %s only" % (args.case, " and ".join(IRC_UNITS[args.case])))
     elif args.case not in UNIT_CASES:

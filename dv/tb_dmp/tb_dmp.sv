@@ -72,6 +72,7 @@ module tb_dmp;
   string                        dump_path = "";
   int                           ntask = 0;
   logic         [`THM_SK_W-1:0] tok_mem                          [MAXT];
+  logic         [`THM_SK_W-1:0] exp_tok_mem                      [MAXT];
   int                           nre_mem                          [MAXT];
   int                           bpr_mem                          [MAXT];
   int                           x_base                           [MAXT];
@@ -126,7 +127,9 @@ module tb_dmp;
       expect_fields(code, 1, "a Solve token");
       tok_mem[t] = tok;
       nre = int'(tok[`THM_TK_NRE]);
-      bpr = qm_bytes(tok[`THM_TK_QM], int'(tok[`THM_TK_NL]));
+      // A precoder task has 4 NL weight bytes per antenna
+      if (tok[`THM_TK_PREC]) bpr = 4 * int'(tok[`THM_TK_NL]);
+      else bpr = qm_bytes(tok[`THM_TK_QM], int'(tok[`THM_TK_NL]));
       nre_mem[t] = nre;
       bpr_mem[t] = bpr;
       x_base[t] = x_mem.size();
@@ -163,7 +166,10 @@ module tb_dmp;
       end
       code = $fscanf(fout, "%h %h", tok, sat);
       expect_fields(code, 2, "an output token and saturation count");
-      if (tok != tok_mem[t]) $fatal(1, "token %0d differs between input and expected files", t);
+      if (tok != tok_mem[t] && !tok_mem[t][`THM_TK_PREC]) begin
+        $fatal(1, "token %0d differs between input and expected files", t);
+      end
+      exp_tok_mem[t] = tok;
       exp_sat[t]  = int'(sat);
       exp_base[t] = exp_bytes.size();
       for (int r = 0; r < nre; r++) begin
@@ -244,7 +250,7 @@ module tb_dmp;
           $error("task %0d: second token before the LLRs", out_task);
           failed++;
         end
-        if (out_task >= ntask || m_tok_data !== tok_mem[out_task]) begin
+        if (out_task >= ntask || m_tok_data !== exp_tok_mem[out_task]) begin
           $error("task %0d: token mismatch", out_task);
           failed++;
         end
@@ -257,6 +263,12 @@ module tb_dmp;
         end
         if (m_llr_cnt == 0 || m_llr_cnt > 32) begin
           $error("task %0d: LLR count %0d", out_task, m_llr_cnt);
+          failed++;
+        end
+        if (out_task < ntask && tok_mem[out_task][`THM_TK_PREC] &&
+            int'(m_llr_cnt) != bpr_mem[out_task]) begin
+          $error("task %0d: precoder beat of %0d bytes, expected one row of %0d", out_task, m_llr_cnt,
+                 bpr_mem[out_task]);
           failed++;
         end
         for (int b = 0; b < m_llr_cnt; b++) got_bytes.push_back(m_llr_data[8*b+:8]);
@@ -312,13 +324,24 @@ module tb_dmp;
     else perf_sum <= perf_sum + longint'(m_perf_mul);
   end
 
+  // A precoder PRB counts its squares, and unless it is flagged its dB,
+  // inverse square root and weight products. Its token's terms count none.
   function automatic longint perf_expected();
     longint total = 0;
     int nl;
     for (int t = 0; t < ntask; t++) begin
       nl = int'(tok_mem[t][`THM_TK_NL]);
-      total += 2 * nl;
-      if (!tok_mem[t][`THM_SK_FLAG]) total += 2 * nl * nre_mem[t];
+      if (tok_mem[t][`THM_TK_PREC]) begin
+        if (tok_mem[t][`THM_SK_FLAG] || tok_mem[t][`THM_TK_ERR]) continue;
+        total += 2 * nl * nre_mem[t];
+        if (exp_tok_mem[t][`THM_SK_ZNORM]) continue;
+        total += nl + 2 * nl * nre_mem[t];
+        if (tok_mem[t][`THM_TK_NORM]) total += 4;
+        else total += 3 * nl;
+      end else begin
+        total += 2 * nl;
+        if (!tok_mem[t][`THM_SK_FLAG]) total += 2 * nl * nre_mem[t];
+      end
     end
     return total;
   endfunction
