@@ -22,7 +22,7 @@ VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.f
               ldl.irc_mix \
               sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.weak_layer sub.irc \
               sub.irc_whiten_limits \
-              dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns dmp.prec \
+              dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns dmp.prec dmp.prec_rate \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
 IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits
@@ -65,8 +65,8 @@ MACRO_UNITS := ram dma segbuf sub
 MACRO_CASES := single_qpsk mixed_noncontig feedback_small
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
-              sign-dmp sign-dmp.saturated_priors rnd-dmp.prec $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl \
-              interval-ldl-irc sets3-ldl sets3-sub header
+              sign-dmp sign-dmp.saturated_priors rnd-dmp.prec rate-dmp $(foreach u,$(MACRO_UNITS),macros-$(u)) \
+              interval-ldl interval-ldl-irc sets3-ldl sets3-sub header
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
@@ -167,6 +167,12 @@ run-macros-%:
 run-sign-%:
 	$(call sim_run,dv/tb_dmp/files.f,tb_dmp,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/$* +DUMP=$(BUILD)/vec/$*/dump.txt)
 	$(PYTHON) dv/tb_dmp/sign_check.py --vec $(BUILD)/vec/$* --dump $(BUILD)/vec/$*/dump.txt
+
+# Precoder PRBs at NL = 8 with every input valid and every output ready, at
+# most 160 cycles a PRB (the LDL unit's interval, which bounds them)
+run-rate-dmp:
+	$(call sim_run,dv/tb_dmp/files.f,tb_dmp,$(SEED),+SEED=$(SEED) $(call VEC_ARG,dmp.prec_rate) +GAP=0 +STALL=0 \
+	  +RATE_MAX=160)
 
 # The demapper's precoder set from a random two-state start too
 run-rnd-dmp.prec:

@@ -326,9 +326,10 @@ def gen_mfg_irc(args, rng):
 # Corner cases shared by the unit generators
 # -----------------------------------------------------------------------------
 
-PREC_CASES = ("prec",)
+PREC_CASES = ("prec", "prec_rate")
 PREC_RE = 16
 PREC_TRIES = 50
+PREC_RATE_PRBS = 24
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
               "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20", "weak_layer")
 
@@ -1420,7 +1421,7 @@ def random_solve(rng, task, pset_index):
 
 
 def gen_dmp(args, rng):
-    if args.case == "prec":
+    if args.case in PREC_CASES:
         gen_dmp_prec(args, rng)
         return
     source = TaskSource(rng, feedback_share=0.5)
@@ -1536,8 +1537,13 @@ def gen_dmp_prec(args, rng):
     PRBs back to back."""
     source = TaskSource(rng, feedback_share=0.5)
     files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
-    kinds = [PREC_KINDS[i] for i in rng.permutation(len(PREC_KINDS))]
-    others = max(args.count - len(kinds), 8)
+    if args.case == "prec_rate":
+        # the rate run: PRBs at NL = 8 alone, half of them under each normalization
+        kinds = [("plain", 8, index % 2) for index in range(PREC_RATE_PRBS)]
+        others = 0
+    else:
+        kinds = [PREC_KINDS[i] for i in rng.permutation(len(PREC_KINDS))]
+        others = max(args.count - len(kinds), 8)
     order = ["prec"] * len(kinds) + ["detector"] * others
     order = [order[i] for i in rng.permutation(len(order))]
     seq = 0

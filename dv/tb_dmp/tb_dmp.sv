@@ -313,6 +313,7 @@ module tb_dmp;
   int cycle = 0;
   int start_cycle = 0;
   int reset_at = 0;
+  int rate_max = 0;
 
   always @(posedge clk) cycle++;
 
@@ -357,6 +358,8 @@ module tb_dmp;
     end
     if ($value$plusargs("DUMP=%s", dump_path)) begin
     end
+    if ($value$plusargs("RATE_MAX=%d", rate_max)) begin
+    end
     void'($urandom(seed));
     load_vectors();
     $display("tb_dmp: %0d tasks, %0d x beats, %0d prior beats, seed %0d", ntask, x_mem.size(),
@@ -385,6 +388,14 @@ module tb_dmp;
       end
     end
     $display("%s: full run took %0d cycles", "tb_dmp", cycle - start_cycle);
+    // Rate check: the whole run, fill included, within RATE_MAX cycles a task
+    if (rate_max != 0) begin
+      $display("tb_dmp: %0.1f cycles a task, limit %0d", real'(cycle - start_cycle) / ntask, rate_max);
+      if (cycle - start_cycle > rate_max * ntask) begin
+        $error("rate: %0d cycles for %0d tasks", cycle - start_cycle, ntask);
+        failed++;
+      end
+    end
     repeat (20) @(posedge clk);
     if (perf_sum != perf_expected()) begin
       $error("multiplier activity %0d, expected %0d", perf_sum, perf_expected());
