@@ -65,8 +65,8 @@ MACRO_UNITS := ram dma segbuf sub
 MACRO_CASES := single_qpsk mixed_noncontig feedback_small
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
-              sign-dmp sign-dmp.saturated_priors rnd-dmp.prec rate-dmp $(foreach u,$(MACRO_UNITS),macros-$(u)) \
-              interval-ldl interval-ldl-irc sets3-ldl sets3-sub header
+              sign-dmp sign-dmp.saturated_priors rnd-dmp.prec rate-dmp macros-dmp.prec \
+              $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl interval-ldl-irc sets3-ldl sets3-sub header
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
@@ -173,6 +173,10 @@ run-sign-%:
 run-rate-dmp:
 	$(call sim_run,dv/tb_dmp/files.f,tb_dmp,$(SEED),+SEED=$(SEED) $(call VEC_ARG,dmp.prec_rate) +GAP=0 +STALL=0 \
 	  +RATE_MAX=160)
+
+# The demapper's precoder set on the RAM macro models
+run-macros-dmp.prec:
+	$(call sim_run,dv/tb_dmp/files.f,tb_dmp,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED) $(call VEC_ARG,dmp.prec))
 
 # The demapper's precoder set from a random two-state start too
 run-rnd-dmp.prec:

@@ -1,4 +1,5 @@
 +incdir+rtl
+-f dv/macros/files.f
 rtl/thm_fifo.v
 rtl/thm_ram_1r1w.v
 rtl/thm_ldl_db_table.v
