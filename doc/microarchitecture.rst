@@ -153,15 +153,17 @@ such copies cost 7,740 registers of the whole design (``make synth-top``). A
 flop array gives unknown read data in those cycles too, in simulation only,
 so that a test sees a reader that counts on a held word. A consumer that
 needs the word longer must keep it in a register of its own pipeline or read
-again. Every consumer in the block takes the word into a FIFO in the cycle
-after the read, so no read data is held anywhere. A single-port flop array
+again. Every consumer in the block takes the word into a FIFO, or in the
+demapper into a register of its pipeline, in the cycle after the read, so no
+read data is held anywhere. A single-port flop array
 never reads an address at or past its depth.
 
 The instances are listed in the table below, with the macros that the
 wrapper picks for each. The block of release 1.0 held 56 macros, 2 in the
 segment buffer and 54 in the DMA (``make pnr``). IRC adds 18 by the same
 rule, six in the COV ring banks, four in the whitening set banks and eight
-in the LDL covariance banks, which ``make pnr`` has not measured yet.
+in the LDL covariance banks, and the demapper's precoder buffer adds two,
+which ``make pnr`` has not measured yet.
 
 .. table:: RAM instances
 
@@ -179,6 +181,7 @@ in the LDL covariance banks, which ``make pnr`` has not measured yet.
    STAT and CPL gather buffers   1r1w     2 x 576       none (flops)
    Whitening set banks (4)       1r1w     128 x 36      one 128x64 register file
    LDL covariance banks (8)      1r1w     128 x 58      one 128x64 register file
+   Demapper precoder buffer      1r1w     64 x 128      two 64x64 register files
    ============================  =======  ============  ===================================
 
 The LDL unit's covariance banks hold R, t and l of its two covariance

@@ -29,20 +29,30 @@ The Solve token is forwarded to ``thm_pack`` ahead of the task's LLRs, and
 the LLRs leave in output order, one group of up to four layer symbols of one
 RE per beat.
 
+On a precoder task the same eight multipliers normalize the precoder
+weights of one PRB in a buffer of two PRBs, and the demapper runs one PRB
+behind array B (section 7).
+
 The unit is built from the modules in the table below.
 
 .. table:: Modules of thm_dmp
 
-   ==================  ============================================================
-   Module              Function
-   ==================  ============================================================
-   ``thm_dmp``         task control, prior window, group control, packing, output
-                       queues and the held token
-   ``thm_dmp_term``    operands, products and rounding of the per-layer terms and
-                       of the scaled symbols, with the per-layer term registers
-   ``thm_dmp_slot``    max-log search for one layer symbol (four instances)
-   ``thm_map_unpack``  byte window over the prior stream
-   ==================  ============================================================
+   ========================  ============================================================
+   Module                    Function
+   ========================  ============================================================
+   ``thm_dmp``               task control, prior window, group control, packing, output
+                             queues and the held token
+   ``thm_dmp_term``          operands, products and rounding of the per-layer terms and
+                             of the scaled symbols, with the per-layer term registers
+   ``thm_dmp_slot``          max-log search for one layer symbol (four instances)
+   ``thm_map_unpack``        byte window over the prior stream
+   ``thm_dmp_norm``          precoder normalization: squares, inverse square roots,
+                             column powers and weights
+   ``thm_dmp_rows``          precoder buffer and the readout of its rows
+   ``thm_dmp_rsqrt_table``   seed table of the inverse square root (generated)
+   ``thm_dmp_root_table``    sqrt(NL) of the total normalization (generated)
+   ``thm_ldl_db_table``      the LDL unit's dB table, a second instance
+   ========================  ============================================================
 
 2 Ports
 =======
@@ -227,7 +237,8 @@ task's final beat, with the task's saturation count on ``m_llr_sat``.
 
 The Solve token of a task is offered on ``m_tok`` once the previous task's
 final LLR beat has been accepted, and the task's first LLR beat is offered
-only after its token has been accepted. ``thm_pack`` therefore sees a
+only after its token has been accepted. The token of a precoder task is
+also held until its PRB's results are in it (section 7.4). ``thm_pack`` therefore sees a
 strict alternation of one token and that task's beats.
 
 5 Throughput and latency
@@ -258,3 +269,152 @@ per-layer terms are formed. Products for layers at or above NL, idle cycles
 and the groups of flagged tasks count zero. The output is registered. The
 unit testbench checks the sum of ``m_perf_mul`` over its full run against
 this rule.
+
+On a precoder task every product of the normalization counts one, and the
+per-layer terms of its token count zero. A
+PRB with FLAG or ERR in its token forms no product. Any other PRB counts
+32 NL squares, and unless it is flagged by ZNORM also NL dB products, 3 NL
+(NORM = 0) or 4 (NORM = 1) products of the inverse square root and 32 NL
+weight products.
+
+7 Precoder normalization
+========================
+
+7.1 Structure
+-------------
+
+A precoder task (PREC set in the token) carries the 16 rows x_m of one PRB,
+one per antenna. ``thm_dmp_norm`` takes the task at its token and runs the
+steps of the arithmetic chapter, sections 11.5 to 11.9, on the demapper's
+eight multipliers, which form every product in the shape of section 11.10
+of that chapter. The steps of one PRB are listed in the table below. The
+slot datapath, the prior window and the per-layer terms are not used.
+
+.. table:: Steps of a precoder PRB
+
+   ========  ===============================================================
+   Step      Work
+   ========  ===============================================================
+   Arrive    takes the 16 x beats, writes each row into the buffer and
+             issues its squares, one group of four layers a cycle. Each
+             product lands three cycles after its issue and is subtracted
+             from the layer's sum P_k.
+   Check     sets ZNORM when a P_k of a layer below NL is below 2^12, and
+             finds F, the largest f_k
+   Walk      passes each P_k, and then the total P under NORM = 1, through
+             one normalizer a cycle: the leading one, M and the table seed
+             Y, and the dB mantissa, its table entry and exponent
+   Schedule  issues the dB products, then M Y, E Y, Y D and under NORM = 1
+             y C_NL, at fixed cycles (section 7.3), each for every layer at
+             once, and forms g_k and h_k
+   Weights   reads each half row back, scales it, saturates it and writes
+             it in place, counting WSAT
+   Done      writes FLAG, ZNORM, WSAT and DB into the held token, which
+             then leaves on ``m_tok``
+   ========  ===============================================================
+
+After the token has been accepted, ``thm_dmp_rows`` reads the PRB's 16
+rows out of the buffer into the output FIFO, one ``m_llr`` beat per
+antenna with ``m_llr_cnt`` = 4 NL. The 16th beat carries ``last`` and
+WSAT on ``m_llr_sat``. The next task's token can be taken as soon as this
+token has left, so the next PRB arrives while the rows of this one leave.
+
+7.2 Buffer
+----------
+
+The buffer holds two PRBs in a ``thm_ram_1r1w`` of 64 words of 128 bits,
+one half row (four layers) a word at the address {half, m, group}. It is
+built from two 64x64 register files when ``THM_RAM_MACROS`` is defined.
+The rules of the buffer are listed below, and the bound checkers assert
+each of them.
+
+* Arrival and weights write only the half of the PRB being normalized.
+  The upper group of a row at NL > 4 is written in the cycle after the
+  take, from the held x.
+* A half is handed to the readout when its token leaves and is not
+  written again until its 16th row has left.
+* The readout reads rows 0 to 15 in order, each once. A row takes an
+  output FIFO credit with its lower group, and its upper group is read in
+  the next cycle.
+* The weights read the buffer only while no rows are being read out.
+
+A PRB with FLAG or ERR in its token writes nothing into the buffer, and
+the rows of any flagged PRB leave as zeros without regard to the buffer.
+
+7.3 Timing
+----------
+
+A row is taken every cycle at NL <= 4 and every second cycle at NL > 4,
+while its squares are issued. The walk takes NL + 2 cycles (NL + 4 under
+NORM = 1). The schedule counts cycles from 0 at its start. The products
+issued and the cycle in which each lands are listed in the table below.
+
+.. table:: Schedule of the inverse square root and dB products
+
+   ===========  =====  ======  ===========================================
+   Product      Issue  Lands   Result
+   ===========  =====  ======  ===========================================
+   dB octave    0      3       DB_k
+   M Y          1      4       E
+   E Y          5      8       D
+   Y D          9      12      y, the gain under NORM = 0
+   y C_NL       13     16      g under NORM = 1
+   ===========  =====  ======  ===========================================
+
+The weights then take 16 reads at NL <= 4 and 32 at NL > 4, one a cycle,
+and the last lands 6 cycles after its read. The next token is taken two
+cycles after the token has left, without the wait for the per-layer terms
+of section 5, so at NL = 8 a PRB takes about 108 cycles when its inputs
+wait and its outputs are ready. ``make rate-dmp`` measures 107.5 cycles a PRB over 24 PRBs at
+NL = 8 and fails above 160, the LDL unit's interval at NL = 8, which
+bounds a run of precoder tasks.
+
+Groups of a later task are not issued while rows are read out, so they
+reach the output FIFO behind the last row.
+
+7.4 Flags
+---------
+
+FLAG of the outgoing token is set when the LDL unit set it, when ERR is
+set or when ZNORM is set. A PRB with FLAG or ERR in its token takes its
+16 rows without products and skips to Done. A PRB flagged by ZNORM skips
+from Check to Done. A flagged PRB leaves zero rows, zero DB and zero WSAT.
+
+7.5 Ports of thm_dmp_norm
+-------------------------
+
+The ports of ``thm_dmp_norm`` besides ``clk`` and ``rst_n`` are listed in
+the table below.
+
+.. table:: Ports of thm_dmp_norm
+
+   ================  =====  =====  ================================================
+   Signal            Dir    Width  Description
+   ================  =====  =====  ================================================
+   ``start``         in     1      a precoder token is taken
+   ``start_nl``      in     4      NL of the token
+   ``start_norm``    in     1      NORM of the token
+   ``start_dead``    in     1      FLAG or ERR of the token
+   ``start_exp``     in     64     SINRE of the token, f_k at 8k
+   ``s_x_*``         in     256    the task's x beats (``valid``, ``ready``)
+   ``x_last``        out    1      the 16th x is taken
+   ``mul_issue``     out    1      a product is issued in this cycle
+   ``mul_opa``       out    144    unsigned operand per multiplier, 18 bits
+   ``mul_opb``       out    128    signed operand per multiplier, 16 bits
+   ``mul_shift``     out    48     rounding shift of a weight product, 6 bits
+   ``mul_lanes``     out    8      multipliers that count in ``m_perf_mul``
+   ``mul_exact``     in     288    exact products, three cycles after issue
+   ``mul_round``     in     224    rounded products, four cycles after issue
+   ``done``          out    1      the results are formed (one cycle)
+   ``res_flag``      out    1      FLAG of the PRB
+   ``res_znorm``     out    1      ZNORM
+   ``res_wsat``      out    16     WSAT
+   ``res_db``        out    128    column powers, DB_k at 16k, s7.8
+   ``tok_leave``     in     1      the held precoder token is accepted
+   ``credit_ok``     in     1      the output FIFO has room for a row
+   ``row_issue``     out    1      a row takes its credit
+   ``row_busy``      out    1      rows are being read out
+   ``m_*``           out           a row: ``valid``, ``data`` (256), ``cnt``
+                                   (6), ``last`` and ``sat`` (16)
+   ================  =====  =====  ================================================
+

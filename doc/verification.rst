@@ -204,6 +204,17 @@ compares them with these lines, so the split into beats is free.
 
 The header of both files is the task count.
 
+The input block of a precoder task (PREC set in ``stok``) has 16 lines of
+``x pri``, one per antenna, with ``x`` the row of array B's x and ``pri`` a
+zero field of two digits. Its ``stok`` carries the LDL unit's
+FLAG, BEXP, RSC and the exponents f_k in SINRE, and zero DB, ZNORM and WSAT.
+The expected block starts with ``stok sat``, where ``stok`` holds the
+FLAG, ZNORM, WSAT and DB that the demapper writes (arithmetic chapter,
+section 11) and ``sat`` is WSAT. Sixteen lines of weights follow, each
+4 NL bytes of row m in the layout of ``vec``. The testbench compares the
+token whole, takes 4 NL bytes from each ``m_llr`` beat of a precoder task
+and fails a beat of any other count.
+
 2.6 Mapper (map)
 ----------------
 
@@ -521,6 +532,11 @@ named.
    dmp     single_layer            NL = 1
    dmp     saturated_priors        every prior at 127 in magnitude
    dmp     identical_columns       flagged segments, zero LLRs
+   dmp     prec                    26 precoder PRBs between first-pass and feedback tasks, with
+                                   runs back to back: every NL from 1 to 8 under both
+                                   normalizations, 20 dB layer spread, zero-norm columns,
+                                   saturating weights, PRBs flagged by a pivot and by ERR
+   dmp     prec_rate               24 precoder PRBs at NL = 8, alternating normalizations
    map     random                  first-pass tokens passing, floors of 1 LSB to 1/4, all
                                    modulations
    map     saturated_priors        every prior at 127 in magnitude, variance at the floor
@@ -609,6 +625,10 @@ also a make target of its own, ``run-<test>``.
    ``sign-dmp.saturated_priors``       ``saturated_priors`` sets against a floating-point max-log
                                        demapper on py3gpp's constellations
                                        (``dv/tb_dmp/sign_check.py``)
+   ``rnd-dmp.prec``,                   the demapper's ``prec`` set from a random start of
+   ``macros-dmp.prec``                 ``thm_dmp`` and on the RAM macro models
+   ``rate-dmp``                        the ``prec_rate`` set without gaps or stalls, failing
+                                       above 160 cycles a PRB, fill included
    ``interval-ldl``                    the ``full_layers`` set, failing when the mean initiation
                                        interval over the set's last tasks exceeds 160 cycles
    ``macros-<unit>``                   runs on the RAM macro models (section 3.7)
@@ -712,6 +732,7 @@ printed and not checked, because its chapter gives no limit for them.
    Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
    Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
    Array B  24 IRC first-pass tasks of 72 REs, a Whiten and a Solve each    288 cycles a task (array A's Filter)
+   Demap    24 precoder PRBs at NL = 8, both normalizations (``rate-dmp``)  160 cycles a PRB (the LDL interval)
    =======  ==============================================================  ====================================
 
 3.2 Top-level tests
