@@ -532,10 +532,13 @@ named.
    dmp     single_layer            NL = 1
    dmp     saturated_priors        every prior at 127 in magnitude
    dmp     identical_columns       flagged segments, zero LLRs
-   dmp     prec                    26 precoder PRBs between first-pass and feedback tasks, with
+   dmp     prec                    30 precoder PRBs between first-pass and feedback tasks, with
                                    runs back to back: every NL from 1 to 8 under both
                                    normalizations, 20 dB layer spread, zero-norm columns,
-                                   saturating weights, PRBs flagged by a pivot and by ERR
+                                   saturating weights, PRBs flagged by a pivot and by ERR, and
+                                   four PRBs whose x and f_k are drawn directly: x over the
+                                   whole 16-bit range, and a column power of 2^(n+1) - 1 whose
+                                   dB mantissa carries
    dmp     prec_rate               24 precoder PRBs at NL = 8, alternating normalizations
    map     random                  first-pass tokens passing, floors of 1 LSB to 1/4, all
                                    modulations

@@ -1471,7 +1471,11 @@ def write_dmp_task(args, rng, files, task, index):
 PREC_KINDS = ([("plain", nl, norm) for norm in (0, 1) for nl in range(1, 9)] +
               [("spread", 8, 1), ("spread", 3, 1), ("zero_column", 8, 0), ("zero_column", 5, 1),
                ("saturate", 8, 1), ("saturate", 6, 1), ("pivot", 4, 0), ("pivot", 7, 1),
-               ("read_err", 8, 0), ("read_err", 2, 1)])
+               ("read_err", 8, 0), ("read_err", 2, 1), ("db_carry", 6, 0), ("db_carry", 3, 1),
+               ("full_range", 8, 1), ("full_range", 5, 0)])
+# Kinds whose x the demapper takes directly, with the exponents f_k drawn
+# within the spread of 6 that the layer exponents allow
+PREC_DIRECT = ("db_carry", "full_range")
 
 
 def prec_record(rng, kind, nl):
@@ -1510,15 +1514,64 @@ def prec_effect(kind, result):
     return not result["flag"]
 
 
+def sum_of_squares(value):
+    """Up to 32 integers below 2^15 whose squares sum to value."""
+    parts = []
+    while value > 0:
+        root = int(np.sqrt(value))
+        while root * root > value:
+            root -= 1
+        parts.append(min(root, (1 << 15) - 1))
+        value -= parts[-1] ** 2
+    if len(parts) > 32:
+        sys.exit("dmp prec: %d squares do not fit one column" % len(parts))
+    return parts + [0] * (32 - len(parts))
+
+
+def direct_prec(rng, kind, nl, norm):
+    """x and f_k given to the demapper directly, and the model's outputs.
+    A db_carry column has P_k = 2^(n+1) - 1, whose dB mantissa rounds up to
+    2^16 and carries into the exponent."""
+    if kind == "full_range":
+        z_re = rng.integers(-(1 << 15), 1 << 15, size=(16, nl))
+        z_im = rng.integers(-(1 << 15), 1 << 15, size=(16, nl))
+        z_re[0, 0] = -(1 << 15)
+    else:
+        z_re = rng.integers(-3000, 3000, size=(16, nl))
+        z_im = rng.integers(-3000, 3000, size=(16, nl))
+        layer = int(rng.integers(0, nl))
+        parts = np.array(sum_of_squares((1 << int(rng.integers(20, 29))) - 1))
+        z_re[:, layer] = parts[:16]
+        z_im[:, layer] = parts[16:]
+    base = int(rng.integers(-7, 57))
+    exponents = [base + int(rng.integers(0, 7)) for _ in range(nl)] + [0] * (8 - nl)
+    stage = precoder.normalize(z_re, z_im, np.array(exponents[:nl]), nl, norm, False)
+    col_db = np.zeros(8, dtype=np.int64)
+    col_db[:nl] = stage["col_db"]
+    return {"z_re": z_re, "z_im": z_im, "exp": exponents, "w_re": stage["w_re"], "w_im": stage["w_im"],
+            "wsat": int(stage["wsat"]), "znorm": bool(stage["znorm"]), "flag": bool(stage["znorm"]),
+            "ldl_flag": False, "col_db": col_db, "bexp": int(rng.integers(0, 47)),
+            "rsc": int(rng.integers(-4, 14)), "power": stage["power"]}
+
+
+def drawn_prec(rng, kind, nl, norm):
+    """A channel record of the kind through the whole model, drawn again
+    until the kind shows its effect."""
+    for _ in range(PREC_TRIES):
+        result = precoder.precoder_task(nl, prec_record(rng, kind, nl), norm, kind == "read_err")
+        if prec_effect(kind, result):
+            return result
+    sys.exit("dmp prec: no %s PRB at NL = %d shows its effect in %d draws" % (kind, nl, PREC_TRIES))
+
+
 def write_prec_task(rng, files, task, kind, pset_index):
     nl = task["nl"]
-    for _ in range(PREC_TRIES):
-        chan = prec_record(rng, kind, nl)
-        result = precoder.precoder_task(nl, chan, task["norm"], kind == "read_err")
-        if prec_effect(kind, result):
-            break
+    if kind in PREC_DIRECT:
+        result = direct_prec(rng, kind, nl, task["norm"])
+        if kind == "db_carry" and not np.any(np.isin(result["power"], [(2 << n) - 1 for n in range(20, 29)])):
+            sys.exit("dmp prec: no column of the db_carry PRB carries")
     else:
-        sys.exit("dmp prec: no %s PRB at NL = %d shows its effect in %d draws" % (kind, nl, PREC_TRIES))
+        result = drawn_prec(rng, kind, nl, task["norm"])
     solve_in = {"pset": pset_index, "flag": int(result["ldl_flag"]), "bexp": result["bexp"], "rsc": result["rsc"],
                 "sinrm": [0] * 8, "sinre": result["exp"], "db": [0] * 8}
     solve_out = dict(solve_in, flag=int(result["flag"]), znorm=int(result["znorm"]), wsat=result["wsat"],
