@@ -2313,6 +2313,34 @@ check that the set register drives nothing in the module but the port. The
 partition of the set closes by induction at depth 1. A copy that loads the
 set of the other context made the proof fail.
 
+3.15 Mutant rows of the precoder normalization
+----------------------------------------------
+
+The rows M78 to M82 were drawn on the demapper's lines new since the task
+token gained its precoder fields (``ca4cbf2``), with the rule of section
+3.14. ``scripts/mutants.py count --since ca4cbf2`` gives 684 new lines of
+logic and a share of five rows, three of them control. Each row names
+``sim-dmp.prec`` and ``sim-dmp``. The outcomes of
+``scripts/mutants.py run --jobs 2`` are listed in the table below.
+
+.. table:: Mutant rows of the precoder normalization
+
+   ====  ================  =======================================  ===========================
+   Row   File              Fault                                    Outcome
+   ====  ================  =======================================  ===========================
+   M78   thm_dmp_term.v    precoder count of the multipliers + 16   killed, sim-dmp.prec
+   M79   thm_dmp_rows.v    rows never marked busy at hand-over      killed, sim-dmp.prec
+   M80   thm_dmp_norm.v    zero-norm PRB sent on to the walk        killed, sim-dmp.prec
+   M81   thm_dmp_rows.v    rows of a flagged PRB all ones           killed, sim-dmp.prec
+   M82   thm_dmp_norm.v    landing loop with a ninth pass           proved, M82.eqy
+   ====  ================  =======================================  ===========================
+
+M82 adds a ninth pass to the loop that lands the products of the
+schedule. Every write of that pass falls past the end of a per-layer array
+and is dropped. ``M82.eqy`` reads the normalization with its tables on both
+sides and boxes the unchanged buffer, and it closes by SAT at depth 2 in
+47 s with two jobs.
+
 4 Accuracy
 ==========
 
