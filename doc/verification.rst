@@ -2339,7 +2339,8 @@ M82 adds a ninth pass to the loop that lands the products of the
 schedule. Every write of that pass falls past the end of a per-layer array
 and is dropped. ``M82.eqy`` reads the normalization with its tables on both
 sides and boxes the unchanged buffer, and it closes by SAT at depth 2 in
-47 s with two jobs.
+47 s with two jobs. A copy whose loop stops after seven passes made the
+proof fail. That copy was not committed.
 
 4 Accuracy
 ==========
