@@ -6,6 +6,10 @@
 module thm_dmp_norm_chk (
     input logic                      clk,
     input logic                      rst_n,
+    input logic                      start,
+    input logic [      `THM_NLW-1:0] start_nl,
+    input logic                      start_dead,
+    input logic [`THM_NL*`THM_SINREW-1:0] start_exp,
     input logic [               2:0] state,
     input logic                      half,
     input logic                      done,
@@ -46,6 +50,28 @@ module thm_dmp_norm_chk (
   assert property (@(posedge clk) disable iff (in_reset) s_x_ready |-> (state == ST_ARRIVE));
 
   // --------------------------------------------------------------------------
+  // Layer exponents of a PRB that is normalized
+  // --------------------------------------------------------------------------
+  // f_k differs between layers only by the layer exponents, so the walk
+  // keeps three bits of F - f_k
+  function automatic int exp_spread(input logic [`THM_NL*`THM_SINREW-1:0] exps,
+                                    input logic [`THM_NLW-1:0] nl);
+    int top = -128;
+    int low = 127;
+    for (int k = 0; k < `THM_NL; k++) begin
+      if (k < int'(nl)) begin
+        if (int'($signed(exps[`THM_SINREW*k+:`THM_SINREW])) > top) top = int'($signed(exps[`THM_SINREW*k+:`THM_SINREW]));
+        if (int'($signed(exps[`THM_SINREW*k+:`THM_SINREW])) < low) low = int'($signed(exps[`THM_SINREW*k+:`THM_SINREW]));
+      end
+    end
+    return top - low;
+  endfunction
+
+  a_exp_spread :
+  assert property (@(posedge clk) disable iff (in_reset)
+    start && !start_dead |-> (start_nl >= 4'd1) && (start_nl <= 4'd8) && (exp_spread(start_exp, start_nl) <= 6));
+
+  // --------------------------------------------------------------------------
   // Weight products
   // --------------------------------------------------------------------------
   // Stage 4 of the multipliers rounds by shifts of 1 to 40
@@ -62,6 +88,10 @@ endmodule
 bind thm_dmp_norm thm_dmp_norm_chk u_thm_dmp_norm_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .start       (start),
+    .start_nl    (start_nl),
+    .start_dead  (start_dead),
+    .start_exp   (start_exp),
     .state       (state_reg),
     .half        (half_reg),
     .done        (done_reg),
