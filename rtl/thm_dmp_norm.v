@@ -473,14 +473,14 @@ module thm_dmp_norm (
   end
 
   // Saturation of the landing group
-  reg     [  127:0] wt_word;
-  reg     [    3:0] wt_sat_count;
-  reg     [    1:0] wt_sat;
-  reg     [RNW-1:0] wt_value;
-  integer           kw;
+  reg     [HALFW-1:0] wt_word;
+  reg     [      3:0] wt_sat_count;
+  reg     [      1:0] wt_sat;
+  reg     [  RNW-1:0] wt_value;
+  integer             kw;
 
   always @(*) begin
-    wt_word      = 128'd0;
+    wt_word      = {HALFW{1'b0}};
     wt_sat_count = 4'd0;
     for (kw = 0; kw < 8; kw = kw + 1) begin
       wt_value = mul_round[RNW*kw+:RNW];

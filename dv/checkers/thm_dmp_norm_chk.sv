@@ -29,6 +29,7 @@ module thm_dmp_norm_chk (
 
   always @(posedge clk) rst_n_q <= rst_n;
 
+  localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_ARRIVE = 3'd1;
   localparam logic [2:0] ST_WEIGHT = 3'd5;
   localparam logic [2:0] ST_DONE = 3'd6;
@@ -46,6 +47,8 @@ module thm_dmp_norm_chk (
   assert property (@(posedge clk) disable iff (in_reset) tok_leave |-> (state == ST_DONE) && !row_busy);
   a_done_once :
   assert property (@(posedge clk) disable iff (in_reset) done |=> !done);
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (in_reset) start |-> (state == ST_IDLE));
   a_x_arrive :
   assert property (@(posedge clk) disable iff (in_reset) s_x_ready |-> (state == ST_ARRIVE));
 
