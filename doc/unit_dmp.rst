@@ -364,10 +364,12 @@ issued and the cycle in which each lands are listed in the table below.
 The weights then take 16 reads at NL <= 4 and 32 at NL > 4, one a cycle,
 and the last lands 6 cycles after its read. The next token is taken two
 cycles after the token has left, without the wait for the per-layer terms
-of section 5, so at NL = 8 a PRB takes about 108 cycles when its inputs
-wait and its outputs are ready. ``make rate-dmp`` measures 107.5 cycles a PRB over 24 PRBs at
-NL = 8 and fails above 160, the LDL unit's interval at NL = 8, which
-bounds a run of precoder tasks.
+of section 5. The rows leave one a cycle at NL <= 4 and one every second
+cycle at NL > 4, while the next PRB arrives. At NL = 8 a PRB thus takes
+about 108 cycles when its inputs wait and its outputs are ready.
+``make rate-dmp`` measures 107.5 cycles a PRB over 24 PRBs at NL = 8 and
+fails above 160, the LDL unit's interval at NL = 8, which bounds a run of
+precoder tasks.
 
 Groups of a later task are not issued while rows are read out, so they
 reach the output FIFO behind the last row.
