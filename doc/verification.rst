@@ -1309,6 +1309,7 @@ The runs on the macro models are listed in the table below.
    ``macros-dma``                  receive rings and gather buffers under the DMA unit test
    ``macros-segbuf``               segment buffer banks under its unit test
    ``macros-sub``                  whitening set banks under array B's unit test
+   ``macros-dmp.prec``             precoder buffer under the demapper's unit test
    ``macros-top-single_qpsk``      top-level case ``single_qpsk``
    ``macros-top-mixed_noncontig``  top-level case ``mixed_noncontig``
    ``macros-top-feedback_small``   top-level case ``feedback_small``
@@ -1358,6 +1359,9 @@ all and 38 s for thm_pset.
                      submodules, four sets
    thm_slot          thm_mfg with its submodules  prove, smtbmc yices   4      62 s
                                                   and cover to 12
+   thm_dmp_rows      thm_dmp_rows                 prove, smtbmc         4      1 s
+                                                  bitwuzla, and
+                                                  cover to 40
    ================  ===========================  ====================  =====  ========
 
 What each proof shows is listed in the table below, with the checker that
@@ -1424,6 +1428,12 @@ asserts the same properties in simulation.
                      ``m_wslot`` follows each IRC first-pass claim by one
                      cycle, and the pulses less the tasks whose X~ has
                      arrived equal the IRC slots that wait for X~
+   thm_dmp_rows      each hand-over of a precoder PRB gives exactly 16 beats,   thm_dmp_rows_chk
+                     the last one marked, each beat the row of its position
+                     with both groups from their own words, zero for a
+                     flagged PRB, a row read only with an output credit, and
+                     NL and WSAT of the PRB on every beat. Covers reach the
+                     last beat at NL <= 4 and at NL > 4
    ================  =========================================================  ======================
 
 Each proof replaces or frees what lies outside its logic, as listed in the
@@ -1473,7 +1483,17 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      H and a slot pulse for a task that Whiten has not yet answered, as Whiten
                      starts no earlier. The loader, slots, task ring, Whiten output and issue
                      run as built
+   thm_dmp_rows      the buffer is a one-word abstract RAM at a free address. The normalization's
+                     writes and reads are free, except that it never writes the half being read
+                     out, reads only while no rows are read and hands over a PRB only after the
+                     last beat of the one before, as ``thm_dmp_norm_chk`` asserts in simulation
    ================  ==============================================================================
+
+Four faults planted in a copy of ``thm_dmp_rows`` made its proof fail: rows
+stepped by two, the two groups of a beat swapped, an upper group read at
+every width, and ``last`` on row 14. The first and the third fail from
+reset, and the others in the induction step at depth 4. The copies were
+not committed.
 
 At most 32 reads are outstanding because an ID is never reissued while
 outstanding and IDs are 5 bits wide. That the ID count register equals the
