@@ -1568,7 +1568,7 @@ def write_prec_task(rng, files, task, kind, pset_index):
     nl = task["nl"]
     if kind in PREC_DIRECT:
         result = direct_prec(rng, kind, nl, task["norm"])
-        if kind == "db_carry" and not np.any(np.isin(result["power"], [(2 << n) - 1 for n in range(20, 29)])):
+        if kind == "db_carry" and not np.any(np.isin(result["power"], [(1 << k) - 1 for k in range(20, 29)])):
             sys.exit("dmp prec: no column of the db_carry PRB carries")
     else:
         result = drawn_prec(rng, kind, nl, task["norm"])
