@@ -204,6 +204,17 @@ compares them with these lines, so the split into beats is free.
 
 The header of both files is the task count.
 
+The input block of a precoder task (PREC set in ``stok``) has 16 lines of
+``x pri``, one per antenna, with ``x`` the row of array B's x and ``pri`` a
+zero field of two digits. Its ``stok`` carries the LDL unit's
+FLAG, BEXP, RSC and the exponents f_k in SINRE, and zero DB, ZNORM and WSAT.
+The expected block starts with ``stok sat``, where ``stok`` holds the
+FLAG, ZNORM, WSAT and DB that the demapper writes (arithmetic chapter,
+section 11) and ``sat`` is WSAT. Sixteen lines of weights follow, each
+4 NL bytes of row m in the layout of ``vec``. The testbench compares the
+token whole, takes 4 NL bytes from each ``m_llr`` beat of a precoder task
+and fails a beat of any other count.
+
 2.6 Mapper (map)
 ----------------
 
@@ -597,6 +608,14 @@ named.
    dmp     single_layer            NL = 1
    dmp     saturated_priors        every prior at 127 in magnitude
    dmp     identical_columns       flagged segments, zero LLRs
+   dmp     prec                    30 precoder PRBs between first-pass and feedback tasks, with
+                                   runs back to back: every NL from 1 to 8 under both
+                                   normalizations, 20 dB layer spread, zero-norm columns,
+                                   saturating weights, PRBs flagged by a pivot and by ERR, and
+                                   four PRBs whose x and f_k are drawn directly: x over the
+                                   whole 16-bit range, and a column power of 2^(n+1) - 1 whose
+                                   dB mantissa carries
+   dmp     prec_rate               24 precoder PRBs at NL = 8, alternating normalizations
    map     random                  first-pass tokens passing, floors of 1 LSB to 1/4, all
                                    modulations
    map     saturated_priors        every prior at 127 in magnitude, variance at the floor
@@ -714,6 +733,10 @@ also a make target of its own, ``run-<test>``.
    ``sign-dmp.saturated_priors``       ``saturated_priors`` sets against a floating-point max-log
                                        demapper on py3gpp's constellations
                                        (``dv/tb_dmp/sign_check.py``)
+   ``rnd-dmp.prec``,                   the demapper's ``prec`` set from a random start of
+   ``macros-dmp.prec``                 ``thm_dmp`` and on the RAM macro models
+   ``rate-dmp``                        the ``prec_rate`` set without gaps or stalls, failing
+                                       above 160 cycles a PRB, fill included
    ``interval-ldl``                    the ``full_layers`` set, failing when the mean initiation
                                        interval over the set's last tasks exceeds 160 cycles
    ``macros-<unit>``                   runs on the RAM macro models (section 3.7)
@@ -820,6 +843,7 @@ printed and not checked, because its chapter gives no limit for them.
    Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
    Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
    Array B  24 IRC first-pass tasks of 72 REs, a Whiten and a Solve each    288 cycles a task (array A's Filter)
+   Demap    24 precoder PRBs at NL = 8, both normalizations (``rate-dmp``)  160 cycles a PRB (the LDL interval)
    =======  ==============================================================  ====================================
 
 3.2 Top-level tests
@@ -1408,6 +1432,7 @@ The runs on the macro models are listed in the table below.
    ``macros-dma``                  receive rings and gather buffers under the DMA unit test
    ``macros-segbuf``               segment buffer banks under its unit test
    ``macros-sub``                  whitening set banks under array B's unit test
+   ``macros-dmp.prec``             precoder buffer under the demapper's unit test
    ``macros-top-single_qpsk``      top-level case ``single_qpsk``
    ``macros-top-mixed_noncontig``  top-level case ``mixed_noncontig``
    ``macros-top-feedback_small``   top-level case ``feedback_small``
@@ -1460,6 +1485,9 @@ on the shared machine.
                      submodules, four sets
    thm_slot          thm_mfg with its submodules  prove, smtbmc yices   9      17 s
                                                   and cover to 12
+   thm_dmp_rows      thm_dmp_rows                 prove, smtbmc         4      1 s
+                                                  bitwuzla, and
+                                                  cover to 40
    ================  ===========================  ====================  =====  ========
 
 What each proof shows is listed in the table below, with the checker that
@@ -1531,6 +1559,12 @@ asserts the same properties in simulation.
                      ``m_wslot`` follows each IRC first-pass claim by one
                      cycle, and the pulses less the tasks whose X~ has
                      arrived equal the IRC slots that wait for X~
+   thm_dmp_rows      each hand-over of a precoder PRB gives exactly 16 beats,   thm_dmp_rows_chk
+                     the last one marked, each beat the row of its position
+                     with both groups from their own words, zero for a
+                     flagged PRB, a row read only with an output credit, and
+                     NL and WSAT of the PRB on every beat. Covers reach the
+                     last beat at NL <= 4 and at NL > 4
    ================  =========================================================  ======================
 
 Each proof replaces or frees what lies outside its logic, as listed in the
@@ -1583,7 +1617,17 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      H and a slot pulse for a task that Whiten has not yet answered, as Whiten
                      starts no earlier. The loader, slots, task ring, Whiten output and issue
                      run as built
+   thm_dmp_rows      the buffer is a one-word abstract RAM at a free address. The normalization's
+                     writes and reads are free, except that it never writes the half being read
+                     out, reads only while no rows are read and hands over a PRB only after the
+                     last beat of the one before, as ``thm_dmp_norm_chk`` asserts in simulation
    ================  ==============================================================================
+
+Four faults planted in a copy of ``thm_dmp_rows`` made its proof fail: rows
+stepped by two, the two groups of a beat swapped, an upper group read at
+every width, and ``last`` on row 14. The first and the third fail from
+reset, and the others in the induction step at depth 4. The copies were
+not committed.
 
 At most 32 reads are outstanding because an ID is never reissued while
 outstanding and IDs are 5 bits wide. That the ID count register equals the
@@ -2478,6 +2522,35 @@ so that a high enable is tied to a cycle out of reset. The scripts also
 check that the set register drives nothing in the module but the port. The
 partition of the set closes by induction at depth 1. A copy that loads the
 set of the other context made the proof fail.
+
+3.15 Mutant rows of the precoder normalization
+----------------------------------------------
+
+The rows M78 to M82 were drawn on the demapper's lines new since the task
+token gained its precoder fields (``ca4cbf2``), with the rule of section
+3.14. ``scripts/mutants.py count --since ca4cbf2`` gives 684 new lines of
+logic and a share of five rows, three of them control. Each row names
+``sim-dmp.prec`` and ``sim-dmp``. The outcomes of
+``scripts/mutants.py run --jobs 2`` are listed in the table below.
+
+.. table:: Mutant rows of the precoder normalization
+
+   ====  ================  =======================================  ===========================
+   Row   File              Fault                                    Outcome
+   ====  ================  =======================================  ===========================
+   M78   thm_dmp_term.v    precoder count of the multipliers + 16   killed, sim-dmp.prec
+   M79   thm_dmp_rows.v    rows never marked busy at hand-over      killed, sim-dmp.prec
+   M80   thm_dmp_norm.v    zero-norm PRB sent on to the walk        killed, sim-dmp.prec
+   M81   thm_dmp_rows.v    rows of a flagged PRB all ones           killed, sim-dmp.prec
+   M82   thm_dmp_norm.v    landing loop with a ninth pass           proved, M82.eqy
+   ====  ================  =======================================  ===========================
+
+M82 adds a ninth pass to the loop that lands the products of the
+schedule. Every write of that pass falls past the end of a per-layer array
+and is dropped. ``M82.eqy`` reads the normalization with its tables on both
+sides and boxes the unchanged buffer, and it closes by SAT at depth 2 in
+47 s with two jobs. A copy whose loop stops after seven passes made the
+proof fail. That copy was not committed.
 
 4 Accuracy
 ==========

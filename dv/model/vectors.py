@@ -195,7 +195,10 @@ def mfg_task(task, chan, samples):
 
 
 def gen_mfg(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_mfg_irc(args, rng)
         return
     if args.case in PREC_CASES:
@@ -338,6 +341,10 @@ def gen_mfg_irc(args, rng):
 # Corner cases shared by the unit generators
 # -----------------------------------------------------------------------------
 
+PREC_CASES = ("prec", "prec_rate")
+PREC_RE = 16
+PREC_TRIES = 50
+PREC_RATE_PRBS = 24
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
               "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20", "weak_layer",
               "q_hold")
@@ -712,7 +719,10 @@ PARAMETER_SETS = 4
 
 
 def gen_ldl(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_ldl_irc(args, rng)
         return
     if args.case in PREC_CASES:
@@ -807,7 +817,10 @@ def random_priors(rng, index, qm_list_of_task, sigma):
 
 
 def gen_sub(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_sub_irc(args, rng)
         return
     source = TaskSource(rng, feedback_share=0.5)
@@ -1591,41 +1604,197 @@ def random_solve(rng, task, pset_index):
 
 
 def gen_dmp(args, rng):
+    if args.case in PREC_CASES:
+        gen_dmp_prec(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.5)
     files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
     for index in range(args.count):
-        task = case_task(args.case, source, index)
-        nl = task["nl"]
-        priors = None
-        if args.case == "random" and rng.random() < 0.2:
-            # extreme SINR terms and x over the whole s2.13 range
-            solve = random_solve(rng, task, index % 3)
-            x_re = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
-            x_im = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
-            if task["pass"] == 1:
-                priors = rng.integers(-128, 128, size=(task["nre"], task["bpr"]))
+        write_dmp_task(args, rng, files, case_task(args.case, source, index), index)
+    for handle in files.values():
+        handle.write()
+
+
+def write_dmp_task(args, rng, files, task, index):
+    nl = task["nl"]
+    priors = None
+    if args.case == "random" and rng.random() < 0.2:
+        # extreme SINR terms and x over the whole s2.13 range
+        solve = random_solve(rng, task, index % 3)
+        x_re = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
+        x_im = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
+        if task["pass"] == 1:
+            priors = rng.integers(-128, 128, size=(task["nre"], task["bpr"]))
+    else:
+        if task["pass"] == 1:
+            segment, priors, floor = feedback_chain(rng, task, args.case)
+            mu_re, mu_im, variance = thm_model.mapper_task(task, priors, priors, floor)
         else:
-            if task["pass"] == 1:
-                segment, priors, floor = feedback_chain(rng, task, args.case)
-                mu_re, mu_im, variance = thm_model.mapper_task(task, priors, priors, floor)
-            else:
-                segment = random_segment(rng, task, **case_segment(args.case, rng))
-                mu_re = mu_im = variance = None
-            front = thm_model.array_a_task(
-                nl, b"".join(beat.to_bytes(64, "little") for beat in channel_beats(segment, nl)),
-                [beat.to_bytes(64, "little") for beat in sample_beats(segment)])
-            solve, _, x_re, x_im = thm_model.solve_task(task, front, variance, mu_re, mu_im,
-                                                        front["b_re"], front["b_im"], index % 3)
-        llr, sat_count = thm_model.demap_task(task, solve, x_re, x_im, priors)
-        stok = pack_solve_token(task, solve)
-        lines = [hexfield(stok, SOLVE_BITS)]
-        for r in range(task["nre"]):
-            prior_word = 0 if priors is None else pack_prior(priors[r])
-            lines.append(fields((pack_vector(x_re[r], x_im[r]), 256), (prior_word, 8 * task["bpr"])))
-        files["dmp_in.txt"].transaction(*lines)
-        files["dmp_out.txt"].transaction(
-            fields((stok, SOLVE_BITS), (sat_count, 16)),
-            *[hexfield(pack_prior(llr[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+            segment = random_segment(rng, task, **case_segment(args.case, rng))
+            mu_re = mu_im = variance = None
+        front = thm_model.array_a_task(
+            nl, b"".join(beat.to_bytes(64, "little") for beat in channel_beats(segment, nl)),
+            [beat.to_bytes(64, "little") for beat in sample_beats(segment)])
+        solve, _, x_re, x_im = thm_model.solve_task(task, front, variance, mu_re, mu_im,
+                                                    front["b_re"], front["b_im"], index % 3)
+    llr, sat_count = thm_model.demap_task(task, solve, x_re, x_im, priors)
+    stok = pack_solve_token(task, solve)
+    lines = [hexfield(stok, SOLVE_BITS)]
+    for r in range(task["nre"]):
+        prior_word = 0 if priors is None else pack_prior(priors[r])
+        lines.append(fields((pack_vector(x_re[r], x_im[r]), 256), (prior_word, 8 * task["bpr"])))
+    files["dmp_in.txt"].transaction(*lines)
+    files["dmp_out.txt"].transaction(
+        fields((stok, SOLVE_BITS), (sat_count, 16)),
+        *[hexfield(pack_prior(llr[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+
+
+# Precoder tasks of the prec set: (kind, NL, NORM). Every NL is run under
+# both normalizations, and the special kinds must show their effect.
+PREC_KINDS = ([("plain", nl, norm) for norm in (0, 1) for nl in range(1, 9)] +
+              [("spread", 8, 1), ("spread", 3, 1), ("zero_column", 8, 0), ("zero_column", 5, 1),
+               ("saturate", 8, 1), ("saturate", 6, 1), ("pivot", 4, 0), ("pivot", 7, 1),
+               ("read_err", 8, 0), ("read_err", 2, 1), ("db_carry", 6, 0), ("db_carry", 3, 1),
+               ("full_range", 8, 1), ("full_range", 5, 0)])
+# Kinds whose x the demapper takes directly, with the exponents f_k drawn
+# within the spread of 6 that the layer exponents allow
+PREC_DIRECT = ("db_carry", "full_range")
+
+
+def prec_record(rng, kind, nl):
+    """Channel record of one precoder PRB of the given kind."""
+    spread = 20.0 if kind == "spread" else 10.0
+    s_re, s_im = stimulus.quantize(stimulus.rayleigh(rng, (), nl, spread))
+    lam = nl * float(stimulus.noise_variance(25.0))
+    if kind == "zero_column":
+        layer = int(rng.integers(0, nl))
+        s_re[:, layer] = 0
+        s_im[:, layer] = 0
+    elif kind == "saturate":
+        # a weak column on one antenna takes most of the power NL
+        layer = int(rng.integers(0, nl))
+        antenna = int(rng.integers(0, 16))
+        s_re[:, layer] = 0
+        s_im[:, layer] = 0
+        s_re[antenna, layer] = int(rng.choice([-1, 1])) * int(rng.integers(150, 400))
+    elif kind == "pivot":
+        s_re[:, 1] = s_re[:, 0]
+        s_im[:, 1] = s_im[:, 0]
+        lam = 0.0
+    mantissa, exponent = stimulus.encode_n0(lam)
+    return precoder.pack_record(s_re, s_im, mantissa, exponent)
+
+
+def prec_effect(kind, result):
+    if kind == "zero_column":
+        return result["znorm"] and not result["ldl_flag"]
+    if kind == "saturate":
+        return result["wsat"] > 0 and not result["flag"]
+    if kind == "pivot":
+        return result["ldl_flag"]
+    if kind == "read_err":
+        return result["flag"] and not result["znorm"]
+    return not result["flag"]
+
+
+def sum_of_squares(value):
+    """Up to 32 integers below 2^15 whose squares sum to value."""
+    parts = []
+    while value > 0:
+        root = int(np.sqrt(value))
+        while root * root > value:
+            root -= 1
+        parts.append(min(root, (1 << 15) - 1))
+        value -= parts[-1] ** 2
+    if len(parts) > 32:
+        sys.exit("dmp prec: %d squares do not fit one column" % len(parts))
+    return parts + [0] * (32 - len(parts))
+
+
+def direct_prec(rng, kind, nl, norm):
+    """x and f_k given to the demapper directly, and the model's outputs.
+    A db_carry column has P_k = 2^(n+1) - 1, whose dB mantissa rounds up to
+    2^16 and carries into the exponent."""
+    if kind == "full_range":
+        z_re = rng.integers(-(1 << 15), 1 << 15, size=(16, nl))
+        z_im = rng.integers(-(1 << 15), 1 << 15, size=(16, nl))
+        z_re[0, 0] = -(1 << 15)
+    else:
+        z_re = rng.integers(-3000, 3000, size=(16, nl))
+        z_im = rng.integers(-3000, 3000, size=(16, nl))
+        layer = int(rng.integers(0, nl))
+        parts = np.array(sum_of_squares((1 << int(rng.integers(20, 29))) - 1))
+        z_re[:, layer] = parts[:16]
+        z_im[:, layer] = parts[16:]
+    base = int(rng.integers(-7, 57))
+    exponents = [base + int(rng.integers(0, 7)) for _ in range(nl)] + [0] * (8 - nl)
+    stage = precoder.normalize(z_re, z_im, np.array(exponents[:nl]), nl, norm, False)
+    col_db = np.zeros(8, dtype=np.int64)
+    col_db[:nl] = stage["col_db"]
+    return {"z_re": z_re, "z_im": z_im, "exp": exponents, "w_re": stage["w_re"], "w_im": stage["w_im"],
+            "wsat": int(stage["wsat"]), "znorm": bool(stage["znorm"]), "flag": bool(stage["znorm"]),
+            "ldl_flag": False, "col_db": col_db, "bexp": int(rng.integers(0, 47)),
+            "rsc": int(rng.integers(-4, 14)), "power": stage["power"]}
+
+
+def drawn_prec(rng, kind, nl, norm):
+    """A channel record of the kind through the whole model, drawn again
+    until the kind shows its effect."""
+    for _ in range(PREC_TRIES):
+        result = precoder.precoder_task(nl, prec_record(rng, kind, nl), norm, kind == "read_err")
+        if prec_effect(kind, result):
+            return result
+    sys.exit("dmp prec: no %s PRB at NL = %d shows its effect in %d draws" % (kind, nl, PREC_TRIES))
+
+
+def write_prec_task(rng, files, task, kind, pset_index):
+    nl = task["nl"]
+    if kind in PREC_DIRECT:
+        result = direct_prec(rng, kind, nl, task["norm"])
+        if kind == "db_carry" and not np.any(np.isin(result["power"], [(1 << k) - 1 for k in range(20, 29)])):
+            sys.exit("dmp prec: no column of the db_carry PRB carries")
+    else:
+        result = drawn_prec(rng, kind, nl, task["norm"])
+    solve_in = {"pset": pset_index, "flag": int(result["ldl_flag"]), "bexp": result["bexp"], "rsc": result["rsc"],
+                "sinrm": [0] * 8, "sinre": result["exp"], "db": [0] * 8}
+    solve_out = dict(solve_in, flag=int(result["flag"]), znorm=int(result["znorm"]), wsat=result["wsat"],
+                     db=[int(value) for value in result["col_db"]])
+    files["dmp_in.txt"].transaction(
+        hexfield(pack_solve_token(task, solve_in), SOLVE_BITS),
+        *[fields((pack_vector(result["z_re"][m], result["z_im"][m]), 256), (0, 8)) for m in range(16)])
+    files["dmp_out.txt"].transaction(
+        fields((pack_solve_token(task, solve_out), SOLVE_BITS), (solve_out["wsat"], 16)),
+        *[hexfield(pack_vector(result["w_re"][m], result["w_im"][m]), 32 * nl) for m in range(16)])
+    return result
+
+
+def gen_dmp_prec(args, rng):
+    """Precoder PRBs between first-pass and feedback tasks, with runs of
+    PRBs back to back."""
+    source = TaskSource(rng, feedback_share=0.5)
+    files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
+    if args.case == "prec_rate":
+        # the rate run: PRBs at NL = 8 alone, half of them under each normalization
+        kinds = [("plain", 8, index % 2) for index in range(PREC_RATE_PRBS)]
+        others = 0
+    else:
+        kinds = [PREC_KINDS[i] for i in rng.permutation(len(PREC_KINDS))]
+        others = max(args.count - len(kinds), 8)
+    order = ["prec"] * len(kinds) + ["detector"] * others
+    order = [order[i] for i in rng.permutation(len(order))]
+    seq = 0
+    llr_base = int(rng.integers(0, 1 << 24)) * 64
+    for index, which in enumerate(order):
+        if which == "detector":
+            write_dmp_task(args, rng, files, source.next(feedback=bool(index % 2)), index)
+            continue
+        kind, nl, norm = kinds.pop()
+        task = {"ctx": 1, "pass": 0, "first": int(seq == 0), "last": 0, "err": int(kind == "read_err"),
+                "occ": 0, "prb": int(rng.integers(0, 273)), "nl": nl, "nsym": 0, "nre": PREC_RE, "qm": 0,
+                "bpr": 0, "seq": seq, "mfa": 0, "llra": llr_base + 64 * nl * seq, "sta": 32 * seq,
+                "prec": 1, "norm": norm}
+        write_prec_task(rng, files, task, kind, index % 3)
+        seq += 1
     for handle in files.values():
         handle.write()
 
@@ -1821,7 +1990,10 @@ def main():
         prec_cases.register(top_cases.CASES)
         top_cases.generate(args, rng)
         return
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         if args.unit not in IRC_UNITS[args.case]:
             parser.error("case %s is made for %s only" % (args.case, " and ".join(IRC_UNITS[args.case])))
     elif args.case in PREC_CASES:
