@@ -157,6 +157,11 @@
 `define THM_PARHW           18      // parameter word, one half
 `define THM_SUB_GROUPS      8       // lane groups
 `define THM_SUB_LCNTW       3       // lanes of a group busy in a cycle
+`define THM_SUB_TQW         15      // task queue entry
+`define THM_SUB_TQ_PASS     14      // task queue: pass
+`define THM_SUB_TQ_NL       13:10   // task queue: layers
+`define THM_SUB_TQ_NRE      9:2     // task queue: REs
+`define THM_SUB_TQ_SET      1:0     // task queue: parameter set
 `define THM_WH_KINDW        2       // Whiten operation kind
 `define THM_WH_OPW          36      // Whiten operand or result, I in [17:0]
 `define THM_WH_SATW         2       // saturation flags of a Whiten result

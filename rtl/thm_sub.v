@@ -72,30 +72,29 @@ module thm_sub #(
 );
 
   localparam GROUPS = 8;
-  localparam TQ_W = 15;
   localparam integer LAST_SET = SETS - 1;
   localparam [1:0] SET_LAST = LAST_SET[1:0];
 
   // --------------------------------------------------------------------------
   // Token queue and task queue
   // --------------------------------------------------------------------------
-  wire            tok_take = s_tok_valid && s_tok_ready;
-  wire            tok_send = m_tok_valid && m_tok_ready;
-  wire            tq_ready;
-  wire            tq_valid;
-  wire            tq_pop;
-  wire [TQ_W-1:0] tq_data;
+  wire                    tok_take = s_tok_valid && s_tok_ready;
+  wire                    tok_send = m_tok_valid && m_tok_ready;
+  wire                    tq_ready;
+  wire                    tq_valid;
+  wire                    tq_pop;
+  wire [`THM_SUB_TQW-1:0] tq_data;
   // Queue fill levels are read by the bound checker alone
   // verilator lint_off UNUSEDSIGNAL
-  wire [     1:0] tq_count;
+  wire [             1:0] tq_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // The token queue holds two entries to take the next task while thm_dmp
   // still waits for the last x of the task before.
-  wire            otq_ready;
+  wire                    otq_ready;
   // Read by the bound checker alone
   // verilator lint_off UNUSEDSIGNAL
-  wire [     1:0] otq_count;
+  wire [             1:0] otq_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign s_tok_ready = tq_ready && otq_ready;
@@ -118,7 +117,7 @@ module thm_sub #(
   );
 
   thm_fifo #(
-      .WIDTH(TQ_W),
+      .WIDTH(`THM_SUB_TQW),
       .DEPTH(2),
       .PTRW (1),
       .CNTW (2)
@@ -139,37 +138,37 @@ module thm_sub #(
       .count(tq_count)
   );
 
-  wire                     task_pass = tq_data[14];
-  wire [              3:0] task_nl = tq_data[13:10];
-  wire [              7:0] task_nre = tq_data[9:2];
-  wire [              1:0] task_set = tq_data[1:0];
+  wire                     task_pass = tq_data[`THM_SUB_TQ_PASS];
+  wire [     `THM_NLW-1:0] task_nl = tq_data[`THM_SUB_TQ_NL];
+  wire [    `THM_NREW-1:0] task_nre = tq_data[`THM_SUB_TQ_NRE];
+  wire [   `THM_PSETW-1:0] task_set = tq_data[`THM_SUB_TQ_SET];
 
   // --------------------------------------------------------------------------
   // Input staging, one batch of four REs
   // --------------------------------------------------------------------------
-  reg                      stage_full;
-  reg  [              2:0] hhy_count;
-  reg  [              2:0] mu_count;
-  reg  [              7:0] re_count;
-  reg  [`THM_SUB_CREW-1:0] stage_c                        [0:3];
-  reg  [            255:0] stage_mu                       [0:3];
-  reg                      stage_pass;
-  reg  [     `THM_NLW-1:0] stage_nl;
-  reg  [   `THM_PSETW-1:0] stage_set;
-  reg                      stage_tlast;
+  reg                      stage_full_reg;
+  reg  [              2:0] hhy_count_reg;
+  reg  [              2:0] mu_count_reg;
+  reg  [              7:0] re_count_reg;
+  reg  [`THM_SUB_CREW-1:0] stage_c_reg                           [0:3];
+  reg  [            255:0] stage_mu_reg                          [0:3];
+  reg                      stage_pass_reg;
+  reg  [     `THM_NLW-1:0] stage_nl_reg;
+  reg  [   `THM_PSETW-1:0] stage_set_reg;
+  reg                      stage_tlast_reg;
 
-  wire                     fill = tq_valid && !stage_full;
-  assign s_seg_ready = fill && !task_pass && (hhy_count != 3'd4);
-  assign s_hhy_ready = fill && task_pass && (hhy_count != 3'd4);
-  assign s_mu_ready  = fill && task_pass && (mu_count != 3'd4);
+  wire                     fill = tq_valid && !stage_full_reg;
+  assign s_seg_ready = fill && !task_pass && (hhy_count_reg != 3'd4);
+  assign s_hhy_ready = fill && task_pass && (hhy_count_reg != 3'd4);
+  assign s_mu_ready  = fill && task_pass && (mu_count_reg != 3'd4);
 
   wire       seg_take = s_seg_valid && s_seg_ready;
   wire       hhy_take = s_hhy_valid && s_hhy_ready;
   wire       mu_take = s_mu_valid && s_mu_ready;
-  wire [2:0] hhy_next = hhy_count + (seg_take ? 3'd1 : 3'd0) + (hhy_take ? 3'd2 : 3'd0);
-  wire [2:0] mu_next = mu_count + (mu_take ? 3'd1 : 3'd0);
+  wire [2:0] hhy_next = hhy_count_reg + (seg_take ? 3'd1 : 3'd0) + (hhy_take ? 3'd2 : 3'd0);
+  wire [2:0] mu_next = mu_count_reg + (mu_take ? 3'd1 : 3'd0);
   wire       batch_in = fill && (hhy_next == 3'd4) && (!task_pass || mu_next == 3'd4);
-  wire       task_end = batch_in && (re_count + 8'd4 == task_nre);
+  wire       task_end = batch_in && (re_count_reg + 8'd4 == task_nre);
 
   assign tq_pop = task_end;
 
@@ -214,20 +213,20 @@ module thm_sub #(
 
   always @(posedge clk) begin
     if (seg_take) begin
-      stage_c[hhy_count[1:0]] <= seg_c;
+      stage_c_reg[hhy_count_reg[1:0]] <= seg_c;
     end
     if (hhy_take) begin
-      stage_c[hhy_count[1:0]]      <= feedback_c(s_hhy_data[255:0]);
-      stage_c[hhy_count[1:0]+2'd1] <= feedback_c(s_hhy_data[511:256]);
+      stage_c_reg[hhy_count_reg[1:0]]      <= feedback_c(s_hhy_data[255:0]);
+      stage_c_reg[hhy_count_reg[1:0]+2'd1] <= feedback_c(s_hhy_data[511:256]);
     end
     if (mu_take) begin
-      stage_mu[mu_count[1:0]] <= s_mu_data;
+      stage_mu_reg[mu_count_reg[1:0]] <= s_mu_data;
     end
     if (batch_in) begin
-      stage_pass  <= task_pass;
-      stage_nl    <= task_nl;
-      stage_set   <= task_set;
-      stage_tlast <= task_end;
+      stage_pass_reg  <= task_pass;
+      stage_nl_reg    <= task_nl;
+      stage_set_reg   <= task_set;
+      stage_tlast_reg <= task_end;
     end
   end
 
@@ -235,22 +234,22 @@ module thm_sub #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_full <= 1'b0;
-      hhy_count  <= 3'd0;
-      mu_count   <= 3'd0;
-      re_count   <= 8'd0;
+      stage_full_reg <= 1'b0;
+      hhy_count_reg  <= 3'd0;
+      mu_count_reg   <= 3'd0;
+      re_count_reg   <= 8'd0;
     end else begin
       if (batch_in) begin
-        stage_full <= 1'b1;
-        hhy_count  <= 3'd0;
-        mu_count   <= 3'd0;
-        re_count   <= task_end ? 8'd0 : re_count + 8'd4;
+        stage_full_reg <= 1'b1;
+        hhy_count_reg  <= 3'd0;
+        mu_count_reg   <= 3'd0;
+        re_count_reg   <= task_end ? 8'd0 : re_count_reg + 8'd4;
       end else begin
         if (grant_any) begin
-          stage_full <= 1'b0;
+          stage_full_reg <= 1'b0;
         end
-        hhy_count <= hhy_next;
-        mu_count  <= mu_next;
+        hhy_count_reg <= hhy_next;
+        mu_count_reg  <= mu_next;
       end
     end
   end
@@ -258,9 +257,11 @@ module thm_sub #(
   // Lanes read the staging registers in the cycle after the grant, while a
   // new beat may already be taken. Its write lands one edge later and never
   // reaches the lanes.
-  wire [`THM_SUB_LANES*`THM_SUB_CREW-1:0] load_c = {stage_c[3], stage_c[2], stage_c[1], stage_c[0]};
+  wire [`THM_SUB_LANES*`THM_SUB_CREW-1:0] load_c = {
+    stage_c_reg[3], stage_c_reg[2], stage_c_reg[1], stage_c_reg[0]
+  };
   wire [`THM_SUB_LANES*`THM_REW-1:0] load_mu =
-      stage_pass ? {stage_mu[3], stage_mu[2], stage_mu[1], stage_mu[0]} : 1024'd0;
+      stage_pass_reg ? {stage_mu_reg[3], stage_mu_reg[2], stage_mu_reg[1], stage_mu_reg[0]} : 1024'd0;
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -273,7 +274,7 @@ module thm_sub #(
 
   always @(*) begin
     grant = {GROUPS{1'b0}};
-    if (stage_full) begin
+    if (stage_full_reg) begin
       for (gi = GROUPS - 1; gi >= 0; gi = gi - 1) begin
         if (want[gi]) begin
           grant = {GROUPS{1'b0}};
@@ -369,7 +370,7 @@ module thm_sub #(
   wire [                             GROUPS-1:0] perf_valid;
   wire [              GROUPS*`THM_SUB_LCNTW-1:0] perf_lanes;
   wire [                             GROUPS-1:0] perf_real;
-  reg                                            out_slot;
+  reg                                            out_slot_reg;
   reg  [                             GROUPS-1:0] x_free;
 
   thm_sub_par #(
@@ -401,11 +402,11 @@ module thm_sub #(
           .turn      (turn_reg),
           .want      (want[g]),
           .grant     (grant[g]),
-          .bat_pass  (stage_pass),
-          .bat_nl    (stage_nl),
-          .bat_set   (stage_set),
+          .bat_pass  (stage_pass_reg),
+          .bat_nl    (stage_nl_reg),
+          .bat_set   (stage_set_reg),
           .bat_tag   (tag_reg),
-          .bat_tlast (stage_tlast),
+          .bat_tlast (stage_tlast_reg),
           .load_c    (load_c),
           .load_mu   (load_mu),
           .fin_valid (fin_valid[g]),
@@ -420,7 +421,7 @@ module thm_sub #(
           .x_tag     (x_tag[12*g+:12]),
           .x_nl      (x_nl[8*g+:8]),
           .x_tlast   (x_tlast[2*g+:2]),
-          .x_slot    (out_slot),
+          .x_slot    (out_slot_reg),
           .x_free    (x_free[g]),
           .x_data    (x_data[1024*g+:1024]),
           .wh_steal  (wh_steal[g]),
@@ -444,10 +445,10 @@ module thm_sub #(
   // --------------------------------------------------------------------------
   // Set release, in set order
   // --------------------------------------------------------------------------
-  reg     [     5:0] set_count   [0:SETS-1];
-  reg     [SETS-1:0] set_done;
-  reg     [     1:0] free_ptr;
-  reg     [     3:0] set_fin     [0:SETS-1];
+  reg     [     5:0] set_count_reg[0:SETS-1];
+  reg     [SETS-1:0] set_done_reg;
+  reg     [     1:0] free_ptr_reg;
+  reg     [     3:0] set_fin      [0:SETS-1];
   reg                release_set;
   integer            si;
 
@@ -460,7 +461,7 @@ module thm_sub #(
           set_fin[si] = set_fin[si] + 4'd1;
         end
       end
-      if (free_ptr == si[1:0] && set_done[si] && set_count[si] == 6'd0) begin
+      if (free_ptr_reg == si[1:0] && set_done_reg[si] && set_count_reg[si] == 6'd0) begin
         release_set = 1'b1;
       end
     end
@@ -469,23 +470,23 @@ module thm_sub #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (si = 0; si < SETS; si = si + 1) begin
-        set_count[si] <= 6'd0;
+        set_count_reg[si] <= 6'd0;
       end
-      set_done <= {SETS{1'b0}};
-      free_ptr <= 2'd0;
-      m_pfree  <= 1'b0;
+      set_done_reg <= {SETS{1'b0}};
+      free_ptr_reg <= 2'd0;
+      m_pfree <= 1'b0;
     end else begin
       for (si = 0; si < SETS; si = si + 1) begin
-        set_count[si] <= set_count[si] - {2'd0, set_fin[si]} +
-                         ((grant_any && stage_set == si[1:0]) ? 6'd1 : 6'd0);
-        if (grant_any && stage_tlast && stage_set == si[1:0]) begin
-          set_done[si] <= 1'b1;
-        end else if (release_set && free_ptr == si[1:0]) begin
-          set_done[si] <= 1'b0;
+        set_count_reg[si] <= set_count_reg[si] - {2'd0, set_fin[si]} +
+                         ((grant_any && stage_set_reg == si[1:0]) ? 6'd1 : 6'd0);
+        if (grant_any && stage_tlast_reg && stage_set_reg == si[1:0]) begin
+          set_done_reg[si] <= 1'b1;
+        end else if (release_set && free_ptr_reg == si[1:0]) begin
+          set_done_reg[si] <= 1'b0;
         end
       end
       if (release_set) begin
-        free_ptr <= (free_ptr == SET_LAST) ? 2'd0 : free_ptr + 2'd1;
+        free_ptr_reg <= (free_ptr_reg == SET_LAST) ? 2'd0 : free_ptr_reg + 2'd1;
       end
       m_pfree <= release_set;
     end
@@ -494,13 +495,13 @@ module thm_sub #(
   // --------------------------------------------------------------------------
   // Output in tag order
   // --------------------------------------------------------------------------
-  reg           out_active;
-  reg     [2:0] out_group;
-  reg     [3:0] out_nl;
-  reg           out_tlast;
-  reg     [1:0] out_beat;
-  reg     [5:0] head_tag;
-  reg     [4:0] credit;
+  reg           out_active_reg;
+  reg     [2:0] out_group_reg;
+  reg     [3:0] out_nl_reg;
+  reg           out_tlast_reg;
+  reg     [1:0] out_beat_reg;
+  reg     [5:0] head_tag_reg;
+  reg     [4:0] credit_reg;
   reg           found;
   reg     [2:0] found_group;
   reg           found_slot;
@@ -516,7 +517,7 @@ module thm_sub #(
     found_tlast = 1'b0;
     for (gi = GROUPS - 1; gi >= 0; gi = gi - 1) begin
       for (sl = 1; sl >= 0; sl = sl - 1) begin
-        if (x_full[2*gi+sl] && x_tag[12*gi+6*sl+:6] == head_tag) begin
+        if (x_full[2*gi+sl] && x_tag[12*gi+6*sl+:6] == head_tag_reg) begin
           found       = 1'b1;
           found_group = gi[2:0];
           found_slot  = sl[0];
@@ -528,42 +529,42 @@ module thm_sub #(
   end
 
   wire x_room = !m_x_valid || m_x_ready;
-  wire x_beat = out_active && (credit != 5'd0) && x_room;
-  wire x_done = x_beat && (out_beat == 2'd3);
-  wire [1023:0] out_batch = x_data[1024*out_group+:1024];
-  wire [255:0] out_re = out_batch[256*out_beat+:256];
+  wire x_beat = out_active_reg && (credit_reg != 5'd0) && x_room;
+  wire x_done = x_beat && (out_beat_reg == 2'd3);
+  wire [1023:0] out_batch = x_data[1024*out_group_reg+:1024];
+  wire [255:0] out_re = out_batch[256*out_beat_reg+:256];
   reg [255:0] out_mask;
   integer li;
 
   always @(*) begin
     for (li = 0; li < 8; li = li + 1) begin
-      out_mask[32*li+:32] = (li < out_nl) ? 32'hffffffff : 32'd0;
+      out_mask[32*li+:32] = (li < out_nl_reg) ? 32'hffffffff : 32'd0;
     end
   end
 
   always @(*) begin
     x_free = {GROUPS{1'b0}};
-    x_free[out_group] = x_done;
+    x_free[out_group_reg] = x_done;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_active <= 1'b0;
-      out_beat   <= 2'd0;
-      head_tag   <= 6'd0;
-      credit     <= 5'd0;
-      m_x_valid  <= 1'b0;
+      out_active_reg <= 1'b0;
+      out_beat_reg   <= 2'd0;
+      head_tag_reg   <= 6'd0;
+      credit_reg     <= 5'd0;
+      m_x_valid      <= 1'b0;
     end else begin
-      if (!out_active && found) begin
-        out_active <= 1'b1;
+      if (!out_active_reg && found) begin
+        out_active_reg <= 1'b1;
       end else if (x_done) begin
-        out_active <= 1'b0;
-        head_tag   <= head_tag + 6'd1;
+        out_active_reg <= 1'b0;
+        head_tag_reg   <= head_tag_reg + 6'd1;
       end
       if (x_beat) begin
-        out_beat <= out_beat + 2'd1;
+        out_beat_reg <= out_beat_reg + 2'd1;
       end
-      credit <= credit + (tok_send ? 5'd1 : 5'd0) - ((x_done && out_tlast) ? 5'd1 : 5'd0);
+      credit_reg <= credit_reg + (tok_send ? 5'd1 : 5'd0) - ((x_done && out_tlast_reg) ? 5'd1 : 5'd0);
       if (x_beat) begin
         m_x_valid <= 1'b1;
       end else if (m_x_ready) begin
@@ -573,11 +574,11 @@ module thm_sub #(
   end
 
   always @(posedge clk) begin
-    if (!out_active && found) begin
-      out_group <= found_group;
-      out_slot  <= found_slot;
-      out_nl    <= found_nl;
-      out_tlast <= found_tlast;
+    if (!out_active_reg && found) begin
+      out_group_reg <= found_group;
+      out_slot_reg  <= found_slot;
+      out_nl_reg    <= found_nl;
+      out_tlast_reg <= found_tlast;
     end
     if (x_beat) begin
       m_x_data <= out_re & out_mask;

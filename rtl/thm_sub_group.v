@@ -400,32 +400,32 @@ module thm_sub_group #(
   // --------------------------------------------------------------------------
   // Issue registers, shared by the four lanes
   // --------------------------------------------------------------------------
-  reg                                  iss_valid;
-  reg                                  iss_slot;
-  reg [                `THM_PARHW-1:0] iss_a_re;
-  reg [                `THM_PARHW-1:0] iss_a_im;
-  reg                                  iss_conj;
-  reg                                  iss_src_mu;
-  reg [               `THM_LAYERW-1:0] iss_src;
-  reg [               `THM_LAYERW-1:0] iss_init;
-  reg [              `THM_SUB_OPW-1:0] iss_kind;
-  reg                                  iss_first;
-  reg                                  iss_last;
-  reg                                  iss_sub;
-  reg                                  iss_high;
-  reg [           `THM_SUB_SHIFTW-1:0] iss_shift;
-  reg                                  iss_dest_x;
-  reg [               `THM_LAYERW-1:0] iss_dest;
-  reg                                  iss_byp_src;
-  reg                                  iss_byp_init;
-  reg                                  load_valid;
-  reg                                  load_slot;
-  reg                                  iss_wh;
-  reg [             `THM_WH_KINDW-1:0] iss_wkind;
-  reg [            `THM_SUB_LANES-1:0] iss_wfirst;
-  reg [`THM_SUB_LANES*`THM_WH_OPW-1:0] iss_wa;
-  reg [               `THM_WH_OPW-1:0] iss_wb;
-  reg [`THM_SUB_LANES*`THM_WH_OPW-1:0] iss_winit;
+  reg                                  iss_valid_reg;
+  reg                                  iss_slot_reg;
+  reg [                `THM_PARHW-1:0] iss_a_re_reg;
+  reg [                `THM_PARHW-1:0] iss_a_im_reg;
+  reg                                  iss_conj_reg;
+  reg                                  iss_src_mu_reg;
+  reg [               `THM_LAYERW-1:0] iss_src_reg;
+  reg [               `THM_LAYERW-1:0] iss_init_reg;
+  reg [              `THM_SUB_OPW-1:0] iss_kind_reg;
+  reg                                  iss_first_reg;
+  reg                                  iss_last_reg;
+  reg                                  iss_sub_reg;
+  reg                                  iss_high_reg;
+  reg [           `THM_SUB_SHIFTW-1:0] iss_shift_reg;
+  reg                                  iss_dest_x_reg;
+  reg [               `THM_LAYERW-1:0] iss_dest_reg;
+  reg                                  iss_byp_src_reg;
+  reg                                  iss_byp_init_reg;
+  reg                                  load_valid_reg;
+  reg                                  load_slot_reg;
+  reg                                  iss_wh_reg;
+  reg [             `THM_WH_KINDW-1:0] iss_wkind_reg;
+  reg [            `THM_SUB_LANES-1:0] iss_wfirst_reg;
+  reg [`THM_SUB_LANES*`THM_WH_OPW-1:0] iss_wa_reg;
+  reg [               `THM_WH_OPW-1:0] iss_wb_reg;
+  reg [`THM_SUB_LANES*`THM_WH_OPW-1:0] iss_winit_reg;
 
   // Lanes of a Gram row below its diagonal do no useful work
   localparam [8:0] ROWS_WIDE = (9'd1 << (INDEX + 1)) - 9'd1;
@@ -447,53 +447,53 @@ module thm_sub_group #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      iss_valid  <= 1'b0;
-      load_valid <= 1'b0;
-      perf_valid <= 1'b0;
-      iss_wh     <= 1'b0;
+      iss_valid_reg  <= 1'b0;
+      load_valid_reg <= 1'b0;
+      perf_valid     <= 1'b0;
+      iss_wh_reg     <= 1'b0;
     end else begin
-      iss_valid  <= issue;
-      load_valid <= grant;
-      perf_valid <= issue || (wh_steal && wh_use != 4'd0);
-      iss_wh     <= wh_steal;
+      iss_valid_reg  <= issue;
+      load_valid_reg <= grant;
+      perf_valid     <= issue || (wh_steal && wh_use != 4'd0);
+      iss_wh_reg     <= wh_steal;
     end
   end
 
   always @(posedge clk) begin
-    perf_lanes <= wh_steal ? wh_count : 3'd4;
-    iss_wkind  <= wh_kind;
-    iss_wfirst <= wh_first;
-    iss_wb     <= wh_b;
-    iss_winit  <= wh_init;
+    perf_lanes     <= wh_steal ? wh_count : 3'd4;
+    iss_wkind_reg  <= wh_kind;
+    iss_wfirst_reg <= wh_first;
+    iss_wb_reg     <= wh_b;
+    iss_winit_reg  <= wh_init;
     for (s = 0; s < 4; s = s + 1) begin
-      iss_wa[36*s+:36] <= (wh_steal && wh_use[s]) ? wh_a[36*s+:36] : 36'd0;
+      iss_wa_reg[36*s+:36] <= (wh_steal && wh_use[s]) ? wh_a[36*s+:36] : 36'd0;
     end
   end
 
   always @(posedge clk) begin
-    iss_slot   <= turn;
-    iss_a_re   <= issue ? rd_data[17:0] : 18'd0;
-    iss_a_im   <= (issue && !op_real) ? rd_data[35:18] : 18'd0;
-    iss_conj   <= op_conj;
-    iss_src_mu <= op_src_mu;
-    iss_src    <= op_src;
-    iss_init   <= op_init;
-    iss_kind   <= cur_kind;
-    iss_first  <= op_first;
-    iss_last   <= op_last;
-    iss_sub    <= op_sub;
-    iss_high   <= rd_data[17];
+    iss_slot_reg   <= turn;
+    iss_a_re_reg   <= issue ? rd_data[17:0] : 18'd0;
+    iss_a_im_reg   <= (issue && !op_real) ? rd_data[35:18] : 18'd0;
+    iss_conj_reg   <= op_conj;
+    iss_src_mu_reg <= op_src_mu;
+    iss_src_reg    <= op_src;
+    iss_init_reg   <= op_init;
+    iss_kind_reg   <= cur_kind;
+    iss_first_reg  <= op_first;
+    iss_last_reg   <= op_last;
+    iss_sub_reg    <= op_sub;
+    iss_high_reg   <= rd_data[17];
     if (cur_kind == KIND_BIA) begin
-      iss_shift <= (rd_data[23:18] > SH_MAX) ? SH_MAX : rd_data[23:18];
+      iss_shift_reg <= (rd_data[23:18] > SH_MAX) ? SH_MAX : rd_data[23:18];
     end else begin
-      iss_shift <= op_shift;
+      iss_shift_reg <= op_shift;
     end
-    iss_dest_x   <= op_dest_x;
-    iss_dest     <= op_dest;
-    iss_byp_src  <= byp_src;
-    iss_byp_init <= byp_init;
-    load_slot    <= turn;
-    perf_real    <= wh_steal ? (wh_kind == KIND_WSCL) : op_real;
+    iss_dest_x_reg   <= op_dest_x;
+    iss_dest_reg     <= op_dest;
+    iss_byp_src_reg  <= byp_src;
+    iss_byp_init_reg <= byp_init;
+    load_slot_reg    <= turn;
+    perf_real        <= wh_steal ? (wh_kind == KIND_WSCL) : op_real;
   end
 
   // --------------------------------------------------------------------------
@@ -504,36 +504,36 @@ module thm_sub_group #(
       thm_sub_lane u_lane (
           .clk         (clk),
           .rst_n       (rst_n),
-          .iss_valid   (iss_valid),
-          .iss_slot    (iss_slot),
-          .iss_a_re    (iss_a_re),
-          .iss_a_im    (iss_a_im),
-          .iss_conj    (iss_conj),
-          .iss_src_mu  (iss_src_mu),
-          .iss_src     (iss_src),
-          .iss_init    (iss_init),
-          .iss_kind    (iss_kind),
-          .iss_first   (iss_first),
-          .iss_last    (iss_last),
-          .iss_sub     (iss_sub),
-          .iss_high    (iss_high),
-          .iss_shift   (iss_shift),
-          .iss_dest_x  (iss_dest_x),
-          .iss_dest    (iss_dest),
-          .iss_byp_src (iss_byp_src),
-          .iss_byp_init(iss_byp_init),
-          .load_valid  (load_valid),
-          .load_slot   (load_slot),
+          .iss_valid   (iss_valid_reg),
+          .iss_slot    (iss_slot_reg),
+          .iss_a_re    (iss_a_re_reg),
+          .iss_a_im    (iss_a_im_reg),
+          .iss_conj    (iss_conj_reg),
+          .iss_src_mu  (iss_src_mu_reg),
+          .iss_src     (iss_src_reg),
+          .iss_init    (iss_init_reg),
+          .iss_kind    (iss_kind_reg),
+          .iss_first   (iss_first_reg),
+          .iss_last    (iss_last_reg),
+          .iss_sub     (iss_sub_reg),
+          .iss_high    (iss_high_reg),
+          .iss_shift   (iss_shift_reg),
+          .iss_dest_x  (iss_dest_x_reg),
+          .iss_dest    (iss_dest_reg),
+          .iss_byp_src (iss_byp_src_reg),
+          .iss_byp_init(iss_byp_init_reg),
+          .load_valid  (load_valid_reg),
+          .load_slot   (load_slot_reg),
           .load_c      (load_c[288*g+:288]),
           .load_mu     (load_mu[256*g+:256]),
           .x_slot      (x_slot),
           .x_data      (x_data[256*g+:256]),
-          .iss_wh      (iss_wh),
-          .iss_wkind   (iss_wkind),
-          .iss_wfirst  (iss_wfirst[g]),
-          .iss_wa      (iss_wa[36*g+:36]),
-          .iss_wb      (iss_wb),
-          .iss_winit   (iss_winit[36*g+:36]),
+          .iss_wh      (iss_wh_reg),
+          .iss_wkind   (iss_wkind_reg),
+          .iss_wfirst  (iss_wfirst_reg[g]),
+          .iss_wa      (iss_wa_reg[36*g+:36]),
+          .iss_wb      (iss_wb_reg),
+          .iss_winit   (iss_winit_reg[36*g+:36]),
           .wh_res      (wh_res[36*g+:36]),
           .wh_satf     (wh_satf[2*g+:2]),
           .wh_acc      (wh_acc[80*g+:80])

@@ -108,24 +108,24 @@ module thm_sub_lane (
   endgenerate
 
   // Whiten stages
-  reg                    s1_wh;
-  reg         [     1:0] s1_wkind;
-  reg                    s1_wfirst;
-  reg                    s1_whigh;
-  reg         [    35:0] s1_winit;
-  reg                    s2_wh;
-  reg         [     1:0] s2_wkind;
-  reg                    s2_wfirst;
-  reg                    s2_whigh;
-  reg         [    35:0] s2_winit;
-  reg                    s3_wh;
-  reg         [     1:0] s3_wkind;
-  reg                    s3_wfirst;
-  reg                    s3_whigh;
-  reg         [    35:0] s3_winit;
-  reg         [     1:0] s4_wkind;
-  reg         [ACCW-1:0] wacc_re;
-  reg         [ACCW-1:0] wacc_im;
+  reg                    s1_wh_reg;
+  reg         [     1:0] s1_wkind_reg;
+  reg                    s1_wfirst_reg;
+  reg                    s1_whigh_reg;
+  reg         [    35:0] s1_winit_reg;
+  reg                    s2_wh_reg;
+  reg         [     1:0] s2_wkind_reg;
+  reg                    s2_wfirst_reg;
+  reg                    s2_whigh_reg;
+  reg         [    35:0] s2_winit_reg;
+  reg                    s3_wh_reg;
+  reg         [     1:0] s3_wkind_reg;
+  reg                    s3_wfirst_reg;
+  reg                    s3_whigh_reg;
+  reg         [    35:0] s3_winit_reg;
+  reg         [     1:0] s4_wkind_reg;
+  reg         [ACCW-1:0] wacc_re_reg;
+  reg         [ACCW-1:0] wacc_im_reg;
 
   // --------------------------------------------------------------------------
   // MAC
@@ -154,32 +154,32 @@ module thm_sub_lane (
   // --------------------------------------------------------------------------
   // Initial term, beside the MAC
   // --------------------------------------------------------------------------
-  reg        s1_slot;
-  reg [ 2:0] s1_kind;
-  reg        s1_first;
-  reg        s1_last;
-  reg        s1_sub;
-  reg        s1_high;
-  reg [ 5:0] s1_shift;
-  reg        s1_dest_x;
-  reg [ 2:0] s1_dest;
-  reg [35:0] s1_b;
-  reg [35:0] s1_init;
-  reg [31:0] s1_mu;
+  reg        s1_slot_reg;
+  reg [ 2:0] s1_kind_reg;
+  reg        s1_first_reg;
+  reg        s1_last_reg;
+  reg        s1_sub_reg;
+  reg        s1_high_reg;
+  reg [ 5:0] s1_shift_reg;
+  reg        s1_dest_x_reg;
+  reg [ 2:0] s1_dest_reg;
+  reg [35:0] s1_b_reg;
+  reg [35:0] s1_init_reg;
+  reg [31:0] s1_mu_reg;
 
   always @(posedge clk) begin
-    s1_slot   <= iss_slot;
-    s1_kind   <= iss_kind;
-    s1_first  <= iss_first;
-    s1_last   <= iss_last;
-    s1_sub    <= iss_sub;
-    s1_high   <= iss_high;
-    s1_shift  <= iss_shift;
-    s1_dest_x <= iss_dest_x;
-    s1_dest   <= iss_dest;
-    s1_b      <= {b_im, b_re};
-    s1_init   <= init_val;
-    s1_mu     <= src_mu;
+    s1_slot_reg   <= iss_slot;
+    s1_kind_reg   <= iss_kind;
+    s1_first_reg  <= iss_first;
+    s1_last_reg   <= iss_last;
+    s1_sub_reg    <= iss_sub;
+    s1_high_reg   <= iss_high;
+    s1_shift_reg  <= iss_shift;
+    s1_dest_x_reg <= iss_dest_x;
+    s1_dest_reg   <= iss_dest;
+    s1_b_reg      <= {b_im, b_re};
+    s1_init_reg   <= init_val;
+    s1_mu_reg     <= src_mu;
   end
 
   function [ACCW-1:0] init_term;
@@ -206,46 +206,50 @@ module thm_sub_lane (
     end
   endfunction
 
-  reg            s2_slot;
-  reg            s2_first;
-  reg            s2_last;
-  reg            s2_sub;
-  reg [    31:0] s2_mu;
-  reg [     5:0] s2_shift;
-  reg            s2_dest_x;
-  reg [     2:0] s2_dest;
-  reg [ACCW-1:0] s2_init_re;
-  reg [ACCW-1:0] s2_init_im;
+  reg            s2_slot_reg;
+  reg            s2_first_reg;
+  reg            s2_last_reg;
+  reg            s2_sub_reg;
+  reg [    31:0] s2_mu_reg;
+  reg [     5:0] s2_shift_reg;
+  reg            s2_dest_x_reg;
+  reg [     2:0] s2_dest_reg;
+  reg [ACCW-1:0] s2_init_re_reg;
+  reg [ACCW-1:0] s2_init_im_reg;
 
   always @(posedge clk) begin
-    s2_slot    <= s1_slot;
-    s2_first   <= s1_first;
-    s2_last    <= s1_last;
-    s2_sub     <= s1_sub;
-    s2_mu      <= s1_mu;
-    s2_shift   <= s1_shift;
-    s2_dest_x  <= s1_dest_x;
-    s2_dest    <= s1_dest;
-    s2_init_re <= init_term(s1_kind, s1_high, s1_shift, s1_b[17:0], s1_init[17:0]);
-    s2_init_im <= init_term(s1_kind, s1_high, s1_shift, s1_b[35:18], s1_init[35:18]);
+    s2_slot_reg <= s1_slot_reg;
+    s2_first_reg <= s1_first_reg;
+    s2_last_reg <= s1_last_reg;
+    s2_sub_reg <= s1_sub_reg;
+    s2_mu_reg <= s1_mu_reg;
+    s2_shift_reg <= s1_shift_reg;
+    s2_dest_x_reg <= s1_dest_x_reg;
+    s2_dest_reg <= s1_dest_reg;
+    s2_init_re_reg <= init_term(
+        s1_kind_reg, s1_high_reg, s1_shift_reg, s1_b_reg[17:0], s1_init_reg[17:0]
+    );
+    s2_init_im_reg <= init_term(
+        s1_kind_reg, s1_high_reg, s1_shift_reg, s1_b_reg[35:18], s1_init_reg[35:18]
+    );
   end
 
-  reg        s3_slot;
-  reg        s3_last;
-  reg        s3_sub;
-  reg [31:0] s3_mu;
-  reg [ 5:0] s3_shift;
-  reg        s3_dest_x;
-  reg [ 2:0] s3_dest;
+  reg        s3_slot_reg;
+  reg        s3_last_reg;
+  reg        s3_sub_reg;
+  reg [31:0] s3_mu_reg;
+  reg [ 5:0] s3_shift_reg;
+  reg        s3_dest_x_reg;
+  reg [ 2:0] s3_dest_reg;
 
   always @(posedge clk) begin
-    s3_slot   <= s2_slot;
-    s3_last   <= s2_last;
-    s3_sub    <= s2_sub;
-    s3_mu     <= s2_mu;
-    s3_shift  <= s2_shift;
-    s3_dest_x <= s2_dest_x;
-    s3_dest   <= s2_dest;
+    s3_slot_reg   <= s2_slot_reg;
+    s3_last_reg   <= s2_last_reg;
+    s3_sub_reg    <= s2_sub_reg;
+    s3_mu_reg     <= s2_mu_reg;
+    s3_shift_reg  <= s2_shift_reg;
+    s3_dest_x_reg <= s2_dest_x_reg;
+    s3_dest_reg   <= s2_dest_reg;
   end
 
   // --------------------------------------------------------------------------
@@ -255,10 +259,10 @@ module thm_sub_lane (
   // through base and acc_new instead of being indexed. A sum that subtracts
   // its products is kept inverted, because ~(s - p) = ~s + p lets every cycle
   // add. A skipped turn multiplies by a zero word and carries the sum on.
-  reg [ACCW-1:0] acc_new_re;
-  reg [ACCW-1:0] acc_new_im;
-  reg [ACCW-1:0] base_re;
-  reg [ACCW-1:0] base_im;
+  reg [ACCW-1:0] acc_new_re_reg;
+  reg [ACCW-1:0] acc_new_im_reg;
+  reg [ACCW-1:0] base_re_reg;
+  reg [ACCW-1:0] base_im_reg;
 
   // The upper half is formed for both carries to keep the add off one ripple
   // chain at any synthesis effort.
@@ -279,40 +283,44 @@ module thm_sub_lane (
   endfunction
 
   always @(posedge clk) begin
-    base_re    <= s2_first ? s2_init_re : acc_new_re;
-    base_im    <= s2_first ? s2_init_im : acc_new_im;
-    acc_new_re <= split_add(base_re, s3_wh ? {ACCW{1'b0}} : {{(ACCW - PW) {p_re[PW-1]}}, p_re});
-    acc_new_im <= split_add(base_im, s3_wh ? {ACCW{1'b0}} : {{(ACCW - PW) {p_im[PW-1]}}, p_im});
+    base_re_reg <= s2_first_reg ? s2_init_re_reg : acc_new_re_reg;
+    base_im_reg <= s2_first_reg ? s2_init_im_reg : acc_new_im_reg;
+    acc_new_re_reg <= split_add(
+        base_re_reg, s3_wh_reg ? {ACCW{1'b0}} : {{(ACCW - PW) {p_re[PW-1]}}, p_re}
+    );
+    acc_new_im_reg <= split_add(
+        base_im_reg, s3_wh_reg ? {ACCW{1'b0}} : {{(ACCW - PW) {p_im[PW-1]}}, p_im}
+    );
   end
 
-  reg                  s4_valid;
-  reg                  s4_slot;
-  reg                  s4_inv;
-  reg     [SHIFTS-1:0] s4_pick;
+  reg                  s4_valid_reg;
+  reg                  s4_slot_reg;
+  reg                  s4_inv_reg;
+  reg     [SHIFTS-1:0] s4_pick_reg;
   integer              pi;
-  reg     [      31:0] s4_mu;
-  reg     [       5:0] s4_shift;
-  reg                  s4_dest_x;
-  reg     [       2:0] s4_dest;
+  reg     [      31:0] s4_mu_reg;
+  reg     [       5:0] s4_shift_reg;
+  reg                  s4_dest_x_reg;
+  reg     [       2:0] s4_dest_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s4_valid <= 1'b0;
+      s4_valid_reg <= 1'b0;
     end else begin
-      s4_valid <= p_valid && s3_last;
+      s4_valid_reg <= p_valid && s3_last_reg;
     end
   end
 
   always @(posedge clk) begin
-    s4_slot  <= s3_slot;
-    s4_mu    <= s3_mu;
-    s4_shift <= s3_shift;
-    s4_inv   <= s3_sub;
+    s4_slot_reg  <= s3_slot_reg;
+    s4_mu_reg    <= s3_mu_reg;
+    s4_shift_reg <= s3_shift_reg;
+    s4_inv_reg   <= s3_sub_reg;
     for (pi = 0; pi < SHIFTS; pi = pi + 1) begin
-      s4_pick[pi] <= (s3_shift == SHIFT_LOW + pi[5:0]);
+      s4_pick_reg[pi] <= (s3_shift_reg == SHIFT_LOW + pi[5:0]);
     end
-    s4_dest_x <= s3_dest_x;
-    s4_dest   <= s3_dest;
+    s4_dest_x_reg <= s3_dest_x_reg;
+    s4_dest_reg   <= s3_dest_reg;
   end
 
   // --------------------------------------------------------------------------
@@ -376,33 +384,33 @@ module thm_sub_lane (
   endfunction
 
   // Bias results, which are never inverted, take the variable shift.
-  reg        s5_valid;
-  reg        s5_slot;
-  reg [ 2:0] s5_dest;
-  reg [31:0] s5_mu;
-  reg [17:0] s5_r_re;
-  reg [17:0] s5_r_im;
+  reg        s5_valid_reg;
+  reg        s5_slot_reg;
+  reg [ 2:0] s5_dest_reg;
+  reg [31:0] s5_mu_reg;
+  reg [17:0] s5_r_re_reg;
+  reg [17:0] s5_r_im_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s5_valid <= 1'b0;
+      s5_valid_reg <= 1'b0;
     end else begin
-      s5_valid <= s4_valid && s4_dest_x;
+      s5_valid_reg <= s4_valid_reg && s4_dest_x_reg;
     end
   end
 
   always @(posedge clk) begin
-    s5_slot <= s4_slot;
-    s5_dest <= s4_dest;
-    s5_mu   <= s4_mu;
-    s5_r_re <= shift_sat(acc_new_re, s4_shift);
-    s5_r_im <= shift_sat(acc_new_im, s4_shift);
+    s5_slot_reg <= s4_slot_reg;
+    s5_dest_reg <= s4_dest_reg;
+    s5_mu_reg   <= s4_mu_reg;
+    s5_r_re_reg <= shift_sat(acc_new_re_reg, s4_shift_reg);
+    s5_r_im_reg <= shift_sat(acc_new_im_reg, s4_shift_reg);
   end
 
-  assign res_re = add_sat(s5_r_re, s5_mu[15:0]);
-  assign res_im = add_sat(s5_r_im, s5_mu[31:16]);
-  assign byp_re = bypass_sat(acc_new_re, s4_pick, s4_inv);
-  assign byp_im = bypass_sat(acc_new_im, s4_pick, s4_inv);
+  assign res_re = add_sat(s5_r_re_reg, s5_mu_reg[15:0]);
+  assign res_im = add_sat(s5_r_im_reg, s5_mu_reg[31:16]);
+  assign byp_re = bypass_sat(acc_new_re_reg, s4_pick_reg, s4_inv_reg);
+  assign byp_im = bypass_sat(acc_new_im_reg, s4_pick_reg, s4_inv_reg);
 
   // --------------------------------------------------------------------------
   // Register writes
@@ -412,8 +420,8 @@ module thm_sub_lane (
   // A load and the last result of the batch before can meet in one slot. The
   // load wins, because the bypass has already passed that result on.
   always @(posedge clk) begin
-    if (s4_valid && !s4_dest_x) begin
-      val_reg[{s4_slot, s4_dest}] <= {byp_im, byp_re};
+    if (s4_valid_reg && !s4_dest_x_reg) begin
+      val_reg[{s4_slot_reg, s4_dest_reg}] <= {byp_im, byp_re};
     end
     if (load_valid) begin
       for (i = 0; i < 8; i = i + 1) begin
@@ -424,8 +432,8 @@ module thm_sub_lane (
   end
 
   always @(posedge clk) begin
-    if (s5_valid) begin
-      x_reg[{s5_slot, s5_dest}] <= {res_im, res_re};
+    if (s5_valid_reg) begin
+      x_reg[{s5_slot_reg, s5_dest_reg}] <= {res_im, res_re};
     end
   end
 
@@ -437,13 +445,13 @@ module thm_sub_lane (
   // Gram sum is kept exact for the normalization after it.
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_wh <= 1'b0;
-      s2_wh <= 1'b0;
-      s3_wh <= 1'b0;
+      s1_wh_reg <= 1'b0;
+      s2_wh_reg <= 1'b0;
+      s3_wh_reg <= 1'b0;
     end else begin
-      s1_wh <= iss_wh;
-      s2_wh <= s1_wh;
-      s3_wh <= s2_wh;
+      s1_wh_reg <= iss_wh;
+      s2_wh_reg <= s1_wh_reg;
+      s3_wh_reg <= s2_wh_reg;
     end
   end
 
@@ -464,30 +472,34 @@ module thm_sub_lane (
 
   // The initial term is only wiring, inversion and a select, so it is formed
   // in the accumulate stage and the word travels instead of the 40-bit term.
-  wire [ACCW-1:0] wterm_re = wh_term(s3_wkind, s3_whigh, s3_winit[17:0]);
-  wire [ACCW-1:0] wterm_im = wh_term(s3_wkind, s3_whigh, s3_winit[35:18]);
+  wire [ACCW-1:0] wterm_re = wh_term(s3_wkind_reg, s3_whigh_reg, s3_winit_reg[17:0]);
+  wire [ACCW-1:0] wterm_im = wh_term(s3_wkind_reg, s3_whigh_reg, s3_winit_reg[35:18]);
 
   always @(posedge clk) begin
-    s1_wkind  <= iss_wkind;
-    s1_wfirst <= iss_wfirst;
-    s1_whigh  <= iss_wa[17];
-    s1_winit  <= iss_winit;
-    s2_wkind  <= s1_wkind;
-    s2_wfirst <= s1_wfirst;
-    s2_whigh  <= s1_whigh;
-    s2_winit  <= s1_winit;
-    s3_wkind  <= s2_wkind;
-    s3_wfirst <= s2_wfirst;
-    s3_whigh  <= s2_whigh;
-    s3_winit  <= s2_winit;
-    s4_wkind  <= s3_wkind;
-    if (s3_wh) begin
-      wacc_re <= split_add(s3_wfirst ? wterm_re : wacc_re, {{(ACCW - PW) {p_re[PW-1]}}, p_re});
-      wacc_im <= split_add(s3_wfirst ? wterm_im : wacc_im, {{(ACCW - PW) {p_im[PW-1]}}, p_im});
+    s1_wkind_reg  <= iss_wkind;
+    s1_wfirst_reg <= iss_wfirst;
+    s1_whigh_reg  <= iss_wa[17];
+    s1_winit_reg  <= iss_winit;
+    s2_wkind_reg  <= s1_wkind_reg;
+    s2_wfirst_reg <= s1_wfirst_reg;
+    s2_whigh_reg  <= s1_whigh_reg;
+    s2_winit_reg  <= s1_winit_reg;
+    s3_wkind_reg  <= s2_wkind_reg;
+    s3_wfirst_reg <= s2_wfirst_reg;
+    s3_whigh_reg  <= s2_whigh_reg;
+    s3_winit_reg  <= s2_winit_reg;
+    s4_wkind_reg  <= s3_wkind_reg;
+    if (s3_wh_reg) begin
+      wacc_re_reg <= split_add(
+          s3_wfirst_reg ? wterm_re : wacc_re_reg, {{(ACCW - PW) {p_re[PW-1]}}, p_re}
+      );
+      wacc_im_reg <= split_add(
+          s3_wfirst_reg ? wterm_im : wacc_im_reg, {{(ACCW - PW) {p_im[PW-1]}}, p_im}
+      );
     end
   end
 
-  wire wh_inv = (s4_wkind != WKIND_SCL);
+  wire wh_inv = (s4_wkind_reg != WKIND_SCL);
 
   // Rounded word with its saturation in bit 18
   function [18:0] wh_sat;
@@ -510,11 +522,11 @@ module thm_sub_lane (
     end
   endfunction
 
-  wire [18:0] wh_re = wh_sat(wacc_re, wh_inv, !wh_inv);
-  wire [18:0] wh_im = wh_sat(wacc_im, wh_inv, !wh_inv);
+  wire [18:0] wh_re = wh_sat(wacc_re_reg, wh_inv, !wh_inv);
+  wire [18:0] wh_im = wh_sat(wacc_im_reg, wh_inv, !wh_inv);
 
   assign wh_res  = {wh_im[17:0], wh_re[17:0]};
   assign wh_satf = {wh_im[18], wh_re[18]};
-  assign wh_acc  = {wacc_im, wacc_re};
+  assign wh_acc  = {wacc_im_reg, wacc_re_reg};
 
 endmodule

@@ -28,14 +28,14 @@ module thm_sub_par #(
   // --------------------------------------------------------------------------
   // Each set of 80 words is held as words 0 to 63 and words 64 to 79, so that
   // every index covers its whole array and no read can pass an end.
-  reg  [35:0] set0_low                                             [0:63];
-  reg  [35:0] set1_low                                             [0:63];
-  reg  [35:0] set2_low                                             [0:63];
-  reg  [35:0] set3_low                                             [0:63];
-  reg  [35:0] set0_high                                            [0:15];
-  reg  [35:0] set1_high                                            [0:15];
-  reg  [35:0] set2_high                                            [0:15];
-  reg  [35:0] set3_high                                            [0:15];
+  reg  [35:0] set0_low_reg                                         [0:63];
+  reg  [35:0] set1_low_reg                                         [0:63];
+  reg  [35:0] set2_low_reg                                         [0:63];
+  reg  [35:0] set3_low_reg                                         [0:63];
+  reg  [35:0] set0_high_reg                                        [0:15];
+  reg  [35:0] set1_high_reg                                        [0:15];
+  reg  [35:0] set2_high_reg                                        [0:15];
+  reg  [35:0] set3_high_reg                                        [0:15];
 
   // --------------------------------------------------------------------------
   // Writes
@@ -47,18 +47,18 @@ module thm_sub_par #(
   always @(posedge clk) begin
     if (write_low) begin
       case (s_par_set)
-        2'd0:    set0_low[s_par_addr[5:0]] <= s_par_data;
-        2'd1:    set1_low[s_par_addr[5:0]] <= s_par_data;
-        2'd2:    set2_low[s_par_addr[5:0]] <= s_par_data;
-        default: set3_low[s_par_addr[5:0]] <= s_par_data;
+        2'd0:    set0_low_reg[s_par_addr[5:0]] <= s_par_data;
+        2'd1:    set1_low_reg[s_par_addr[5:0]] <= s_par_data;
+        2'd2:    set2_low_reg[s_par_addr[5:0]] <= s_par_data;
+        default: set3_low_reg[s_par_addr[5:0]] <= s_par_data;
       endcase
     end
     if (write_high) begin
       case (s_par_set)
-        2'd0:    set0_high[s_par_addr[3:0]] <= s_par_data;
-        2'd1:    set1_high[s_par_addr[3:0]] <= s_par_data;
-        2'd2:    set2_high[s_par_addr[3:0]] <= s_par_data;
-        default: set3_high[s_par_addr[3:0]] <= s_par_data;
+        2'd0:    set0_high_reg[s_par_addr[3:0]] <= s_par_data;
+        2'd1:    set1_high_reg[s_par_addr[3:0]] <= s_par_data;
+        2'd2:    set2_high_reg[s_par_addr[3:0]] <= s_par_data;
+        default: set3_high_reg[s_par_addr[3:0]] <= s_par_data;
       endcase
     end
   end
@@ -78,10 +78,10 @@ module thm_sub_par #(
   always @(*) begin
     for (layer = 0; layer < `THM_NL; layer = layer + 1) begin
       exp_addr = ADDR_DM + {3'd0, layer[2:0]};
-      exp0     = set0_low[exp_addr][21:18];
-      exp1     = set1_low[exp_addr][21:18];
-      exp2     = set2_low[exp_addr][21:18];
-      exp3     = set3_low[exp_addr][21:18];
+      exp0     = set0_low_reg[exp_addr][21:18];
+      exp1     = set1_low_reg[exp_addr][21:18];
+      exp2     = set2_low_reg[exp_addr][21:18];
+      exp3     = set3_low_reg[exp_addr][21:18];
       case (task_set)
         2'd0:    task_exp[4*layer+:4] = exp0;
         2'd1:    task_exp[4*layer+:4] = exp1;
@@ -116,10 +116,10 @@ module thm_sub_par #(
       port_high      = rd_addr[port*7+6];
       port_low_addr  = rd_addr[port*7+:6];
       port_high_addr = rd_addr[port*7+:4];
-      word0          = port_high ? set0_high[port_high_addr] : set0_low[port_low_addr];
-      word1          = port_high ? set1_high[port_high_addr] : set1_low[port_low_addr];
-      word2          = port_high ? set2_high[port_high_addr] : set2_low[port_low_addr];
-      word3          = port_high ? set3_high[port_high_addr] : set3_low[port_low_addr];
+      word0          = port_high ? set0_high_reg[port_high_addr] : set0_low_reg[port_low_addr];
+      word1          = port_high ? set1_high_reg[port_high_addr] : set1_low_reg[port_low_addr];
+      word2          = port_high ? set2_high_reg[port_high_addr] : set2_low_reg[port_low_addr];
+      word3          = port_high ? set3_high_reg[port_high_addr] : set3_low_reg[port_low_addr];
       case (port_set)
         2'd0:    rd_data[port*36+:36] = word0;
         2'd1:    rd_data[port*36+:36] = word1;
@@ -127,10 +127,10 @@ module thm_sub_par #(
         default: rd_data[port*36+:36] = (SETS > 3) ? word3 : word2;
       endcase
       port_exp_addr = ADDR_DM + {3'd0, rd_layer[port*3+:3]};
-      port_exp0 = set0_low[port_exp_addr][21:18];
-      port_exp1 = set1_low[port_exp_addr][21:18];
-      port_exp2 = set2_low[port_exp_addr][21:18];
-      port_exp3 = set3_low[port_exp_addr][21:18];
+      port_exp0 = set0_low_reg[port_exp_addr][21:18];
+      port_exp1 = set1_low_reg[port_exp_addr][21:18];
+      port_exp2 = set2_low_reg[port_exp_addr][21:18];
+      port_exp3 = set3_low_reg[port_exp_addr][21:18];
       case (port_set)
         2'd0:    rd_exp[port*4+:4] = port_exp0;
         2'd1:    rd_exp[port*4+:4] = port_exp1;

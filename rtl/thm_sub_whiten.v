@@ -63,19 +63,19 @@ module thm_sub_whiten (
   wire [ 3:0] bank_we;
   wire [ 6:0] bank_waddr;
   reg  [ 3:0] rd_en;
-  reg  [ 6:0] rd_addr     [0:3];
-  wire [35:0] rd_data     [0:3];
+  reg  [ 6:0] rd_addr         [0:3];
+  wire [35:0] rd_data         [0:3];
   wire        set_ready;
   wire [ 5:0] set_kx;
   wire [ 3:0] set_xsh;
   wire        set_flag;
-  reg         use_set;
-  reg         cur_set;
-  reg  [ 5:0] cur_kx;
-  reg  [ 3:0] cur_xsh;
-  reg         cur_flag;
-  reg  [ 3:0] cur_nl;
-  reg         release_set;
+  reg         use_set_reg;
+  reg         cur_set_reg;
+  reg  [ 5:0] cur_kx_reg;
+  reg  [ 3:0] cur_xsh_reg;
+  reg         cur_flag_reg;
+  reg  [ 3:0] cur_nl_reg;
+  reg         release_set_reg;
 
   thm_sub_whiten_sets u_sets (
       .clk          (clk),
@@ -86,13 +86,13 @@ module thm_sub_whiten (
       .s_wset_data  (s_wset_data),
       .bank_we      (bank_we),
       .bank_waddr   (bank_waddr),
-      .next_set     (use_set),
+      .next_set     (use_set_reg),
       .next_ready   (set_ready),
       .next_kx      (set_kx),
       .next_xsh     (set_xsh),
       .next_flag    (set_flag),
-      .release_set  (release_set),
-      .release_index(cur_set)
+      .release_set  (release_set_reg),
+      .release_index(cur_set_reg)
   );
 
   // The banks are placed here, not in thm_sub_whiten_sets, to keep their
@@ -119,16 +119,16 @@ module thm_sub_whiten (
   // --------------------------------------------------------------------------
   // H buffer and task slots
   // --------------------------------------------------------------------------
-  reg [ `THM_HCOLW-1:0] h_col     [0:7];
-  reg [`THM_WH_HSW-1:0] h_exp     [0:7];
-  reg [            2:0] h_count;
-  reg                   h_full;
-  reg [            3:0] h_nl;
-  reg [            1:0] slots;
-  reg                   h_release;
+  reg [ `THM_HCOLW-1:0] h_col_reg     [0:7];
+  reg [`THM_WH_HSW-1:0] h_exp_reg     [0:7];
+  reg [            2:0] h_count_reg;
+  reg                   h_full_reg;
+  reg [            3:0] h_nl_reg;
+  reg [            1:0] slots_reg;
+  reg                   h_release_reg;
   reg                   start;
 
-  assign s_wh_ready = !h_full;
+  assign s_wh_ready = !h_full_reg;
 
   wire h_take = s_wh_valid && s_wh_ready;
 
@@ -167,28 +167,28 @@ module thm_sub_whiten (
 
   always @(posedge clk) begin
     if (h_take) begin
-      h_col[h_count] <= col_shifted;
-      h_exp[h_count] <= col_exp;
+      h_col_reg[h_count_reg] <= col_shifted;
+      h_exp_reg[h_count_reg] <= col_exp;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      h_count <= 3'd0;
-      h_full  <= 1'b0;
-      h_nl    <= 4'd0;
-      slots   <= 2'd0;
+      h_count_reg <= 3'd0;
+      h_full_reg  <= 1'b0;
+      h_nl_reg    <= 4'd0;
+      slots_reg   <= 2'd0;
     end else begin
       if (h_take) begin
-        h_count <= s_wh_last ? 3'd0 : h_count + 3'd1;
+        h_count_reg <= s_wh_last ? 3'd0 : h_count_reg + 3'd1;
         if (s_wh_last) begin
-          h_full <= 1'b1;
-          h_nl   <= {1'b0, h_count} + 4'd1;
+          h_full_reg <= 1'b1;
+          h_nl_reg   <= {1'b0, h_count_reg} + 4'd1;
         end
-      end else if (h_release) begin
-        h_full <= 1'b0;
+      end else if (h_release_reg) begin
+        h_full_reg <= 1'b0;
       end
-      slots <= slots + (s_wslot ? 2'd1 : 2'd0) - (start ? 2'd1 : 2'd0);
+      slots_reg <= slots_reg + (s_wslot ? 2'd1 : 2'd0) - (start ? 2'd1 : 2'd0);
     end
   end
 
@@ -198,10 +198,10 @@ module thm_sub_whiten (
   integer        l;
   integer        k;
 
-  reg     [ 2:0] phase;
-  reg     [ 3:0] blk;
-  reg     [ 3:0] term;
-  reg     [15:0] pend      [0:4];
+  reg     [ 2:0] phase_reg;
+  reg     [ 3:0] blk_reg;
+  reg     [ 3:0] term_reg;
+  reg     [15:0] pend_reg  [0:4];
   wire           t_active;
 
   // Four lanes of the operation at the decision cycle
@@ -227,7 +227,7 @@ module thm_sub_whiten (
     dec_lane  = 4'd0;
     dec_first = 4'd0;
     dec_last  = 4'd0;
-    dec_brow  = term;
+    dec_brow  = term_reg;
     dec_reads = 16'd0;
     dec_dest  = 16'd0;
     dec_rot   = 2'd0;
@@ -237,25 +237,25 @@ module thm_sub_whiten (
     for (l = 0; l < 4; l = l + 1) begin
       dec_row[l] = 4'd0;
     end
-    case (phase)
+    case (phase_reg)
       PH_FWD: begin
         dec_valid = 1'b1;
         dec_kind  = KIND_FWD;
-        dec_rot   = blk[1:0] + term[1:0];
-        dec_reads = 16'd1 << term;
+        dec_rot   = blk_reg[1:0] + term_reg[1:0];
+        dec_reads = 16'd1 << term_reg;
         for (l = 0; l < 4; l = l + 1) begin
-          lane_row   = {1'b0, blk} + l[4:0];
+          lane_row   = {1'b0, blk_reg} + l[4:0];
           dec_row[l] = lane_row[3:0];
-          if (!lane_row[4] && {1'b0, term} < lane_row) begin
+          if (!lane_row[4] && {1'b0, term_reg} < lane_row) begin
             dec_lane[l]  = 1'b1;
-            dec_first[l] = (term == 4'd0);
-            dec_last[l]  = ({1'b0, term} + 5'd1 == lane_row);
+            dec_first[l] = (term_reg == 4'd0);
+            dec_last[l]  = ({1'b0, term_reg} + 5'd1 == lane_row);
           end
           if (dec_last[l]) begin
             dec_dest = dec_dest | (16'd1 << lane_row[3:0]);
           end
         end
-        dec_end = (blk == 4'd13) ? (term == 4'd14) : (term == blk + 4'd2);
+        dec_end = (blk_reg == 4'd13) ? (term_reg == 4'd14) : (term_reg == blk_reg + 4'd2);
       end
       PH_SCL: begin
         dec_valid = 1'b1;
@@ -263,25 +263,25 @@ module thm_sub_whiten (
         dec_lane  = 4'hf;
         dec_first = 4'hf;
         dec_last  = 4'hf;
-        dec_reads = 16'hf << {blk[1:0], 2'b00};
+        dec_reads = 16'hf << {blk_reg[1:0], 2'b00};
         dec_dest  = dec_reads;
         for (l = 0; l < 4; l = l + 1) begin
-          dec_row[l] = {blk[1:0], l[1:0]};
+          dec_row[l] = {blk_reg[1:0], l[1:0]};
         end
-        dec_end = (blk == 4'd3);
+        dec_end = (blk_reg == 4'd3);
       end
       PH_BCK: begin
         dec_valid = 1'b1;
         dec_kind  = KIND_BCK;
-        dec_rot   = blk[1:0] + term[1:0];
-        dec_reads = 16'd1 << term;
+        dec_rot   = blk_reg[1:0] + term_reg[1:0];
+        dec_reads = 16'd1 << term_reg;
         for (l = 0; l < 4; l = l + 1) begin
-          lane_row   = {1'b0, blk} - l[4:0];
+          lane_row   = {1'b0, blk_reg} - l[4:0];
           dec_row[l] = lane_row[3:0];
-          if (!lane_row[4] && {1'b0, term} > lane_row) begin
+          if (!lane_row[4] && {1'b0, term_reg} > lane_row) begin
             dec_lane[l]  = 1'b1;
-            dec_first[l] = (term == 4'd15);
-            dec_last[l]  = (lane_row + 5'd1 == {1'b0, term});
+            dec_first[l] = (term_reg == 4'd15);
+            dec_last[l]  = (lane_row + 5'd1 == {1'b0, term_reg});
           end
           if (dec_first[l]) begin
             dec_reads = dec_reads | (16'd1 << lane_row[3:0]);
@@ -290,25 +290,25 @@ module thm_sub_whiten (
             dec_dest = dec_dest | (16'd1 << lane_row[3:0]);
           end
         end
-        low_term = (blk == 4'd2) ? 4'd1 : blk - 4'd2;
-        dec_end  = (term == low_term);
+        low_term = (blk_reg == 4'd2) ? 4'd1 : blk_reg - 4'd2;
+        dec_end  = (term_reg == low_term);
       end
       PH_TW: begin
         dec_valid = !t_active;
         dec_kind  = KIND_TW;
-        dec_first = (term == 4'd0) ? 4'hf : 4'd0;
-        dec_last  = (term == 4'd15) ? 4'hf : 4'd0;
-        dec_reads = 16'd1 << term;
+        dec_first = (term_reg == 4'd0) ? 4'hf : 4'd0;
+        dec_last  = (term_reg == 4'd15) ? 4'hf : 4'd0;
+        dec_reads = 16'd1 << term_reg;
         for (l = 0; l < 4; l = l + 1) begin
-          dec_lane[l] = ({1'b0, blk[0], l[1:0]} < cur_nl);
+          dec_lane[l] = ({1'b0, blk_reg[0], l[1:0]} < cur_nl_reg);
         end
-        dec_end = (term == 4'd15);
+        dec_end = (term_reg == 4'd15);
       end
       default: ;
     endcase
   end
 
-  wire [15:0] pending = pend[0] | pend[1] | pend[2] | pend[3] | pend[4];
+  wire [15:0] pending = pend_reg[0] | pend_reg[1] | pend_reg[2] | pend_reg[3] | pend_reg[4];
   wire        issue = dec_valid && !(|(dec_reads & pending));
 
   // Bank reads of the decision cycle
@@ -321,16 +321,16 @@ module thm_sub_whiten (
       case (dec_kind)
         KIND_FWD: begin
           bank_lane  = k[1:0] - dec_rot;
-          bank_row   = blk + {2'd0, bank_lane};
-          rd_addr[k] = {cur_set, bank_row, term[3:2]};
+          bank_row   = blk_reg + {2'd0, bank_lane};
+          rd_addr[k] = {cur_set_reg, bank_row, term_reg[3:2]};
         end
         KIND_BCK: begin
           bank_lane  = dec_rot - k[1:0];
-          bank_row   = blk - {2'd0, bank_lane};
-          rd_addr[k] = {cur_set, term, bank_row[3:2]};
+          bank_row   = blk_reg - {2'd0, bank_lane};
+          rd_addr[k] = {cur_set_reg, term_reg, bank_row[3:2]};
         end
         KIND_SCL: begin
-          rd_addr[k] = {cur_set, 4'd0, blk[1:0]};
+          rd_addr[k] = {cur_set_reg, 4'd0, blk_reg[1:0]};
         end
         default: rd_en[k] = 1'b0;
       endcase
@@ -345,110 +345,110 @@ module thm_sub_whiten (
   wire out_done;
 
   always @(*) begin
-    start = (phase == PH_IDLE) && set_ready && h_full && (slots != 2'd0);
+    start = (phase_reg == PH_IDLE) && set_ready && h_full_reg && (slots_reg != 2'd0);
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase       <= PH_IDLE;
-      blk         <= 4'd0;
-      term        <= 4'd0;
-      use_set     <= 1'b0;
-      cur_set     <= 1'b0;
-      release_set <= 1'b0;
-      h_release   <= 1'b0;
-      m_wfree     <= 1'b0;
+      phase_reg       <= PH_IDLE;
+      blk_reg         <= 4'd0;
+      term_reg        <= 4'd0;
+      use_set_reg     <= 1'b0;
+      cur_set_reg     <= 1'b0;
+      release_set_reg <= 1'b0;
+      h_release_reg   <= 1'b0;
+      m_wfree         <= 1'b0;
       for (k = 0; k < 5; k = k + 1) begin
-        pend[k] <= 16'd0;
+        pend_reg[k] <= 16'd0;
       end
     end else begin
-      release_set <= 1'b0;
-      h_release   <= 1'b0;
-      m_wfree     <= release_set;
-      pend[0]     <= issue ? dec_dest : 16'd0;
+      release_set_reg <= 1'b0;
+      h_release_reg   <= 1'b0;
+      m_wfree         <= release_set_reg;
+      pend_reg[0]     <= issue ? dec_dest : 16'd0;
       for (k = 1; k < 5; k = k + 1) begin
-        pend[k] <= pend[k-1];
+        pend_reg[k] <= pend_reg[k-1];
       end
-      case (phase)
+      case (phase_reg)
         PH_IDLE: begin
           if (start) begin
-            use_set <= !use_set;
-            cur_set <= use_set;
+            use_set_reg <= !use_set_reg;
+            cur_set_reg <= use_set_reg;
             if (set_flag) begin
-              phase       <= PH_DRAIN;
-              release_set <= 1'b1;
-              h_release   <= 1'b1;
+              phase_reg       <= PH_DRAIN;
+              release_set_reg <= 1'b1;
+              h_release_reg   <= 1'b1;
             end else begin
-              phase <= PH_FWD;
-              blk   <= 4'd1;
-              term  <= 4'd0;
+              phase_reg <= PH_FWD;
+              blk_reg   <= 4'd1;
+              term_reg  <= 4'd0;
             end
           end
         end
         PH_FWD: begin
           if (issue) begin
-            term <= term + 4'd1;
+            term_reg <= term_reg + 4'd1;
             if (dec_end) begin
-              term <= 4'd0;
-              blk  <= blk + 4'd4;
-              if (blk == 4'd13) begin
-                phase <= PH_SCL;
-                blk   <= 4'd0;
+              term_reg <= 4'd0;
+              blk_reg  <= blk_reg + 4'd4;
+              if (blk_reg == 4'd13) begin
+                phase_reg <= PH_SCL;
+                blk_reg   <= 4'd0;
               end
             end
           end
         end
         PH_SCL: begin
           if (issue) begin
-            blk <= blk + 4'd1;
+            blk_reg <= blk_reg + 4'd1;
             if (dec_end) begin
-              phase <= PH_BCK;
-              blk   <= 4'd14;
-              term  <= 4'd15;
+              phase_reg <= PH_BCK;
+              blk_reg   <= 4'd14;
+              term_reg  <= 4'd15;
             end
           end
         end
         PH_BCK: begin
           if (issue) begin
-            term <= term - 4'd1;
+            term_reg <= term_reg - 4'd1;
             if (dec_end) begin
-              term <= 4'd15;
-              blk  <= blk - 4'd4;
-              if (blk == 4'd2) begin
-                phase       <= PH_TW;
-                blk         <= 4'd0;
-                term        <= 4'd0;
-                release_set <= 1'b1;
+              term_reg <= 4'd15;
+              blk_reg  <= blk_reg - 4'd4;
+              if (blk_reg == 4'd2) begin
+                phase_reg       <= PH_TW;
+                blk_reg         <= 4'd0;
+                term_reg        <= 4'd0;
+                release_set_reg <= 1'b1;
               end
             end
           end
         end
         PH_TW: begin
           if (issue) begin
-            term <= term + 4'd1;
+            term_reg <= term_reg + 4'd1;
             if (dec_end) begin
-              if (blk == 4'd0 && cur_nl > 4'd4) begin
-                blk <= 4'd1;
+              if (blk_reg == 4'd0 && cur_nl_reg > 4'd4) begin
+                blk_reg <= 4'd1;
               end else begin
-                phase     <= PH_DRAIN;
-                h_release <= 1'b1;
+                phase_reg     <= PH_DRAIN;
+                h_release_reg <= 1'b1;
               end
             end
           end
         end
         PH_DRAIN: begin
           if (pipe_idle && !t_active) begin
-            phase <= PH_NORM;
+            phase_reg <= PH_NORM;
           end
         end
         PH_NORM: begin
           if (norm_done) begin
-            phase <= PH_OUT;
+            phase_reg <= PH_OUT;
           end
         end
         default: begin
           if (out_done) begin
-            phase <= PH_IDLE;
+            phase_reg <= PH_IDLE;
           end
         end
       endcase
@@ -457,10 +457,10 @@ module thm_sub_whiten (
 
   always @(posedge clk) begin
     if (start) begin
-      cur_kx   <= set_kx;
-      cur_xsh  <= set_xsh;
-      cur_flag <= set_flag;
-      cur_nl   <= h_nl;
+      cur_kx_reg   <= set_kx;
+      cur_xsh_reg  <= set_xsh;
+      cur_flag_reg <= set_flag;
+      cur_nl_reg   <= h_nl_reg;
     end
   end
 
@@ -473,8 +473,8 @@ module thm_sub_whiten (
   genvar c;
   generate
     for (c = 0; c < `THM_NL; c = c + 1) begin : g_h_col
-      assign h_cols[`THM_HCOLW*c+:`THM_HCOLW]   = h_col[c];
-      assign h_exps[`THM_WH_HSW*c+:`THM_WH_HSW] = h_exp[c];
+      assign h_cols[`THM_HCOLW*c+:`THM_HCOLW]   = h_col_reg[c];
+      assign h_exps[`THM_WH_HSW*c+:`THM_WH_HSW] = h_exp_reg[c];
     end
   endgenerate
 
@@ -492,15 +492,15 @@ module thm_sub_whiten (
       .dec_rows   ({dec_row[3], dec_row[2], dec_row[1], dec_row[0]}),
       .dec_brow   (dec_brow),
       .dec_rot    (dec_rot),
-      .dec_pass   (blk[0]),
+      .dec_pass   (blk_reg[0]),
       .rd_data    ({rd_data[3], rd_data[2], rd_data[1], rd_data[0]}),
-      .cur_nl     (cur_nl),
-      .cur_kx     (cur_kx),
-      .cur_xsh    (cur_xsh),
-      .cur_flag   (cur_flag),
-      .drain_phase(phase == PH_DRAIN),
-      .norm_phase (phase == PH_NORM),
-      .out_phase  (phase == PH_OUT),
+      .cur_nl     (cur_nl_reg),
+      .cur_kx     (cur_kx_reg),
+      .cur_xsh    (cur_xsh_reg),
+      .cur_flag   (cur_flag_reg),
+      .drain_phase(phase_reg == PH_DRAIN),
+      .norm_phase (phase_reg == PH_NORM),
+      .out_phase  (phase_reg == PH_OUT),
       .pipe_idle  (pipe_idle),
       .norm_done  (norm_done),
       .out_done   (out_done),

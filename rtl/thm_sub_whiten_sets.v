@@ -104,38 +104,38 @@ module thm_sub_whiten_sets (
   // --------------------------------------------------------------------------
   // Scale words and ready flags, in set order
   // --------------------------------------------------------------------------
-  reg  [`THM_WSETS-1:0] set_ready;
-  reg  [           5:0] set_kx                                            [0:1];
-  reg  [           3:0] set_xsh                                           [0:1];
-  reg  [`THM_WSETS-1:0] set_flag;
+  reg  [`THM_WSETS-1:0] set_ready_reg;
+  reg  [           5:0] set_kx_reg                                        [0:1];
+  reg  [           3:0] set_xsh_reg                                       [0:1];
+  reg  [`THM_WSETS-1:0] set_flag_reg;
 
   wire                  wr_scale = s_wset_we && s_wset_addr == ADDR_SCALE;
 
   always @(posedge clk) begin
     if (wr_scale) begin
-      set_kx[s_wset_set]   <= s_wset_data[5:0];
-      set_xsh[s_wset_set]  <= s_wset_data[9:6];
-      set_flag[s_wset_set] <= s_wset_data[10];
+      set_kx_reg[s_wset_set]   <= s_wset_data[5:0];
+      set_xsh_reg[s_wset_set]  <= s_wset_data[9:6];
+      set_flag_reg[s_wset_set] <= s_wset_data[10];
     end
   end
 
   // The write of word 136 completes a set
   always @(posedge clk) begin
     if (!rst_n) begin
-      set_ready <= 2'd0;
+      set_ready_reg <= 2'd0;
     end else begin
       if (wr_scale) begin
-        set_ready[s_wset_set] <= 1'b1;
+        set_ready_reg[s_wset_set] <= 1'b1;
       end
       if (release_set) begin
-        set_ready[release_index] <= 1'b0;
+        set_ready_reg[release_index] <= 1'b0;
       end
     end
   end
 
-  assign next_ready = set_ready[next_set];
-  assign next_kx    = set_kx[next_set];
-  assign next_xsh   = set_xsh[next_set];
-  assign next_flag  = set_flag[next_set];
+  assign next_ready = set_ready_reg[next_set];
+  assign next_kx    = set_kx_reg[next_set];
+  assign next_xsh   = set_xsh_reg[next_set];
+  assign next_flag  = set_flag_reg[next_set];
 
 endmodule

@@ -75,34 +75,34 @@ module thm_sub_whiten_store (
   // --------------------------------------------------------------------------
   // Cycle 0: operands of the operation
   // --------------------------------------------------------------------------
-  reg           c0_valid;
-  reg     [1:0] c0_kind;
-  reg     [3:0] c0_lane;
-  reg     [3:0] c0_first;
-  reg     [3:0] c0_last;
-  reg     [3:0] c0_row   [0:3];
-  reg     [3:0] c0_brow;
-  reg     [1:0] c0_rot;
-  reg           c0_pass;
+  reg           c0_valid_reg;
+  reg     [1:0] c0_kind_reg;
+  reg     [3:0] c0_lane_reg;
+  reg     [3:0] c0_first_reg;
+  reg     [3:0] c0_last_reg;
+  reg     [3:0] c0_row_reg   [0:3];
+  reg     [3:0] c0_brow_reg;
+  reg     [1:0] c0_rot_reg;
+  reg           c0_pass_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      c0_valid <= 1'b0;
+      c0_valid_reg <= 1'b0;
     end else begin
-      c0_valid <= issue;
+      c0_valid_reg <= issue;
     end
   end
 
   always @(posedge clk) begin
-    c0_kind  <= dec_kind;
-    c0_lane  <= dec_lane;
-    c0_first <= dec_first;
-    c0_last  <= dec_last;
-    c0_brow  <= dec_brow;
-    c0_rot   <= dec_rot;
-    c0_pass  <= dec_pass;
+    c0_kind_reg  <= dec_kind;
+    c0_lane_reg  <= dec_lane;
+    c0_first_reg <= dec_first;
+    c0_last_reg  <= dec_last;
+    c0_brow_reg  <= dec_brow;
+    c0_rot_reg   <= dec_rot;
+    c0_pass_reg  <= dec_pass;
     for (l = 0; l < 4; l = l + 1) begin
-      c0_row[l] <= dec_rows[4*l+:4];
+      c0_row_reg[l] <= dec_rows[4*l+:4];
     end
   end
 
@@ -110,7 +110,7 @@ module thm_sub_whiten_store (
   // every column, so a row is read and written for all columns at once.
   // Both stores are plain vectors of flops, not memories, because several
   // words of each are read and written in one cycle.
-  reg [128*36-1:0] xs;
+  reg [128*36-1:0] xs_reg;
 
   // X~ = sat_16(rnd(z, xsh + hs)), kept in the store as an 18-bit word, with
   // the saturation in bit 18
@@ -141,20 +141,20 @@ module thm_sub_whiten_store (
   reg [4:0] row_sat;
   reg [4:0] x_shift;
   reg [3:0] a_exp;
-  reg [`THM_XSATW-1:0] sat_count;
+  reg [`THM_XSATW-1:0] sat_count_reg;
 
   always @(*) begin
     op_group = 8'd0;
-    op_lane  = c0_lane;
-    op_first = c0_first;
-    op_kind  = c0_kind;
-    op_pass  = c0_pass;
+    op_lane  = c0_lane_reg;
+    op_first = c0_first_reg;
+    op_kind  = c0_kind_reg;
+    op_pass  = c0_pass_reg;
     op_a     = {4 * 36{1'b0}};
     op_b     = {8 * 36{1'b0}};
     op_init  = {32 * 36{1'b0}};
     row_sat  = 5'd0;
     for (g = 0; g < 8; g = g + 1) begin
-      if (c0_valid && g < cur_nl && (c0_kind != KIND_TW || g >= {c0_pass, 2'b00})) begin
+      if (c0_valid_reg && g < cur_nl && (c0_kind_reg != KIND_TW || g >= {c0_pass_reg, 2'b00})) begin
         op_group[g] = 1'b1;
       end
       // Any shift past 18 rounds an 18-bit z to zero, as 18 does
@@ -162,10 +162,10 @@ module thm_sub_whiten_store (
       if (x_shift > X_SHIFT_MAX) begin
         x_shift = X_SHIFT_MAX;
       end
-      b_word = xs[36*{c0_brow, g[2:0]}+:36];
+      b_word = xs_reg[36*{c0_brow_reg, g[2:0]}+:36];
       x_re   = x_round(b_word[17:0], x_shift);
       x_im   = x_round(b_word[35:18], x_shift);
-      if (c0_kind == KIND_TW && !c0_pass) begin
+      if (c0_kind_reg == KIND_TW && !c0_pass_reg) begin
         b_word = {x_im[17:0], x_re[17:0]};
         if (g < cur_nl) begin
           row_sat = row_sat + {4'd0, x_re[18]} + {4'd0, x_im[18]};
@@ -173,58 +173,58 @@ module thm_sub_whiten_store (
       end
       op_b[36*g+:36] = b_word;
       for (l = 0; l < 4; l = l + 1) begin
-        op_init[36*(4*g+l)+:36] = xs[36*{c0_row[l], g[2:0]}+:36];
+        op_init[36*(4*g+l)+:36] = xs_reg[36*{c0_row_reg[l], g[2:0]}+:36];
       end
     end
     for (l = 0; l < 4; l = l + 1) begin
-      case (c0_kind)
-        KIND_FWD: a_bank = c0_rot + l[1:0];
-        KIND_BCK: a_bank = c0_rot - l[1:0];
+      case (c0_kind_reg)
+        KIND_FWD: a_bank = c0_rot_reg + l[1:0];
+        KIND_BCK: a_bank = c0_rot_reg - l[1:0];
         default:  a_bank = l[1:0];
       endcase
       // The buffer holds H shifted by its column exponent, and the shift
       // back is exact.
-      h_entry = h_cols[512*{c0_pass, l[1:0]}+32*c0_brow+:32];
-      a_exp = h_exps[4*{c0_pass, l[1:0]}+:4];
+      h_entry = h_cols[512*{c0_pass_reg, l[1:0]}+32*c0_brow_reg+:32];
+      a_exp = h_exps[4*{c0_pass_reg, l[1:0]}+:4];
       h_entry[31:16] = $signed(h_entry[31:16]) >>> a_exp;
       h_entry[15:0] = $signed(h_entry[15:0]) >>> a_exp;
       h_word = {{2{h_entry[31]}}, h_entry[31:16], {2{h_entry[15]}}, h_entry[15:0]};
-      op_a[36*l+:36] = (c0_kind == KIND_TW) ? h_word : rd_data[36*a_bank+:36];
+      op_a[36*l+:36] = (c0_kind_reg == KIND_TW) ? h_word : rd_data[36*a_bank+:36];
     end
   end
 
   // --------------------------------------------------------------------------
   // Cycles 1 to 5 and the store writes
   // --------------------------------------------------------------------------
-  reg [4:0] pipe_valid;
-  reg [1:0] p_kind     [1:5];
-  reg [3:0] p_last     [1:5];
-  reg [3:0] p_row      [1:5] [0:3];
-  reg       p_pass     [1:5];
+  reg [4:0] pipe_valid_reg;
+  reg [1:0] p_kind_reg     [1:5];
+  reg [3:0] p_last_reg     [1:5];
+  reg [3:0] p_row_reg      [1:5] [0:3];
+  reg       p_pass_reg     [1:5];
 
-  assign pipe_idle = (pipe_valid == 5'd0);
+  assign pipe_idle = (pipe_valid_reg == 5'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pipe_valid <= 5'd0;
+      pipe_valid_reg <= 5'd0;
     end else begin
-      pipe_valid <= {pipe_valid[3:0], c0_valid};
+      pipe_valid_reg <= {pipe_valid_reg[3:0], c0_valid_reg};
     end
   end
 
   always @(posedge clk) begin
-    p_kind[1] <= c0_kind;
-    p_last[1] <= c0_last;
-    p_pass[1] <= c0_pass;
+    p_kind_reg[1] <= c0_kind_reg;
+    p_last_reg[1] <= c0_last_reg;
+    p_pass_reg[1] <= c0_pass_reg;
     for (l = 0; l < 4; l = l + 1) begin
-      p_row[1][l] <= c0_row[l];
+      p_row_reg[1][l] <= c0_row_reg[l];
     end
     for (k = 2; k < 6; k = k + 1) begin
-      p_kind[k] <= p_kind[k-1];
-      p_last[k] <= p_last[k-1];
-      p_pass[k] <= p_pass[k-1];
+      p_kind_reg[k] <= p_kind_reg[k-1];
+      p_last_reg[k] <= p_last_reg[k-1];
+      p_pass_reg[k] <= p_pass_reg[k-1];
       for (l = 0; l < 4; l = l + 1) begin
-        p_row[k][l] <= p_row[k-1][l];
+        p_row_reg[k][l] <= p_row_reg[k-1][l];
       end
     end
   end
@@ -258,7 +258,7 @@ module thm_sub_whiten_store (
     if (start) begin
       for (g = 0; g < 8; g = g + 1) begin
         for (n = 0; n < 16; n = n + 1) begin
-          xs[36*{n[3:0], g[2:0]}+:36] <= {
+          xs_reg[36*{n[3:0], g[2:0]}+:36] <= {
             {2{h_cols[512*g+32*n+31]}},
             h_cols[512*g+32*n+16+:16],
             {2{h_cols[512*g+32*n+15]}},
@@ -267,16 +267,16 @@ module thm_sub_whiten_store (
         end
       end
     end else begin
-      if (c0_valid && c0_kind == KIND_TW && !c0_pass) begin
+      if (c0_valid_reg && c0_kind_reg == KIND_TW && !c0_pass_reg) begin
         for (g = 0; g < 8; g = g + 1) begin
-          xs[36*{c0_brow, g[2:0]}+:36] <= op_b[36*g+:36];
+          xs_reg[36*{c0_brow_reg, g[2:0]}+:36] <= op_b[36*g+:36];
         end
       end
-      if (pipe_valid[4] && p_kind[5] != KIND_TW) begin
+      if (pipe_valid_reg[4] && p_kind_reg[5] != KIND_TW) begin
         for (l = 0; l < 4; l = l + 1) begin
-          if (p_last[5][l]) begin
+          if (p_last_reg[5][l]) begin
             for (g = 0; g < 8; g = g + 1) begin
-              xs[36*{p_row[5][l], g[2:0]}+:36] <= res_word[36*(4*g+l)+:36];
+              xs_reg[36*{p_row_reg[5][l], g[2:0]}+:36] <= res_word[36*(4*g+l)+:36];
             end
           end
         end
@@ -285,7 +285,7 @@ module thm_sub_whiten_store (
   end
 
   // Entry (i, j) comes from lane i mod 4 of group j in Gram pass i / 4
-  wire tw_write = pipe_valid[4] && p_kind[5] == KIND_TW && p_last[5][0];
+  wire tw_write = pipe_valid_reg[4] && p_kind_reg[5] == KIND_TW && p_last_reg[5][0];
 
   genvar ti;
   genvar tj;
@@ -296,15 +296,15 @@ module thm_sub_whiten_store (
         localparam [2:0] COL = tj;
         localparam [5:0] ENTRY = tri_index(ROW, COL);
         localparam integer LANE = 4 * tj + ti % 4;
-        reg [79:0] sum;
+        reg [79:0] sum_reg;
 
         always @(posedge clk) begin
-          if (tw_write && p_pass[5] == ROW[2]) begin
-            sum <= res_acc[80*LANE+:80];
+          if (tw_write && p_pass_reg[5] == ROW[2]) begin
+            sum_reg <= res_acc[80*LANE+:80];
           end
         end
 
-        assign tw[80*ENTRY+:80] = sum;
+        assign tw[80*ENTRY+:80] = sum_reg;
       end
     end
   endgenerate
@@ -312,13 +312,13 @@ module thm_sub_whiten_store (
   // Saturations of w, v and z written in cycle 5, and of X~ in cycle 0. The
   // flags of cycle 5 are registered before they are counted, because they
   // come from every lane of the array.
-  reg [63:0] res_flags;
+  reg [63:0] res_flags_reg;
   reg [ 6:0] res_count;
 
   always @(posedge clk) begin
     for (g = 0; g < 8; g = g + 1) begin
       for (l = 0; l < 4; l = l + 1) begin
-        res_flags[2*(4*g+l)+:2] <= (pipe_valid[4] && p_kind[5] != KIND_TW && p_last[5][l] &&
+        res_flags_reg[2*(4*g+l)+:2] <= (pipe_valid_reg[4] && p_kind_reg[5] != KIND_TW && p_last_reg[5][l] &&
                                     g < cur_nl) ? res_sat[2*(4*g+l)+:2] : 2'b00;
       end
     end
@@ -327,7 +327,7 @@ module thm_sub_whiten_store (
   always @(*) begin
     res_count = 7'd0;
     for (k = 0; k < 64; k = k + 1) begin
-      res_count = res_count + {6'd0, res_flags[k]};
+      res_count = res_count + {6'd0, res_flags_reg[k]};
     end
   end
 
@@ -338,11 +338,11 @@ module thm_sub_whiten_store (
 
   always @(posedge clk) begin
     res_count_reg <= res_count;
-    row_sat_reg   <= (c0_valid && c0_kind == KIND_TW && !c0_pass) ? row_sat : 5'd0;
+    row_sat_reg   <= (c0_valid_reg && c0_kind_reg == KIND_TW && !c0_pass_reg) ? row_sat : 5'd0;
     if (start) begin
-      sat_count <= {`THM_XSATW{1'b0}};
+      sat_count_reg <= {`THM_XSATW{1'b0}};
     end else begin
-      sat_count <= sat_count + {{(`THM_XSATW - 7) {1'b0}}, res_count_reg} +
+      sat_count_reg <= sat_count_reg + {{(`THM_XSATW - 7) {1'b0}}, res_count_reg} +
                    {{(`THM_XSATW - 5) {1'b0}}, row_sat_reg};
     end
   end
@@ -350,18 +350,18 @@ module thm_sub_whiten_store (
   // --------------------------------------------------------------------------
   // Block exponent, one diagonal entry a cycle
   // --------------------------------------------------------------------------
-  reg [47:0] g_max;
+  reg [47:0] g_max_reg;
   reg [ 6:0] n0_exp;
-  reg [ 5:0] s_w;
+  reg [ 5:0] s_w_reg;
   reg [39:0] diag;
-  reg [ 3:0] norm_step;
+  reg [ 3:0] norm_step_reg;
 
-  assign norm_done = (norm_step == cur_nl);
+  assign norm_done = (norm_step_reg == cur_nl);
 
   always @(*) begin
     diag = tw[39:0];
     for (k = 1; k < 36; k = k + 1) begin
-      if (tri_index(norm_step[2:0], norm_step[2:0]) == k[5:0]) begin
+      if (tri_index(norm_step_reg[2:0], norm_step_reg[2:0]) == k[5:0]) begin
         diag = tw[80*k+:40];
       end
     end
@@ -381,20 +381,20 @@ module thm_sub_whiten_store (
     end
   endfunction
 
-  wire norm_compare = norm_phase && (norm_step < cur_nl);
+  wire norm_compare = norm_phase && (norm_step_reg < cur_nl);
 
   always @(posedge clk) begin
     if (drain_phase) begin
-      norm_step <= 4'd0;
-      g_max     <= 48'd1 << cur_kx;
+      norm_step_reg <= 4'd0;
+      g_max_reg     <= 48'd1 << cur_kx;
     end else if (norm_compare) begin
-      norm_step <= norm_step + 4'd1;
-      if ($signed({{8{diag[39]}}, diag}) > $signed(g_max)) begin
-        g_max <= {{8{diag[39]}}, diag};
+      norm_step_reg <= norm_step_reg + 4'd1;
+      if ($signed({{8{diag[39]}}, diag}) > $signed(g_max_reg)) begin
+        g_max_reg <= {{8{diag[39]}}, diag};
       end
     end
     if (norm_phase) begin
-      s_w <= msb48(g_max);
+      s_w_reg <= msb48(g_max_reg);
     end
   end
 
@@ -422,45 +422,47 @@ module thm_sub_whiten_store (
     end
   endfunction
 
-  reg [           3:0] out_col;
-  reg [           2:0] out_i;
-  reg [           2:0] out_j;
-  reg                  out_started;
-  reg [           3:0] t_nl;
-  reg                  t_flag;
+  reg [           3:0] out_col_reg;
+  reg [           2:0] out_i_reg;
+  reg [           2:0] out_j_reg;
+  reg                  out_started_reg;
+  reg [           3:0] t_nl_reg;
+  reg                  t_flag_reg;
   reg [          79:0] t_sum;
   reg [`THM_HCOLW-1:0] x_beat;
 
   // N0~_w = usat_24(shl(2^k_x, 22 - s_w)), where s_w is at least k_x
   always @(*) begin
-    n0_exp = {1'b0, cur_kx} + 7'd22 - {1'b0, s_w};
+    n0_exp = {1'b0, cur_kx} + 7'd22 - {1'b0, s_w_reg};
   end
 
   // The X~ columns leave first, and the next Whiten may start after them.
   // The T~_w entries follow from the Gram store while it runs, and its own
   // Gram step waits for the last of them.
   wire out_room = !m_wx_valid || m_wx_ready;
-  wire out_open = out_phase && !out_started && !out_done && !t_active && !m_wx_valid;
-  wire x_beat_go = out_phase && out_started && out_room;
-  wire x_last = (out_col + 4'd1 == cur_nl);
+  wire out_open = out_phase && !out_started_reg && !out_done && !t_active && !m_wx_valid;
+  wire x_beat_go = out_phase && out_started_reg && out_room;
+  wire x_last = (out_col_reg + 4'd1 == cur_nl);
   wire t_beat_go = t_active && out_room;
-  wire t_last = ({1'b0, out_i} == t_nl - 4'd1) && ({1'b0, out_j} + 4'd1 == t_nl);
+  wire t_last = ({1'b0, out_i_reg} == t_nl_reg - 4'd1) && ({1'b0, out_j_reg} + 4'd1 == t_nl_reg);
 
   always @(*) begin
     t_sum = tw[79:0];
     for (k = 1; k < 36; k = k + 1) begin
-      if (tri_index(out_i, out_j) == k[5:0]) begin
+      if (tri_index(out_i_reg, out_j_reg) == k[5:0]) begin
         t_sum = tw[80*k+:80];
       end
     end
-    if (out_i == out_j) begin
+    if (out_i_reg == out_j_reg) begin
       t_sum[79:40] = 40'd0;
     end
-    if (t_flag) begin
+    if (t_flag_reg) begin
       t_sum = 80'd0;
     end
     for (n = 0; n < 16; n = n + 1) begin
-      x_beat[32*n+:32] = {xs[36*{n[3:0], out_col[2:0]}+18+:16], xs[36*{n[3:0], out_col[2:0]}+:16]};
+      x_beat[32*n+:32] = {
+        xs_reg[36*{n[3:0], out_col_reg[2:0]}+18+:16], xs_reg[36*{n[3:0], out_col_reg[2:0]}+:16]
+      };
     end
     if (cur_flag) begin
       x_beat = {`THM_HCOLW{1'b0}};
@@ -469,39 +471,39 @@ module thm_sub_whiten_store (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_wx_valid  <= 1'b0;
-      out_started <= 1'b0;
-      out_done    <= 1'b0;
-      t_active    <= 1'b0;
-      out_col     <= 4'd0;
-      out_i       <= 3'd0;
-      out_j       <= 3'd0;
+      m_wx_valid      <= 1'b0;
+      out_started_reg <= 1'b0;
+      out_done        <= 1'b0;
+      t_active        <= 1'b0;
+      out_col_reg     <= 4'd0;
+      out_i_reg       <= 3'd0;
+      out_j_reg       <= 3'd0;
     end else begin
       out_done <= 1'b0;
       if (m_wx_ready) begin
         m_wx_valid <= 1'b0;
       end
       if (out_open) begin
-        out_started <= 1'b1;
-        out_col     <= 4'd0;
+        out_started_reg <= 1'b1;
+        out_col_reg     <= 4'd0;
       end
       if (x_beat_go) begin
-        m_wx_valid <= 1'b1;
-        out_col    <= out_col + 4'd1;
+        m_wx_valid  <= 1'b1;
+        out_col_reg <= out_col_reg + 4'd1;
         if (x_last) begin
-          out_started <= 1'b0;
-          out_done    <= 1'b1;
-          t_active    <= 1'b1;
-          out_i       <= 3'd0;
-          out_j       <= 3'd0;
+          out_started_reg <= 1'b0;
+          out_done        <= 1'b1;
+          t_active        <= 1'b1;
+          out_i_reg       <= 3'd0;
+          out_j_reg       <= 3'd0;
         end
       end
       if (t_beat_go) begin
         m_wx_valid <= 1'b1;
-        out_j      <= out_j + 3'd1;
-        if ({1'b0, out_j} + 4'd1 == t_nl) begin
-          out_i <= out_i + 3'd1;
-          out_j <= out_i + 3'd1;
+        out_j_reg  <= out_j_reg + 3'd1;
+        if ({1'b0, out_j_reg} + 4'd1 == t_nl_reg) begin
+          out_i_reg <= out_i_reg + 3'd1;
+          out_j_reg <= out_i_reg + 3'd1;
         end
         if (t_last) begin
           t_active <= 1'b0;
@@ -512,8 +514,8 @@ module thm_sub_whiten_store (
 
   always @(posedge clk) begin
     if (x_beat_go && x_last) begin
-      t_nl   <= cur_nl;
-      t_flag <= cur_flag;
+      t_nl_reg   <= cur_nl;
+      t_flag_reg <= cur_flag;
     end
     if (x_beat_go) begin
       m_wx_data <= x_beat;
@@ -521,14 +523,14 @@ module thm_sub_whiten_store (
     end
     if (t_beat_go) begin
       m_wx_data <= {
-        {(`THM_HCOLW - 48) {1'b0}}, t_norm(t_sum[79:40], s_w), t_norm(t_sum[39:0], s_w)
+        {(`THM_HCOLW - 48) {1'b0}}, t_norm(t_sum[79:40], s_w_reg), t_norm(t_sum[39:0], s_w_reg)
       };
       m_wx_last <= t_last;
     end
     if (out_open) begin
       m_wx_xexp <= cur_kx;
-      m_wx_sat  <= sat_count;
-      m_wx_bexp <= s_w;
+      m_wx_sat  <= sat_count_reg;
+      m_wx_bexp <= s_w_reg;
       m_wx_flag <= cur_flag;
       if (!n0_exp[6]) begin
         m_wx_n0 <= 24'd1 << n0_exp[4:0];

@@ -12,9 +12,9 @@ module thm_store_miter (
 
   // Inputs left open here are driven by free values that both sides share
   thm_store_equiv u_equiv (
-      .in_c0_valid_q(c0_valid),
-      .in_cur_nl    (cur_nl),
-      .trigger      (trigger)
+      .in_c0_valid_reg_q(c0_valid),
+      .in_cur_nl        (cur_nl),
+      .trigger          (trigger)
   );
 
   // A task has one to eight layers, and the layer count of the Whiten

@@ -223,7 +223,7 @@ module thm_pset_fv (
       always @(*) begin
         if (started && rst_n) begin
           i_run : assert (in_use_reg[set] == ({1'b0, offset} < use_count));
-          i_done : assert (!u_sub.set_done[set] || in_use_reg[set]);
+          i_done : assert (!u_sub.set_done_reg[set] || in_use_reg[set]);
         end
       end
     end
@@ -238,7 +238,7 @@ module thm_pset_fv (
       always @(*) begin
         if (started && rst_n) begin
           i_task_set : assert ({1'b0, age} >= u_sub.u_task_q.cnt_reg ||
-                               (in_use_reg[queued_set] && !u_sub.set_done[queued_set] &&
+                               (in_use_reg[queued_set] && !u_sub.set_done_reg[queued_set] &&
                                 queued_set == queue_start + {1'b0, age}));
         end
       end
@@ -248,12 +248,12 @@ module thm_pset_fv (
   always @(*) begin
     if (started && rst_n) begin
       i_ptrs : assert (hand_ptr_reg == free_ptr_reg + use_count[1:0] && use_count <= SETS);
-      i_free_ptr : assert (u_sub.free_ptr == free_ptr_reg + {1'b0, pfree});
-      i_stage : assert (!u_sub.stage_full || (in_use_reg[u_sub.stage_set] &&
-                                              !u_sub.set_done[u_sub.stage_set]));
-      i_stage_order : assert (!u_sub.stage_full ||
-                              (u_sub.stage_tlast ? u_sub.stage_set == queue_start - 2'd1 :
-                               (u_sub.u_task_q.cnt_reg != 2'd0 && u_sub.stage_set == queue_start)));
+      i_free_ptr : assert (u_sub.free_ptr_reg == free_ptr_reg + {1'b0, pfree});
+      i_stage : assert (!u_sub.stage_full_reg || (in_use_reg[u_sub.stage_set_reg] &&
+                                              !u_sub.set_done_reg[u_sub.stage_set_reg]));
+      i_stage_order : assert (!u_sub.stage_full_reg ||
+                              (u_sub.stage_tlast_reg ? u_sub.stage_set_reg == queue_start - 2'd1 :
+                               (u_sub.u_task_q.cnt_reg != 2'd0 && u_sub.stage_set_reg == queue_start)));
       i_task_count : assert (u_sub.u_task_q.cnt_reg <= 2'd2 &&
                              u_sub.u_task_q.wptr_reg == u_sub.u_task_q.rptr_reg + u_sub.u_task_q.cnt_reg[0]);
       i_tail_set : assert (!t_held || t_set == tail_slot);

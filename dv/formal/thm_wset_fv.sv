@@ -160,7 +160,7 @@ module thm_wset_fv (
   wire       take_set = u_ldl.u_cov.set_next_reg;
   wire       done = wset_we && wset_addr == LAST_WORD;
   wire       use_start = u_sub.u_whiten.start;
-  wire       use_set = u_sub.u_whiten.use_set;
+  wire       use_set = u_sub.u_whiten.use_set_reg;
   wire [3:0] read = u_sub.u_whiten.rd_en;
 
   // --------------------------------------------------------------------------
@@ -326,9 +326,9 @@ module thm_wset_fv (
       ((u_ldl.u_cov.old_ctx_reg ? g_ctx[1].state : g_ctx[0].state) == 3'd4);
   wire       old_set = old_ctx ? g_ctx[1].set : g_ctx[0].set;
   wire       reg_ctx = (running[1] && g_ctx[1].set == wset_set);
-  wire [2:0] whiten_phase = u_sub.u_whiten.phase;
+  wire [2:0] whiten_phase = u_sub.u_whiten.phase_reg;
   wire       reading_phase = whiten_phase == 3'd1 || whiten_phase == 3'd2 || whiten_phase == 3'd3;
-  wire       in_use = reading_phase || u_sub.u_whiten.release_set || wfree;
+  wire       in_use = reading_phase || u_sub.u_whiten.release_set_reg || wfree;
   wire [1:0] ready_expect = held & ~(wfree ? (2'b01 << free_ptr) : 2'b00);
 
   always @(*) begin
@@ -344,13 +344,13 @@ module thm_wset_fv (
                                    (wset_addr != LAST_WORD || last_pending[reg_ctx])));
       i_done_ptr : assert (done_ptr == (free_ptr ^ (held_count == 2'd1)) &&
                            (held_count != 2'd1 || held[free_ptr]));
-      i_ready : assert (u_sub.u_whiten.u_sets.set_ready == ready_expect);
-      i_use : assert (use_ptr == u_sub.u_whiten.use_set &&
-                      (in_use ? used == (2'b01 << free_ptr) && u_sub.u_whiten.cur_set == free_ptr &&
+      i_ready : assert (u_sub.u_whiten.u_sets.set_ready_reg == ready_expect);
+      i_use : assert (use_ptr == u_sub.u_whiten.use_set_reg &&
+                      (in_use ? used == (2'b01 << free_ptr) && u_sub.u_whiten.cur_set_reg == free_ptr &&
                                 use_ptr == !free_ptr && held[free_ptr] :
                                 used == 2'b00 && use_ptr == free_ptr) &&
-                      (!reading_phase || !(u_sub.u_whiten.release_set || wfree)) &&
-                      !(u_sub.u_whiten.release_set && wfree) &&
+                      (!reading_phase || !(u_sub.u_whiten.release_set_reg || wfree)) &&
+                      !(u_sub.u_whiten.release_set_reg && wfree) &&
                       (!in_use || whiten_phase != 3'd0));
     end
   end
