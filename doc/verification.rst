@@ -620,6 +620,34 @@ runs 32 random Whiten tasks of its own, full-range sets among them, and
 checks them against its own reference of the arithmetic chapter, section
 10.5, which must agree with the model on every Whiten block of the set.
 
+The bound checker ``thm_sub_whiten_chk`` watches the four whitening-set
+banks of Whiten (array B chapter, section 6.3). A set word claims the bank
+that holds it, and each lane of a Whiten operation claims the bank of the
+word that it multiplies. Every bank must see at most one write and one read
+a cycle, each at the address of its claim. Each assertion was seen to fail
+in ``make run-sim-sub.irc`` on a copy of the RTL with the one-line fault
+listed in the table below, and the test's own checks failed with it. In
+the table, r is (i + j) mod 4 for the word of lane 0, so that lane l of
+the forward step reads bank r + l.
+
+.. table:: Bank assertions of array B and their planted faults
+
+   =======================  ===================================  ==========================================
+   Assertion                Property                             Planted fault
+   =======================  ===================================  ==========================================
+   ``a_wbank_write_one``    a bank is written only by the word   the bank write enable compares bit 0 of
+                            that claims it, at its address       the bank alone, so a word is also written
+                                                                 into a second bank
+   ``a_wbank_write_taken``  a word is written into the bank      dmR words are not written
+                            that it claims
+   ``a_wbank_read_one``     no two lanes claim one bank in a     the scaling step gives lanes 0 and 1, and
+                            cycle                                lanes 2 and 3, the same row
+   ``a_wbank_read_addr``    a claimed bank is read at its        the address of bank k is taken from lane
+                            claimant's address                   k + r instead of k - r
+   ``a_wbank_read_route``   a lane's operand is the word of the  lane l of the forward step takes bank
+                            bank that it claimed                 r - l instead of r + l
+   =======================  ===================================  ==========================================
+
 The LDL testbench takes a set whose tokens carry the IRC bit in the order
 of the pipeline. The Gram entries of an IRC first-pass task wait until the
 task's whitening set is complete, and the set is released only once that

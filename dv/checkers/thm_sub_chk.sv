@@ -323,6 +323,149 @@ module thm_sub_group_chk (
 
 endmodule
 
+// ============================================================================
+// Whitening set banks, one read and one write port each
+// ============================================================================
+module thm_sub_whiten_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    // Set writes and the bank writes made of them
+    input logic                    s_wset_we,
+    input logic [`THM_WSET_IW-1:0] s_wset_set,
+    input logic [`THM_WSET_AW-1:0] s_wset_addr,
+    input logic [             3:0] bank_we,
+    input logic [             6:0] bank_waddr,
+    // Operation of the decision cycle and the bank reads made for it
+    input logic                    issue,
+    input logic [             1:0] dec_kind,
+    input logic [             3:0] dec_lane,
+    input logic [            15:0] dec_rows,
+    input logic [             3:0] term,
+    input logic                    set,
+    input logic [             3:0] rd_en,
+    input logic [            27:0] rd_addr,
+    input logic [           143:0] rd_data,
+    // Operands of cycle 0
+    input logic [           143:0] op_a
+);
+
+  // Properties resume one edge after reset, so that none samples across the
+  // edge of a reset of one cycle
+  logic rst_n_q;
+  wire  in_reset = !rst_n || !rst_n_q;
+
+  always @(posedge clk) rst_n_q <= rst_n;
+
+  localparam logic [1:0] KIND_FWD = 2'd0;
+  localparam logic [1:0] KIND_SCL = 2'd1;
+  localparam logic [1:0] KIND_BCK = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Claims on the banks
+  // --------------------------------------------------------------------------
+  // L_R,ij lies in bank (i + j) mod 4 at {set, i, j / 4}, and dmR_j in bank
+  // j mod 4 at {set, 0, j / 4}. A write claims the bank of its word, and
+  // each lane of an operation claims the bank of the word it multiplies.
+  logic       write_claim;
+  logic [1:0] write_bank;
+  logic [6:0] write_addr;
+
+  always_comb begin
+    write_claim = 1'b0;
+    write_bank  = 2'd0;
+    write_addr  = 7'd0;
+    for (int i = 1; i < 16; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (s_wset_addr == `THM_WSET_AW'(i * (i - 1) / 2 + j)) begin
+          write_claim = s_wset_we;
+          write_bank  = 2'(i + j);
+          write_addr  = {s_wset_set, 4'(i), 2'(j / 4)};
+        end
+      end
+    end
+    for (int j = 0; j < 16; j++) begin
+      if (s_wset_addr == `THM_WSET_AW'(120 + j)) begin
+        write_claim = s_wset_we;
+        write_bank  = 2'(j);
+        write_addr  = {s_wset_set, 4'd0, 2'(j / 4)};
+      end
+    end
+  end
+
+  logic [3:0] read_claim;
+  logic [1:0] read_bank  [4];
+  logic [6:0] read_addr  [4];
+  logic [2:0] read_count [4];
+
+  always_comb begin
+    for (int l = 0; l < 4; l++) begin
+      logic [3:0] row;
+      row           = dec_rows[4*l+:4];
+      read_claim[l] = 1'b0;
+      read_bank[l]  = 2'd0;
+      read_addr[l]  = 7'd0;
+      case (dec_kind)
+        KIND_FWD: begin
+          read_claim[l] = issue && dec_lane[l];
+          read_bank[l]  = row[1:0] + term[1:0];
+          read_addr[l]  = {set, row, term[3:2]};
+        end
+        KIND_BCK: begin
+          read_claim[l] = issue && dec_lane[l];
+          read_bank[l]  = term[1:0] + row[1:0];
+          read_addr[l]  = {set, term, row[3:2]};
+        end
+        KIND_SCL: begin
+          read_claim[l] = issue;
+          read_bank[l]  = row[1:0];
+          read_addr[l]  = {set, 4'd0, row[3:2]};
+        end
+        default: ;
+      endcase
+    end
+    for (int b = 0; b < 4; b++) begin
+      read_count[b] = 3'd0;
+      for (int l = 0; l < 4; l++) begin
+        read_count[b] += 3'(read_claim[l] && read_bank[l] == 2'(b));
+      end
+    end
+  end
+
+  // The bank data reaches the lanes' operands one cycle after the read
+  logic [3:0] read_claim_q;
+  logic [1:0] read_bank_q  [4];
+
+  always_ff @(posedge clk) begin
+    read_claim_q <= read_claim;
+    read_bank_q  <= read_bank;
+  end
+
+  // --------------------------------------------------------------------------
+  // At most one write and one read a bank, each at its claim's address
+  // --------------------------------------------------------------------------
+  for (genvar bank = 0; bank < 4; bank++) begin : g_bank
+    a_wbank_write_one :
+    assert property (@(posedge clk) disable iff (in_reset)
+        bank_we[bank] |-> write_claim && write_bank == 2'(bank) && bank_waddr == write_addr);
+    a_wbank_write_taken :
+    assert property (@(posedge clk) disable iff (in_reset)
+        write_claim && write_bank == 2'(bank) |-> bank_we[bank]);
+    a_wbank_read_one :
+    assert property (@(posedge clk) disable iff (in_reset) read_count[bank] <= 3'd1);
+  end
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    a_wbank_read_addr :
+    assert property (@(posedge clk) disable iff (in_reset)
+        read_claim[lane] |-> rd_en[read_bank[lane]] &&
+        rd_addr[7*read_bank[lane]+:7] == read_addr[lane]);
+    a_wbank_read_route :
+    assert property (@(posedge clk) disable iff (in_reset)
+        read_claim_q[lane] |-> op_a[36*lane+:36] === rd_data[36*read_bank_q[lane]+:36]);
+  end
+
+endmodule
+
 bind thm_sub thm_sub_chk #(
     .SETS(SETS)
 ) u_thm_sub_chk (
@@ -401,4 +544,24 @@ bind thm_sub_group thm_sub_group_chk u_thm_sub_group_chk (
     .x_write_slot(g_lane[0].u_lane.s5_slot_reg),
     .x_free      (x_free),
     .x_slot      (x_slot)
+);
+
+bind thm_sub_whiten thm_sub_whiten_chk u_thm_sub_whiten_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_wset_we  (s_wset_we),
+    .s_wset_set (s_wset_set),
+    .s_wset_addr(s_wset_addr),
+    .bank_we    (bank_we),
+    .bank_waddr (bank_waddr),
+    .issue      (issue),
+    .dec_kind   (dec_kind),
+    .dec_lane   (dec_lane),
+    .dec_rows   ({dec_row[3], dec_row[2], dec_row[1], dec_row[0]}),
+    .term       (term_reg),
+    .set        (cur_set_reg),
+    .rd_en      (rd_en),
+    .rd_addr    ({rd_addr[3], rd_addr[2], rd_addr[1], rd_addr[0]}),
+    .rd_data    ({rd_data[3], rd_data[2], rd_data[1], rd_data[0]}),
+    .op_a       (op_a)
 );
