@@ -14,6 +14,7 @@ LR_BITS = 18
 DATA_BITS = 18
 X_BITS = 16
 COLUMN_PEAK = 11
+OUTPUT_PEAK = 12
 V_GUARD = 1
 
 # theta_R is a quarter of the factor program's threshold (2^-13 in W), so
@@ -158,10 +159,22 @@ def covariance(r_re, r_im, r_exp):
 # Whiten on array B
 # -----------------------------------------------------------------------------
 
+def column_exponent(peak):
+    """hs_k from the largest component magnitude of a column, -4 to 11.
+    COLUMN_PEAK = 0 turns the column exponents off."""
+    if COLUMN_PEAK == 0:
+        return np.zeros_like(as_int(peak))
+    top = msb(np.maximum(as_int(peak), 1))
+
+    # A peak one bit above the target keeps its scale, so that channels at
+    # rms 2^11 give the results of the shift that went up only.
+    return np.where(top == COLUMN_PEAK + 1, 0, COLUMN_PEAK - top)
+
+
 def whiten(wset, h_re, h_im):
-    """X~, T~_w, N0~_w, s_w and the X~ saturation count of a batch of
-    segments. h_re, h_im (..., 16, NL) with the leading dimensions of the
-    set. Returns a dict."""
+    """X~, T~_w, N0~_w, s_w, the unit exponent k_x - ex and the Whiten
+    saturation count of a batch of segments. h_re, h_im (..., 16, NL) with
+    the leading dimensions of the set. Returns a dict."""
     h_re = as_int(h_re)
     h_im = as_int(h_im)
     lr_re = as_int(wset["lr_re"])[..., None]
@@ -169,11 +182,9 @@ def whiten(wset, h_re, h_im):
 
     count = np.zeros(h_re.shape[:-2], dtype=np.int64)
 
-    # column exponents bring the peak of each column of H to bit 11
+    # column exponents bring the peak of each column of H to bit 11 or 12
     peak = np.maximum(np.max(np.abs(h_re), axis=-2), np.max(np.abs(h_im), axis=-2))
-    column_exp = np.maximum(COLUMN_PEAK - msb(np.maximum(peak, 1)), 0)[..., None, :]
-    h_col_re = np.left_shift(h_re, column_exp)
-    h_col_im = np.left_shift(h_im, column_exp)
+    column_exp = column_exponent(peak)[..., None, :]
 
     def saturate(value):
         count[...] += is_sat(value, DATA_BITS).astype(np.int64).sum(axis=-1)
@@ -182,12 +193,10 @@ def whiten(wset, h_re, h_im):
     # forward substitution
     w_re = np.zeros_like(h_re)
     w_im = np.zeros_like(h_im)
-    w_re[..., 0, :] = h_col_re[..., 0, :]
-    w_im[..., 0, :] = h_col_im[..., 0, :]
-    for i in range(1, N_STREAMS):
+    for i in range(N_STREAMS):
         p_re, p_im = arrays.cmul(lr_re[..., i, :i, :], lr_im[..., i, :i, :], w_re[..., :i, :], w_im[..., :i, :])
-        acc_re = np.left_shift(h_col_re[..., i, :], LR_FRAC) - np.sum(p_re, axis=-2)
-        acc_im = np.left_shift(h_col_im[..., i, :], LR_FRAC) - np.sum(p_im, axis=-2)
+        acc_re = np.left_shift(h_re[..., i, :], LR_FRAC + column_exp[..., 0, :]) - np.sum(p_re, axis=-2)
+        acc_im = np.left_shift(h_im[..., i, :], LR_FRAC + column_exp[..., 0, :]) - np.sum(p_im, axis=-2)
         w_re[..., i, :] = saturate(rnd(acc_re, LR_FRAC))
         w_im[..., i, :] = saturate(rnd(acc_im, LR_FRAC))
 
@@ -214,10 +223,17 @@ def whiten(wset, h_re, h_im):
         z_re[..., i, :] = saturate(rnd(acc_re, LR_FRAC))
         z_im[..., i, :] = saturate(rnd(acc_im, LR_FRAC))
 
-    # output words
-    xsh = as_int(wset["xsh"])[..., None, None] + column_exp
-    x_re = rnd(z_re, xsh)
-    x_im = rnd(z_im, xsh)
+    # X~ and the unit noise drop by a bit for each bit of the channel's peak
+    # above bit 12, because 2^k_x R^-1 H reaches about 1.5 times the peak of
+    # H and X~ has only H's 16 bits. The unit stays an integer.
+    kx = as_int(wset["kx"])
+    output_exp = np.minimum(np.maximum(msb(np.maximum(np.max(peak, axis=-1), 1)) - OUTPUT_PEAK, 0), kx)
+    kx = kx - output_exp
+
+    # output words, a left shift where the shift is negative
+    xsh = (as_int(wset["xsh"]) + output_exp)[..., None, None] + column_exp
+    x_re = shl(z_re, -xsh)
+    x_im = shl(z_im, -xsh)
     count += (is_sat(x_re, X_BITS).astype(np.int64).sum(axis=(-1, -2)) +
               is_sat(x_im, X_BITS).astype(np.int64).sum(axis=(-1, -2)))
     x_re = sat(x_re, X_BITS)
@@ -230,14 +246,14 @@ def whiten(wset, h_re, h_im):
     upper = np.triu(np.ones((nl, nl), dtype=bool))
     t_re = np.where(upper, t_re, 0)
     t_im = np.where(upper & ~np.eye(nl, dtype=bool), t_im, 0)
-    unit = np.left_shift(np.int64(1), as_int(wset["kx"]))
+    unit = np.left_shift(np.int64(1), kx)
     g = np.maximum(np.max(np.diagonal(t_re, axis1=-2, axis2=-1), axis=-1), unit)
     s = msb(g)
     shift = (arrays.T_FRAC - s)[..., None, None]
     return {"x_re": x_re, "x_im": x_im, "xsat": count, "t_re": t_re, "t_im": t_im,
             "tt_re": sat(shl(t_re, shift), arrays.T_BITS), "tt_im": sat(shl(t_im, shift), arrays.T_BITS),
-            "n0t": usat(shl(unit, arrays.T_FRAC - s), arrays.T_BITS), "s": s,
-            "flag": as_int(wset["flag"]).astype(bool)}
+            "n0t": usat(shl(unit, arrays.T_FRAC - s), arrays.T_BITS), "s": s, "kx": kx, "ex": output_exp,
+            "hs": column_exp[..., 0, :], "z_re": z_re, "z_im": z_im, "flag": as_int(wset["flag"]).astype(bool)}
 
 
 # -----------------------------------------------------------------------------

@@ -165,7 +165,7 @@ def check_whiten(directory):
         for k in range(nl):
             h_re[:, k], h_im[:, k] = unpack_vector(inputs.next(), 16)
         white = irc.whiten(wset, h_re, h_im)
-        head = [token, int(wset["kx"]), int(white["s"]), int(white["n0t"]), int(white["flag"]), int(white["xsat"])]
+        head = [token, int(white["kx"]), int(white["s"]), int(white["n0t"]), int(white["flag"]), int(white["xsat"])]
         errors += outputs.take(6) != head
         errors += outputs.take(nl) != pack_columns(white["x_re"], white["x_im"])
         tt_re, tt_im = gram_entries(outputs, nl)

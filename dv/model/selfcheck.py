@@ -180,10 +180,10 @@ def check_irc_factor(rng):
     check("IRC factorization against the factor program", differ == 0, "%d of %d tasks differ" % (differ, compared))
 
 
-def irc_segments(rng, count, nl, inr_db, interferers, snr_db=25.0, nre=72):
-    h = stimulus.rayleigh(rng, (count,), nl, 0.0)
+def irc_segments(rng, count, nl, inr_db, interferers, snr_db=25.0, nre=72, scale=1.0):
+    h = stimulus.rayleigh(rng, (count,), nl, 0.0) * scale
     h_re, h_im = stimulus.quantize(h)
-    n0 = float(stimulus.noise_variance(snr_db))
+    n0 = float(stimulus.noise_variance(snr_db)) * scale ** 2
     g = stimulus.interferers(rng, (count,), interferers, inr_db, np.full(count, n0))
     r_re, r_im, r_exp = stimulus.encode_covariance(stimulus.covariance(g, np.full(count, n0)))
     points = stimulus.constellation(8)
@@ -206,27 +206,30 @@ def irc_fixed(seg):
     return (x_re + 1j * x_im) / 2.0 ** 13, accuracy.fixed_sinr_db(mantissa, exponent), flag
 
 
-def check_irc_whitening(rng):
-    seg = irc_segments(rng, 200, 8, 10.0, 4)
+def check_irc_whitening(rng, h_scale=1.0, label=""):
+    seg = irc_segments(rng, 200, 8, 10.0, 4, scale=h_scale)
     wset = irc.covariance(seg["r_re"], seg["r_im"], seg["r_exp"])
     white = irc.whiten(wset, seg["h_re"], seg["h_im"])
     r = stimulus.decode_covariance(seg["r_re"], seg["r_im"], seg["r_exp"])
     h = seg["h_re"] + 1j * seg["h_im"]
     x = np.linalg.solve(r, h)
-    x_fixed = (white["x_re"] + 1j * white["x_im"]) * 2.0 ** -wset["kx"][:, None, None]
+    x_fixed = (white["x_re"] + 1j * white["x_im"]) * 2.0 ** -white["kx"][:, None, None]
     error_x = float(np.max(np.linalg.norm(x_fixed - x, axis=(-2, -1)) / np.linalg.norm(x, axis=(-2, -1))))
     t = np.swapaxes(h.conj(), -1, -2) @ x
     scale = 2.0 ** (white["s"] - 22)[:, None, None]
-    t_fixed = (white["tt_re"] + 1j * white["tt_im"]) * scale * 2.0 ** -wset["kx"][:, None, None]
+    t_fixed = (white["tt_re"] + 1j * white["tt_im"]) * scale * 2.0 ** -white["kx"][:, None, None]
     upper = np.triu(np.ones((8, 8), dtype=bool))
     error_t = float(np.max(np.abs(np.where(upper, t_fixed - t, 0)) /
                            np.max(np.abs(np.diagonal(t, axis1=-2, axis2=-1)), axis=-1)[:, None, None]))
-    unit = white["n0t"] * 2.0 ** (white["s"] - 22 - wset["kx"])
+    unit = white["n0t"] * 2.0 ** (white["s"] - 22 - white["kx"])
     # The limits are 2^-8. The SINR figures of the accuracy run are the real measure.
-    check("IRC X against R^-1 H", error_x < 2 ** -8 and not np.any(wset["flag"]), "max relative error %.1e" % error_x)
-    check("IRC T_w against H^H R^-1 H", error_t < 2 ** -8, "max error %.1e of the largest diagonal entry" % error_t)
-    check("IRC whitened noise unit", bool(np.all(unit == 1.0)), "N0~_w 2^(s_w - 22 - k_x) from %.3f to %.3f" % (
-        unit.min(), unit.max()))
+    check("IRC X against R^-1 H" + label, error_x < 2 ** -8 and not np.any(wset["flag"]),
+          "max relative error %.1e" % error_x)
+    check("IRC T_w against H^H R^-1 H" + label, error_t < 2 ** -8,
+          "max error %.1e of the largest diagonal entry" % error_t)
+    check("IRC Whiten saturations" + label, not np.any(white["xsat"]), "%d" % int(white["xsat"].sum()))
+    check("IRC whitened noise unit" + label, bool(np.all(unit == 1.0)),
+          "N0~_w 2^(s_w - 22 - k_x) from %.3f to %.3f" % (unit.min(), unit.max()))
 
 
 def check_irc_beats_mmse(rng):
@@ -283,6 +286,7 @@ def main():
     check_irc_reciprocal(irc_rng)
     check_irc_factor(irc_rng)
     check_irc_whitening(irc_rng)
+    check_irc_whitening(irc_rng, 4.0, ", H at rms 2^13")
     check_irc_beats_mmse(irc_rng)
     check_irc_white_noise(irc_rng)
     failed = results.count(False)

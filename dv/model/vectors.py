@@ -17,7 +17,7 @@ import irc
 import ldl
 import stimulus
 import thm_model
-from fixedpoint import hexfield, msb
+from fixedpoint import hexfield
 from formats import (QM_BITS, TOKEN_BITS, SOLVE_BITS, bytes_per_re, pack_token,
                      pack_solve_token, pack_complex, pack_vector, pack_pset, pack_cov_record, pack_wset,
                      pack_columns, COV_OFFSET)
@@ -298,7 +298,7 @@ def gen_mfg_irc(args, rng):
                 if int(white["xsat"]) >> 10:
                     raise SystemExit("task %d: %d Whiten saturations pass the 10 bits of the port"
                                      % (index, int(white["xsat"])))
-                irc_lines = ([fields((int(front["wset"]["kx"]), 6), (int(white["xsat"]), 10), (n0t, 24), (s, 6),
+                irc_lines = ([fields((int(white["kx"]), 6), (int(white["xsat"]), 10), (n0t, 24), (s, 6),
                                      (cflag, 1))] +
                              [hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])] +
                              [fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries] +
@@ -1161,7 +1161,7 @@ def write_whiten_task(files, task, index, front):
         *[hexfield(word, 36) for word in pack_wset(wset)],
         *[hexfield(word, 512) for word in pack_columns(front["h_re"], front["h_im"])])
     files["whiten_out.txt"].transaction(
-        fields((pack_token(task), TOKEN_BITS), (int(wset["kx"]), 6), (int(white["s"]), 6),
+        fields((pack_token(task), TOKEN_BITS), (int(white["kx"]), 6), (int(white["s"]), 6),
                (int(white["n0t"]), 24), (int(white["flag"]), 1), (int(white["xsat"]), 16)),
         *[hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])],
         *[fields((int(white["tt_re"][i, j]) & 0xFFFFFF | (int(white["tt_im"][i, j]) & 0xFFFFFF) << 24, 48))
@@ -1217,7 +1217,7 @@ XSH_MAX = 15
 
 def column_exponent(peak):
     """hs of the arithmetic chapter, section 10.5, step 1"""
-    return max(irc.COLUMN_PEAK - int(msb(max(abs(peak), 1))), 0)
+    return int(irc.column_exponent(abs(peak)))
 
 
 def peak_column(rng, peak):
@@ -1256,10 +1256,8 @@ class WhitenTally:
             if np.max(np.abs(column)) != abs(peak) or peak not in column:
                 raise SystemExit("Whiten task %d: column %d does not peak at %d" % (index, k, peak))
             self.peaks[peak] += 1
-            shift = int(wset["xsh"]) + column_exponent(peak)
-            probe = dict(wset)
-            probe["xsh"] = np.int64(17 - column_exponent(peak))
-            large = shift >= 17 and np.any(irc.whiten(probe, h_re[:, k:k + 1], h_im[:, k:k + 1])["x_re"])
+            shift = int(wset["xsh"]) + column_exponent(peak) + int(white["ex"])
+            large = shift >= 17 and np.any((np.abs(white["z_re"][:, k]) >= 1 << 16) | (np.abs(white["z_im"][:, k]) >= 1 << 16))
             if shift > 17 and np.any(white["x_re"][:, k] | white["x_im"][:, k]):
                 raise SystemExit("Whiten task %d: column %d has X~ at shift %d" % (index, k, shift))
             counts = self.shifts.setdefault(shift, [0, 0])

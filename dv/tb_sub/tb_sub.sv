@@ -1012,6 +1012,9 @@ module tb_sub;
     bit flag = scale[10];
     int kx = int'(scale[5:0]);
     int xsh = int'(scale[9:6]);
+    int hs[8];
+    int ex = 0;
+    longint pmax = 0;
     longint x_re[16][8], x_im[16][8];
     longint a_re[16], a_im[16];
     longint acc_re, acc_im, l_re, l_im, g, t_re, t_im, gmax;
@@ -1025,10 +1028,9 @@ module tb_sub;
         x_im[n][c] = 0;
       end
     end
-    for (int c = 0; c < nl && !flag; c++) begin
-      // column exponent, from the peak of the column
+    // column exponents, from the peak of each column, -4 to 11
+    for (int c = 0; c < nl; c++) begin
       longint peak = 1;
-      int hs = 11;
       for (int n = 0; n < 16; n++) begin
         for (int im = 0; im < 2; im++) begin
           longint h = h_comp(w, n, c, 1'(im));
@@ -1036,13 +1038,20 @@ module tb_sub;
           if (h > peak) peak = h;
         end
       end
-      while (hs > 0 && (peak >>> (11 - hs)) > 1) hs--;
+      if (peak > pmax) pmax = peak;
+      hs[c] = 11;
+      while ((peak >>> (11 - hs[c])) > 1) hs[c]--;
+      if (hs[c] == -1) hs[c] = 0;
+    end
+    // X~ and the unit noise a bit lower for each bit of the peak above 12
+    while ((pmax >>> (13 + ex)) > 0) ex++;
+    if (ex > kx) ex = kx;
+    kx = kx - ex;
+    for (int c = 0; c < nl && !flag; c++) begin
       // forward substitution
-      a_re[0] = h_comp(w, 0, c, 0) <<< hs;
-      a_im[0] = h_comp(w, 0, c, 1) <<< hs;
-      for (int i = 1; i < 16; i++) begin
-        acc_re = h_comp(w, i, c, 0) <<< (10 + hs);
-        acc_im = h_comp(w, i, c, 1) <<< (10 + hs);
+      for (int i = 0; i < 16; i++) begin
+        acc_re = h_comp(w, i, c, 0) <<< (10 + hs[c]);
+        acc_im = h_comp(w, i, c, 1) <<< (10 + hs[c]);
         for (int j = 0; j < i; j++) begin
           l_re = comp(wset_v[137*w+i*(i-1)/2+j], 0);
           l_im = comp(wset_v[137*w+i*(i-1)/2+j], 1);
@@ -1071,10 +1080,10 @@ module tb_sub;
         a_re[i] = sat_count_of(rnd(acc_re, 10), 18, sat_count);
         a_im[i] = sat_count_of(rnd(acc_im, 10), 18, sat_count);
       end
-      // output rounding
+      // output shift, to the left where it is negative
       for (int n = 0; n < 16; n++) begin
-        x_re[n][c] = sat_count_of(rnd(a_re[n], xsh + hs), 16, sat_count);
-        x_im[n][c] = sat_count_of(rnd(a_im[n], xsh + hs), 16, sat_count);
+        x_re[n][c] = sat_count_of(shl(a_re[n], -(xsh + hs[c] + ex)), 16, sat_count);
+        x_im[n][c] = sat_count_of(shl(a_im[n], -(xsh + hs[c] + ex)), 16, sat_count);
       end
     end
     wx_base[w]  = wx_v.size();
