@@ -98,7 +98,7 @@ table below.
    ``m_wx_ready``      in     1
    ``m_wx_data``       out    HC     X column or T~_w entry (bits 47 to 0)
    ``m_wx_last``       out    1      last T~_w entry of the task
-   ``m_wx_xexp``       out    XE     k_x, X = X~ 2^-k_x
+   ``m_wx_xexp``       out    XE     k_w = k_x - ex, X = X~ 2^-k_w
    ``m_wx_sat``        out    XS     saturations of w, v, z and X~
    ``m_wx_n0``         out    24     N0~_w, u1.22
    ``m_wx_bexp``       out    6      block exponent s_w
@@ -376,11 +376,18 @@ array B counts these pulses. Whiten starts when its whitening set is
 complete, its H has arrived and a slot is counted. Its X columns and
 T~_w entries then leave on ``m_wx``, X first.
 
-Each column arrives whole, so its column exponent hs_k is found on its
-beat, from the bitwise OR of the magnitudes of its 32 components, whose
-msb is that of the peak. The column is stored shifted left by hs_k, with
-hs_k beside it. The peak then lies below bit 12, so every component keeps
-its 16 bits.
+Each column arrives whole, so its column exponent hs_k (-4 to 11) is found
+on its beat, from the bitwise OR of the magnitudes of its 32 components,
+whose msb is that of the peak. A column with hs_k >= 0 is stored shifted
+left by hs_k, which leaves its peak at bit 11, or at bit 12 where hs_k = 0
+keeps a peak at bit 12, so every component keeps its 16 bits. A column
+whose peak lies at bit 13 or above (hs_k of -2 to -4) is stored as it
+arrived. hs_k is held beside the column in 5 bits.
+
+When Whiten starts, the task's output exponent ex (0 to 3) is formed from
+the lowest hs_k of its NL columns and limited to k_x. The task then keeps
+k_w = k_x - ex, which leaves on ``m_wx_xexp`` and sets N0~_w, and the
+output shift xsh + ex.
 
 6.3 Program
 -----------
@@ -416,11 +423,19 @@ The column words are held in an X store of 16 rows by 8 columns of 36 bits
 in flops, because each operation reads five rows and the last step of an
 operation writes up to four. It is loaded from the shifted H when Whiten
 starts, which gives w_0 and the initial terms of the forward step, and
-each result overwrites its row, as in section 3.4. The first pass of the
-Gram step rounds each row to X~ as it reads it and writes X~ back, column k
-by xsh + hs_k. A shift past 18 is applied as 18, which rounds every 18-bit
-z to zero as any larger shift does. The Gram step shifts its a operand
-back by hs of its column, which is exact, so T_w is formed from H. The
+each result overwrites its row, as in section 3.4. For a column with hs_k <
+0 the load writes w_0 = rnd(H_0k, -hs_k) into row 0 and leaves H in rows 1
+to 15. The forward step gives the lanes of its group H_ik 2^(hs_k + 4) + 8
+as the initial word of row i, and they take it at a shift of 6 instead of
+10, which gives shl(H_ik, 10 + hs_k) and the rounding constant 2^9
+exactly.
+
+The first pass of the Gram step rounds each row to X~ as it reads it and
+writes X~ back, column k by q_k = xsh + hs_k + ex, or shifted left by -q_k
+(at most 4) where q_k is negative. A shift past 18 is applied as 18, which
+rounds every 18-bit z to zero as any larger shift does. The Gram step
+shifts its a operand back by the left shift of its column, which is exact,
+so T_w is formed from H. The
 exact Gram sums are held in a store of 36 entries of 80 bits, one for
 each entry of the upper triangle, until the normalization.
 

@@ -168,7 +168,9 @@
 `define THM_WH_ACCW         80      // Whiten accumulator, I in [39:0]
 `define THM_WH_ROWW         4       // row of the X store
 `define THM_WH_XSHW         4       // rounding shift xsh of X~
-`define THM_WH_HSW          4       // column exponent hs of H
+`define THM_WH_OSHW         5       // xsh + ex, 0 to 18
+`define THM_WH_EXW          2       // output exponent ex, 0 to 3
+`define THM_WH_HSW          5       // column exponent hs of H, -4 to 11
 `define THM_WH_BANKS        4       // whitening set banks
 `define THM_WH_BANKW        2       // whitening set bank
 `define THM_WH_BANKAW       7       // word address in a bank, set in the top bit

@@ -309,6 +309,7 @@ module thm_sub #(
   wire [        `THM_SUB_LANES*`THM_WH_OPW-1:0] wh_a;
   wire [                GROUPS*`THM_WH_OPW-1:0] wh_b;
   wire [ GROUPS*`THM_SUB_LANES*`THM_WH_OPW-1:0] wh_init;
+  wire [                            GROUPS-1:0] wh_low;
   wire [ GROUPS*`THM_SUB_LANES*`THM_WH_OPW-1:0] wh_res;
   wire [GROUPS*`THM_SUB_LANES*`THM_WH_SATW-1:0] wh_satf;
   wire [GROUPS*`THM_SUB_LANES*`THM_WH_ACCW-1:0] wh_acc;
@@ -343,6 +344,7 @@ module thm_sub #(
       .op_a       (wh_a),
       .op_b       (wh_b),
       .op_init    (wh_init),
+      .op_low     (wh_low),
       .res_word   (wh_res),
       .res_sat    (wh_satf),
       .res_acc    (wh_acc)
@@ -432,6 +434,7 @@ module thm_sub #(
           .wh_a      (wh_a),
           .wh_b      (wh_b[36*g+:36]),
           .wh_init   (wh_init[144*g+:144]),
+          .wh_low    (wh_low[g]),
           .wh_res    (wh_res[144*g+:144]),
           .wh_satf   (wh_satf[8*g+:8]),
           .wh_acc    (wh_acc[320*g+:320]),

@@ -46,6 +46,7 @@ module thm_sub_group #(
     input  wire [  `THM_SUB_LANES*`THM_WH_OPW-1:0] wh_a,
     input  wire [                 `THM_WH_OPW-1:0] wh_b,
     input  wire [  `THM_SUB_LANES*`THM_WH_OPW-1:0] wh_init,
+    input  wire                                    wh_low,
     output wire [  `THM_SUB_LANES*`THM_WH_OPW-1:0] wh_res,
     output wire [ `THM_SUB_LANES*`THM_WH_SATW-1:0] wh_satf,
     output wire [ `THM_SUB_LANES*`THM_WH_ACCW-1:0] wh_acc,
@@ -426,6 +427,7 @@ module thm_sub_group #(
   reg [`THM_SUB_LANES*`THM_WH_OPW-1:0] iss_wa_reg;
   reg [               `THM_WH_OPW-1:0] iss_wb_reg;
   reg [`THM_SUB_LANES*`THM_WH_OPW-1:0] iss_winit_reg;
+  reg                                  iss_wlow_reg;
 
   // Lanes of a Gram row below its diagonal do no useful work
   localparam [8:0] ROWS_WIDE = (9'd1 << (INDEX + 1)) - 9'd1;
@@ -465,6 +467,7 @@ module thm_sub_group #(
     iss_wfirst_reg <= wh_first;
     iss_wb_reg     <= wh_b;
     iss_winit_reg  <= wh_init;
+    iss_wlow_reg   <= wh_low;
     for (s = 0; s < 4; s = s + 1) begin
       iss_wa_reg[36*s+:36] <= (wh_steal && wh_use[s]) ? wh_a[36*s+:36] : 36'd0;
     end
@@ -534,6 +537,7 @@ module thm_sub_group #(
           .iss_wa      (iss_wa_reg[36*g+:36]),
           .iss_wb      (iss_wb_reg),
           .iss_winit   (iss_winit_reg[36*g+:36]),
+          .iss_wlow    (iss_wlow_reg),
           .wh_res      (wh_res[36*g+:36]),
           .wh_satf     (wh_satf[2*g+:2]),
           .wh_acc      (wh_acc[80*g+:80])

@@ -40,6 +40,7 @@ module thm_sub_lane (
     input  wire [    `THM_WH_OPW-1:0] iss_wa,
     input  wire [    `THM_WH_OPW-1:0] iss_wb,
     input  wire [    `THM_WH_OPW-1:0] iss_winit,
+    input  wire                       iss_wlow,
     output wire [    `THM_WH_OPW-1:0] wh_res,
     output wire [   `THM_WH_SATW-1:0] wh_satf,
     output wire [   `THM_WH_ACCW-1:0] wh_acc
@@ -52,6 +53,7 @@ module thm_sub_lane (
 
   // Fraction bits of L_R, and the shift of Whiten's scaling step
   localparam LR_FRAC = 10;
+  localparam LOW_SHIFT = 6;
   localparam V_SHIFT = 17;
 
   localparam WKIND_SCL = 2'd1;
@@ -111,16 +113,19 @@ module thm_sub_lane (
   reg                    s1_wh_reg;
   reg         [     1:0] s1_wkind_reg;
   reg                    s1_wfirst_reg;
+  reg                    s1_wlow_reg;
   reg                    s1_whigh_reg;
   reg         [    35:0] s1_winit_reg;
   reg                    s2_wh_reg;
   reg         [     1:0] s2_wkind_reg;
   reg                    s2_wfirst_reg;
+  reg                    s2_wlow_reg;
   reg                    s2_whigh_reg;
   reg         [    35:0] s2_winit_reg;
   reg                    s3_wh_reg;
   reg         [     1:0] s3_wkind_reg;
   reg                    s3_wfirst_reg;
+  reg                    s3_wlow_reg;
   reg                    s3_whigh_reg;
   reg         [    35:0] s3_winit_reg;
   reg         [     1:0] s4_wkind_reg;
@@ -458,35 +463,40 @@ module thm_sub_lane (
   function [ACCW-1:0] wh_term;
     input [1:0] kind;
     input high;
+    input low;
     input [17:0] init;
     reg [ACCW-1:0] init_ext;
     begin
       init_ext = {{(ACCW - 18) {init[17]}}, init};
       case (kind)
         WKIND_SCL: wh_term = (high ? (init_ext << 18) : {ACCW{1'b0}}) | (ONE << (V_SHIFT - 1));
-        WKIND_TW:  wh_term = {ACCW{1'b0}};
-        default:   wh_term = ~((init_ext << LR_FRAC) | (ONE << (LR_FRAC - 1)));
+        WKIND_TW: wh_term = {ACCW{1'b0}};
+        default:
+        wh_term = low ? ~(init_ext << LOW_SHIFT) : ~((init_ext << LR_FRAC) | (ONE << (LR_FRAC - 1)));
       endcase
     end
   endfunction
 
   // The initial term is only wiring, inversion and a select, so it is formed
   // in the accumulate stage and the word travels instead of the 40-bit term.
-  wire [ACCW-1:0] wterm_re = wh_term(s3_wkind_reg, s3_whigh_reg, s3_winit_reg[17:0]);
-  wire [ACCW-1:0] wterm_im = wh_term(s3_wkind_reg, s3_whigh_reg, s3_winit_reg[35:18]);
+  wire [ACCW-1:0] wterm_re = wh_term(s3_wkind_reg, s3_whigh_reg, s3_wlow_reg, s3_winit_reg[17:0]);
+  wire [ACCW-1:0] wterm_im = wh_term(s3_wkind_reg, s3_whigh_reg, s3_wlow_reg, s3_winit_reg[35:18]);
 
   always @(posedge clk) begin
     s1_wkind_reg  <= iss_wkind;
     s1_wfirst_reg <= iss_wfirst;
     s1_whigh_reg  <= iss_wa[17];
+    s1_wlow_reg   <= iss_wlow;
     s1_winit_reg  <= iss_winit;
     s2_wkind_reg  <= s1_wkind_reg;
     s2_wfirst_reg <= s1_wfirst_reg;
     s2_whigh_reg  <= s1_whigh_reg;
+    s2_wlow_reg   <= s1_wlow_reg;
     s2_winit_reg  <= s1_winit_reg;
     s3_wkind_reg  <= s2_wkind_reg;
     s3_wfirst_reg <= s2_wfirst_reg;
     s3_whigh_reg  <= s2_whigh_reg;
+    s3_wlow_reg   <= s2_wlow_reg;
     s3_winit_reg  <= s2_winit_reg;
     s4_wkind_reg  <= s3_wkind_reg;
     if (s3_wh_reg) begin

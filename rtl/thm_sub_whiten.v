@@ -37,6 +37,7 @@ module thm_sub_whiten (
     output wire [ `THM_SUB_LANES*`THM_WH_OPW-1:0] op_a,
     output wire [`THM_SUB_GROUPS*`THM_WH_OPW-1:0] op_b,
     output wire [     `THM_LANES*`THM_WH_OPW-1:0] op_init,
+    output wire [            `THM_SUB_GROUPS-1:0] op_low,
     // Results of cycle 5 from the lanes, lane l of group g at 4 g + l
     input  wire [     `THM_LANES*`THM_WH_OPW-1:0] res_word,
     input  wire [    `THM_LANES*`THM_WH_SATW-1:0] res_sat,
@@ -72,7 +73,7 @@ module thm_sub_whiten (
   reg         use_set_reg;
   reg         cur_set_reg;
   reg  [ 5:0] cur_kx_reg;
-  reg  [ 3:0] cur_xsh_reg;
+  reg  [ 4:0] cur_xsh_reg;
   reg         cur_flag_reg;
   reg  [ 3:0] cur_nl_reg;
   reg         release_set_reg;
@@ -132,13 +133,17 @@ module thm_sub_whiten (
 
   wire h_take = s_wh_valid && s_wh_ready;
 
-  // Column exponent hs = max(11 - msb(max(P, 1)), 0), from the OR of the
-  // magnitudes, whose msb is that of the peak P.
+  // Column exponent hs = 11 - msb(max(P, 1)) from the OR of the magnitudes,
+  // whose msb is that of the peak P. A peak at bit 12 keeps hs = 0, and
+  // peaks at bits 13 to 15 give -2 to -4. Only the left shift of hs >= 0 is
+  // applied here. A column with hs < 0 is stored as it came, and Whiten
+  // scales it when it loads the X store and forms the forward rows.
   localparam PEAK_BIT = 11;
-  localparam [`THM_WH_HSW-1:0] PEAK_EXP = 4'd11;
+  localparam [3:0] PEAK_EXP = 4'd11;
 
   reg     [           16:0] magnitude;
   reg     [           16:0] peak_bits;
+  reg     [            3:0] col_shift;
   reg     [`THM_WH_HSW-1:0] col_exp;
   reg     [ `THM_HCOLW-1:0] col_shifted;
   integer                   m;
@@ -150,18 +155,27 @@ module thm_sub_whiten (
                                        {1'b0, s_wh_data[16*m+:16]};
       peak_bits = peak_bits | magnitude;
     end
-    col_exp = PEAK_EXP;
+    col_shift = PEAK_EXP;
     for (m = 0; m <= PEAK_BIT; m = m + 1) begin
       if (peak_bits[m]) begin
-        col_exp = PEAK_EXP - m[3:0];
+        col_shift = PEAK_EXP - m[3:0];
       end
     end
     if (|peak_bits[16:PEAK_BIT+1]) begin
-      col_exp = 4'd0;
+      col_shift = 4'd0;
+    end
+    if (|peak_bits[16:15]) begin
+      col_exp = -5'sd4;
+    end else if (peak_bits[14]) begin
+      col_exp = -5'sd3;
+    end else if (peak_bits[13]) begin
+      col_exp = -5'sd2;
+    end else begin
+      col_exp = {1'b0, col_shift};
     end
     // The peak lands below bit 12, so every shifted component keeps 16 bits
     for (m = 0; m < 2 * `THM_NR; m = m + 1) begin
-      col_shifted[16*m+:16] = s_wh_data[16*m+:16] << col_exp;
+      col_shifted[16*m+:16] = s_wh_data[16*m+:16] << col_shift;
     end
   end
 
@@ -455,10 +469,29 @@ module thm_sub_whiten (
     end
   end
 
+  // Output exponent ex = min(max(msb(P) - 12, 0), k_x) from the largest
+  // peak of the task's columns. A column of hs < 0 has msb(P) - 12 = -1 - hs.
+  reg [`THM_WH_EXW-1:0] col_ex;
+  reg [`THM_WH_EXW-1:0] peak_ex;
+  reg [`THM_WH_EXW-1:0] task_ex;
+
+  always @(*) begin
+    peak_ex = {`THM_WH_EXW{1'b0}};
+    for (k = 0; k < `THM_NL; k = k + 1) begin
+      col_ex = ~h_exp_reg[k][`THM_WH_EXW-1:0];
+      if (k[3:0] < h_nl_reg && h_exp_reg[k][`THM_WH_HSW-1] && col_ex > peak_ex) begin
+        peak_ex = col_ex;
+      end
+    end
+    task_ex = ({4'd0, peak_ex} > set_kx) ? set_kx[1:0] : peak_ex;
+  end
+
+  // The task keeps k_w = k_x - ex as its unit exponent, and xsh + ex as its
+  // output shift
   always @(posedge clk) begin
     if (start) begin
-      cur_kx_reg   <= set_kx;
-      cur_xsh_reg  <= set_xsh;
+      cur_kx_reg   <= set_kx - {4'd0, task_ex};
+      cur_xsh_reg  <= {1'b0, set_xsh} + {3'd0, task_ex};
       cur_flag_reg <= set_flag;
       cur_nl_reg   <= h_nl_reg;
     end
@@ -522,6 +555,7 @@ module thm_sub_whiten (
       .op_a       (op_a),
       .op_b       (op_b),
       .op_init    (op_init),
+      .op_low     (op_low),
       .res_word   (res_word),
       .res_sat    (res_sat),
       .res_acc    (res_acc)

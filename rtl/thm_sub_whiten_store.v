@@ -24,7 +24,7 @@ module thm_sub_whiten_store (
     // Task fields
     input  wire [                   `THM_NLW-1:0] cur_nl,
     input  wire [                 `THM_XEXPW-1:0] cur_kx,
-    input  wire [               `THM_WH_XSHW-1:0] cur_xsh,
+    input  wire [               `THM_WH_OSHW-1:0] cur_xsh,
     input  wire                                   cur_flag,
     // Phases of the program and their ends
     input  wire                                   drain_phase,
@@ -53,6 +53,7 @@ module thm_sub_whiten_store (
     output reg  [ `THM_SUB_LANES*`THM_WH_OPW-1:0] op_a,
     output reg  [`THM_SUB_GROUPS*`THM_WH_OPW-1:0] op_b,
     output reg  [     `THM_LANES*`THM_WH_OPW-1:0] op_init,
+    output reg  [            `THM_SUB_GROUPS-1:0] op_low,
     // Results of cycle 5 from the lanes, lane l of group g at 4 g + l
     input  wire [     `THM_LANES*`THM_WH_OPW-1:0] res_word,
     input  wire [    `THM_LANES*`THM_WH_SATW-1:0] res_sat,
@@ -65,7 +66,7 @@ module thm_sub_whiten_store (
   localparam KIND_FWD = 2'd0;
   localparam KIND_BCK = 2'd2;
   localparam KIND_TW = 2'd3;
-  localparam [4:0] X_SHIFT_MAX = 5'd18;
+  localparam [5:0] X_RIGHT_MAX = 6'd22;
 
   integer       g;
   integer       l;
@@ -112,34 +113,62 @@ module thm_sub_whiten_store (
   // words of each are read and written in one cycle.
   reg [128*36-1:0] xs_reg;
 
-  // X~ = sat_16(rnd(z, xsh + hs)), kept in the store as an 18-bit word, with
-  // the saturation in bit 18
+  // X~ = sat_16(shl(z, -q)) with q = xsh + hs + ex, from -4 to 18. z is
+  // taken with four zero bits below it and shifted right by q + 4 with
+  // rounding, which gives the left shift of a negative q exactly and needs
+  // no second shifter. X~ is kept in the store as an 18-bit word, with the
+  // saturation in bit 18.
   function [18:0] x_round;
     input [17:0] z;
-    input [4:0] shift;
-    reg [18:0] sum;
-    reg [18:0] half;
-    reg [18:0] shifted;
+    input [4:0] right;
+    reg [22:0] sum;
+    reg [22:0] half;
+    reg [22:0] shifted;
     begin
-      half    = (shift == 5'd0) ? 19'd0 : (19'd1 << (shift - 5'd1));
-      sum     = {z[17], z} + half;
-      shifted = $signed(sum) >>> shift;
-      if (shifted[18:15] == 4'b0000 || shifted[18:15] == 4'b1111) begin
+      half    = (right == 5'd0) ? 23'd0 : (23'd1 << (right - 5'd1));
+      sum     = {z[17], z, 4'd0} + half;
+      shifted = $signed(sum) >>> right;
+      if (shifted[22:15] == 8'h00 || shifted[22:15] == 8'hff) begin
         x_round = {1'b0, {2{shifted[15]}}, shifted[15:0]};
       end else begin
-        x_round = shifted[18] ? 19'h78000 : 19'h47fff;
+        x_round = shifted[22] ? 19'h78000 : 19'h47fff;
       end
     end
   endfunction
 
+  // w_0 = rnd(H_0k, -hs) of a column with hs < 0, loaded into row 0 at the
+  // start. The other rows of such a column hold H as it came.
+  function [17:0] first_w;
+    input [15:0] h;
+    input [1:0] low_shift;
+    reg [17:0] rounded;
+    begin
+      rounded = ({{2{h[15]}}, h} << low_shift) + 18'd8;
+      first_w = $signed(rounded) >>> 4;
+    end
+  endfunction
+
+  // A forward row of a column with hs < 0 starts from H 2^(hs + 4) + 8,
+  // which the lanes take at a shift of 6 in place of 10. That is
+  // shl(H, 10 + hs) with the rounding constant 2^9, because 10 + hs is 6 to 8.
+  function [17:0] low_init;
+    input [17:0] h;
+    input [1:0] low_shift;
+    begin
+      low_init = (h << low_shift) + 18'd8;
+    end
+  endfunction
+
   reg [35:0] b_word;
+  reg [35:0] init_word;
   reg [18:0] x_re;
   reg [18:0] x_im;
   reg [35:0] h_word;
   reg [31:0] h_entry;
   reg [1:0] a_bank;
   reg [4:0] row_sat;
-  reg [4:0] x_shift;
+  reg [5:0] x_right;
+  reg [`THM_WH_HSW-1:0] col_exp;
   reg [3:0] a_exp;
   reg [`THM_XSATW-1:0] sat_count_reg;
 
@@ -152,19 +181,23 @@ module thm_sub_whiten_store (
     op_a     = {4 * 36{1'b0}};
     op_b     = {8 * 36{1'b0}};
     op_init  = {32 * 36{1'b0}};
+    op_low   = 8'd0;
     row_sat  = 5'd0;
     for (g = 0; g < 8; g = g + 1) begin
       if (c0_valid_reg && g < cur_nl && (c0_kind_reg != KIND_TW || g >= {c0_pass_reg, 2'b00})) begin
         op_group[g] = 1'b1;
       end
-      // Any shift past 18 rounds an 18-bit z to zero, as 18 does
-      x_shift = {1'b0, cur_xsh} + {1'b0, h_exps[4*g+:4]};
-      if (x_shift > X_SHIFT_MAX) begin
-        x_shift = X_SHIFT_MAX;
+      col_exp   = h_exps[`THM_WH_HSW*g+:`THM_WH_HSW];
+      op_low[g] = c0_valid_reg && c0_kind_reg == KIND_FWD && col_exp[`THM_WH_HSW-1];
+      // q + 4 is 0 to 33. Any q past 18 rounds an 18-bit z to zero, as 18
+      // does.
+      x_right   = {1'b0, cur_xsh} + {col_exp[`THM_WH_HSW-1], col_exp} + 6'd4;
+      if (x_right > X_RIGHT_MAX) begin
+        x_right = X_RIGHT_MAX;
       end
       b_word = xs_reg[36*{c0_brow_reg, g[2:0]}+:36];
-      x_re   = x_round(b_word[17:0], x_shift);
-      x_im   = x_round(b_word[35:18], x_shift);
+      x_re   = x_round(b_word[17:0], x_right[4:0]);
+      x_im   = x_round(b_word[35:18], x_right[4:0]);
       if (c0_kind_reg == KIND_TW && !c0_pass_reg) begin
         b_word = {x_im[17:0], x_re[17:0]};
         if (g < cur_nl) begin
@@ -173,7 +206,13 @@ module thm_sub_whiten_store (
       end
       op_b[36*g+:36] = b_word;
       for (l = 0; l < 4; l = l + 1) begin
-        op_init[36*(4*g+l)+:36] = xs_reg[36*{c0_row_reg[l], g[2:0]}+:36];
+        init_word = xs_reg[36*{c0_row_reg[l], g[2:0]}+:36];
+        if (op_low[g]) begin
+          init_word = {
+            low_init(init_word[35:18], col_exp[1:0]), low_init(init_word[17:0], col_exp[1:0])
+          };
+        end
+        op_init[36*(4*g+l)+:36] = init_word;
       end
     end
     for (l = 0; l < 4; l = l + 1) begin
@@ -182,10 +221,11 @@ module thm_sub_whiten_store (
         KIND_BCK: a_bank = c0_rot_reg - l[1:0];
         default:  a_bank = l[1:0];
       endcase
-      // The buffer holds H shifted by its column exponent, and the shift
-      // back is exact.
+      // The buffer holds H shifted by its column exponent where that is
+      // positive, and the shift back is exact.
       h_entry = h_cols[512*{c0_pass_reg, l[1:0]}+32*c0_brow_reg+:32];
-      a_exp = h_exps[4*{c0_pass_reg, l[1:0]}+:4];
+      col_exp = h_exps[`THM_WH_HSW*{c0_pass_reg, l[1:0]}+:`THM_WH_HSW];
+      a_exp = col_exp[`THM_WH_HSW-1] ? 4'd0 : col_exp[3:0];
       h_entry[31:16] = $signed(h_entry[31:16]) >>> a_exp;
       h_entry[15:0] = $signed(h_entry[15:0]) >>> a_exp;
       h_word = {{2{h_entry[31]}}, h_entry[31:16], {2{h_entry[15]}}, h_entry[15:0]};
@@ -263,6 +303,12 @@ module thm_sub_whiten_store (
             h_cols[512*g+32*n+16+:16],
             {2{h_cols[512*g+32*n+15]}},
             h_cols[512*g+32*n+:16]
+          };
+        end
+        if (h_exps[`THM_WH_HSW*g+`THM_WH_HSW-1]) begin
+          xs_reg[36*g+:36] <= {
+            first_w(h_cols[512*g+16+:16], h_exps[`THM_WH_HSW*g+:2]),
+            first_w(h_cols[512*g+:16], h_exps[`THM_WH_HSW*g+:2])
           };
         end
       end
