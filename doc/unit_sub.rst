@@ -478,30 +478,37 @@ diagonal) cost about 24 cycles more, which sets a floor of about 268.
 
 Synthesis of the unit with four parameter sets gives the figures in the
 table below, beside those of the unit without Whiten (``make synth``). The
-last two columns were measured with ``make synth-unit-thm_sub`` on the unit
-just before the layer and column exponents and on the present unit. The
-registers that Whiten adds are mostly the X store (4,608), the Gram store
-(2,880), the H buffer (4,096) and each lane's Whiten stages and
-accumulator. The saturation flags of the lanes are registered before they
-are counted. The exponents add 6,430 cells and 216 registers, for the
-nine-way shift select of each lane's rounding, the wider staging words and
-Whiten's column shift.
+last three columns were measured with ``make synth-unit-thm_sub`` on the
+unit just before the layer and column exponents, on the unit whose column
+exponents shift up only, and on the present unit. The registers that
+Whiten adds are mostly the X store (4,608), the Gram store (2,880), the H
+buffer (4,096) and each lane's Whiten stages and accumulator. The
+saturation flags of the lanes are registered before they are counted. The
+exponents add 6,430 cells and 216 registers, for the nine-way shift select
+of each lane's rounding, the wider staging words and Whiten's column shift.
 
 .. table:: Synthesis of thm_sub
 
-   ==============================  ===========  ===========  ===========
-   Figure                          Without      Before the   Present
-                                   Whiten       exponents
-   ==============================  ===========  ===========  ===========
-   Cells                           495,107      608,583      615,013
-   Registers                       94,313       116,098      116,314
-   Area (um^2)                     71,788       89,059       90,107
-   Slack by ideal wires            +573 ps      +654 ps      +279 ps
-   Period by layout estimate       1,266 ps     1,487 ps     1,558 ps
-   ==============================  ===========  ===========  ===========
+   ==============================  ===========  ===========  ===========  ===========
+   Figure                          Without      Before the   Column       Present
+                                   Whiten       exponents    exponents
+                                                             up only
+   ==============================  ===========  ===========  ===========  ===========
+   Cells                           495,107      608,583      615,013      629,151
+   Registers                       94,313       116,098      116,314      116,393
+   Area (um^2)                     71,788       89,059       90,107       91,384
+   Slack by ideal wires            +573 ps      +654 ps      +279 ps      +334 ps
+   Period by layout estimate       1,266 ps     1,487 ps     1,558 ps     1,543 ps
+   ==============================  ===========  ===========  ===========  ===========
 
-The slack by ideal wires is now set by Whiten's H input. A column takes its
+The column exponents that shift down as well as up add 14,138 cells (2.3%)
+and 1,276 um^2 (1.4%). They widen each column's exponent to 5 bits and add
+the output exponent, four more bits to the shifter of the X~ rounding, the
+scaled initial words of the forward step and a second initial term in each
+lane.
+
+The slack by ideal wires is set by Whiten's H input. A column takes its
 magnitudes, their OR, the column exponent and the shift in the cycle of its
 beat, after the input budget of 40% of the period. The latest path of the
-layout estimate is a lane's MAC pre-add. The layout has not been run on the
-present unit.
+layout estimate runs from the T~_w entry index to Whiten's output word. The
+layout has not been run on the present unit.
