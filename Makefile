@@ -21,11 +21,12 @@ VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.f
               ldl.pivot_edge ldl.pivot_low ldl.spread20 ldl.weak_layer ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err \
               ldl.irc_mix \
               sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.weak_layer sub.irc \
-              sub.irc_whiten_limits \
+              sub.irc_whiten_limits sub.irc_strong \
               dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
-IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits
+IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits \
+                sub.irc_strong
 # Layers 20 dB apart in power, and a layer at the largest layer exponent,
 # which the model check reads back too
 SPREAD_VEC_SETS := ldl.spread20 sub.spread20 ldl.weak_layer sub.weak_layer
@@ -44,7 +45,7 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
 # IRC top-level cases and variants, run by make test and make irc
 IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
                 irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
-                irc_mode_changes rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
+                irc_mode_changes irc_strong rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
 IRC_VARIANTS := irc_reset_in_traffic
 VAR_irc_reset_in_traffic := irc_reset_traffic +RESET_AT=4000
 
@@ -414,7 +415,7 @@ accuracy-low-beta:
 	exit $$status
 
 # The models against independent references, and vector files read back
-IRC_READBACK := irc_feedback irc_cov_read_err irc_mode_changes
+IRC_READBACK := irc_feedback irc_cov_read_err irc_mode_changes irc_strong
 
 .PHONY: model-check
 model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done) $(foreach c,$(IRC_READBACK),$(BUILD)/top/$(c)/.done)

@@ -6,6 +6,7 @@ import copy
 
 import numpy as np
 
+import irc
 import stimulus
 import thm_model
 import top_cases as tc
@@ -26,7 +27,7 @@ class IrcSlot(tc.Slot):
     has the rank of the interferer count."""
 
     def __init__(self, rng, orders, prbs, mask, snr_db=25.0, spread_db=10.0, interferers=4, inr_db=10.0,
-                 kind="normal"):
+                 kind="normal", h_scale=1.0, edges=()):
         self.orders = list(orders)
         self.nl = len(orders)
         self.mask = mask
@@ -39,9 +40,12 @@ class IrcSlot(tc.Slot):
         for occ in range(len(runs)):
             symbols = [s for s in range(14) if not mask >> s & 1 and occasion[s] == occ]
             for prb in prbs:
-                h = stimulus.rayleigh(rng, (), self.nl, spread_db)
+                h = stimulus.rayleigh(rng, (), self.nl, spread_db) * h_scale
                 h_re, h_im = stimulus.quantize(h)
-                n0_mant, n0_exp = stimulus.encode_n0(stimulus.noise_variance(snr_db))
+                if edges:
+                    plant_edge(rng, h_re, h_im, edges[len(self.segments) % len(edges)],
+                               len(self.segments) % self.nl)
+                n0_mant, n0_exp = stimulus.encode_n0(stimulus.noise_variance(snr_db) * h_scale ** 2)
                 n0 = n0_mant * 2.0 ** n0_exp
                 noise = 0.0 if kind == "singular" else n0
                 g = stimulus.interferers(rng, (), count, inr_db, n0)
@@ -72,6 +76,16 @@ class IrcSlot(tc.Slot):
     def write_plain_channels(self, memory, chan_base):
         """Channel records of the same segments for a job without IRC."""
         tc.Slot.write_channels(self, memory, chan_base)
+
+
+def plant_edge(rng, h_re, h_im, value, column):
+    """Puts value into a random stream and part of a column of H, and keeps
+    every other component of that column within its magnitude."""
+    bound = abs(value) - 1 if value < 0 else abs(value)
+    h_re[:, column] = np.clip(h_re[:, column], -bound, bound)
+    h_im[:, column] = np.clip(h_im[:, column], -bound, bound)
+    part = h_re if rng.random() < 0.5 else h_im
+    part[int(rng.integers(0, 16)), column] = value
 
 
 def first_pass(case, ring, tag, slot, ranges, window=(0, 13), bases=None):
@@ -443,6 +457,34 @@ def case_irc_mode_changes(case):
             raise SystemExit("irc_mode_changes: change %d to %d made %d times" % (*change, changes.count(change)))
 
 
+# H at rms 2^13 with a component at -2^15, -2^14, 2^15 - 1 or -2^15 + 1 in
+# one column of every segment, through an IRC first pass and an IRC
+# feedback job over its records. Every segment must take a negative column
+# exponent and an output exponent, with no flag and no Whiten saturation.
+STRONG_EDGES = (-32768, -16384, 32767, -32767)
+
+
+def case_irc_strong(case):
+    ranges = [(60, 67)]
+    slot = IrcSlot(case.rng, [4, 6, 2, 8], tc.prbs_of(ranges), tc.DMRS_2_11, spread_db=6.0, h_scale=4.0,
+                   edges=STRONG_EDGES)
+    bases = first_pass(case, 0, 0x1C000101, slot, ranges)
+    case.doorbell(0)
+    case.wait_completions(1)
+    feedback(case, 0, 0x1C000102, slot, ranges, bases)
+    case.doorbell(0)
+    case.wait_completions(2)
+
+    for key, (h_re, h_im, _, _) in slot.segments.items():
+        white = irc.first_pass(h_re, h_im, *slot.covariances[key])["white"]
+        if white["flag"] or white["xsat"] or white["ex"] < 2 or np.min(white["hs"]) > -3:
+            raise SystemExit("irc_strong: segment %s has flag %d, %d saturations, ex %d, hs %s" % (
+                key, white["flag"], white["xsat"], white["ex"], list(white["hs"])))
+    for job in model_jobs(case):
+        if job["status"] != thm_model.ST_DONE or any(entry["solve"]["flag"] for entry in job["tasks"]):
+            raise SystemExit("irc_strong: job %d does not run clean" % job["index"])
+
+
 # IRC first pass over the whole slot: 546 tasks of 8 layers of 256-QAM
 def case_irc_full_slot(case):
     ranges = [(0, 272)]
@@ -484,6 +526,7 @@ CASES = {
     "irc_desc_errors": case_irc_desc_errors,
     "irc_reset_traffic": case_irc_reset_traffic,
     "irc_mode_changes": case_irc_mode_changes,
+    "irc_strong": case_irc_strong,
     "irc_full_slot": case_irc_full_slot,
     "irc_reference_slot": case_irc_reference_slot,
 }

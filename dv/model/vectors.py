@@ -838,9 +838,9 @@ def gen_sub(args, rng):
 # Interference rejection combining
 # -----------------------------------------------------------------------------
 
-IRC_CASES = ("irc", "irc_pivot_edge", "irc_cov_err", "irc_mix", "irc_whiten_limits")
+IRC_CASES = ("irc", "irc_pivot_edge", "irc_cov_err", "irc_mix", "irc_whiten_limits", "irc_strong")
 IRC_UNITS = {"irc": ("ldl", "sub", "mfg"), "irc_pivot_edge": ("ldl",), "irc_cov_err": ("ldl",), "irc_mix": ("ldl",),
-             "irc_whiten_limits": ("sub",)}
+             "irc_whiten_limits": ("sub",), "irc_strong": ("sub",)}
 
 
 def irc_segment(rng, task):
@@ -1187,6 +1187,9 @@ def gen_sub_irc(args, rng):
     if args.case == "irc_whiten_limits":
         gen_sub_whiten_limits(args, rng)
         return
+    if args.case == "irc_strong":
+        gen_sub_irc_strong(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.0)
     files = {name: VectorFile(args.out, name) for name in WHITEN_FILES}
     for index in range(args.count):
@@ -1308,6 +1311,133 @@ def gen_sub_whiten_limits(args, rng):
             wset["xsh"] = np.int64(xsh)
             replace_wset(front, segment, wset)
         tally.add(front["wset"], front["h_re"], front["h_im"], front["white"], peaks, index)
+        write_whiten_task(files, task, index, front)
+    tally.check()
+    for handle in files.values():
+        handle.write()
+
+
+# Strong columns of the irc_strong set: -2^m, -2^m + 1 and 2^m - 1 for the
+# peak bits 12 to 15, where the column exponent turns negative and the
+# output exponent ex steps
+STRONG_PEAKS = tuple(value for m in range(12, 16) for value in (-(1 << m), 1 - (1 << m), (1 << m) - 1))
+# Every fifth task takes a set whose k_x cuts ex, so that the output shift
+# turns negative
+CUT_SET_TURN = 5
+
+
+def rayleigh_column(rng, peak):
+    """A Rayleigh column scaled below the magnitude of peak, with peak
+    itself at a random stream and part"""
+    bound = max(abs(peak), 1) - 1 if peak < 0 else abs(peak)
+    values = np.concatenate([rng.standard_normal(16), rng.standard_normal(16)])
+    values = np.round(values / np.max(np.abs(values)) * bound * rng.uniform(0.5, 1.0)).astype(np.int64)
+    values[int(rng.integers(0, 32))] = peak
+    return values[:16], values[16:]
+
+
+def strong_segment(rng, task, peaks):
+    """An IRC segment whose columns peak at peaks, with N0 and the
+    interferers at the level of a channel of rms 2^13"""
+    nl = task["nl"]
+    h_re = np.zeros((16, nl), dtype=np.int64)
+    h_im = np.zeros((16, nl), dtype=np.int64)
+    for k, peak in enumerate(peaks):
+        h_re[:, k], h_im[:, k] = rayleigh_column(rng, peak)
+    n0 = float(stimulus.noise_variance(rng.uniform(10, 40))) * 16
+    n0_mant, n0_exp = stimulus.encode_n0(n0, rng)
+    g = stimulus.interferers(rng, (), int(rng.integers(0, 5)), rng.uniform(0, 25), n0)
+    r_re, r_im, r_exp = stimulus.encode_covariance(stimulus.covariance(g, n0))
+    index, symbols, y = stimulus.transmit(rng, h_re + 1j * h_im, qm_list(task), task["nre"], n0)
+    interference = (rng.standard_normal((task["nre"], g.shape[1])) +
+                    1j * rng.standard_normal((task["nre"], g.shape[1]))) / np.sqrt(2)
+    y_re, y_im = stimulus.quantize(y + interference @ g.T)
+    return {"h_re": h_re, "h_im": h_im, "n0_mant": n0_mant, "n0_exp": n0_exp, "y_re": y_re, "y_im": y_im,
+            "index": index, "symbols": symbols, "r_re": r_re, "r_im": r_im, "r_exp": int(r_exp),
+            "cov_err": False}
+
+
+def cut_wset(rng, wset):
+    """The task's own set with k_x of 0 to 2 and xsh of 0 or 1, so that ex
+    is cut and the output shift of a strong column is negative"""
+    wset = dict(wset)
+    wset["kx"] = np.int64(rng.integers(0, 3))
+    wset["xsh"] = np.int64(rng.integers(0, 2))
+    return wset
+
+
+class StrongTally:
+    """Column exponents, output exponents and output shifts of an
+    irc_strong set"""
+
+    def __init__(self):
+        self.peaks = dict.fromkeys(STRONG_PEAKS, 0)
+        self.column_exps = {}
+        self.output_exps = {}
+        self.shifts = {}
+        self.mixed = 0
+        self.saturated = 0
+
+    def add(self, white, peaks, flag):
+        if flag:
+            return
+        for peak in peaks:
+            if peak in self.peaks:
+                self.peaks[peak] += 1
+        for k, hs in enumerate(white["hs"]):
+            self.column_exps[int(hs)] = self.column_exps.get(int(hs), 0) + 1
+            shift = int(white["xsh"]) + int(hs) + int(white["ex"])
+            live = int(np.any(white["z_re"][:, k] | white["z_im"][:, k]))
+            counts = self.shifts.setdefault(shift, [0, 0])
+            counts[0] += 1
+            counts[1] += live
+        self.output_exps[int(white["ex"])] = self.output_exps.get(int(white["ex"]), 0) + 1
+        self.mixed += int(any(abs(peak) >= 1 << 12 for peak in peaks) and any(abs(peak) < 1 << 11 for peak in peaks))
+        self.saturated += int(white["xsat"] > 0)
+
+    def check(self):
+        print("sub irc_strong: strong columns by peak")
+        print("  " + " ".join("%d:%d" % item for item in sorted(self.peaks.items())))
+        print("sub irc_strong: columns by hs " + " ".join("%d:%d" % item for item in sorted(self.column_exps.items())))
+        print("sub irc_strong: tasks by ex " + " ".join("%d:%d" % item for item in sorted(self.output_exps.items())))
+        print("sub irc_strong: columns by shift xsh + hs + ex, all and with nonzero z")
+        print("  " + " ".join("%d:%d/%d" % (shift, *counts) for shift, counts in sorted(self.shifts.items())))
+        print("sub irc_strong: %d tasks mix strong and weak columns, %d tasks saturate" % (self.mixed,
+                                                                                          self.saturated))
+        missing = ["peak %d" % peak for peak, count in self.peaks.items() if not count]
+        missing += ["hs %d" % hs for hs in (-4, -3, -2, 0) if not self.column_exps.get(hs)]
+        missing += ["ex %d" % ex for ex in range(4) if not self.output_exps.get(ex)]
+        missing += ["a negative shift with nonzero z"] if not any(
+            counts[1] for shift, counts in self.shifts.items() if shift < 0) else []
+        missing += ["a task of strong and weak columns"] if not self.mixed else []
+        if missing:
+            raise SystemExit("sub irc_strong set lacks %s" % ", ".join(missing))
+
+
+def gen_sub_irc_strong(args, rng):
+    """IRC first-pass tasks whose first column takes the strong peaks in
+    turn and whose other columns are strong or weak, with covariance sets
+    of the segment's own R"""
+    source = TaskSource(rng, feedback_share=0.0)
+    files = {name: VectorFile(args.out, name) for name in WHITEN_FILES}
+    tally = StrongTally()
+    for index in range(args.count):
+        task = source.next(feedback=False)
+        nl = task["nl"]
+        peaks = [STRONG_PEAKS[index % len(STRONG_PEAKS)]]
+        while len(peaks) < nl:
+            if rng.random() < 0.5:
+                peaks.append(int(rng.choice(STRONG_PEAKS)))
+            else:
+                peaks.append(int(rng.integers(-(1 << 11), 1 << 11)))
+        segment = strong_segment(rng, task, peaks)
+        chan = irc_channel_bytes(segment, nl)
+        samples = [beat.to_bytes(64, "little") for beat in sample_beats(segment)]
+        front = thm_model.irc_front_task(nl, chan, samples, segment["cov_err"])
+        if index % CUT_SET_TURN == CUT_SET_TURN - 1:
+            replace_wset(front, segment, cut_wset(rng, front["wset"]))
+        white = dict(front["white"], xsh=front["wset"]["xsh"])
+        tally.add(white, peaks, bool(front["wset"]["flag"]))
         write_whiten_task(files, task, index, front)
     tally.check()
     for handle in files.values():
