@@ -161,13 +161,20 @@
 `define THM_PARHW           18      // parameter word, one half
 `define THM_SUB_GROUPS      8       // lane groups
 `define THM_SUB_LCNTW       3       // lanes of a group busy in a cycle
+`define THM_SUB_TQW         15      // task queue entry
+`define THM_SUB_TQ_PASS     14      // task queue: pass
+`define THM_SUB_TQ_NL       13:10   // task queue: layers
+`define THM_SUB_TQ_NRE      9:2     // task queue: REs
+`define THM_SUB_TQ_SET      1:0     // task queue: parameter set
 `define THM_WH_KINDW        2       // Whiten operation kind
 `define THM_WH_OPW          36      // Whiten operand or result, I in [17:0]
 `define THM_WH_SATW         2       // saturation flags of a Whiten result
 `define THM_WH_ACCW         80      // Whiten accumulator, I in [39:0]
 `define THM_WH_ROWW         4       // row of the X store
 `define THM_WH_XSHW         4       // rounding shift xsh of X~
-`define THM_WH_HSW          4       // column exponent hs of H
+`define THM_WH_OSHW         5       // xsh + ex, 0 to 18
+`define THM_WH_EXW          2       // output exponent ex, 0 to 3
+`define THM_WH_HSW          5       // column exponent hs of H, -4 to 11
 `define THM_WH_BANKS        4       // whitening set banks
 `define THM_WH_BANKW        2       // whitening set bank
 `define THM_WH_BANKAW       7       // word address in a bank, set in the top bit
