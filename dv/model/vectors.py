@@ -195,10 +195,7 @@ def mfg_task(task, chan, samples):
 
 
 def gen_mfg(args, rng):
-    if args.case in PREC_CASES:
-        if args.unit != "dmp":
-            parser.error("case %s is made for dmp only" % args.case)
-    elif args.case in IRC_CASES:
+    if args.case in IRC_CASES:
         gen_mfg_irc(args, rng)
         return
     if args.case in PREC_CASES:
@@ -341,7 +338,6 @@ def gen_mfg_irc(args, rng):
 # Corner cases shared by the unit generators
 # -----------------------------------------------------------------------------
 
-PREC_CASES = ("prec", "prec_rate")
 PREC_RE = 16
 PREC_TRIES = 50
 PREC_RATE_PRBS = 24
@@ -719,10 +715,7 @@ PARAMETER_SETS = 4
 
 
 def gen_ldl(args, rng):
-    if args.case in PREC_CASES:
-        if args.unit != "dmp":
-            parser.error("case %s is made for dmp only" % args.case)
-    elif args.case in IRC_CASES:
+    if args.case in IRC_CASES:
         gen_ldl_irc(args, rng)
         return
     if args.case in PREC_CASES:
@@ -817,10 +810,7 @@ def random_priors(rng, index, qm_list_of_task, sigma):
 
 
 def gen_sub(args, rng):
-    if args.case in PREC_CASES:
-        if args.unit != "dmp":
-            parser.error("case %s is made for dmp only" % args.case)
-    elif args.case in IRC_CASES:
+    if args.case in IRC_CASES:
         gen_sub_irc(args, rng)
         return
     source = TaskSource(rng, feedback_share=0.5)
@@ -1803,16 +1793,16 @@ def gen_dmp_prec(args, rng):
 # Precoder tasks of array A and the LDL unit
 # -----------------------------------------------------------------------------
 
-PREC_CASES = ("prec",)
-PREC_UNITS = ("mfg", "ldl")
+PREC_CASES = ("prec", "prec_rate")
+PREC_UNITS = {"prec": ("mfg", "ldl", "dmp"), "prec_rate": ("dmp",)}
 
 # Channels of precoder tasks: Rayleigh at an RZF lambda, a zero column, a
 # column with an entry at -32768 (RSC down to -1), a full-scale column
 # (T_kk = 2^35, RSC = -4), a faint channel of a few unit entries (RSC up to
 # 13), two identical columns at a lambda that flags the pivot, and
 # zero-forcing with lambda = 0 (flagged with a zero column)
-PREC_KINDS = ("random", "zero_column", "peak_column", "full_scale", "faint", "twin_columns", "zero_forcing")
-PREC_SHARES = (0.35, 0.1, 0.15, 0.1, 0.1, 0.1, 0.1)
+FRONT_KINDS = ("random", "zero_column", "peak_column", "full_scale", "faint", "twin_columns", "zero_forcing")
+FRONT_SHARES = (0.35, 0.1, 0.15, 0.1, 0.1, 0.1, 0.1)
 
 
 def precoder_token(source, nl):
@@ -1895,7 +1885,7 @@ def gen_mfg_prec(args, rng):
             continue
         turn = index // 2
         nl = 1 + turn % 8
-        kind = PREC_KINDS[turn] if turn < len(PREC_KINDS) else str(rng.choice(PREC_KINDS, p=PREC_SHARES))
+        kind = FRONT_KINDS[turn] if turn < len(FRONT_KINDS) else str(rng.choice(FRONT_KINDS, p=FRONT_SHARES))
         task, chan, front, result = precoder_unit_task(rng, source, nl, kind)
         seen.add(kind)
         entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j])) for i in range(nl) for j in range(i, nl)]
@@ -1903,8 +1893,8 @@ def gen_mfg_prec(args, rng):
         write_mfg_task(files, task, [(0, beat) for beat in chan], [], dict(task), result["bexp"], result["n0t"],
                        entries, hhy, 0, extra=((result["rsc"], 5),))
         files["mfg_irc.txt"].transaction(fields((prec_pick, 4), (0, 1)))
-    if seen != set(PREC_KINDS):
-        raise SystemExit("mfg prec set lacks %s" % ", ".join(sorted(set(PREC_KINDS) - seen)))
+    if seen != set(FRONT_KINDS):
+        raise SystemExit("mfg prec set lacks %s" % ", ".join(sorted(set(FRONT_KINDS) - seen)))
     for handle in files.values():
         handle.write()
 
@@ -1933,7 +1923,7 @@ def gen_ldl_prec(args, rng):
         else:
             turn = index - index // 3
             nl = 1 + turn % 8
-            kind = PREC_KINDS[turn] if turn < len(PREC_KINDS) else str(rng.choice(PREC_KINDS, p=PREC_SHARES))
+            kind = FRONT_KINDS[turn] if turn < len(FRONT_KINDS) else str(rng.choice(FRONT_KINDS, p=FRONT_SHARES))
             task, _, front, result = precoder_unit_task(rng, source, nl, kind)
             tt_re, tt_im = front["tt_re"], front["tt_im"]
             flag = int(result["ldl_flag"])
@@ -1990,15 +1980,12 @@ def main():
         prec_cases.register(top_cases.CASES)
         top_cases.generate(args, rng)
         return
-    if args.case in PREC_CASES:
-        if args.unit != "dmp":
-            parser.error("case %s is made for dmp only" % args.case)
-    elif args.case in IRC_CASES:
+    if args.case in IRC_CASES:
         if args.unit not in IRC_UNITS[args.case]:
             parser.error("case %s is made for %s only" % (args.case, " and ".join(IRC_UNITS[args.case])))
     elif args.case in PREC_CASES:
-        if args.unit not in PREC_UNITS:
-            parser.error("case %s is made for %s only" % (args.case, " and ".join(PREC_UNITS)))
+        if args.unit not in PREC_UNITS[args.case]:
+            parser.error("case %s is made for %s only" % (args.case, " and ".join(PREC_UNITS[args.case])))
     elif args.case not in UNIT_CASES:
         parser.error("unknown case %s, expected one of %s" % (args.case,
                                                             ", ".join(UNIT_CASES + IRC_CASES + PREC_CASES)))
