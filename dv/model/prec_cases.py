@@ -609,6 +609,40 @@ def case_prec_write_outside(case):
                      % (job["index"], first, last, name, base, base + size))
 
 
+# -----------------------------------------------------------------------------
+# Throughput runs
+# -----------------------------------------------------------------------------
+
+FULL_BAND = [(0, thm_model.NPRB - 1)]
+
+
+# A precoder job of 273 PRBs at NL = 8 alone
+def case_prec_full_band(case):
+    channels = Channels(case.rng, 8, tc.prbs_of(FULL_BAND))
+    precoder_job(case, 0, 0x9C000101, channels, FULL_BAND)
+    case.doorbell(0)
+    case.wait_completions(1)
+
+
+# The first pass of the reference slot on ring 0 and a precoder job at
+# NL = 8 over PRBs 0 to prbs - 1 on ring 1, both rung at once
+def prec_slot(case, prbs):
+    current = tc.Slot(case.rng, [8] * 8, tc.prbs_of(FULL_BAND), tc.DMRS_2_11, snr_db=30.0, spread_db=6.0)
+    tc.first_pass(case, 0, 0x9C000111, current, FULL_BAND)
+    ranges = [(0, prbs - 1)]
+    precoder_job(case, 1, 0x9C000112, Channels(case.rng, 8, tc.prbs_of(ranges)), ranges)
+    case.doorbell(0)
+    case.doorbell(1)
+    case.wait_completions(2)
+
+
+SLOT_MIX_PRBS = 136
+
+
+def case_prec_slot_mix(case):
+    prec_slot(case, SLOT_MIX_PRBS)
+
+
 CASES = {
     "prec_single_layer": case_prec_single_layer,
     "prec_zf_full_rank": case_prec_zf_full_rank,
@@ -625,8 +659,15 @@ CASES = {
     "prec_reset_traffic": case_prec_reset_traffic,
     "prec_desc_errors": case_prec_desc_errors,
     "prec_write_outside": case_prec_write_outside,
+    "prec_full_band": case_prec_full_band,
+    "prec_slot_mix": case_prec_slot_mix,
 }
 
 
-def register(cases):
+def register(cases, name=""):
+    """Adds the cases of this file. prec_slot_share_N is the slot with its
+    precoder job over N PRBs, for N from 1 to 273."""
     cases.update(CASES)
+    prefix, _, number = name.rpartition("_")
+    if prefix == "prec_slot_share" and number.isdigit() and 1 <= int(number) <= thm_model.NPRB:
+        cases[name] = lambda case: prec_slot(case, int(number))

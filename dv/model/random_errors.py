@@ -43,6 +43,10 @@ OUT_FETCH = 3
 
 FIRST_PASS_FAULTS = ("desc", "chan", "y", "write")
 FEEDBACK_FAULTS = ("desc", "prior_both", "prior_first", "prior_second", "hhy", "write")
+# A precoder job carries a fault more often than the others, and three of
+# five of its faults fall on a beat of a channel record
+PRECODER_FAULT_SHARE = 0.6
+PRECODER_FAULTS = ("desc", "chan", "chan", "chan", "write")
 
 
 # -----------------------------------------------------------------------------
@@ -75,11 +79,12 @@ class ErrorMix:
     three wrap several times. Software waits for room before it writes a
     descriptor, and writes each descriptor just ahead of its doorbell."""
 
-    def __init__(self, case, rng, number, aborts=False, irc_share=0.0):
+    def __init__(self, case, rng, number, aborts=False, irc_share=0.0, prec_share=0.0):
         self.case = case
         self.rng = rng
         self.aborts = aborts
         self.irc_share = irc_share
+        self.prec_share = prec_share
         self.fault_share = 0.6 if aborts else 0.4
         self.tag = 0x7E000000 | number << 16
         self.sources = []
@@ -150,8 +155,23 @@ class ErrorMix:
                                                              rng.random() < 0.1))
         return Job(ring, desc, fault)
 
+    def precoder(self, ring):
+        rng = self.rng
+        fault = None
+        if rng.random() < PRECODER_FAULT_SHARE:
+            fault = PRECODER_FAULTS[int(rng.integers(0, len(PRECODER_FAULTS)))]
+        job = Job(ring, rj.precoder_descriptor(self.case, rng, self.next_tag(), MAX_TASKS), fault)
+        if fault is not None:
+            self.place_read_fault(job)
+            self.stats["faults"] += 1
+        return job
+
     def draw_job(self, ring, in_reset_phase):
         rng = self.rng
+        # Without precoder jobs no number is drawn, so the earlier mixes
+        # keep their jobs
+        if self.prec_share > 0 and rng.random() < self.prec_share:
+            return self.precoder(ring)
         feedback = rng.random() < 0.35
         fault = None
         if rng.random() < self.fault_share:
@@ -404,10 +424,10 @@ def write_files(args, case, mix, results, out):
     tc.write_expected(args.out, results)
 
 
-def generate(args, number, aborts=False, irc_share=0.0):
+def generate(args, number, aborts=False, irc_share=0.0, prec_share=0.0):
     rng = np.random.default_rng((ABORT_SEED_BASE if aborts else SEED_BASE) + number)
     case = tc.Case(rng)
-    mix = ErrorMix(case, rng, number, aborts, irc_share)
+    mix = ErrorMix(case, rng, number, aborts, irc_share, prec_share)
     mix.setup()
     reset_phase = int(rng.integers(1, PHASES))
     # Every phase without the reset holds the completion ring, so that it
@@ -421,6 +441,11 @@ def generate(args, number, aborts=False, irc_share=0.0):
     results = run_model(case, mix)
     place_write_faults(case, mix, results)
     out = outcomes(case, mix, results)
+    if prec_share > 0:
+        failed = sum(1 for (_, _, job), (kind, _) in zip(mix.jobs, out) if job.desc.get("prec") and kind == OUT_READ)
+        if failed < 2:
+            raise SystemExit("%s: %d precoder jobs meet a failed channel beat, expected two or more"
+                             % (args.case, failed))
     write_files(args, case, mix, results, out)
 
     names = ("none", "read", "write", "fetch")
@@ -443,4 +468,6 @@ def register(name):
         return lambda args, rng: generate(args, int(number), prefix == "rnd_err_abort")
     if prefix in ("rnd_irc_err", "rnd_irc_err_abort") and number.isdigit() and int(number) > 0:
         return lambda args, rng: generate(args, int(number), prefix == "rnd_irc_err_abort", rj.IRC_SHARE)
+    if prefix == "rnd_prec_err" and number.isdigit() and int(number) > 0:
+        return lambda args, rng: generate(args, int(number), False, rj.IRC_SHARE, rj.PREC_SHARE)
     return None

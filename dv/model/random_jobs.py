@@ -230,6 +230,50 @@ def new_feedback(case, rng, ring, tag, source):
                 saturated=rng.random() < 0.1, irc=source.irc)
 
 
+# Precoder jobs: lambda of each PRB from an SNR of 0 to 40 dB, and now and
+# then lambda = 0 or a zero channel column
+PREC_ZERO_LAMBDA = 0.08
+PREC_ZERO_COLUMN = 0.06
+
+
+def draw_precoder_ranges(rng, limit):
+    while True:
+        ranges = draw_ranges(rng)
+        if len(tc.prbs_of(ranges)) <= limit:
+            return ranges
+
+
+def draw_channels(rng, nl, prbs):
+    import prec_cases
+    channels = prec_cases.Channels(rng, nl, prbs, spread_db=float(rng.uniform(0, 20)))
+    for prb in prbs:
+        draw = rng.random()
+        value = nl * float(stimulus.noise_variance(rng.uniform(0.0, 40.0)))
+        if draw < PREC_ZERO_LAMBDA:
+            value = 0.0
+        elif draw < PREC_ZERO_LAMBDA + PREC_ZERO_COLUMN:
+            channels.zero_column(prb, int(rng.integers(0, nl)))
+        channels.records[prb][2:] = stimulus.encode_n0(value, rng)
+    return channels
+
+
+def precoder_descriptor(case, rng, tag, limit):
+    """A precoder job of 1 to 8 layers under either normalization, with
+    CHAN, LLR and STAT buffers of its own."""
+    import prec_cases
+    nl = int(rng.integers(1, 9))
+    ranges = draw_precoder_ranges(rng, limit)
+    bases = tc.job_bases(case)
+    draw_channels(rng, nl, tc.prbs_of(ranges)).write(case.memory, bases["chan"])
+    return prec_cases.descriptor(tag, nl, ranges, bases, norm=int(rng.integers(0, 2)))
+
+
+def new_precoder(case, rng, ring, tag):
+    desc = precoder_descriptor(case, rng, tag, MAX_TASKS)
+    case.pending[ring] += len(tc.prbs_of(desc["ranges"]))
+    case.submit(ring, desc)
+
+
 # -----------------------------------------------------------------------------
 # Doorbells
 # -----------------------------------------------------------------------------
@@ -258,12 +302,13 @@ class Mix:
     """Jobs of one random mix. Rings hold RING_SIZE - 1 descriptors and the
     completion ring CPL_SIZE - 1 entries, so neither wraps."""
 
-    def __init__(self, case, rng, number, irc_share=0.0):
+    def __init__(self, case, rng, number, irc_share=0.0, prec_share=0.0):
         self.case = case
         self.rng = rng
         self.tag = 0x7A000000 | number << 16
         self.sources = []
         self.irc_share = irc_share
+        self.prec_share = prec_share
 
     def next_tag(self):
         self.tag += 1
@@ -283,6 +328,11 @@ class Mix:
         rng = self.rng
         ring = self.ring_with_room(ring)
         if ring is None:
+            return None
+        # Without precoder jobs no number is drawn, so the earlier mixes
+        # keep their jobs
+        if self.prec_share > 0 and rng.random() < self.prec_share:
+            new_precoder(self.case, rng, ring, self.next_tag())
             return None
         if rng.random() < feedback_share:
             if self.sources and rng.random() < 0.6:
@@ -335,16 +385,17 @@ class Mix:
         self.sources += [source for source in made if source is not None]
 
 
-def random_mix(case, number, irc_share=0.0):
+def random_mix(case, number, irc_share=0.0, prec_share=0.0):
     """Phases of jobs on both rings. Each phase runs feedback on the output
     of earlier phases and may abort one or both rings. irc_share is the
-    share of first passes in IRC mode, whose feedback jobs follow them."""
+    share of first passes in IRC mode, whose feedback jobs follow them, and
+    prec_share the share of precoder jobs."""
     rng = np.random.default_rng(number)
     case.rng = rng
     case.rung = [0, 0]
     case.pending = [0, 0]
     case.rung_order = []
-    mix = Mix(case, rng, number, irc_share)
+    mix = Mix(case, rng, number, irc_share, prec_share)
     for _ in range(PHASES):
         mix.phase()
 
@@ -402,6 +453,7 @@ def case_identical_columns_n0(case):
 # -----------------------------------------------------------------------------
 
 IRC_SHARE = 0.4
+PREC_SHARE = 0.35
 
 
 def register(cases, name):
@@ -414,3 +466,26 @@ def register(cases, name):
         cases[name] = lambda case: random_mix(case, int(number))
     if prefix == "rnd_irc_mix" and number.isdigit() and int(number) > 0:
         cases[name] = lambda case: random_mix(case, int(number), IRC_SHARE)
+    if prefix == "rnd_prec_mix" and number.isdigit() and int(number) > 0:
+        cases[name] = lambda case: precoder_mix(case, int(number))
+
+
+def precoder_mix(case, number):
+    """A random mix with precoder jobs beside IRC and plain jobs. The
+    generator stops unless the model flags a precoder PRB by its pivots, by
+    a zero norm, and runs each normalization."""
+    random_mix(case, number, IRC_SHARE, PREC_SHARE)
+    memory = copy.deepcopy(case.memory)
+    counter = [0]
+    causes = set()
+    for ring, index in case.jobs:
+        job = thm_model.run_job(memory, ring, index, tc.RING_BASE[ring] + 128 * index, counter)
+        if not job.get("desc", {}).get("prec") or job["status"] == thm_model.ST_DESC_ERR:
+            continue
+        causes.add("norm %d" % job["desc"]["norm"])
+        for entry in job["tasks"]:
+            if entry["solve"]["flag"]:
+                causes.add("zero norm" if entry["solve"]["znorm"] else "pivot")
+    missing = {"norm 0", "norm 1", "pivot", "zero norm"} - causes
+    if missing:
+        raise SystemExit("rnd_prec_mix_%d: no precoder job shows %s" % (number, ", ".join(sorted(missing))))

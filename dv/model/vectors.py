@@ -1477,7 +1477,7 @@ def main():
             return
         random_jobs.register(top_cases.CASES, args.case)
         irc_cases.register(top_cases.CASES, args.case)
-        prec_cases.register(top_cases.CASES)
+        prec_cases.register(top_cases.CASES, args.case)
         top_cases.generate(args, rng)
         return
     if args.case in IRC_CASES:
