@@ -255,6 +255,7 @@ module tb_top;
       if (m_axi_wvalid && m_axi_wready && aw_q.size() != 0) begin
         a = aw_q[0].addr + 40'(64 * w_beat);
         check_unexpected(a, m_axi_wstrb);
+        prec_write_beat(a, m_axi_wstrb);
         if (m_axi_wlast) begin
           b_addr_q.push_back(aw_q[0].addr);
           b_len_q.push_back(aw_q[0].len);
@@ -303,6 +304,7 @@ module tb_top;
 
   `include "tb_top_random.svh"
   `include "tb_top_errors.svh"
+  `include "tb_top_prec.svh"
   `include "tb_top_regs.svh"
 
   // ==========================================================================
@@ -637,9 +639,9 @@ module tb_top;
     if (final_check && slot_cycles > 0) begin
       longint run;
       run = last_completion - first_doorbell;
-      $display("slot: %0d cycles (target %0d), multiplier utilization %0d.%01d%% (target %0d.%01d%%)",
+      $display("slot: %0d cycles (target %0d), multiplier utilization %0d.%01d%% (target %0d.%01d%%), array A idle %0d cycles",
                run, slot_cycles, 1000 * mbusy / (mults * run) / 10, 1000 * mbusy / (mults * run) % 10,
-               slot_util / 10, slot_util % 10);
+               slot_util / 10, slot_util % 10, run - abusy / 32);
       expect_true(run <= slot_cycles, $sformatf("slot took %0d cycles, target %0d", run, slot_cycles));
       expect_true(1000 * mbusy >= longint'(slot_util) * mults * run,
                   $sformatf("multiplier utilization over the slot below %0d.%01d%%", slot_util / 10, slot_util % 10));
@@ -743,6 +745,12 @@ module tb_top;
     if (wr_fault_test) add_write_fault();
     $display("vectors: %0d memory beats, %0d register operations, %0d jobs, %0d tasks, %0d write beats",
              beats, prog.size(), jobs.size(), tasks.size(), beats_exp.size());
+    if ($test$plusargs("PREC_FILES")) begin
+      prec_check_files();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_top: %0d checks failed", failed);
+      $finish;
+    end
 
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;

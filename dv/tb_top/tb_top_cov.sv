@@ -24,6 +24,7 @@ module tb_top_cov (
   input  logic         m_axi_awvalid,
   input  logic         m_axi_awready,
   input  logic [511:0] m_axi_wdata,
+  input  logic [63:0]  m_axi_wstrb,
   input  logic         m_axi_wlast,
   input  logic         m_axi_wvalid,
   input  logic         m_axi_wready,
@@ -37,6 +38,7 @@ module tb_top_cov (
   input  logic         m_axi_arready,
   input  logic [4:0]   m_axi_rid,
   input  logic [511:0] m_axi_rdata,
+  input  logic [1:0]   m_axi_rresp,
   input  logic         m_axi_rlast,
   input  logic         m_axi_rvalid,
   input  logic         m_axi_rready,
@@ -79,6 +81,7 @@ module tb_top_cov (
   localparam int MODE_FEEDBACK     = 1;
   localparam int MODE_IRC_FIRST    = 2;
   localparam int MODE_IRC_FEEDBACK = 3;
+  localparam int MODE_PRECODER     = 4;
 
   localparam int STEP_FETCH      = 0;
   localparam int STEP_COVARIANCE = 1;
@@ -94,6 +97,22 @@ module tb_top_cov (
   localparam int IRC_COV_FLAG_FEEDBACK = 1;
   localparam int IRC_COV_READ_ERR      = 2;
   localparam int IRC_RECORD_READ_ERR   = 3;
+
+  // Precoder flag causes and events
+  localparam int PREC_BY_PIVOT     = 0;
+  localparam int PREC_BY_ZERO_NORM = 1;
+  localparam int PREC_BY_READ_ERR  = 2;
+
+  localparam int PREC_LAMBDA_ZERO  = 0;
+  localparam int PREC_ZERO_COLUMN  = 1;
+  localparam int PREC_ALL_FLAGGED  = 2;
+  localparam int PREC_JOB_READ_ERR = 3;
+  localparam int PREC_ABORTED      = 4;
+  localparam int PREC_ABORT        = 5;
+  localparam int PREC_RESET        = 6;
+
+  // Channel record stride of occasion 0
+  localparam int CHAN_STRIDE       = 576;
 
   // ==========================================================================
   // Covergroups
@@ -295,6 +314,75 @@ module tb_top_cov (
     }
   endgroup
 
+  // Precoder: normalization and layers of each job that ran tasks
+  covergroup cg_prec_job with function sample (int norm, int layers);
+    cp_norm : coverpoint norm {
+      bins per_layer = {0};
+      bins total     = {1};
+    }
+    cp_layers : coverpoint layers {
+      bins nl_1 = {1};
+      bins nl_2 = {2};
+      bins nl_3 = {3};
+      bins nl_4 = {4};
+      bins nl_5 = {5};
+      bins nl_6 = {6};
+      bins nl_7 = {7};
+      bins nl_8 = {8};
+    }
+  endgroup
+
+  // Precoder: steps of the mode, from the model's facts
+  covergroup cg_prec_step with function sample (int step);
+    cp_step : coverpoint step {
+      bins fetch_step  = {STEP_FETCH};
+      bins load_step   = {STEP_LOAD};
+      bins factor_step = {STEP_FACTOR};
+      bins filter_step = {STEP_FILTER};
+      bins solve_step  = {STEP_SOLVE};
+      bins demap_step  = {STEP_DEMAP};
+      bins pack_step   = {STEP_PACK};
+    }
+  endgroup
+
+  // Precoder: cause of each flagged PRB, from its record at the port
+  covergroup cg_prec_flag with function sample (int cause);
+    cp_cause : coverpoint cause {
+      bins pivot      = {PREC_BY_PIVOT};
+      bins zero_norm  = {PREC_BY_ZERO_NORM};
+      bins read_error = {PREC_BY_READ_ERR};
+    }
+  endgroup
+
+  // Precoder: a precoder task next to a task of each other mode, sampled
+  // as 8 x earlier mode + later mode
+  covergroup cg_prec_meet with function sample (int change);
+    cp_change : coverpoint change {
+      bins first_to_precoder        = {8 * MODE_FIRST + MODE_PRECODER};
+      bins feedback_to_precoder     = {8 * MODE_FEEDBACK + MODE_PRECODER};
+      bins irc_first_to_precoder    = {8 * MODE_IRC_FIRST + MODE_PRECODER};
+      bins irc_feedback_to_precoder = {8 * MODE_IRC_FEEDBACK + MODE_PRECODER};
+      bins precoder_to_first        = {8 * MODE_PRECODER + MODE_FIRST};
+      bins precoder_to_feedback     = {8 * MODE_PRECODER + MODE_FEEDBACK};
+      bins precoder_to_irc_first    = {8 * MODE_PRECODER + MODE_IRC_FIRST};
+      bins precoder_to_irc_feedback = {8 * MODE_PRECODER + MODE_IRC_FEEDBACK};
+    }
+  endgroup
+
+  // Precoder: inputs and outcomes of a job, and an abort or reset while a
+  // precoder job is in flight
+  covergroup cg_prec_event with function sample (int kind);
+    cp_kind : coverpoint kind {
+      bins lambda_zero   = {PREC_LAMBDA_ZERO};
+      bins zero_column   = {PREC_ZERO_COLUMN};
+      bins all_flagged   = {PREC_ALL_FLAGGED};
+      bins read_err_job  = {PREC_JOB_READ_ERR};
+      bins aborted_job   = {PREC_ABORTED};
+      bins abort_in_job  = {PREC_ABORT};
+      bins reset_in_job  = {PREC_RESET};
+    }
+  endgroup
+
   cg_job         job_cov         = new();
   cg_layer       layer_cov       = new();
   cg_outcome     outcome_cov     = new();
@@ -311,6 +399,11 @@ module tb_top_cov (
   cg_irc_step    irc_step_cov    = new();
   cg_irc_change  irc_change_cov  = new();
   cg_irc_flag    irc_flag_cov    = new();
+  cg_prec_job    prec_job_cov    = new();
+  cg_prec_step   prec_step_cov   = new();
+  cg_prec_flag   prec_flag_cov   = new();
+  cg_prec_meet   prec_meet_cov   = new();
+  cg_prec_event  prec_event_cov  = new();
 
   // An ABORTED job that met a read (1) or write (2) error, as the
   // testbench judges it from the outcome file of the error mixes
@@ -460,6 +553,14 @@ module tb_top_cov (
   int           desc_mode  [int];
   int           last_mode = -1;
 
+  // CHAN buffer, layers and normalization of each precoder job whose
+  // descriptor has been read
+  logic [39:0]  chan_base  [int];
+  logic [39:0]  chan_size  [int];
+  int           prec_nl    [int];
+  int           prec_norm  [int];
+  logic         rst_prev = 1'b0;
+
   longint       cycle;
   longint       last_completion;
   longint       timer_start;
@@ -508,21 +609,61 @@ module tb_top_cov (
   endtask
 
   // A statistics record is one burst per task, so consecutive bursts into
-  // STAT buffers are adjacent tasks of the pipeline
-  task automatic note_stat_write(input logic [39:0] addr);
+  // STAT buffers are adjacent tasks of the pipeline. Returns the key of the
+  // job whose STAT buffer holds the address, or -1.
+  function automatic int stat_owner(input logic [39:0] addr);
     foreach (stat_base[key])
-      if (addr >= stat_base[key] && addr < stat_base[key] + stat_size[key]) begin
-        if (last_mode >= 0 && last_mode != desc_mode[key] && (last_mode >= MODE_IRC_FIRST || desc_mode[key] >= MODE_IRC_FIRST))
-          irc_change_cov.sample(4 * last_mode + desc_mode[key]);
-        last_mode = desc_mode[key];
-        return;
+      if (addr >= stat_base[key] && addr < stat_base[key] + stat_size[key]) return key;
+    return -1;
+  endfunction
+
+  task automatic note_stat_write(input logic [39:0] addr);
+    int key, mode;
+    key = stat_owner(addr);
+    if (key < 0) return;
+    mode = desc_mode[key];
+    if (last_mode >= 0 && last_mode != mode && last_mode != MODE_PRECODER && mode != MODE_PRECODER &&
+        (last_mode >= MODE_IRC_FIRST || mode >= MODE_IRC_FIRST))
+      irc_change_cov.sample(4 * last_mode + mode);
+    if (last_mode >= 0 && last_mode != mode && (last_mode == MODE_PRECODER || mode == MODE_PRECODER))
+      prec_meet_cov.sample(8 * last_mode + mode);
+    last_mode = mode;
+  endtask
+
+  // The record of a precoder task is 32 bytes in one half of a beat
+  task automatic note_prec_record(input logic [39:0] addr, input logic [511:0] data, input logic [63:0] strb);
+    int key;
+    logic [31:0] word0;
+    key = stat_owner(addr);
+    if (key < 0 || desc_mode[key] != MODE_PRECODER) return;
+    for (int half = 0; half < 2; half++)
+      if (strb[32 * half]) begin
+        word0 = data[256 * half +: 32];
+        if (word0[11]) prec_flag_cov.sample(word0[12] ? PREC_BY_READ_ERR : word0[14] ? PREC_BY_ZERO_NORM : PREC_BY_PIVOT);
+      end
+  endtask
+
+  // The N0 beat and the column beats of a precoder job's channel records
+  task automatic note_prec_chan(input logic [39:0] addr, input logic [511:0] data);
+    int offset;
+    foreach (chan_base[key])
+      if (addr >= chan_base[key] && addr < chan_base[key] + chan_size[key]) begin
+        offset = int'(addr - chan_base[key]) % CHAN_STRIDE;
+        if (offset == 0 && data[15:0] == 16'd0) prec_event_cov.sample(PREC_LAMBDA_ZERO);
+        if (offset != 0 && offset <= 64 * prec_nl[key] && data == '0) prec_event_cov.sample(PREC_ZERO_COLUMN);
       end
   endtask
 
   task automatic note_descriptor(input int key, input logic [511:0] lo, input logic [511:0] hi);
-    desc_mode[key] = 2 * int'(lo[33]) + int'(lo[32]);
+    desc_mode[key] = lo[34] ? MODE_PRECODER : 2 * int'(lo[33]) + int'(lo[32]);
     stat_base[key] = {hi[32*(28-16) +: 8], hi[32*(27-16) +: 32]};
     stat_size[key] = 40'(hi[32*(29-16) +: 32]);
+    if (lo[34]) begin
+      chan_base[key] = {hi[32*(16-16) +: 8], lo[32*15 +: 32]};
+      chan_size[key] = 40'(hi[32*(17-16) +: 32]);
+      prec_nl[key]   = int'(lo[39:36]);
+      prec_norm[key] = int'(lo[35]);
+    end
   endtask
 
   // ==========================================================================
@@ -590,7 +731,16 @@ module tb_top_cov (
       if (key[16] == ring[0] && desc_beat.exists(addr[39:6] + 34'd1)) in_flight = 1;
     end
     if (in_flight) abort_cov.sample(ABORT_IN_FLIGHT);
+    if (prec_in_flight(ring)) prec_event_cov.sample(PREC_ABORT);
   endtask
+
+  // A precoder job of the ring (or of either ring for -1) whose descriptor
+  // has been read and whose entry has not been written
+  function automatic bit prec_in_flight(input int ring);
+    foreach (desc_mode[key])
+      if (desc_mode[key] == MODE_PRECODER && (ring < 0 || key[16] == ring[0])) return 1;
+    return 0;
+  endfunction
 
   // An entry first presented at a cycle, its ring now known from its data.
   // An entry written again after a failed write keeps its first cycle and
@@ -641,10 +791,15 @@ module tb_top_cov (
       for (int l = 0; l < layers && l < 8; l++) layer_cov.sample(l, int'(lo[64 + 2*l +: 2]));
     end
     irc_outcome(key, entry, status, tasks);
+    prec_outcome(key, status, tasks, flagged);
     desc_asked.delete(key);
     stat_base.delete(key);
     stat_size.delete(key);
     desc_mode.delete(key);
+    chan_base.delete(key);
+    chan_size.delete(key);
+    prec_nl.delete(key);
+    prec_norm.delete(key);
     desc_beat.delete(addr[39:6]);
     desc_beat.delete(addr[39:6] + 34'd1);
   endtask
@@ -666,6 +821,21 @@ module tb_top_cov (
     if (status == 4 && record_errs_of[key] != 0) irc_flag_cov.sample(IRC_RECORD_READ_ERR);
   endtask
 
+  // Precoder jobs by their descriptor as read, and steps from the model's
+  // facts once a task of the job has completed
+  task automatic prec_outcome(input int key, input int status, input int tasks, input int flagged);
+    if (!desc_mode.exists(key) || desc_mode[key] != MODE_PRECODER) return;
+    if (tasks != 0) begin
+      prec_job_cov.sample(prec_norm[key], prec_nl[key]);
+      if (mode_of.exists(key) && mode_of[key] == MODE_PRECODER)
+        for (int step = 0; step <= STEP_PACK; step++)
+          if (steps_of[key][step]) prec_step_cov.sample(step);
+      if (flagged == tasks) prec_event_cov.sample(PREC_ALL_FLAGGED);
+    end
+    if (status == 4) prec_event_cov.sample(PREC_JOB_READ_ERR);
+    if (status == 1 && tasks != 0) prec_event_cov.sample(PREC_ABORTED);
+  endtask
+
   // ==========================================================================
   // Monitor
   // ==========================================================================
@@ -674,6 +844,8 @@ module tb_top_cov (
     int          r, cause;
     bit          by_count, by_timer;
     cycle++;
+    if (!rst_n && rst_prev && prec_in_flight(-1)) prec_event_cov.sample(PREC_RESET);
+    rst_prev = rst_n;
     if (!rst_n) begin
       ring_base = '{default: '0};
       ring_size = '{default: 0};
@@ -705,6 +877,10 @@ module tb_top_cov (
       stat_base.delete();
       stat_size.delete();
       desc_mode.delete();
+      chan_base.delete();
+      chan_size.delete();
+      prec_nl.delete();
+      prec_norm.delete();
       last_mode       = -1;
       last_completion = -1000;
       timer_start     = 0;
@@ -746,6 +922,8 @@ module tb_top_cov (
           r = reads[int'(m_axi_rid)].ring;
           if (a[6] && desc_beat.exists(a[39:6] - 34'd1))
             note_descriptor(job_key(r[0], 16'((a - ring_base[r]) >> 7)), desc_beat[a[39:6] - 34'd1], m_axi_rdata);
+        end else if (m_axi_rresp == 2'b00) begin
+          note_prec_chan(a, m_axi_rdata);
         end
         reads[int'(m_axi_rid)].beat++;
         if (m_axi_rlast) reads.delete(int'(m_axi_rid));
@@ -762,6 +940,7 @@ module tb_top_cov (
       end
       if (m_axi_wvalid && m_axi_wready && aw_addr_q.size() != 0 && m_axi_wlast) begin
         if (in_cpl_ring(aw_addr_q[0])) entry_presented(aw_addr_q[0], aw_first_q[0], m_axi_wdata);
+        else note_prec_record(aw_addr_q[0], m_axi_wdata, m_axi_wstrb);
         b_addr_q.push_back(aw_addr_q.pop_front());
         void'(aw_first_q.pop_front());
         b_data_q.push_back(m_axi_wdata);

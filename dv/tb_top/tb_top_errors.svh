@@ -78,15 +78,16 @@
   // Setup and files
   // ==========================================================================
   // The bus timing of rnd_err_N and rnd_err_abort_N, and of their IRC
-  // forms rnd_irc_err_N and rnd_irc_err_abort_N, depends on the name
-  // and the testbench seed. Failed read beats carry random data, which the
+  // forms rnd_irc_err_N and rnd_irc_err_abort_N and the precoder form
+  // rnd_prec_err_N, depends on the name and the testbench seed. Failed read beats carry random data, which the
   // block must replace with zero.
   task automatic errors_setup();
     int rd_lat, rd_jit, wr_lat, stall_len, axil_delay;
     int pct [5];
     if ($sscanf(test_case, "rnd_err_abort_%d", err_mix) == 1 || $sscanf(test_case, "rnd_irc_err_abort_%d", err_mix) == 1) begin
       err_aborts = 1;
-    end else if ($sscanf(test_case, "rnd_err_%d", err_mix) != 1 && $sscanf(test_case, "rnd_irc_err_%d", err_mix) != 1) begin
+    end else if ($sscanf(test_case, "rnd_err_%d", err_mix) != 1 && $sscanf(test_case, "rnd_irc_err_%d", err_mix) != 1 &&
+                 $sscanf(test_case, "rnd_prec_err_%d", err_mix) != 1) begin
       err_mix = 0;
       return;
     end

@@ -202,9 +202,10 @@
           end
       end
       if (wrong == 0) passed++;
-      else fail($sformatf("ring %0d descriptor %0d task %0d: %0d bytes differ, first %h reads %h (%s), expected %h",
+      else fail($sformatf("ring %0d descriptor %0d task %0d: %0d bytes differ, first %h reads %h (%s), expected %h%s",
                           jobs[job].ring, jobs[job].index, k, wrong, first_addr, first_got,
-                          u_mem.written(first_addr) ? "written" : "never written", first_want));
+                          u_mem.written(first_addr) ? "written" : "never written", first_want,
+                          prec_byte_name(job, first_addr)));
     end
   endtask
 
@@ -243,6 +244,7 @@
     end
     check_abort_outcome(job, status, n);
     check_error_outcome(job, status, n);
+    prec_check_entry(ring, index, entry, status, n);
     if (job == fault_job)
       expect_true(status == `THM_ST_WRITE_ERR || status == `THM_ST_ABORTED,
                   $sformatf("%s: status %0d after a failed write, expected WRITE_ERR", what, status));

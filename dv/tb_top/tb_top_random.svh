@@ -17,12 +17,13 @@
 
   int           mix_seed = 0;
 
-  // A case named rnd_mix_N or rnd_irc_mix_N draws its memory and register
-  // port timing from N and the testbench seed.
+  // A case named rnd_mix_N, rnd_irc_mix_N or rnd_prec_mix_N draws its
+  // memory and register port timing from N and the testbench seed.
   task automatic random_setup();
     int rd_lat, rd_jit, wr_lat, stall_len, axil_delay;
     int pct [5];
-    if ($sscanf(test_case, "rnd_mix_%d", mix_seed) != 1 && $sscanf(test_case, "rnd_irc_mix_%d", mix_seed) != 1) return;
+    if ($sscanf(test_case, "rnd_mix_%d", mix_seed) != 1 && $sscanf(test_case, "rnd_irc_mix_%d", mix_seed) != 1 &&
+        $sscanf(test_case, "rnd_prec_mix_%d", mix_seed) != 1) return;
     void'($urandom(32'(mix_seed) * 32'h9E37_79B9 + 32'(seed)));
     rd_lat     = int'($urandom_range(800, 40));
     rd_jit     = int'($urandom_range(128, 0));
