@@ -237,17 +237,42 @@ irc:
 	$(MAKE) -j$(JOBS) $(IRC_VECS)
 	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(IRC_TESTS)
 
-# Precoder top-level cases. Their generators run the model and its checks
-# only, and the cases join the test lists with the precoder RTL.
+# Precoder top-level cases and throughput runs. The cases join the test
+# lists with the precoder RTL. make prec runs them, and make prec-files
+# judges the model's files of each case by the testbench's precoder checks.
 PREC_CASES := prec_single_layer prec_zf_full_rank prec_zf_rank_deficient prec_identical_sweep \
               prec_zero_column prec_chan_err_beats prec_all_flagged prec_noncontig_nl8 prec_norm_layer \
               prec_norm_total prec_mixed_rings prec_abort prec_reset_traffic prec_desc_errors \
-              prec_write_outside
-PREC_VECS  := $(foreach c,$(PREC_CASES),$(BUILD)/top/$(c)/.done)
+              prec_write_outside rnd_prec_mix_1 rnd_prec_mix_2 rnd_prec_err_1
+PREC_SLOTS := prec_full_band prec_slot_mix
+PREC_VECS  := $(foreach c,$(PREC_CASES) $(PREC_SLOTS),$(BUILD)/top/$(c)/.done)
+PREC_TESTS := $(foreach c,$(PREC_CASES),sim-top-$(c)) prec-full-band prec-slot-mix
 
-.PHONY: prec-vectors
+.PHONY: prec prec-vectors prec-files
 prec-vectors:
 	$(MAKE) -j$(JOBS) $(PREC_VECS)
+
+prec: prec-vectors
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(PREC_TESTS)
+
+prec-files: prec-vectors
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(foreach c,$(PREC_CASES) $(PREC_SLOTS),files-$(c))
+
+run-files-%:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$* +PREC_FILES)
+
+# A precoder job of 273 PRBs at NL = 8 alone, against 49,152 cycles, and
+# the first pass of the reference slot beside a precoder job of 136 PRBs,
+# against the slot, both at the memory model of the reference slot
+run-prec-full-band:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=prec_full_band \
+	  +VEC=$(BUILD)/top/prec_full_band +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=1000000 \
+	  +SLOT_CYCLES=49152)
+
+run-prec-slot-mix:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=prec_slot_mix \
+	  +VEC=$(BUILD)/top/prec_slot_mix +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=2000000 \
+	  +SLOT_CYCLES=196608)
 
 # The reference slot on three fixed seeds of the memory model, and at longer
 # read latencies. Each run leaves its log, and the summary lists the slot
@@ -303,6 +328,33 @@ irc-slot-share:
 	@rm -f $(SHARE_LOGS)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(SHARE_LOGS)
 	@$(PYTHON) scripts/slot_summary.py --share $(SHARE_LOGS)
+
+# The slot with a precoder job at NL = 8 over PRBs 0 to N - 1 beside the
+# first pass, against the slot target at the memory model of the reference
+# slot and on the seeds of slot-seeds
+PREC_SHARE_PRBS  := 136 160 184 208 232 256 273
+PREC_SHARE_LOGS  := $(foreach n,$(PREC_SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(SLOT_DIR)/prec-share-$(n)-seed-$(s).log))
+
+run-prec-slot-share-%:
+	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=prec_slot_share_$* \
+	  +VEC=$(BUILD)/top/prec_slot_share_$* +LATENCY=$(SLOT_LATENCY) +STALL=5 +TIMEOUT=2000000 \
+	  +SLOT_CYCLES=196608)
+
+# One run: $(call prec_share_run,PRBS,SEED)
+define prec_share_run
+$(SLOT_DIR)/prec-share-$(1)-seed-$(2).log: $(BUILD)/top/prec_slot_share_$(1)/.done
+	@mkdir -p $$(@D)
+	-$$(MAKE) -s run-prec-slot-share-$(1) SEED=$(2) > $$@ 2>&1; echo "exit $$$$?" >> $$@
+endef
+$(foreach n,$(PREC_SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(eval $(call prec_share_run,$(n),$(s)))))
+
+.SECONDARY: $(PREC_SHARE_PRBS:%=$(BUILD)/top/prec_slot_share_%/.done)
+
+.PHONY: prec-slot-share
+prec-slot-share:
+	@rm -f $(PREC_SHARE_LOGS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(PREC_SHARE_LOGS)
+	@$(PYTHON) scripts/slot_summary.py --share $(PREC_SHARE_LOGS)
 
 run-rnd-top-%:
 	$(call sim_run_random,dv/tb_top/files.f,tb_top,$(SEED),thm_top,+SEED=$(SEED) +CASE=$* +VEC=$(BUILD)/top/$*)

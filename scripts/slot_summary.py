@@ -6,7 +6,7 @@ import argparse
 import re
 import sys
 
-CASE = re.compile(r"case (reference_slot|irc_slot_share_(\d+)) seed (\d+): latency (\d+)")
+CASE = re.compile(r"case (reference_slot|(irc|prec)_slot_share_(\d+)) seed (\d+): latency (\d+)")
 SLOT = re.compile(r"slot: (\d+) cycles \(target (\d+)\), multiplier utilization ([\d.]+)%")
 IDS = re.compile(r"lane utilization A [\d.]+% B [\d.]+%, read IDs ([\d.]+)")
 EXIT = re.compile(r"^exit (\d+)$", re.M)
@@ -25,17 +25,20 @@ def parse(path):
     if not (case and slot and code):
         return None
     ids = IDS.findall(text)
-    return {"seed": int(case.group(3)), "latency": int(case.group(4)),
-            "prbs": int(case.group(2)) if case.group(2) else None, "cycles": int(slot.group(1)),
+    return {"seed": int(case.group(4)), "latency": int(case.group(5)), "kind": case.group(2),
+            "prbs": int(case.group(3)) if case.group(3) else None, "cycles": int(slot.group(1)),
             "target": int(slot.group(2)), "util": float(slot.group(3)),
             "ids": ids[-1] if ids else "-", "passed": int(code.group(1)) == 0}
 
 
 def share_summary(paths):
     """One line per share with its last completion at each seed. A share
-    meets the slot target only if it meets it at every seed."""
+    meets the slot target only if it meets it at every seed. The share is
+    the IRC feedback job's or the precoder job's, whose REs are not
+    listed."""
     shares = {}
     seeds = set()
+    kind = None
     status = 0
     for path in paths:
         run = parse(path)
@@ -50,6 +53,8 @@ def share_summary(paths):
             status = 1
         shares.setdefault(run["prbs"], {})[run["seed"]] = (run["cycles"], result)
         seeds.add(run["seed"])
+        kind = run["kind"]
+    job = "precoder job" if kind == "prec" else "feedback share"
     seeds = sorted(seeds)
 
     print("%5s %6s %6s" % ("PRBs", "share", "REs") + "".join(" %9s" % ("seed %d" % seed) for seed in seeds)
@@ -63,24 +68,34 @@ def share_summary(paths):
             status = 1
         else:
             result = "met" if all(result == "met" for _, result in runs.values()) else "missed"
-        print("%5d %5.1f%% %6d" % (prbs, 100.0 * prbs / SLOT_PRBS, RES_PER_PRB * prbs)
+        print("%5d %5.1f%% %6s" % (prbs, 100.0 * prbs / SLOT_PRBS, "-" if kind == "prec" else RES_PER_PRB * prbs)
               + "".join(" %9s" % (runs[seed][0] if seed in runs else "-") for seed in seeds)
               + " %9d  %s" % (worst, result))
         rows.append((prbs, worst, result))
 
-    # The answer stands only when the next larger share of the sweep misses
+    # The answer stands only when the next larger share of the sweep misses,
+    # or when the whole band meets the target
     best = None
     for number, (prbs, worst, result) in enumerate(rows):
         if result == "met" and number + 1 < len(rows) and rows[number + 1][2] == "missed":
             best = number
+    if rows and rows[-1][0] == SLOT_PRBS and rows[-1][2] == "met" and all(row[2] == "met" for row in rows):
+        print("every %s of the sweep meets the slot target, up to the whole band (%d cycles at worst)"
+              % (job, rows[-1][1]))
+        return status
     if best is None:
-        print("the sweep does not bracket the largest feedback share that meets the slot target")
+        print("the sweep does not bracket the largest %s that meets the slot target" % job)
         return 1
     prbs, worst, _ = rows[best]
     above, above_worst, _ = rows[best + 1]
-    print("largest feedback share meeting the slot target at every seed: %d PRBs (%.1f%% of %d), %d REs, "
-          "%d cycles at worst; %d PRBs take up to %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS,
-                                                                RES_PER_PRB * prbs, worst, above, above_worst))
+    if kind == "prec":
+        print("largest precoder job meeting the slot target at every seed: %d PRBs (%.1f%% of %d), "
+              "%d cycles at worst; %d PRBs take up to %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS,
+                                                                    worst, above, above_worst))
+    else:
+        print("largest feedback share meeting the slot target at every seed: %d PRBs (%.1f%% of %d), %d REs, "
+              "%d cycles at worst; %d PRBs take up to %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS,
+                                                                    RES_PER_PRB * prbs, worst, above, above_worst))
     if any(result == "met" for share, _, result in rows if share > above):
         print("a larger share of the sweep meets the target again")
         status = 1
