@@ -40,9 +40,12 @@ The modules are listed in the table below.
    ``vectors.py``        unit vector generator and command line
    ``top_cases.py``      top-level cases and their files
    ``irc_cases.py``      top-level IRC cases and the slot with covariance records
-   ``prec_cases.py``     top-level cases of precoder jobs, planned for the RTL
-   ``random_jobs.py``    random job mixes (``rnd_mix_N``) and the identical-column cases
-   ``random_errors.py``  error mixes (``rnd_err_N``) and abort mixes (``rnd_err_abort_N``)
+   ``prec_cases.py``     top-level cases and throughput runs of precoder jobs, planned for
+                         the RTL
+   ``random_jobs.py``    random job mixes (``rnd_mix_N``, ``rnd_irc_mix_N`` and
+                         ``rnd_prec_mix_N``) and the identical-column cases
+   ``random_errors.py``  error mixes (``rnd_err_N``, ``rnd_irc_err_N`` and
+                         ``rnd_prec_err_N``) and abort mixes (``rnd_err_abort_N``)
    ``reg_rules.py``      jobs, posted descriptors, field reads and interrupt timing of the
                          register-rules case
    ``readback.py``       re-reads unit vector files by the rules of section 2
@@ -1049,14 +1052,15 @@ seed, by 662 to 1,089 cycles.
 
 The top-level cases of precoder jobs are planned for the RTL of precoder
 jobs, which is not yet written. They are listed in ``PREC_CASES`` of the
-Makefile, which ``make test`` does not run, and ``make prec-vectors``
-generates them. Each generator runs the job model with the precoder task of
-the arithmetic chapter, section 11, and stops unless the model shows the
-property that the table below states. The files are those of section 2.7.
-The channel record of a precoder job holds S at occasion 0 and lambda in
-the N0 field, by default NL times the noise variance at 25 dB SNR. Where
-the table compares with double precision, the reference is conj(S A^-1)
-formed by NumPy from the same record.
+Makefile, which ``make test`` does not run. ``make prec-vectors`` generates
+them and the two throughput runs below, and ``make prec`` runs them all.
+Each generator runs the job model with the precoder task of the arithmetic
+chapter, section 11, and stops unless the model shows the property that the
+table below states. The files are those of section 2.7. The channel record
+of a precoder job holds S at occasion 0 and lambda in the N0 field, by
+default NL times the noise variance at 25 dB SNR. Where the table compares
+with double precision, the reference is conj(S A^-1) formed by NumPy from
+the same record.
 
 .. table:: Precoder top-level cases (planned)
 
@@ -1117,13 +1121,101 @@ formed by NumPy from the same record.
                            rings whose weights fill the next two pages, and STAT buffers back
                            to back, the first ending in the middle of a beat. The writes of
                            each job must start and end exactly at its buffers' bounds
+   rnd_prec_mix_1,         the random mixes with precoder jobs beside first-pass, feedback and
+   rnd_prec_mix_2          IRC jobs (section 3.9)
+   rnd_prec_err_1          the error mix with precoder jobs, failed channel beats of precoder
+                           jobs among its faults (section 3.9)
+   prec_full_band          a precoder job of 273 PRBs at NL = 8 alone, run by ``prec-full-band``
+                           against 49,152 cycles
+   prec_slot_mix           the first-pass job of the reference slot on ring 0 and a precoder
+                           job of 136 PRBs at NL = 8 on ring 1, rung in the same cycle, run by
+                           ``prec-slot-mix`` against 196,608 cycles
+   prec_slot_share_N       the same first pass beside a precoder job at NL = 8 over PRBs 0 to
+                           N - 1, run by ``prec-slot-share`` for each N of its sweep against
+                           196,608 cycles
    ======================  ======================================================================
 
 The drop of a write outside its buffer (interface chapter, section 7) cannot
 be reached from a descriptor that passes its checks, so ``prec_write_outside``
 checks the bounds from inside. The testbench fails on any byte written
-outside the expected ones, as in every top-level case. The throughput
-targets of the interface chapter, section 5.3, have no case yet.
+outside the expected ones, as in every top-level case.
+
+The throughput targets of the interface chapter, section 5.3, are measured
+by the runs of the table below, at 600 cycles of read latency (plus a jitter
+of 0 to 64 cycles) with 5% stalls, as ``slot`` runs. Each fails when the last
+completion comes later than its target after the first doorbell. The slot
+line of each run also gives array A's idle cycles, the run's cycles less
+``ABUSY / 32`` from the performance counters. The precoder channel records of
+these runs hold Rayleigh channels at 25 dB SNR with lambda of NL times the
+noise variance.
+
+.. table:: Precoder throughput runs
+
+   ===========================  ===================  =============================  ===========
+   Make target                  Case                 Target                         Result
+   ===========================  ===================  =============================  ===========
+   ``make run-prec-full-band``  prec_full_band       49,152 cycles                  not yet run
+   ``make run-prec-slot-mix``   prec_slot_mix        196,608 cycles                 not yet run
+   ``make prec-slot-share``     prec_slot_share_N    196,608 cycles at every seed   not yet run
+   ===========================  ===================  =============================  ===========
+
+``make prec-slot-share`` runs ``prec_slot_share_N`` for each N of
+``PREC_SHARE_PRBS`` (136, 160, 184, 208, 232, 256 and 273) on the testbench
+seeds 1 to 3, as ``make irc-slot-share`` runs its shares, and
+``slot_summary.py --share`` names the largest precoder job that meets the
+target at every seed. A sweep whose every job meets the target up to the
+whole band of 273 PRBs states that instead. None of the three runs has been
+made, because the block does not yet run precoder jobs.
+
+The testbench compares every byte of a precoder job's weights and
+statistics records, and its completion entry, with the model's files, as for
+every job (section 2.7). Where a byte differs, the message names its field: the PRB,
+antenna, layer and part of a weight, or the word of a record. The testbench
+also reads each precoder descriptor at the port and, when the job's entry is
+written, judges the records and weights of its completed tasks in memory by
+the rules of the interface chapter, sections 6.3 to 6.5, which hold whatever
+the arithmetic. The checks are listed in the table below.
+
+.. table:: Precoder checks of the testbench
+
+   ===================  ==================================================================
+   Item                 Check
+   ===================  ==================================================================
+   weight beats         every beat written into the LLR buffer of a precoder job in flight
+                        has all 64 strobes set
+   record word 0        the PRB of the task's place in range order, occasion 0, COV_FLAG
+                        and bits 15, 30 and 31 clear, an RE count of 16, FLAGGED with
+                        READ_ERR or ZNORM, and never READ_ERR with ZNORM
+   record words 1, 6,   word 1 [31:16] and words 6 and 7 zero, the column powers of layers
+   7 and powers         at or above NL zero, and a flagged PRB with zero saturations and
+                        column powers
+   weights              all zero for a flagged PRB. For an unflagged PRB without saturations
+                        the power of each column within 0.2% of one per layer, or the power
+                        of the PRB within 0.2% of NL in total. In total, the ratio of each
+                        column's power to the largest within 2.5% of the ratio of their
+                        column powers in the record, for columns of at least 1/64 of the
+                        largest
+   entry                task count and flagged PRBs of word 2, the weight saturations of
+                        word 3 and the mean column powers of words 5 to 8 as the records
+                        give them, words 4 and 9 to 15 zero, no record with READ_ERR under
+                        DONE and at least one under READ_ERR
+   ===================  ==================================================================
+
+The checks skip a record or weight whose burst was answered with an error,
+and the entry of a job with such a record, because those bytes are
+undefined. The ratio check allows for each dB value of the record, which is
+within 0.04 dB of its value and rounded to 1/256 dB, and for the rounding of
+the weights. ``make prec-files`` runs the same checks on the model's own
+files of every precoder case and run: with ``+PREC_FILES`` the testbench
+runs no job, writes the expected bytes of each precoder job into memory one
+job at a time, and judges them. All 20 pass, with a power error of at most
+0.023% and a ratio error of at most 1.36%, and a byte changed in the files
+of ``prec_zero_column`` is caught.
+
+For the release sign-off the synthesized netlist runs one precoder case,
+``prec_zero_column``, as ``make gates-prec_zero_column``, besides the
+netlist runs of the sign-off chapter, section 4. It joins ``GATE_CASES``
+with the precoder RTL.
 
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does
@@ -1542,6 +1634,44 @@ feedback jobs on the whitened Gram record. Without IRC no further number is draw
 the error mixes keep their jobs and files. The testbench draws the timing of
 an IRC mix as for the mix of the same number.
 
+The mixes ``rnd_prec_mix_N`` and the error mixes ``rnd_prec_err_N`` draw
+the jobs of the IRC mixes, and in addition make 35% of the jobs precoder
+jobs with the fields of the table below. A precoder job is drawn before the
+choice between a first pass and a feedback job, and only where the mix has
+precoder jobs, so the other mixes keep their jobs and files. No feedback
+job reads the output of a precoder job. The testbench draws the timing of a
+precoder mix as for the mix of the same number.
+
+.. table:: Drawn fields of a precoder job
+
+   ===================  ================================================================
+   Field                Drawn
+   ===================  ================================================================
+   layers               1 to 8
+   normalization        per layer or total, each half of the time
+   PRB ranges           as for the other jobs, with at most 60 PRBs (12 in the error
+                        mixes)
+   channel              Rayleigh with a gain span of 0 to 20 dB per job
+   lambda               per PRB, NL times the noise variance at an SNR of 0 to 40 dB,
+                        with a random exponent now and then. 8% of the PRBs have
+                        lambda = 0, and 6% a column of S that is all zero
+   faults (error mix)   60% of the precoder jobs carry one, three of five on one beat of
+                        a task's channel record (the N0 beat or a column), the others on
+                        the descriptor or on a written beat
+   ===================  ================================================================
+
+A failed channel beat of a precoder job must flag that task's PRB with
+READ_ERR, write zero weights and complete the job with READ_ERR. The
+generator of ``rnd_prec_mix_N`` stops unless its precoder jobs run under
+both normalizations and flag PRBs by their pivots and by a zero norm, and
+that of ``rnd_prec_err_N`` unless two or more precoder jobs meet a failed
+channel beat. ``rnd_prec_mix_1`` holds 7 precoder jobs of 23 with 2 abort
+writes, ``rnd_prec_mix_2`` 10 of 35 with 4 abort writes, and
+``rnd_prec_err_1`` 16 of 34 (reruns after its reset included), of which 4
+carry a failed channel beat and 3 a failed write. The generator of
+``rnd_prec_err_2`` stops, because only one of its precoder jobs meets a
+failed channel beat, so it is not among the cases.
+
 Every error mix holds the completion ring in each phase without the reset.
 After the phase's last doorbell, and its aborts where there are any,
 software idles for 4,000 cycles plus 500 per task of the phase and
@@ -1651,6 +1781,8 @@ one task of the job as listed in the table below.
    priors, both reads            any beat of the task's priors, every read            READ_ERR, record READ_ERR set
    H^H y (feedback)              one beat of the task's matched-filter rows           READ_ERR, record READ_ERR clear
    writes                        one beat that the task writes (MF, LLR or record)    WRITE_ERR, bytes of the burst not compared
+   channel record (precoder)     one beat of the task's record, every read            READ_ERR, record READ_ERR and FLAGGED set,
+                                                                                      zero weights
    ============================  ===================================================  =========================================
 
 A beat of the priors shared with a neighbouring task has no defined order
@@ -1864,6 +1996,18 @@ Some points need a definition at the ports. They are listed below.
   as one burst when it retires. A covariance flag is a completion entry
   of an IRC job with a nonzero word 9, and a COV or record read error an
   entry that reads READ_ERR for a job whose facts count such a fault.
+* Precoder: a job is a precoder job when its descriptor as read has PREC
+  set. Its normalization and layers are sampled at its entry when the entry
+  reports at least one task, and its steps from the model's facts as for
+  IRC. A flag cause is taken from each statistics record written into the
+  STAT buffer of a precoder job: READ_ERR, else ZNORM, else a pivot. A
+  meeting is two record writes one after the other into the STAT buffers of
+  a precoder job and of a job of another mode, and a precoder task is no
+  mode change of the IRC points. lambda = 0 is an N0 beat of a precoder
+  job's channel record read with a zero mantissa, and a zero column a column
+  beat of it read as zero, both with an OKAY response. An abort or a reset
+  meets a precoder job when it comes while a precoder descriptor has been
+  read whose entry has not been written.
 * At each rise of ``irq`` the cause is taken from the delays of the
   interface chapter, section 4.5, as the ports show them. The rise is put
   down to the count when the entry that reached ``IRQ_COUNT`` had its write
@@ -1932,6 +2076,15 @@ table below. A variant is named by its own name, a case by the case.
    IRC: the covariance flag in each pass            ``cg_irc_flag``                 irc_singular, rnd_irc_err_5
    IRC: a COV read error and a whitened Gram        ``cg_irc_flag``, model facts    irc_cov_read_err (both),
    record read error                                                                rnd_irc_err_5 (COV)
+   Precoder: each normalization, 1 to 8 layers      ``cg_prec_job``                 excluded, see below
+   Precoder: each step of the precoder mode         ``cg_prec_step``, model facts   excluded, see below
+   Precoder: a PRB flagged by a pivot, by a zero    ``cg_prec_flag``                excluded, see below
+   norm and by a read error
+   Precoder: a precoder task after and before a     ``cg_prec_meet``                excluded, see below
+   task of each other mode
+   Precoder: lambda = 0, a zero column, every PRB   ``cg_prec_event``               excluded, see below
+   flagged, a READ_ERR job, an ABORTED job, an
+   abort and a reset during a precoder job
    ===============================================  ==============================  ========================================
 
 The IRC cases are made to hit the IRC points: ``irc_mixed_rings`` and
@@ -1950,7 +2103,15 @@ second.
 
 Two points are excluded with their reasons in
 ``dv/cover_points_excluded.txt``: backpressure on R, which the block never
-applies, and backpressure on B, which no run has shown.
+applies, and backpressure on B, which no run has shown. The 35 bins of the
+precoder points are excluded too, because no precoder case is among the
+coverage runs until the precoder RTL is in the design. They are meant to be
+hit by ``prec_mixed_rings`` (meetings), ``prec_zf_rank_deficient``,
+``prec_zero_column`` and ``prec_chan_err_beats`` (flag causes),
+``prec_all_flagged``, ``prec_abort``, ``prec_reset_traffic`` and the
+precoder mixes. When those cases join the coverage runs, an exclusion whose
+bin is hit fails the check and is then removed. No run has sampled these
+points yet.
 
 3.11 Line and branch coverage
 -----------------------------
@@ -1989,6 +2150,8 @@ The IRC cases of section 3.2 that are not run here are the two slot runs
 length, and ``rnd_irc_mix_2`` and ``rnd_irc_err_10``, because the IRC
 points are hit without them.
 Because a run that fails fails the target, only cases that pass are measured.
+The precoder cases of ``PREC_CASES`` are not among the runs, because they
+fail on the present RTL, which refuses precoder descriptors.
 
 The last run of ``make coverage``, within ``make ci`` on six jobs, gave the
 figures of the table below and passed, with every one of its runs passing,
