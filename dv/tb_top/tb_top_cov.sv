@@ -778,8 +778,10 @@ module tb_top_cov (
                        floored_of.exists(key) ? floored_of[key] : 0);
     if (status == 1 && tasks == 0 && !desc_asked.exists(key)) abort_cov.sample(ABORT_UNFETCHED);
 
+    // A precoder job ignores the QM codes and the DMRS mask, so it counts
+    // only in its own points
     addr = ring_base[ring] + 40'(128 * int'(index));
-    if (status != 2 && status != 3 && tasks != 0 && desc_beat.exists(addr[39:6])) begin
+    if (status != 2 && status != 3 && tasks != 0 && desc_beat.exists(addr[39:6]) && !desc_beat[addr[39:6]][34]) begin
       lo        = desc_beat[addr[39:6]];
       layers    = int'(lo[32+4 +: 4]);
       nranges   = int'(lo[32+8 +: 3]) + 1;
