@@ -2007,7 +2007,8 @@ Some points need a definition at the ports. They are listed below.
   job's channel record read with a zero mantissa, and a zero column a column
   beat of it read as zero, both with an OKAY response. An abort or a reset
   meets a precoder job when it comes while a precoder descriptor has been
-  read whose entry has not been written.
+  read whose entry has not been written. A precoder job ignores its QM codes
+  and DMRS mask, so it is left out of ``cg_job`` and ``cg_layer``.
 * At each rise of ``irq`` the cause is taken from the delays of the
   interface chapter, section 4.5, as the ports show them. The rise is put
   down to the count when the entry that reached ``IRQ_COUNT`` had its write
