@@ -1181,6 +1181,9 @@ the arithmetic. The checks are listed in the table below.
    ===================  ==================================================================
    Item                 Check
    ===================  ==================================================================
+   reads                while every job in flight is a precoder job, every read beat other
+                        than a descriptor lies in the first 64 (NL + 1) bytes of the
+                        channel record of a PRB of one of them
    weight beats         every beat written into the LLR buffer of a precoder job in flight
                         has all 64 strobes set
    record word 0        the PRB of the task's place in range order, occasion 0, COV_FLAG
@@ -1203,7 +1206,9 @@ the arithmetic. The checks are listed in the table below.
 
 The checks skip a record or weight whose burst was answered with an error,
 and the entry of a job with such a record, because those bytes are
-undefined. The ratio check allows for each dB value of the record, which is
+undefined. A run whose model files hold a precoder job with tasks fails
+unless at least one precoder job was judged, so that a descriptor missed at
+the port cannot hide a job from these checks. The ratio check allows for each dB value of the record, which is
 within 0.04 dB of its value and rounded to 1/256 dB, and for the rounding of
 the weights. ``make prec-files`` runs the same checks on the model's own
 files of every precoder case and run: with ``+PREC_FILES`` the testbench

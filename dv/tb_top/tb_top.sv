@@ -765,6 +765,7 @@ module tb_top;
     check_all_matched();
     random_final();
     errors_final();
+    prec_final();
     if (cpl_fail_test) expect_true(cpl_failures >= 1, "no completion write failed");
     if (cpl_written > 0) begin
       u_axil.read(REG_IRQ_STATUS, v);

@@ -7,6 +7,7 @@
   // ==========================================================================
   localparam int    PREC_RE_COUNT    = 16;
   localparam int    PREC_ANTENNAS    = 16;
+  localparam int    CHAN_RECORD      = 576;
   localparam real   WEIGHT_ONE       = 16384.0;
 
   // Largest relative error of a column power (per layer) or of the PRB's
@@ -30,6 +31,7 @@
     int          nranges;
     int          first [8];
     int          last  [8];
+    logic [39:0] chan_base;
     logic [39:0] llr_base;
     logic [39:0] llr_size;
     logic [39:0] stat_base;
@@ -44,10 +46,12 @@
   } prec_read_t;
 
   prec_job_t    prec_jobs      [int];
+  bit           other_jobs     [int];
   prec_read_t   prec_reads     [int];
   logic [511:0] prec_desc_lo   [logic [33:0]];
   bit           prec_lo_bad    [logic [33:0]];
   int           prec_judged    = 0;
+  int           prec_reads_judged = 0;
   int           prec_flag_seen [3] = '{0, 0, 0};
   real          prec_worst_power = 0.0;
   real          prec_worst_ratio = 0.0;
@@ -84,6 +88,7 @@
       p.first[r] = int'(lo[32*(4+r) +: 9]);
       p.last[r]  = int'(lo[32*(4+r) + 16 +: 9]);
     end
+    p.chan_base = {hi[32*(16-16) +: 8], lo[32*15 +: 32]};
     p.llr_base  = {hi[32*(25-16) +: 8], hi[32*(24-16) +: 32]};
     p.llr_size  = 40'(hi[32*(26-16) +: 32]);
     p.stat_base = {hi[32*(28-16) +: 8], hi[32*(27-16) +: 32]};
@@ -91,25 +96,65 @@
     return lo[34];
   endfunction
 
+  // A beat inside the first 64 (NL + 1) bytes of the channel record of a
+  // PRB of a precoder job in flight
+  function automatic bit prec_record_beat(input logic [39:0] addr);
+    longint offset;
+    int     prb;
+    foreach (prec_jobs[key])
+      if (prec_jobs[key].active && addr >= prec_jobs[key].chan_base) begin
+        offset = longint'(addr - prec_jobs[key].chan_base);
+        prb    = int'(offset / CHAN_RECORD);
+        if (offset % CHAN_RECORD < 64 * (prec_jobs[key].nl + 1))
+          for (int r = 0; r < prec_jobs[key].nranges; r++)
+            if (prb >= prec_jobs[key].first[r] && prb <= prec_jobs[key].last[r]) return 1;
+      end
+    return 0;
+  endfunction
+
+  function automatic bit prec_any_active();
+    foreach (prec_jobs[key]) if (prec_jobs[key].active) return 1;
+    return 0;
+  endfunction
+
+  function automatic int prec_ring_of(input logic [39:0] addr);
+    for (int r = 0; r < 2; r++)
+      if (ring_size[r] != 0 && addr >= ring_base[r] && addr < ring_base[r] + 40'(128 * ring_size[r])) return r;
+    return -1;
+  endfunction
+
   // ==========================================================================
   // Descriptor reads and weight beats at the ports
   // ==========================================================================
   // A descriptor read with a failed beat, or one without PREC, drops what
-  // an earlier job of the same slot left.
+  // an earlier job of the same slot left. While only precoder jobs are in
+  // flight, every other read must fall inside their channel records
+  // (interface chapter, section 5.3).
   always @(posedge clk) begin
     logic [39:0] a;
     int          r, key;
     prec_job_t   p;
     if (!rst_n) begin
       prec_jobs.delete();
+      other_jobs.delete();
       prec_reads.delete();
       prec_desc_lo.delete();
       prec_lo_bad.delete();
     end else begin
-      if (m_axi_arvalid && m_axi_arready)
-        for (r = 0; r < 2; r++)
-          if (ring_size[r] != 0 && m_axi_araddr >= ring_base[r] && m_axi_araddr < ring_base[r] + 40'(128 * ring_size[r]))
-            prec_reads[int'(m_axi_arid)] = '{m_axi_araddr, 0, r, 0};
+      if (m_axi_arvalid && m_axi_arready) begin
+        r = prec_ring_of(m_axi_araddr);
+        if (r >= 0) begin
+          prec_reads[int'(m_axi_arid)] = '{m_axi_araddr, 0, r, 0};
+        end else if (other_jobs.size() == 0 && prec_any_active()) begin
+          for (int beat = 0; beat <= int'(m_axi_arlen); beat++)
+            if (!prec_record_beat(m_axi_araddr + 40'(64 * beat))) begin
+              fail($sformatf("read of %h, beat %0d of a burst at %h, outside the channel records of the precoder jobs in flight",
+                             m_axi_araddr + 40'(64 * beat), beat, m_axi_araddr));
+              break;
+            end
+          prec_reads_judged++;
+        end
+      end
       if (m_axi_rvalid && m_axi_rready && prec_reads.exists(int'(m_axi_rid))) begin
         a   = prec_reads[int'(m_axi_rid)].addr + 40'(64 * prec_reads[int'(m_axi_rid)].beat);
         r   = prec_reads[int'(m_axi_rid)].ring;
@@ -118,11 +163,12 @@
           prec_desc_lo[a[39:6]] = m_axi_rdata;
           prec_lo_bad[a[39:6]]  = (m_axi_rresp != 2'b00);
         end else if (prec_desc_lo.exists(a[39:6] - 34'd1)) begin
-          if (!prec_lo_bad[a[39:6] - 34'd1] && m_axi_rresp == 2'b00 &&
-              prec_decode(prec_desc_lo[a[39:6] - 34'd1], m_axi_rdata, p))
-            prec_jobs[key] = p;
-          else
-            prec_jobs.delete(key);
+          prec_jobs.delete(key);
+          other_jobs.delete(key);
+          if (!prec_lo_bad[a[39:6] - 34'd1] && m_axi_rresp == 2'b00) begin
+            if (prec_decode(prec_desc_lo[a[39:6] - 34'd1], m_axi_rdata, p)) prec_jobs[key] = p;
+            else                                                            other_jobs[key] = 1;
+          end
           prec_desc_lo.delete(a[39:6] - 34'd1);
           prec_lo_bad.delete(a[39:6] - 34'd1);
         end
@@ -309,6 +355,7 @@
                                   input int n);
     int key;
     key = prec_key(ring, index);
+    other_jobs.delete(key);
     if (!prec_jobs.exists(key)) return;
     prec_jobs[key].active = 0;
     if (status == `THM_ST_DESC_ERR || status == `THM_ST_FETCH_ERR) return;
@@ -339,6 +386,28 @@
     end
     return "";
   endfunction
+
+  // A case whose model runs precoder tasks must have had a precoder job
+  // judged, so that a descriptor missed at the port cannot pass unseen.
+  task automatic prec_final();
+    int          fd, count, expected;
+    logic [31:0] ring, index, mode, steps, flags, cov_errs, record_errs;
+    expected = 0;
+    open_vector({vec_dir, "/top_irc_cover.txt"}, fd, count);
+    if (fd == 0) return;
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%h %h %h %h %h %h %h", ring, index, mode, steps, flags, cov_errs, record_errs) != 7) begin
+        fail($sformatf("top_irc_cover.txt ends after %0d jobs", i));
+        break;
+      end
+      if (mode == 32'd4 && steps != 0) expected++;
+    end
+    $fclose(fd);
+    if (expected == 0) return;
+    $display("precoder: %0d of %0d jobs with tasks judged, %0d reads judged while only precoder jobs ran", prec_judged,
+             expected, prec_reads_judged);
+    expect_true(prec_judged != 0, "no precoder job was judged, although the model runs precoder tasks");
+  endtask
 
   // ==========================================================================
   // Rules against the model's own files
