@@ -11,8 +11,9 @@
   localparam real   WEIGHT_ONE       = 16384.0;
 
   // Largest relative error of a column power (per layer) or of the PRB's
-  // power (total) of unsaturated weights. Rounding each part to s1.14
-  // moves a unit column's power by at most 4e-4.
+  // power (total) of unsaturated weights. The rounding of each part to
+  // s1.14 and the inverse square root move a unit column's power by at
+  // most 6e-4 together.
   localparam real   PREC_POWER_TOL   = 2.0e-3;
 
   // Largest error of a ratio of two column powers under total
