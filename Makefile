@@ -17,15 +17,17 @@ VL_WAIV := rtl/lint.vlt
 # ----------------------------------------------------------------------------
 # Unit vector sets are unit.case; a bare unit name is the random set
 VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.faded mfg.read_err mfg.irc \
+              mfg.prec ldl.prec \
               ldl ldl.single_layer ldl.identical_columns ldl.floor_variance ldl.faded ldl.full_layers \
               ldl.pivot_edge ldl.pivot_low ldl.spread20 ldl.weak_layer ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err \
-              ldl.irc_mix \
+              ldl.irc_mix ldl.q_hold \
               sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.weak_layer sub.irc \
-              sub.irc_whiten_limits \
-              dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns \
+              sub.irc_whiten_limits sub.irc_strong \
+              dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns dmp.prec dmp.prec_rate \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
-IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits
+IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits \
+                sub.irc_strong
 # Layers 20 dB apart in power, and a layer at the largest layer exponent,
 # which the model check reads back too
 SPREAD_VEC_SETS := ldl.spread20 sub.spread20 ldl.weak_layer sub.weak_layer
@@ -44,7 +46,7 @@ TOP_CASES  := single_qpsk full_256qam_small full_256qam mixed_noncontig occasion
 # IRC top-level cases and variants, run by make test and make irc
 IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_mixed_rings irc_feedback \
                 irc_abort_feedback irc_cov_read_err irc_no_chan irc_desc_errors irc_reset_traffic \
-                irc_mode_changes rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
+                irc_mode_changes irc_strong rnd_irc_mix_1 rnd_irc_mix_2 rnd_irc_err_5 rnd_irc_err_10
 IRC_VARIANTS := irc_reset_in_traffic
 VAR_irc_reset_in_traffic := irc_reset_traffic +RESET_AT=4000
 
@@ -65,8 +67,8 @@ MACRO_UNITS := ram dma segbuf sub
 MACRO_CASES := single_qpsk mixed_noncontig feedback_small
 
 UNIT_TESTS := $(foreach s,$(VEC_SETS) $(SELF_UNITS),sim-$(s)) $(foreach u,$(VL_UNITS),vl-$(u) rnd-$(u)) \
-              sign-dmp sign-dmp.saturated_priors $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl \
-              interval-ldl-irc sets3-ldl sets3-sub header
+              sign-dmp sign-dmp.saturated_priors rnd-dmp.prec rate-dmp macros-dmp.prec \
+              $(foreach u,$(MACRO_UNITS),macros-$(u)) interval-ldl interval-ldl-irc sets3-ldl sets3-sub header
 TOP_TESTS  := $(foreach c,$(TOP_CASES),sim-top-$(c)) $(foreach v,$(TOP_VARIANTS),var-$(v)) \
               $(foreach c,$(MACRO_CASES),macros-top-$(c)) vl-top-single_qpsk rnd-top-single_qpsk slot
 
@@ -137,6 +139,8 @@ VEC_ARG = $(if $(filter-out $(SELF_UNITS),$(call set_unit,$(1))),+VEC=$(BUILD)/v
 SET_ARGS_ldl.irc_cov_err     := +STALL=40
 SET_ARGS_ldl.irc_mix         := +STALL=40
 SET_ARGS_ldl.irc_pivot_edge  := +STALL=40
+# The wait of q for the tail must hold a q operation at least once
+SET_ARGS_ldl.q_hold          := +QHOLD
 
 # Unit test under the simulator
 run-sim-%:
@@ -167,6 +171,20 @@ run-macros-%:
 run-sign-%:
 	$(call sim_run,dv/tb_dmp/files.f,tb_dmp,$(SEED),+SEED=$(SEED) +VEC=$(BUILD)/vec/$* +DUMP=$(BUILD)/vec/$*/dump.txt)
 	$(PYTHON) dv/tb_dmp/sign_check.py --vec $(BUILD)/vec/$* --dump $(BUILD)/vec/$*/dump.txt
+
+# Precoder PRBs at NL = 8 with every input valid and every output ready, at
+# most 160 cycles a PRB (the LDL unit's interval, which bounds them)
+run-rate-dmp:
+	$(call sim_run,dv/tb_dmp/files.f,tb_dmp,$(SEED),+SEED=$(SEED) $(call VEC_ARG,dmp.prec_rate) +GAP=0 +STALL=0 \
+	  +RATE_MAX=160)
+
+# The demapper's precoder set on the RAM macro models
+run-macros-dmp.prec:
+	$(call sim_run,dv/tb_dmp/files.f,tb_dmp,$(SEED),+define+THM_RAM_MACROS +SEED=$(SEED) $(call VEC_ARG,dmp.prec))
+
+# The demapper's precoder set from a random two-state start too
+run-rnd-dmp.prec:
+	$(call sim_run_random,dv/tb_dmp/files.f,tb_dmp,$(SEED),thm_dmp,+SEED=$(SEED) $(call VEC_ARG,dmp.prec))
 
 # Unit test from a random two-state start of the unit, on the random set
 run-rnd-%:
@@ -449,15 +467,27 @@ coverage: vectors
 # ----------------------------------------------------------------------------
 ACC_JOBS ?= 0
 
+# Largest condition number of R for which the specification claims the IRC
+# targets (arithmetic chapter, section 10.7)
+IRC_CONDITION_MAX := 20000
+
 # The requirements' runs without and with IRC, then a per-layer gain spread
-# of 20 dB, the precoder runs (8 layers, 1 to 8 layers, 20 dB spread), and
-# the spread with the priors of one layer at a time saturated at the
-# low-beta point and at 25 dB
+# of 20 dB, alone and with the priors of one layer at a time saturated at
+# the low-beta point and at 25 dB. The IRC runs at H rms 2^13 take 8 and 2
+# layers (8 clip y) and, with interferers at 25 dB, fail on any Whiten
+# saturation inside the stated range of R. The precoder runs take 8 layers,
+# 1 to 8 layers and a 20 dB spread.
 accuracy:
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc
 	$(PYTHON) dv/model/accuracy.py --channels 2000 --spread 20 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --channels 1000 --spread 20 --seed 1 --jobs $(ACC_JOBS) --irc
+	$(PYTHON) dv/model/accuracy.py --channels 2000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX)
+	$(PYTHON) dv/model/accuracy.py --channels 2000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 --layers 2 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX)
+	$(PYTHON) dv/model/accuracy.py --channels 10000 --seed 1 --jobs $(ACC_JOBS) --irc --h-rms 13 --inr 25 \
+	  --no-whiten-saturation $(IRC_CONDITION_MAX) --saturation-only
 	$(PYTHON) dv/model/accuracy.py --precoder --layers 8 --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --precoder --layers 0 --channels 10000 --seed 1 --jobs $(ACC_JOBS)
 	$(PYTHON) dv/model/accuracy.py --precoder --layers 8 --channels 2000 --spread 20 --seed 1 --jobs $(ACC_JOBS)
@@ -482,7 +512,7 @@ accuracy-low-beta:
 	exit $$status
 
 # The models against independent references, and vector files read back
-IRC_READBACK := irc_feedback irc_cov_read_err irc_mode_changes
+IRC_READBACK := irc_feedback irc_cov_read_err irc_mode_changes irc_strong
 
 .PHONY: model-check
 model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done) $(foreach c,$(IRC_READBACK),$(BUILD)/top/$(c)/.done)

@@ -23,6 +23,10 @@ whitening sets of array B (arithmetic chapter, section 10). The factor
 program later receives T~_w and N0~_w of the same task in place of T~ and
 N0~, together with the covariance flag, and is otherwise unchanged.
 
+A precoder task is factored as a first-pass task. Its parameter set passes
+z through array B, and its Solve token carries the exponents of the
+weights in place of the SINR terms (section 2.13).
+
 2 Arithmetic
 ============
 
@@ -288,7 +292,7 @@ below.
 
 ``m_tok_cflag`` is the ``s_gram_cflag`` of the token's task, held from the
 hand-off to the tail until the token has been sent, so it is stable with
-the token. When it is set, FLAG is set too. The top places it in bit 525
+the token. When it is set, FLAG is set too. The top places it in bit 527
 of the Solve token (CFLAG, microarchitecture chapter, section 2.2), which
 the packer reads as the covariance cause of the statistics record.
 
@@ -332,6 +336,41 @@ whose absolute error grows with p_k (A^-1)_kk, so it is largest for a
 layer with a small pivot. The accuracy run of the arithmetic chapter,
 section 9, covers the whole detector.
 
+2.13 Precoder tasks
+-------------------
+
+A task with PREC set arrives as a first-pass task, with T~ and N0~ formed
+from S and lambda and with RSC on ``s_gram_rsc`` (arithmetic chapter,
+section 11). The unit takes RSC with the first Gram entry, as it takes the
+block exponent. The factor, inverse and tail programs run unchanged, so
+p_k = rnd(N0~, 3), the flags of section 2.6 and the interval of the task
+are those of a first pass. The bias and SINR terms are formed and then
+left unused.
+
+On an unflagged precoder task the tail writes the bias word of every
+layer k < NL as gm_k = 2^17 and sh_k = 19, whatever beta_k, so that array
+B gives x = rnd(z, 2). The words wait for beta as on a first pass, because
+the flag is final only then. A flagged precoder task writes the all-zero
+set of section 2.6. The Solve token of a precoder task carries the fields
+of the table below. The other fields are those of section 2.10.
+
+.. table:: Solve token of a precoder task
+
+   ======  ================================================================
+   Field   Value
+   ======  ================================================================
+   SINRE   f_k = BEXP + RSC + emin - 18 - u_k per layer k < NL, 8 bits
+           signed, 0 for the layers above and for a flagged task
+   SINRM   0
+   DB      0
+   RSC     RSC of the Gram transfer, also on a flagged task
+   ======  ================================================================
+
+f_k is formed in ``thm_ldl_token`` when layer k enters the SINR pipeline,
+from the tail's u_k, emin, BEXP and RSC, and it takes the place of the SINR
+exponent of that layer. RSC is zero in the Solve token of every other
+task.
+
 3 Ports
 =======
 
@@ -351,10 +390,12 @@ IRC ports are named in ``rtl/thm_defs.vh`` (``THM_DW``, ``THM_WSET_IW``,
    ``s_gram_ready``    1      out  Gram entry accepted
    ``s_gram_data``     48     in   T~ entry, in-phase in [23:0], quadrature in [47:24]
    ``s_gram_last``     1      in   last entry of the task
-   ``s_gram_tok``      196    in   task token, stable for the transfer
+   ``s_gram_tok``      198    in   task token, stable for the transfer
    ``s_gram_n0``       24     in   N0~, stable for the transfer
    ``s_gram_bexp``     6      in   block exponent, stable for the transfer
    ``s_gram_cflag``    1      in   covariance flag, stable for the transfer
+   ``s_gram_rsc``      5      in   RSC of a precoder task, two's complement, stable for the
+                                   transfer
    ``s_var_valid``     1      in   variance beat valid, feedback tasks only
    ``s_var_ready``     1      out  variance beat accepted
    ``s_var_data``      128    in   u2.14 variance of layer l in [16l+15:16l]
@@ -365,7 +406,7 @@ IRC ports are named in ``rtl/thm_defs.vh`` (``THM_DW``, ``THM_WSET_IW``,
    ``s_pfree``         1      in   pulse, array B released its oldest set
    ``m_tok_valid``     1      out  Solve token valid
    ``m_tok_ready``     1      in   Solve token accepted
-   ``m_tok_data``      526    out  Solve token, CFLAG (bit 525) zero
+   ``m_tok_data``      550    out  Solve token, CFLAG (bit 527) zero
    ``m_tok_cflag``     1      out  CFLAG of the token, stable with it (section 2.10)
    ``s_cov_valid``     1      in   COV beat valid, IRC first-pass tasks only
    ``s_cov_ready``     1      out  COV beat accepted
@@ -440,8 +481,9 @@ The module files are listed in the table below.
    ========================  =============================================================
 
 The operation codes, lane modes, reciprocal request kinds, triangle index
-maps and the covariance bank map are shared through ``thm_ldl_ops.vh``. The
-saturation and range functions of a lane result are shared by
+maps, the mask of the layers below NL (``layer_bits``) and the covariance
+bank map are shared through ``thm_ldl_ops.vh``. The saturation and range
+functions of a lane result are shared by
 ``thm_ldl_retire``, ``thm_ldl_cov_retire`` and ``thm_ldl_factor_store``
 through ``thm_ldl_sat.vh``, and the 18-bit saturation of a word half by
 ``thm_ldl_writer`` and ``thm_ldl_cov_words`` through ``thm_ldl_sat18.vh``.
@@ -617,6 +659,24 @@ the tail's S operations, and the wait does not lengthen the interval
 (section 5.3). The next task's Gram entries are accepted from the cycle
 after the hand-off.
 
+In the present order of the programs the wait guards against a change of
+that order rather than a hazard of the schedule, because every S beat reads
+its q entry long before the next task can write the same entry. S_0 takes a
+lane in the cycle after the hand-off, when no operation of the next task
+can be ready yet, and its first beat reads q_10 in that cycle. The next
+task writes q_10 no earlier than 23 cycles after the hand-off, since its
+three Gram entries, d_0, the reciprocal, l_10 and the q operation follow
+one another. Each further row of q waits for one more pivot of the next
+task, while the S operations of the tail issue in order of k from the
+hand-off and yield lanes only to the factor and inverse programs. The
+shortest time from an S beat to the write of its entry by the next task is
+at least 23 cycles in every LDL set that forms q, with and without the
+wait, and 23 cycles in ``q_hold``, which holds every ordered pair of NL and
+pass (``make run-sim-ldl.q_hold``, section 6). The wait holds a q operation
+only where a first-pass task of two layers follows a task of eight, whose
+last S results are still in the lanes when q_10 is ready, and then for
+about three cycles.
+
 4.5 Parameter sets and token
 ----------------------------
 
@@ -699,6 +759,15 @@ entry (i, j) in bank i mod 4 at the row base of the table below plus j.
 A bank uses 40 of its 128 words. The depth of 128 makes each bank one
 128x64 register file of the PDK, which costs less than 40 words in flops.
 The bank map is ``cov_bank_addr`` of ``thm_ldl_ops.vh``.
+
+A bank takes one write and one read a cycle. A lane result takes the write
+port first, and the write-back of an l row (section 4.9) waits for a cycle
+without one on its bank. A group takes the read port first, and an initial
+value and then an L word (section 4.10) wait for a cycle that the groups
+leave. The other claims are kept apart by the program order alone: two lane
+results, the record and any other write, and the groups of the two engines
+never meet on one bank. A second claim of this kind would replace the first
+without a trace, so the checker asserts their absence (section 6).
 
 A record is 9 beats of 512 bits. Word n of the 144 words holds entry n of
 R's upper triangle in row-major order, (0,0), (0,1) to (0,15), (1,1) to
@@ -871,9 +940,10 @@ lane takes in the cycle after the read.
 
 The results of the unit synthesized alone at the slow corner with four
 parameter sets, as the top builds it (``make synth-unit-thm_ldl``), are
-listed in the table below. The unit as it stands holds the covariance
-program on banked storage and the layer exponents of section 2.3, with the
-storage of sections 4.4 and 4.7. The other columns give the same target on
+listed in the table below for the unit before the precoder tasks of
+section 2.13. That unit holds the covariance program on banked storage and
+the layer exponents of section 2.3, with the storage of sections 4.4 and
+4.7. The other columns give the same target on
 three earlier builds. The first held S'' in registers, o_k apart from its
 operand, a copy of q in the tail store and a register for the COV beat. The
 second held the covariance contexts in flops, before the layer exponents,
@@ -892,8 +962,17 @@ and the third had no covariance program.
    slack, layout estimate      +865 ps          +880 ps          +463 ps          +1,015 ps
    ==========================  ===============  ===============  ===============  ==================
 
-The budget of the unit with the covariance program is 30,000 um^2, and the
-unit is 787 um^2 below it. S'' formed on the read, o_k written over its
+With the precoder tasks the unit gives 196,659 cells, 27,207 of them
+registers, and 29,721 um^2, with a slack of +474 ps by ideal wires and
++908 ps by the layout estimate. The same target on the RTL just before
+them gave 191,924 cells, 27,204 registers and 29,146 um^2. The three
+modules that changed (``thm_ldl_input``, ``thm_ldl_writer`` and
+``thm_ldl_token``) grow by 6.5 um^2 in all when synthesized alone, so the
+rest of the difference lies in the synthesis of unchanged logic.
+
+The budget of the unit with the covariance program is 30,000 um^2. The
+build of the table's first column is 787 um^2 below it, and the unit with
+the precoder tasks 279 um^2. S'' formed on the read, o_k written over its
 operand and q read by the tail from the factor store took 719 um^2 from
 the earlier build, and the COV beat written from the port another
 575 um^2.
@@ -1007,6 +1086,13 @@ release of whitening sets, and keeps each parameter set up to 640 cycles
 after its token. The cover points of these sets are listed in the
 verification chapter, section 3.1.
 
+The ``q_hold`` set (plusarg ``+QHOLD``) shows the wait of q for the tail
+at work (section 4.4). The testbench counts the cycles in which a q
+operation whose operand and u are in is kept back only by that wait, prints
+the count and the shortest time from an S beat to the write of its q entry
+by the next task, and with ``+QHOLD`` fails a run whose count is zero. At
+seed 1 the count is 66 cycles and the shortest time 23 cycles.
+
 The runs of the unit are listed in the table below. The vector sets are
 described in the verification chapter, section 3.1.
 
@@ -1041,15 +1127,20 @@ below, at and above theta_R), and its generator stops unless the model
 forms that pivot and flags the record exactly when the pivot is 63. The
 ``irc`` set holds random records with failed COV beats, rank-deficient R
 and R = N0 I among them, and first-pass and feedback tasks whose
-covariance flags the factor program must pass on.
+covariance flags the factor program must pass on. The ``prec`` set holds
+precoder tasks of 1 to 8 layers between first-pass and feedback tasks,
+flagged ones among them, and the testbench drives RSC with each precoder
+task's Gram transfer.
 
 The bound checkers of ``dv/checkers/thm_ldl_chk.sv`` hold the assertions
 listed in the table below. The three ``a_set`` assertions are bound to
 ``thm_ldl_pset``, those from ``cov_stable`` to ``cov_pivot_flagged`` and the
 four ``wset`` assertions of the whitening-set proof to ``thm_ldl_cov``,
 ``cov_l_bound``, ``cov_older_first`` and ``cov_beat_held`` to
-``thm_ldl_cov_issue``, and the two ``cov_err`` assertions to
-``thm_ldl_errq``.
+``thm_ldl_cov_issue``, the two ``cov_err`` assertions to
+``thm_ldl_errq``, the four ``cov_bank`` assertions to each
+``thm_ldl_cov_ctx``, and ``tail_q_own`` and ``q_after_tail_s`` to
+``thm_ldl``.
 
 .. table:: Assertions
 
@@ -1067,8 +1158,13 @@ four ``wset`` assertions of the whitening-set proof to ``thm_ldl_cov``,
                              and the sets that array B holds add up to SETS
    ``pivot_flagged``         a task with a pivot below 2^-11 leaves with FLAG set
    ``flagged_silent``        a flagged token carries zero SINR terms
+   ``precoder_fields``       a precoder token carries zero SINRM and DB, and any other
+                             token a zero RSC
    ``late_q_lane0/1``        a q entry landing after the hand-off fills a missing entry of
                              the tail
+   ``tail_q_own``            every S beat reads a q entry last written by the task in the
+                             tail, never one written over by the next task
+   ``q_after_tail_s``        no q operation issues while the tail has an S_k unwritten
    ``a_set_credit_range``    the free sets never exceed SETS
    ``a_set_acquire_credit``  a set is taken only when one is free
    ``a_set_pfree_room``      a release never raises the free sets above SETS
@@ -1095,7 +1191,49 @@ four ``wset`` assertions of the whitening-set proof to ``thm_ldl_cov``,
    ``wset_whole``            every word of a set is written before word 136
    ``wset_credit``           free sets, sets being written and sets that array B holds add
                              up to two
+   ``cov_bank_result``       at most one lane result is written into a bank in a cycle
+   ``cov_bank_write``        at most one of a lane result, the write-back of an l row and
+                             the record writes a bank in a cycle
+   ``cov_bank_group``        at most one engine's group reads a bank in a cycle
+   ``cov_bank_read``         at most one of a group, an initial value and an L word reads a
+                             bank in a cycle
    ========================  ===============================================================
+
+Each assertion added with the bank and q checks was shown to fail on a copy
+of the RTL with the fault of the table below. No copy is part of the
+product. The failure count is the number of failing checks of the assertion
+in the run.
+
+.. table:: Planted faults of the bank and q assertions
+
+   ====================  ========================================================  ========================  ======================
+   Assertion             Fault in the copy                                         Run                       Failures
+   ====================  ========================================================  ========================  ======================
+   ``cov_bank_group``    ``thm_ldl_cov_issue``: ``~taken[head_ctx]`` left out of   ``make run-sim-ldl.irc``  5,738, and 720 of
+                         ``can``, so both engines start one head                                             ``cov_bank_result``
+   ``cov_bank_result``   ``thm_ldl_cov_issue``: ``group_row = row_reg[EG]``, both  ``make run-sim-ldl.irc``  28
+                         lanes of a group tagged with its first row
+   ``cov_bank_write``    ``thm_ldl_cov_ctx``: ``m_free`` with ``run`` in place of  ``make run-sim-ldl.irc``  264
+                         ``tail``, a record loads into a running context
+   ``cov_bank_read``     ``thm_ldl_cov_ctx``: ``~bank_group[bank]`` left out of    ``make run-sim-ldl.irc``  907
+                         ``bank_init``
+   ``cov_bank_read``     ``thm_ldl_cov_ctx``: ``~bank_group[bank]`` left out of    ``make run-sim-ldl.irc``  725
+                         ``bank_out``
+   ``q_after_tail_s``    ``thm_ldl_sched``: ``q_open = s_u_valid``, the wait of    ``make                    22, and the count of
+                         q for the tail removed                                    run-sim-ldl.q_hold``      held q operations is 0
+   ``tail_q_own``        two lines: ``thm_ldl_tprog`` issues S in reverse layer    ``make                    100
+                         order and ``thm_ldl_tail_store`` sets every valid bit of  run-sim-ldl.q_hold``
+                         q at the hand-off, so S_6 reads q_76 before it lands
+   ====================  ========================================================  ========================  ======================
+
+On the copy without the wait ``q_after_tail_s`` also fails on
+``pivot_edge`` and ``weak_layer``, and ``tail_q_own`` passes on every LDL
+set, for the reason given in section 4.4. No one-line fault that leaves the
+order of the programs as it is was found to make ``tail_q_own`` fail. The
+wait of the write-back for a lane result on its bank never bound in the
+runs: a copy without it passes ``irc``, ``irc_mix``, ``irc_pivot_edge``,
+``irc_cov_err`` and ``run-interval-ldl-irc``, so that wait is not shown to
+be needed.
 
 The proof ``thm_pset`` of ``make formal`` takes the LDL unit with array B,
 four sets and the datapath cut away, and shows that no set is written while

@@ -207,6 +207,17 @@ compares them with these lines, so the split into beats is free.
 
 The header of both files is the task count.
 
+The input block of a precoder task (PREC set in ``stok``) has 16 lines of
+``x pri``, one per antenna, with ``x`` the row of array B's x and ``pri`` a
+zero field of two digits. Its ``stok`` carries the LDL unit's
+FLAG, BEXP, RSC and the exponents f_k in SINRE, and zero DB, ZNORM and WSAT.
+The expected block starts with ``stok sat``, where ``stok`` holds the
+FLAG, ZNORM, WSAT and DB that the demapper writes (arithmetic chapter,
+section 11) and ``sat`` is WSAT. Sixteen lines of weights follow, each
+4 NL bytes of row m in the layout of ``vec``. The testbench compares the
+token whole, takes 4 NL bytes from each ``m_llr`` beat of a precoder task
+and fails a beat of any other count.
+
 2.6 Mapper (map)
 ----------------
 
@@ -376,8 +387,8 @@ with pivots of 63, 64 and 65 in turn. The rest are, in equal parts, tasks
 without IRC drawn as the random set and IRC tasks drawn as the case
 ``irc``, and the order of all of them is drawn from the seed.
 
-2.9 IRC sets of array B (sub, cases irc and irc_whiten_limits)
---------------------------------------------------------------
+2.9 IRC sets of array B (sub, cases irc, irc_whiten_limits and irc_strong)
+--------------------------------------------------------------------------
 
 The Whiten operation is given by ``whiten_in.txt`` and ``whiten_out.txt``,
 one block per IRC first-pass task. The first line of a block of
@@ -387,8 +398,8 @@ the columns of H in layer order with stream n in bits 32n + 31 to 32n
 (in-phase in the low 16 bits), as in the channel record.
 
 The first line of a block of ``whiten_out.txt`` is ``tok kx bexp n0 flag
-sat``, with k_x (2 digits), s_w (2 digits), N0~_w (6 digits), the
-covariance flag (1 digit) and the count of Whiten saturations (4 digits),
+sat``, with k_w = k_x - ex (2 digits), s_w (2 digits), N0~_w (6
+digits), the covariance flag (1 digit) and the count of Whiten saturations (4 digits),
 which adds to the task's H^H y saturation count. NL lines of ``beat``
 follow, the columns of X~ in layer order packed as H, then NL (NL + 1) / 2
 lines of ``t``, the entries of T~_w row by row over the upper triangle. A
@@ -409,16 +420,35 @@ Whiten's column exponent and output shift (arithmetic chapter, section
 random stream and part, with every other component of smaller or equal
 magnitude. -2^m is where the magnitude test of the column exponent acts,
 and the other two lie one LSB inside it. In five tasks of seven the first
-column instead takes a peak and xsh that give an output shift xsh + hs of
-17, 18, 19, 25 or 26 in turn, 26 being the largest that a 4-bit xsh and
-hs = 11 allow, and these tasks take a whitening set whose substitutions
-saturate z. The other tasks keep the set of their own covariance. The
-generator stops unless every peak occurs in an unflagged task, and unless
-a column with each of these shifts has z of 2^16 or more in magnitude,
-so that a shift of 17 would give a nonzero X~. It also stops on any
-nonzero X~ at a shift above 17. At seed 1 the set holds 40 tasks, every
-peak in 2 to 8 columns, and 13, 14, 9, 9 and 2 such columns at the shifts
-17, 18, 19, 25 and 26.
+column instead takes a peak and xsh that give xsh + hs of 17, 18, 19, 25
+or 26 in turn, and these tasks take a whitening set whose substitutions
+saturate z. The output exponent ex of a task whose other columns are
+strong adds to that shift. The other tasks keep the set of their own
+covariance. The generator stops unless every peak occurs in an unflagged
+task, and unless a column with each of these output shifts xsh + hs + ex
+has z of 2^16 or more in magnitude, so that a shift of 17 would give a
+nonzero X~. It also stops on any nonzero X~ at a shift above 17. At seed
+1 the set holds 40 tasks, every peak in 2 to 8 columns, and 16, 13, 9, 8
+and 2 such columns at the shifts 17, 18, 19, 25 and 26.
+
+The case ``irc_strong`` writes the same files for channels over the top
+of H's range, where the column exponent is negative and the output
+exponent steps. The first column of task t takes the peak t mod 12 of the
+list -2^m, -2^m + 1 and 2^m - 1 for m = 12 to 15, at a random stream and
+part, and each other column takes a peak of that list or a weak peak
+below 2^11 in magnitude, with even odds. Every column is Rayleigh, scaled
+below its peak. N0 and the interferers (0 to 4, 0 to 25 dB each) are
+drawn at the level of a channel of rms 2^13 (10 to 40 dB SNR), and each
+task takes the whitening set of its own R. Every fifth task takes that set
+with k_x of 0 to 2 and xsh of 0 or 1 instead, so that k_x limits ex and the
+output shift of a strong column is negative. The generator stops unless
+every peak of the list occurs in an unflagged task, hs takes -4, -3, -2
+and 0, ex takes 0 to 3, a negative output shift meets a nonzero z, and a
+task mixes strong and weak columns. At seed 1 the set holds 40 tasks, 5
+to 17 columns at each peak of the list, 6, 23 and 36 columns at hs of -4,
+-3 and -2, 8, 12, 15 and 5 tasks at ex of 0 to 3, 8 columns at output
+shifts of -3 to -1, 32 tasks that mix strong and weak columns, and one
+task that saturates.
 
 The header of every file is its block count.
 
@@ -442,7 +472,7 @@ that includes the Whiten saturations.
 The first line of a block of ``mfg_irc.txt`` is ``kind cflag``, with the
 kind (1 digit, 0 to 5 in the order above, the flagged kinds after their
 unflagged ones) and the covariance flag that ``m_gram`` must carry. On an
-IRC first-pass task the line ``kx sat n0 bexp flag`` follows, with k_x (2
+IRC first-pass task the line ``kx sat n0 bexp flag`` follows, with k_w (2
 digits), the Whiten saturations (3 digits), N0~_w (6 digits), s_w (2
 digits) and the flag, as Whiten sends them on ``s_wx``. NL lines of
 ``beat`` follow, the columns of X~ packed as H, then NL (NL + 1) / 2 lines
@@ -450,6 +480,51 @@ of ``t``, the entries of T~_w in the order of ``m_gram``. The block ends
 with the record address (10 digits) and the six beats of the whitened Gram
 record, which are expected on write source 0 at that address ahead of the
 task's RE beats.
+
+2.11 Precoder sets of array A and the LDL unit (mfg and ldl, case prec)
+-----------------------------------------------------------------------
+
+The case ``prec`` mixes precoder tasks (PREC set, NRE 16) with the tasks of
+other sets. Its precoder tasks take NL = 1 to 8 in turn and draw their
+channel from the kinds of the table below, the first task of each kind in
+turn and the rest by the listed shares. The generator stops unless array
+A's set holds every kind, and unless the LDL unit's set holds flagged and
+unflagged precoder tasks. Their values come from the precoder model
+(``precoder.precoder_task``), and the Gram values from the first-pass
+model, which must agree with it on the block exponent and N0~.
+
+.. table:: Channel kinds of precoder tasks
+
+   ================  =====  ==================================================================
+   Kind              Share  Channel and lambda
+   ================  =====  ==================================================================
+   random            35%    Rayleigh with a layer spread up to 20 dB, lambda = NL N0 at 0 to
+                            40 dB
+   zero_column       10%    as random, one column zero
+   peak_column       15%    as random, one component of one column at -32768
+   full_scale        10%    as random, one column at -32768 in both parts (T_kk = 2^35,
+                            RSC = -4)
+   faint             10%    entries of -1, 0 and 1, four in five zero, lambda below 4 (RSC
+                            up to 13)
+   twin_columns      10%    as random, two identical columns at lambda below 2^-11 T_max
+   zero_forcing      10%    as random, lambda = 0, half of them with a zero column
+   ================  =====  ==================================================================
+
+Array A's set alternates precoder tasks with tasks of the case ``irc`` and
+holds the four files of section 2.10. For a precoder task, ``mfg_in.txt``
+holds the token and the NL + 1 beats of its channel record and no sample
+beat. Its line of ``mfg_gram.txt`` is ``tok bexp n0 rsc``, with RSC (2
+digits, two's complement in 5 bits), which ``m_gram_rsc`` must carry and
+which is zero on every other task. ``mfg_hhy.txt`` holds a count of 0 and
+the 16 right-hand sides b~ in RE order, which are expected on ``m_seg``
+and never on the write source. ``mfg_irc.txt`` holds the kind 6 and a
+flag of 0.
+
+The LDL unit's set holds two precoder tasks for every first-pass or
+feedback task of the random kind. The first line of a precoder block of
+``ldl_in.txt`` is ``tok bexp n0 var rsc``, with ``var`` zero and RSC as
+above, driven on ``s_gram_rsc``. Its block of ``ldl_out.txt`` holds the
+Solve token and parameter set of the arithmetic chapter, section 11.4.
 
 3 Test plan
 ===========
@@ -479,6 +554,9 @@ named.
    mfg     faded                   every segment faded, block exponent set by N0
    mfg     irc                     IRC first-pass and feedback tasks among tasks without IRC,
                                    covariance flag on both IRC kinds, Whiten answers (section 2.10)
+   mfg     prec                    precoder tasks of NL = 1 to 8 among the tasks of ``irc``, RSC
+                                   of -4 to 13, right-hand sides rounded and exact, a zero column,
+                                   no sample or store beat (section 2.11)
    ldl     random                  both passes, variances of 0 (taken as 1 LSB) and 1 LSB, prior term
                                    limit, SINR and dB terms
    ldl     identical_columns       pivot threshold, flagged all-zero sets, and first a pair at
@@ -504,6 +582,12 @@ named.
                                    beat, ERR in the Solve token, IRC tokens (section 2.8)
    ldl     irc_mix                 tasks without IRC, IRC tasks and records of ``irc_pivot_edge``
                                    in a random order, IRC tokens, bursts of backpressure
+   ldl     q_hold                  the wait of q for the tail (LDL chapter, section 4.4), every
+                                   ordered pair of NL and pass
+   ldl     prec                    precoder tasks of NL = 1 to 8 between first-pass and feedback
+                                   tasks, their bias words, f_k and RSC in the Solve token,
+                                   flagged ones by two identical columns or zero-forcing
+                                   (section 2.11)
    sub     random                  LDL sets of both passes and one task in ten with an arbitrary
                                    set (saturation of every step, bias shifts up to 63)
    sub     single_layer            NL = 1
@@ -516,14 +600,25 @@ named.
    sub     irc                     IRC first-pass tasks, Whiten and Solve, one in ten with an
                                    arbitrary whitening set, flagged sets (section 2.9)
    sub     irc_whiten_limits       columns of H peaking at -2^m, -2^m + 1 and 2^m - 1 for m = 0
-                                   to 15, and output shifts xsh + hs of 17, 18, 19, 25 and 26
-                                   (section 2.9)
+                                   to 15, and output shifts xsh + hs + ex of 17, 18, 19, 25
+                                   and 26 (section 2.9)
+   sub     irc_strong              columns of H peaking at the edges of bits 12 to 15 beside
+                                   weak columns, negative column exponents, ex of 0 to 3 and
+                                   negative output shifts (section 2.9)
    dmp     random                  chain tasks of both passes, and one task in five with extreme
                                    SINR terms, x over its whole range, random priors including
                                    -128, flagged tokens and clamped layers
    dmp     single_layer            NL = 1
    dmp     saturated_priors        every prior at 127 in magnitude
    dmp     identical_columns       flagged segments, zero LLRs
+   dmp     prec                    30 precoder PRBs between first-pass and feedback tasks, with
+                                   runs back to back: every NL from 1 to 8 under both
+                                   normalizations, 20 dB layer spread, zero-norm columns,
+                                   saturating weights, PRBs flagged by a pivot and by ERR, and
+                                   four PRBs whose x and f_k are drawn directly: x over the
+                                   whole 16-bit range, and a column power of 2^(n+1) - 1 whose
+                                   dB mantissa carries
+   dmp     prec_rate               24 precoder PRBs at NL = 8, alternating normalizations
    map     random                  first-pass tokens passing, floors of 1 LSB to 1/4, all
                                    modulations
    map     saturated_priors        every prior at 127 in magnitude, variance at the floor
@@ -585,6 +680,14 @@ writes a zero parameter set, so the limit never shows at the outputs of
 the LDL unit, and these tasks check only that such a layer flags its
 task.
 
+The ``q_hold`` set holds 297 tasks whatever the count given to the
+generator. Its first 40 tasks alternate a task of eight layers, first-pass
+and feedback in turn, with a first-pass task of two layers, whose q_10 is
+ready while S of the task before is still in the lanes. A de Bruijn sequence
+follows, in which every ordered pair of the 16 kinds of task (NL of 1 to 8,
+either pass) occurs once. The set runs with ``+QHOLD``, and the LDL
+testbench then fails unless the wait held a q operation at least once.
+
 The segment buffer, packer, DMA and RAM wrapper testbenches make their own
 traffic and need no vector set. The DMA testbench's case ``w_rate`` writes
 one 16-beat MF burst while ``m_axi_wready`` is held high, and it passes
@@ -592,6 +695,27 @@ only if the burst leaves on W in 16 consecutive cycles. Its case ``irc``
 paces the COV reader at one record every 288 cycles against a memory of
 600 cycles of latency and passes only if the reader never waits for a beat
 from its first record to its last.
+
+The packer testbench sends 400 tasks of jobs of 1 to 9 tasks on the four
+contexts, interleaved task by task, with bursts of backpressure on both
+write sources and on the retire port. A job is a first pass, a feedback
+pass or a precoder job. Its reference follows sections 6.3 to 6.5 of the
+interface chapter and checks every LLR and weight byte, every record and
+every retire report. The demapper's side is modelled as the
+microarchitecture chapter, section 2.6, gives it, so a precoder task sends
+16 beats of 4 NL bytes with WSAT on the last, and a feedback or precoder
+task has an H^H y count of zero. Its weight beats must carry every strobe.
+A precoder PRB is flagged by a pivot, by the zero-norm threshold (ZNORM) or
+by a read error (READ_ERR), and a flagged PRB carries zero WSAT and column
+powers. The first precoder job of a run, and one in four after it, is
+flagged on every PRB, and each report of such a job must give its flagged
+count equal to its task count, zero saturations and zero mean column powers.
+A run fails unless it holds a feedback task, a precoder task of 8 layers, a
+PRB flagged by each of the three causes, a job flagged on every PRB that
+reports its last task, and a cycle in which a weight beat is held. At seed
+1 it holds 137 feedback and 134 precoder tasks (26 of 8 layers), 20, 20 and
+30 PRBs flagged by the three causes, and 8 jobs flagged on every PRB, and
+weight beats are held for 1,801 cycles (``make run-sim-pack``).
 
 ``make test`` runs the unit tests listed in the table below. Each test is
 also a make target of its own, ``run-<test>``.
@@ -612,6 +736,10 @@ also a make target of its own, ``run-<test>``.
    ``sign-dmp.saturated_priors``       ``saturated_priors`` sets against a floating-point max-log
                                        demapper on py3gpp's constellations
                                        (``dv/tb_dmp/sign_check.py``)
+   ``rnd-dmp.prec``,                   the demapper's ``prec`` set from a random start of
+   ``macros-dmp.prec``                 ``thm_dmp`` and on the RAM macro models
+   ``rate-dmp``                        the ``prec_rate`` set without gaps or stalls, failing
+                                       above 160 cycles a PRB, fill included
    ``interval-ldl``                    the ``full_layers`` set, failing when the mean initiation
                                        interval over the set's last tasks exceeds 160 cycles
    ``macros-<unit>``                   runs on the RAM macro models (section 3.7)
@@ -621,9 +749,10 @@ also a make target of its own, ``run-<test>``.
 
 Array B's testbench runs the Whiten tasks of a set beside its Solve tasks
 in the run cut by a reset and in the runs with and without gaps. It then
-runs 32 random Whiten tasks of its own, full-range sets among them, and
-checks them against its own reference of the arithmetic chapter, section
-10.5, which must agree with the model on every Whiten block of the set.
+runs 32 random Whiten tasks of its own, full-range sets and columns of H
+over the whole 16-bit range among them, and checks them against its own
+reference of the arithmetic chapter, section 10.5, which must agree with
+the model on every Whiten block of the set.
 
 The LDL testbench takes a set whose tokens carry the IRC bit in the order
 of the pipeline. The Gram entries of an IRC first-pass task wait until the
@@ -689,7 +818,7 @@ listed in the table below.
    Unit              Port              Count per task                                  Check
    ================  ================  ==============================================  ===============================
    Array A           ``m_perf_lanes``  8 NL (NL + 1), plus 16 NL NRE on a first pass   exact, and ``m_perf_mul`` three
-                                                                                       times it in every cycle
+                                       other than a precoder task                      times it in every cycle
    Array B           ``m_perf_lanes``  NRE NL (NL + 1), plus NRE NL^2 on feedback      exact, at most 32 a cycle
    Array B           ``m_perf_mul``    NRE (3 NL^2 + NL), plus 3 NRE NL^2 on feedback  exact, two or three per lane
                                                                                        in every cycle
@@ -712,9 +841,12 @@ printed and not checked, because its chapter gives no limit for them.
    Array A  12 first-pass tasks of 72 REs at NL = 8                          306 cycles a task, every lane busy
    Array A  15 tasks, two first-pass to one feedback, repeated              3,150 issue cycles without a gap
    Array A  15 tasks, one first-pass to two feedback, repeated              1,710 issue cycles without a gap
+   Array A  12 precoder tasks at each NL of 1 to 8                          27 cycles a task at NL = 1 to 4,
+                                                                            30 at 5 and 6, 34 at 7 and 8
    Array B  96 first-pass tasks of 72 REs, and of 36, 72 and 144 REs        2.25 cycles per RE
    Array B  96 feedback tasks of 72 REs                                     4.25 cycles per RE
    Array B  24 IRC first-pass tasks of 72 REs, a Whiten and a Solve each    288 cycles a task (array A's Filter)
+   Demap    24 precoder PRBs at NL = 8, both normalizations (``rate-dmp``)  160 cycles a PRB (the LDL interval)
    =======  ==============================================================  ====================================
 
 3.2 Top-level tests
@@ -1000,6 +1132,11 @@ model, its generator stops unless the model shows it.
    rnd_irc_mix_2
    rnd_irc_err_5,          the error mixes with IRC jobs, of which these two meet a failed COV
    rnd_irc_err_10          beat and a failed whitened Gram record
+   irc_strong              H at rms 2^13 with -2^15, -2^14, 2^15 - 1 or -2^15 + 1 in one column
+                           of every segment, through an IRC first pass and an IRC feedback job
+                           over its records (4 layers, 16 segments). The generator stops
+                           unless every segment takes hs_k of -3 or less and ex of 2 or more
+                           with no flag and no Whiten saturation, and both jobs run clean
    irc_full_slot           the IRC first pass over the whole slot, 546 tasks of 8 layers of
                            256-QAM, run by ``irc-slot-first`` at the memory model of the
                            reference slot against 196,608 cycles
@@ -1224,7 +1361,11 @@ with the precoder RTL.
 
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does
-not fail on them. It holds no test in this release.
+not fail on them. It holds every test of array B's testbench and the cases
+``irc_strong`` and ``rnd_irc_mix_1``, which meet columns of H with a
+component of 2^13 or more. Array B does not yet process these by the
+arithmetic chapter, section 10.5. The random Whiten tasks of array B's
+testbench reach such columns in every run.
 
 3.3 Requirement corner cases
 ----------------------------
@@ -1327,17 +1468,18 @@ test``.
   memory image.
 
 ``selfcheck.py`` also checks the IRC model: its reciprocal and
-factorization against the LDL unit's own on random tasks, X~ 2^-k_x
+factorization against the LDL unit's own on random tasks, X~ 2^-k_w
 against R^-1 H and T~_w against H^H R^-1 H to 2^-8, the unit noise of the
-whitened domain, that IRC beats MMSE with one interferer at 20 dB (8
+whitened domain and the absence of Whiten saturations, with H at rms 2^11
+and again at rms 2^13, that IRC beats MMSE with one interferer at 20 dB (8
 layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
 ``selfcheck.py`` and reads back the random set of each unit, the IRC sets
 ``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``,
-``sub.irc`` and ``sub.irc_whiten_limits``, the sets ``ldl.spread20``,
-``sub.spread20``, ``ldl.weak_layer`` and ``sub.weak_layer``, and the top
-cases ``single_qpsk``, ``irc_feedback``, ``irc_cov_read_err`` and
-``irc_mode_changes``.
+``sub.irc``, ``sub.irc_whiten_limits`` and ``sub.irc_strong``, the sets
+``ldl.spread20``, ``sub.spread20``, ``ldl.weak_layer`` and
+``sub.weak_layer``, and the top cases ``single_qpsk``, ``irc_feedback``,
+``irc_cov_read_err``, ``irc_mode_changes`` and ``irc_strong``.
 
 Both passed when last run, ``selfcheck.py`` with its 29 checks and
 ``readback.py`` on every set that ``make model-check`` reads, the two
@@ -1345,7 +1487,12 @@ Both passed when last run, ``selfcheck.py`` with its 29 checks and
 from an empty build folder, most of it in making the vectors. It passed
 again once the ``weak_layer`` sets, ``sub.irc_whiten_limits`` and
 ``irc_mode_changes`` had joined its lists, in 28 s on two jobs with the
-vectors already made.
+vectors already made. With the signed column exponent of the arithmetic
+chapter, section 10.5, ``selfcheck.py`` passed its 34 checks, and
+``readback.py`` passed on the IRC sets and the four IRC top cases of these
+lists, ``sub.irc_strong`` and ``irc_strong`` included, made afresh in 50 s.
+The other sets of ``make model-check`` were not run again, because the
+change reaches only the IRC model.
 
 ``selfcheck.py`` also checks the precoder model (``precoder.py``,
 arithmetic chapter, section 11): its inverse square root table against its
@@ -1382,6 +1529,7 @@ The runs on the macro models are listed in the table below.
    ``macros-dma``                  receive rings and gather buffers under the DMA unit test
    ``macros-segbuf``               segment buffer banks under its unit test
    ``macros-sub``                  whitening set banks under array B's unit test
+   ``macros-dmp.prec``             precoder buffer under the demapper's unit test
    ``macros-top-single_qpsk``      top-level case ``single_qpsk``
    ``macros-top-mixed_noncontig``  top-level case ``mixed_noncontig``
    ``macros-top-feedback_small``   top-level case ``feedback_small``
@@ -1403,9 +1551,11 @@ The proofs, their mode, engine and depth are listed in the table below. A
 proof in prove mode holds in every reachable state. A proof in bmc mode
 holds only for the stated number of cycles after reset. Run times were
 measured by ``make formal JOBS=1`` on a machine of 8 cores, where the whole
-target took 1 min 46 s. The rows of thm_wset and thm_slot come from a later
-run of the same target with the machine shared, which took 5 min 8 s in
-all and 38 s for thm_pset.
+target took 1 min 46 s. A later run of the same target with the machine
+shared took 5 min 8 s in all and 38 s for thm_pset. The rows of thm_wset and
+thm_slot come from ``make formal-thm_wset`` and ``make formal-thm_slot``,
+and the row of thm_seq_iss from ``make formal-thm_seq_iss``, each run alone
+on the shared machine.
 
 .. table:: Formal proofs
 
@@ -1424,13 +1574,17 @@ all and 38 s for thm_pset.
    thm_pack_ret      thm_pack_ret                 prove, smtbmc yices   4      4 s
    thm_seq           thm_seq, thm_seq_ring,       bmc, abc bmc3         14     9 s
                      thm_seq_cpl
+   thm_seq_iss       thm_seq_iss, thm_fifo        prove, smtbmc yices   4      below 1 s
    thm_pset          thm_ldl, thm_sub with their  prove, smtbmc yices   2      11 s
                      submodules, four sets
    thm_cov_issue     thm_ldl_cov_issue            prove, smtbmc yices   12     20 s
-   thm_wset          thm_ldl, thm_sub with their  prove, smtbmc yices   4      59 s
+   thm_wset          thm_ldl, thm_sub with their  prove, smtbmc yices   4      19 s
                      submodules, four sets
-   thm_slot          thm_mfg with its submodules  prove, smtbmc yices   4      62 s
+   thm_slot          thm_mfg with its submodules  prove, smtbmc yices   9      17 s
                                                   and cover to 12
+   thm_dmp_rows      thm_dmp_rows                 prove, smtbmc         4      1 s
+                                                  bitwuzla, and
+                                                  cover to 40
    ================  ===========================  ====================  =====  ========
 
 What each proof shows is listed in the table below, with the checker that
@@ -1471,6 +1625,9 @@ asserts the same properties in simulation.
                      to the retired count, a skipped descriptor completes
                      as ABORTED with no tasks, and an entry is forced to
                      ABORTED only for a context that an abort marked
+   thm_seq_iss       a ring that offers is passed over at most eight times in   thm_seq_iss_chk
+                     a row, whatever the balance changes of the tasks, and
+                     at most one ring is granted, only one that offers
    thm_pset          Factor and the tail never write a set that array B holds,  thm_ldl_chk,
                      from its Solve token to its release, sets are handed over  thm_sub_chk
                      and released round robin, each release frees a set that
@@ -1489,7 +1646,9 @@ asserts the same properties in simulation.
                      sets being written and the sets that array B holds add
                      up to two
    thm_slot          slots are claimed free and in turn and released in turn    thm_mfg_chk
-                     by the last operation of their task. H and X~ are
+                     by the last operation of their task, and a slot's busy
+                     bit clears only in the cycle after the last operation
+                     of the task that holds it. H and X~ are
                      written only into the slot of their own task, H for a
                      task without IRC and X~ for an IRC first-pass task,
                      before the task's first operation, and every operation
@@ -1497,6 +1656,12 @@ asserts the same properties in simulation.
                      ``m_wslot`` follows each IRC first-pass claim by one
                      cycle, and the pulses less the tasks whose X~ has
                      arrived equal the IRC slots that wait for X~
+   thm_dmp_rows      each hand-over of a precoder PRB gives exactly 16 beats,   thm_dmp_rows_chk
+                     the last one marked, each beat the row of its position
+                     with both groups from their own words, zero for a
+                     flagged PRB, a row read only with an output credit, and
+                     NL and WSAT of the PRB on every beat. Covers reach the
+                     last beat at NL <= 4 and at NL > 4
    ================  =========================================================  ======================
 
 Each proof replaces or frees what lies outside its logic, as listed in the
@@ -1525,6 +1690,9 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      descriptors, the completion ring two to four entries, and each doorbell is
                      rung once at the start. At most three tasks are in the pipeline, which
                      retires them in issue order. Ring resets are not driven
+   thm_seq_iss       offers, balance changes, command and token readies and the fields that steer
+                     the command sequence are free. Addresses and the other token fields are tied
+                     to zero
    thm_pset          every arithmetic and progress submodule of the LDL unit (thm_ldl_fprog,
                      iprog, tprog, issue, store, retire, rq, sinr) and array B's parameter store,
                      groups and Whiten operations are cut, so their outputs are free. Whiten's
@@ -1546,7 +1714,17 @@ table below. Free inputs cover any behaviour of the units they stand for.
                      H and a slot pulse for a task that Whiten has not yet answered, as Whiten
                      starts no earlier. The loader, slots, task ring, Whiten output and issue
                      run as built
+   thm_dmp_rows      the buffer is a one-word abstract RAM at a free address. The normalization's
+                     writes and reads are free, except that it never writes the half being read
+                     out, reads only while no rows are read and hands over a PRB only after the
+                     last beat of the one before, as ``thm_dmp_norm_chk`` asserts in simulation
    ================  ==============================================================================
+
+Four faults planted in a copy of ``thm_dmp_rows`` made its proof fail: rows
+stepped by two, the two groups of a beat swapped, an upper group read at
+every width, and ``last`` on row 14. The first and the third fail from
+reset, and the others in the induction step at depth 4. The copies were
+not committed.
 
 At most 32 reads are outstanding because an ID is never reissued while
 outstanding and IDs are 5 bits wide. That the ID count register equals the
@@ -1580,6 +1758,56 @@ context waits for a credit and a set is taken for the third time, and on
 ``sub.irc`` both sets are held and Whiten starts on set 1. The slot cover
 properties of thm_mfg_chk are hit on ``mfg.irc``. The simulator does not
 report cover properties, so these counts come from that build alone.
+
+A fault in ``thm_mfg`` that clears the busy bit of the slot to be claimed
+next (``slot_busy_reg[slot_next_reg]``) in place of the bit of the slot that
+the ending task holds was planted in a copy of the RTL. A slot then stays
+marked busy after its task has ended until a later task ends, and the
+loader waits for it. Every check of the unit testbench passes on the copy,
+its throughput checks among them (58,479 on ``mfg.irc``). With a depth of 4
+thm_slot failed on it only in its induction step. At the depth of 9 the
+base case fails at step 8 on ``i_slot_regs``, with a trace from reset, and a
+bounded run to 24 cycles of a copy of the harness without ``i_slot_regs``
+fails on ``a_busy_clear`` at step 13. In simulation the checker's
+``a_slot_busy_clear`` fails 76 times on ``mfg.irc`` and 3 times on the
+random set (``make run-sim-mfg.irc`` and ``make run-sim-mfg`` on the copy).
+The copy was not committed.
+
+A fault in ``thm_ldl_cov_words`` that lets a context write word 136 while
+it is the younger one (the write enable of that word without
+``s_oldest``) was planted in another copy. It passes the LDL sets ``irc``,
+``irc_mix``, ``irc_cov_err`` and ``irc_pivot_edge``, ``make
+run-interval-ldl-irc`` and the top-level case ``rnd_irc_mix_1``, and
+thm_wset fails on it only in its induction step, on ``a_done_order`` and
+``i_last_word``. The copy runs exactly as the product until a context that
+is not the older one holds the reciprocals of all its pivots in the state
+of word 136. An invariant that holds on the product therefore holds on the
+copy up to that cycle, so the base case can fail only at that depth, and
+added invariants can close the induction on the copy only if the state is
+unreachable. The runs below show that the model of the proof reaches it.
+
+* Random simulation of the proof's model, as the proof flow writes it in
+  BTOR form, with ``btorsim`` (harness reduced to ``a_done_order``, reset
+  low for three cycles). In this run the lanes return no result to the
+  older context, which the cut lanes allow. On the copy ``a_done_order``
+  fails at step 2,004 (seed 2). The younger context, which took set 1,
+  writes word 136 while the older one still waits for rows of its L
+  words.
+* The same run on the product RTL reaches the younger context waiting in
+  that state with all its reciprocals at step 2,742 (seed 1).
+* A bounded run of the reduced harness on the copy (ABC ``bmc3``) found no
+  failure within 164 cycles and was stopped after 15 min.
+* A display on the copy, for a younger context in the state of word 136
+  with all its reciprocals, never fired in the four LDL sets above, ``make
+  run-interval-ldl-irc`` or the 16 IRC top-level cases, so the fault never
+  acts in them.
+
+The fault is therefore killed in the model of the proof, by a trace from
+reset, and no invariant was added to thm_wset. Whether the LDL unit itself
+reaches the state is not settled, because the trace needs lane results that
+reach the younger context and never the older one, and the proof leaves the
+lanes and the reciprocal free. The copies, the search model and the traces
+were not committed.
 
 3.9 Random job mixes
 --------------------
@@ -2224,13 +2452,16 @@ the first operator found on a line is replaced. Later draws only add rows. A
 row leaves the table only when it no longer builds or its line is gone.
 
 Every row must be killed by its test, proved equivalent, or waived with its
-reason, and at most two rows of the whole table may be waived. A proved row
-is listed in ``dv/mutants_proved.txt`` with its proof in ``dv/formal``, and
-``python3 dv/formal/eqy_mutant.py ID`` runs that proof outside CI. An
-``.eqy`` proof shows the copy equivalent to the product. An ``.sby`` proof
-is a miter of the two that states the rules of the unit's environment, such
-as a register of another unit that reset clears, as assumptions. A waived row is listed in
-``dv/mutants_waived.txt`` with its reason.
+reason, and at most two rows of the whole table may be waived. Of the 73
+rows, 58 are killed, 14 are proved equivalent and one, M06, is waived. Each
+outcome is that of the last run of its row, and M51 was last run alone. A
+proved row is listed in ``dv/mutants_proved.txt`` with its proof in
+``dv/formal``, and ``python3 dv/formal/eqy_mutant.py ID`` runs that proof
+outside CI. An ``.eqy`` proof shows the copy equivalent to the product. An
+``.sby`` proof is a miter of the two that states the rules of the unit's
+environment, such as a register of another unit that reset clears, as
+assumptions. A waived row is listed in ``dv/mutants_waived.txt`` with its
+reason.
 
 3.14 Mutant rows of release 1.1
 -------------------------------
@@ -2263,7 +2494,7 @@ level has one candidate line for its share of two.
    seq       544        4      2        M47-50   sim-top-irc_feedback,
                                                  sim-top-rnd_irc_err_5,
                                                  sim-top-abort_modes
-   dma       91         1      1        M51      sim-top-irc_feedback,
+   dma       91         1      1        M51      sim-dma, sim-top-irc_feedback,
                                                  sim-top-abort_modes
    pack      121        1      1        M52      sim-top-irc_singular,
                                                  sim-top-single_qpsk
@@ -2292,11 +2523,11 @@ below.
    Rows                                      Outcome
    ========================================  ============================================================
    M35-38, M40, M42, M43-50, M52, M55, M56   killed by their tests
+   M51                                       killed by ``sim-dma``
    M54                                       killed by ``sim-top-irc_interferer`` on the bounds of MBUSY
    M39                                       proved equivalent by ``dv/formal/M39.sby``
    M41                                       proved equivalent by ``dv/formal/M41.sby``
    M53                                       proved equivalent by ``dv/formal/M53.sby``
-   M51                                       waived
    ========================================  ============================================================
 
 M54 is killed by a check that the top testbench makes at the end of every
@@ -2310,8 +2541,11 @@ are read.
 M51 moves the end of the COV ring past its last position. The block reads
 COV only in whole records of 576 bytes, and the ring holds exactly four, so
 no COV burst of a top-level run crosses the ring's end. The DMA unit test,
-whose COV bursts take any length, hangs on the row at its watchdog, but it
-is not among the row's tests, so the row is waived.
+whose COV bursts take any length, is therefore the row's first test. On
+the row it reports 49 failed checks, read beats written at the wrong ring
+positions and COV data that differ from memory among them, and then stops
+at its watchdog of 4,000,000 cycles. ``scripts/mutants.py run --only M51``
+reports the row killed by ``sim-dma`` in 35 s.
 
 M39 sets array B's first Whiten stage flag in reset, so the accumulators of
 each lane take one step in the third cycle after reset. No operation is in
@@ -2458,6 +2692,35 @@ check that the set register drives nothing in the module but the port. The
 partition of the set closes by induction at depth 1. A copy that loads the
 set of the other context made the proof fail.
 
+3.15 Mutant rows of the precoder normalization
+----------------------------------------------
+
+The rows M78 to M82 were drawn on the demapper's lines new since the task
+token gained its precoder fields (``ca4cbf2``), with the rule of section
+3.14. ``scripts/mutants.py count --since ca4cbf2`` gives 684 new lines of
+logic and a share of five rows, three of them control. Each row names
+``sim-dmp.prec`` and ``sim-dmp``. The outcomes of
+``scripts/mutants.py run --jobs 2`` are listed in the table below.
+
+.. table:: Mutant rows of the precoder normalization
+
+   ====  ================  =======================================  ===========================
+   Row   File              Fault                                    Outcome
+   ====  ================  =======================================  ===========================
+   M78   thm_dmp_term.v    precoder count of the multipliers + 16   killed, sim-dmp.prec
+   M79   thm_dmp_rows.v    rows never marked busy at hand-over      killed, sim-dmp.prec
+   M80   thm_dmp_norm.v    zero-norm PRB sent on to the walk        killed, sim-dmp.prec
+   M81   thm_dmp_rows.v    rows of a flagged PRB all ones           killed, sim-dmp.prec
+   M82   thm_dmp_norm.v    landing loop with a ninth pass           proved, M82.eqy
+   ====  ================  =======================================  ===========================
+
+M82 adds a ninth pass to the loop that lands the products of the
+schedule. Every write of that pass falls past the end of a per-layer array
+and is dropped. ``M82.eqy`` reads the normalization with its tables on both
+sides and boxes the unchanged buffer, and it closes by SAT at depth 2 in
+47 s with two jobs. A copy whose loop stops after seven passes made the
+proof fail. That copy was not committed.
+
 4 Accuracy
 ==========
 
@@ -2535,7 +2798,22 @@ option ``--saturated`` below at 5 and 25 dB SNR with a VAR_FLOOR of 1 over
 500 channels a layer for each modulation. Every run holds the same targets,
 and the saturated runs also require that no layer is clamped. Their
 figures are given in the arithmetic chapter, section 9.3, and the whole
-target took 3 min 55 s with ``ACC_JOBS=3`` on a shared machine of 8 cores.
+target took 3 min 55 s with ``ACC_JOBS=3`` on a shared machine of 8 cores,
+and 5 min 9 s with ``ACC_JOBS=2`` once the runs at rms 2^13 had joined it.
+
+``make accuracy`` closes with three IRC runs with H at rms 2^13
+(``--h-rms 13``), whose column peaks lie at bits 12 to 14: 2,000 channels
+of 8 layers and 2,000 of 2 layers (``--layers 2``) with the four
+interferers at 10 dB, held to the same targets, and 10,000 channels of 8
+layers with the interferers at 25 dB. ``--no-whiten-saturation 20000``
+makes each of them fail on any Whiten saturation in a segment whose
+condition number of R is at most 20,000, the range that the specification
+states (arithmetic chapter, section 10.7). The 25 dB run reaches past that
+range and is judged on the saturations alone (``--saturation-only``), with
+its accuracy figures printed for information. Eight layers at rms 2^13
+clip about 5% of the samples, and the two-layer run gives the SINR of x
+without that loss. All three passed, and their figures are given in the
+arithmetic chapter, section 10.7.
 
 ``--inr``, ``--interferers``, ``--lr-frac``, ``--v-guard`` and
 ``--column-peak`` set the interferers and the IRC widths, as used for the
@@ -2606,6 +2884,12 @@ those of ``reference_slot`` 35 MB.
    ``vectors.py ldl|sub --case weak_layer``, 40     5 s on a loaded machine
    ``vectors.py sub --case irc_whiten_limits``, 40  4 s on a loaded machine
    ``vectors.py top --case irc_mode_changes``       5 s on a loaded machine
+   ``vectors.py sub --case irc_strong``, 40         1 s
+   ``vectors.py top --case irc_strong``             2.6 s
+   ``accuracy.py --irc --h-rms 13``, 2,000          17 s on two processes
+   ``accuracy.py --irc --h-rms 13 --layers 2``      4 s on two processes
+   ``accuracy.py --irc --h-rms 13 --inr 25``        66 s on two processes
+   ``make accuracy ACC_JOBS=2``                     5 min 9 s
    ===============================================  ======================
 
 6 Settled points

@@ -195,6 +195,7 @@
 `define THM_MFG_REC_BEXP    293:288 // s_w in beat 4 of the record
 `define THM_MFG_REC_FLAG    296     // COV_FLAG in beat 4 of the record
 `define THM_MFG_SATW        3       // saturations of one RE
+`define THM_MFG_ANTW        4       // antenna of a precoder right-hand side
 
 // Demapper
 `define THM_DMP_MULW        4       // multipliers busy in a cycle
@@ -202,6 +203,20 @@
 `define THM_DMP_PREW        5       // LLR byte position of a slot in its group
 `define THM_DMP_SYMW        56      // scaled symbol, I in the low half
 `define THM_DMP_GW          24      // symbol gain
+`define THM_DMP_AXW         28      // scaled symbol, one axis
+`define THM_DMP_SATW        8       // saturation flags of one layer symbol
+`define THM_DMP_LANES       8       // multipliers
+`define THM_DMP_OPAW        18      // unsigned operand of a precoder product
+`define THM_DMP_OPBW        16      // signed operand of a precoder product
+`define THM_DMP_SHW         6       // rounding shift of a weight product
+`define THM_DMP_PRODW       36      // exact product, signed
+`define THM_DMP_RNDW        28      // rounded product, signed
+`define THM_DMP_OPASW       144     // unsigned operands of the eight multipliers
+`define THM_DMP_OPBSW       128     // signed operands of the eight multipliers
+`define THM_DMP_SHSW        48      // weight shifts of the eight multipliers
+`define THM_DMP_PRODSW      288     // exact products of the eight multipliers
+`define THM_DMP_BUFAW       6       // precoder buffer word address
+`define THM_DMP_BUFW        128     // precoder buffer word, half a row
 
 // Mapper
 `define THM_MAP_MULW        5       // multipliers busy in a cycle
@@ -216,6 +231,8 @@
 `define THM_MAP_TAUW        16      // soft bit, signed
 `define THM_MAP_MAGW        7       // LLR magnitude
 `define THM_MAP_TANHW       15      // tanh of half an LLR, u0.15
+`define THM_MAP_SKIPW       6       // first byte of a prior window in its beat
+`define THM_MAP_CNTW        7       // bytes of a prior window, up to 64
 
 // Packer and totals
 `define THM_PACK_MULW       8       // multipliers busy in a cycle
@@ -343,6 +360,25 @@
 `define THM_JSATW           32      // saturation count of a job
 `define THM_SEQ_BYTESW      14      // LLR bytes of a task
 `define THM_SEQ_BALW        16      // balance change, quarter cycles
+`define THM_SEGW            11      // segment index, 273 o + r
+`define THM_DESC_LEN        16'd128 // bytes of a descriptor
+
+// Descriptor fields of beat 0, and words of the ranges and buffers
+`define THM_DESC_TAG        31:0
+`define THM_DESC_PASS       32
+`define THM_DESC_NL         39:36
+`define THM_DESC_NRNG       42:40   // NRANGES minus one
+`define THM_DESC_FLOOR      63:48   // VAR_FLOOR
+`define THM_DESC_QM         79:64
+`define THM_DESC_DMRS       109:96
+`define THM_DESC_WFIRST     115:112 // first symbol of the window
+`define THM_DESC_WLAST      119:116 // last symbol of the window
+`define THM_DESC_RNG        4       // word of PRB range 0, one word a range
+`define THM_DESC_RLAST      16      // last PRB in a range word
+`define THM_DESC_BUF        12      // word of the Y base, three words a buffer
+`define THM_DESC_PREC       34      // precoder job (word 1 bit 2)
+`define THM_DESC_NORM       35      // precoder normalization (word 1 bit 3)
+`define THM_PREC_NRE        8'd16   // REs of a precoder task, one per antenna
 
 // ----------------------------------------------------------------------------
 // IRC fields of descriptors, reads and records

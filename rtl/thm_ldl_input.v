@@ -13,6 +13,7 @@ module thm_ldl_input (
     input  wire [    `THM_TW-1:0] s_gram_n0,
     input  wire [ `THM_BEXPW-1:0] s_gram_bexp,
     input  wire                   s_gram_cflag,
+    input  wire [  `THM_RSCW-1:0] s_gram_rsc,
     input  wire                   s_var_valid,
     output wire                   s_var_ready,
     input  wire                   s_handoff,
@@ -27,11 +28,14 @@ module thm_ldl_input (
     output wire [    `THM_TW-1:0] m_n0,
     output wire [ `THM_BEXPW-1:0] m_bexp,
     output wire                   m_cflag,
+    output wire [  `THM_RSCW-1:0] m_rsc,
     output wire [   `THM_NLW-1:0] m_nl,
     output wire                   m_pass,
     output wire [`THM_LAYERW-1:0] m_in_row,
     output wire [`THM_LAYERW-1:0] m_in_col
 );
+
+  `include "thm_ldl_ops.vh"
 
   localparam NLMAX = 8;
 
@@ -40,6 +44,7 @@ module thm_ldl_input (
   reg  [          23:0] n0_reg;
   reg  [`THM_BEXPW-1:0] bexp_reg;
   reg                   cflag_reg;
+  reg  [ `THM_RSCW-1:0] rsc_reg;
   reg  [           3:0] nl_reg;
   reg                   pass_reg;
 
@@ -56,7 +61,7 @@ module thm_ldl_input (
   wire [           3:0] gram_nl = s_gram_tok[`THM_TK_NL];
   wire [           3:0] nl_now = active_reg ? nl_reg : gram_nl;
   wire [           3:0] nl_last = nl_now - 4'd1;
-  wire [     NLMAX-1:0] layer_mask = ~(8'hff << nl_reg);
+  wire [     NLMAX-1:0] layer_mask = layer_bits(nl_reg);
 
   // ==========================================================================
   // Variance buffer
@@ -125,6 +130,7 @@ module thm_ldl_input (
       n0_reg <= s_gram_n0;
       bexp_reg <= s_gram_bexp;
       cflag_reg <= s_gram_cflag;
+      rsc_reg <= s_gram_rsc;
       nl_reg <= gram_nl;
       pass_reg <= s_gram_tok[`THM_TK_PASS];
     end
@@ -138,6 +144,7 @@ module thm_ldl_input (
   assign m_n0          = n0_reg;
   assign m_bexp        = bexp_reg;
   assign m_cflag       = cflag_reg;
+  assign m_rsc         = rsc_reg;
   assign m_nl          = nl_reg;
   assign m_pass        = pass_reg;
   assign m_in_row      = in_row_reg;

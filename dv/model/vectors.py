@@ -15,9 +15,10 @@ import arrays
 import double_model
 import irc
 import ldl
+import precoder
 import stimulus
 import thm_model
-from fixedpoint import hexfield, msb
+from fixedpoint import hexfield
 from formats import (QM_BITS, TOKEN_BITS, SOLVE_BITS, bytes_per_re, pack_token,
                      pack_solve_token, pack_complex, pack_vector, pack_pset, pack_cov_record, pack_wset,
                      pack_columns, COV_OFFSET)
@@ -194,8 +195,14 @@ def mfg_task(task, chan, samples):
 
 
 def gen_mfg(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_mfg_irc(args, rng)
+        return
+    if args.case in PREC_CASES:
+        gen_mfg_prec(args, rng)
         return
     source = TaskSource(rng, feedback_share=0.2)
     files = {name: VectorFile(args.out, name) for name in ("mfg_in.txt", "mfg_gram.txt", "mfg_hhy.txt")}
@@ -252,6 +259,65 @@ def mfg_irc_task(rng, source, kind):
     return task, record
 
 
+def mfg_irc_lines(rng, source, kind):
+    """One task of the given kind: the token, the channel and sample beats,
+    the Gram values, the H^H y vectors and, for an IRC first-pass task,
+    Whiten's answer and the record as lines of mfg_irc.txt."""
+    task, record = mfg_irc_task(rng, source, kind)
+    nl = task["nl"]
+    irc_lines = []
+    cflag = 0
+
+    if record is None:
+        segment = random_segment(rng, task)
+        chan = [(0, beat) for beat in channel_beats(segment, nl)]
+        samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
+        out, s, n0t, entries, hhy, fsat = mfg_task(task, chan, samples)
+    else:
+        segment = irc_segment(rng, task)
+        if kind.endswith("flagged"):
+            segment["cov_err"] = True
+        chan = [(0, beat) for beat in channel_beats(segment, nl)]
+        samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
+        front = thm_model.irc_front_task(nl, irc_channel_bytes(segment, nl),
+                                         [beat.to_bytes(64, "little") for _, beat in samples],
+                                         segment["cov_err"])
+        white = front["white"]
+        beats = [int.from_bytes(front["record"][64 * k:64 * k + 64], "little") for k in range(6)]
+        out = dict(task)
+        s, n0t, cflag = front["bexp"], front["n0t"], front["cflag"]
+        entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j]))
+                   for i in range(nl) for j in range(i, nl)]
+        if task["pass"]:
+            chan = [(0, beat) for beat in beats]
+            hhy, fsat = [], 0
+        else:
+            hhy = [(front["b_re"][r], front["b_im"][r]) for r in range(task["nre"])]
+            fsat = front["fsat"]
+            if int(white["xsat"]) >> 10:
+                raise SystemExit("%d Whiten saturations pass the 10 bits of the port" % int(white["xsat"]))
+            irc_lines = ([fields((int(white["kx"]), 6), (int(white["xsat"]), 10), (n0t, 24), (s, 6),
+                                 (cflag, 1))] +
+                         [hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])] +
+                         [fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries] +
+                         [hexfield(record, 40)] + [hexfield(beat, 512) for beat in beats])
+    return task, chan, samples, out, s, n0t, entries, hhy, fsat, cflag, irc_lines
+
+
+def write_mfg_task(files, task, chan, samples, out, s, n0t, entries, hhy, fsat, extra=()):
+    """The lines of one task in mfg_in.txt, mfg_gram.txt and mfg_hhy.txt.
+    extra holds the further fields of the Gram line."""
+    files["mfg_in.txt"].transaction(
+        hexfield(pack_token(task), TOKEN_BITS),
+        *[fields((err, 1), (beat, 512)) for err, beat in chan + samples])
+    files["mfg_gram.txt"].transaction(
+        fields((pack_token(out), TOKEN_BITS), (s, 6), (n0t, 24), *extra),
+        *[fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries])
+    files["mfg_hhy.txt"].transaction(
+        fields((fsat, 16), (len(hhy), 8)),
+        *[hexfield(pack_vector(re, im), 256) for re, im in hhy])
+
+
 def gen_mfg_irc(args, rng):
     """Array A on tasks with and without IRC. For an IRC first-pass task the
     vectors hold Whiten's answer (X~, T~_w and its side values) for the
@@ -264,55 +330,8 @@ def gen_mfg_irc(args, rng):
     for index in range(args.count):
         pick = index if index < len(MFG_IRC_KINDS) else int(rng.choice(len(MFG_IRC_KINDS), p=MFG_IRC_SHARES))
         kind = MFG_IRC_KINDS[pick]
-        task, record = mfg_irc_task(rng, source, kind)
-        nl = task["nl"]
-        irc_lines = []
-        cflag = 0
-
-        if record is None:
-            segment = random_segment(rng, task)
-            chan = [(0, beat) for beat in channel_beats(segment, nl)]
-            samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
-            out, s, n0t, entries, hhy, fsat = mfg_task(task, chan, samples)
-        else:
-            segment = irc_segment(rng, task)
-            if kind.endswith("flagged"):
-                segment["cov_err"] = True
-            chan = [(0, beat) for beat in channel_beats(segment, nl)]
-            samples = [(0, beat) for beat in sample_beats(segment)] if task["pass"] == 0 else []
-            front = thm_model.irc_front_task(nl, irc_channel_bytes(segment, nl),
-                                             [beat.to_bytes(64, "little") for _, beat in samples],
-                                             segment["cov_err"])
-            white = front["white"]
-            beats = [int.from_bytes(front["record"][64 * k:64 * k + 64], "little") for k in range(6)]
-            out = dict(task)
-            s, n0t, cflag = front["bexp"], front["n0t"], front["cflag"]
-            entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j]))
-                       for i in range(nl) for j in range(i, nl)]
-            if task["pass"]:
-                chan = [(0, beat) for beat in beats]
-                hhy, fsat = [], 0
-            else:
-                hhy = [(front["b_re"][r], front["b_im"][r]) for r in range(task["nre"])]
-                fsat = front["fsat"]
-                if int(white["xsat"]) >> 10:
-                    raise SystemExit("task %d: %d Whiten saturations pass the 10 bits of the port"
-                                     % (index, int(white["xsat"])))
-                irc_lines = ([fields((int(front["wset"]["kx"]), 6), (int(white["xsat"]), 10), (n0t, 24), (s, 6),
-                                     (cflag, 1))] +
-                             [hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])] +
-                             [fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries] +
-                             [hexfield(record, 40)] + [hexfield(beat, 512) for beat in beats])
-
-        files["mfg_in.txt"].transaction(
-            hexfield(pack_token(task), TOKEN_BITS),
-            *[fields((err, 1), (beat, 512)) for err, beat in chan + samples])
-        files["mfg_gram.txt"].transaction(
-            fields((pack_token(out), TOKEN_BITS), (s, 6), (n0t, 24)),
-            *[fields((re & 0xFFFFFF | (im & 0xFFFFFF) << 24, 48)) for re, im in entries])
-        files["mfg_hhy.txt"].transaction(
-            fields((fsat, 16), (len(hhy), 8)),
-            *[hexfield(pack_vector(re, im), 256) for re, im in hhy])
+        task, chan, samples, out, s, n0t, entries, hhy, fsat, cflag, irc_lines = mfg_irc_lines(rng, source, kind)
+        write_mfg_task(files, task, chan, samples, out, s, n0t, entries, hhy, fsat)
         files["mfg_irc.txt"].transaction(fields((pick, 4), (cflag, 1)), *irc_lines)
     for handle in files.values():
         handle.write()
@@ -322,8 +341,13 @@ def gen_mfg_irc(args, rng):
 # Corner cases shared by the unit generators
 # -----------------------------------------------------------------------------
 
+PREC_CASES = ("prec", "prec_rate")
+PREC_RE = 16
+PREC_TRIES = 50
+PREC_RATE_PRBS = 24
 UNIT_CASES = ("random", "single_layer", "identical_columns", "equal_columns", "read_err", "floor_variance",
-              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20", "weak_layer")
+              "saturated_priors", "faded", "full_layers", "pivot_edge", "pivot_low", "spread20", "weak_layer",
+              "q_hold")
 
 
 def case_task(case, source, index):
@@ -342,7 +366,40 @@ def case_task(case, source, index):
         return source.next(nl=2 + (index // 3) % 2)
     if case in ("spread20", "weak_layer"):
         return source.next(nl=int(source.rng.integers(2, 9)))
+    if case == "q_hold":
+        nl, feedback = Q_HOLD_KINDS[index]
+        return source.next(nl=nl, feedback=bool(feedback))
     return source.next()
+
+
+def pair_sequence(kinds):
+    """A de Bruijn sequence of order 2, closed, in which every ordered pair
+    of the kinds 0 to kinds - 1 follows once."""
+    sequence = []
+    digits = [0, 0, 0]
+
+    def extend(t, p):
+        if t > 2:
+            if 2 % p == 0:
+                sequence.extend(digits[1:p + 1])
+            return
+        digits[t] = digits[t - p]
+        extend(t + 1, p)
+        for j in range(digits[t - p] + 1, kinds):
+            digits[t] = j
+            extend(t + 1, t)
+
+    extend(1, 1)
+    return sequence + sequence[:1]
+
+
+# (NL, feedback) of the q_hold tasks. A first-pass task of two layers behind
+# one of eight has its q ready while S of the eight layers is still in the
+# lanes, so the first 40 tasks alternate the two. Every ordered pair of NL
+# and pass then follows once, for the timing of each tail against the task
+# behind it.
+Q_HOLD_KINDS = ([(8, (index // 2) % 2) if index % 2 == 0 else (2, 0) for index in range(40)] +
+                [(kind % 8 + 1, kind // 8) for kind in pair_sequence(16)])
 
 
 def case_segment(case, rng):
@@ -662,15 +719,22 @@ PARAMETER_SETS = 4
 
 
 def gen_ldl(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_ldl_irc(args, rng)
+        return
+    if args.case in PREC_CASES:
+        gen_ldl_prec(args, rng)
         return
     source = TaskSource(rng, feedback_share=1.0 if args.case == "floor_variance" else 0.5)
     files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
     tally = SpreadTally("ldl")
     weak_tally = WeakTally("ldl")
     turn = 0
-    for index in range(args.count):
+    count = len(Q_HOLD_KINDS) if args.case == "q_hold" else args.count
+    for index in range(count):
         task = case_task(args.case, source, index)
         nl = task["nl"]
         kind = None
@@ -753,7 +817,10 @@ def random_priors(rng, index, qm_list_of_task, sigma):
 
 
 def gen_sub(args, rng):
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         gen_sub_irc(args, rng)
         return
     source = TaskSource(rng, feedback_share=0.5)
@@ -838,9 +905,9 @@ def gen_sub(args, rng):
 # Interference rejection combining
 # -----------------------------------------------------------------------------
 
-IRC_CASES = ("irc", "irc_pivot_edge", "irc_cov_err", "irc_mix", "irc_whiten_limits")
+IRC_CASES = ("irc", "irc_pivot_edge", "irc_cov_err", "irc_mix", "irc_whiten_limits", "irc_strong")
 IRC_UNITS = {"irc": ("ldl", "sub", "mfg"), "irc_pivot_edge": ("ldl",), "irc_cov_err": ("ldl",), "irc_mix": ("ldl",),
-             "irc_whiten_limits": ("sub",)}
+             "irc_whiten_limits": ("sub",), "irc_strong": ("sub",)}
 
 
 def irc_segment(rng, task):
@@ -1161,7 +1228,7 @@ def write_whiten_task(files, task, index, front):
         *[hexfield(word, 36) for word in pack_wset(wset)],
         *[hexfield(word, 512) for word in pack_columns(front["h_re"], front["h_im"])])
     files["whiten_out.txt"].transaction(
-        fields((pack_token(task), TOKEN_BITS), (int(wset["kx"]), 6), (int(white["s"]), 6),
+        fields((pack_token(task), TOKEN_BITS), (int(white["kx"]), 6), (int(white["s"]), 6),
                (int(white["n0t"]), 24), (int(white["flag"]), 1), (int(white["xsat"]), 16)),
         *[hexfield(word, 512) for word in pack_columns(white["x_re"], white["x_im"])],
         *[fields((int(white["tt_re"][i, j]) & 0xFFFFFF | (int(white["tt_im"][i, j]) & 0xFFFFFF) << 24, 48))
@@ -1186,6 +1253,9 @@ WHITEN_FILES = ("whiten_in.txt", "whiten_out.txt", "sub_in.txt", "sub_out.txt")
 def gen_sub_irc(args, rng):
     if args.case == "irc_whiten_limits":
         gen_sub_whiten_limits(args, rng)
+        return
+    if args.case == "irc_strong":
+        gen_sub_irc_strong(args, rng)
         return
     source = TaskSource(rng, feedback_share=0.0)
     files = {name: VectorFile(args.out, name) for name in WHITEN_FILES}
@@ -1217,7 +1287,7 @@ XSH_MAX = 15
 
 def column_exponent(peak):
     """hs of the arithmetic chapter, section 10.5, step 1"""
-    return max(irc.COLUMN_PEAK - int(msb(max(abs(peak), 1))), 0)
+    return int(irc.column_exponent(abs(peak)))
 
 
 def peak_column(rng, peak):
@@ -1256,10 +1326,9 @@ class WhitenTally:
             if np.max(np.abs(column)) != abs(peak) or peak not in column:
                 raise SystemExit("Whiten task %d: column %d does not peak at %d" % (index, k, peak))
             self.peaks[peak] += 1
-            shift = int(wset["xsh"]) + column_exponent(peak)
-            probe = dict(wset)
-            probe["xsh"] = np.int64(17 - column_exponent(peak))
-            large = shift >= 17 and np.any(irc.whiten(probe, h_re[:, k:k + 1], h_im[:, k:k + 1])["x_re"])
+            shift = int(wset["xsh"]) + column_exponent(peak) + int(white["ex"])
+            z_peak = max(np.max(np.abs(white["z_re"][:, k])), np.max(np.abs(white["z_im"][:, k])))
+            large = shift >= 17 and z_peak >= 1 << 16
             if shift > 17 and np.any(white["x_re"][:, k] | white["x_im"][:, k]):
                 raise SystemExit("Whiten task %d: column %d has X~ at shift %d" % (index, k, shift))
             counts = self.shifts.setdefault(shift, [0, 0])
@@ -1310,6 +1379,134 @@ def gen_sub_whiten_limits(args, rng):
             wset["xsh"] = np.int64(xsh)
             replace_wset(front, segment, wset)
         tally.add(front["wset"], front["h_re"], front["h_im"], front["white"], peaks, index)
+        write_whiten_task(files, task, index, front)
+    tally.check()
+    for handle in files.values():
+        handle.write()
+
+
+# Strong columns of the irc_strong set: -2^m, -2^m + 1 and 2^m - 1 for the
+# peak bits 12 to 15, where the column exponent turns negative and the
+# output exponent ex steps
+STRONG_PEAKS = tuple(value for m in range(12, 16) for value in (-(1 << m), 1 - (1 << m), (1 << m) - 1))
+# Every fifth task takes a set whose k_x cuts ex, so that the output shift
+# turns negative
+CUT_SET_TURN = 5
+
+
+def rayleigh_column(rng, peak):
+    """A Rayleigh column scaled below the magnitude of peak, with peak
+    itself at a random stream and part"""
+    bound = max(abs(peak), 1) - 1 if peak < 0 else abs(peak)
+    values = np.concatenate([rng.standard_normal(16), rng.standard_normal(16)])
+    values = np.round(values / np.max(np.abs(values)) * bound * rng.uniform(0.5, 1.0)).astype(np.int64)
+    values[int(rng.integers(0, 32))] = peak
+    return values[:16], values[16:]
+
+
+def strong_segment(rng, task, peaks):
+    """An IRC segment whose columns peak at peaks, with N0 and the
+    interferers at the level of a channel of rms 2^13"""
+    nl = task["nl"]
+    h_re = np.zeros((16, nl), dtype=np.int64)
+    h_im = np.zeros((16, nl), dtype=np.int64)
+    for k, peak in enumerate(peaks):
+        h_re[:, k], h_im[:, k] = rayleigh_column(rng, peak)
+    n0 = float(stimulus.noise_variance(rng.uniform(10, 40))) * 16
+    n0_mant, n0_exp = stimulus.encode_n0(n0, rng)
+    g = stimulus.interferers(rng, (), int(rng.integers(0, 5)), rng.uniform(0, 25), n0)
+    r_re, r_im, r_exp = stimulus.encode_covariance(stimulus.covariance(g, n0))
+    index, symbols, y = stimulus.transmit(rng, h_re + 1j * h_im, qm_list(task), task["nre"], n0)
+    interference = (rng.standard_normal((task["nre"], g.shape[1])) +
+                    1j * rng.standard_normal((task["nre"], g.shape[1]))) / np.sqrt(2)
+    y_re, y_im = stimulus.quantize(y + interference @ g.T)
+    return {"h_re": h_re, "h_im": h_im, "n0_mant": n0_mant, "n0_exp": n0_exp, "y_re": y_re, "y_im": y_im,
+            "index": index, "symbols": symbols, "r_re": r_re, "r_im": r_im, "r_exp": int(r_exp),
+            "cov_err": False}
+
+
+def cut_wset(rng, wset):
+    """The task's own set with k_x of 0 to 2 and xsh of 0 or 1, so that ex
+    is cut and the output shift of a strong column is negative"""
+    wset = dict(wset)
+    wset["kx"] = np.int64(rng.integers(0, 3))
+    wset["xsh"] = np.int64(rng.integers(0, 2))
+    return wset
+
+
+class StrongTally:
+    """Column exponents, output exponents and output shifts of an
+    irc_strong set"""
+
+    def __init__(self):
+        self.peaks = dict.fromkeys(STRONG_PEAKS, 0)
+        self.column_exps = {}
+        self.output_exps = {}
+        self.shifts = {}
+        self.mixed = 0
+        self.saturated = 0
+
+    def add(self, white, peaks, flag):
+        if flag:
+            return
+        for peak in peaks:
+            if peak in self.peaks:
+                self.peaks[peak] += 1
+        for k, hs in enumerate(white["hs"]):
+            self.column_exps[int(hs)] = self.column_exps.get(int(hs), 0) + 1
+            shift = int(white["xsh"]) + int(hs) + int(white["ex"])
+            live = int(np.any(white["z_re"][:, k] | white["z_im"][:, k]))
+            counts = self.shifts.setdefault(shift, [0, 0])
+            counts[0] += 1
+            counts[1] += live
+        self.output_exps[int(white["ex"])] = self.output_exps.get(int(white["ex"]), 0) + 1
+        self.mixed += int(any(abs(peak) >= 1 << 12 for peak in peaks) and any(abs(peak) < 1 << 11 for peak in peaks))
+        self.saturated += int(white["xsat"] > 0)
+
+    def check(self):
+        print("sub irc_strong: strong columns by peak")
+        print("  " + " ".join("%d:%d" % item for item in sorted(self.peaks.items())))
+        print("sub irc_strong: columns by hs " +
+              " ".join("%d:%d" % item for item in sorted(self.column_exps.items())))
+        print("sub irc_strong: tasks by ex " + " ".join("%d:%d" % item for item in sorted(self.output_exps.items())))
+        print("sub irc_strong: columns by shift xsh + hs + ex, all and with nonzero z")
+        print("  " + " ".join("%d:%d/%d" % (shift, *counts) for shift, counts in sorted(self.shifts.items())))
+        print("sub irc_strong: %d tasks mix strong and weak columns, %d tasks saturate" % (self.mixed,
+                                                                                          self.saturated))
+        missing = ["peak %d" % peak for peak, count in self.peaks.items() if not count]
+        missing += ["hs %d" % hs for hs in (-4, -3, -2, 0) if not self.column_exps.get(hs)]
+        missing += ["ex %d" % ex for ex in range(4) if not self.output_exps.get(ex)]
+        missing += ["a negative shift with nonzero z"] if not any(
+            counts[1] for shift, counts in self.shifts.items() if shift < 0) else []
+        missing += ["a task of strong and weak columns"] if not self.mixed else []
+        if missing:
+            raise SystemExit("sub irc_strong set lacks %s" % ", ".join(missing))
+
+
+def gen_sub_irc_strong(args, rng):
+    """IRC first-pass tasks whose first column takes the strong peaks in
+    turn and whose other columns are strong or weak, with covariance sets
+    of the segment's own R"""
+    source = TaskSource(rng, feedback_share=0.0)
+    files = {name: VectorFile(args.out, name) for name in WHITEN_FILES}
+    tally = StrongTally()
+    for index in range(args.count):
+        task = source.next(feedback=False)
+        nl = task["nl"]
+        peaks = [STRONG_PEAKS[index % len(STRONG_PEAKS)]]
+        while len(peaks) < nl:
+            if rng.random() < 0.5:
+                peaks.append(int(rng.choice(STRONG_PEAKS)))
+            else:
+                peaks.append(int(rng.integers(-(1 << 11), 1 << 11)))
+        segment = strong_segment(rng, task, peaks)
+        chan = irc_channel_bytes(segment, nl)
+        samples = [beat.to_bytes(64, "little") for beat in sample_beats(segment)]
+        front = thm_model.irc_front_task(nl, chan, samples, segment["cov_err"])
+        if index % CUT_SET_TURN == CUT_SET_TURN - 1:
+            replace_wset(front, segment, cut_wset(rng, front["wset"]))
+        white = dict(front["white"], xsh=front["wset"]["xsh"])
+        tally.add(white, peaks, bool(front["wset"]["flag"]))
         write_whiten_task(files, task, index, front)
     tally.check()
     for handle in files.values():
@@ -1407,41 +1604,354 @@ def random_solve(rng, task, pset_index):
 
 
 def gen_dmp(args, rng):
+    if args.case in PREC_CASES:
+        gen_dmp_prec(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.5)
     files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
     for index in range(args.count):
-        task = case_task(args.case, source, index)
-        nl = task["nl"]
-        priors = None
-        if args.case == "random" and rng.random() < 0.2:
-            # extreme SINR terms and x over the whole s2.13 range
-            solve = random_solve(rng, task, index % 3)
-            x_re = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
-            x_im = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
-            if task["pass"] == 1:
-                priors = rng.integers(-128, 128, size=(task["nre"], task["bpr"]))
+        write_dmp_task(args, rng, files, case_task(args.case, source, index), index)
+    for handle in files.values():
+        handle.write()
+
+
+def write_dmp_task(args, rng, files, task, index):
+    nl = task["nl"]
+    priors = None
+    if args.case == "random" and rng.random() < 0.2:
+        # extreme SINR terms and x over the whole s2.13 range
+        solve = random_solve(rng, task, index % 3)
+        x_re = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
+        x_im = rng.integers(-(1 << 15), 1 << 15, size=(task["nre"], nl))
+        if task["pass"] == 1:
+            priors = rng.integers(-128, 128, size=(task["nre"], task["bpr"]))
+    else:
+        if task["pass"] == 1:
+            segment, priors, floor = feedback_chain(rng, task, args.case)
+            mu_re, mu_im, variance = thm_model.mapper_task(task, priors, priors, floor)
         else:
-            if task["pass"] == 1:
-                segment, priors, floor = feedback_chain(rng, task, args.case)
-                mu_re, mu_im, variance = thm_model.mapper_task(task, priors, priors, floor)
-            else:
-                segment = random_segment(rng, task, **case_segment(args.case, rng))
-                mu_re = mu_im = variance = None
-            front = thm_model.array_a_task(
-                nl, b"".join(beat.to_bytes(64, "little") for beat in channel_beats(segment, nl)),
-                [beat.to_bytes(64, "little") for beat in sample_beats(segment)])
-            solve, _, x_re, x_im = thm_model.solve_task(task, front, variance, mu_re, mu_im,
-                                                        front["b_re"], front["b_im"], index % 3)
-        llr, sat_count = thm_model.demap_task(task, solve, x_re, x_im, priors)
-        stok = pack_solve_token(task, solve)
-        lines = [hexfield(stok, SOLVE_BITS)]
-        for r in range(task["nre"]):
-            prior_word = 0 if priors is None else pack_prior(priors[r])
-            lines.append(fields((pack_vector(x_re[r], x_im[r]), 256), (prior_word, 8 * task["bpr"])))
-        files["dmp_in.txt"].transaction(*lines)
-        files["dmp_out.txt"].transaction(
-            fields((stok, SOLVE_BITS), (sat_count, 16)),
-            *[hexfield(pack_prior(llr[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+            segment = random_segment(rng, task, **case_segment(args.case, rng))
+            mu_re = mu_im = variance = None
+        front = thm_model.array_a_task(
+            nl, b"".join(beat.to_bytes(64, "little") for beat in channel_beats(segment, nl)),
+            [beat.to_bytes(64, "little") for beat in sample_beats(segment)])
+        solve, _, x_re, x_im = thm_model.solve_task(task, front, variance, mu_re, mu_im,
+                                                    front["b_re"], front["b_im"], index % 3)
+    llr, sat_count = thm_model.demap_task(task, solve, x_re, x_im, priors)
+    stok = pack_solve_token(task, solve)
+    lines = [hexfield(stok, SOLVE_BITS)]
+    for r in range(task["nre"]):
+        prior_word = 0 if priors is None else pack_prior(priors[r])
+        lines.append(fields((pack_vector(x_re[r], x_im[r]), 256), (prior_word, 8 * task["bpr"])))
+    files["dmp_in.txt"].transaction(*lines)
+    files["dmp_out.txt"].transaction(
+        fields((stok, SOLVE_BITS), (sat_count, 16)),
+        *[hexfield(pack_prior(llr[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+
+
+# Precoder tasks of the prec set: (kind, NL, NORM). Every NL is run under
+# both normalizations, and the special kinds must show their effect.
+PREC_KINDS = ([("plain", nl, norm) for norm in (0, 1) for nl in range(1, 9)] +
+              [("spread", 8, 1), ("spread", 3, 1), ("zero_column", 8, 0), ("zero_column", 5, 1),
+               ("saturate", 8, 1), ("saturate", 6, 1), ("pivot", 4, 0), ("pivot", 7, 1),
+               ("read_err", 8, 0), ("read_err", 2, 1), ("db_carry", 6, 0), ("db_carry", 3, 1),
+               ("full_range", 8, 1), ("full_range", 5, 0)])
+# Kinds whose x the demapper takes directly, with the exponents f_k drawn
+# within the spread of 6 that the layer exponents allow
+PREC_DIRECT = ("db_carry", "full_range")
+
+
+def prec_record(rng, kind, nl):
+    """Channel record of one precoder PRB of the given kind."""
+    spread = 20.0 if kind == "spread" else 10.0
+    s_re, s_im = stimulus.quantize(stimulus.rayleigh(rng, (), nl, spread))
+    lam = nl * float(stimulus.noise_variance(25.0))
+    if kind == "zero_column":
+        layer = int(rng.integers(0, nl))
+        s_re[:, layer] = 0
+        s_im[:, layer] = 0
+    elif kind == "saturate":
+        # a weak column on one antenna takes most of the power NL
+        layer = int(rng.integers(0, nl))
+        antenna = int(rng.integers(0, 16))
+        s_re[:, layer] = 0
+        s_im[:, layer] = 0
+        s_re[antenna, layer] = int(rng.choice([-1, 1])) * int(rng.integers(150, 400))
+    elif kind == "pivot":
+        s_re[:, 1] = s_re[:, 0]
+        s_im[:, 1] = s_im[:, 0]
+        lam = 0.0
+    mantissa, exponent = stimulus.encode_n0(lam)
+    return precoder.pack_record(s_re, s_im, mantissa, exponent)
+
+
+def prec_effect(kind, result):
+    if kind == "zero_column":
+        return result["znorm"] and not result["ldl_flag"]
+    if kind == "saturate":
+        return result["wsat"] > 0 and not result["flag"]
+    if kind == "pivot":
+        return result["ldl_flag"]
+    if kind == "read_err":
+        return result["flag"] and not result["znorm"]
+    return not result["flag"]
+
+
+def sum_of_squares(value):
+    """Up to 32 integers below 2^15 whose squares sum to value."""
+    parts = []
+    while value > 0:
+        root = int(np.sqrt(value))
+        while root * root > value:
+            root -= 1
+        parts.append(min(root, (1 << 15) - 1))
+        value -= parts[-1] ** 2
+    if len(parts) > 32:
+        sys.exit("dmp prec: %d squares do not fit one column" % len(parts))
+    return parts + [0] * (32 - len(parts))
+
+
+def direct_prec(rng, kind, nl, norm):
+    """x and f_k given to the demapper directly, and the model's outputs.
+    A db_carry column has P_k = 2^(n+1) - 1, whose dB mantissa rounds up to
+    2^16 and carries into the exponent."""
+    if kind == "full_range":
+        z_re = rng.integers(-(1 << 15), 1 << 15, size=(16, nl))
+        z_im = rng.integers(-(1 << 15), 1 << 15, size=(16, nl))
+        z_re[0, 0] = -(1 << 15)
+    else:
+        z_re = rng.integers(-3000, 3000, size=(16, nl))
+        z_im = rng.integers(-3000, 3000, size=(16, nl))
+        layer = int(rng.integers(0, nl))
+        parts = np.array(sum_of_squares((1 << int(rng.integers(20, 29))) - 1))
+        z_re[:, layer] = parts[:16]
+        z_im[:, layer] = parts[16:]
+    base = int(rng.integers(-7, 57))
+    exponents = [base + int(rng.integers(0, 7)) for _ in range(nl)] + [0] * (8 - nl)
+    stage = precoder.normalize(z_re, z_im, np.array(exponents[:nl]), nl, norm, False)
+    col_db = np.zeros(8, dtype=np.int64)
+    col_db[:nl] = stage["col_db"]
+    return {"z_re": z_re, "z_im": z_im, "exp": exponents, "w_re": stage["w_re"], "w_im": stage["w_im"],
+            "wsat": int(stage["wsat"]), "znorm": bool(stage["znorm"]), "flag": bool(stage["znorm"]),
+            "ldl_flag": False, "col_db": col_db, "bexp": int(rng.integers(0, 47)),
+            "rsc": int(rng.integers(-4, 14)), "power": stage["power"]}
+
+
+def drawn_prec(rng, kind, nl, norm):
+    """A channel record of the kind through the whole model, drawn again
+    until the kind shows its effect."""
+    for _ in range(PREC_TRIES):
+        result = precoder.precoder_task(nl, prec_record(rng, kind, nl), norm, kind == "read_err")
+        if prec_effect(kind, result):
+            return result
+    sys.exit("dmp prec: no %s PRB at NL = %d shows its effect in %d draws" % (kind, nl, PREC_TRIES))
+
+
+def write_prec_task(rng, files, task, kind, pset_index):
+    nl = task["nl"]
+    if kind in PREC_DIRECT:
+        result = direct_prec(rng, kind, nl, task["norm"])
+        if kind == "db_carry" and not np.any(np.isin(result["power"], [(1 << k) - 1 for k in range(20, 29)])):
+            sys.exit("dmp prec: no column of the db_carry PRB carries")
+    else:
+        result = drawn_prec(rng, kind, nl, task["norm"])
+    solve_in = {"pset": pset_index, "flag": int(result["ldl_flag"]), "bexp": result["bexp"], "rsc": result["rsc"],
+                "sinrm": [0] * 8, "sinre": result["exp"], "db": [0] * 8}
+    solve_out = dict(solve_in, flag=int(result["flag"]), znorm=int(result["znorm"]), wsat=result["wsat"],
+                     db=[int(value) for value in result["col_db"]])
+    files["dmp_in.txt"].transaction(
+        hexfield(pack_solve_token(task, solve_in), SOLVE_BITS),
+        *[fields((pack_vector(result["z_re"][m], result["z_im"][m]), 256), (0, 8)) for m in range(16)])
+    files["dmp_out.txt"].transaction(
+        fields((pack_solve_token(task, solve_out), SOLVE_BITS), (solve_out["wsat"], 16)),
+        *[hexfield(pack_vector(result["w_re"][m], result["w_im"][m]), 32 * nl) for m in range(16)])
+    return result
+
+
+def gen_dmp_prec(args, rng):
+    """Precoder PRBs between first-pass and feedback tasks, with runs of
+    PRBs back to back."""
+    source = TaskSource(rng, feedback_share=0.5)
+    files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
+    if args.case == "prec_rate":
+        # the rate run: PRBs at NL = 8 alone, half of them under each normalization
+        kinds = [("plain", 8, index % 2) for index in range(PREC_RATE_PRBS)]
+        others = 0
+    else:
+        kinds = [PREC_KINDS[i] for i in rng.permutation(len(PREC_KINDS))]
+        others = max(args.count - len(kinds), 8)
+    order = ["prec"] * len(kinds) + ["detector"] * others
+    order = [order[i] for i in rng.permutation(len(order))]
+    seq = 0
+    llr_base = int(rng.integers(0, 1 << 24)) * 64
+    for index, which in enumerate(order):
+        if which == "detector":
+            write_dmp_task(args, rng, files, source.next(feedback=bool(index % 2)), index)
+            continue
+        kind, nl, norm = kinds.pop()
+        task = {"ctx": 1, "pass": 0, "first": int(seq == 0), "last": 0, "err": int(kind == "read_err"),
+                "occ": 0, "prb": int(rng.integers(0, 273)), "nl": nl, "nsym": 0, "nre": PREC_RE, "qm": 0,
+                "bpr": 0, "seq": seq, "mfa": 0, "llra": llr_base + 64 * nl * seq, "sta": 32 * seq,
+                "prec": 1, "norm": norm}
+        write_prec_task(rng, files, task, kind, index % 3)
+        seq += 1
+    for handle in files.values():
+        handle.write()
+
+
+# -----------------------------------------------------------------------------
+# Precoder tasks of array A and the LDL unit
+# -----------------------------------------------------------------------------
+
+PREC_CASES = ("prec",)
+PREC_UNITS = ("mfg", "ldl")
+
+# Channels of precoder tasks: Rayleigh at an RZF lambda, a zero column, a
+# column with an entry at -32768 (RSC down to -1), a full-scale column
+# (T_kk = 2^35, RSC = -4), a faint channel of a few unit entries (RSC up to
+# 13), two identical columns at a lambda that flags the pivot, and
+# zero-forcing with lambda = 0 (flagged with a zero column)
+PREC_KINDS = ("random", "zero_column", "peak_column", "full_scale", "faint", "twin_columns", "zero_forcing")
+PREC_SHARES = (0.35, 0.1, 0.15, 0.1, 0.1, 0.1, 0.1)
+
+
+def precoder_token(source, nl):
+    """A task of a precoder job with the fields of the microarchitecture
+    chapter, section 2.2."""
+    task = source.next(nl=nl, feedback=False)
+    task.update({"prec": 1, "norm": int(source.rng.integers(0, 2)), "occ": 0, "nsym": 0,
+                 "nre": thm_model.PRECODER_RE,
+                 "qm": 0, "bpr": 0, "mfa": 0, "rank": 0, "irc": 0})
+    return task
+
+
+def precoder_channel(rng, nl, kind):
+    """S and the encoded lambda of one PRB."""
+    snr_db = rng.uniform(0, 40)
+    h = stimulus.rayleigh(rng, (), nl, rng.uniform(0, 20))
+    s_re, s_im = stimulus.quantize(h)
+    lam = nl * float(stimulus.noise_variance(snr_db))
+    layer = int(rng.integers(0, nl))
+    if kind == "zero_column":
+        s_re[:, layer] = 0
+        s_im[:, layer] = 0
+    elif kind == "peak_column":
+        stream = int(rng.integers(0, 16))
+        target = s_re if rng.random() < 0.5 else s_im
+        target[stream, layer] = -(1 << 15)
+    elif kind == "full_scale":
+        s_re[:, layer] = -(1 << 15)
+        s_im[:, layer] = -(1 << 15)
+    elif kind == "faint":
+        s_re = rng.integers(-1, 2, size=(16, nl)) * (rng.random((16, nl)) < 0.2)
+        s_im = rng.integers(-1, 2, size=(16, nl)) * (rng.random((16, nl)) < 0.2)
+        lam = float(rng.uniform(0, 4))
+    elif kind == "twin_columns" and nl >= 2:
+        other = (layer + 1) % nl
+        s_re[:, other] = s_re[:, layer]
+        s_im[:, other] = s_im[:, layer]
+        peak = max(int(np.sum(s_re[:, k] ** 2 + s_im[:, k] ** 2)) for k in range(nl))
+        lam = peak * precoder.TWIN_FLAG * rng.uniform(0.01, 1.0)
+    elif kind == "zero_forcing":
+        lam = 0.0
+        if rng.random() < 0.5:
+            s_re[:, layer] = 0
+            s_im[:, layer] = 0
+    n0_mant, n0_exp = stimulus.encode_n0(lam, rng)
+    return s_re.astype(np.int64), s_im.astype(np.int64), n0_mant, n0_exp
+
+
+def precoder_unit_task(rng, source, nl, kind):
+    """Token, channel beats and the model's values of one precoder task.
+    The Gram values come from the first-pass model and must agree with the
+    precoder model's block exponent and N0~."""
+    task = precoder_token(source, nl)
+    s_re, s_im, n0_mant, n0_exp = precoder_channel(rng, nl, kind)
+    record = precoder.pack_record(s_re, s_im, n0_mant, n0_exp)
+    result = precoder.precoder_task(nl, record, task["norm"], False)
+    front = thm_model.array_a_task(nl, record, [])
+    if front["bexp"] != result["bexp"] or front["n0t"] != result["n0t"]:
+        raise SystemExit("precoder task: the models disagree on s or N0~")
+    chan = [int.from_bytes(record[64 * b:64 * b + 64], "little") for b in range(nl + 1)]
+    return task, chan, front, result
+
+
+def gen_mfg_prec(args, rng):
+    """Array A on precoder tasks of 1 to 8 layers between tasks with and
+    without IRC. A precoder task sends no sample and no store beat, its
+    Gram line adds RSC, and its 16 segment vectors are the model's b~."""
+    source = TaskSource(rng, feedback_share=0.0)
+    names = ("mfg_in.txt", "mfg_gram.txt", "mfg_hhy.txt", "mfg_irc.txt")
+    files = {name: VectorFile(args.out, name) for name in names}
+    prec_pick = len(MFG_IRC_KINDS)
+    seen = set()
+    for index in range(args.count):
+        if index % 2 == 1:
+            pick = int(rng.choice(len(MFG_IRC_KINDS), p=MFG_IRC_SHARES))
+            task, chan, samples, out, s, n0t, entries, hhy, fsat, cflag, irc_lines = mfg_irc_lines(
+                rng, source, MFG_IRC_KINDS[pick])
+            write_mfg_task(files, task, chan, samples, out, s, n0t, entries, hhy, fsat)
+            files["mfg_irc.txt"].transaction(fields((pick, 4), (cflag, 1)), *irc_lines)
+            continue
+        turn = index // 2
+        nl = 1 + turn % 8
+        kind = PREC_KINDS[turn] if turn < len(PREC_KINDS) else str(rng.choice(PREC_KINDS, p=PREC_SHARES))
+        task, chan, front, result = precoder_unit_task(rng, source, nl, kind)
+        seen.add(kind)
+        entries = [(int(front["tt_re"][i, j]), int(front["tt_im"][i, j])) for i in range(nl) for j in range(i, nl)]
+        hhy = [(result["rhs_re"][m], result["rhs_im"][m]) for m in range(16)]
+        write_mfg_task(files, task, [(0, beat) for beat in chan], [], dict(task), result["bexp"], result["n0t"],
+                       entries, hhy, 0, extra=((result["rsc"], 5),))
+        files["mfg_irc.txt"].transaction(fields((prec_pick, 4), (0, 1)))
+    if seen != set(PREC_KINDS):
+        raise SystemExit("mfg prec set lacks %s" % ", ".join(sorted(set(PREC_KINDS) - seen)))
+    for handle in files.values():
+        handle.write()
+
+
+def gen_ldl_prec(args, rng):
+    """The LDL unit on precoder tasks between first-pass and feedback tasks.
+    The input line of a precoder task adds RSC, and its Solve token and
+    parameter set are the precoder model's."""
+    source = TaskSource(rng, feedback_share=0.5)
+    files = {name: VectorFile(args.out, name) for name in ("ldl_in.txt", "ldl_out.txt")}
+    counts = {"flagged": 0, "unflagged": 0}
+    for index in range(args.count):
+        pset_index = index % PARAMETER_SETS
+        if index % 3 == 2:
+            task = source.next()
+            nl = task["nl"]
+            segment = random_segment(rng, task)
+            _, _, tt_re, tt_im, n0t, s = arrays.gram(segment["h_re"], segment["h_im"],
+                                                     segment["n0_mant"], segment["n0_exp"])
+            variance = random_variances(rng, nl, "random") if task["pass"] == 1 else None
+            result = ldl.ldl_task(nl, tt_re, tt_im, n0t, variance)
+            var_word = 0 if variance is None else pack_vector_u16(variance)
+            head = fields((pack_token(task), TOKEN_BITS), (int(s), 6), (int(n0t), 24), (var_word, 128))
+            stok = pack_solve_token(task, solve_fields(result, pset_index, int(s)))
+            pset = result["pset"]
+        else:
+            turn = index - index // 3
+            nl = 1 + turn % 8
+            kind = PREC_KINDS[turn] if turn < len(PREC_KINDS) else str(rng.choice(PREC_KINDS, p=PREC_SHARES))
+            task, _, front, result = precoder_unit_task(rng, source, nl, kind)
+            tt_re, tt_im = front["tt_re"], front["tt_im"]
+            flag = int(result["ldl_flag"])
+            counts["flagged" if flag else "unflagged"] += 1
+            head = fields((pack_token(task), TOKEN_BITS), (result["bexp"], 6), (result["n0t"], 24), (0, 128),
+                          (result["rsc"], 5))
+            stok = pack_solve_token(task, {"pset": pset_index, "flag": flag, "bexp": result["bexp"],
+                                           "rsc": result["rsc"], "sinrm": [0] * 8, "sinre": result["exp"],
+                                           "db": [0] * 8})
+            pset = result["pset"]
+        files["ldl_in.txt"].transaction(
+            head, *[fields((int(tt_re[i, j]) & 0xFFFFFF | (int(tt_im[i, j]) & 0xFFFFFF) << 24, 48))
+                    for i in range(nl) for j in range(i, nl)])
+        files["ldl_out.txt"].transaction(hexfield(stok, SOLVE_BITS),
+                                         *[hexfield(word, 36) for word in pack_pset(pset, nl)])
+    print("ldl prec: %d flagged and %d unflagged precoder tasks" % (counts["flagged"], counts["unflagged"]))
+    if not counts["flagged"] or not counts["unflagged"]:
+        raise SystemExit("ldl prec set lacks flagged or unflagged precoder tasks")
     for handle in files.values():
         handle.write()
 
@@ -1480,11 +1990,18 @@ def main():
         prec_cases.register(top_cases.CASES, args.case)
         top_cases.generate(args, rng)
         return
-    if args.case in IRC_CASES:
+    if args.case in PREC_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
+    elif args.case in IRC_CASES:
         if args.unit not in IRC_UNITS[args.case]:
             parser.error("case %s is made for %s only" % (args.case, " and ".join(IRC_UNITS[args.case])))
+    elif args.case in PREC_CASES:
+        if args.unit not in PREC_UNITS:
+            parser.error("case %s is made for %s only" % (args.case, " and ".join(PREC_UNITS)))
     elif args.case not in UNIT_CASES:
-        parser.error("unknown case %s, expected one of %s" % (args.case, ", ".join(UNIT_CASES + IRC_CASES)))
+        parser.error("unknown case %s, expected one of %s" % (args.case,
+                                                            ", ".join(UNIT_CASES + IRC_CASES + PREC_CASES)))
     GENERATORS[args.unit](args, rng)
 
 
