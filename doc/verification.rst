@@ -1187,10 +1187,12 @@ at every seed is 43 PRBs, which the interface chapter states in section
 5.2, with 114 cycles to spare at its worst seed. 44 PRBs miss it at every
 seed, by 662 to 1,089 cycles.
 
-The top-level cases of precoder jobs are planned for the RTL of precoder
-jobs, which is not yet written. They are listed in ``PREC_CASES`` of the
-Makefile, which ``make test`` does not run. ``make prec-vectors`` generates
-them and the two throughput runs below, and ``make prec`` runs them all.
+The top-level cases of precoder jobs are listed in ``PREC_CASES`` of the
+Makefile, which ``make test`` does not yet run. ``make prec-vectors``
+generates them and the two throughput runs below, and ``make prec`` runs
+them all. On the RTL with the precoder units, ``make prec`` passed 19 of its
+20 tests with the testbench seeds 1, 2 and 3. ``rnd_prec_err_1`` fails in an
+IRC first-pass segment, not in a precoder job, as listed below.
 Each generator runs the job model with the precoder task of the arithmetic
 chapter, section 11, and stops unless the model shows the property that the
 table below states. The files are those of section 2.7. The channel record
@@ -1291,18 +1293,39 @@ noise variance.
    ===========================  ===================  =============================  ===========
    Make target                  Case                 Target                         Result
    ===========================  ===================  =============================  ===========
-   ``make run-prec-full-band``  prec_full_band       49,152 cycles                  not yet run
-   ``make run-prec-slot-mix``   prec_slot_mix        196,608 cycles                 not yet run
-   ``make prec-slot-share``     prec_slot_share_N    196,608 cycles at every seed   not yet run
+   ``make run-prec-full-band``  prec_full_band       49,152 cycles                  met
+   ``make run-prec-slot-mix``   prec_slot_mix        196,608 cycles                 met
+   ``make prec-slot-share``     prec_slot_share_N    196,608 cycles at every seed   met up to
+                                                                                    273 PRBs
    ===========================  ===================  =============================  ===========
+
+The runs gave the figures of the table below on the testbench seeds 1, 2
+and 3. The idle cycles of array A are those of the run.
+
+.. table:: Precoder throughput figures
+
+   ===========================================  ======================  =========================  ==========================
+   Run                                          Last completion         Array A idle               Make target
+   ===========================================  ======================  =========================  ==========================
+   precoder job of 273 PRBs at NL = 8 alone     46,195, 45,976 and      41,281, 41,062 and 41,142  ``make run-prec-full-band``
+                                                46,056 cycles           cycles
+   first pass of the reference slot and a       186,267, 186,330 and    16,743, 16,806 and 16,929  ``make run-prec-slot-mix``
+   precoder job of 136 PRBs at NL = 8           186,453 cycles          cycles
+   the same first pass and a precoder job of    188,791, 188,966 and    16,801, 16,976 and 17,163  ``make prec-slot-share``
+   273 PRBs at NL = 8                           189,153 cycles          cycles
+   ===========================================  ======================  =========================  ==========================
 
 ``make prec-slot-share`` runs ``prec_slot_share_N`` for each N of
 ``PREC_SHARE_PRBS`` (136, 160, 184, 208, 232, 256 and 273) on the testbench
 seeds 1 to 3, as ``make irc-slot-share`` runs its shares, and
 ``slot_summary.py --share`` names the largest precoder job that meets the
 target at every seed. A sweep whose every job meets the target up to the
-whole band of 273 PRBs states that instead. None of the three runs has been
-made, because the block does not yet run precoder jobs.
+whole band of 273 PRBs states that instead, as the last sweep did. Its last
+completions at the worst of the three seeds, for 136, 160, 184, 208, 232,
+256 and 273 PRBs, were 186,453, 186,804, 187,311, 187,993, 188,305, 188,725
+and 189,153 cycles. A precoder job over the whole band at NL = 8 therefore
+fits beside the first pass of the reference slot, with 7,455 cycles to
+spare.
 
 The testbench compares every byte of a precoder job's weights and
 statistics records, and its completion entry, with the model's files, as for
@@ -1365,7 +1388,11 @@ not fail on them. It holds every test of array B's testbench and the cases
 ``irc_strong`` and ``rnd_irc_mix_1``, which meet columns of H with a
 component of 2^13 or more. Array B does not yet process these by the
 arithmetic chapter, section 10.5. The random Whiten tasks of array B's
-testbench reach such columns in every run.
+testbench reach such columns in every run. ``rnd_prec_err_1`` of ``make
+prec`` is listed for the same cause: its IRC first pass on ring 0, slot 5,
+has a column of H with a component of 8,341 in PRB 12 of occasion 1, whose
+statistics record reads a block exponent of 26 where the model gives 25.
+Every precoder job of that case passes its checks.
 
 3.3 Requirement corner cases
 ----------------------------
@@ -2385,7 +2412,8 @@ length, and ``rnd_irc_mix_2`` and ``rnd_irc_err_10``, because the IRC
 points are hit without them.
 Because a run that fails fails the target, only cases that pass are measured.
 The precoder cases of ``PREC_CASES`` are not among the runs, because they
-fail on the present RTL, which refuses precoder descriptors.
+were planned before the precoder RTL, and they join with the cases of
+``make test``.
 
 The last run of ``make coverage``, within ``make ci`` on six jobs, gave the
 figures of the table below and passed, with every one of its runs passing,
