@@ -2365,14 +2365,16 @@ second.
 Two points are excluded with their reasons in
 ``dv/cover_points_excluded.txt``: backpressure on R, which the block never
 applies, and backpressure on B, which no run has shown. The 35 bins of the
-precoder points are excluded too, because no precoder case is among the
-coverage runs until the precoder RTL is in the design. They are meant to be
-hit by ``prec_mixed_rings`` (meetings), ``prec_zf_rank_deficient``,
-``prec_zero_column`` and ``prec_chan_err_beats`` (flag causes),
-``prec_all_flagged``, ``prec_abort``, ``prec_reset_traffic`` and the
-precoder mixes. When those cases join the coverage runs, an exclusion whose
-bin is hit fails the check and is then removed. No run has sampled these
-points yet.
+precoder points are excluded too, because no precoder case is among the runs
+of ``make coverage`` yet. When those cases join the runs, an exclusion whose
+bin is hit fails the check and is then removed. The 18 cases of
+``PREC_CASES`` were run once at seed 1 under Verilator with the cover points
+alone (without line coverage), on the RTL with the precoder units, and hit
+all 35 bins. Only ``prec_mixed_rings`` hit a precoder task followed by an
+IRC feedback task, and only ``prec_all_flagged`` a job with every PRB
+flagged. The steps and the meetings of the other modes were hit by several
+cases and by the precoder mixes, and the precoder layer counts 5 to 7 by
+the mixes alone.
 
 3.11 Line and branch coverage
 -----------------------------
