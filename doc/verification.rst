@@ -1930,7 +1930,15 @@ writes, ``rnd_prec_mix_2`` 10 of 35 with 4 abort writes, and
 ``rnd_prec_err_1`` 16 of 34 (reruns after its reset included), of which 4
 carry a failed channel beat and 3 a failed write. The generator of
 ``rnd_prec_err_2`` stops, because only one of its precoder jobs meets a
-failed channel beat, so it is not among the cases.
+failed channel beat, so it is not among the cases, and so does that of
+``rnd_prec_mix_4``, whose precoder jobs flag no PRB by its pivots. The
+mixes ``rnd_prec_mix_3``, ``rnd_prec_mix_5``, ``rnd_prec_mix_6`` and
+``rnd_prec_err_3`` to ``rnd_prec_err_6``, which are not among the cases,
+were run once with the testbench seed 1 on the RTL with the precoder units.
+Every precoder job of them passed its checks. ``rnd_prec_mix_5`` and
+``rnd_prec_mix_6`` failed each in one IRC first-pass segment with a
+component of H of 2^13 or more (8,896 and 9,140), the array B issue of
+section 3.2, and the others passed.
 
 Every error mix holds the completion ring in each phase without the reset.
 After the phase's last doorbell, and its aborts where there are any,
