@@ -40,8 +40,7 @@ The modules are listed in the table below.
    ``vectors.py``        unit vector generator and command line
    ``top_cases.py``      top-level cases and their files
    ``irc_cases.py``      top-level IRC cases and the slot with covariance records
-   ``prec_cases.py``     top-level cases and throughput runs of precoder jobs, planned for
-                         the RTL
+   ``prec_cases.py``     top-level cases and throughput runs of precoder jobs
    ``random_jobs.py``    random job mixes (``rnd_mix_N``, ``rnd_irc_mix_N`` and
                          ``rnd_prec_mix_N``) and the identical-column cases
    ``random_errors.py``  error mixes (``rnd_err_N``, ``rnd_irc_err_N`` and
@@ -1201,7 +1200,7 @@ default NL times the noise variance at 25 dB SNR. Where the table compares
 with double precision, the reference is conj(S A^-1) formed by NumPy from
 the same record.
 
-.. table:: Precoder top-level cases (planned)
+.. table:: Precoder top-level cases
 
    ======================  ======================================================================
    Case                    Covers
