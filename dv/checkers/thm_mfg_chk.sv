@@ -334,9 +334,12 @@ module thm_mfg_chk (
   assert property (@(posedge clk) disable iff (in_reset)
     chk_task_done |-> arr_slot == slot_free_ptr && slot_held[slot_free_ptr] &&
       slot_owner[slot_free_ptr] == arr_idx);
+  // The busy bits clear in a reset without a task, and the reset flag has
+  // already fallen when the check of the cycle after a short reset runs, so
+  // that cycle is left out by hand.
   a_slot_busy_clear :
   assert property (@(posedge clk) disable iff (in_reset)
-    ($past(chk_slot_busy) & ~chk_slot_busy & ~$past(slot_done_mask)) == 2'b00);
+    !$past(in_reset) |-> ($past(chk_slot_busy) & ~chk_slot_busy & ~$past(slot_done_mask)) == 2'b00);
   a_wslot_claim :
   assert property (@(posedge clk) disable iff (in_reset)
     chk_slot_claim && chk_ld_whiten |=> m_wslot);
