@@ -25,13 +25,13 @@ proc
 expose -evert thm_sub_lane/c:u_cmac thm_sub_lane_gate/c:u_cmac
 memory_map
 opt_clean
-setattr -set keep 1 w:s1_wh_reg w:s2_wh_reg w:s3_wh_reg w:wacc_re w:wacc_im w:acc_new_re w:acc_new_im w:base_re w:base_im w:s5_r_re w:s5_r_im w:wh_res w:wh_satf w:wh_acc
+setattr -set keep 1 w:s1_wh_reg w:s2_wh_reg w:s3_wh_reg w:wacc_re_reg w:wacc_im_reg w:acc_new_re_reg w:acc_new_im_reg w:base_re_reg w:base_im_reg w:s5_r_re_reg w:s5_r_im_reg w:wh_res w:wh_satf w:wh_acc
 expose -dff thm_sub_lane/w:* thm_sub_lane/w:s1_wh_reg thm_sub_lane/w:s2_wh_reg thm_sub_lane/w:s3_wh_reg thm_sub_lane/w:wacc_* thm_sub_lane/w:acc_new_* thm_sub_lane/w:base_* thm_sub_lane/w:s5_r_* %u %u %u %u %u %u %d
 expose -dff thm_sub_lane_gate/w:* thm_sub_lane_gate/w:s1_wh_reg thm_sub_lane_gate/w:s2_wh_reg thm_sub_lane_gate/w:s3_wh_reg thm_sub_lane_gate/w:wacc_* thm_sub_lane_gate/w:acc_new_* thm_sub_lane_gate/w:base_* thm_sub_lane_gate/w:s5_r_* %u %u %u %u %u %u %d
 delete -port thm_sub_lane/o:wh_* thm_sub_lane_gate/o:wh_*
 miter -equiv -flatten -make_outputs thm_sub_lane thm_sub_lane_gate thm_lane_equiv
-expose thm_lane_equiv/w:gold.s1_wh thm_lane_equiv/w:gold.s2_wh thm_lane_equiv/w:gold.s3_wh thm_lane_equiv/w:gold.wacc_re thm_lane_equiv/w:gold.wacc_im thm_lane_equiv/w:gold.acc_new_re thm_lane_equiv/w:gold.acc_new_im thm_lane_equiv/w:gold.base_re thm_lane_equiv/w:gold.base_im thm_lane_equiv/w:gold.s5_r_re thm_lane_equiv/w:gold.s5_r_im thm_lane_equiv/w:gold.wh_res thm_lane_equiv/w:gold.wh_satf thm_lane_equiv/w:gold.wh_acc
-expose thm_lane_equiv/w:gate.s1_wh thm_lane_equiv/w:gate.s2_wh thm_lane_equiv/w:gate.s3_wh thm_lane_equiv/w:gate.wacc_re thm_lane_equiv/w:gate.wacc_im thm_lane_equiv/w:gate.acc_new_re thm_lane_equiv/w:gate.acc_new_im thm_lane_equiv/w:gate.base_re thm_lane_equiv/w:gate.base_im thm_lane_equiv/w:gate.s5_r_re thm_lane_equiv/w:gate.s5_r_im thm_lane_equiv/w:gate.wh_res thm_lane_equiv/w:gate.wh_satf thm_lane_equiv/w:gate.wh_acc
+expose thm_lane_equiv/w:gold.s1_wh_reg thm_lane_equiv/w:gold.s2_wh_reg thm_lane_equiv/w:gold.s3_wh_reg thm_lane_equiv/w:gold.wacc_re_reg thm_lane_equiv/w:gold.wacc_im_reg thm_lane_equiv/w:gold.acc_new_re_reg thm_lane_equiv/w:gold.acc_new_im_reg thm_lane_equiv/w:gold.base_re_reg thm_lane_equiv/w:gold.base_im_reg thm_lane_equiv/w:gold.s5_r_re_reg thm_lane_equiv/w:gold.s5_r_im_reg thm_lane_equiv/w:gold.wh_res thm_lane_equiv/w:gold.wh_satf thm_lane_equiv/w:gold.wh_acc
+expose thm_lane_equiv/w:gate.s1_wh_reg thm_lane_equiv/w:gate.s2_wh_reg thm_lane_equiv/w:gate.s3_wh_reg thm_lane_equiv/w:gate.wacc_re_reg thm_lane_equiv/w:gate.wacc_im_reg thm_lane_equiv/w:gate.acc_new_re_reg thm_lane_equiv/w:gate.acc_new_im_reg thm_lane_equiv/w:gate.base_re_reg thm_lane_equiv/w:gate.base_im_reg thm_lane_equiv/w:gate.s5_r_re_reg thm_lane_equiv/w:gate.s5_r_im_reg thm_lane_equiv/w:gate.wh_res thm_lane_equiv/w:gate.wh_satf thm_lane_equiv/w:gate.wh_acc
 read_verilog -formal M39_miter.sv
 prep -top thm_lane_miter
 flatten
