@@ -11,6 +11,8 @@ module thm_seq_gen_miter (
     input wire               job_stop,
     input wire               job_pass,
     input wire               job_irc,
+    input wire               job_prec,
+    input wire               job_norm,
     input wire [        3:0] job_nl,
     input wire [       15:0] job_qm,
     input wire [        6:0] job_bpr,
@@ -49,6 +51,8 @@ module thm_seq_gen_miter (
       .job_stop   (job_stop),
       .job_pass   (job_pass),
       .job_irc    (job_irc),
+      .job_prec   (job_prec),
+      .job_norm   (job_norm),
       .job_nl     (job_nl),
       .job_qm     (job_qm),
       .job_bpr    (job_bpr),
@@ -82,6 +86,8 @@ module thm_seq_gen_miter (
       .job_stop   (job_stop),
       .job_pass   (job_pass),
       .job_irc    (job_irc),
+      .job_prec   (job_prec),
+      .job_norm   (job_norm),
       .job_nl     (job_nl),
       .job_qm     (job_qm),
       .job_bpr    (job_bpr),
@@ -120,8 +126,8 @@ module thm_seq_gen_miter (
   // can change only in a cycle where the generator is idle.
   always @(posedge clk)
     if (!init && $past(gold_state) != G_IDLE && gold_state != G_IDLE)
-      assume (job_pass == $past(job_pass) && job_irc == $past(job_irc) && job_nl == $past(job_nl) &&
-              job_nsym == $past(job_nsym));
+      assume (job_pass == $past(job_pass) && job_irc == $past(job_irc) && job_prec == $past(job_prec) &&
+              job_nl == $past(job_nl) && job_nsym == $past(job_nsym));
 
   // Walk, offers and the balance change of every offered task. The walk
   // registers are the same logic on both sides, and asserting them equal
