@@ -2311,8 +2311,8 @@ the first operator found on a line is replaced. Later draws only add rows. A
 row leaves the table only when it no longer builds or its line is gone.
 
 Every row must be killed by its test, proved equivalent, or waived with its
-reason, and at most two rows of the whole table may be waived. Of the 73
-rows, 58 are killed, 14 are proved equivalent and one, M06, is waived. Each
+reason, and at most two rows of the whole table may be waived. Of the 78
+rows, 62 are killed, 15 are proved equivalent and one, M06, is waived. Each
 outcome is that of the last run of its row, and M51 was last run alone. A
 proved row is listed in ``dv/mutants_proved.txt`` with its proof in
 ``dv/formal``, and ``python3 dv/formal/eqy_mutant.py ID`` runs that proof
@@ -2428,7 +2428,8 @@ rules make them readable, and the Whiten results are compared in every
 cycle that the program reads them. The MAC is removed from both lanes and
 one copy serves both, which is sound because its operands are among the
 outputs that are asserted equal. The proof closes by k-induction at depth 5,
-and ``python3 dv/formal/eqy_mutant.py M39`` took 2 min 29 s.
+and ``python3 dv/formal/eqy_mutant.py M39`` took 1 min 8 s on the present
+RTL (section 3.16).
 
 M41 runs the Whiten operand loop over a ninth group, whose writes fall past
 the ends of the operand buses and whose saturated rows are counted only for
@@ -2579,6 +2580,82 @@ and is dropped. ``M82.eqy`` reads the normalization with its tables on both
 sides and boxes the unchanged buffer, and it closes by SAT at depth 2 in
 47 s with two jobs. A copy whose loop stops after seven passes made the
 proof fail. That copy was not committed.
+
+3.16 Mutant rows on the renamed RTL
+-----------------------------------
+
+The proofs of the 15 rows of ``dv/mutants_proved.txt`` were run again after
+the registers of array B, the sequencer, the packer, array A and the DMA
+took the ``_reg`` suffix, Whiten gained its signed column exponent, and
+array A, the LDL unit, the demapper, the sequencer and the packer gained
+their precoder paths. Each row was run alone with
+``python3 dv/formal/eqy_mutant.py ID`` on a shared machine of 8 cores, and
+an ``.eqy`` proof runs eqy with one job per core. Every proof closed. The
+results and wall-clock times are listed in the table below.
+
+.. table:: Proofs of the proved rows on the present RTL
+
+   ====  ==========================  ==============================  ==========  ==========
+   Row   File                        Proof                           Result      Time
+   ====  ==========================  ==============================  ==========  ==========
+   M03   thm_dma_wr.v                M03.eqy, SAT at depth 4         equivalent  3 min 57 s
+   M05   thm_seq_gen.v               M05.sby, k-induction, depth 20  equivalent  7 s
+   M14   thm_mfg_sched.v             M14.eqy, SAT at depth 2         equivalent  2 s
+   M17   thm_segbuf.v                M17.eqy, SAT at depth 4         equivalent  4 min 4 s
+   M30   thm_sub_group.v             M30.eqy, SAT at depth 4         equivalent  1 min 52 s
+   M34   thm_ldl_writer.v            M34.eqy, SAT at depth 4         equivalent  10 s
+   M39   thm_sub_lane.v              M39.sby, k-induction, depth 5   equivalent  1 min 8 s
+   M41   thm_sub_whiten_store.v      M41.sby, k-induction, depth 1   equivalent  19 s
+   M53   thm_regs.v                  M53.sby, k-induction, depth 3   equivalent  6 s
+   M63   thm_ldl_cov_load.v          M63.eqy, SAT at depth 2         equivalent  49 s
+   M68   thm_ldl_tail_store.v        M68.sby, k-induction, depth 2   equivalent  23 s
+   M71   thm_ldl_layer_exp.v         M71.eqy, SAT at depth 2         equivalent  6 s
+   M73   thm_ldl_layer_exp.v         M73.eqy, SAT at depth 2         equivalent  6 s
+   M75   thm_ldl_cov.v               M75.eqy, SAT at depth 2         equivalent  1 min 31 s
+   M82   thm_dmp_norm.v              M82.eqy, SAT at depth 2         equivalent  29 s
+   ====  ==========================  ==============================  ==========  ==========
+
+The harnesses of M05 and M39 were changed to follow the RTL, and no other
+proof needed a change:
+
+* ``M39.sby`` and ``M39_miter.sv`` name the lane registers by their new
+  names (``s1_wh_reg`` to ``s3_wh_reg``, ``wacc_re_reg``, ``acc_new_re_reg``,
+  ``base_re_reg``, ``s5_r_re_reg``, ``s4_valid_reg`` and the like). The
+  rules, the compared registers and the shared MAC are unchanged. The old
+  harness stopped with an error, because its miter named ports that no
+  longer exist. The new input ``iss_wlow`` of the lane is left open, so
+  both copies share it.
+* ``M05_miter.sv`` drives the new inputs ``job_prec`` and ``job_norm`` of
+  the generator from inputs that both copies share. The old harness left
+  them open on each copy, which took a free value of its own, so the walk
+  registers differed at step 3. ``job_prec`` selects the balance change of
+  a precoder task, and the miter now holds it while the generator is busy,
+  beside ``job_pass``, ``job_irc``, ``job_nl`` and ``job_nsym``, by the same
+  rule: the sequencer writes it into the context's record in the same
+  cycle as those fields. Without that hold the proof fails at step 14 on
+  the balance change of an offered task. The row was also run against its
+  test with an empty list of proved rows
+  (``scripts/mutants.py run --only M05 --proved /dev/null``) and survived
+  ``sim-top-mixed_noncontig``, as the proof predicts.
+
+Each changed proof was shown to fail on another fault in the gate copy:
+M05 on a balance change selected by ``job_norm`` in place of ``job_prec``
+(step 14), and M39 on a first Whiten stage flag set only by first steps
+(step 2). The faults were not committed.
+
+The rows of array B were run again with
+``scripts/mutants.py run --only M28 M29 M30 M31 M35 M36 M37 M38 M39 M40 M41 M42 --jobs 2``,
+after both sets passed on the product (``make run-sim-sub`` and
+``make run-sim-sub.irc``). M28, M29 and M31 were killed by ``sim-sub``, and
+M35 to M38, M40 and M42 by ``sim-sub.irc``. M30, M39 and M41 are reported
+as proved equivalent. Rows M31, M35, M37 and M39 name the renamed registers,
+and each applied at its line. The run took 2 min 6 s.
+
+The runner has no listing of the rows without their tests. Every row of the
+table was therefore planted and built as the runner does it, with
+``verilator --lint-only`` on the whole design and no test. Every row applied
+at its line and built, so no row is "line gone" or "does not build". That
+check took 5 min 53 s on two processes.
 
 4 Accuracy
 ==========
