@@ -108,10 +108,11 @@ TOP_VECS  := $(foreach c,$(TOP_CASES) reference_slot,$(BUILD)/top/$(c)/.done)
 
 # Vectors are made once, before the tests that read them run side by side
 vectors:
-	$(MAKE) -j$(JOBS) $(UNIT_VECS) $(TOP_VECS) $(IRC_VECS)
+	$(MAKE) -j$(JOBS) $(UNIT_VECS) $(TOP_VECS) $(IRC_VECS) $(PREC_VECS)
 
 test: vectors
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS) $(IRC_TESTS)
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS) $(IRC_TESTS) \
+	  $(PREC_TESTS)
 
 unit:
 	$(MAKE) -j$(JOBS) $(UNIT_VECS)
@@ -255,9 +256,9 @@ irc:
 	$(MAKE) -j$(JOBS) $(IRC_VECS)
 	$(PYTHON) scripts/regress.py --jobs $(JOBS) --logdir $(BUILD)/logs $(IRC_TESTS)
 
-# Precoder top-level cases and throughput runs. The cases join the test
-# lists with the precoder RTL. make prec runs them, and make prec-files
-# judges the model's files of each case by the testbench's precoder checks.
+# Precoder top-level cases and throughput runs, which make test runs too.
+# make prec runs them alone, and make prec-files judges the model's files of
+# each case by the testbench's precoder checks.
 PREC_CASES := prec_single_layer prec_zf_full_rank prec_zf_rank_deficient prec_identical_sweep \
               prec_zero_column prec_chan_err_beats prec_all_flagged prec_noncontig_nl8 prec_norm_layer \
               prec_norm_total prec_mixed_rings prec_abort prec_reset_traffic prec_desc_errors \
@@ -413,6 +414,12 @@ COV_IRC_CASES    := irc_single_layer irc_white irc_interferer irc_singular irc_m
                     irc_mode_changes rnd_irc_mix_1 rnd_irc_err_5
 COV_IRC_VARIANTS := irc_reset_in_traffic
 
+# Precoder cases measured: the directed cases and one mix of each kind
+COV_PREC_CASES   := prec_single_layer prec_zf_full_rank prec_zf_rank_deficient prec_identical_sweep \
+                    prec_zero_column prec_chan_err_beats prec_all_flagged prec_noncontig_nl8 prec_norm_layer \
+                    prec_norm_total prec_mixed_rings prec_abort prec_reset_traffic prec_desc_errors \
+                    prec_write_outside rnd_prec_mix_1 rnd_prec_err_1
+
 # Builds other than one per testbench: testbench and defines
 COV_TB_ram_macros  := ram
 COV_DEF_ram_macros := +define+THM_RAM_MACROS
@@ -441,7 +448,8 @@ $(eval $(call cov_run,interval-ldl,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +PERFTA
 $(eval $(call cov_run,interval-ldl-irc,ldl,+VEC=$(BUILD)/vec/ldl.full_layers +COVVEC=$(BUILD)/vec/ldl.irc \
   +PAIR +PERFTAIL=24 +II_MAX=250,$(BUILD)/vec/ldl.full_layers/.done $(BUILD)/vec/ldl.irc/.done))
 $(eval $(call cov_run,macros-ram,ram_macros))
-$(foreach c,$(COV_TOP_CASES) $(COV_IRC_CASES),$(eval $(call cov_run,top-$(c),top,+CASE=$(c) +VEC=$(BUILD)/top/$(c),$(BUILD)/top/$(c)/.done)))
+$(foreach c,$(COV_TOP_CASES) $(COV_IRC_CASES) $(COV_PREC_CASES),$(eval $(call cov_run,top-$(c),top,+CASE=$(c) \
+  +VEC=$(BUILD)/top/$(c),$(BUILD)/top/$(c)/.done)))
 $(foreach v,$(COV_TOP_VARIANTS) $(COV_IRC_VARIANTS),$(eval $(call cov_run,var-$(v),top,+CASE=$(firstword $(VAR_$(v))) \
   +VEC=$(BUILD)/top/$(firstword $(VAR_$(v))) $(wordlist 2,9,$(VAR_$(v))),$(BUILD)/top/$(firstword $(VAR_$(v)))/.done)))
 
