@@ -596,6 +596,12 @@ cycle 0.
    job of 136 PRBs at NL = 8 in ring 1
    ====================================================================  ==============
 
+Beside the first pass of the reference slot, a precoder job at NL = 8 over
+the whole band of 273 PRBs fits within the slot. Its last completion came at
+189,153 cycles at the worst of the memory model's seeds 1, 2 and 3, at 600
+cycles of read latency (``make prec-slot-share``), so the slot holds every
+precoder job that a descriptor can describe beside that first pass.
+
 A precoder job of 273 PRBs at NL = 8 reads 157 KB of channel records and
 writes 140 KB of weights and 8.7 KB of statistics records.
 
