@@ -261,10 +261,10 @@ are listed in the table below.
    ======  ========  ==============================================  ==============================================
    Entry   Severity  Failing case                                    Fix
    ======  ========  ==============================================  ==============================================
-   K-1     minor     Whiten's column exponent only shifts left.      None yet. Listed as a known issue, with two
-                     With H of rms 2^13 (column peaks at bits 12 to  fixes open: a negative exponent with rounding,
-                     14) and four interferers at 25 dB, 12 of 1,000  or a stated range of H tested at its top
-                     segments saturate in Whiten and diag(T_w) is
+   K-1     minor     Whiten's column exponent only shifts left.      The column exponent runs from -4 to 11 with a
+                     With H of rms 2^13 (column peaks at bits 12 to  rounded right shift, and an output exponent of
+                     14) and four interferers at 25 dB, 12 of 1,000  0 to 3 keeps X~ in range (arithmetic chapter,
+                     segments saturate in Whiten and diag(T_w) is    section 10.5)
                      off by up to 1.03 dB
    K-2     minor     The IRC interval of 242 cycles holds with       None. Array A paces IRC first-pass tasks of 72
                      every whitening set released at once. Array B   REs at 288 cycles, so the interval at the top
@@ -358,7 +358,8 @@ test. The IR entries were measured on the RTL with IRC joined at the top.
    F-3     ``make accuracy-low-beta``, ``make accuracy``                    pass, 0.0042 dB worst layer
    F-4     ``make eq-release-UNIT`` for every unit, ``make unit``           equal before the later logic changes,
                                                                             pass
-   K-1     None, a model run with H scaled to rms 2^13, outside CI          not tested
+   K-1     ``make accuracy`` (IRC at rms 2^13), ``sim-sub.irc_strong``,     pass, 0 Whiten saturations of 9,936
+           ``sim-top-irc_strong``                                           segments, both passes
    K-2     ``make run-irc-slot-first``                                      met, 182,585 cycles
    K-3     None, a change of the LDL chapter only                           not tested
    ======  ===============================================================  ==========================================

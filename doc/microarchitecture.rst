@@ -561,7 +561,7 @@ The payloads of the streams between arithmetic units are given below.
    One transfer per IRC first-pass task, the NL columns of X~ in
    ``THM_HCOLW`` bits, then the NL (NL + 1) / 2 entries of T~_w in the order
    of ``m_gram`` in bits 47 to 0, with ``last`` on the final entry. ``xexp``
-   (k_x, ``THM_XEXPW``), ``sat`` (``THM_XSATW``), ``n0`` (N0~_w), ``bexp``
+   (k_w = k_x - ex, ``THM_XEXPW``), ``sat`` (``THM_XSATW``), ``n0`` (N0~_w), ``bexp``
    (s_w) and ``flag`` (covariance flag) are stable from the first column to
    the last entry.
 

@@ -83,7 +83,7 @@ microarchitecture chapter, section 2.1.
    ``s_wx_ready``        out    1
    ``s_wx_data``         in     HC      X~ column, or T~_w entry in bits 47 to 0
    ``s_wx_last``         in     1       final T~_w entry of the task
-   ``s_wx_xexp``         in     XE      k_x, not used
+   ``s_wx_xexp``         in     XE      k_w, not used
    ``s_wx_sat``          in     XS      saturated components of w, v, z and X~
    ``s_wx_n0``           in     24      N0~_w, u1.22
    ``s_wx_bexp``         in     6       block exponent s_w

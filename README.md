@@ -8,22 +8,37 @@ extrinsic LLRs. A first pass runs without priors. A feedback pass refines
 the same slot with the decoder's prior LLRs. The RTL is Verilog-2005 for
 one 393.216 MHz clock on ASAP7.
 
-This is release 1.1 of the block. It adds interference rejection
-combining (IRC) and a power-of-two exponent per layer to the first release,
-and every feature of both releases is in the RTL, runs at the top level and
-is signed off unit by unit. The remaining misses are listed under known
-issues with their best figures. The ID register reads 0x544D0101 (block
-code 0x544D, release 1.1), and `include/thm_regs.h` carries the same
-release.
+This is release 1.1 of the block, with downlink precoder-weight jobs and
+the follow-ups of the release 1.1 review added since. Release 1.1 added
+interference rejection combining (IRC) and a power-of-two exponent per
+layer to the first release. Every feature is in the RTL and runs at the
+top level, and every unit that the additions changed has been synthesized,
+laid out and proved equal to its RTL again. The additions are not yet
+closed as a release (the mutant draw over their lines and the release
+figures), so the ID register still reads 0x544D0101 (block code 0x544D,
+release 1.1), and `include/thm_regs.h` carries the same release. The
+remaining misses are listed under known issues with their best figures.
 
 IRC runs in both passes (`doc/interface.rst` section 5.2,
 `doc/arithmetic.rst` section 10): a descriptor bit selects it, the LDL unit
 factors each segment's 16 by 16 covariance, array B whitens the channel,
 and array A filters with the whitened channel. The LDL unit keeps each
 covariance in banked register files and factors it in an order fixed at
-design time. Layers received at different powers keep their precision
+design time. Whiten takes H over its whole 16-bit range, with a column
+exponent that shifts each column up or down to a peak at bit 11 or 12.
+Layers received at different powers keep their precision
 through the layer exponents (`doc/arithmetic.rst` section 5.1), in both
 modes.
+
+Precoder jobs (`doc/interface.rst` section 5.3, `doc/arithmetic.rst`
+section 11) compute downlink regularized zero-forcing weights conj(S A^-1),
+A = S^H S + lambda I, from the uplink channel record of each PRB, with
+lambda taken from its N0 field. A precoder task is a first-pass task of 16
+REs whose right-hand sides are the rows of conj(S), so the Gram, the factor
+program and the substitution serve it unchanged, and no inverse is formed.
+The demapper's eight multipliers normalize the weights per layer or in
+total, and the packer writes them as 16-bit I/Q (s1.14) with one
+statistics record per PRB, whose SINR fields carry the column powers.
 
 ```
              AXI4-Lite                                       irq
@@ -66,6 +81,11 @@ modes.
 - Layer exponents: the LDL unit balances A with a power-of-two exponent
   per layer before array B solves, so layers received 20 dB apart keep
   their precision (`doc/arithmetic.rst` section 5.1).
+- Downlink RZF precoder-weight jobs in either ring beside detection jobs:
+  per-layer or total normalization by a table and one Newton-Raphson step
+  of the inverse square root, zero weights and a flag for a pivot below
+  the threshold, a zero-norm column or a failed read, and column powers in
+  dB in the statistics record.
 - Max-log demapping per layer for QPSK to 256-QAM with extrinsic
   subtraction and 8-bit saturation.
 - AXI4 manager with 32 outstanding reads, ID reordering, 4 KB-safe bursts,
@@ -91,12 +111,12 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make lint` | Verilator `-Wall` and slang over the whole design, and Verible's format check of every RTL module |
 | `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
 | `make model-check` | the models against independent references, and the vector files read back |
-| `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, with layers 20 dB apart, and with one layer's priors saturated at a time among them, failing on a missed accuracy target |
+| `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, with IRC at a channel level of rms 2^13, with layers 20 dB apart, with one layer's priors saturated at a time among them, and the precoder weights against double-precision RZF, failing on a missed accuracy target |
 | `make accuracy-low-beta` | the same on the feedback pass with the priors of one layer at a time saturated, over the four modulations |
-| `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, the check of `include/thm_regs.h` against the interface chapter and the model, and the reference slot against its targets |
+| `make test` | unit and top-level tests under the simulator and Verilator, on the RAM macro models too, the check of `include/thm_regs.h` against the interface chapter and the model, and the reference slot and the precoder runs against their targets |
 | `make mutants` | the planted faults of the mutant table against their tests |
 | `make coverage` | line and branch coverage of the RTL, at least 90% each, and every cover point of the test plan |
-| `make formal` | SymbiYosys proofs of the FIFOs, the segment buffer, the sequencer, the DMA, the packer and the hand-offs of parameter sets, whitening sets and task slots |
+| `make formal` | SymbiYosys proofs of the FIFOs, the segment buffer, the sequencer and its ring choice, the DMA, the packer, the demapper's precoder row readout and the hand-offs of parameter sets, whitening sets and task slots |
 | `make slot-seeds`, `make slot-latency` | the reference slot on three seeds, and over a sweep of read latency |
 | `make synth`, `make synth-top` | synthesis of the units and of the whole design at the ASAP7 slow corner |
 | `make pnr` | layout, report check and equivalence of every unit (outside `make ci`) |
@@ -104,6 +124,8 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). Of the units laid out, all but the segment buffer have changed since (the mapper and the demapper in the width of their task token ports), so they now fail it by design |
 | `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which `make test` also runs |
 | `make irc-slot-share` | the IRC slot at a sweep of feedback shares on three seeds, and the largest share that meets the slot (outside `make ci`) |
+| `make prec` | the precoder top-level cases and the two precoder throughput runs, which `make test` also runs |
+| `make prec-slot-share` | the first pass of the reference slot beside precoder jobs of 136 to 273 PRBs on three seeds, and the largest that meets the slot (outside `make ci`) |
 | `make gates-single_qpsk`, `make gates-irc_interferer`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test without and with IRC and from unknown state (outside `make ci`) |
 
 ## Measured results
@@ -127,6 +149,11 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,288 cycles | `make slot-latency` |
 | First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,427 cycles | `make run-sim-top-full_256qam` |
 | Feedback-only job, 20 PRBs (2,880 REs), 8 layers of 256-QAM | | 26,828 cycles, 9.3 per RE | `make run-sim-top-feedback_only` |
+| Precoder job of 273 PRBs at 8 layers alone, seeds 1, 2 and 3 | 49,152 cycles | 46,195, 45,976 and 46,056 cycles | `make run-prec-full-band SEED=N` |
+| First pass of the reference slot and a precoder job of 136 PRBs at 8 layers, seeds 1, 2 and 3 | 196,608 cycles | 186,267, 186,330 and 186,453 cycles, array A idle 16,743, 16,806 and 16,929 cycles | `make run-prec-slot-mix SEED=N` |
+| Largest precoder job at 8 layers beside the first pass of the reference slot, seeds 1, 2 and 3 | 196,608 cycles | the whole band, 273 PRBs, 189,153 cycles at worst | `make prec-slot-share` |
+| Array A, precoder task at 8 layers (27 and 30 cycles at 1 to 4 and 5 to 6 layers) | | 34 cycles | `make run-sim-mfg.prec` |
+| Demapper, precoder PRB at 8 layers with its normalization, against the LDL interval of 160 cycles | | 107.5 cycles | `make run-rate-dmp` |
 | SINR of x against double precision, first pass | 0.1 dB | 0.0047 dB (worst layer) | `make accuracy` |
 | SINR of x against double precision, feedback pass | 0.1 dB | 0.0030 dB | `make accuracy` |
 | Reported SINR against double precision | 0.1 dB | 0.0001 dB at most | `make accuracy` |
@@ -137,7 +164,12 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Layers 20 dB apart with one layer's priors saturated at a time, 5 and 25 dB SNR, four modulations, SINR of x and reported SINR | 0.1 dB | 0.0696 and 0.0077 dB (worst layer), no layer clamped, at most 0.0004% sign changes | `make accuracy` |
 | IRC model, SINR of x against the double-precision IRC model, first pass and feedback | 0.1 dB | 0.0292 and 0.0271 dB (worst layer) | `make accuracy` |
 | IRC model, LLR sign changes where the float LLR exceeds 2 | 0.1% | 12 and 10 of 46 million | `make accuracy` |
-| IRC model, layers 20 dB apart (1,000 channels), SINR of x, first pass and feedback | 0.1 dB | 0.0766 and 0.0742 dB (worst layer), 27 and 29 sign changes of 4.4 million | `make accuracy` |
+| IRC model, layers 20 dB apart (1,000 channels), SINR of x, first pass and feedback | 0.1 dB | 0.0863 and 0.0835 dB (worst layer), 53 and 56 sign changes of 4.4 million | `make accuracy` |
+| IRC model, H at rms 2^13 (2,000 channels, interferers at 10 dB), SINR of x, first pass and feedback | 0.1 dB | 0.0016 and 0.0013 dB at 8 layers, 0.0009 and 0.0012 dB at 2 layers (worst layer) | `make accuracy` |
+| IRC model, H at rms 2^13, LLR sign changes where the float LLR exceeds 2 | 0.1% | 28 and 18 at 8 layers, 0 at 2 layers | `make accuracy` |
+| Whiten saturations, H at rms 2^13, interferers at 25 dB, condition number of R up to 20,000 (10,000 channels) | none | 0 of 9,936 segments | `make accuracy` |
+| Precoder weights, downlink SINR per layer against double-precision RZF, 8 layers and 1 to 8 layers (10,000 channels), per-layer and total normalization | 0.1 dB | 0.0010 and 0.0012 dB at 8 layers, 0.0005 and 0.0006 dB at 1 to 8 (worst layer) | `make accuracy` |
+| Precoder weights, layers 20 dB apart (2,000 channels), per-layer and total normalization | 0.1 dB | 0.0026 and 0.0037 dB (worst layer) | `make accuracy` |
 | Array A, 72-RE first-pass task at 8 layers | 306 cycles | 306 cycles | `make run-sim-mfg` |
 | Array B per RE at 8 layers, first pass and feedback | 2.25 and 4.25 cycles | 2.250 and 4.250 cycles | `make run-sim-sub` |
 | Array B per RE at 8 layers, both passes alternating, 36 to 144 REs | | 3.258 cycles, 99.9% of the lane bound | `make run-sim-sub` |
@@ -160,45 +192,49 @@ mapped to the PDK's macros. Each unit is built with the parameters that
 `thm_top` gives it, so the LDL unit and array B hold four parameter sets.
 The tool reports two slacks: one by ideal wires before any repair, and one
 by its estimate of the layout with buffering (given here as the margin to
-the clock). The figures of release 1.1 are listed below.
+the clock). The figures of the present RTL are listed below.
 
 | Module | Cells | Registers | Area (um^2) | Slack, ideal wires | Slack, layout estimate | Make target |
 |---|---|---|---|---|---|---|
-| `thm_mfg` | 185,978 | 31,601 | 26,812 | +391 ps | +885 ps | `make synth` |
-| `thm_ldl` | 193,156 | 27,172 | 29,213 | +425 ps | +865 ps | `make synth` |
-| `thm_sub` | 615,013 | 116,314 | 90,107 | +279 ps | +985 ps | `make synth` |
-| `thm_dmp` | 109,540 | 25,122 | 16,146 | +30 ps | +19 ps | `make synth` |
-| `thm_map` | 50,840 | 8,714 | 7,071 | +677 ps | +1,419 ps | `make synth` |
-| `thm_seq` | 28,426 | 6,797 | 4,063 | +316 ps | +1,290 ps | `make synth` |
+| `thm_mfg` | 192,317 | 31,910 | 27,543 | +349 ps | +874 ps | `make synth` |
+| `thm_ldl` | 193,147 | 27,197 | 29,333 | +317 ps | +894 ps | `make synth` |
+| `thm_sub` | 629,239 | 116,440 | 91,446 | +262 ps | +979 ps | `make synth` |
+| `thm_dmp` | 121,555 | 27,064 | 18,240 | +40 ps | +78 ps | `make synth` |
+| `thm_map` | 51,391 | 8,716 | 7,080 | +698 ps | +1,409 ps | `make synth` |
+| `thm_seq` | 28,786 | 6,823 | 4,097 | +317 ps | +1,300 ps | `make synth` |
 | `thm_dma` | 96,938 | 24,214 | 77,910 | +269 ps | +912 ps | `make synth` |
-| `thm_pack` | 20,809 | 3,746 | 2,776 | +428 ps | +1,847 ps | `make synth` |
+| `thm_pack` | 20,533 | 3,747 | 2,755 | +428 ps | +1,857 ps | `make synth` |
 | `thm_regs` | 4,830 | 728 | 606 | +398 ps | +1,911 ps | `make synth` |
-| `thm_top` | 1,297,001 | 242,020 | 258,696 | +369 ps | +786 ps | `make synth-top` |
+| `thm_top` | 1,300,636 | 244,574 | 259,687 | +299 ps | +681 ps | `make synth-top` |
 
-Every unit and the whole design are listed below beside release 1.0. The
-release figures of the arithmetic units and the whole design are those of
-the release's own synthesis table, and those of the sequencer, the DMA, the
-packer and the register file come from synthesizing the release RTL alone
-at the same parameters.
+Every unit and the whole design are listed below beside release 1.1, whose
+figures are those of its own synthesis table. The precoder jobs and the
+release 1.1 follow-ups changed the RTL of every unit but the register
+file. The DMA changed in names and widths only and keeps its figures.
 
-| Module | Release 1.0 cells, registers, area | Release 1.1 cells, registers, area | Area | Release make target |
-|---|---|---|---|---|
-| `thm_mfg` | 178,939, 31,522, 25,502 um^2 | 185,978, 31,601, 26,812 um^2 | +5.1% | `make synth` (release) |
-| `thm_ldl` | 99,924, 15,144, 14,108 um^2 | 193,156, 27,172, 29,213 um^2 | +107% | `make synth` (release) |
-| `thm_sub` | 495,107, 94,313, 71,788 um^2 | 615,013, 116,314, 90,107 um^2 | +25.5% | `make synth` (release) |
-| `thm_dmp` | 109,537, 25,116, 16,143 um^2 | 109,540, 25,122, 16,146 um^2 | 0.0% | `make synth` (release) |
-| `thm_map` | 50,629, 8,709, 7,000 um^2 | 50,840, 8,714, 7,071 um^2 | +1.0% | `make synth` (release) |
-| `thm_seq` | 26,922, 6,558, 3,858 um^2 | 28,426, 6,797, 4,063 um^2 | +5.3% | `make synth-release-thm_seq` |
-| `thm_dma` | 89,850, 22,268, 70,601 um^2 | 96,938, 24,214, 77,910 um^2 | +10.4% | `make synth-release-thm_dma` |
-| `thm_pack` | 20,403, 3,665, 2,720 um^2 | 20,809, 3,746, 2,776 um^2 | +2.0% | `make synth-release-thm_pack` |
-| `thm_regs` | 4,647, 728, 588 um^2 | 4,830, 728, 606 um^2 | +3.2% | `make synth-release-thm_regs` |
-| `thm_top` | 1,065,525, 205,251, 216,242 um^2 | 1,297,001, 242,020, 258,696 um^2 | +19.6% | `make synth-top` (release) |
+| Module | Release 1.1 cells, registers, area | Present cells, registers, area | Area |
+|---|---|---|---|
+| `thm_mfg` | 185,978, 31,601, 26,812 um^2 | 192,317, 31,910, 27,543 um^2 | +2.7% |
+| `thm_ldl` | 193,156, 27,172, 29,213 um^2 | 193,147, 27,197, 29,333 um^2 | +0.4% |
+| `thm_sub` | 615,013, 116,314, 90,107 um^2 | 629,239, 116,440, 91,446 um^2 | +1.5% |
+| `thm_dmp` | 109,540, 25,122, 16,146 um^2 | 121,555, 27,064, 18,240 um^2 | +13.0% |
+| `thm_map` | 50,840, 8,714, 7,071 um^2 | 51,391, 8,716, 7,080 um^2 | +0.1% |
+| `thm_seq` | 28,426, 6,797, 4,063 um^2 | 28,786, 6,823, 4,097 um^2 | +0.8% |
+| `thm_dma` | 96,938, 24,214, 77,910 um^2 | 96,938, 24,214, 77,910 um^2 | 0.0% |
+| `thm_pack` | 20,809, 3,746, 2,776 um^2 | 20,533, 3,747, 2,755 um^2 | -0.8% |
+| `thm_regs` | 4,830, 728, 606 um^2 | 4,830, 728, 606 um^2 | 0.0% |
+| `thm_top` | 1,297,001, 242,020, 258,696 um^2 | 1,300,636, 244,574, 259,687 um^2 | +0.4% |
 
-The LDL unit meets its budget of 30,000 um^2 at about twice the release,
-as its plan allowed. Array B grew by a quarter with its Whiten stores and
-the layer and column exponents, where the plan ruled out a larger array B,
-and the DMA by a tenth with the COV stream and its six RAM macros. Both are
-listed under known issues.
+The whole design grew by 0.4% against a limit of 3% for the precoder jobs,
+although its units grew by about 4,200 um^2 (1.6%) when synthesized one
+by one, because synthesis of the whole design removes more logic across
+the unit boundaries. The demapper grew by 13% where its plan implies only
+the two-PRB buffer (two 64 by 64 register files, about 470 um^2) and a
+small table. The rest is the normalization's 1,900 registers and its
+per-layer logic, and it is listed under known issues. Array A's
+right-hand-side path adds about 490 um^2, and array B's signed column
+exponent 1,276 um^2. Against release 1.0 the whole design has grown by
+20.1% (216,242 um^2), with IRC most of it.
 
 Each change below was measured before and after it was made, on the RTL of
 its time. The figures of the LDL unit in it were taken with three parameter
@@ -215,6 +251,10 @@ sets, as `make synth` built the unit then.
 | Layer exponents in the LDL unit, on the banked covariance program: cells, registers, area | 195,575, 27,763, 29,592 um^2 | 202,960, 28,890, 30,508 um^2 | `make synth-unit-thm_ldl` |
 | Layer and column exponents in array B: cells, registers, area | 608,583, 116,098, 89,059 um^2 | 615,013, 116,314, 90,107 um^2 | `make synth-unit-thm_sub` |
 | LDL unit, second attempt at its budget: S'' formed on the read, own terms written over their operands, q read by the tail, COV beat written from the port: cells, registers, area | 202,960, 28,890, 30,508 um^2 | 193,156, 27,172, 29,213 um^2 | `make synth-unit-thm_ldl` |
+| Array B, Whiten's column exponent in both directions with the output exponent: cells, registers, area | 615,013, 116,314, 90,107 um^2 | 629,151, 116,393, 91,384 um^2 | `make synth-unit-thm_sub` |
+| Array A, right-hand sides of precoder tasks and their scale: area | 26,772 um^2 | 27,543 um^2 | `make synth-unit-thm_mfg` |
+| Demapper, precoder normalization with its two-PRB buffer: registers, area | 25,146, 16,164 um^2 | 27,064, 18,240 um^2 | `make synth-unit-thm_dmp` |
+| Sequencer, precoder decode, tasks and balance: cells, registers, area | 28,426, 6,797, 4,063 um^2 | 28,786, 6,823, 4,097 um^2 | `make synth-unit-thm_seq` |
 
 Array B's fix keeps the lanes' operand registers apart, which synthesis had
 merged across lock-step lanes, and adds 1,135 registers. Its area grows by
@@ -236,39 +276,36 @@ its RTL with the macros compared at their pins (`doc/signoff.rst`). The
 glue logic of `thm_top` and the wires between units are not laid out, and
 each unit's ports take 40% of the cycle as their budget.
 
-The nine units that IRC and the layer exponents changed, the mapper and
-the demapper among them for their wider task tokens, were laid out again on
-the RTL of release 1.1. Their figures are listed below (slack in ps, TNS
-zero everywhere).
+Every unit whose RTL changed since release 1.1 was laid out again on the
+present RTL, the DMA, the mapper and the segment buffer among them for
+their renamed registers and named widths. Only the register file keeps its
+release 1.1 layout, because its RTL is unchanged. The figures are listed
+below (slack in ps, TNS zero everywhere).
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `thm_ldl` | 207,957 | 30,430 | 27,172 | 8 | +367 | +28 | +902 | +7 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
-| `thm_mfg` | 199,025 | 27,890 | 31,601 | 0 | +287 | +33 | +362 | +9 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
-| `thm_sub` | 696,565 | 96,411 | 116,312 | 4 | +294 | +11 | +872 | +6 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
-| `thm_regs` | 5,147 | 628 | 728 | 0 | +305 | +48 | +383 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
-| `thm_seq` | 31,213 | 4,288 | 6,797 | 0 | +246 | +26 | +354 | +11 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
-| `thm_pack` | 22,629 | 2,898 | 3,746 | 0 | +361 | +32 | +411 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
+| `thm_ldl` | 205,627 | 30,372 | 27,197 | 8 | +439 | +29 | +934 | +6 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
+| `thm_mfg` | 209,038 | 28,885 | 31,910 | 0 | +272 | +34 | +350 | +6 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
+| `thm_sub` | 715,837 | 98,008 | 116,440 | 4 | +383 | +20 | +906 | +6 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
+| `thm_regs` | 5,147 | 628 | 728 | 0 | +305 | +48 | +383 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` (release 1.1) |
+| `thm_seq` | 31,509 | 4,320 | 6,823 | 0 | +243 | +26 | +353 | +12 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
+| `thm_pack` | 22,320 | 2,871 | 3,747 | 0 | +361 | +32 | +412 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
 | `thm_dma` | 118,812 | 80,961 | 24,214 | 60 | +98 | +11 | +269 | +13 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
-| `thm_map` | 53,989 | 7,285 | 8,714 | 0 | +793 | +29 | +1,144 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
-| `thm_dmp` | 117,563 | 16,868 | 25,122 | 0 | +295 | +29 | +375 | +5 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
-
-Array B and the LDL unit each took three layouts. With the macro placer,
-array B's layouts left 6 and 12 spacing faults at the pins of one Whiten
-bank beside the bank's own power straps (halos of 2 and 6 um, every net
-routed and every slack met), and the LDL unit's left 774 faults at the pins
-of two banks, and more with a halo of 6 um. With their banks placed by hand
-both pass, and array B peaked at 9.3 GB (`make pnr-thm_sub`).
-
-The segment buffer has the logic of release 1.0 (`make
-eq-release-thm_segbuf` proves its present RTL equal to its release netlist),
-and its row below is that release's.
-
-| Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|
+| `thm_map` | 54,363 | 7,299 | 8,716 | 0 | +755 | +34 | +1,134 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
+| `thm_dmp` | 131,004 | 19,083 | 27,064 | 2 | +262 | +25 | +360 | +3.5 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
 | `thm_segbuf` | 7,963 | 6,628 | 1,575 | 2 | +1,094 | +40 | +1,290 | +5 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
 
-The netlist runs use the synthesized netlist of `thm_top` with IRC on the
+Each unit passed on its first layout of the present RTL, with the banks of
+the LDL unit and array B placed by hand as for release 1.1. Array B's
+layout took 25 minutes and peaked at 9.4 GB (`make pnr-thm_sub`). Its
+routed netlist is proved equal to the RTL with its registers renamed, which
+checks the renames of the laid-out units beside their tests. In release 1.1
+array B's and the LDL unit's layouts had each taken three attempts, because
+the macro placer put some banks where the router could not reach their
+pins.
+
+The netlist runs were made on the synthesized netlist of release 1.1 and
+were not repeated on the present RTL. They use the netlist of `thm_top` with IRC on the
 kit's cell models without delays, started from unknown values. Their
 results are listed below.
 
@@ -319,14 +356,18 @@ The list below holds every missed target, failing check and feature not
 yet built, one line each with its reason. No test of `make test` fails,
 and no data corruption or hang is known.
 
-- Area grew with IRC more than the plan implies in two units. Array B
-  grew by 25% with its Whiten stores and the layer and column exponents
-  (90,107 um^2, `make synth`), where the plan ruled out a larger array B,
-  and the DMA by 10% with the COV stream and its six RAM macros. The whole
-  design grew by 19.6% (258,696 um^2 against 216,242, `make synth-top`).
-  The LDL unit meets its budget of 30,000 um^2 at about twice the release,
-  as planned, with 20 multipliers where the plan asked for a few shared
-  ones (review entry IR-3).
+- Area grew more than the plans imply in three units (`make synth`).
+  Array B grew by 27% over release 1.0 with its Whiten stores and the
+  layer and column exponents (91,446 um^2), where the IRC plan ruled out a
+  larger array B, and the DMA by 10% with the COV stream and its six RAM
+  macros. The demapper grew by 13% over release 1.1 with the precoder
+  normalization (18,240 um^2), where its plan implies only the two-PRB
+  buffer and a small table, because the normalization keeps about 1,900
+  registers of per-layer sums, exponents and pipeline. The whole design is
+  259,687 um^2 (`make synth-top`), 0.4% over release 1.1 and 20.1% over
+  release 1.0. The LDL unit is 29,333 um^2 against its budget of 30,000
+  um^2, with 20 multipliers where the IRC plan asked for a few shared ones
+  (review entry IR-3).
 - Array B takes 271 cycles of an IRC first-pass task of 72 REs where the
   plan gave 244, because a Whiten operation takes a whole lane group. Array
   A (288) still bounds the task, and the IRC first pass meets the slot.
@@ -347,11 +388,14 @@ and no data corruption or hang is known.
   missed their targets, and from about 30 dB per interferer the 16-bit
   record of R is no longer positive definite (arithmetic chapter, section
   10.7).
-- Whiten brings a column of H up to a peak at bit 11 but never down, so a
-  channel whose column peaks lie at bits 12 to 14 (rms 2^13) saturates in
-  Whiten in 12 of 1,000 segments with four interferers at 25 dB, and
-  diag(T_w) is then off by up to 1.03 dB (model run outside CI, review
-  entry K-1). The accuracy runs draw H at rms 2^11 and stay clear of it.
+- Whiten's output exponent, which keeps X~ in range for column peaks at
+  bit 13 and above, costs the weaker columns of such a segment one bit. The
+  IRC run with layers 20 dB apart, whose strongest columns reach bit 13 in
+  84 of 8,000 columns, moved from 0.0766 and 0.0742 dB to 0.0863 and 0.0835
+  dB against its target of 0.1 dB (`make accuracy`, arithmetic chapter,
+  section 10.7). The IRC runs at rms 2^13 clip 4.9% of the samples of y at
+  8 layers (10.2% at 25 dB), which holds the SINR of x near 17 dB, so a
+  run at 2 layers stands beside them.
 - The IRC interval of the LDL unit (244 cycles a whitening set) is measured
   with every set released at once. At the top array B holds a set at least
   82 cycles after its last word, so two sets give at least 261 cycles a
@@ -369,22 +413,18 @@ and no data corruption or hang is known.
   `make eq-release-thm_sub` ended undecided, because the checker pairs
   registers by name, so the split rests on the unit and top-level tests.
 - A fault that lets a covariance context write word 136 while it is the
-  younger one passes `ldl.irc_mix`, `ldl.irc_cov_err` and
-  `rnd_irc_mix_1`, and fails the whitening-set proof only in its induction
-  step, so it may be unreachable. A fault that clears the wrong busy bit of
-  array A's task slots passes `mfg.irc` and by reading costs only
-  throughput. Neither is settled (verification chapter, section 3.8).
-- The read of `rtl/thm_ldl_cov_issue.v` in the proof flow infers a latch
-  for a loop integer of a combinational block, which the elaboration check
-  of the synthesis tool does not report. The proofs that read the file
-  pass.
-- Outside the LDL unit, some house-style points were read and left alone,
-  because they would rename registers of laid-out units or change their
-  expressions: several internal widths are literal (the DMA's contexts and
-  lengths, the segment buffer's word, array B's task queue fields, array
-  A's record fields, the sequencer's descriptor fields), and some registers
-  of array B, the sequencer and the packer lack the `_reg` suffix. The
-  sequencer checker's `begun` and `aborted` registers have no reset.
+  younger one passes every IRC unit set and top-level case, which never
+  bring the younger context to that word. The whitening-set proof's model
+  reaches it in a random simulation at step 2,004, because the proof leaves
+  the lanes free, so whether the LDL unit itself can reach it is not
+  settled (verification chapter, section 3.8).
+- Some house-style points remain. Registered output ports of array B, the
+  LDL unit, `thm_dmp_slot` and `thm_mfg_norm` carry no `_reg` suffix.
+  Array A keeps literal widths in its ring pointers, H rows and issue,
+  array and schedule logic, and its T~ banks `t0_mem` to `t2_mem` keep their
+  names, because mutant row M15 quotes one of them. The sequencer keeps
+  literal widths on the lines of mutant rows M07, M08 and M50, and the DMA
+  its fixed AXI field values.
 - The layout is signed off unit by unit (`make pnr`). The glue logic of
   `thm_top`, the wires between units and the ready chains that pass through
   several units are not laid out, and each unit's port budget of 40% of the
@@ -418,15 +458,19 @@ and no data corruption or hang is known.
   descriptor checks keep every job's writes inside its buffers.
 - Two cover points are excluded with their reasons: the block never lowers
   RREADY, and no run saw BREADY low (`dv/cover_points_excluded.txt`).
-- Fourteen mutant rows are proved equivalent by proofs that run outside CI
-  (`dv/mutants_proved.txt`), and the table's two waivers are both used:
-  M06, and M51, whose fault moves the end of the COV ring where no
-  top-level run reaches, and which the DMA unit test stops at its watchdog
-  but is not among the row's tests.
-- The LDL scheduler holds the q operations of a task until every S_k of the
-  tail before it is written, so the tail can read q from the factor store.
-  No test or assertion shows that hold at work: a copy without it passes
-  every LDL set, because no S read met an overwritten q (review entry M-1).
+- Fifteen mutant rows are proved equivalent by proofs that run outside CI
+  (`dv/mutants_proved.txt`), and one waiver is used (M06). The proof of M05
+  assumes the job record stable while the generator is busy, which now
+  takes in the precoder bit too, and M41's proof assumes at most eight
+  layers.
+- The wait of the LDL unit's q operations for the tail's S binds in
+  `ldl.q_hold` and is asserted by `q_after_tail_s`, but the program order
+  already keeps every S read at least 23 cycles ahead of an overwrite, so
+  `tail_q_own` cannot fail on a copy without the wait (LDL chapter,
+  sections 4.4 and 6). A covariance context's write-back of an l row waits
+  for a cycle without a lane result on its bank, and its group start for a
+  free bank, but no run binds either wait, and copies without them pass
+  every IRC set of the LDL unit.
 - Verilator runs have no unknown value, so a reader that takes a RAM word
   late is caught only by the simulator's runs, which give unknown read data
   outside the valid cycle.
@@ -454,7 +498,41 @@ and no data corruption or hang is known.
   runs to the exact cycle. The error mixes accept a rise at any time after
   such a write until the next restart, and the timer's stop at 2^24 - 1 is
   not tested (16.7 million cycles).
-- Two modules keep literal port widths, `thm_dmp_slot` (7 ports) and
-  `thm_map_unpack` (3 ports), because the mutant rows M23 and M26 name
-  their lines by number and the include would move them. A few DMA port
-  widths are expressions of named widths (`THM_AW-7`, `THM_DW+1`).
+- A few DMA port widths are expressions of named widths (`THM_AW-7`,
+  `THM_DW+1`).
+- Precoder weights meet their accuracy target for lambda from 5.6 down to
+  10^-5 times the largest diagonal entry of S^H S at condition numbers of A
+  up to 52, and down to 5 x 10^-5 up to 700 (arithmetic chapter, section
+  11). At 50 dB SNR the model misses by 0.26 dB, and at 45 dB with layers
+  20 dB apart by 0.25 dB, because the precoder reuses the first pass's 12
+  fraction bits of L'. At small lambda a layer more than about 33 dB below
+  the strongest flags on its pivot, and a column about 60 dB down flags as
+  zero-norm.
+- Two identical channel columns flag below 2^-11 of the pair's diagonal
+  entry and never above 2^-7 of T's largest diagonal entry. Between the two
+  either outcome is allowed, and in the runs they flag by the zero-norm
+  threshold, so two identical users at 25 dB SNR are flagged.
+- The sequencer counts a precoder task's LDL interval as 16 NL + 32 cycles,
+  at least 80, in its ring balance. Below 8 layers that is an estimate,
+  because those intervals are not measured.
+- The demapper's precoder path keeps 3 bits of each layer's exponent
+  offset, so it relies on the exponents of a PRB lying within 6 of each
+  other, as the arithmetic chapter states, and its rule that the
+  normalization never writes the buffer half being read out is asserted in
+  simulation only, while the proof of the row readout assumes it.
+- Array A's right-hand sides of precoder tasks leave out the saturation
+  that their scale rules out (arithmetic chapter, section 11.3), and the
+  assertion `a_rhs_range` checks the bound. The order between the
+  right-hand sides and the lane REs in array A's RE buffer is checked in
+  simulation only.
+- The top-level testbench checks the channel-record reads of precoder jobs
+  only while precoder jobs alone are in flight, which `prec_mixed_rings`
+  and `prec_slot_mix` never reach. Its unit-norm and column-ratio
+  tolerances (0.2% and 2.5%) are its own, worked out from the rounding.
+- The bank assertions of array B's Whiten store take each lane's row from
+  the RTL's own decode, so a wrong row read consistently is caught only by
+  the data comparison of the testbench.
+- The release closure of the additions is not done: the mutant draw over
+  their lines (only the demapper's share, M78 to M82, is drawn), a proof of
+  the demapper's buffer halves, the netlist runs on the present netlist and
+  the release figures of the ID register and the header.
