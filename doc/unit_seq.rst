@@ -378,8 +378,8 @@ are its lane operations over 32 lanes.
    IRC first pass      4 NRE              NL (NL + 1) NRE / 32 + NL (NL + 33)
                                           / 4
    IRC feedback        0                  NL (2 NL + 1) NRE / 32
-   precoder            G + 16             NL (NL + 1) / 2, or the LDL
-                                          interval if larger
+   precoder            G + 16             the LDL interval, which is always
+                                          larger than NL (NL + 1) / 2
    ==================  =================  ===================================
 
 The last term of an IRC first pass is Whiten, 256 NL + 8 NL (NL + 1) lane

@@ -182,7 +182,8 @@ module thm_dmp_term (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_v_reg <= 1'b0;
+      s1_v_reg    <= 1'b0;
+      s1_prec_reg <= 1'b0;
     end else begin
       s1_v_reg    <= prep_issue || run_issue;
       s1_prec_reg <= prec_issue;

@@ -169,13 +169,12 @@ module thm_seq_gen #(
   // on array A, and Solve NL (NL + 1) lane operations an RE on the first
   // pass and NL (2 NL + 1) on the feedback pass over 32 lanes of array B.
   // Whiten takes 256 NL + 8 NL (NL + 1) lane operations of array B.
-  // A precoder task solves 16 REs, NL (NL + 1) / 2 cycles of array B, and
-  // takes one LDL interval of 16 NL + 32 cycles, at least 80.
+  // A precoder task takes one LDL interval of 16 NL + 32 cycles, at least
+  // 80, which is always more than its NL (NL + 1) / 2 cycles of array B.
   reg signed [15:0] first_per_sym;
   reg signed [15:0] fb_per_sym;
   reg        [ 4:0] gram_cycles;
   reg        [10:0] whiten_quarters;
-  reg        [ 5:0] prec_solve;
   reg        [ 7:0] ldl_cycles;
 
   always @(*) begin
@@ -185,7 +184,6 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd9;
         gram_cycles     = 5'd4;
         whiten_quarters = 11'd34;
-        prec_solve      = 6'd1;
         ldl_cycles      = 8'd80;
       end
       4'd2: begin
@@ -193,7 +191,6 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd30;
         gram_cycles     = 5'd6;
         whiten_quarters = 11'd70;
-        prec_solve      = 6'd3;
         ldl_cycles      = 8'd80;
       end
       4'd3: begin
@@ -201,7 +198,6 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd63;
         gram_cycles     = 5'd10;
         whiten_quarters = 11'd108;
-        prec_solve      = 6'd6;
         ldl_cycles      = 8'd80;
       end
       4'd4: begin
@@ -209,7 +205,6 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd108;
         gram_cycles     = 5'd10;
         whiten_quarters = 11'd148;
-        prec_solve      = 6'd10;
         ldl_cycles      = 8'd96;
       end
       4'd5: begin
@@ -217,7 +212,6 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd165;
         gram_cycles     = 5'd14;
         whiten_quarters = 11'd190;
-        prec_solve      = 6'd15;
         ldl_cycles      = 8'd112;
       end
       4'd6: begin
@@ -225,7 +219,6 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd234;
         gram_cycles     = 5'd14;
         whiten_quarters = 11'd234;
-        prec_solve      = 6'd21;
         ldl_cycles      = 8'd128;
       end
       4'd7: begin
@@ -233,7 +226,6 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd315;
         gram_cycles     = 5'd18;
         whiten_quarters = 11'd280;
-        prec_solve      = 6'd28;
         ldl_cycles      = 8'd144;
       end
       default: begin
@@ -241,7 +233,6 @@ module thm_seq_gen #(
         fb_per_sym      = -16'sd408;
         gram_cycles     = 5'd18;
         whiten_quarters = 11'd328;
-        prec_solve      = 6'd36;
         ldl_cycles      = 8'd160;
       end
     endcase
@@ -256,10 +247,10 @@ module thm_seq_gen #(
   wire signed [15:0] gram_quarters = $signed({9'd0, gram_cycles, 2'd0});
   wire signed [15:0] whiten_change = -$signed({5'd0, whiten_quarters});
 
-  // A precoder task counts the larger of array B and the LDL interval, so
-  // that a run of them cannot hold the LDL unit ahead of array A.
-  wire [7:0] prec_cycles = ({2'd0, prec_solve} > ldl_cycles) ? {2'd0, prec_solve} : ldl_cycles;
-  wire signed [15:0] prec_change = gram_quarters + 16'sd64 - $signed({6'd0, prec_cycles, 2'd0});
+  // A precoder task counts its LDL interval, the larger of its array B
+  // cycles and that interval, so that a run of them cannot hold the LDL
+  // unit ahead of array A.
+  wire signed [15:0] prec_change = gram_quarters + 16'sd64 - $signed({6'd0, ldl_cycles, 2'd0});
 
   // Whiten adds to array B on an IRC first pass, and an IRC task has no Gram
   // on array A.
