@@ -323,32 +323,40 @@ of two cycles, because the datapath registers have no reset.
 
 ### Verification
 
-`make test` runs 137 unit and top-level tests, the IRC cases, the
-spread-20 and weak-layer sets, the Whiten limit set and the check of the
-register header among them, and all pass (`dv/known_failures.txt` lists
-none). Line and branch coverage of the RTL over the unit and top-level
-tests, the IRC cases among them, is measured by `make coverage`, which
-fails below 90% or on a cover point of the test plan that is not hit and
-not excluded with its reason: 97.7% of 1,827 line points and 99.1% of
-2,220 branch points, counted once per source location (lowest: the LDL
-unit at 93.9% of lines, the shared modules at 98.0% of branches), and 213
-of the 215 cover points of the test plan hit, with 2 excluded with their
-reasons. The formal proofs of `make formal` (FIFO, register slice, segment
-buffer order, completion writer, DMA read IDs, DMA write bounds, packer
-retire, sequencer ring order, the hand-offs of parameter sets and of
-whitening sets between the LDL unit and array B on their RTL, array A's
-task slots, progress of the covariance program's issue) all pass. Eleven
-are unbounded and two are bounded (the sequencer at 14 cycles, the DMA
-write bursts at 7), as `doc/verification.rst` section 3.8 states, and the
-checkers assert the same properties in every simulation. The mutant table
-`dv/mutants.tsv` holds 73 deliberate test bugs, 43 of them drawn over the
-lines that IRC and the layer exponents added, each applied to a copy of
-the RTL by `make mutants`: 57 are killed by their tests, 14 are proved
-equivalent (`dv/mutants_proved.txt`) and 2 survivors are waived with their
-reasons (`dv/mutants_waived.txt`). The unit testbenches of arrays A
-and B and the LDL unit check their busy counts against the counts that
-their tasks imply, and the top-level testbench checks MBUSY against the
-lane counts, so the utilization figure rests on checked counters.
+`make test` runs 167 unit and top-level tests, the IRC and precoder cases,
+the two precoder throughput runs, the spread-20, weak-layer, Whiten-limit
+and strong-channel sets and the check of the register header among them,
+and all pass (`dv/known_failures.txt` lists none). Line and branch coverage
+of the RTL over the unit and top-level tests, the IRC and precoder cases
+among them, is measured by `make coverage`, which fails below 90% or on a
+cover point of the test plan that is not hit and not excluded with its
+reason: 97.9% of 1,994 line points and 99.2% of 2,424 branch points,
+counted once per source location (lowest: the LDL unit at 93.9% of lines,
+the shared modules at 98.0% of branches), and 249 of the 251 cover points
+of the test plan hit, with 2 excluded with their reasons. The formal proofs
+of `make formal` (FIFO, register slice, segment buffer order, completion
+writer, DMA read IDs, DMA write bounds, packer retire, sequencer ring order
+and its ring choice, the demapper's precoder row readout, the hand-offs of
+parameter sets and of whitening sets between the LDL unit and array B on
+their RTL, array A's task slots, progress of the covariance program's
+issue) all pass. Thirteen are unbounded and two are bounded (the sequencer
+at 14 cycles, the DMA write bursts at 7), as `doc/verification.rst`
+section 3.8 states, and the checkers assert the same properties in every
+simulation. The checkers also assert that each bank of the LDL unit's
+covariance store and of array B's Whiten store takes at most one write and
+one read a cycle, and that a task slot of array A is freed only by the task
+that holds it, and each of these assertions was shown to fail on a planted
+fault in a copy of the RTL. The mutant table `dv/mutants.tsv` holds 78
+deliberate test bugs, 43 of them drawn over the lines that IRC and the
+layer exponents added and 5 over the demapper's precoder lines, each
+applied to a copy of the RTL by `make mutants`: 62 are killed by their
+tests, 15 are proved equivalent (`dv/mutants_proved.txt`) and 1 survivor
+is waived with its reason (`dv/mutants_waived.txt`). Rows whose registers
+were renamed follow their new names with the same fault. The unit
+testbenches of arrays A and B and the LDL unit check their busy counts
+against the counts that their tasks imply, and the top-level testbench
+checks MBUSY against the lane counts, so the utilization figure rests on
+checked counters.
 
 ## Known issues
 
@@ -424,7 +432,11 @@ and no data corruption or hang is known.
   array and schedule logic, and its T~ banks `t0_mem` to `t2_mem` keep their
   names, because mutant row M15 quotes one of them. The sequencer keeps
   literal widths on the lines of mutant rows M07, M08 and M50, and the DMA
-  its fixed AXI field values.
+  its fixed AXI field values. The new precoder modules keep some too:
+  `thm_dmp_norm` has bare widths and constants in its walk, inverse square
+  root and dB stages and stands at 733 lines, near the size at which a
+  module is split, and the registered outputs of `thm_mfg_rhs` carry no
+  `_reg` suffix.
 - The layout is signed off unit by unit (`make pnr`). The glue logic of
   `thm_top`, the wires between units and the ready chains that pass through
   several units are not laid out, and each unit's port budget of 40% of the
