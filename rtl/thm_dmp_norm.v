@@ -234,17 +234,40 @@ module thm_dmp_norm (
     sq_grp_pipe_reg <= {sq_grp_pipe_reg[SQ_LAT-2:0], sq_grp_reg};
   end
 
-  // Sums of squares, one product pair per layer of the landing group
-  wire    sq_land = sq_v_reg[SQ_LAT-1];
-  wire    sq_land_grp = sq_grp_pipe_reg[SQ_LAT-1];
-  integer ka;
+  // Sums of squares, one product pair per layer of the landing group. The
+  // pair is added in a stage of its own, because a three-term sum behind
+  // the landing select missed the clock by ideal wires.
+  wire             sq_land = sq_v_reg[SQ_LAT-1];
+  wire             sq_land_grp = sq_grp_pipe_reg[SQ_LAT-1];
+  reg              pair_v_reg;
+  reg              pair_grp_reg;
+  reg     [PW-1:0] pair_reg                                [0:3];
+  integer          kp;
+  integer          ka;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_v_reg <= 1'b0;
+    end else begin
+      pair_v_reg <= sq_land;
+    end
+  end
+
+  always @(posedge clk) begin
+    pair_grp_reg <= sq_land_grp;
+    for (kp = 0; kp < 4; kp = kp + 1) begin
+      pair_reg[kp] <= mul_exact[PRW*(2*kp)+:PW] + mul_exact[PRW*(2*kp+1)+:PW];
+    end
+  end
+
+  wire sq_empty = (sq_v_reg == {SQ_LAT{1'b0}}) && !pair_v_reg;
 
   always @(posedge clk) begin
     for (ka = 0; ka < 8; ka = ka + 1) begin
       if (start) begin
         p_reg[ka] <= {PW{1'b0}};
-      end else if (sq_land && (ka[2] == sq_land_grp) && (ka[3:0] < nl_reg)) begin
-        p_reg[ka] <= p_reg[ka] - mul_exact[PRW*(2*ka[1:0])+:PW] - mul_exact[PRW*(2*ka[1:0]+1)+:PW];
+      end else if (pair_v_reg && (ka[2] == pair_grp_reg) && (ka[3:0] < nl_reg)) begin
+        p_reg[ka] <= p_reg[ka] - pair_reg[ka[1:0]];
       end
     end
   end
@@ -594,7 +617,7 @@ module thm_dmp_norm (
     state_next = state_reg;
     case (state_reg)
       ST_IDLE:   if (start) state_next = ST_ARRIVE;
-      ST_ARRIVE: if (arrived_reg && !xv_reg && (sq_v_reg == {SQ_LAT{1'b0}})) state_next = ST_CHECK;
+      ST_ARRIVE: if (arrived_reg && !xv_reg && sq_empty) state_next = ST_CHECK;
       ST_CHECK:  state_next = (dead_reg || low_c) ? ST_DONE : ST_WALK;
       ST_WALK:   if (wk_reg == wk_end + 4'd2) state_next = ST_STEP;
       ST_STEP: begin
