@@ -297,8 +297,9 @@ slot datapath, the prior window and the per-layer terms are not used.
    ========  ===============================================================
    Arrive    takes the 16 x beats, writes each row into the buffer and
              issues its squares, one group of four layers a cycle. Each
-             product lands three cycles after its issue and is subtracted
-             from the layer's sum P_k.
+             product lands three cycles after its issue, the pair of a
+             layer is added in the next cycle, and the pair is subtracted
+             from the layer's sum P_k in the cycle after.
    Check     sets ZNORM when a P_k of a layer below NL is below 2^12, and
              finds F, the largest f_k
    Walk      passes each P_k, and then the total P under NORM = 1, through
@@ -366,8 +367,8 @@ and the last lands 6 cycles after its read. The next token is taken two
 cycles after the token has left, without the wait for the per-layer terms
 of section 5. The rows leave one a cycle at NL <= 4 and one every second
 cycle at NL > 4, while the next PRB arrives. At NL = 8 a PRB thus takes
-about 108 cycles when its inputs wait and its outputs are ready.
-``make rate-dmp`` measures 107.5 cycles a PRB over 24 PRBs at NL = 8 and
+about 109 cycles when its inputs wait and its outputs are ready.
+``make rate-dmp`` measures 108.5 cycles a PRB over 24 PRBs at NL = 8 and
 fails above 160, the LDL unit's interval at NL = 8, which bounds a run of
 precoder tasks.
 

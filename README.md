@@ -153,7 +153,7 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | First pass of the reference slot and a precoder job of 136 PRBs at 8 layers, seeds 1, 2 and 3 | 196,608 cycles | 186,267, 186,330 and 186,453 cycles, array A idle 16,743, 16,806 and 16,929 cycles | `make run-prec-slot-mix SEED=N` |
 | Largest precoder job at 8 layers beside the first pass of the reference slot, seeds 1, 2 and 3 | 196,608 cycles | the whole band, 273 PRBs, 189,153 cycles at worst | `make prec-slot-share` |
 | Array A, precoder task at 8 layers (27 and 30 cycles at 1 to 4 and 5 to 6 layers) | | 34 cycles | `make run-sim-mfg.prec` |
-| Demapper, precoder PRB at 8 layers with its normalization, against the LDL interval of 160 cycles | | 107.5 cycles | `make run-rate-dmp` |
+| Demapper, precoder PRB at 8 layers with its normalization, against the LDL interval of 160 cycles | | 108.5 cycles | `make run-rate-dmp` |
 | SINR of x against double precision, first pass | 0.1 dB | 0.0047 dB (worst layer) | `make accuracy` |
 | SINR of x against double precision, feedback pass | 0.1 dB | 0.0030 dB | `make accuracy` |
 | Reported SINR against double precision | 0.1 dB | 0.0001 dB at most | `make accuracy` |
