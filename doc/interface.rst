@@ -598,7 +598,7 @@ cycle 0.
 
 Beside the first pass of the reference slot, a precoder job at NL = 8 over
 the whole band of 273 PRBs fits within the slot. Its last completion came at
-189,153 cycles at the worst of the memory model's seeds 1, 2 and 3, at 600
+189,226 cycles at the worst of the memory model's seeds 1, 2 and 3, at 600
 cycles of read latency (``make prec-slot-share``), so the slot holds every
 precoder job that a descriptor can describe beside that first pass.
 

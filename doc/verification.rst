@@ -1334,12 +1334,12 @@ and 3. The idle cycles of array A are those of the run.
    ===========================================  ======================  =========================  ==========================
    Run                                          Last completion         Array A idle               Make target
    ===========================================  ======================  =========================  ==========================
-   precoder job of 273 PRBs at NL = 8 alone     46,195, 45,976 and      41,281, 41,062 and 41,142  ``make run-prec-full-band``
-                                                46,056 cycles           cycles
-   first pass of the reference slot and a       186,267, 186,330 and    16,743, 16,806 and 16,929  ``make run-prec-slot-mix``
-   precoder job of 136 PRBs at NL = 8           186,453 cycles          cycles
-   the same first pass and a precoder job of    188,791, 188,966 and    16,801, 16,976 and 17,163  ``make prec-slot-share``
-   273 PRBs at NL = 8                           189,153 cycles          cycles
+   precoder job of 273 PRBs at NL = 8 alone     46,015, 45,889 and      41,101, 40,975 and 40,917  ``make run-prec-full-band``
+                                                45,831 cycles           cycles
+   first pass of the reference slot and a       186,167, 186,169 and    16,643, 16,645 and 16,778  ``make run-prec-slot-mix``
+   precoder job of 136 PRBs at NL = 8           186,302 cycles          cycles
+   the same first pass and a precoder job of    189,069, 189,028 and    17,079, 17,038 and 17,236  ``make prec-slot-share``
+   273 PRBs at NL = 8                           189,226 cycles          cycles
    ===========================================  ======================  =========================  ==========================
 
 ``make prec-slot-share`` runs ``prec_slot_share_N`` for each N of
@@ -1349,9 +1349,9 @@ seeds 1 to 3, as ``make irc-slot-share`` runs its shares, and
 target at every seed. A sweep whose every job meets the target up to the
 whole band of 273 PRBs states that instead, as the last sweep did. Its last
 completions at the worst of the three seeds, for 136, 160, 184, 208, 232,
-256 and 273 PRBs, were 186,453, 186,804, 187,311, 187,993, 188,305, 188,725
-and 189,153 cycles. A precoder job over the whole band at NL = 8 therefore
-fits beside the first pass of the reference slot, with 7,455 cycles to
+256 and 273 PRBs, were 186,302, 186,636, 187,263, 187,625, 188,310, 188,847
+and 189,226 cycles. A precoder job over the whole band at NL = 8 therefore
+fits beside the first pass of the reference slot, with 7,382 cycles to
 spare.
 
 The testbench compares every byte of a precoder job's weights and

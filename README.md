@@ -149,9 +149,9 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Largest mean read latency that meets the slot targets | | 662 cycles (fixed 630 plus the mean jitter), 672 misses at 197,288 cycles | `make slot-latency` |
 | First-pass job alone, 273 PRBs, 8 layers of 256-QAM | | 182,427 cycles | `make run-sim-top-full_256qam` |
 | Feedback-only job, 20 PRBs (2,880 REs), 8 layers of 256-QAM | | 26,828 cycles, 9.3 per RE | `make run-sim-top-feedback_only` |
-| Precoder job of 273 PRBs at 8 layers alone, seeds 1, 2 and 3 | 49,152 cycles | 46,195, 45,976 and 46,056 cycles | `make run-prec-full-band SEED=N` |
-| First pass of the reference slot and a precoder job of 136 PRBs at 8 layers, seeds 1, 2 and 3 | 196,608 cycles | 186,267, 186,330 and 186,453 cycles, array A idle 16,743, 16,806 and 16,929 cycles | `make run-prec-slot-mix SEED=N` |
-| Largest precoder job at 8 layers beside the first pass of the reference slot, seeds 1, 2 and 3 | 196,608 cycles | the whole band, 273 PRBs, 189,153 cycles at worst | `make prec-slot-share` |
+| Precoder job of 273 PRBs at 8 layers alone, seeds 1, 2 and 3 | 49,152 cycles | 46,015, 45,889 and 45,831 cycles | `make run-prec-full-band SEED=N` |
+| First pass of the reference slot and a precoder job of 136 PRBs at 8 layers, seeds 1, 2 and 3 | 196,608 cycles | 186,167, 186,169 and 186,302 cycles, array A idle 16,643, 16,645 and 16,778 cycles | `make run-prec-slot-mix SEED=N` |
+| Largest precoder job at 8 layers beside the first pass of the reference slot, seeds 1, 2 and 3 | 196,608 cycles | the whole band, 273 PRBs, 189,226 cycles at worst | `make prec-slot-share` |
 | Array A, precoder task at 8 layers (27 and 30 cycles at 1 to 4 and 5 to 6 layers) | | 34 cycles | `make run-sim-mfg.prec` |
 | Demapper, precoder PRB at 8 layers with its normalization, against the LDL interval of 160 cycles | | 108.5 cycles | `make run-rate-dmp` |
 | SINR of x against double precision, first pass | 0.1 dB | 0.0047 dB (worst layer) | `make accuracy` |
