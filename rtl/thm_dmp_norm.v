@@ -71,6 +71,7 @@ module thm_dmp_norm (
   localparam JW = 5;
   localparam DW = 3;
   localparam EW = 8;
+  localparam [EW-1:0] EXP_NONE = 8'h80;
   localparam GW = 18;
   localparam HW = `THM_DMP_SHW;
   localparam OPAW = `THM_DMP_OPAW;
@@ -275,23 +276,52 @@ module thm_dmp_norm (
   // --------------------------------------------------------------------------
   // Zero-norm check and the largest layer exponent
   // --------------------------------------------------------------------------
-  reg     [EW-1:0] top_c;
-  reg              low_c;
-  integer          kc;
+  reg     low_c;
+  integer kc;
 
   always @(*) begin
-    top_c = 8'h80;
     low_c = 1'b0;
     for (kc = 0; kc < 8; kc = kc + 1) begin
-      if (kc[3:0] < nl_reg) begin
-        if ($signed(exp_reg[kc]) > $signed(top_c)) begin
-          top_c = exp_reg[kc];
-        end
-        if (p_reg[kc] < ZNORM_MIN) begin
-          low_c = 1'b1;
-        end
+      if ((kc[3:0] < nl_reg) && (p_reg[kc] < ZNORM_MIN)) begin
+        low_c = 1'b1;
       end
     end
+  end
+
+  // The largest exponent is formed as a tree of two registered levels while
+  // the rows arrive, because a chain of eight compares missed the clock by
+  // ideal wires. The exponents and NL stand from the start of the PRB, and
+  // Check comes at least 16 cycles after it.
+  reg     [EW-1:0] top_pair_reg[0:3];
+  reg     [DW-1:0] top_all_reg;
+  reg     [EW-1:0] layer_c     [0:7];
+  reg     [EW-1:0] pair_c      [0:3];
+  reg     [EW-1:0] half_c      [0:1];
+  integer          kt;
+
+  always @(*) begin
+    for (kt = 0; kt < 8; kt = kt + 1) begin
+      layer_c[kt] = (kt[3:0] < nl_reg) ? exp_reg[kt] : EXP_NONE;
+    end
+    for (kt = 0; kt < 4; kt = kt + 1) begin
+      pair_c[kt] = ($signed(layer_c[2*kt+1]) > $signed(layer_c[2*kt])) ? layer_c[2*kt+1] :
+          layer_c[2*kt];
+    end
+    for (kt = 0; kt < 2; kt = kt + 1) begin
+      half_c[kt] = ($signed(top_pair_reg[2*kt+1]) > $signed(top_pair_reg[2*kt])) ?
+          top_pair_reg[2*kt+1] : top_pair_reg[2*kt];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (kt = 0; kt < 4; kt = kt + 1) begin
+      top_pair_reg[kt] <= pair_c[kt];
+    end
+    top_all_reg <= ($signed(
+        half_c[1]
+    ) > $signed(
+        half_c[0]
+    )) ? half_c[1][DW-1:0] : half_c[0][DW-1:0];
   end
 
   // --------------------------------------------------------------------------
@@ -665,7 +695,7 @@ module thm_dmp_norm (
       end
     end
     if (state_reg == ST_CHECK) begin
-      top_reg   <= top_c[DW-1:0];
+      top_reg   <= top_all_reg;
       znorm_reg <= low_c && !dead_reg;
       dead_reg  <= dead_reg || low_c;
     end
