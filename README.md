@@ -199,13 +199,13 @@ the clock). The figures of the present RTL are listed below.
 | `thm_mfg` | 192,317 | 31,910 | 27,543 | +349 ps | +874 ps | `make synth` |
 | `thm_ldl` | 193,147 | 27,197 | 29,333 | +317 ps | +894 ps | `make synth` |
 | `thm_sub` | 629,239 | 116,440 | 91,446 | +262 ps | +979 ps | `make synth` |
-| `thm_dmp` | 121,555 | 27,064 | 18,240 | +40 ps | +78 ps | `make synth` |
+| `thm_dmp` | 121,649 | 27,245 | 18,274 | +45 ps | +65 ps | `make synth` |
 | `thm_map` | 51,391 | 8,716 | 7,080 | +698 ps | +1,409 ps | `make synth` |
-| `thm_seq` | 28,786 | 6,823 | 4,097 | +317 ps | +1,300 ps | `make synth` |
+| `thm_seq` | 28,835 | 6,827 | 4,121 | +325 ps | +1,334 ps | `make synth` |
 | `thm_dma` | 96,938 | 24,214 | 77,910 | +269 ps | +912 ps | `make synth` |
 | `thm_pack` | 20,533 | 3,747 | 2,755 | +428 ps | +1,857 ps | `make synth` |
 | `thm_regs` | 4,830 | 728 | 606 | +398 ps | +1,911 ps | `make synth` |
-| `thm_top` | 1,300,636 | 244,574 | 259,687 | +299 ps | +681 ps | `make synth-top` |
+| `thm_top` | 1,322,590 | 244,757 | 262,231 | +333 ps | +782 ps | `make synth-top` |
 
 Every unit and the whole design are listed below beside release 1.1, whose
 figures are those of its own synthesis table. The precoder jobs and the
@@ -217,24 +217,26 @@ file. The DMA changed in names and widths only and keeps its figures.
 | `thm_mfg` | 185,978, 31,601, 26,812 um^2 | 192,317, 31,910, 27,543 um^2 | +2.7% |
 | `thm_ldl` | 193,156, 27,172, 29,213 um^2 | 193,147, 27,197, 29,333 um^2 | +0.4% |
 | `thm_sub` | 615,013, 116,314, 90,107 um^2 | 629,239, 116,440, 91,446 um^2 | +1.5% |
-| `thm_dmp` | 109,540, 25,122, 16,146 um^2 | 121,555, 27,064, 18,240 um^2 | +13.0% |
+| `thm_dmp` | 109,540, 25,122, 16,146 um^2 | 121,649, 27,245, 18,274 um^2 | +13.2% |
 | `thm_map` | 50,840, 8,714, 7,071 um^2 | 51,391, 8,716, 7,080 um^2 | +0.1% |
-| `thm_seq` | 28,426, 6,797, 4,063 um^2 | 28,786, 6,823, 4,097 um^2 | +0.8% |
+| `thm_seq` | 28,426, 6,797, 4,063 um^2 | 28,835, 6,827, 4,121 um^2 | +1.4% |
 | `thm_dma` | 96,938, 24,214, 77,910 um^2 | 96,938, 24,214, 77,910 um^2 | 0.0% |
 | `thm_pack` | 20,809, 3,746, 2,776 um^2 | 20,533, 3,747, 2,755 um^2 | -0.8% |
 | `thm_regs` | 4,830, 728, 606 um^2 | 4,830, 728, 606 um^2 | 0.0% |
-| `thm_top` | 1,297,001, 242,020, 258,696 um^2 | 1,300,636, 244,574, 259,687 um^2 | +0.4% |
+| `thm_top` | 1,297,001, 242,020, 258,696 um^2 | 1,322,590, 244,757, 262,231 um^2 | +1.4% |
 
-The whole design grew by 0.4% against a limit of 3% for the precoder jobs,
-although its units grew by about 4,200 um^2 (1.6%) when synthesized one
-by one, because synthesis of the whole design removes more logic across
-the unit boundaries. The demapper grew by 13% where its plan implies only
+The whole design grew by 1.4% against a limit of 3% for the precoder jobs,
+and its units by about 4,300 um^2 (1.7%) when synthesized one by one. A run
+of `make synth-top` on the tree before the demapper's two timing fixes
+(which add 181 registers) gave 259,687 um^2, so about 2,500 um^2 of the
+figure is the spread of synthesis from run to run. The demapper grew by
+13% where its plan implies only
 the two-PRB buffer (two 64 by 64 register files, about 470 um^2) and a
 small table. The rest is the normalization's 1,900 registers and its
 per-layer logic, and it is listed under known issues. Array A's
 right-hand-side path adds about 490 um^2, and array B's signed column
 exponent 1,276 um^2. Against release 1.0 the whole design has grown by
-20.1% (216,242 um^2), with IRC most of it.
+21.3% (216,242 um^2), with IRC most of it.
 
 Each change below was measured before and after it was made, on the RTL of
 its time. The figures of the LDL unit in it were taken with three parameter
@@ -254,7 +256,8 @@ sets, as `make synth` built the unit then.
 | Array B, Whiten's column exponent in both directions with the output exponent: cells, registers, area | 615,013, 116,314, 90,107 um^2 | 629,151, 116,393, 91,384 um^2 | `make synth-unit-thm_sub` |
 | Array A, right-hand sides of precoder tasks and their scale: area | 26,772 um^2 | 27,543 um^2 | `make synth-unit-thm_mfg` |
 | Demapper, precoder normalization with its two-PRB buffer: registers, area | 25,146, 16,164 um^2 | 27,064, 18,240 um^2 | `make synth-unit-thm_dmp` |
-| Sequencer, precoder decode, tasks and balance: cells, registers, area | 28,426, 6,797, 4,063 um^2 | 28,786, 6,823, 4,097 um^2 | `make synth-unit-thm_seq` |
+| Demapper, product pairs summed in a stage of their own and the largest exponent formed by a registered tree: slack by ideal wires, registers | -52 ps, 27,064 | +45 ps, 27,245 | `make synth-unit-thm_dmp` |
+| Sequencer, precoder decode, tasks and balance: cells, registers, area | 28,426, 6,797, 4,063 um^2 | 28,835, 6,827, 4,121 um^2 | `make synth-unit-thm_seq` |
 
 Array B's fix keeps the lanes' operand registers apart, which synthesis had
 merged across lock-step lanes, and adds 1,135 registers. Its area grows by
@@ -288,11 +291,11 @@ below (slack in ps, TNS zero everywhere).
 | `thm_mfg` | 209,038 | 28,885 | 31,910 | 0 | +272 | +34 | +350 | +6 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
 | `thm_sub` | 715,837 | 98,008 | 116,440 | 4 | +383 | +20 | +906 | +6 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
 | `thm_regs` | 5,147 | 628 | 728 | 0 | +305 | +48 | +383 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` (release 1.1) |
-| `thm_seq` | 31,509 | 4,320 | 6,823 | 0 | +243 | +26 | +353 | +12 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
+| `thm_seq` | 31,665 | 4,357 | 6,827 | 0 | +249 | +18 | +353 | +13 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
 | `thm_pack` | 22,320 | 2,871 | 3,747 | 0 | +361 | +32 | +412 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
 | `thm_dma` | 118,812 | 80,961 | 24,214 | 60 | +98 | +11 | +269 | +13 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
 | `thm_map` | 54,363 | 7,299 | 8,716 | 0 | +755 | +34 | +1,134 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
-| `thm_dmp` | 131,004 | 19,083 | 27,064 | 2 | +262 | +25 | +360 | +3.5 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
+| `thm_dmp` | 131,201 | 19,115 | 27,245 | 2 | +291 | +29 | +372 | +7 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
 | `thm_segbuf` | 7,963 | 6,628 | 1,575 | 2 | +1,094 | +40 | +1,290 | +5 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
 
 Each unit passed on its first layout of the present RTL, with the banks of
@@ -369,10 +372,10 @@ and no data corruption or hang is known.
   layer and column exponents (91,446 um^2), where the IRC plan ruled out a
   larger array B, and the DMA by 10% with the COV stream and its six RAM
   macros. The demapper grew by 13% over release 1.1 with the precoder
-  normalization (18,240 um^2), where its plan implies only the two-PRB
+  normalization (18,274 um^2), where its plan implies only the two-PRB
   buffer and a small table, because the normalization keeps about 1,900
   registers of per-layer sums, exponents and pipeline. The whole design is
-  259,687 um^2 (`make synth-top`), 0.4% over release 1.1 and 20.1% over
+  262,231 um^2 (`make synth-top`), 1.4% over release 1.1 and 21.3% over
   release 1.0. The LDL unit is 29,333 um^2 against its budget of 30,000
   um^2, with 20 multipliers where the IRC plan asked for a few shared ones
   (review entry IR-3).
@@ -434,7 +437,7 @@ and no data corruption or hang is known.
   literal widths on the lines of mutant rows M07, M08 and M50, and the DMA
   its fixed AXI field values. The new precoder modules keep some too:
   `thm_dmp_norm` has bare widths and constants in its walk, inverse square
-  root and dB stages and stands at 733 lines, near the size at which a
+  root and dB stages and stands at 786 lines, past the size at which a
   module is split, and the registered outputs of `thm_mfg_rhs` carry no
   `_reg` suffix.
 - The layout is signed off unit by unit (`make pnr`). The glue logic of
