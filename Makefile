@@ -699,7 +699,7 @@ $(GATE_NETLIST): $(wildcard rtl/*.v rtl/*.vh) syn/thm.sdc syn/macros.txt
 	$(MAKE) synth-top
 
 # Top-level cases on the netlist: one without IRC and one with it
-GATE_CASES := single_qpsk irc_interferer
+GATE_CASES := single_qpsk irc_interferer prec_zero_column
 
 .PHONY: $(addprefix gates-,$(GATE_CASES)) gates-reset
 $(addprefix gates-,$(GATE_CASES)): gates-%: $(GATE_NETLIST) $(BUILD)/top/%/.done

@@ -495,26 +495,27 @@ shows, and the specification follows the fixed plan.
                                                                      5.3)
    ======  ========  ==============================================  ==============================================
 
-The tests and runs that will cover each entry are listed in the table below.
+The tests and runs that cover each entry are listed in the table below.
 The top-level cases are generated and checked against the model by ``make
-prec-vectors`` (verification chapter, section 3.2). None has run on the RTL,
-which does not yet build precoder jobs, so every entry is planned.
+prec-vectors`` (verification chapter, section 3.2), and ``make test`` runs
+them on the RTL.
 
 .. table:: Covering tests of the precoder weights
 
    ======  ===============================================================  ==========================================
    Entry   Tests or runs                                                    Result
    ======  ===============================================================  ==========================================
-   RZ-1    ``sim-top-prec_zero_column``: FLAGGED and ZNORM of the middle    planned
+   RZ-1    ``sim-top-prec_zero_column``: FLAGGED and ZNORM of the middle    pass
            record, the column powers of the others, the completion's
            flagged count and means
-   RZ-2    the reference first pass beside a precoder job of 136 PRBs at    planned, no make target yet
-           NL = 8 against 196,608 cycles, with array A's idle cycles and
-           the largest precoder job that fits, and the reference slot
-           again
-   RZ-3    ``sim-top-prec_chan_err_beats``: a failed beat at each of the    planned
+   RZ-2    the reference first pass beside a precoder job of 136 PRBs at    met, 186,302 cycles at the worst of three
+           NL = 8 against 196,608 cycles, with array A's idle cycles and    seeds, the whole band fits (189,226),
+           the largest precoder job that fits, and the reference slot       reference slot 187,999 to 188,313 cycles
+           again (``make run-prec-slot-mix``, ``make prec-slot-share``,
+           ``make slot-seeds``)
+   RZ-3    ``sim-top-prec_chan_err_beats``: a failed beat at each of the    pass
            nine beat positions of PRB 7's record, the N0 beat among them
-   RZ-4    ``sim-top-prec_all_flagged``                                     planned
-   RZ-5    ``sim-top-prec_identical_sweep``: lambda from 2^0 to 2^28        planned
+   RZ-4    ``sim-top-prec_all_flagged``                                     pass
+   RZ-5    ``sim-top-prec_identical_sweep``: lambda from 2^0 to 2^28        pass
            LSB^2 on one pair of identical columns
    ======  ===============================================================  ==========================================

@@ -107,8 +107,9 @@ datapath registers are not reset.
 ==============
 
 The synthesized netlist of ``thm_top`` runs on the PDK's cell models without
-delays, starting from unknown values, on two top-level cases: one without
-IRC (``single_qpsk``) and one with it (``irc_interferer``). The bound
+delays, starting from unknown values, on three top-level cases: one without
+IRC (``single_qpsk``), one with it (``irc_interferer``) and one precoder
+job (``prec_zero_column``). The bound
 checkers and the five counter checks refer to RTL names, so the define
 ``THM_GATES`` of the netlist file list (``dv/tb_top/gates.f``) leaves them
 out. The top-level test then relies on its own comparison of the written
@@ -136,6 +137,8 @@ The targets below run outside ``make ci``.
    ``make eq-UNIT``                 equivalence of one routed unit with its RTL
    ``make gates-single_qpsk``       top-level test ``single_qpsk`` on the netlist
    ``make gates-irc_interferer``    top-level IRC test ``irc_interferer`` on the
+                                    netlist
+   ``make gates-prec_zero_column``  top-level precoder test ``prec_zero_column`` on the
                                     netlist
    ``make gates-reset``             reset test on the netlist
    ``make synth-release-UNIT``      synthesis of a unit of release 1.0 at the top's

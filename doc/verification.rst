@@ -1215,11 +1215,9 @@ at every seed is 43 PRBs, which the interface chapter states in section
 seed, by 662 to 1,089 cycles.
 
 The top-level cases of precoder jobs are listed in ``PREC_CASES`` of the
-Makefile, which ``make test`` does not yet run. ``make prec-vectors``
-generates them and the two throughput runs below, and ``make prec`` runs
-them all. On the RTL with the precoder units, ``make prec`` passed 19 of its
-20 tests with the testbench seeds 1, 2 and 3. ``rnd_prec_err_1`` fails in an
-IRC first-pass segment, not in a precoder job, as listed below.
+Makefile, and ``make test`` runs them with the two throughput runs below.
+``make prec-vectors`` generates them, and ``make prec`` runs them alone.
+Every one of its 20 tests passes.
 Each generator runs the job model with the precoder task of the arithmetic
 chapter, section 11, and stops unless the model shows the property that the
 table below states. The files are those of section 2.7. The channel record
@@ -1404,22 +1402,13 @@ job at a time, and judges them. All 20 pass, with a power error of at most
 0.023% and a ratio error of at most 1.36%, and a byte changed in the files
 of ``prec_zero_column`` is caught.
 
-For the release sign-off the synthesized netlist runs one precoder case,
-``prec_zero_column``, as ``make gates-prec_zero_column``, besides the
-netlist runs of the sign-off chapter, section 4. It joins ``GATE_CASES``
-with the precoder RTL.
+The synthesized netlist runs one precoder case, ``prec_zero_column``, as
+``make gates-prec_zero_column``, besides the netlist runs of the sign-off
+chapter, section 4.
 
 ``dv/known_failures.txt`` lists the tests that fail and stand as known
 issues, each with its reason. ``make test`` reports them as known and does
-not fail on them. It holds every test of array B's testbench and the cases
-``irc_strong`` and ``rnd_irc_mix_1``, which meet columns of H with a
-component of 2^13 or more. Array B does not yet process these by the
-arithmetic chapter, section 10.5. The random Whiten tasks of array B's
-testbench reach such columns in every run. ``rnd_prec_err_1`` of ``make
-prec`` is listed for the same cause: its IRC first pass on ring 0, slot 5,
-has a column of H with a component of 8,341 in PRB 12 of occasion 1, whose
-statistics record reads a block exponent of 26 where the model gives 25.
-Every precoder job of that case passes its checks.
+not fail on them. It lists none.
 
 3.3 Requirement corner cases
 ----------------------------
@@ -2448,38 +2437,34 @@ The IRC cases of section 3.2 that are not run here are the two slot runs
 length, and ``rnd_irc_mix_2`` and ``rnd_irc_err_10``, because the IRC
 points are hit without them.
 Because a run that fails fails the target, only cases that pass are measured.
-The precoder cases of ``PREC_CASES`` are not among the runs, because they
-were planned before the precoder RTL, and they join with the cases of
-``make test``.
+The precoder cases of ``PREC_CASES`` are among the runs, all but the two
+throughput runs, which are left out for their length, and
+``rnd_prec_mix_2``, because one mix of each kind is measured.
 
-The last run of ``make coverage``, within ``make ci`` on six jobs, gave the
-figures of the table below and passed, with every one of its runs passing,
-on the RTL with the banked covariance program and the layer exponents. The
-file ``build/cov/summary.txt`` lists the figures of every RTL file and unit.
-The top-level case ``spread_20`` is not among the coverage runs, and the
-sets ``ldl.spread20`` and ``sub.spread20`` are. The sets
-``ldl.weak_layer``, ``sub.weak_layer`` and ``sub.irc_whiten_limits`` and
-the case ``irc_mode_changes`` joined the coverage runs after that run, and
-``make coverage`` has not been run with them. Only the coverage run of
-``irc_mode_changes`` has been made (section 3.10).
+The last run of ``make coverage``, within ``make ci`` on eight jobs, gave
+the figures of the table below and passed, with every one of its runs
+passing, on the RTL with the precoder jobs and the signed column exponent of
+Whiten. The file ``build/cov/summary.txt`` lists the figures of every RTL
+file and unit. The top-level case ``spread_20`` is not among the coverage
+runs, and the sets ``ldl.spread20`` and ``sub.spread20`` are.
 
 .. table:: Coverage of make coverage
 
    ==================================  ====================================
    Figure                              Result
    ==================================  ====================================
-   lines of the RTL                    98.0% of 1,833
-   branches of the RTL                 99.1% of 2,220
-   lowest unit, lines                  LDL unit, 94.9%
-   lowest unit, branches               shared modules, 98.0%, and of the
-                                       units the sequencer and the mapper,
-                                       98.2%
-   cover points                        201 of 203 hit, 2 excluded
+   lines of the RTL                    97.9% of 2,003
+   branches of the RTL                 99.2% of 2,428
+   lowest unit, lines                  LDL unit, 93.9%
+   lowest unit, branches               shared modules, 98.0%
+   cover points                        249 of 251 hit, 2 excluded
    ==================================  ====================================
 
-Before the IRC cases joined the coverage runs, the same target gave 98.5%
-of 1,753 lines and 98.1% of 2,072 branches (the sequencer at 92.8%), and
-172 of the 203 cover points were hit with 31 excluded.
+Before the precoder cases joined, the same target gave 97.7% of 1,827 lines
+and 99.1% of 2,220 branches with 213 of 215 cover points hit. Before the
+IRC cases joined the coverage runs, it gave 98.5% of 1,753 lines and 98.1%
+of 2,072 branches (the sequencer at 92.8%), and 172 of the 203 cover points
+were hit with 31 excluded.
 
 3.12 Register header
 --------------------

@@ -126,7 +126,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make irc-slot-share` | the IRC slot at a sweep of feedback shares on three seeds, and the largest share that meets the slot (outside `make ci`) |
 | `make prec` | the precoder top-level cases and the two precoder throughput runs, which `make test` also runs |
 | `make prec-slot-share` | the first pass of the reference slot beside precoder jobs of 136 to 273 PRBs on three seeds, and the largest that meets the slot (outside `make ci`) |
-| `make gates-single_qpsk`, `make gates-irc_interferer`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test without and with IRC and from unknown state (outside `make ci`) |
+| `make gates-single_qpsk`, `make gates-irc_interferer`, `make gates-prec_zero_column`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test without and with IRC, on a precoder test and from unknown state (outside `make ci`) |
 
 ## Measured results
 
@@ -307,15 +307,15 @@ array B's and the LDL unit's layouts had each taken three attempts, because
 the macro placer put some banks where the router could not reach their
 pins.
 
-The netlist runs were made on the synthesized netlist of release 1.1 and
-were not repeated on the present RTL. They use the netlist of `thm_top` with IRC on the
-kit's cell models without delays, started from unknown values. Their
-results are listed below.
+The netlist runs use the synthesized netlist of `thm_top` of the present
+RTL, with IRC and precoder jobs, on the kit's cell models without delays,
+started from unknown values. Their results are listed below.
 
 | Run | Result | Make target |
 |---|---|---|
 | Top-level test `single_qpsk` on the netlist | passes, 62 checks (the 5 counter checks that need RTL names are left out) | `make gates-single_qpsk` |
 | Top-level IRC test `irc_interferer` on the netlist | passes, 70 checks | `make gates-irc_interferer` |
+| Top-level precoder test `prec_zero_column` on the netlist | passes, 62 checks | `make gates-prec_zero_column` |
 | Reset from unknown state, every control output known after reset | passes, 715 checks; 1 of the 11 control outputs starts unknown and all are known after reset | `make gates-reset` |
 
 Two constraints were chosen for the layout and carry their reasons in the
@@ -549,5 +549,5 @@ and no data corruption or hang is known.
   the data comparison of the testbench.
 - The release closure of the additions is not done: the mutant draw over
   their lines (only the demapper's share, M78 to M82, is drawn), a proof of
-  the demapper's buffer halves, the netlist runs on the present netlist and
-  the release figures of the ID register and the header.
+  the demapper's buffer halves, and the release figures of the ID register
+  and the header.
