@@ -259,7 +259,9 @@ Words of layers at or above NL are written as zero.
 
 An LLR is ln(P(b = 0) / P(b = 1)) in units of 1/4, so the integer written is
 4 lambda, rounded and saturated to -127 to 127 as the demapper's chapter
-states. Priors use the same format.
+states. Priors use the same format. The demapper forms lambda with the
+layer's SINR limited to 65,535 2^-3 (39.1 dB), so a layer above that limit
+gets the LLRs of a layer at it.
 
 9 Error budget
 ==============

@@ -132,11 +132,13 @@ For each layer l below NL the token gives the SINR mantissa M (u1.15, an
 integer of 0 or 32,768 to 65,535) and the signed exponent e, SINR = M
 2^(e - 15). The demapper forms, once per task:
 
-* ec = min(e, 12), which caps the SINR used for demapping below 2^13
-  (39 dB).
-* a = rnd(M Aq, 14), the SINR mantissa times the amplitude, an 18-bit
+* ec = min(e, 12), and Mc = 65,535 where e is above 12 and M is not zero,
+  else Mc = M. The SINR used for demapping, Mc 2^(ec - 15), is then the
+  SINR limited to 65,535 2^-3 (just below 2^13, 39.1 dB), and it never
+  falls as the SINR rises.
+* a = rnd(Mc Aq, 14), the SINR mantissa times the amplitude, an 18-bit
   unsigned value.
-* g = rnd(M A2q, 23 - ec), SINR / N in units of 2^-12 nat, at most 24
+* g = rnd(Mc A2q, 23 - ec), SINR / N in units of 2^-12 nat, at most 24
   bits.
 
 Since ec is at most 12, both roundings shift right. A large negative ec
