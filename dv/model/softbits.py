@@ -12,6 +12,7 @@ AMPLITUDE = {2: 46341, 4: 20724, 6: 10112, 8: 5026}
 AMPLITUDE_SQ = {2: 524288, 4: 104858, 6: 24966, 8: 6168}
 ENERGY = {2: 2, 4: 10, 6: 42, 8: 170}
 EC_MAX = 12
+MANTISSA_CAP = (1 << 16) - 1
 G_SHIFT = 23
 P_SHIFT = 18
 PRIOR_WEIGHT = 512
@@ -53,8 +54,9 @@ def join_axes(in_phase, quadrature):
 # -----------------------------------------------------------------------------
 
 def layer_terms(mantissa, exponent, qm):
-    mantissa = as_int(mantissa)
-    ec = np.minimum(as_int(exponent), EC_MAX)
+    exponent = as_int(exponent)
+    mantissa = np.where((exponent > EC_MAX) & (as_int(mantissa) != 0), MANTISSA_CAP, as_int(mantissa))
+    ec = np.minimum(exponent, EC_MAX)
     a = rnd(mantissa * AMPLITUDE[qm], 14)
     g = rnd(mantissa * AMPLITUDE_SQ[qm], np.minimum(G_SHIFT - ec, 62))
     return a, g, ec
