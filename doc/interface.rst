@@ -419,7 +419,8 @@ resource is listed in the table below.
 ============
 
 A descriptor is 128 bytes, read as two beats. Its 32-bit words are little
-endian and laid out as in the table below.
+endian and laid out as in the table below. Bits outside the fields of the
+table are ignored.
 
 .. table:: Descriptor words
 
