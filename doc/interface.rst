@@ -260,7 +260,10 @@ doorbell. Software reads entries at ``C_HEAD`` and writes the new
 ``C_HEAD``. The ring is full for the block when
 ``C_TAIL + 1`` equals ``C_HEAD`` modulo ``C_SIZE``. A full ring stalls
 retirement, and the pipeline backs up behind it. The number of unacknowledged
-completions is ``C_TAIL - C_HEAD`` modulo ``C_SIZE``.
+completions is ``C_TAIL - C_HEAD`` modulo ``C_SIZE``. Software must move
+``C_HEAD`` forward only, by at most the number of unacknowledged completions.
+Any other ``C_HEAD`` gives undefined interrupts and can let the block
+overwrite entries that software has not read.
 
 Entries of one job ring are written in that ring's descriptor order. Entries
 of the two rings interleave in the completion ring in the order their jobs
