@@ -320,8 +320,10 @@ after the write response that starts the timer, or T + 3 cycles after the
    ======================================================  =======================================  =====
    Handshake in cycle n                                    Effect                                   Cycle
    ======================================================  =======================================  =====
-   write response of a completion entry                    ``C_TAIL`` takes its new value           n + 2
-   write response of a completion entry                    threshold test passes, ``irq`` rises     n + 3
+   write response of a completion entry, OKAY              ``C_TAIL`` takes its new value           n + 2
+   write response of a completion entry, OKAY              threshold test passes, ``irq`` rises     n + 3
+   write response of a completion entry, not OKAY          ``ERR.CPL_WRITE`` and                    n + 2
+                                                           ``STATUS.CPL_HOLD`` set
    write response of an entry, none unacknowledged before  timer count is zero                      n + 4
    ``C_HEAD`` write, not refused                           ``C_HEAD`` takes its new value           n + 1
    ``C_HEAD`` write, not refused                           timer count is zero                      n + 2
@@ -404,7 +406,8 @@ resource is listed in the table below.
    ``CTRL.ENABLE`` cleared during an abort                          the abort completes
    both rings ready to read a descriptor                            the ring that did not read the last descriptor goes first
    entries of both rings ready to be written                        the ring that did not write the last entry goes first
-   ``ERR.CPL_WRITE`` cleared in the cycle a completion write fails  the set wins
+   ``ERR.CPL_WRITE`` cleared by a write taken in cycle n + 1        the set wins. Cycle n is that of the failed completion
+                                                                    response (section 4.5)
    ``IRQ_STATUS.CPL`` cleared in the cycle it is set again          the set wins
    ``IRQ_COUNT`` written while completions are unacknowledged       threshold test with the new value, ``IRQ_STATUS.CPL`` set if
                                                                     the count is at or above it (section 4.5)
