@@ -334,6 +334,12 @@ after the write response that starts the timer, or T + 3 cycles after the
    ``IRQ_STATUS`` write of one to CPL                      ``IRQ_STATUS.CPL`` clear, ``irq`` falls  n + 1
    ======================================================  =======================================  =====
 
+The threshold test of a completion reads ``C_TAIL``, ``C_HEAD`` and
+``IRQ_COUNT`` of cycle n + 2, and that of an ``IRQ_COUNT`` write reads them
+in cycle n + 1. A completion starts the timer when no completion was
+unacknowledged in cycle n + 1. The expiry test of cycle m counts the
+completions that were unacknowledged in cycle m - 2.
+
 4.6 Abort
 ---------
 
