@@ -243,8 +243,13 @@ when ``TAIL + 1`` equals ``HEAD`` modulo ``SIZE``.
 
 A ring is active from the first doorbell that leaves ``HEAD`` and ``TAIL``
 different until ``HEAD`` equals ``TAIL`` and all of its jobs have their
-completion entries written. It is also active while its abort is in
-progress.
+completion entries written. Without an abort, it becomes idle in cycle n + 2
+after the write response of its last entry in cycle n, when ``C_TAIL``
+moves. A write of its ``BASE`` or ``SIZE``, or of those of the completion
+ring, taken from that cycle on finds it idle. An abort write taken from cycle
+n + 1 on has no effect, and one taken in cycle n starts an abort that
+completes no entry. A ring is also active while its abort is in progress,
+and section 4.6 gives the cycle in which the abort is done.
 
 4.4 Completion ring
 -------------------
@@ -358,9 +363,11 @@ from its first write. The entry of a captured job that is begun two or more
 cycles after the abort write therefore reads ABORTED. The descriptors from
 ``HEAD`` up to the captured tail complete with status ABORTED and a task
 count of zero without being read, and ``HEAD`` advances over them.
-``Rn_ABORT`` reads one until the last of these completion entries has been
-written. Descriptors written beyond the captured tail then run normally. The
-other ring is not affected.
+``Rn_ABORT`` reads one until the abort is done, in cycle n + 3 after the
+write response of the last of these entries in cycle n. When no descriptor
+is left to complete in this way, the abort is done in cycle n + 4 after the
+write response of the entry of the ring's last job. Descriptors written
+beyond the captured tail then run normally. The other ring is not affected.
 
 4.7 Performance counters
 ------------------------
