@@ -223,9 +223,10 @@ The fields of ``ID`` are listed in the table below. Release 1.1 reads
    =======  ==========  =======  =============================
 
 ``STATUS.BUSY`` is set while a descriptor is being read or any job context
-holds a job. ``STATUS.CPL_HOLD`` is a copy of ``ERR.CPL_WRITE`` (section
-4.4). ``IRQ_STATUS.ERR`` is the OR of the bits of ``ERR``, and writes to it
-have no effect.
+holds a job. A descriptor is being read from the start of its read in the
+block, which can precede its AR at the port. ``STATUS.CPL_HOLD`` is a copy
+of ``ERR.CPL_WRITE`` (section 4.4). ``IRQ_STATUS.ERR`` is the OR of the bits
+of ``ERR``, and writes to it have no effect.
 
 4.3 Job rings
 -------------
@@ -360,14 +361,19 @@ address and the data of the write (section 4.1). An entry is begun in the
 first cycle in which ``m_axi_awvalid`` is high with the entry's address, and
 an entry written again after a failed completion write (section 4.4) counts
 from its first write. The entry of a captured job that is begun two or more
-cycles after the abort write therefore reads ABORTED. The descriptors from
-``HEAD`` up to the captured tail complete with status ABORTED and a task
-count of zero without being read, and ``HEAD`` advances over them.
-``Rn_ABORT`` reads one until the abort is done, in cycle n + 3 after the
-write response of the last of these entries in cycle n. When no descriptor
-is left to complete in this way, the abort is done in cycle n + 4 after the
-write response of the entry of the ring's last job. Descriptors written
-beyond the captured tail then run normally. The other ring is not affected.
+cycles after the abort write therefore reads ABORTED. A descriptor read that
+the block has begun by the cycle of the abort write still completes, and its
+AR can reach the port after the write. Its job completes with status ABORTED
+and a task count of zero, and its entry carries the descriptor's TAG, or zero
+when the read failed (section 7). The remaining descriptors up to the
+captured tail complete with status ABORTED and a task count of zero without
+being read, and ``HEAD`` advances over them. ``Rn_ABORT`` reads one until
+the abort is done, in cycle n + 3 after the write response of the last of
+these entries in cycle n. When no descriptor is left to complete in this
+way, the abort is done in cycle n + 4 after the write response of the entry
+of the ring's last job. No other descriptor of the ring is read until the
+abort is done, and descriptors written beyond the captured tail then run
+normally. The other ring is not affected.
 
 4.7 Performance counters
 ------------------------
@@ -414,8 +420,9 @@ resource is listed in the table below.
    ``Rn_ABORT`` written during that ring's abort                    no effect
    ``Rn_ABORT`` written while an entry of the ring is written       that job keeps its own status, as does a job whose entry is
                                                                     begun in the cycle after the abort write (section 4.6)
-   ``CTRL.ENABLE`` cleared while jobs run                           no new descriptor read starts. A read already started
-                                                                    completes, and every job read runs to completion
+   ``CTRL.ENABLE`` cleared while jobs run                           no new descriptor read starts. A read begun by the cycle
+                                                                    of the write completes, and its AR can reach the port
+                                                                    after the write. Every job read runs to completion
    ``CTRL.ENABLE`` cleared during an abort                          the abort completes
    both rings ready to read a descriptor                            the ring that did not read the last descriptor goes first
    entries of both rings ready to be written                        the ring that did not write the last entry goes first
