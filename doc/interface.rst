@@ -879,11 +879,15 @@ or first priors read. A failed beat of the covariance half zeroes R, so the
 segment is flagged with the covariance as its cause. A failed beat of a
 whitened Gram record zeroes the record, so N0~_w and T~_w are zero and the
 segment is flagged by its pivots. A failure of the second priors read or of
-the matched-filter read marks the job alone. A write response other than OKAY marks the job of
-the burst with WRITE_ERR, and the bytes of that burst in memory are
-undefined. A job that sees an error issues no further tasks, its issued
-tasks drain, and it completes with the error status and the number of tasks
-that completed.
+the matched-filter read marks the job alone. A feedback task reads each of
+its prior beats twice, once for the segment variance (the first priors read)
+and once for the mean symbols and the demapper (the second). The two reads
+of a beat may reach the port in either order, so when only one of them
+fails, the record's READ_ERR may be set or clear, and the job completes with
+READ_ERR either way. A write response other than OKAY marks the job of the
+burst with WRITE_ERR, and the bytes of that burst in memory are undefined. A
+job that sees an error issues no further tasks, its issued tasks drain, and
+it completes with the error status and the number of tasks that completed.
 
 Every write address is checked against its job's buffer before issue. A
 write that would leave its buffer is dropped and its job completes with
