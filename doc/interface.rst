@@ -223,9 +223,10 @@ The fields of ``ID`` are listed in the table below. Release 1.1 reads
    =======  ==========  =======  =============================
 
 ``STATUS.BUSY`` is set while a descriptor is being read or any job context
-holds a job. ``STATUS.CPL_HOLD`` is a copy of ``ERR.CPL_WRITE`` (section
-4.4). ``IRQ_STATUS.ERR`` is the OR of the bits of ``ERR``, and writes to it
-have no effect.
+holds a job. A descriptor is being read from the start of its read in the
+block, which can precede its AR at the port. ``STATUS.CPL_HOLD`` is a copy
+of ``ERR.CPL_WRITE`` (section 4.4). ``IRQ_STATUS.ERR`` is the OR of the bits
+of ``ERR``, and writes to it have no effect.
 
 4.3 Job rings
 -------------
@@ -243,8 +244,13 @@ when ``TAIL + 1`` equals ``HEAD`` modulo ``SIZE``.
 
 A ring is active from the first doorbell that leaves ``HEAD`` and ``TAIL``
 different until ``HEAD`` equals ``TAIL`` and all of its jobs have their
-completion entries written. It is also active while its abort is in
-progress.
+completion entries written. Without an abort, it becomes idle in cycle n + 2
+after the write response of its last entry in cycle n, when ``C_TAIL``
+moves. A write of its ``BASE`` or ``SIZE``, or of those of the completion
+ring, taken from that cycle on finds it idle. An abort write taken from cycle
+n + 1 on has no effect, and one taken in cycle n starts an abort that
+completes no entry. A ring is also active while its abort is in progress,
+and section 4.6 gives the cycle in which the abort is done.
 
 4.4 Completion ring
 -------------------
@@ -260,7 +266,10 @@ doorbell. Software reads entries at ``C_HEAD`` and writes the new
 ``C_HEAD``. The ring is full for the block when
 ``C_TAIL + 1`` equals ``C_HEAD`` modulo ``C_SIZE``. A full ring stalls
 retirement, and the pipeline backs up behind it. The number of unacknowledged
-completions is ``C_TAIL - C_HEAD`` modulo ``C_SIZE``.
+completions is ``C_TAIL - C_HEAD`` modulo ``C_SIZE``. Software must move
+``C_HEAD`` forward only, by at most the number of unacknowledged completions.
+Any other ``C_HEAD`` gives undefined interrupts and can let the block
+overwrite entries that software has not read.
 
 Entries of one job ring are written in that ring's descriptor order. Entries
 of the two rings interleave in the completion ring in the order their jobs
@@ -317,8 +326,10 @@ after the write response that starts the timer, or T + 3 cycles after the
    ======================================================  =======================================  =====
    Handshake in cycle n                                    Effect                                   Cycle
    ======================================================  =======================================  =====
-   write response of a completion entry                    ``C_TAIL`` takes its new value           n + 2
-   write response of a completion entry                    threshold test passes, ``irq`` rises     n + 3
+   write response of a completion entry, OKAY              ``C_TAIL`` takes its new value           n + 2
+   write response of a completion entry, OKAY              threshold test passes, ``irq`` rises     n + 3
+   write response of a completion entry, not OKAY          ``ERR.CPL_WRITE`` and                    n + 2
+                                                           ``STATUS.CPL_HOLD`` set
    write response of an entry, none unacknowledged before  timer count is zero                      n + 4
    ``C_HEAD`` write, not refused                           ``C_HEAD`` takes its new value           n + 1
    ``C_HEAD`` write, not refused                           timer count is zero                      n + 2
@@ -328,6 +339,12 @@ after the write response that starts the timer, or T + 3 cycles after the
    (timer expiry in cycle n)                               ``irq`` rises                            n + 1
    ``IRQ_STATUS`` write of one to CPL                      ``IRQ_STATUS.CPL`` clear, ``irq`` falls  n + 1
    ======================================================  =======================================  =====
+
+The threshold test of a completion reads ``C_TAIL``, ``C_HEAD`` and
+``IRQ_COUNT`` of cycle n + 2, and that of an ``IRQ_COUNT`` write reads them
+in cycle n + 1. A completion starts the timer when no completion was
+unacknowledged in cycle n + 1. The expiry test of cycle m counts the
+completions that were unacknowledged in cycle m - 2.
 
 4.6 Abort
 ---------
@@ -344,12 +361,19 @@ address and the data of the write (section 4.1). An entry is begun in the
 first cycle in which ``m_axi_awvalid`` is high with the entry's address, and
 an entry written again after a failed completion write (section 4.4) counts
 from its first write. The entry of a captured job that is begun two or more
-cycles after the abort write therefore reads ABORTED. The descriptors from
-``HEAD`` up to the captured tail complete with status ABORTED and a task
-count of zero without being read, and ``HEAD`` advances over them.
-``Rn_ABORT`` reads one until the last of these completion entries has been
-written. Descriptors written beyond the captured tail then run normally. The
-other ring is not affected.
+cycles after the abort write therefore reads ABORTED. A descriptor read that
+the block has begun by the cycle of the abort write still completes, and its
+AR can reach the port after the write. Its job completes with status ABORTED
+and a task count of zero, and its entry carries the descriptor's TAG, or zero
+when the read failed (section 7). The remaining descriptors up to the
+captured tail complete with status ABORTED and a task count of zero without
+being read, and ``HEAD`` advances over them. ``Rn_ABORT`` reads one until
+the abort is done, in cycle n + 3 after the write response of the last of
+these entries in cycle n. When no descriptor is left to complete in this
+way, the abort is done in cycle n + 4 after the write response of the entry
+of the ring's last job. No other descriptor of the ring is read until the
+abort is done, and descriptors written beyond the captured tail then run
+normally. The other ring is not affected.
 
 4.7 Performance counters
 ------------------------
@@ -396,12 +420,14 @@ resource is listed in the table below.
    ``Rn_ABORT`` written during that ring's abort                    no effect
    ``Rn_ABORT`` written while an entry of the ring is written       that job keeps its own status, as does a job whose entry is
                                                                     begun in the cycle after the abort write (section 4.6)
-   ``CTRL.ENABLE`` cleared while jobs run                           no new descriptor read starts. A read already started
-                                                                    completes, and every job read runs to completion
+   ``CTRL.ENABLE`` cleared while jobs run                           no new descriptor read starts. A read begun by the cycle
+                                                                    of the write completes, and its AR can reach the port
+                                                                    after the write. Every job read runs to completion
    ``CTRL.ENABLE`` cleared during an abort                          the abort completes
    both rings ready to read a descriptor                            the ring that did not read the last descriptor goes first
    entries of both rings ready to be written                        the ring that did not write the last entry goes first
-   ``ERR.CPL_WRITE`` cleared in the cycle a completion write fails  the set wins
+   ``ERR.CPL_WRITE`` cleared by a write taken in cycle n + 1        the set wins. Cycle n is that of the failed completion
+                                                                    response (section 4.5)
    ``IRQ_STATUS.CPL`` cleared in the cycle it is set again          the set wins
    ``IRQ_COUNT`` written while completions are unacknowledged       threshold test with the new value, ``IRQ_STATUS.CPL`` set if
                                                                     the count is at or above it (section 4.5)
@@ -419,7 +445,8 @@ resource is listed in the table below.
 ============
 
 A descriptor is 128 bytes, read as two beats. Its 32-bit words are little
-endian and laid out as in the table below.
+endian and laid out as in the table below. Bits outside the fields of the
+table are ignored.
 
 .. table:: Descriptor words
 
@@ -852,11 +879,15 @@ or first priors read. A failed beat of the covariance half zeroes R, so the
 segment is flagged with the covariance as its cause. A failed beat of a
 whitened Gram record zeroes the record, so N0~_w and T~_w are zero and the
 segment is flagged by its pivots. A failure of the second priors read or of
-the matched-filter read marks the job alone. A write response other than OKAY marks the job of
-the burst with WRITE_ERR, and the bytes of that burst in memory are
-undefined. A job that sees an error issues no further tasks, its issued
-tasks drain, and it completes with the error status and the number of tasks
-that completed.
+the matched-filter read marks the job alone. A feedback task reads each of
+its prior beats twice, once for the segment variance (the first priors read)
+and once for the mean symbols and the demapper (the second). The two reads
+of a beat may reach the port in either order, so when only one of them
+fails, the record's READ_ERR may be set or clear, and the job completes with
+READ_ERR either way. A write response other than OKAY marks the job of the
+burst with WRITE_ERR, and the bytes of that burst in memory are undefined. A
+job that sees an error issues no further tasks, its issued tasks drain, and
+it completes with the error status and the number of tasks that completed.
 
 Every write address is checked against its job's buffer before issue. A
 write that would leave its buffer is dropped and its job completes with
