@@ -48,6 +48,10 @@ module thm_dmp_term (
     output reg  [               `THM_DMP_MULW-1:0] m_perf_mul
 );
 
+  // SINR limit of the per-layer terms
+  localparam signed [`THM_SINREW-1:0] EXP_MAX = 8'sd12;
+  localparam [`THM_SINRW-1:0] MANT_MAX = 16'hffff;
+
   // Modulation constants
   function [19:0] amp_const;
     input [1:0] qm;
@@ -142,6 +146,8 @@ module thm_dmp_term (
   reg        [ 15:0] mant1;
   reg signed [  7:0] exp1;
   reg signed [  7:0] expc1;
+  reg                over1;
+  reg        [ 15:0] mantc1;
   reg        [ 15:0] x_i1;
   reg        [ 15:0] x_q1;
   integer            k1;
@@ -156,7 +162,9 @@ module thm_dmp_term (
       code1    = tok_qm[{layer1, 1'b0}+:2];
       mant1    = tok_sinrm[{layer1, 4'b0000}+:16];
       exp1     = tok_sinre[{layer1, 3'b000}+:8];
-      expc1    = (exp1 > 8'sd12) ? 8'sd12 : exp1;
+      over1    = (exp1 > EXP_MAX);
+      expc1    = over1 ? EXP_MAX : exp1;
+      mantc1   = (over1 && (mant1 != 16'd0)) ? MANT_MAX : mant1;
       x_i1     = s_x_data[{layer1, 5'd0}+:16];
       x_q1     = s_x_data[{layer1, 5'd16}+:16];
       psh1[k1] = cap_shift(10'sd18 - {{2{expc1[7]}}, expc1});
@@ -164,8 +172,8 @@ module thm_dmp_term (
         used1[k1]    = ({1'b0, layer1} < tok_nl);
         opa1[2*k1]   = {1'b0, amp_const(code1)};
         opa1[2*k1+1] = {1'b0, pow_const(code1)};
-        opb1[2*k1]   = {1'b0, mant1};
-        opb1[2*k1+1] = {1'b0, mant1};
+        opb1[2*k1]   = {1'b0, mantc1};
+        opb1[2*k1+1] = {1'b0, mantc1};
         sh1[2*k1]    = 6'd14;
         sh1[2*k1+1]  = cap_shift(10'sd23 - {{2{expc1[7]}}, expc1});
       end else begin
