@@ -78,7 +78,7 @@ all: lint elab test
 
 # The checks of every change; the tests run last, so their summary closes
 # the output
-ci: lint elab vectors model-check accuracy accuracy-low-beta mutants coverage formal test
+ci: lint elab irq-flop vectors model-check accuracy accuracy-low-beta mutants coverage formal test
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -590,6 +590,21 @@ synth-unit-%:
 	@$(call synth_run,$(RTL_F),$*,$(SYNTH_DIR)/$*,$(UNIT_PARAMS_$*)) > $(SYNTH_DIR)/$*/synth.log 2>&1 || \
 	  { echo "synthesis of $* failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
 
+# Output ports that must come from a flip-flop through buffers or inverters
+# alone, checked on the synthesized and on the routed netlist. The interrupt
+# controller samples irq on its own clock, so a glitch can be taken as an
+# interrupt.
+FLOP_PORTS_thm_regs := irq
+
+CELL_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+CELL_LIBS    := $(foreach group,AO INVBUF OA SIMPLE SEQ,'asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*')
+PORT_CHECK    = $(PYTHON) scripts/port_driver.py --liberty-dir $(CELL_LIB_DIR) --liberty $(CELL_LIBS) \
+  --macros syn/macros.txt
+
+.PHONY: irq-flop
+irq-flop: synth-unit-thm_regs
+	$(PORT_CHECK) --port irq --netlist $(SYNTH_DIR)/thm_regs/thm_regs.v
+
 .PHONY: synth-top
 synth-top:
 	@mkdir -p $(SYNTH_DIR)/$(TOP)
@@ -628,6 +643,8 @@ pnr-%:
 	  $(call pnr_run,syn/config.mk,$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*/flow) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { echo "layout of $* failed, see $(PNR_DIR)/$*/flow.log"; status=1; }; \
 	$(PNR_CHECK) unit $(PNR_DIR)/$* || status=1; \
+	$(foreach port,$(FLOP_PORTS_$*),$(PORT_CHECK) --port $(port) \
+	  --netlist $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v || status=1;) \
 	exit $$status
 
 # Routed netlist against the RTL, the macros compared at their pins

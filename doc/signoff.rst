@@ -96,7 +96,14 @@ routed layout.
    Setup, WC and BC                    worst slack at least 0
    Hold, WC and BC                     worst slack at least 0
    Equivalence with the RTL            proved equal, the macros compared at their pins
+   Interrupt output of ``thm_regs``    ``irq`` driven by a flip-flop output through
+                                       buffers or inverters alone
    ==================================  ==============================================
+
+The interrupt output is traced in the routed netlist, its cells classified
+by the PDK's Liberty files of the slow corner. The same check runs on the
+synthesized netlist of ``thm_regs`` in ``make irq-flop``, which is part of
+``make ci``.
 
 A missing report, a missing section or a line that the check cannot parse
 fails the unit. An equivalence run that ends without an answer fails too.
