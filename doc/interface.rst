@@ -86,7 +86,7 @@ listed is absent and takes its default value at the interconnect.
    ``m_axi_rlast``         in     1       ignored, the burst length ends each read
    ``m_axi_rvalid``        in     1
    ``m_axi_rready``        out    1
-   ``irq``                 out    1       level, active high
+   ``irq``                 out    1       level, active high, driven by a flip-flop
    ======================  =====  ======  ===============================================
 
 2.1 Memory port rules

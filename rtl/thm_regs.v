@@ -202,6 +202,7 @@ module thm_regs #(
   // Write decode
   wire [31:0] ctrl_new = merge({30'd0, ctrl_reg[1:0]}, wr_data, wr_strb);
   wire [31:0] irq_en_new = merge({30'd0, irq_en_reg}, wr_data, wr_strb);
+  wire [1:0] irq_en_next = (wr_take && (wr_addr == A_IRQ_ENABLE)) ? irq_en_new[1:0] : irq_en_reg;
   wire [31:0] irq_count_new = merge({16'd0, irq_count_reg}, wr_data, wr_strb);
   wire [31:0] irq_timer_new = merge({8'd0, irq_timer_reg}, wr_data, wr_strb);
   wire [31:0] w1c_word   = wr_data & {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
@@ -253,9 +254,7 @@ module thm_regs #(
       if (wr_take && (wr_addr == A_CTRL)) begin
         ctrl_reg <= {w1c_word[2], ctrl_new[1:0]};
       end
-      if (wr_take && (wr_addr == A_IRQ_ENABLE)) begin
-        irq_en_reg <= irq_en_new[1:0];
-      end
+      irq_en_reg <= irq_en_next;
       if (wr_take && (wr_addr == A_IRQ_COUNT)) begin
         irq_count_reg <= irq_count_new[15:0];
       end
@@ -304,18 +303,21 @@ module thm_regs #(
   // --------------------------------------------------------------------------
   // Error status
   // --------------------------------------------------------------------------
-  wire wr_err = wr_take && (wr_addr == A_ERR);
+  wire       wr_err = wr_take && (wr_addr == A_ERR);
+  wire [2:0] err_next;
+
+  assign err_next[ERR_CPL_WRITE] = ev_cpl_fail ||
+                                   (err_reg[ERR_CPL_WRITE] && !(wr_err && w1c_word[ERR_CPL_WRITE]));
+  assign err_next[ERR_DOORBELL]  = rtail_bad ||
+                                   (err_reg[ERR_DOORBELL] && !(wr_err && w1c_word[ERR_DOORBELL]));
+  assign err_next[ERR_CONFIG]    = rcfg_bad || ccfg_bad || chead_bad ||
+                                   (err_reg[ERR_CONFIG] && !(wr_err && w1c_word[ERR_CONFIG]));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       err_reg <= 3'd0;
     end else begin
-      err_reg[ERR_CPL_WRITE] <= ev_cpl_fail ||
-                                (err_reg[ERR_CPL_WRITE] && !(wr_err && w1c_word[ERR_CPL_WRITE]));
-      err_reg[ERR_DOORBELL]  <= rtail_bad ||
-                                (err_reg[ERR_DOORBELL] && !(wr_err && w1c_word[ERR_DOORBELL]));
-      err_reg[ERR_CONFIG]    <= rcfg_bad || ccfg_bad || chead_bad ||
-                                (err_reg[ERR_CONFIG] && !(wr_err && w1c_word[ERR_CONFIG]));
+      err_reg <= err_next;
     end
   end
 
@@ -338,6 +340,9 @@ module thm_regs #(
                              (timer_reg >= irq_timer_reg);
   wire timer_restart = chead_wr_reg || (pending_zero_reg && (pending_reg != 16'd0));
   wire wr_irq_status = wr_take && (wr_addr == A_IRQ_STATUS);
+
+  // Status bit, set wins over clear
+  wire irq_cpl_next = count_hit || timer_hit || (irq_cpl_reg && !(wr_irq_status && w1c_word[0]));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -362,18 +367,29 @@ module thm_regs #(
         timer_reg <= timer_reg + 24'd1;
       end
 
-      // Status bit, set wins over clear
-      if (count_hit || timer_hit) begin
-        irq_cpl_reg <= 1'b1;
-      end else if (wr_irq_status && w1c_word[0]) begin
-        irq_cpl_reg <= 1'b0;
-      end
+      irq_cpl_reg <= irq_cpl_next;
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Interrupt
+  // --------------------------------------------------------------------------
+  // The interrupt controller samples irq on its own clock, so irq leaves a
+  // flip-flop. Its next value is formed from the next status, enable and ERR
+  // bits, so irq changes in the cycle in which they do.
+  reg  irq_reg;
   wire irq_err = |err_reg;
+  wire irq_next = (irq_cpl_next && irq_en_next[0]) || ((|err_next) && irq_en_next[1]);
 
-  assign irq = (irq_cpl_reg && irq_en_reg[0]) || (irq_err && irq_en_reg[1]);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_reg <= 1'b0;
+    end else begin
+      irq_reg <= irq_next;
+    end
+  end
+
+  assign irq = irq_reg;
 
   // --------------------------------------------------------------------------
   // Performance counters
