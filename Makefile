@@ -320,12 +320,13 @@ slot-latency:
 	@$(PYTHON) scripts/slot_summary.py --sweep $(SLOT_LATENCIES:%=$(SLOT_DIR)/latency-%.log)
 
 # The IRC slot with its feedback job over PRBs 0 to N - 1, against the slot
-# target at the memory model of irc-slot and on the seeds of slot-seeds. The
-# sweep brackets, to the PRB, the largest N that meets the target at every
-# seed, and the summary lists the last completion of each share and seed.
-SHARE_PRBS  := 12 28 36 42 43 44 45 52 68 96
-SHARE_SEEDS := $(SLOT_SEEDS)
-SHARE_LOGS  := $(foreach n,$(SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(SLOT_DIR)/share-$(n)-seed-$(s).log))
+# target at the memory model of irc-slot. The summary lists the last
+# completion of each share and seed, and names the largest share that
+# leaves SHARE_MARGIN cycles of the slot at every seed.
+SHARE_PRBS   := 30 32 34 36 38 39 40 41 42 43 44
+SHARE_SEEDS  := 1 2 3 4 5 6 7 8 9 10 11 12
+SHARE_MARGIN := 2000
+SHARE_LOGS   := $(foreach n,$(SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(SLOT_DIR)/share-$(n)-seed-$(s).log))
 
 run-irc-slot-share-%:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=irc_slot_share_$* \
@@ -346,13 +347,13 @@ $(foreach n,$(SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(eval $(call share_run,$(n
 irc-slot-share:
 	@rm -f $(SHARE_LOGS)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(SHARE_LOGS)
-	@$(PYTHON) scripts/slot_summary.py --share $(SHARE_LOGS)
+	@$(PYTHON) scripts/slot_summary.py --share --margin $(SHARE_MARGIN) $(SHARE_LOGS)
 
 # The slot with a precoder job at NL = 8 over PRBs 0 to N - 1 beside the
 # first pass, against the slot target at the memory model of the reference
 # slot and on the seeds of slot-seeds
 PREC_SHARE_PRBS  := 136 160 184 208 232 256 273
-PREC_SHARE_LOGS  := $(foreach n,$(PREC_SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(SLOT_DIR)/prec-share-$(n)-seed-$(s).log))
+PREC_SHARE_LOGS  := $(foreach n,$(PREC_SHARE_PRBS),$(foreach s,$(SLOT_SEEDS),$(SLOT_DIR)/prec-share-$(n)-seed-$(s).log))
 
 run-prec-slot-share-%:
 	$(call sim_run,dv/tb_top/files.f,tb_top,$(SEED),+SEED=$(SEED) +CASE=prec_slot_share_$* \
@@ -365,7 +366,7 @@ $(SLOT_DIR)/prec-share-$(1)-seed-$(2).log: $(BUILD)/top/prec_slot_share_$(1)/.do
 	@mkdir -p $$(@D)
 	-$$(MAKE) -s run-prec-slot-share-$(1) SEED=$(2) > $$@ 2>&1; echo "exit $$$$?" >> $$@
 endef
-$(foreach n,$(PREC_SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(eval $(call prec_share_run,$(n),$(s)))))
+$(foreach n,$(PREC_SHARE_PRBS),$(foreach s,$(SLOT_SEEDS),$(eval $(call prec_share_run,$(n),$(s)))))
 
 .SECONDARY: $(PREC_SHARE_PRBS:%=$(BUILD)/top/prec_slot_share_%/.done)
 

@@ -31,14 +31,16 @@ def parse(path):
             "ids": ids[-1] if ids else "-", "passed": int(code.group(1)) == 0}
 
 
-def share_summary(paths):
+def share_summary(paths, margin=None):
     """One line per share with its last completion at each seed. A share
     meets the slot target only if it meets it at every seed. The share is
     the IRC feedback job's or the precoder job's, whose REs are not
-    listed."""
+    listed. With a margin, the share named is the largest that leaves at
+    least that many cycles of the target at every seed."""
     shares = {}
     seeds = set()
     kind = None
+    target = None
     status = 0
     for path in paths:
         run = parse(path)
@@ -54,11 +56,12 @@ def share_summary(paths):
         shares.setdefault(run["prbs"], {})[run["seed"]] = (run["cycles"], result)
         seeds.add(run["seed"])
         kind = run["kind"]
+        target = run["target"]
     job = "precoder job" if kind == "prec" else "feedback share"
     seeds = sorted(seeds)
 
     print("%5s %6s %6s" % ("PRBs", "share", "REs") + "".join(" %9s" % ("seed %d" % seed) for seed in seeds)
-          + " %9s  %s" % ("worst", "result"))
+          + " %9s %7s  %s" % ("worst", "spare", "result"))
     rows = []
     for prbs in sorted(shares):
         runs = shares[prbs]
@@ -70,8 +73,16 @@ def share_summary(paths):
             result = "met" if all(result == "met" for _, result in runs.values()) else "missed"
         print("%5d %5.1f%% %6s" % (prbs, 100.0 * prbs / SLOT_PRBS, "-" if kind == "prec" else RES_PER_PRB * prbs)
               + "".join(" %9s" % (runs[seed][0] if seed in runs else "-") for seed in seeds)
-              + " %9d  %s" % (worst, result))
+              + " %9d %7d  %s" % (worst, target - worst, result))
         rows.append((prbs, worst, result))
+
+    # With a margin, a share counts as met only with that many cycles to spare
+    if margin is not None:
+        rows = [(prbs, worst, "missed" if result == "met" and target - worst < margin else result)
+                for prbs, worst, result in rows]
+        spare = " with %d cycles to spare" % margin
+    else:
+        spare = ""
 
     # The answer stands only when the next larger share of the sweep misses,
     # or when the whole band meets the target
@@ -80,21 +91,21 @@ def share_summary(paths):
         if result == "met" and number + 1 < len(rows) and rows[number + 1][2] == "missed":
             best = number
     if rows and rows[-1][0] == SLOT_PRBS and rows[-1][2] == "met" and all(row[2] == "met" for row in rows):
-        print("every %s of the sweep meets the slot target, up to the whole band (%d cycles at worst)"
-              % (job, rows[-1][1]))
+        print("every %s of the sweep meets the slot target%s, up to the whole band (%d cycles at worst)"
+              % (job, spare, rows[-1][1]))
         return status
     if best is None:
-        print("the sweep does not bracket the largest %s that meets the slot target" % job)
+        print("the sweep does not bracket the largest %s that meets the slot target%s" % (job, spare))
         return 1
     prbs, worst, _ = rows[best]
     above, above_worst, _ = rows[best + 1]
     if kind == "prec":
-        print("largest precoder job meeting the slot target at every seed: %d PRBs (%.1f%% of %d), "
-              "%d cycles at worst; %d PRBs take up to %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS,
-                                                                    worst, above, above_worst))
+        print("largest precoder job meeting the slot target%s at every seed: %d PRBs (%.1f%% of %d), "
+              "%d cycles at worst; %d PRBs take up to %d cycles" % (spare, prbs, 100.0 * prbs / SLOT_PRBS,
+                                                                    SLOT_PRBS, worst, above, above_worst))
     else:
-        print("largest feedback share meeting the slot target at every seed: %d PRBs (%.1f%% of %d), %d REs, "
-              "%d cycles at worst; %d PRBs take up to %d cycles" % (prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS,
+        print("largest feedback share meeting the slot target%s at every seed: %d PRBs (%.1f%% of %d), %d REs, "
+              "%d cycles at worst; %d PRBs take up to %d cycles" % (spare, prbs, 100.0 * prbs / SLOT_PRBS, SLOT_PRBS,
                                                                     RES_PER_PRB * prbs, worst, above, above_worst))
     if any(result == "met" for share, _, result in rows if share > above):
         print("a larger share of the sweep meets the target again")
@@ -106,10 +117,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sweep", action="store_true", help="logs of a read latency sweep")
     parser.add_argument("--share", action="store_true", help="logs of an IRC slot feedback share sweep")
+    parser.add_argument("--margin", type=int, help="cycles of the target a share must leave at every seed")
     parser.add_argument("logs", nargs="+")
     args = parser.parse_args()
     if args.share:
-        sys.exit(share_summary(args.logs))
+        sys.exit(share_summary(args.logs, args.margin))
 
     print("%-6s %8s %13s %9s %11s %9s  %s" % ("seed", "latency", "mean latency", "cycles", "utilization",
                                              "read IDs", "result"))
