@@ -515,10 +515,21 @@ The covariance factorization takes one interval of the LDL unit per segment,
 whatever NL or the RE count, and that interval is limited to 250 cycles
 (LDL chapter, section 5.3). An IRC first pass therefore holds the slot's
 rate for up to 786 segments per slot, which is more than two DMRS occasions
-over 273 PRBs. A job with more segments runs correctly at a lower rate. Beside an IRC first pass over all 273 PRBs, a slot holds an IRC
-feedback job over at most 43 PRBs (15.8% of the slot, 6,192 REs), measured
-at 600 cycles of read latency on three seeds of the memory model
-(``make irc-slot-share``).
+over 273 PRBs. A job with more segments runs correctly at a lower rate.
+
+Beside an IRC first pass of 8 layers of 256-QAM over all 273 PRBs and two
+DMRS occasions, a slot holds an IRC feedback job of the previous slot of up
+to 41 PRBs (15.0% of the slot, 5,904 REs). Both descriptors are placed
+before the first doorbell, and the two doorbells are written back to back.
+At 41 PRBs the last completion came at most 193,735 cycles after the first
+doorbell, 2,873 cycles inside the slot, on 12 seeds of the memory model
+(``make irc-slot-share``). The memory model returns the first beat of each
+read burst 600 to 664 cycles after it accepts the address, with bursts out
+of order and the beats of different IDs interleaved. It returns each write
+response 6 to 9 cycles after the last W beat of its burst, in the order of
+the bursts. In every cycle in which a channel is free to move, each of AR,
+R, AW, W and B starts a stall of 1 to 4 cycles with a chance of 5%. The
+model accepts up to 64 read bursts and 8 write bursts at once.
 
 5.3 Precoder jobs
 -----------------

@@ -1180,39 +1180,45 @@ pipeline, and writes a doorbell in the first cycle after it, as
 ``reset_in_traffic`` does.
 
 ``make irc-slot-share`` runs ``irc_slot_share_N`` for each N of
-``SHARE_PRBS`` on the testbench seeds 1 to 3, at 600 cycles of read latency
-with 5% stalls, against 196,608 cycles from the first doorbell to the last
-entry. A run that misses fails, and the sweep goes on. ``slot_summary.py
---share`` lists the last completion of every run. It names the largest
-share that meets the target at every seed, and only when the next larger
-share of the sweep misses at some seed. The sweep is not part of ``make
-test``. The rows of 43 and 44 PRBs come from a run of those two shares
-(``SHARE_PRBS="43 44"``) on the present RTL, and the other rows from the
-last whole sweep, before the LDL unit's area change moved its IRC interval
-by one cycle.
+``SHARE_PRBS`` on the testbench seeds 1 to 12 of ``SHARE_SEEDS``, at the
+memory model of the interface chapter, section 5.2, against 196,608 cycles
+from the first doorbell to the last entry. A run that misses fails, and the
+sweep goes on. ``slot_summary.py --share`` lists the last completion of
+every run and the cycles that the worst seed leaves of the slot. It names
+the largest share that leaves at least ``SHARE_MARGIN`` (2,000 cycles) at
+every seed, and only when the next larger share of the sweep leaves less.
+The margin is larger than the spread between seeds at any share of the
+sweep, which is at most 1,441 cycles (39 PRBs), so a seed outside the sweep
+is unlikely to take the stated share out of the slot. The sweep is not part
+of ``make test``.
 
-.. table:: IRC slot at feedback shares, last completion in cycles
+The table below gives the best and worst seed of each share and the cycles
+left at the worst.
 
-   ====  =====  ======  =======  =======  =======  ======
-   PRBs  Share  REs     Seed 1   Seed 2   Seed 3   Result
-   ====  =====  ======  =======  =======  =======  ======
-   12    4.4%   1,728   185,157  185,100  185,509  met
-   28    10.3%  4,032   189,196  188,637  189,523  met
-   36    13.2%  5,184   190,988  190,462  191,151  met
-   42    15.4%  6,048   194,795  194,466  194,972  met
-   43    15.8%  6,192   196,494  196,019  196,210  met
-   44    16.1%  6,336   197,697  197,326  197,270  missed
-   45    16.5%  6,480   198,662  197,861  198,862  missed
-   52    19.0%  7,488   206,887  206,459  207,197  missed
-   68    24.9%  9,792   227,040  225,956  226,443  missed
-   96    35.2%  13,824  261,042  260,072  260,912  missed
-   ====  =====  ======  =======  =======  =======  ======
+.. table:: IRC slot at feedback shares over 12 seeds, last completion in cycles
 
-Up to 36 PRBs each PRB of feedback adds about 240 cycles to the slot, and
-above 44 PRBs about 1,220 cycles. The largest share that meets the target
-at every seed is 43 PRBs, which the interface chapter states in section
-5.2, with 114 cycles to spare at its worst seed. 44 PRBs miss it at every
-seed, by 662 to 1,089 cycles.
+   ====  =====  =====  =======  =======  ======  ==========
+   PRBs  Share  REs    Best     Worst    Spare   Seeds met
+   ====  =====  =====  =======  =======  ======  ==========
+   30    11.0%  4,320  189,158  189,929  6,679   12
+   32    11.7%  4,608  189,480  190,405  6,203   12
+   34    12.5%  4,896  189,744  190,883  5,725   12
+   36    13.2%  5,184  189,967  191,299  5,309   12
+   38    13.9%  5,472  190,755  191,752  4,856   12
+   39    14.3%  5,616  190,731  192,172  4,436   12
+   40    14.7%  5,760  191,519  192,731  3,877   12
+   41    15.0%  5,904  192,856  193,735  2,873   12
+   42    15.4%  6,048  193,976  195,348  1,260   12
+   43    15.8%  6,192  195,472  196,494  114     12
+   44    16.1%  6,336  196,360  197,697  -1,089  1
+   ====  =====  =====  =======  =======  ======  ==========
+
+Up to 39 PRBs the first pass ends last, and each PRB of feedback adds about
+220 cycles to the slot on average over the seeds. From 40 PRBs the feedback
+job ends last, and each PRB adds about 1,230 cycles. The largest share that
+leaves 2,000 cycles at every seed is 41 PRBs, which the interface chapter
+states in section 5.2. 42 and 43 PRBs also meet the slot at every seed, with
+1,260 and 114 cycles to spare, and 44 PRBs miss it at 11 of the 12 seeds.
 
 The top-level cases of precoder jobs are listed in ``PREC_CASES`` of the
 Makefile, and ``make test`` runs them with the two throughput runs below.
@@ -1342,12 +1348,11 @@ and 3. The idle cycles of array A are those of the run.
 
 ``make prec-slot-share`` runs ``prec_slot_share_N`` for each N of
 ``PREC_SHARE_PRBS`` (136, 160, 184, 208, 232, 256 and 273) on the testbench
-seeds 1 to 3, as ``make irc-slot-share`` runs its shares, and
-``slot_summary.py --share`` names the largest precoder job that meets the
-target at every seed. A sweep whose every job meets the target up to the
-whole band of 273 PRBs states that instead, as the last sweep did. Its last
-completions at the worst of the three seeds, for 136, 160, 184, 208, 232,
-256 and 273 PRBs, were 186,302, 186,636, 187,263, 187,625, 188,310, 188,847
+seeds 1 to 3 of ``slot-seeds``, and ``slot_summary.py --share`` names the
+largest precoder job that meets the target at every seed. A sweep whose
+every job meets the target up to the whole band of 273 PRBs states that
+instead, as the last sweep did. Its last completions at the worst of the
+three seeds, for 136, 160, 184, 208, 232, 256 and 273 PRBs, were 186,302, 186,636, 187,263, 187,625, 188,310, 188,847
 and 189,226 cycles. A precoder job over the whole band at NL = 8 therefore
 fits beside the first pass of the reference slot, with 7,382 cycles to
 spare.
