@@ -325,7 +325,7 @@ slot-latency:
 # leaves SHARE_MARGIN cycles of the slot at every seed.
 SHARE_PRBS   := 30 32 34 36 38 39 40 41 42 43 44
 SHARE_SEEDS  := 1 2 3 4 5 6 7 8 9 10 11 12
-SHARE_MARGIN := 2000
+SHARE_MARGIN := 5000
 SHARE_LOGS   := $(foreach n,$(SHARE_PRBS),$(foreach s,$(SHARE_SEEDS),$(SLOT_DIR)/share-$(n)-seed-$(s).log))
 
 run-irc-slot-share-%:

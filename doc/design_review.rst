@@ -347,10 +347,10 @@ test. The IR entries were measured on the RTL with IRC joined at the top.
    IR-6    ``make run-irc-slot``                                            311,489 cycles. Idle cycles of the
                                                                             arrays not yet reported
    IR-7    None, a change of the interface chapter only                     not tested
-   IR-8    ``make run-irc-slot``, ``make irc-slot-share``                   311,489 cycles. A feedback job over 41
+   IR-8    ``make run-irc-slot``, ``make irc-slot-share``                   311,489 cycles. A feedback job over 36
                                                                             PRBs fits beside the first pass with
-                                                                            2,873 cycles to spare at the worst of
-                                                                            12 seeds (193,735 cycles), stated in
+                                                                            5,309 cycles to spare at the worst of
+                                                                            12 seeds (191,299 cycles), stated in
                                                                             the interface chapter
    IR-9    ``sim-top-irc_no_chan``                                          pass
    F-1     ``sim-top-reg_rules`` (each outcome to its exact cycle)          pass, 262 checks

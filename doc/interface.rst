@@ -546,11 +546,13 @@ over 273 PRBs. A job with more segments runs correctly at a lower rate.
 
 Beside an IRC first pass of 8 layers of 256-QAM over all 273 PRBs and two
 DMRS occasions, a slot holds an IRC feedback job of the previous slot of up
-to 41 PRBs (15.0% of the slot, 5,904 REs). Both descriptors are placed
+to 36 PRBs (13.2% of the slot, 5,184 REs). Both descriptors are placed
 before the first doorbell, and the two doorbells are written back to back.
-At 41 PRBs the last completion came at most 193,735 cycles after the first
-doorbell, 2,873 cycles inside the slot, on 12 seeds of the memory model
-(``make irc-slot-share``). The memory model returns the first beat of each
+At 36 PRBs the last completion came at most 191,299 cycles after the first
+doorbell, 5,309 cycles inside the slot, on 12 seeds of the memory model
+(``make irc-slot-share``). The 5,000 cycles kept in hand are left for memory
+systems whose stalls and response order differ from the model's, which the
+sweep does not vary. The memory model returns the first beat of each
 read burst 600 to 664 cycles after it accepts the address, with bursts out
 of order and the beats of different IDs interleaved. It returns each write
 response 6 to 9 cycles after the last W beat of its burst, in the order of

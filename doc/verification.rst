@@ -1185,11 +1185,11 @@ memory model of the interface chapter, section 5.2, against 196,608 cycles
 from the first doorbell to the last entry. A run that misses fails, and the
 sweep goes on. ``slot_summary.py --share`` lists the last completion of
 every run and the cycles that the worst seed leaves of the slot. It names
-the largest share that leaves at least ``SHARE_MARGIN`` (2,000 cycles) at
+the largest share that leaves at least ``SHARE_MARGIN`` (5,000 cycles) at
 every seed, and only when the next larger share of the sweep leaves less.
-The margin is larger than the spread between seeds at any share of the
-sweep, which is at most 1,441 cycles (39 PRBs), so a seed outside the sweep
-is unlikely to take the stated share out of the slot. The sweep is not part
+The margin is more than three times the spread between seeds at any share
+of the sweep, which is at most 1,441 cycles (39 PRBs), and it also covers
+memory systems whose stalls and response order differ from the model's. The sweep is not part
 of ``make test``.
 
 The table below gives the best and worst seed of each share and the cycles
@@ -1216,9 +1216,9 @@ left at the worst.
 Up to 39 PRBs the first pass ends last, and each PRB of feedback adds about
 220 cycles to the slot on average over the seeds. From 40 PRBs the feedback
 job ends last, and each PRB adds about 1,230 cycles. The largest share that
-leaves 2,000 cycles at every seed is 41 PRBs, which the interface chapter
-states in section 5.2. 42 and 43 PRBs also meet the slot at every seed, with
-1,260 and 114 cycles to spare, and 44 PRBs miss it at 11 of the 12 seeds.
+leaves 5,000 cycles at every seed is 36 PRBs, which the interface chapter
+states in section 5.2. 38 to 43 PRBs also meet the slot at every seed, with
+4,856 to 114 cycles to spare, and 44 PRBs miss it at 11 of the 12 seeds.
 
 The top-level cases of precoder jobs are listed in ``PREC_CASES`` of the
 Makefile, and ``make test`` runs them with the two throughput runs below.
