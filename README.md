@@ -123,7 +123,7 @@ of the OpenROAD flow scripts with the ASAP7 platform.
 | `make synth-release-UNIT` | synthesis of a unit of release 1.0 at the top's parameters, for the figures before a change (outside `make ci`) |
 | `make eq-release-UNIT` | the release 1.0 netlist of a unit proved equal to its present RTL at the top's parameters, and the word-level references of both compared (outside `make ci`). Of the units laid out, all but the segment buffer have changed since (the mapper and the demapper in the width of their task token ports), so they now fail it by design |
 | `make irc` | the IRC top-level cases, their variant and the two IRC slot runs, which `make test` also runs |
-| `make irc-slot-share` | the IRC slot at a sweep of feedback shares on three seeds, and the largest share that meets the slot (outside `make ci`) |
+| `make irc-slot-share` | the IRC slot at a sweep of feedback shares on 12 seeds, and the largest share that leaves 5,000 cycles of the slot at every seed (outside `make ci`) |
 | `make prec` | the precoder top-level cases and the two precoder throughput runs, which `make test` also runs |
 | `make prec-slot-share` | the first pass of the reference slot beside precoder jobs of 136 to 273 PRBs on three seeds, and the largest that meets the slot (outside `make ci`) |
 | `make gates-single_qpsk`, `make gates-irc_interferer`, `make gates-prec_zero_column`, `make gates-reset` | the synthesized netlist of `thm_top` on a top-level test without and with IRC, on a precoder test and from unknown state (outside `make ci`) |
@@ -141,7 +141,7 @@ the reference slot come from the simulator at 600 cycles of memory latency
 | Lane utilization of arrays A and B over the run (counters) | | 91.5% and 91.7% (seed 1) | `make slot-seeds` |
 | IRC first pass over the whole slot, last completion (seed 1) | 196,608 cycles | 182,585 cycles | `make run-irc-slot-first` |
 | IRC reference slot, last completion (seed 1) | none | 311,489 cycles | `make run-irc-slot` |
-| IRC slot, largest feedback job beside the full first pass that meets the slot on seeds 1, 2 and 3 | 196,608 cycles | 43 PRBs (15.8% of the slot, 6,192 REs), 196,494 cycles at worst; 44 PRBs take up to 197,697 | `make irc-slot-share SHARE_PRBS="43 44"` |
+| IRC slot, largest feedback job beside the full first pass that leaves 5,000 cycles of the slot on seeds 1 to 12 | 196,608 cycles | 36 PRBs (13.2% of the slot, 5,184 REs), 191,299 cycles at worst; 43 PRBs take up to 196,494 and 44 miss on 11 of 12 seeds | `make irc-slot-share` |
 | LDL interval at 8 layers, IRC first-pass tasks with their covariance, every set released at once | 250 cycles | a whitening set every 244 cycles, a token every 243 | `make run-interval-ldl-irc` |
 | Array B, IRC first-pass task of 72 REs at 8 layers, Whiten and Solve | 288 cycles (array A's) | 271.0 cycles | `make run-sim-sub` |
 | Array A idle cycles between 12 IRC first-pass tasks, Whiten answering 200 cycles after H | | 0 | `make run-sim-mfg` |
@@ -384,9 +384,12 @@ and no data corruption or hang is known.
   A (288) still bounds the task, and the IRC first pass meets the slot.
 - The IRC reference slot takes 311,489 cycles (`make run-irc-slot`), as
   the plan expected, because array B cannot do the Whiten and feedback work
-  of a whole slot in it. An IRC slot holds a feedback job of at most 43 PRBs
-  beside its full first pass (`make irc-slot-share`, interface chapter
-  section 5.2), with 114 cycles to spare at the worst of three seeds.
+  of a whole slot in it. An IRC slot holds a feedback job of up to 36 PRBs
+  beside its full first pass with 5,309 cycles to spare at the worst of 12
+  seeds (`make irc-slot-share`, interface chapter section 5.2). Up to 43 PRBs
+  meet the slot on those seeds with less in hand (114 cycles at 43), and the
+  sweep varies neither the memory's stall pattern nor its write-response
+  latency of 6 to 9 cycles.
 - The 16-entry queue of COV read errors rests on a count of tasks in
   flight (LDL chapter, section 4.10), and the order that keeps each error
   bit with its task on the order of the pipeline. The assertions
