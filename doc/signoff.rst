@@ -48,9 +48,10 @@ below with the parameters that ``thm_top`` gives them.
    ``thm_dma``                         AXI4 manager
    ==============  ==================  =============================================
 
-The glue logic of ``thm_top`` (the performance sums) and the wires between
-units are not laid out. Each unit's ports take the budgets of section 2 in
-place of its neighbours.
+The glue logic of ``thm_top`` (the performance sums and their registers)
+and the wires between units are not laid out, and the assembled units are
+not timed together. The paths between units are therefore not signed off.
+Section 2.1 gives what the port budgets of each unit cover.
 
 2 Constraints
 =============
@@ -65,20 +66,97 @@ The constraints below hold for every unit and for synthesis.
    Clock ``clk``                 2,543 ps             393.216 MHz
    Setup uncertainty             50 ps                jitter and tree variation
    Hold uncertainty              20 ps                same edge, so no cycle jitter
-   Input delay, max and min      40% and 2% of clock  budget of the driving unit
-   Output delay, max and min     40% and 2% of clock  budget of the receiving unit
+   Input delay, max and min      40% and 2% of clock  one fixed share at every input
+   Output delay, max and min     40% and 2% of clock  one fixed share at every output
    Reset ``rst_n``               untimed, then as an  unbuffered until placement builds its
                                  input                fan-out, timed from the clock tree on
    ============================  ===================  ==========================================
 
 Before the clock tree is built, the port delays refer to the ideal clock
 edge. From the clock tree on, they refer to the clock pin of one flip-flop
-of the unit, because the registers of the neighbouring units share the
-latency of the tree. Against the ideal edge, every input would need the
-whole tree latency as hold padding, and every output would lose it from
-setup.
+of the unit, as if the registers of the neighbouring units had the same
+clock latency. Against the ideal edge, every input would need the whole
+tree latency as hold padding, and every output would lose it from setup.
 
 There are no false paths or multicycle paths.
+
+2.1 Port budgets
+----------------
+
+All ports of all units take the same share of the cycle, whatever drives
+or receives them. The budgets bound each unit's paths to and from its
+ports, but a unit that passes with them does not make a path between units
+pass, for the following reasons:
+
+- The two halves of a path between units are not made to sum to one cycle.
+  An output with 40% of the cycle as its delay lets the driving unit take
+  up to 60% of it, less the setup uncertainty, from its register to the
+  port. The receiving unit assumes that the same signal arrives at 40%, so
+  the two halves together can be 459 ps (20% of the cycle less 50 ps) longer
+  than the joined path allows, before any wire between the units.
+- The minimum output delay of +2% of the cycle sets no hold requirement at
+  the output, because an external hold time would be written as a negative
+  minimum. The receiving unit assumes that its inputs change no earlier
+  than 51 ps after its reference clock pin. A registered output can change
+  earlier, because a DFFHQNx1 of the fast RVT library switches 32 to 43 ps
+  after its clock at loads of 0.72 to 2.88 fF. The hold slack of a unit at
+  its inputs is therefore no proof of hold between units.
+- The clock tree of each unit is built with its layout, and the equal
+  latency that the reference pin assumes for the neighbours is not
+  checked. The skew between two units' trees adds to both of the gaps
+  above.
+- No load is set on the outputs and no driving cell on the inputs. Neither
+  the wires between units nor the neighbour's drive is modelled.
+- A path that passes through a unit without a register is timed only as
+  its parts, each against the budgets at its ports (section 2.2).
+
+2.2 Paths through a unit without a register
+-------------------------------------------
+
+The table below lists all combinational paths from an input to an output
+of a unit, found on the synthesized units (``make synth-unit-UNIT``), with
+the units that each one joins. Such a path runs from a register of one unit
+through the listed unit to a register of another, or of the same, in one
+cycle. It is timed only as its parts, and a part that passes through a unit
+takes the budgets of 40% at both of its ports.
+
+.. table:: Paths through a unit without a register
+
+   ================  ==========================  ==========================  ==============================================
+   Unit              Inputs                      Outputs                     Path in the assembled design
+   ================  ==========================  ==========================  ==============================================
+   ``thm_mfg``       ``s_ch_data``,              ``m_wh_data``,              H from reader 1 of ``thm_dma`` to the column
+                     ``s_ch_valid``              ``m_wh_valid``              registers of Whiten in ``thm_sub``. Each bit
+                                                                             of H loads array A and array B at once.
+   ``thm_mfg``       ``m_wh_ready``              ``s_ch_ready``              the ready of Whiten in ``thm_sub``, through
+                                                                             the loader, into the reader 1 buffer of
+                                                                             ``thm_dma``
+   ``thm_dma``       ``s_wr_addr``,              ``s_wr_ready``              from a register of each write source
+                     ``s_wr_ctx``                                            (``thm_mfg``, ``thm_pack``, ``thm_seq``)
+                                                                             through the check of the open burst back to
+                                                                             the same source
+   ``thm_pack``      ``m_wl_ready``              ``s_llr_ready``             ``s_wr_ready`` of write source 1 on to
+                                                                             ``thm_dmp``. With the row above, a path from
+                                                                             a register of ``thm_pack`` through
+                                                                             ``thm_dma`` and ``thm_pack`` into
+                                                                             ``thm_dmp`` crosses three boundaries.
+   ``thm_dmp``       ``s_x_valid``               ``s_x_ready``               from a register of ``thm_sub`` through the
+                                                                             demapper back to ``thm_sub``
+   ``thm_seq``       ``cfg_rtail``               ``st_ring_active``          from ``thm_regs`` through the sequencer back
+                                                                             to ``thm_regs``
+   ``thm_seq``       ``s_cpl_done``,             ``ev_cpl_ok``,              from ``thm_dma`` through the sequencer to the
+                     ``s_cpl_fail``              ``ev_cpl_fail``             interrupt and error registers of ``thm_regs``
+   ``thm_seq``       ``s_ret_valid``             ``ev_task``                 from ``thm_pack`` through the sequencer to the
+                                                                             performance counters of ``thm_regs``
+   ``thm_regs``      ``s_axil_awvalid``,         ``s_axil_awready``,         from the block's register port back to it, in
+                     ``s_axil_wvalid``,          ``s_axil_wready``,          the cycle of the request. The ports of
+                     ``s_axil_arvalid``          ``s_axil_arready``          ``thm_top`` are not constrained.
+   ``thm_dma``       ``rst_n``                   every valid and ready       the release of reset, through the gates of the
+                                                 output, and the             unit, into the registers of its neighbours
+                                                 completion pulses
+   ``thm_regs``      ``rst_n``                   every valid and ready       the release of reset onto the block's register
+                                                 output                      port
+   ================  ==========================  ==========================  ==============================================
 
 3 Pass criteria
 ===============
