@@ -29,6 +29,9 @@ FLAG_BIT = SOLVE_FIELDS["flag"][0]
 SINRM_LO = SINRM_LOW
 SINRE_LO = SINRE_LOW
 
+# Largest SINR that the demapper uses, 65,535 2^-3
+SINR_LIMIT = 65535 * 2.0 ** -3
+
 
 def field(value, lo, width):
     return (value >> lo) & ((1 << width) - 1)
@@ -108,8 +111,8 @@ def main():
             start = 0
             for layer, qm in enumerate(qms):
                 mant = field(tok, SINRM_LO + 16 * layer, 16)
-                expo = min(signed(field(tok, SINRE_LO + 8 * layer, 8), 8), 12)
-                sinr = mant * 2.0 ** (expo - 15)
+                expo = signed(field(tok, SINRE_LO + 8 * layer, 8), 8)
+                sinr = min(mant * 2.0 ** (expo - 15), SINR_LIMIT)
                 xr = signed(field(xword, 32 * layer, 16), 16) / 8192.0
                 xi = signed(field(xword, 32 * layer + 16, 16), 16) / 8192.0
                 x = complex(xr, xi)
