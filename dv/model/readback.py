@@ -15,7 +15,7 @@ import arrays
 import irc
 import thm_model
 from fixedpoint import to_signed
-from formats import (unpack_token, unpack_solve_token, unpack_vector, unpack_pset, pack_token,
+from formats import (bytes_per_re, unpack_token, unpack_solve_token, unpack_vector, unpack_pset, pack_token,
                      pack_vector, pack_pset, unpack_cov_record, pack_wset, unpack_wset, pack_columns)
 
 
@@ -210,6 +210,9 @@ def check_dmp(directory):
     for _ in range(inputs.count):
         stok = inputs.next()
         task, solve = unpack_solve_token(stok)
+        # the token's BPR field holds BPR modulo 64, so eight layers of
+        # 256-QAM read as zero bytes there
+        task["bpr"] = bytes_per_re(task["qm"], task["nl"])
         rows = [inputs.take(2) for _ in range(task["nre"])]
         x_re, x_im = vector_pairs([x for x, _ in rows], task["nl"])
         priors = prior_rows([pri for _, pri in rows], task["bpr"]) if task["pass"] else None
@@ -228,6 +231,7 @@ def check_map(directory):
     for _ in range(inputs.count):
         token, floor, fail = inputs.take(3)
         task = unpack_token(token)
+        task["bpr"] = bytes_per_re(task["qm"], task["nl"])
         out_token, var_word = outputs.take(2)
         if task["pass"] == 0:
             errors += out_token != token or var_word != 0
