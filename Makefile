@@ -23,7 +23,7 @@ VEC_SETS   := mfg mfg.single_layer mfg.identical_columns mfg.equal_columns mfg.f
               ldl.irc_mix ldl.q_hold \
               sub sub.single_layer sub.identical_columns sub.floor_variance sub.spread20 sub.weak_layer sub.irc \
               sub.irc_whiten_limits sub.irc_strong \
-              dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns dmp.prec dmp.prec_rate \
+              dmp dmp.single_layer dmp.saturated_priors dmp.identical_columns dmp.prec dmp.prec_rate dmp.sinr_cap \
               map map.saturated_priors map.floor_variance map.read_err
 # IRC sets, which the model check also reads back
 IRC_VEC_SETS := ldl.irc ldl.irc_pivot_edge ldl.irc_cov_err ldl.irc_mix sub.irc sub.irc_whiten_limits \
@@ -525,7 +525,7 @@ IRC_READBACK := irc_feedback irc_cov_read_err irc_mode_changes irc_strong
 .PHONY: model-check
 model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done) $(foreach c,$(IRC_READBACK),$(BUILD)/top/$(c)/.done)
 	$(PYTHON) dv/model/selfcheck.py
-	@for set in mfg ldl sub dmp map $(IRC_VEC_SETS) $(SPREAD_VEC_SETS); do \
+	@for set in mfg ldl sub dmp dmp.sinr_cap map $(IRC_VEC_SETS) $(SPREAD_VEC_SETS); do \
 	  $(PYTHON) dv/model/readback.py $$(echo $$set | cut -d. -f1) $(BUILD)/vec/$$set || exit 1; \
 	done
 	$(PYTHON) dv/model/readback.py top $(BUILD)/top/single_qpsk

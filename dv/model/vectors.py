@@ -16,6 +16,7 @@ import double_model
 import irc
 import ldl
 import precoder
+import softbits
 import stimulus
 import thm_model
 from fixedpoint import hexfield
@@ -1597,6 +1598,9 @@ def gen_dmp(args, rng):
     if args.case in PREC_CASES:
         gen_dmp_prec(args, rng)
         return
+    if args.case == "sinr_cap":
+        gen_dmp_sinr_cap(args, rng)
+        return
     source = TaskSource(rng, feedback_share=0.5)
     files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
     for index in range(args.count):
@@ -1627,6 +1631,10 @@ def write_dmp_task(args, rng, files, task, index):
             [beat.to_bytes(64, "little") for beat in sample_beats(segment)])
         solve, _, x_re, x_im = thm_model.solve_task(task, front, variance, mu_re, mu_im,
                                                     front["b_re"], front["b_im"], index % 3)
+    write_dmp_blocks(files, task, solve, x_re, x_im, priors)
+
+
+def write_dmp_blocks(files, task, solve, x_re, x_im, priors):
     llr, sat_count = thm_model.demap_task(task, solve, x_re, x_im, priors)
     stok = pack_solve_token(task, solve)
     lines = [hexfield(stok, SOLVE_BITS)]
@@ -1637,6 +1645,137 @@ def write_dmp_task(args, rng, files, task, index):
     files["dmp_out.txt"].transaction(
         fields((stok, SOLVE_BITS), (sat_count, 16)),
         *[hexfield(pack_prior(llr[r]), 8 * task["bpr"]) for r in range(task["nre"])])
+    return llr
+
+
+# -----------------------------------------------------------------------------
+# SINR ladders of the demapper
+# -----------------------------------------------------------------------------
+
+# Layer SINRs (M, e) on both sides of the limit 65,535 2^-3 and of 2^13,
+# 2^14 and 2^16, with M = 0 at an exponent above 12
+SINR_LADDER = ((0, 0), (0, 20), (32768, 6), (32768, 9), (32768, 11), (32768, 12), (49152, 12), (65534, 12),
+               (65535, 12), (32768, 13), (32769, 13), (49152, 13), (65535, 13), (32768, 14), (32769, 14),
+               (65535, 15), (32768, 16), (32769, 16), (65535, 16), (32768, 17), (32769, 17), (40000, 24),
+               (65535, 40), (32768, 100), (65535, 127))
+SINR_LIMIT = (65535, 12)
+DMP_CASES = ("sinr_cap",)
+
+# Groups: Qm, pass, priors, NL and NSYM
+LADDER_GROUPS = ([(qm, 0, "none", 8, 12) for qm in (2, 4, 6, 8)] +
+                 [(qm, 1, "zero", 8, 12) for qm in (2, 4, 6, 8)] +
+                 [(qm, 1, "random", 8, 12) for qm in (2, 4, 6, 8)] +
+                 [(8, 0, "none", 3, 5), (4, 1, "random", 5, 9), (6, 1, "saturated", 8, 12)])
+LADDER_UNSATURATED_MIN = 100
+
+
+def ladder_axis(rng, count, qm):
+    """Axis components (s2.13) close to the bit boundaries of the PAM, so
+    that the LLR of one bit stays inside the byte at the limit, and one in
+    eight over the whole range."""
+    k_bits = qm // 2
+    amplitude = softbits.AMPLITUDE[qm]
+    boundaries = 2 * np.arange(-(1 << (k_bits - 1)) + 1, 1 << (k_bits - 1))
+    # a step of X moves the LLR of a boundary bit at the limit by about
+    # Aq 2^-12, so the reach spans LLRs of -160 to 160
+    reach = (160 << 12) // amplitude
+    values = ((rng.choice(boundaries, size=count) * amplitude + 4) >> 3) + rng.integers(-reach, reach + 1, size=count)
+    wide = rng.random(count) < 0.125
+    values[wide] = rng.integers(-(1 << 15), 1 << 15, size=int(wide.sum()))
+    return values
+
+
+def ladder_priors(rng, kind, nre, qm):
+    if kind == "random":
+        return rng.integers(-128, 128, size=(nre, qm))
+    if kind == "saturated":
+        return 127 * (1 - 2 * rng.integers(0, 2, size=(nre, qm)))
+    return np.zeros((nre, qm), dtype=np.int64)
+
+
+def ladder_solve(rungs, nl, flag, rng, pset_index):
+    solve = {"pset": pset_index, "flag": flag, "bexp": int(rng.integers(0, 47)),
+             "sinrm": [0] * 8, "sinre": [0] * 8, "db": [0] * 8}
+    for layer, (mantissa, exponent) in enumerate(rungs[:nl]):
+        solve["sinrm"][layer] = mantissa
+        solve["sinre"][layer] = exponent
+        solve["db"][layer] = int(ldl.sinr_db(mantissa, exponent)) if mantissa else -32768
+    return solve
+
+
+class LadderTally:
+    """What the sinr_cap set holds. The generator stops unless every
+    modulation on each pass has layers at the limit and at or above 2^13,
+    2^14 and 2^16, and enough nonzero LLRs above the limit inside the
+    byte."""
+
+    def __init__(self):
+        self.rungs = {}
+        self.unsaturated = {}
+        self.flagged = 0
+
+    def add(self, qm, feedback, rung, llr):
+        key = (qm, feedback)
+        self.rungs.setdefault(key, set()).add(rung)
+        mantissa, exponent = rung
+        if mantissa and exponent > SINR_LIMIT[1]:
+            inside = (np.abs(llr) > 0) & (np.abs(llr) < 127)
+            self.unsaturated[key] = self.unsaturated.get(key, 0) + int(inside.sum())
+
+    def check(self):
+        missing = []
+        for qm in QM_BITS:
+            for feedback in (0, 1):
+                rungs = self.rungs.get((qm, feedback), set())
+                above = [m * 2.0 ** (e - 15) for m, e in rungs if m and e > SINR_LIMIT[1]]
+                if SINR_LIMIT not in rungs or not all(any(s >= 2.0 ** p for s in above) for p in (13, 14, 16)):
+                    missing.append("the ladder at Qm %d on pass %d" % (qm, feedback))
+                if self.unsaturated.get((qm, feedback), 0) < LADDER_UNSATURATED_MIN:
+                    missing.append("LLRs above the limit inside the byte at Qm %d on pass %d" % (qm, feedback))
+        if self.flagged == 0:
+            missing.append("a flagged task")
+        if missing:
+            raise SystemExit("dmp sinr_cap set lacks %s" % ", ".join(missing))
+        print("sinr_cap: LLRs above the limit inside the byte, by Qm and pass: %s" %
+              ", ".join("%d/%d %d" % (qm, feedback, self.unsaturated[(qm, feedback)])
+                        for qm in QM_BITS for feedback in (0, 1)))
+
+
+def gen_dmp_sinr_cap(args, rng):
+    """Groups of tasks whose layers all carry the same x and priors, with
+    the layer SINRs taken from the ladder in a shuffled order, so that each
+    symbol meets every rung at least twice, and one flagged task a group."""
+    source = TaskSource(rng, feedback_share=0.5)
+    files = {name: VectorFile(args.out, name) for name in ("dmp_in.txt", "dmp_out.txt")}
+    tally = LadderTally()
+    plan = []
+    for qm, feedback, kind, nl, nsym in LADDER_GROUPS:
+        nre = 12 * nsym
+        x_re = np.repeat(ladder_axis(rng, nre, qm)[:, None], nl, axis=1)
+        x_im = np.repeat(ladder_axis(rng, nre, qm)[:, None], nl, axis=1)
+        priors = None if kind == "none" else np.tile(ladder_priors(rng, kind, nre, qm), (1, nl))
+        deck = []
+        while len(deck) < 2 * len(SINR_LADDER):
+            deck.extend(SINR_LADDER[i] for i in rng.permutation(len(SINR_LADDER)))
+        while len(deck) % nl:
+            deck.append(SINR_LADDER[int(rng.integers(0, len(SINR_LADDER)))])
+        turns = [(deck[i:i + nl], 0) for i in range(0, len(deck), nl)]
+        turns.append((deck[:nl], 1))
+        for rungs, flag in turns:
+            plan.append((qm, feedback, nl, nsym, x_re, x_im, priors, rungs, flag))
+    for position, index in enumerate(rng.permutation(len(plan))):
+        qm, feedback, nl, nsym, x_re, x_im, priors, rungs, flag = plan[index]
+        task = source.next(nl=nl, nsym=nsym, qm=(qm // 2 - 1) * 0x5555, feedback=bool(feedback))
+        solve = ladder_solve(rungs, nl, flag, rng, position % 3)
+        llr = write_dmp_blocks(files, task, solve, x_re, x_im, priors)
+        if flag:
+            tally.flagged += 1
+            continue
+        for layer, rung in enumerate(rungs):
+            tally.add(qm, feedback, rung, llr[:, qm * layer:qm * (layer + 1)])
+    tally.check()
+    for handle in files.values():
+        handle.write()
 
 
 # Precoder tasks of the prec set: (kind, NL, NORM). Every NL is run under
@@ -1986,9 +2125,12 @@ def main():
     elif args.case in PREC_CASES:
         if args.unit not in PREC_UNITS[args.case]:
             parser.error("case %s is made for %s only" % (args.case, " and ".join(PREC_UNITS[args.case])))
+    elif args.case in DMP_CASES:
+        if args.unit != "dmp":
+            parser.error("case %s is made for dmp only" % args.case)
     elif args.case not in UNIT_CASES:
-        parser.error("unknown case %s, expected one of %s" % (args.case,
-                                                            ", ".join(UNIT_CASES + IRC_CASES + PREC_CASES)))
+        parser.error("unknown case %s, expected one of %s" %
+                     (args.case, ", ".join(UNIT_CASES + IRC_CASES + PREC_CASES + DMP_CASES)))
     GENERATORS[args.unit](args, rng)
 
 
