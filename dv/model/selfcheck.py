@@ -75,6 +75,39 @@ def check_demapper_signs(rng):
         check("mapper mean of saturated priors %s" % name, error < 3e-3, "max error %.1e" % error)
 
 
+# SINRs (M, e) across 2^13, 2^14 and 2^16, in rising order, and the limit
+LADDER = ((32768, 12), (65535, 12), (32768, 13), (32769, 13), (65535, 13), (32768, 14), (32769, 14),
+          (65535, 15), (32768, 16), (32769, 16), (65535, 16), (32768, 17), (65535, 127))
+LADDER_LIMIT = 1
+
+
+def boundary_axis(rng, count, qm):
+    """Axis components near the bit boundaries, whose LLRs stay inside the
+    byte up to the limit."""
+    k_bits = qm // 2
+    amplitude = softbits.AMPLITUDE[qm]
+    boundaries = 2 * np.arange(-(1 << (k_bits - 1)) + 1, 1 << (k_bits - 1))
+    reach = (160 << 12) // amplitude
+    return ((rng.choice(boundaries, size=count) * amplitude + 4) >> 3) + rng.integers(-reach, reach + 1, size=count)
+
+
+def check_sinr_ladder(rng):
+    for qm, name in NAMES.items():
+        count = 4000
+        x_re = boundary_axis(rng, count, qm)
+        x_im = boundary_axis(rng, count, qm)
+        priors = rng.integers(-128, 128, size=(count, qm))
+        plain = [softbits.demap_layer(x_re, x_im, m, e, qm)[0] for m, e in LADDER]
+        fed = [softbits.demap_layer(x_re, x_im, m, e, qm, priors)[0] for m, e in LADDER]
+        falls = sum(int(np.sum(np.abs(high) < np.abs(low))) for low, high in zip(plain, plain[1:]))
+        inside = int(np.sum((np.abs(plain[LADDER_LIMIT]) > 0) & (np.abs(plain[LADDER_LIMIT]) < 127)))
+        check("demapper LLRs rising across 2^13 to 2^16 %s" % name, falls == 0 and inside > 0,
+              "%d falls, %d LLRs inside the byte at the limit" % (falls, inside))
+        differ = sum(int(np.sum(llr != fed[LADDER_LIMIT])) for llr in fed[LADDER_LIMIT + 1:])
+        check("demapper LLRs above the SINR limit %s" % name, differ == 0,
+              "%d of %d differ from the limit's, with priors" % (differ, fed[0].size * (len(LADDER) - 2)))
+
+
 # -----------------------------------------------------------------------------
 # Arithmetic against floating point
 # -----------------------------------------------------------------------------
@@ -522,6 +555,7 @@ def main():
     rng = np.random.default_rng(7)
     check_constellations()
     check_demapper_signs(rng)
+    check_sinr_ladder(np.random.default_rng(17))
     check_reciprocal(rng)
     check_db_table()
     check_ldl(rng)
