@@ -618,6 +618,9 @@ named.
                                    whole 16-bit range, and a column power of 2^(n+1) - 1 whose
                                    dB mantissa carries
    dmp     prec_rate               24 precoder PRBs at NL = 8, alternating normalizations
+   dmp     sinr_cap                layer SINRs on both sides of the limit 65,535 2^-3 and of 2^13,
+                                   2^14 and 2^16, met by the same x and priors, M = 0 above
+                                   e = 12, every modulation, both passes, flagged tasks
    map     random                  first-pass tokens passing, floors of 1 LSB to 1/4, all
                                    modulations
    map     saturated_priors        every prior at 127 in magnitude, variance at the floor
@@ -687,6 +690,82 @@ follows, in which every ordered pair of the 16 kinds of task (NL of 1 to 8,
 either pass) occurs once. The set runs with ``+QHOLD``, and the LDL
 testbench then fails unless the wait held a q operation at least once.
 
+The ``sinr_cap`` set tests the SINR limit of the demapper chapter, section
+3.2. Its ladder holds the 25 layer SINRs (M, e) of the table below, nine of
+them at or below the limit and 16 above it. The set is made of the 15
+groups of the second table below. Within a group every layer of every task
+carries the same x and priors, and the layers take the rungs of the ladder
+in a shuffled order, so each layer symbol meets every rung at least twice
+and at several layer positions. Each axis component lies near a bit
+boundary of the PAM, close enough that the boundary bit's LLR at the limit
+is at most about 160 in magnitude, and one in eight is drawn over the whole
+s2.13 range. Every group also has one flagged task. The set holds 133
+tasks whatever the count given to the generator.
+
+.. table:: SINR ladder of the sinr_cap set
+
+   ========================================  =================  ===========================
+   M                                         e                  SINR
+   ========================================  =================  ===========================
+   0                                         0, 20              0
+   32,768                                    6, 9, 11, 12       64 to 4,096
+   49,152, 65,534                            12                 6,144 and 8,191.75
+   65,535                                    12                 8,191.875, the limit
+   32,768, 32,769, 49,152, 65,535            13                 2^13 to just below 2^14
+   32,768, 32,769                            14                 2^14
+   65,535                                    15                 just below 2^16
+   32,768, 32,769, 65,535                    16                 2^16 to just below 2^17
+   32,768, 32,769                            17                 2^17
+   40,000, 65,535, 32,768, 65,535            24, 40, 100, 127   2^24.3 to 2^128
+   ========================================  =================  ===========================
+
+The groups are listed in the table below, one group for each modulation in
+the first three rows.
+
+.. table:: Groups of the sinr_cap set
+
+   ==========  ========  =================================  ====  ====
+   Qm          Pass      Priors                             NL    NSYM
+   ==========  ========  =================================  ====  ====
+   2, 4, 6, 8  first     none                               8     12
+   2, 4, 6, 8  feedback  zero bytes                         8     12
+   2, 4, 6, 8  feedback  random bytes, -128 included        8     12
+   8           first     none                               3     5
+   4           feedback  random bytes                       5     9
+   6           feedback  127 in magnitude                   8     12
+   ==========  ========  =================================  ====  ====
+
+The generator stops unless every modulation on each pass meets the limit
+and SINRs at or above 2^13, 2^14 and 2^16, with at least 100 nonzero LLRs
+inside the byte above the limit. At seed 1 the set has between 6,948 and
+20,887 such LLRs for each modulation and pass
+(``make build/vec/dmp.sinr_cap/.done``).
+
+``ladder-dmp.sinr_cap`` runs the set with ``+DUMP`` and checks the LLRs that
+the demapper wrote with ``dv/tb_dmp/ladder_check.py``, which reads the input
+file and not the expected one. It groups the layer symbols of equal Qm, x
+and priors (zero on the first pass) and fails on any of the following:
+
+* an LLR at an SINR above the limit that differs from the LLR of the same
+  symbol at M = 65,535 and e = 12, on both passes
+* two symbols at the same SINR with different LLRs
+* without priors, an LLR magnitude that falls as the SINR rises, by more
+  than one LSB between SINRs used less than a factor of two apart, or at
+  all between SINRs further apart
+* a nonzero LLR in a flagged task, a task missing from the dump or short in
+  it, or no LLR inside the byte compared above the limit
+
+The one LSB is allowed because the roundings of a, g and the output can take
+an LLR down by one between close SINRs. With priors the extrinsic max-log
+LLR can itself fall as the SINR rises, so the third rule is not applied to
+such symbols. For example, the sign bit of a 16-QAM axis at x = 0.5 /
+sqrt(10) with a prior of -20 on the other bit has an extrinsic LLR of 9.6
+at SINR 16 and 7.2 at SINR 32. The check reads the dump even when the
+comparison with the model has failed, so it does not depend on the model.
+Both ``sim-dmp.sinr_cap`` and ``ladder-dmp.sinr_cap`` were seen to fail on
+a demapper that limited e alone and kept M. The ladder check also failed on
+the LLRs of the model with that fault.
+
 The segment buffer, packer, DMA and RAM wrapper testbenches make their own
 traffic and need no vector set. The DMA testbench's case ``w_rate`` writes
 one 16-beat MF burst while ``m_axi_wready`` is held high, and it passes
@@ -733,8 +812,10 @@ also a make target of its own, ``run-<test>``.
                                        unknown, for the same units
    ``sign-dmp``,                       the demapper's LLR signs of the random and
    ``sign-dmp.saturated_priors``       ``saturated_priors`` sets against a floating-point max-log
-                                       demapper on py3gpp's constellations
+                                       demapper on py3gpp's constellations at the limited SINR
                                        (``dv/tb_dmp/sign_check.py``)
+   ``ladder-dmp.sinr_cap``             the LLRs of the ``sinr_cap`` set along its SINR ladder,
+                                       without the expected file (``dv/tb_dmp/ladder_check.py``)
    ``rnd-dmp.prec``,                   the demapper's ``prec`` set from a random start of
    ``macros-dmp.prec``                 ``thm_dmp`` and on the RAM macro models
    ``rate-dmp``                        the ``prec_rate`` set without gaps or stalls, failing
@@ -1502,7 +1583,11 @@ test``.
   bits for every modulation and with py3gpp's ``nrSymbolDemodulate`` for
   QPSK and 16-QAM (the only ones it demaps), the mapper's mean of saturated
   priors with the py3gpp symbol, and the reciprocal, the dB conversion, the
-  LDL unit and the mapper with floating point.
+  LDL unit and the mapper with floating point. On a ladder of SINRs across
+  2^13, 2^14 and 2^16 it also checks, for every modulation, that no LLR
+  magnitude of the demapper falls as the SINR rises without priors, and
+  that with random priors every LLR above the limit of the demapper
+  chapter, section 3.2, equals the LLR at the limit.
 * ``python3 dv/model/readback.py <unit> <directory>`` re-reads a vector
   set by the rules of section 2, recomputes the outputs from the inputs
   alone and compares them with the expected file. An IRC set is read with
@@ -1517,9 +1602,10 @@ whitened domain and the absence of Whiten saturations, with H at rms 2^11
 and again at rms 2^13, that IRC beats MMSE with one interferer at 20 dB (8
 layers, 200 channels, at least 1 dB on every layer), and that R = N0 I
 gives the non-IRC SINR within 0.1 dB. ``make model-check`` runs
-``selfcheck.py`` and reads back the random set of each unit, the IRC sets
-``ldl.irc``, ``ldl.irc_pivot_edge``, ``ldl.irc_cov_err``, ``ldl.irc_mix``,
-``sub.irc``, ``sub.irc_whiten_limits`` and ``sub.irc_strong``, the sets
+``selfcheck.py`` and reads back the random set of each unit,
+``dmp.sinr_cap``, the IRC sets ``ldl.irc``, ``ldl.irc_pivot_edge``,
+``ldl.irc_cov_err``, ``ldl.irc_mix``, ``sub.irc``,
+``sub.irc_whiten_limits`` and ``sub.irc_strong``, the sets
 ``ldl.spread20``, ``sub.spread20``, ``ldl.weak_layer`` and
 ``sub.weak_layer``, and the top cases ``single_qpsk``, ``irc_feedback``,
 ``irc_cov_read_err``, ``irc_mode_changes`` and ``irc_strong``.
@@ -1547,6 +1633,12 @@ read error, the two bounds of identical columns, the ranges of b~ and c, a
 counted weight saturation, and the batch path of the accuracy run against
 ``precoder_task``. With these it has 45 checks, and all passed when it was
 last run alone, in 7 s.
+
+With the SINR ladder checks ``selfcheck.py`` has 58 checks. ``make
+model-check`` passed with all of them and with ``readback.py`` on every set
+and case of its lists, ``dmp.sinr_cap`` included, in 1 min 54 s on two
+jobs. The eight ladder checks failed on a model that limited e alone and
+kept M.
 
 3.7 RAM read data
 -----------------
