@@ -78,7 +78,9 @@ the plan. C-1 to C-3 were found by measuring the reference slot on the RTL,
 which missed its targets of 196,608 cycles and 75% multiplier utilization
 before them. They are serious. C-4 departs from the plan,
 which asked for no divider. It is minor, because the case it avoids is an
-error in the rounding of a reported mean. The changes are listed with the
+error in the rounding of a reported mean. C-5 to C-7 were found after
+release 1.1, in the demapper's arithmetic, at the interrupt port and in the
+constraints of the unit-by-unit sign-off. The changes are listed with the
 case that showed them.
 
 .. table:: Changes after design
@@ -104,6 +106,21 @@ case that showed them.
                      which a table reciprocal would not give         17-bit subtractor each (packer chapter,
                      exactly                                         section 4.2), where the plan asked for no
                                                                      divider
+   C-5     serious   One layer of 256-QAM at 42.1 dB (SINR 2^14):    The mantissa is limited with the exponent, so
+                     the exponent was limited to 12 and the          the SINR used is min(SINR, 65,535 2^-3)
+                     mantissa kept, so the SINR used was 2^12 and    (demapper chapter, section 3.2), in the RTL and
+                     the LLRs were half those of a layer at 39.1 dB  the model
+   C-6     serious   A completion sets IRQ_STATUS.CPL in the cycle   irq is driven by a flip-flop whose next value
+                     in which a write clearing IRQ_ENABLE.CPL takes  is formed from the next status, enable and ERR
+                     effect: the AND-OR of registers at the port     bits, and a check of the netlist requires a
+                     can pulse, and the receiver's synchronizer can  flip-flop behind the port
+                     take the glitch as an interrupt
+   C-7     serious   A path of 1,400 ps from a register of one unit  None yet. The budgets are stated as one fixed
+                     to its port and of 1,400 ps from the port of    share of the cycle at every port, and the
+                     the next unit to a register each pass their     paths between units are listed as not signed
+                     unit's sign-off, and the joined path misses     off (sign-off chapter, section 2)
+                     the cycle by 307 ps, because the output and
+                     input budgets of 40% sum to 80% of the cycle
    ======  ========  ==============================================  ==============================================
 
 3 Review of later changes
@@ -282,7 +299,7 @@ are listed in the table below.
 The tests and runs that cover each entry are listed in the table below. A
 test is named as in the test lists of ``make test`` and runs with
 ``make run-<name>``, and a run is named by its make target. The results
-were measured on the RTL of this release. L-7 and IR-7 have no covering
+were measured on the RTL of this release. L-7, IR-7 and C-7 have no covering
 test. The IR entries were measured on the RTL with IRC joined at the top.
 
 .. table:: Covering tests and results
@@ -322,6 +339,15 @@ test. The IR entries were measured on the RTL with IRC joined at the top.
    C-3     ``make slot-seeds``, every ``sim-top-*`` case                    met, pass
    C-4     ``sim-pack``, every ``sim-top-*`` case (mean SINR in each        pass
            completion entry), ``make formal-thm_pack_ret``
+   C-5     ``sim-dmp.sinr_cap`` (a ladder of SINRs across 2^13, 2^14        pass. Both fail on the RTL before the
+           and 2^16 against the model), ``ladder-dmp.sinr_cap`` (the        fix, and the model check fails on the
+           LLRs written above the limit equal those at it and never         model before it
+           fall as the SINR rises), the model check's ladder checks
+   C-6     ``make irq-flop`` (the synthesized register file drives          pass. The check fails on the RTL
+           ``irq`` from a flip-flop through buffers or inverters            before the fix, and the cycle checks
+           alone), ``make pnr-thm_regs`` (the same on the routed            of the interrupt pass after it
+           netlist), ``sim-top-reg_rules``, ``sim-top-irq_coalesce``
+   C-7     None                                                             not fixed, a known issue
    L-1     ``sim-ldl.pivot_low`` (pivots of -1, 0 and 1 with a bound on     pass
            the wait for each token), ``sim-top-identical_columns_n0``
    L-2     ``sim-ldl.identical_columns`` (the 40.004 dB pair, not flagged)  pass
