@@ -64,7 +64,8 @@ statistics record per PRB, whose SINR fields carry the column powers.
 ## Features
 
 - Two job rings, one completion ring, interrupt coalescing by count and
-  timer, abort per ring, performance counters (doc/interface.rst).
+  timer with the interrupt driven by a flip-flop, abort per ring,
+  performance counters (doc/interface.rst).
 - Per-segment T = H^H H, block exponent from the larger of N0 and the
   largest diagonal entry of T, LDL factorization (Algorithm 1 of "Efficient
   VLSI Architectures for Matrix Inversion in Soft-Input Soft-Output MMSE
@@ -87,7 +88,8 @@ statistics record per PRB, whose SINR fields carry the column powers.
   the threshold, a zero-norm column or a failed read, and column powers in
   dB in the statistics record.
 - Max-log demapping per layer for QPSK to 256-QAM with extrinsic
-  subtraction and 8-bit saturation.
+  subtraction and 8-bit saturation, with each layer's SINR limited to
+  65,535 2^-3 (39.1 dB).
 - AXI4 manager with 32 outstanding reads, ID reordering, 4 KB-safe bursts,
   write gathering and error capture into job status.
 
@@ -99,17 +101,20 @@ and the steps they run are listed in `tools/README.rst`.
 
 ## Build and test
 
-The test command is `make ci`, which runs `lint`, `elab`, `model-check`,
-`accuracy`, `accuracy-low-beta`, `mutants`, `coverage`, `formal` and
-`test`. It needs Verilator, slang, Verible, SymbiYosys, Python 3 with
-NumPy, SciPy and py3gpp, a C compiler, and the tools of `tools/README.rst`.
-`.ci/run` installs the Python packages and the compiler and calls it. The layout and netlist targets also need `FLOW_HOME`, the folder
-of the OpenROAD flow scripts with the ASAP7 platform.
+The test command is `make ci`, which runs `lint`, `elab`, `irq-flop`,
+`model-check`, `accuracy`, `accuracy-low-beta`, `mutants`, `coverage`,
+`formal` and `test`. It needs Verilator, slang, Verible, SymbiYosys,
+Python 3 with NumPy, SciPy and py3gpp, a C compiler, and the tools of
+`tools/README.rst`. `.ci/run` installs the Python packages and the compiler
+and calls it. `make irq-flop` and the layout and netlist targets also need
+`FLOW_HOME`, the folder of the OpenROAD flow scripts with the ASAP7
+platform, whose Liberty files the netlist check reads.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang over the whole design, and Verible's format check of every RTL module |
 | `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
+| `make irq-flop` | synthesis of the register file, and a check that its netlist drives `irq` from a flip-flop through buffers or inverters alone |
 | `make model-check` | the models against independent references, and the vector files read back |
 | `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, with IRC at a channel level of rms 2^13, with layers 20 dB apart, with one layer's priors saturated at a time among them, and the precoder weights against double-precision RZF, failing on a missed accuracy target |
 | `make accuracy-low-beta` | the same on the feedback pass with the priors of one layer at a time saturated, over the four modulations |
@@ -199,44 +204,49 @@ the clock). The figures of the present RTL are listed below.
 | `thm_mfg` | 192,317 | 31,910 | 27,543 | +349 ps | +874 ps | `make synth` |
 | `thm_ldl` | 193,147 | 27,197 | 29,333 | +317 ps | +894 ps | `make synth` |
 | `thm_sub` | 629,239 | 116,440 | 91,446 | +262 ps | +979 ps | `make synth` |
-| `thm_dmp` | 121,649 | 27,245 | 18,274 | +45 ps | +65 ps | `make synth` |
+| `thm_dmp` | 121,754 | 27,245 | 18,275 | +17 ps | +64 ps | `make synth` |
 | `thm_map` | 51,391 | 8,716 | 7,080 | +698 ps | +1,409 ps | `make synth` |
 | `thm_seq` | 28,835 | 6,827 | 4,121 | +325 ps | +1,334 ps | `make synth` |
 | `thm_dma` | 96,938 | 24,214 | 77,910 | +269 ps | +912 ps | `make synth` |
 | `thm_pack` | 20,533 | 3,747 | 2,755 | +428 ps | +1,857 ps | `make synth` |
-| `thm_regs` | 4,830 | 728 | 606 | +398 ps | +1,911 ps | `make synth` |
-| `thm_top` | 1,322,590 | 244,757 | 262,231 | +333 ps | +782 ps | `make synth-top` |
+| `thm_regs` | 4,842 | 729 | 605 | +403 ps | +1,903 ps | `make synth` |
+| `thm_top` | 1,319,296 | 244,757 | 261,979 | +202 ps | +778 ps | `make synth-top` |
 
 Every unit and the whole design are listed below beside release 1.1, whose
-figures are those of its own synthesis table. The precoder jobs and the
-release 1.1 follow-ups changed the RTL of every unit but the register
-file. The DMA changed in names and widths only and keeps its figures.
+figures are those of its own synthesis table. The precoder jobs, the
+release 1.1 follow-ups, the demapper's SINR limit and the interrupt
+flip-flop changed the RTL of every unit. The DMA changed in names and
+widths only and keeps its figures.
 
 | Module | Release 1.1 cells, registers, area | Present cells, registers, area | Area |
 |---|---|---|---|
 | `thm_mfg` | 185,978, 31,601, 26,812 um^2 | 192,317, 31,910, 27,543 um^2 | +2.7% |
 | `thm_ldl` | 193,156, 27,172, 29,213 um^2 | 193,147, 27,197, 29,333 um^2 | +0.4% |
 | `thm_sub` | 615,013, 116,314, 90,107 um^2 | 629,239, 116,440, 91,446 um^2 | +1.5% |
-| `thm_dmp` | 109,540, 25,122, 16,146 um^2 | 121,649, 27,245, 18,274 um^2 | +13.2% |
+| `thm_dmp` | 109,540, 25,122, 16,146 um^2 | 121,754, 27,245, 18,275 um^2 | +13.2% |
 | `thm_map` | 50,840, 8,714, 7,071 um^2 | 51,391, 8,716, 7,080 um^2 | +0.1% |
 | `thm_seq` | 28,426, 6,797, 4,063 um^2 | 28,835, 6,827, 4,121 um^2 | +1.4% |
 | `thm_dma` | 96,938, 24,214, 77,910 um^2 | 96,938, 24,214, 77,910 um^2 | 0.0% |
 | `thm_pack` | 20,809, 3,746, 2,776 um^2 | 20,533, 3,747, 2,755 um^2 | -0.8% |
-| `thm_regs` | 4,830, 728, 606 um^2 | 4,830, 728, 606 um^2 | 0.0% |
-| `thm_top` | 1,297,001, 242,020, 258,696 um^2 | 1,322,590, 244,757, 262,231 um^2 | +1.4% |
+| `thm_regs` | 4,830, 728, 606 um^2 | 4,842, 729, 605 um^2 | -0.2% |
+| `thm_top` | 1,297,001, 242,020, 258,696 um^2 | 1,319,296, 244,757, 261,979 um^2 | +1.3% |
 
-The whole design grew by 1.4% against a limit of 3% for the precoder jobs,
+The whole design grew by 1.3% against a limit of 3% for the precoder jobs,
 and its units by about 4,300 um^2 (1.7%) when synthesized one by one. A run
 of `make synth-top` on the tree before the demapper's two timing fixes
 (which add 181 registers) gave 259,687 um^2, so about 2,500 um^2 of the
-figure is the spread of synthesis from run to run. The demapper grew by
+figure is the spread of synthesis from run to run. The SINR limit and the
+interrupt flip-flop left the area of their units within 1 um^2. The
+demapper's slack by ideal wires fell from +45 to +17 ps on a path of the
+normalization that neither change touches, where synthesis buffered a fan-out
+differently, and its laid-out slack is +290 ps. The demapper grew by
 13% where its plan implies only
 the two-PRB buffer (two 64 by 64 register files, about 470 um^2) and a
 small table. The rest is the normalization's 1,900 registers and its
 per-layer logic, and it is listed under known issues. Array A's
 right-hand-side path adds about 490 um^2, and array B's signed column
 exponent 1,276 um^2. Against release 1.0 the whole design has grown by
-21.3% (216,242 um^2), with IRC most of it.
+21.2% (216,242 um^2), with IRC most of it.
 
 Each change below was measured before and after it was made, on the RTL of
 its time. The figures of the LDL unit in it were taken with three parameter
@@ -258,6 +268,8 @@ sets, as `make synth` built the unit then.
 | Demapper, precoder normalization with its two-PRB buffer: registers, area | 25,146, 16,164 um^2 | 27,064, 18,240 um^2 | `make synth-unit-thm_dmp` |
 | Demapper, product pairs summed in a stage of their own and the largest exponent formed by a registered tree: slack by ideal wires, registers | -52 ps, 27,064 | +45 ps, 27,245 | `make synth-unit-thm_dmp` |
 | Sequencer, precoder decode, tasks and balance: cells, registers, area | 28,426, 6,797, 4,063 um^2 | 28,835, 6,827, 4,121 um^2 | `make synth-unit-thm_seq` |
+| Demapper, SINR mantissa limited with its exponent: cells, registers, area | 121,649, 27,245, 18,274 um^2 | 121,754, 27,245, 18,275 um^2 | `make synth-unit-thm_dmp` |
+| Register file, `irq` from a flip-flop: cells, registers, area | 4,830, 728, 606 um^2 | 4,842, 729, 605 um^2 | `make synth-unit-thm_regs` |
 
 Array B's fix keeps the lanes' operand registers apart, which synthesis had
 merged across lock-step lanes, and adds 1,135 registers. Its area grows by
@@ -277,25 +289,29 @@ passes with every net routed, no router DRC violation, no negative setup or
 hold slack at the WC and BC corners, and its routed netlist proved equal to
 its RTL with the macros compared at their pins (`doc/signoff.rst`). The
 glue logic of `thm_top` and the wires between units are not laid out, and
-each unit's ports take 40% of the cycle as their budget.
+the assembled units are not timed together. Each unit's ports take 40% of
+the cycle as their budget, one fixed share that does not stand in for the
+neighbouring units, so the paths between units are not signed off
+(`doc/signoff.rst` section 2).
 
-Every unit whose RTL changed since release 1.1 was laid out again on the
-present RTL, the DMA, the mapper and the segment buffer among them for
-their renamed registers and named widths. Only the register file keeps its
-release 1.1 layout, because its RTL is unchanged. The figures are listed
-below (slack in ps, TNS zero everywhere).
+Every unit was laid out again on the present RTL, the DMA, the mapper and
+the segment buffer among them for their renamed registers and named widths,
+and the demapper and the register file last, after the SINR limit and the
+interrupt flip-flop. The layout of the register file also passes the check
+that `irq` leaves a flip-flop. The figures are listed below (slack in ps,
+TNS zero everywhere).
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `thm_ldl` | 205,627 | 30,372 | 27,197 | 8 | +439 | +29 | +934 | +6 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
 | `thm_mfg` | 209,038 | 28,885 | 31,910 | 0 | +272 | +34 | +350 | +6 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
 | `thm_sub` | 715,837 | 98,008 | 116,440 | 4 | +383 | +20 | +906 | +6 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
-| `thm_regs` | 5,147 | 628 | 728 | 0 | +305 | +48 | +383 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` (release 1.1) |
+| `thm_regs` | 5,158 | 627 | 729 | 0 | +339 | +37 | +397 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
 | `thm_seq` | 31,665 | 4,357 | 6,827 | 0 | +249 | +18 | +353 | +13 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
 | `thm_pack` | 22,320 | 2,871 | 3,747 | 0 | +361 | +32 | +412 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
 | `thm_dma` | 118,812 | 80,961 | 24,214 | 60 | +98 | +11 | +269 | +13 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
 | `thm_map` | 54,363 | 7,299 | 8,716 | 0 | +755 | +34 | +1,134 | +7 | 0 | equal | `make pnr-thm_map eq-thm_map` |
-| `thm_dmp` | 131,201 | 19,115 | 27,245 | 2 | +291 | +29 | +372 | +7 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
+| `thm_dmp` | 130,905 | 19,088 | 27,245 | 2 | +290 | +32 | +371 | +6 | 0 | equal | `make pnr-thm_dmp eq-thm_dmp` |
 | `thm_segbuf` | 7,963 | 6,628 | 1,575 | 2 | +1,094 | +40 | +1,290 | +5 | 0 | equal | `make pnr-thm_segbuf eq-thm_segbuf` |
 
 Each unit passed on its first layout of the present RTL, with the banks of
@@ -375,7 +391,7 @@ and no data corruption or hang is known.
   normalization (18,274 um^2), where its plan implies only the two-PRB
   buffer and a small table, because the normalization keeps about 1,900
   registers of per-layer sums, exponents and pipeline. The whole design is
-  262,231 um^2 (`make synth-top`), 1.4% over release 1.1 and 21.3% over
+  261,979 um^2 (`make synth-top`), 1.3% over release 1.1 and 21.2% over
   release 1.0. The LDL unit is 29,333 um^2 against its budget of 30,000
   um^2, with 20 multipliers where the IRC plan asked for a few shared ones
   (review entry IR-3).
@@ -443,11 +459,20 @@ and no data corruption or hang is known.
   root and dB stages and stands at 786 lines, past the size at which a
   module is split, and the registered outputs of `thm_mfg_rhs` carry no
   `_reg` suffix.
-- The layout is signed off unit by unit (`make pnr`). The glue logic of
-  `thm_top`, the wires between units and the ready chains that pass through
-  several units are not laid out, and each unit's port budget of 40% of the
-  cycle stands in for its neighbours. The RAM macros have one timing corner,
-  so WC and BC use the same macro models.
+- The layout is signed off unit by unit (`make pnr`), and the paths between
+  units are not signed off. The glue logic of `thm_top` and the wires
+  between units are not laid out, and the assembled units are not timed
+  together. Every port of every unit takes 40% of the cycle as its maximum
+  delay and 2% as its minimum, whatever drives or receives it, so the two
+  halves of a path between units can exceed the cycle by 459 ps, an output
+  is not held against its receiver's hold (the BC hold slack at unit inputs
+  of +5 to +15 ps is therefore no proof of hold between units), and no load
+  or drive is modelled. The paths that pass through a unit without a
+  register, among them the channel stream from the DMA through array A into
+  Whiten and the ready of the DMA through the packer into the demapper, are
+  timed only as their parts (`doc/signoff.rst` sections 2.1 and 2.2). The
+  RAM macros have one timing corner, so WC and BC use the same macro
+  models.
 - The reference slot meets its targets up to a mean read latency of
   662 cycles, a thin margin over the 600 cycles that the block is sized
   for, because the 32 read IDs then bind (`make slot-latency`). A copy of
@@ -551,6 +576,7 @@ and no data corruption or hang is known.
   the RTL's own decode, so a wrong row read consistently is caught only by
   the data comparison of the testbench.
 - The release closure of the additions is not done: the mutant draw over
-  their lines (only the demapper's share, M78 to M82, is drawn), a proof of
-  the demapper's buffer halves, and the release figures of the ID register
-  and the header.
+  their lines and those of the SINR limit and the interrupt flip-flop (only
+  the demapper's precoder share, M78 to M82, is drawn), a proof of the
+  demapper's buffer halves, and the release figures of the ID register and
+  the header.
