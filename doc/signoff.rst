@@ -110,6 +110,13 @@ pass, for the following reasons:
 - A path that passes through a unit without a register is timed only as
   its parts, each against the budgets at its ports (section 2.2).
 
+The synthesis of the whole design (``make synth-top``) times the flat
+netlist against the clock, the paths between units among them, by ideal
+wires and by its estimate of the layout. Its worst slack is positive both
+ways, so every path between units meets the clock by that estimate. The
+estimate has no routed wire between units and no hold check, so it does not
+sign these paths off.
+
 2.2 Paths through a unit without a register
 -------------------------------------------
 

@@ -470,7 +470,9 @@ and no data corruption or hang is known.
   or drive is modelled. The paths that pass through a unit without a
   register, among them the channel stream from the DMA through array A into
   Whiten and the ready of the DMA through the packer into the demapper, are
-  timed only as their parts (`doc/signoff.rst` sections 2.1 and 2.2). The
+  timed only as their parts (`doc/signoff.rst` sections 2.1 and 2.2). Only
+  the synthesis of the whole design times the paths between units, by ideal
+  wires and its estimate of the layout, without hold (`make synth-top`). The
   RAM macros have one timing corner, so WC and BC use the same macro
   models.
 - The reference slot meets its targets up to a mean read latency of
