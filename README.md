@@ -342,10 +342,11 @@ of two cycles, because the datapath registers have no reset.
 
 ### Verification
 
-`make test` runs 167 unit and top-level tests, the IRC and precoder cases,
+`make test` runs 169 unit and top-level tests, the IRC and precoder cases,
 the two precoder throughput runs, the spread-20, weak-layer, Whiten-limit
-and strong-channel sets and the check of the register header among them,
-and all pass (`dv/known_failures.txt` lists none). Line and branch coverage
+and strong-channel sets, the demapper's SINR ladder with its check that no
+LLR falls as the SINR rises, and the check of the register header among
+them, and all pass (`dv/known_failures.txt` lists none). Line and branch coverage
 of the RTL over the unit and top-level tests, the IRC and precoder cases
 among them, is measured by `make coverage`, which fails below 90% or on a
 cover point of the test plan that is not hit and not excluded with its
