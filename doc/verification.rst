@@ -2551,7 +2551,7 @@ runs, and the sets ``ldl.spread20`` and ``sub.spread20`` are.
    Figure                              Result
    ==================================  ====================================
    lines of the RTL                    97.9% of 2,003
-   branches of the RTL                 99.2% of 2,428
+   branches of the RTL                 99.2% of 2,430
    lowest unit, lines                  LDL unit, 93.9%
    lowest unit, branches               shared modules, 98.0%
    cover points                        249 of 251 hit, 2 excluded
