@@ -126,7 +126,7 @@ top:
 set_unit = $(firstword $(subst ., ,$(1)))
 set_case = $(or $(word 2,$(subst ., ,$(1))),random)
 
-$(BUILD)/vec/%/.done:
+$(BUILD)/vec/%/.done: $(wildcard dv/model/*.py)
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/model/vectors.py $(call set_unit,$*) --case $(call set_case,$*) --seed $(SEED) \
 	  --count $(VEC_COUNT) --out $(dir $@)
@@ -546,8 +546,8 @@ model-check: vectors $(foreach s,$(IRC_VEC_SETS),$(BUILD)/vec/$(s)/.done) $(fore
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
-mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS)
+mutants: vectors
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --jobs $(JOBS) --build $(BUILD)
 
 # ----------------------------------------------------------------------------
 # Formal proofs

@@ -198,7 +198,7 @@ def read_names(path):
     return names
 
 
-def run_row(row, timeout):
+def run_row(row, timeout, vectors):
     work = tempfile.mkdtemp(prefix="mutant_")
     try:
         for folder in ("rtl", "dv", "tools", "scripts"):
@@ -237,7 +237,6 @@ def run_row(row, timeout):
             return row, "does not build"
 
         # The mutant lives only if every test of its row passes
-        vectors = os.path.abspath("build")
         for test in tests_of(row):
             try:
                 result = subprocess.run(["make", "-s", "BUILD=" + vectors, "run-" + test], cwd=work,
@@ -271,7 +270,7 @@ def run(args):
     active = [r for r in active if r["id"] not in proved]
     survivors = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, args.timeout), active):
+        for row, outcome in pool.map(lambda r: run_row(r, args.timeout, os.path.abspath(args.build)), active):
             print("%-4s %-8s %-32s %s" % (row["id"], row["unit"], row["test"], outcome), flush=True)
             if not outcome.startswith("killed") and row["id"] not in waived:
                 survivors.append(row["id"])
@@ -301,6 +300,7 @@ def main():
     p_run.add_argument("--proved", default="dv/mutants_proved.txt")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("--build", default="build", help="build folder that holds the vectors")
     p_run.add_argument("--only", nargs="*", help="row ids to run")
     args = parser.parse_args()
     {"draw": draw, "count": count, "run": run}[args.command](args)
