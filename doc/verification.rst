@@ -1016,7 +1016,9 @@ the 600-cycle latency of the reference slot and random response order.
                            failed matched-filter beat in another
    abort_modes             an abort of the idle ring 1, an abort of ring 0 20 cycles after its
                            doorbell with three descriptors queued behind the one being read,
-                           and an abort 2,500 cycles into two more jobs
+                           an abort 2,500 cycles into two more jobs, and three aborts of two
+                           jobs each written 0, 2 and 4 idle cycles after their doorbell, which
+                           can meet the first descriptor's read before its AR is presented
    irq_coalesce            IRQ_COUNT of 2 and IRQ_TIMER stepped from 8 to 21 cycles, each step
                            aborting four queued descriptors whose entries follow one another
                            closely

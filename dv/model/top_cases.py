@@ -626,6 +626,20 @@ def case_abort_modes(case):
     case.wait_completions(6)
     case.read(REG_RING[0] + REG_ABORT, 0)
 
+    # Two jobs rung on the idle ring and aborted 0, 2 or 4 idle cycles after
+    # the doorbell, so that the abort write can come after the first
+    # descriptor's read has begun and before its AR reaches the port
+    for gap in (0, 2, 4):
+        for number in range(2):
+            case.submit(0, case.descriptor(0xAB200000 + 16 * gap + number, 0, slot.orders, ranges, slot.mask,
+                                           (0, 13), bases))
+        case.doorbell(0)
+        if gap:
+            case.idle(gap)
+        case.write(REG_RING[0] + REG_ABORT, 1)
+        case.wait_completions(len(case.jobs))
+        case.read(REG_RING[0] + REG_ABORT, 0)
+
 
 # Interrupt coalescing with a threshold of two and a timer stepped from 8
 # to 21 cycles. Each round aborts four queued descriptors, whose entries are
