@@ -2093,22 +2093,46 @@ listed below.
   written exactly the model's bytes, and no byte of its other tasks may be
   written. This is checked at the entry and again at the end of the run,
   on every beat that no other job writes.
-* A captured descriptor is not read after the abort, one beyond the
-  captured tail is not read before the last captured entry is written, and
-  the abort must finish. A descriptor read is judged by its first AR, and
-  one presented within 8 cycles of the abort write is not judged, because
-  the chapter gives no cycle for the end of descriptor reads.
+* From the cycle after the abort write until the abort is done, at most
+  one descriptor read of the ring may be presented, and only when no
+  descriptor read of the ring was in flight at the write. It must be the
+  read of the descriptor at ``HEAD``, the first captured descriptor not yet
+  read, and it may come at any delay, because its AR can wait for a free
+  read ID. A read whose last beat is received in the cycle of the write
+  counts as received by then, because the chapter gives no cycle from a
+  descriptor's read data to the start of the next read. Every other
+  descriptor read of the ring in that time fails. A read is judged by its
+  first AR, and one presented by the cycle of the write is not judged.
+* The job of a descriptor read in flight at the write, and that of the
+  read presented after it, must complete with ABORTED and a task count of
+  zero. Their entries are then checked as above for n of 0, which holds
+  the descriptor's TAG, or zero after a failed read (section 2.7).
+* The abort is done in cycle n + 3, n being the cycle of the write response
+  of the last captured entry, when that descriptor was never read, and in
+  cycle n + 4 otherwise. An abort write taken in the cycle of the write
+  response of the ring's last entry completes no entry and is done in
+  cycle n + 4. Every abort must be done by the end of the run.
 * Every job of the other ring, and every descriptor beyond the captured
   tail, must match the model's full run.
 
-In an ``rnd_mix`` case the testbench also reads ``Rn_ABORT`` every 64 to 191
-cycles during an abort. It must read one until the last captured entry is
-written and zero after it, except within 8 cycles of the abort write or of
-that entry.
+Every read of ``Rn_ABORT`` is judged at the register port. A read accepted
+in cycle a returns the value of cycle a + 1, and ``Rn_ABORT`` can follow
+the abort write a cycle later (interface chapter, section 4.1), so a read
+accepted in the cycle of the write may return either value. A read
+accepted later must return one while a + 1 is before the cycle in which
+the abort is done, and zero from then on. In an ``rnd_mix``,
+``rnd_irc_mix`` or ``rnd_prec_mix`` case the testbench also reads
+``Rn_ABORT`` right after each abort write, every 64 to 191 cycles during
+the abort, and once on the last cycle that must read one or the first
+that must read zero, chosen by the parity of the cycle of the write. The
+write response is seen only at the end of cycle n, so when the abort is
+done in cycle n + 3 the last cycle that must read one, n + 1, is not
+reached and the read comes in n + 2.
 
-The seeds of ``make test`` draw the mixes of the table below. Run times
-were measured under the simulator with two tests side by side, and run
-cycles count from the first doorbell to the last completion entry. A job
+The seeds of ``make test`` draw the mixes of the table below, measured
+with ``make run-sim-top-rnd_mix_N``. Run times were measured under the
+simulator with two tests side by side, and run cycles count from the first
+doorbell to the last completion entry. A job
 cut short is an aborted job that completed fewer tasks than it has.
 
 .. table:: Seeds of make test
@@ -2116,10 +2140,10 @@ cut short is an aborted job that completed fewer tasks than it has.
    ====  ====  =====  ======  =========  ==========  ========
    Seed  Jobs  Tasks  Aborts  Cut short  Run cycles  Run time
    ====  ====  =====  ======  =========  ==========  ========
-   1     20    222    1       1          54,536      13 s
-   2     29    356    3       4          75,440      12 s
-   3     28    547    3       3          106,592     15 s
-   4     30    393    3       2          73,522      12 s
+   1     20    222    1       1          54,558      10 s
+   2     29    356    3       5          77,240      11 s
+   3     28    547    3       3          106,420     11 s
+   4     30    393    3       2          73,990      8 s
    ====  ====  =====  ======  =========  ==========  ========
 
 Seeds 1 and 4 also abort a ring that is idle, which has no effect. The

@@ -10,10 +10,11 @@
   // ABORTED.
   localparam int ABORT_KEEP = 1;
 
-  // Cycles an abort write may take to stop descriptor reads and to show in
-  // Rn_ABORT, and Rn_ABORT to clear after the last captured entry. The
-  // interface chapter gives no exact cycle for these.
-  localparam int ABORT_REACH = 8;
+  // An abort is done three cycles after the write response of its last
+  // entry when that entry's descriptor was never read, and four cycles
+  // after it otherwise.
+  localparam int ABORT_END_SKIPPED = 3;
+  localparam int ABORT_END_READ    = 4;
 
   int           mix_seed = 0;
 
@@ -61,17 +62,49 @@
   int           abort_head  [2];
   int           abort_last  [2] = '{-1, -1};
   longint       abort_done  [2] = '{-1, -1};
+  longint       prior_at    [2] = '{-1, -1};
+  longint       prior_done  [2] = '{-1, -1};
+  longint       entry_at    [2] = '{-1, -1};
   bit           abortable   [int];
   int           aborts_seen = 0;
 
-  bit           abort_seen0 [2] = '{0, 0};
-  int           abort_reads = 0;
-  longint       abort_ar_at = -1;
+  // Descriptor read that the abort write may have begun
+  bit           abort_read_ok   [2] = '{0, 0};
+  int           abort_read_next [2];
+  bit           fetch_aborted   [int];
+  int           fetch_checked   = 0;
+  int           late_reads      = 0;
+  longint       late_delay      = -1;
+  bit           read_after_done [2] = '{0, 0};
+
+  // Reads of Rn_ABORT
+  bit           abort_seen0   [2] = '{0, 0};
+  bit           start_polled  [2] = '{0, 0};
+  bit           end_polled    [2] = '{0, 0};
+  int           abort_reads   = 0;
+  int           abort_judged  = 0;
+  int           abort_edges   = 0;
+  logic [11:0]  axil_rd_q     [$];
+  longint       axil_rd_at_q  [$];
+
+  // Descriptor reads in flight per ring, by read ID
+  int           desc_id_ring  [int];
+  int           desc_id_beats [int];
+  int           desc_beats    [2] = '{0, 0};
+  int           desc_open     [2];
+  longint       desc_data_at  [2] = '{-1, -1};
 
   // Completion entry AW, first cycle presented, per ring slot address
   longint       cpl_aw_at   [logic [39:0]];
   longint       aw_start    = -1;
   longint       ar_start    = -1;
+
+  // Port cycle numbers. Sampled between edges, so that at an edge it holds
+  // the cycle of the handshakes being taken there, whatever the order in
+  // which the edge's processes run.
+  longint       port_cycle  = 0;
+
+  always @(negedge clk) port_cycle = cycle;
 
   // Jobs are counted by doorbell, because HEAD moves when a descriptor is
   // read, so a small ring can hold more jobs that have not completed than
@@ -80,29 +113,95 @@
     return ring_next[ring] < rung_total[ring] && ring_next[ring] < ring_jobs[ring].size();
   endfunction
 
+  function automatic int desc_ring(input logic [39:0] addr);
+    for (int r = 0; r < 2; r++)
+      if (ring_size[r] != 0 && addr >= ring_base[r] && addr < ring_base[r] + 40'(128 * ring_size[r])) return r;
+    return -1;
+  endfunction
+
+  function automatic int desc_index(input int ring, input logic [39:0] addr);
+    return int'((addr - ring_base[ring]) >> 7);
+  endfunction
+
+  // The captured job of a descriptor, -1 when none
+  function automatic int captured_job(input int ring, input int index);
+    for (int k = ring_next[ring]; k < rung_total[ring] && k < ring_jobs[ring].size(); k++)
+      if (int'(jobs[ring_jobs[ring][k]].index) == index) return ring_jobs[ring][k];
+    return -1;
+  endfunction
+
+  task automatic mark_fetch(input int ring, input int index);
+    int job;
+    job = captured_job(ring, index);
+    if (job < 0)
+      fail($sformatf("ring %0d descriptor %0d read across the abort at cycle %0d is not captured", ring, index,
+                     abort_at[ring]));
+    else
+      fetch_aborted[job] = 1;
+  endtask
+
   // Every job rung and not yet completed may be aborted. The last of them
-  // closes the abort.
+  // closes the abort. A descriptor read in flight at the write, or the one
+  // read that the write may have begun, completes with no task.
   task automatic note_abort(input int ring);
     int job;
-    if (abort_at[ring] >= 0 && abort_done[ring] < 0) return;
+    if (abort_at[ring] >= 0 && (abort_done[ring] < 0 || port_cycle < abort_done[ring])) return;
+    prior_at[ring]   = abort_at[ring];
+    prior_done[ring] = abort_done[ring];
     if (!ring_busy(ring)) begin
-      $display("abort of ring %0d at cycle %0d with the ring idle, no effect", ring, cycle);
+      if (entry_at[ring] == port_cycle) begin
+        abort_at[ring]      = port_cycle;
+        abort_tail[ring]    = tail_seen[ring];
+        abort_head[ring]    = tail_seen[ring];
+        abort_last[ring]    = -1;
+        abort_done[ring]    = port_cycle + ABORT_END_READ;
+        abort_read_ok[ring] = 0;
+        start_polled[ring]  = 0;
+        end_polled[ring]    = 0;
+        abort_seen0[ring]   = 0;
+        read_after_done[ring] = 0;
+        $display("abort of ring %0d at cycle %0d, with the write response of its last entry, completes no entry",
+                 ring, port_cycle);
+      end else begin
+        $display("abort of ring %0d at cycle %0d with the ring idle, no effect", ring, port_cycle);
+      end
       return;
     end
-    abort_at[ring]   = cycle;
-    abort_tail[ring] = tail_seen[ring];
-    abort_head[ring] = int'(jobs[ring_jobs[ring][ring_next[ring]]].index);
-    abort_done[ring] = -1;
-    abort_last[ring] = -1;
-    abort_seen0[ring] = 0;
+    abort_at[ring]     = port_cycle;
+    abort_tail[ring]   = tail_seen[ring];
+    abort_head[ring]   = int'(jobs[ring_jobs[ring][ring_next[ring]]].index);
+    abort_done[ring]   = -1;
+    abort_last[ring]   = -1;
+    abort_seen0[ring]  = 0;
+    start_polled[ring] = 0;
+    end_polled[ring]   = 0;
+    read_after_done[ring] = 0;
     aborts_seen++;
     for (int k = ring_next[ring]; k < rung_total[ring] && k < ring_jobs[ring].size(); k++) begin
       job = ring_jobs[ring][k];
       abortable[job]   = 1;
       abort_last[ring] = job;
     end
+
+    // One descriptor is read at a time, so a read in flight at the write
+    // is the only one that the write lets complete. Otherwise the write may
+    // have begun the read of the descriptor at HEAD, the first captured one
+    // not yet read.
+    abort_read_ok[ring] = 0;
+    if (desc_beats[ring] > 0) begin
+      mark_fetch(ring, desc_open[ring]);
+    end else if (m_axi_arvalid && desc_ring(m_axi_araddr) == ring) begin
+      mark_fetch(ring, desc_index(ring, m_axi_araddr));
+    end else begin
+      for (int k = ring_next[ring]; k < rung_total[ring] && k < ring_jobs[ring].size(); k++)
+        if (!desc_read[ring].exists(int'(jobs[ring_jobs[ring][k]].index))) begin
+          abort_read_ok[ring]   = 1;
+          abort_read_next[ring] = int'(jobs[ring_jobs[ring][k]].index);
+          break;
+        end
+    end
     $display("abort of ring %0d at cycle %0d: descriptors from %0d up to the captured tail %0d may complete ABORTED",
-             ring, cycle, abort_head[ring], abort_tail[ring]);
+             ring, port_cycle, abort_head[ring], abort_tail[ring]);
   endtask
 
   function automatic bit in_captured(input int ring, input int index);
@@ -118,9 +217,30 @@
     if (!rst_n) begin
       axil_aw_q.delete();
       axil_w_q.delete();
-      aw_start = -1;
-      ar_start = -1;
+      axil_rd_q.delete();
+      axil_rd_at_q.delete();
+      desc_id_ring.delete();
+      desc_id_beats.delete();
+      desc_beats = '{0, 0};
+      aw_start   = -1;
+      ar_start   = -1;
+      abort_at   = '{-1, -1};
+      abort_done = '{-1, -1};
+      prior_at   = '{-1, -1};
+      prior_done = '{-1, -1};
     end else begin
+      // Descriptor read data first, so that a read whose last beat comes in
+      // the cycle of an abort write counts as received by then
+      if (m_axi_rvalid && m_axi_rready && desc_id_beats.exists(int'(m_axi_rid))) begin
+        ring = desc_id_ring[int'(m_axi_rid)];
+        desc_beats[ring]--;
+        if (--desc_id_beats[int'(m_axi_rid)] == 0) begin
+          desc_id_beats.delete(int'(m_axi_rid));
+          desc_id_ring.delete(int'(m_axi_rid));
+        end
+        if (desc_beats[ring] == 0) desc_data_at[ring] = port_cycle;
+      end
+
       if (s_axil_awvalid && s_axil_awready) axil_aw_q.push_back(s_axil_awaddr);
       if (s_axil_wvalid && s_axil_wready) axil_w_q.push_back({s_axil_wstrb, s_axil_wdata});
       while (axil_aw_q.size() != 0 && axil_w_q.size() != 0) begin
@@ -140,70 +260,145 @@
         if ((addr == 12'h054 || addr == 12'h074) && data[32] && data[0]) note_abort(ring);
       end
 
-      if (s_axil_arvalid && s_axil_arready && (s_axil_araddr == 12'h054 || s_axil_araddr == 12'h074))
-        abort_ar_at = cycle;
+      // Register reads are served one after the other, so the data of a read
+      // follows its address in order.
+      if (s_axil_rvalid && s_axil_rready && axil_rd_q.size() != 0) begin
+        addr = axil_rd_q.pop_front();
+        if (addr == 12'h054 || addr == 12'h074) check_abort_read(int'(addr[5]), axil_rd_at_q.pop_front(), s_axil_rdata[0]);
+        else void'(axil_rd_at_q.pop_front());
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        axil_rd_q.push_back({s_axil_araddr[11:2], 2'b00});
+        axil_rd_at_q.push_back(port_cycle);
+      end
 
       // First cycle each completion AW and each descriptor AR is presented.
       // An entry written again after a failed write keeps its first cycle,
       // because the interface chapter lets an entry already being written
       // keep its own status when its ring is aborted.
-      if (m_axi_awvalid && aw_start < 0) aw_start = cycle;
+      if (m_axi_awvalid && aw_start < 0) aw_start = port_cycle;
       if (m_axi_awvalid && m_axi_awready) begin
         if (in_cpl_ring(m_axi_awaddr) && !cpl_aw_at.exists(m_axi_awaddr)) cpl_aw_at[m_axi_awaddr] = aw_start;
         aw_start = -1;
       end
-      if (m_axi_arvalid && ar_start < 0) ar_start = cycle;
+      if (m_axi_arvalid && ar_start < 0) ar_start = port_cycle;
       if (m_axi_arvalid && m_axi_arready) begin
-        check_descriptor_read(m_axi_araddr, ar_start);
+        ring = desc_ring(m_axi_araddr);
+        if (ring >= 0) begin
+          desc_id_ring[int'(m_axi_arid)]  = ring;
+          desc_id_beats[int'(m_axi_arid)] = int'(m_axi_arlen) + 1;
+          desc_beats[ring] += int'(m_axi_arlen) + 1;
+          desc_open[ring]   = desc_index(ring, m_axi_araddr);
+          check_descriptor_read(ring, desc_open[ring], ar_start);
+        end
         ar_start = -1;
       end
     end
   end
 
-  // After an abort the captured descriptors complete without being read,
-  // and those beyond the captured tail wait for the abort to finish.
-  task automatic check_descriptor_read(input logic [39:0] addr, input longint presented);
-    int index;
-    for (int r = 0; r < 2; r++) begin
-      if (ring_size[r] == 0 || abort_at[r] < 0) continue;
-      if (addr < ring_base[r] || addr >= ring_base[r] + 40'(128 * ring_size[r])) continue;
-      if (presented <= abort_at[r] + ABORT_REACH) continue;
-      index = int'((addr - ring_base[r]) >> 7);
-      if (abort_done[r] < 0 && in_captured(r, index))
-        fail($sformatf("ring %0d descriptor %0d read at cycle %0d, after the abort at cycle %0d captured it",
-                       r, index, presented, abort_at[r]));
-      else if (abort_done[r] < 0)
-        fail($sformatf("ring %0d descriptor %0d beyond the captured tail read at cycle %0d, before the abort finished",
-                       r, index, presented));
+  // During an abort only the read that the write may have begun reaches the
+  // port, at any delay, because its AR waits for a free read ID. A read
+  // whose predecessor's last beat came in the cycle of the write is
+  // accepted as begun by the write, because the chapter gives no cycle from
+  // a descriptor's read data to the start of the next read. A read begun in
+  // the cycle in which the abort is done can be presented in that cycle.
+  task automatic check_descriptor_read(input int ring, input int index, input longint presented);
+    longint delay;
+    if (abort_at[ring] < 0 || presented <= abort_at[ring]) return;
+    if (abort_done[ring] >= 0 && presented >= abort_done[ring]) begin
+      if (!read_after_done[ring])
+        $display("ring %0d descriptor %0d read at cycle %0d, %0d cycles after the abort was done", ring, index, presented,
+                 presented - abort_done[ring]);
+      read_after_done[ring] = 1;
+      return;
+    end
+    delay = presented - abort_at[ring];
+    if (abort_read_ok[ring] && index == abort_read_next[ring]) begin
+      abort_read_ok[ring] = 0;
+      mark_fetch(ring, index);
+      late_reads++;
+      if (delay > late_delay) late_delay = delay;
+      passed++;
+      $display("ring %0d descriptor %0d read at cycle %0d, %0d cycles after the abort write, the read before it received at cycle %0d",
+               ring, index, presented, delay, desc_data_at[ring]);
+    end else if (in_captured(ring, index)) begin
+      fail($sformatf("ring %0d descriptor %0d read at cycle %0d, %0d cycles after the abort at cycle %0d captured it%s",
+                     ring, index, presented, delay, abort_at[ring],
+                     abort_read_ok[ring] ? $sformatf(", the read it may begin is descriptor %0d", abort_read_next[ring]) :
+                                           ", which lets no read begin"));
+    end else begin
+      fail($sformatf("ring %0d descriptor %0d beyond the captured tail read at cycle %0d, before the abort finished",
+                     ring, index, presented));
     end
   endtask
 
   // ==========================================================================
   // Abort register
   // ==========================================================================
-  // In an rnd_mix case Rn_ABORT is read now and then during an abort. It must
-  // read one until the last captured entry is written and zero after it,
-  // except within ABORT_REACH cycles of the abort write or of that entry.
+  // Rn_ABORT follows the abort write a cycle later, and a read returns the
+  // value of the cycle after it was accepted, so a read accepted in the
+  // cycle of the write may return either value. Every read of Rn_ABORT in
+  // every case is judged. Returns -1 where either value is right.
+  function automatic int abort_value(input longint at, input longint done, input longint asked);
+    if (at < 0 || asked < at) return 0;
+    if (asked == at) return -1;
+    if (done >= 0 && asked + 1 >= done) return 0;
+    return 1;
+  endfunction
+
+  task automatic check_abort_read(input int ring, input longint asked, input logic value);
+    int want;
+    want = (asked < abort_at[ring]) ? abort_value(prior_at[ring], prior_done[ring], asked) :
+                                      abort_value(abort_at[ring], abort_done[ring], asked);
+    if (want < 0) return;
+    abort_judged++;
+    if (abort_done[ring] >= 0 && asked >= abort_at[ring] && (asked + 2 == abort_done[ring] || asked + 1 == abort_done[ring]))
+      abort_edges++;
+    expect_true(int'(value) == want,
+                $sformatf("R%0d_ABORT read at cycle %0d returns %0d, the abort written at cycle %0d %s", ring, asked,
+                          value, abort_at[ring],
+                          abort_done[ring] >= 0 ? $sformatf("is done at cycle %0d", abort_done[ring]) : "is not done"));
+  endtask
+
+  // In an rnd_mix case Rn_ABORT is read now and then during an abort, once
+  // right after each abort write, and once on the last cycle that must read
+  // one or the first that must read zero, chosen by the parity of the write
+  // cycle. That read waits when the register port is in use.
   initial begin
     logic [31:0] v;
-    longint      asked;
     forever begin
       repeat (64 + $urandom % 128) @(posedge clk);
       if (mix_seed == 0 || !rst_n) continue;
       for (int r = 0; r < 2; r++) begin
         if (abort_at[r] < 0 || abort_seen0[r]) continue;
         u_axil.read(r ? 12'h074 : 12'h054, v);
-        asked = abort_ar_at;
         abort_reads++;
-        if (v[0])
-          expect_true(abort_done[r] < 0 || asked <= abort_done[r] + ABORT_REACH,
-                      $sformatf("R%0d_ABORT reads 1 at cycle %0d, the abort finished at cycle %0d", r, asked,
-                                abort_done[r]));
-        else begin
-          expect_true(asked <= abort_at[r] + ABORT_REACH || (abort_done[r] >= 0 && asked + ABORT_REACH >= abort_done[r]),
-                      $sformatf("R%0d_ABORT reads 0 at cycle %0d, during the abort written at cycle %0d", r, asked,
-                                abort_at[r]));
-          if (abort_done[r] >= 0) abort_seen0[r] = 1;
+        if (!v[0] && abort_done[r] >= 0) abort_seen0[r] = 1;
+      end
+    end
+  end
+
+  initial begin
+    logic [31:0] v;
+    longint      target;
+    forever begin
+      @(negedge clk);
+      if (mix_seed == 0 || !rst_n) continue;
+      for (int r = 0; r < 2; r++) begin
+        if (abort_at[r] < 0) continue;
+        if (!start_polled[r]) begin
+          start_polled[r] = 1;
+          @(posedge clk);
+          u_axil.read_now(r ? 12'h074 : 12'h054, v);
+          abort_reads++;
+        end
+        if (abort_done[r] >= 0 && !end_polled[r]) begin
+          end_polled[r] = 1;
+          target = abort_done[r] - 2 + abort_at[r] % 2;
+          while (port_cycle + 1 < target) @(negedge clk);
+          @(posedge clk);
+          u_axil.read_now(r ? 12'h074 : 12'h054, v);
+          abort_reads++;
         end
       end
     end
@@ -336,7 +531,10 @@
   // ABORTED is allowed only for a job rung before the abort and not yet
   // completed, and only if its entry's AW was first presented after the
   // cycle that follows the abort write. Such a job whose entry was presented
-  // by then must report its own status.
+  // by then must report its own status. A job whose descriptor read was in
+  // flight at the write, or begun by it, must report ABORTED with no task.
+  // Its TAG is that of the descriptor, or zero after a failed read, and the
+  // entry comparison checks it.
   task automatic check_abort_outcome(input int job, input int status, input int n);
     int          ring;
     logic [39:0] slot;
@@ -359,12 +557,24 @@
                   $sformatf("%s: status %0d with %0d of %0d tasks, entry presented at cycle %0d after the abort at %0d",
                             what, status, n, jobs[job].ntasks, presented, abort_at[ring]));
     end
+    if (fetch_aborted.exists(job)) begin
+      expect_true(status == `THM_ST_ABORTED && n == 0,
+                  $sformatf("%s: status %0d with %0d tasks, its descriptor read was in flight at the abort at cycle %0d",
+                            what, status, n, abort_at[ring]));
+      fetch_aborted.delete(job);
+      fetch_checked++;
+    end
     if (placed_offset.exists(job))
       $display("%s: abort placed at offset %0d, taken at offset %0d from the entry's first presentation, status %0d, %0d of %0d tasks",
                what, placed_offset[job], abort_at[ring] - presented, status, n, jobs[job].ntasks);
+    entry_at[ring] = port_cycle;
+
+    // A descriptor that was never read is one that the abort completed
+    // without reading it.
     if (job == abort_last[ring]) begin
-      abort_done[ring] = cycle;
-      $display("abort of ring %0d done at cycle %0d, %0d cycles after the write", ring, cycle, cycle - abort_at[ring]);
+      abort_done[ring] = port_cycle + (desc_read[ring].exists(int'(jobs[job].index)) ? ABORT_END_READ : ABORT_END_SKIPPED);
+      $display("abort of ring %0d done at cycle %0d, %0d cycles after the write and %0d after the last entry's response",
+               ring, abort_done[ring], abort_done[ring] - abort_at[ring], abort_done[ring] - port_cycle);
     end
   endtask
 
@@ -425,6 +635,9 @@
     if (mix_seed > 0)
       $display("random mix %0d: %0d aborts, %0d jobs with tasks not completed, %0d reads of the abort registers",
                mix_seed, aborts_seen, partial_n.size(), abort_reads);
+    if (aborts_seen > 0)
+      $display("aborts: %0d descriptor reads presented after their abort write, the latest %0d cycles after it, %0d jobs read across an abort, %0d reads of Rn_ABORT judged, %0d of them next to the end",
+               late_reads, late_delay, fetch_checked, abort_judged, abort_edges);
   endtask
 
   task automatic clear_abort_state();
@@ -432,9 +645,14 @@
     abort_done  = '{-1, -1};
     abort_last  = '{-1, -1};
     abort_seen0 = '{0, 0};
+    prior_at    = '{-1, -1};
+    prior_done  = '{-1, -1};
+    entry_at    = '{-1, -1};
     tail_seen   = '{0, 0};
+    abort_read_ok = '{0, 0};
     rung_total  = '{ring_next[0], ring_next[1]};
     abortable.delete();
+    fetch_aborted.delete();
     partial_n.delete();
     cpl_aw_at.delete();
   endtask
