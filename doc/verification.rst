@@ -2292,18 +2292,18 @@ kind 3 of ``top_faults.txt`` fails the first read of a beat only, and kind
 because it knows none of the three operations.
 
 The seeds of ``make test`` give the mixes of the table below, measured
-once under the simulator with the testbench seed 1 and two tests side by
-side.
+under the simulator on the present RTL with the testbench seed 1 and two
+tests side by side.
 
 .. table:: Error mixes of make test
 
    ====  ====  =====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
    Seed  Jobs  Tasks  Reset  READ_ERR  WRITE_ERR  FETCH_ERR  Dropped  Full  Entry fails  Run cycles  Run time
    ====  ====  =====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
-   1     25    69     1      7         1          5          4        1     8            38,792      13 s
-   2     29    107    13     8         2          2          4        2     7            38,832      13 s
-   3     26    108    7      6         2          4          5        5     1            39,642      13 s
-   4     31    143    16     3         2          2          6        12    7            64,713      12 s
+   1     25    69     1      7         1          6          3        6     2            74,068      6 s
+   2     29    107    13     8         2          2          4        5     5            81,717      8 s
+   3     26    108    7      7         2          4          4        10    1            93,170      7 s
+   4     31    143    16     3         2          2          5        14    4            98,444      8 s
    ====  ====  =====  =====  ========  =========  =========  =======  ====  ===========  ==========  ========
 
 Jobs count the reruns after the reset, and reset gives its length in
@@ -2314,7 +2314,7 @@ writes. Every run of these seeds passed under the simulator with the
 testbench seeds 1 to 3.
 
 The abort mixes give the figures of the table below, measured in the same
-way. Aborts count the abort writes that found the ring busy, and the two
+way. Aborts count the abort writes of the case, and the two
 columns that follow ABORTED count the ABORTED jobs whose task count passes
 the task that met a failed read or write.
 
@@ -2323,16 +2323,17 @@ the task that met a failed read or write.
    ====  ====  =====  ======  =======  ==============  ===============  ==========  ========
    Seed  Jobs  Tasks  Aborts  ABORTED  After READ_ERR  After WRITE_ERR  Run cycles  Run time
    ====  ====  =====  ======  =======  ==============  ===============  ==========  ========
-   1     29    150    2       3        0               0                54,146      19 s
-   2     28    133    3       7        2               2                43,277      14 s
+   1     29    150    2       2        0               0                126,670     7 s
+   2     28    133    4       9        3               2                111,224     6 s
    ====  ====  =====  ======  =======  ==============  ===============  ==========  ========
 
 With the testbench seeds 2 and 3, ``rnd_err_abort_2`` gave 10 and 8
 ABORTED jobs, 3 and 5 of them after an error, and ``rnd_err_abort_1`` gave
-2 ABORTED jobs and none after an error. Both passed with these seeds. The
-abort mixes 3 to 8, which ``make test`` does not run, were run once with the
-testbench seeds 1 and 2. All passed, with 5 to 16 ABORTED jobs each and up to
-5 of them after an error.
+2 and 1 ABORTED jobs and none after an error. Both passed with these seeds,
+as did the four error mixes. The abort mixes 3 to 8, which ``make test``
+does not run, were run once on an earlier RTL with the testbench seeds 1
+and 2. All passed, with 5 to 16 ABORTED jobs each and up to 5 of them after
+an error.
 
 ``rnd_err_abort_1`` first failed with the testbench seed 1, because the
 testbench took the last AW of an entry as the cycle it was presented. The
