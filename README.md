@@ -528,10 +528,14 @@ and no data corruption or hang is known.
 - The DMA unit testbench ties the abort input of the completion beat low,
   so the STATUS forced to ABORTED at the completion entry's AW is tested
   only by the top-level abort cases.
-- The top-level testbench does not judge descriptor reads presented within
-  8 cycles of an abort write, and allows `Rn_ABORT` 8 cycles to follow the
-  write and the last captured entry, because the interface chapter gives no
-  exact cycle for either.
+- After an abort write the top-level testbench accepts one descriptor read
+  of the ring, of the descriptor at `HEAD` and at any delay, because the
+  ports cannot tell a read begun in the cycle of the write from one begun a
+  cycle later. Only `abort_modes` presents such a read. `Rn_ABORT` is judged
+  at the cycles of the interface chapter (section 4.6), but the register
+  master never reads it in the first cycle after the write or in the last
+  cycle before a skipped descriptor's abort ends, so a shift of either
+  boundary by one cycle passes.
 - Only `rnd_err_abort_2` has a job aborted after a read or a write error;
   `rnd_err_abort_1` aborts only jobs without one.
 - The unit testbenches check the busy counts of the arithmetic units as
