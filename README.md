@@ -8,8 +8,9 @@ extrinsic LLRs. A first pass runs without priors. A feedback pass refines
 the same slot with the decoder's prior LLRs. The RTL is Verilog-2005 for
 one 393.216 MHz clock on ASAP7.
 
-This is release 1.1 of the block, with downlink precoder-weight jobs and
-the follow-ups of the release 1.1 review added since. Release 1.1 added
+This is release 1.1 of the block, with downlink precoder-weight jobs, the
+follow-ups of the release 1.1 review, and fixes of the demapper's SINR
+limit and of the interrupt output added since. Release 1.1 added
 interference rejection combining (IRC) and a power-of-two exponent per
 layer to the first release. Every feature is in the RTL and runs at the
 top level, and every unit that the additions changed has been synthesized,
