@@ -81,21 +81,11 @@ LADDER = ((32768, 12), (65535, 12), (32768, 13), (32769, 13), (65535, 13), (3276
 LADDER_LIMIT = 1
 
 
-def boundary_axis(rng, count, qm):
-    """Axis components near the bit boundaries, whose LLRs stay inside the
-    byte up to the limit."""
-    k_bits = qm // 2
-    amplitude = softbits.AMPLITUDE[qm]
-    boundaries = 2 * np.arange(-(1 << (k_bits - 1)) + 1, 1 << (k_bits - 1))
-    reach = (160 << 12) // amplitude
-    return ((rng.choice(boundaries, size=count) * amplitude + 4) >> 3) + rng.integers(-reach, reach + 1, size=count)
-
-
 def check_sinr_ladder(rng):
     for qm, name in NAMES.items():
         count = 4000
-        x_re = boundary_axis(rng, count, qm)
-        x_im = boundary_axis(rng, count, qm)
+        x_re = stimulus.boundary_axis(rng, count, qm)
+        x_im = stimulus.boundary_axis(rng, count, qm)
         priors = rng.integers(-128, 128, size=(count, qm))
         plain = [softbits.demap_layer(x_re, x_im, m, e, qm)[0] for m, e in LADDER]
         fed = [softbits.demap_layer(x_re, x_im, m, e, qm, priors)[0] for m, e in LADDER]

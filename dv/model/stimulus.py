@@ -4,6 +4,8 @@
 
 import numpy as np
 
+import softbits
+
 H_RMS = 2.0 ** 11
 SAMPLE_MAX = 32767
 
@@ -136,3 +138,20 @@ def decode_covariance(r_re, r_im, exponent):
     full = np.where(upper, value, np.swapaxes(value.conj(), -1, -2))
     full = np.where(np.eye(n, dtype=bool), 0, full)
     return full + diagonal[..., None] * np.eye(n)
+
+
+def boundary_axis(rng, count, qm, wide_share=0.0):
+    """Axis components (s2.13) close to the bit boundaries of the PAM, so
+    that the LLR of one bit stays inside the byte at the demapper's SINR
+    limit, with a share of them drawn over the whole range."""
+    k_bits = qm // 2
+    amplitude = softbits.AMPLITUDE[qm]
+    boundaries = 2 * np.arange(-(1 << (k_bits - 1)) + 1, 1 << (k_bits - 1))
+    # a step of X moves the LLR of a boundary bit at the limit by about
+    # Aq 2^-12, so the reach spans LLRs of -160 to 160
+    reach = (160 << 12) // amplitude
+    values = ((rng.choice(boundaries, size=count) * amplitude + 4) >> 3) + rng.integers(-reach, reach + 1, size=count)
+    if wide_share > 0:
+        wide = rng.random(count) < wide_share
+        values[wide] = rng.integers(-(1 << 15), 1 << 15, size=int(wide.sum()))
+    return values

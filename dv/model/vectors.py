@@ -16,7 +16,6 @@ import double_model
 import irc
 import ldl
 import precoder
-import softbits
 import stimulus
 import thm_model
 from fixedpoint import hexfield
@@ -1669,22 +1668,6 @@ LADDER_GROUPS = ([(qm, 0, "none", 8, 12) for qm in (2, 4, 6, 8)] +
 LADDER_UNSATURATED_MIN = 100
 
 
-def ladder_axis(rng, count, qm):
-    """Axis components (s2.13) close to the bit boundaries of the PAM, so
-    that the LLR of one bit stays inside the byte at the limit, and one in
-    eight over the whole range."""
-    k_bits = qm // 2
-    amplitude = softbits.AMPLITUDE[qm]
-    boundaries = 2 * np.arange(-(1 << (k_bits - 1)) + 1, 1 << (k_bits - 1))
-    # a step of X moves the LLR of a boundary bit at the limit by about
-    # Aq 2^-12, so the reach spans LLRs of -160 to 160
-    reach = (160 << 12) // amplitude
-    values = ((rng.choice(boundaries, size=count) * amplitude + 4) >> 3) + rng.integers(-reach, reach + 1, size=count)
-    wide = rng.random(count) < 0.125
-    values[wide] = rng.integers(-(1 << 15), 1 << 15, size=int(wide.sum()))
-    return values
-
-
 def ladder_priors(rng, kind, nre, qm):
     if kind == "random":
         return rng.integers(-128, 128, size=(nre, qm))
@@ -1751,8 +1734,9 @@ def gen_dmp_sinr_cap(args, rng):
     plan = []
     for qm, feedback, kind, nl, nsym in LADDER_GROUPS:
         nre = 12 * nsym
-        x_re = np.repeat(ladder_axis(rng, nre, qm)[:, None], nl, axis=1)
-        x_im = np.repeat(ladder_axis(rng, nre, qm)[:, None], nl, axis=1)
+        # one component in eight over the whole range
+        x_re = np.repeat(stimulus.boundary_axis(rng, nre, qm, 0.125)[:, None], nl, axis=1)
+        x_im = np.repeat(stimulus.boundary_axis(rng, nre, qm, 0.125)[:, None], nl, axis=1)
         priors = None if kind == "none" else np.tile(ladder_priors(rng, kind, nre, qm), (1, nl))
         deck = []
         while len(deck) < 2 * len(SINR_LADDER):
