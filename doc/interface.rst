@@ -133,12 +133,24 @@ responses are OKAY.
 4.1 Access rules
 ----------------
 
-The register port takes a write when AW and W are both valid, and takes no
-further write until the response of the last one has been accepted. It
-takes a read when no earlier read waits for its data or for
-``s_axil_rready``, and raises ``s_axil_rvalid`` two cycles after the read is
-accepted. The read returns the register's value in the cycle after the one
-in which it was accepted.
+The register port accepts a write's address and its data apart, in the
+same cycle or in any order. ``s_axil_awready`` is high while no address
+waits for its data and no write response is owed, and ``s_axil_wready``
+while no data waits for its address and no write response is owed. A write
+is taken in the cycle of the later of its AW and W handshakes, or of both
+when they meet, and it acts on the address and data of those handshakes.
+Sections 4.5 to 4.8 count a register write from this cycle. After a write is
+taken, no address or data is accepted until its response has been accepted.
+``s_axil_arready`` is high while no earlier read waits for its data or for
+``s_axil_rready``. The port raises ``s_axil_rvalid`` two cycles after a read
+is accepted, and the read returns the register's value in the cycle after
+the one in which it was accepted.
+
+The three readys leave registers and are gated by ``rst_n`` alone (section
+3), so no input of the register port changes one of its outputs between two
+rising edges of ``clk``. Each ready is high in the first cycle after reset
+and in the cycle after the response that frees it is accepted, whether or
+not a valid is present.
 
 A write changes only the bytes whose strobe is set. Its other effects (the
 checks, errors and resets of section 4.8 and the timer restart of section
@@ -153,12 +165,13 @@ five counters share this register, and a read of any high half returns it,
 so software reads the low half and then the high half of one counter with
 no other counter read between them.
 
-Write and read addresses are served in the order the block accepts them.
-When a write and a read are accepted in the same cycle, the read returns the
-register as written. The sequencer's state (``Rn_HEAD``, ``Rn_ABORT``,
-``C_TAIL`` and the BUSY and RINGn_ACTIVE bits of ``STATUS``) can follow a
-write one cycle later, so for these a read accepted in the same cycle as the
-write may return the value from before it.
+Writes and reads are served in the order in which they are taken, a read in
+the cycle of its AR handshake. When a write is taken in the cycle in which a
+read is accepted, the read returns the register as written. The sequencer's
+state (``Rn_HEAD``, ``Rn_ABORT``, ``C_TAIL`` and the BUSY and RINGn_ACTIVE
+bits of ``STATUS``) can follow a write one cycle later, so for these a read
+accepted in the cycle in which the write is taken may return the value from
+before it.
 
 4.2 Register map
 ----------------
@@ -313,8 +326,9 @@ later cycle only by a new threshold test that passes or by a new timer
 expiry.
 
 The cycles of these events are given in the table below. Each is counted
-from the cycle of a handshake at the ports (AW and W for a register write,
-BVALID and BREADY for a completion entry's write response). Where the event
+from the cycle of a handshake at the ports (the cycle in which a register
+write is taken, section 4.1, and BVALID and BREADY for a completion entry's
+write response). Where the event
 sets ``IRQ_STATUS.CPL``, ``irq`` rises in the given cycle if
 ``IRQ_ENABLE.CPL`` is set and ``IRQ_STATUS.CPL`` was clear. With
 ``IRQ_TIMER`` at T and no later write, ``irq`` therefore rises T + 5 cycles
@@ -356,8 +370,7 @@ their writes stay inside their buffers, and the ring's reads drain. The
 ring's active jobs then complete with status ABORTED and the number of tasks
 that completed. A job whose completion entry the block has begun to write by
 the cycle after the abort write keeps its own status and task count. The
-abort write is the cycle in which the register port has accepted both the
-address and the data of the write (section 4.1). An entry is begun in the
+abort write is the cycle in which the write is taken (section 4.1). An entry is begun in the
 first cycle in which ``m_axi_awvalid`` is high with the entry's address, and
 an entry written again after a failed completion write (section 4.4) counts
 from its first write. The entry of a captured job that is begun two or more
@@ -381,7 +394,7 @@ normally. The other ring is not affected.
 The counters count while ``CTRL.PERF_EN`` is set, and ``CYCLES`` adds one in
 every such cycle. A write of one to ``CTRL.PERF_CLEAR`` with the strobe of
 byte 0 set zeroes the counters and ``TASKS``. They read zero in the second
-cycle after the write is accepted and count from that cycle on.
+cycle after the write is taken (section 4.1) and count from that cycle on.
 ``PERF_CLEAR`` always reads zero, and a write with the strobe of byte 0
 clear leaves the counters running (section 4.1). ``MBUSY`` adds, each
 cycle, the number of real multipliers of the whole block that did useful
@@ -437,7 +450,7 @@ resource is listed in the table below.
    ``C_HEAD`` written in the cycle before the timer expires         the expiry takes place, also when the write acknowledges
                                                                     every completion, and the count starts from zero in the
                                                                     cycle after it
-   a write and a read accepted in the same cycle                    section 4.1
+   a write taken in the cycle in which a read is accepted           section 4.1
    reset in the middle of any of the above                          section 3
    ===============================================================  ==============================================================
 
