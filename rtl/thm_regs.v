@@ -111,29 +111,67 @@ module thm_regs #(
   // --------------------------------------------------------------------------
   // Write channel
   // --------------------------------------------------------------------------
-  // A write is taken when both AW and W are present and no response is owed.
+  // AW and W are accepted apart, each while its ready register is set, and
+  // the one that comes first waits in a holding register. A write is taken
+  // in the cycle of the later handshake, on the held or the present address
+  // and data. After a write is taken, no address or data is accepted until
+  // its response has been. The readys leave registers, gated by rst_n alone,
+  // so no input of the port reaches an output between clock edges.
+  reg         awready_reg;
+  reg         wready_reg;
+  reg         aw_held_reg;
+  reg         w_held_reg;
+  reg  [11:0] aw_addr_reg;
+  reg  [31:0] w_data_reg;
+  reg  [ 3:0] w_strb_reg;
   reg         bvalid_reg;
+  wire        aw_hs;
+  wire        w_hs;
   wire        wr_take;
+  wire        aw_held_next;
+  wire        w_held_next;
+  wire        bvalid_next;
   wire [11:0] wr_addr;
   wire [31:0] wr_data;
   wire [ 3:0] wr_strb;
 
-  assign wr_take        = rst_n && s_axil_awvalid && s_axil_wvalid && !bvalid_reg;
-  assign s_axil_awready = wr_take;
-  assign s_axil_wready  = wr_take;
+  assign aw_hs          = awready_reg && s_axil_awvalid;
+  assign w_hs           = wready_reg && s_axil_wvalid;
+  assign wr_take        = (aw_held_reg || aw_hs) && (w_held_reg || w_hs);
+  assign aw_held_next   = (aw_held_reg || aw_hs) && !wr_take;
+  assign w_held_next    = (w_held_reg || w_hs) && !wr_take;
+  assign bvalid_next    = wr_take || (bvalid_reg && !s_axil_bready);
+  assign s_axil_awready = rst_n && awready_reg;
+  assign s_axil_wready  = rst_n && wready_reg;
   assign s_axil_bresp   = 2'b00;
   assign s_axil_bvalid  = rst_n && bvalid_reg;
-  assign wr_addr        = {s_axil_awaddr[11:2], 2'b00};
-  assign wr_data        = s_axil_wdata;
-  assign wr_strb        = s_axil_wstrb;
+  assign wr_addr        = aw_held_reg ? aw_addr_reg : {s_axil_awaddr[11:2], 2'b00};
+  assign wr_data        = w_held_reg ? w_data_reg : s_axil_wdata;
+  assign wr_strb        = w_held_reg ? w_strb_reg : s_axil_wstrb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bvalid_reg <= 1'b0;
-    end else if (wr_take) begin
-      bvalid_reg <= 1'b1;
-    end else if (s_axil_bready) begin
-      bvalid_reg <= 1'b0;
+      awready_reg <= 1'b1;
+      wready_reg  <= 1'b1;
+      aw_held_reg <= 1'b0;
+      w_held_reg  <= 1'b0;
+      bvalid_reg  <= 1'b0;
+    end else begin
+      awready_reg <= !aw_held_next && !bvalid_next;
+      wready_reg  <= !w_held_next && !bvalid_next;
+      aw_held_reg <= aw_held_next;
+      w_held_reg  <= w_held_next;
+      bvalid_reg  <= bvalid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_hs) begin
+      aw_addr_reg <= {s_axil_awaddr[11:2], 2'b00};
+    end
+    if (w_hs) begin
+      w_data_reg <= s_axil_wdata;
+      w_strb_reg <= s_axil_wstrb;
     end
   end
 
@@ -451,9 +489,12 @@ module thm_regs #(
   reg  [31:0] read_hold;
   reg         read_snap;
 
-  wire        rd_take = rst_n && s_axil_arvalid && !ar_pend_reg && !rvalid_reg;
+  // ARREADY leaves a register that is set while no read is pending or
+  // waits for RREADY.
+  reg         arready_reg;
+  wire        rd_take = arready_reg && s_axil_arvalid;
 
-  assign s_axil_arready = rd_take;
+  assign s_axil_arready = rst_n && arready_reg;
   assign s_axil_rvalid  = rst_n && rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = 2'b00;
@@ -526,10 +567,12 @@ module thm_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      arready_reg <= 1'b1;
       ar_pend_reg <= 1'b0;
       rvalid_reg  <= 1'b0;
       hold_hi_reg <= 32'd0;
     end else begin
+      arready_reg <= !rd_take && !ar_pend_reg && !(rvalid_reg && !s_axil_rready);
       if (rd_take) begin
         ar_pend_reg <= 1'b1;
       end else if (ar_pend_reg) begin
