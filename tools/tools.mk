@@ -29,6 +29,10 @@ elab_run = @mkdir -p $(BUILD); echo "$(ELAB_CMD)"; \
 # Synthesis at the slow corner: $(call synth_run,FILELIST,TOP,OUTDIR,PARAMETERS)
 synth_run = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 
+# Drivers of a module's output ports, on its RTL or a netlist:
+# $(call ports_run,rtl FILELIST TOP CHECKS) or $(call ports_run,netlist FILE TOP CHECKS)
+ports_run = gatesyn tools/ports.tcl $(1)
+
 # Layout under the stock flow: $(call pnr_run,CONFIG,UNIT,NETLIST,RUNDIR)
 pnr_run = $(MAKE) --no-print-directory -C $(4) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   DESIGN_NAME=$(2) THM_NETLIST=$(abspath $(3)) WORK_HOME=$(abspath $(4)) \
