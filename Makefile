@@ -78,7 +78,7 @@ all: lint elab test
 
 # The checks of every change; the tests run last, so their summary closes
 # the output
-ci: lint elab irq-flop vectors model-check accuracy accuracy-low-beta mutants coverage formal test
+ci: lint elab port-paths irq-flop vectors model-check accuracy accuracy-low-beta mutants coverage formal test
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -600,20 +600,23 @@ synth-unit-%:
 	@$(call synth_run,$(RTL_F),$*,$(SYNTH_DIR)/$*,$(UNIT_PARAMS_$*)) > $(SYNTH_DIR)/$*/synth.log 2>&1 || \
 	  { echo "synthesis of $* failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
 
-# Output ports that must come from a flip-flop through buffers or inverters
-# alone, checked on the synthesized and on the routed netlist. The interrupt
-# controller samples irq on its own clock, so a glitch can be taken as an
-# interrupt.
-FLOP_PORTS_thm_regs := irq
+# Outputs of the block that no input reaches but through a register, as the
+# AXI clock rule asks. rst_n gates the readys and valids of both ports
+# (interface chapter, section 3). Checked on the RTL of the whole block, whose
+# paths hold every path of its netlist.
+.PHONY: port-paths
+port-paths:
+	$(call ports_run,rtl $(RTL_F) $(TOP) 'paths=*' allow=rst_n)
 
-CELL_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-CELL_LIBS    := $(foreach group,AO INVBUF OA SIMPLE SEQ,'asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*')
-PORT_CHECK    = $(PYTHON) scripts/port_driver.py --liberty-dir $(CELL_LIB_DIR) --liberty $(CELL_LIBS) \
-  --macros syn/macros.txt
+# Checks of the register file's synthesized and routed netlists: no input
+# reaches an output of the register port or irq, and irq leaves a flip-flop
+# through buffers or inverters alone, because the interrupt controller
+# samples it on its own clock and could take a glitch as an interrupt.
+PORT_CHECKS_thm_regs := 'paths=s_axil_*,irq' allow=rst_n flop=irq
 
 .PHONY: irq-flop
 irq-flop: synth-unit-thm_regs
-	$(PORT_CHECK) --port irq --netlist $(SYNTH_DIR)/thm_regs/thm_regs.v
+	$(call ports_run,netlist $(SYNTH_DIR)/thm_regs/thm_regs.v thm_regs $(PORT_CHECKS_thm_regs))
 
 .PHONY: synth-top
 synth-top:
@@ -653,8 +656,8 @@ pnr-%:
 	  $(call pnr_run,syn/config.mk,$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*/flow) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { echo "layout of $* failed, see $(PNR_DIR)/$*/flow.log"; status=1; }; \
 	$(PNR_CHECK) unit $(PNR_DIR)/$* || status=1; \
-	$(foreach port,$(FLOP_PORTS_$*),$(PORT_CHECK) --port $(port) \
-	  --netlist $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v || status=1;) \
+	$(if $(PORT_CHECKS_$*),$(call ports_run,netlist $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v \
+	  $* $(PORT_CHECKS_$*)) || status=1;) \
 	exit $$status
 
 # Routed netlist against the RTL, the macros compared at their pins
