@@ -135,8 +135,8 @@ module thm_regs #(
   wire [31:0] wr_data;
   wire [ 3:0] wr_strb;
 
-  assign aw_hs          = awready_reg && s_axil_awvalid;
-  assign w_hs           = wready_reg && s_axil_wvalid;
+  assign aw_hs          = s_axil_awready && s_axil_awvalid;
+  assign w_hs           = s_axil_wready && s_axil_wvalid;
   assign wr_take        = (aw_held_reg || aw_hs) && (w_held_reg || w_hs);
   assign aw_held_next   = (aw_held_reg || aw_hs) && !wr_take;
   assign w_held_next    = (w_held_reg || w_hs) && !wr_take;
@@ -492,7 +492,7 @@ module thm_regs #(
   // ARREADY leaves a register that is set while no read is pending or
   // waits for RREADY.
   reg         arready_reg;
-  wire        rd_take = arready_reg && s_axil_arvalid;
+  wire        rd_take = s_axil_arready && s_axil_arvalid;
 
   assign s_axil_arready = rst_n && arready_reg;
   assign s_axil_rvalid  = rst_n && rvalid_reg;
