@@ -155,9 +155,6 @@ takes the budgets of 40% at both of its ports.
                      ``s_cpl_fail``              ``ev_cpl_fail``             interrupt and error registers of ``thm_regs``
    ``thm_seq``       ``s_ret_valid``             ``ev_task``                 from ``thm_pack`` through the sequencer to the
                                                                              performance counters of ``thm_regs``
-   ``thm_regs``      ``s_axil_awvalid``,         ``s_axil_awready``,         from the block's register port back to it, in
-                     ``s_axil_wvalid``,          ``s_axil_wready``,          the cycle of the request. The ports of
-                     ``s_axil_arvalid``          ``s_axil_arready``          ``thm_top`` are not constrained.
    ``thm_dma``       ``rst_n``                   every valid and ready       the release of reset, through the gates of the
                                                  output, and the             unit, into the registers of its neighbours
                                                  completion pulses
@@ -183,11 +180,15 @@ routed layout.
    Equivalence with the RTL            proved equal, the macros compared at their pins
    Interrupt output of ``thm_regs``    ``irq`` driven by a flip-flop output through
                                        buffers or inverters alone
+   Register port of ``thm_regs``       no input but ``rst_n`` in the fan-in of an
+                                       output of the register port or of ``irq``
    ==================================  ==============================================
 
-The interrupt output is traced in the routed netlist, its cells classified
-by the PDK's Liberty files of the slow corner. The same check runs on the
-synthesized netlist of ``thm_regs`` in ``make irq-flop``, which is part of
+The last two checks read the routed netlist with the fan-in queries of
+synthesis, which know each cell from the PDK's Liberty files of the slow
+corner. The same checks run on the synthesized netlist of ``thm_regs`` in
+``make irq-flop``, and ``make port-paths`` finds no input but ``rst_n`` in
+the fan-in of any output of the whole block, on its RTL. Both are part of
 ``make ci``.
 
 A missing report, a missing section or a line that the check cannot parse
