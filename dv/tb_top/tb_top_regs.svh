@@ -51,6 +51,9 @@
   // Port events between edges, for the timing of the interface chapter
   bit           rules_on     = 0;
   longint       rules_wr_at  [logic [11:0]];
+  logic [11:0]  rules_aw_addr;
+  bit           rules_aw_held = 0;
+  bit           rules_w_held  = 0;
   longint       rules_rd_at  = -1;
   longint       rules_entry_at [$];
   bit           rules_irq    [longint];
@@ -84,10 +87,23 @@
   end
 
   // Handshakes and irq in the middle of each cycle, so a cycle number is the
-  // cycle of the handshake itself. A write is taken with its AW handshake.
+  // cycle of the handshake itself. A write is taken with the later of its AW
+  // and W handshakes, and its address waits for its data until then.
   always @(negedge clk) begin
-    if (rules_on && rst_n) begin
-      if (s_axil_awvalid && s_axil_awready) rules_wr_at[{s_axil_awaddr[11:2], 2'b00}] = cycle;
+    if (!rst_n) begin
+      rules_aw_held = 0;
+      rules_w_held  = 0;
+    end else if (rules_on) begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        rules_aw_addr = {s_axil_awaddr[11:2], 2'b00};
+        rules_aw_held = 1;
+      end
+      if (s_axil_wvalid && s_axil_wready) rules_w_held = 1;
+      if (rules_aw_held && rules_w_held) begin
+        rules_wr_at[rules_aw_addr] = cycle;
+        rules_aw_held = 0;
+        rules_w_held  = 0;
+      end
       if (s_axil_arvalid && s_axil_arready) rules_rd_at = cycle;
       if (m_axi_bvalid && m_axi_bready && b_cpl_q.size() != 0 && b_cpl_q[0] && m_axi_bresp == 2'b00)
         rules_entry_at.push_back(cycle);
