@@ -33,12 +33,14 @@ module thm_axil_master #(
   // ==========================================================================
   // State
   // ==========================================================================
-  int  max_delay = MAX_DELAY;
-  int  errors    = 0;
-  int  timeout   = 2000;
-  bit  busy      = 0;
-  int  last_wait = 0;
-  int  aw_cycles = 0;
+  int  max_delay    = MAX_DELAY;
+  int  errors       = 0;
+  int  timeout      = 2000;
+  bit  busy         = 0;
+  int  last_wait    = 0;
+  int  aw_cycles    = 0;
+  int  w_cycles     = 0;
+  int  taken_cycles = 0;
 
   initial begin
     m_axil_awaddr  = '0;
@@ -109,9 +111,11 @@ module thm_axil_master #(
         m_axil_wstrb  <= strb;
         m_axil_wvalid <= 1'b1;
         wait_ready(1);
+        w_cycles = last_wait;
         m_axil_wvalid <= 1'b0;
       end
     join
+    taken_cycles = (aw_delay + aw_cycles > w_delay + w_cycles) ? aw_delay + aw_cycles : w_delay + w_cycles;
     repeat (b_delay) @(posedge clk);
     m_axil_bready <= 1'b1;
     wait_ready(2);
@@ -167,11 +171,13 @@ module thm_axil_master #(
     max_delay = saved;
   endtask
 
-  // A write and a read presented together with no delay. The cycles of the
-  // AW and AR handshakes are returned so that the caller can tell whether
-  // both were accepted at the same edge.
+  // A write and a read presented together with no delay. The cycle in
+  // which the write is taken, that of the later of its AW and W handshakes,
+  // and the cycle of the AR handshake are returned so that the caller can
+  // tell whether both were taken at the same edge.
   task automatic write_and_read(input logic [11:0] waddr, input logic [31:0] wdata, input logic [11:0] raddr,
-                                output logic [31:0] rdata, output int aw_at, output int ar_at);
+                                output logic [31:0] rdata, output int wr_at, output int ar_at);
+    int aw_at, w_at;
     int n;
     lock();
     n = 0;
@@ -185,6 +191,7 @@ module thm_axil_master #(
     m_axil_bready  <= 1'b1;
     m_axil_rready  <= 1'b1;
     aw_at = -1;
+    w_at  = -1;
     ar_at = -1;
     rdata = '0;
     // The valids set above take effect at the edge, so the loop tests them
@@ -196,7 +203,10 @@ module thm_axil_master #(
         aw_at = n;
         m_axil_awvalid <= 1'b0;
       end
-      if (m_axil_wvalid && m_axil_wready) m_axil_wvalid <= 1'b0;
+      if (m_axil_wvalid && m_axil_wready) begin
+        w_at = n;
+        m_axil_wvalid <= 1'b0;
+      end
       if (m_axil_arvalid && m_axil_arready) begin
         ar_at = n;
         m_axil_arvalid <= 1'b0;
@@ -213,6 +223,7 @@ module thm_axil_master #(
         break;
       end
     end while (m_axil_awvalid || m_axil_wvalid || m_axil_arvalid || m_axil_bready || m_axil_rready);
+    wr_at = (aw_at < 0 || w_at < 0) ? -1 : (aw_at > w_at) ? aw_at : w_at;
     busy = 0;
   endtask
 

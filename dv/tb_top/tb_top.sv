@@ -237,6 +237,10 @@ module tb_top;
   bit           b_cpl_q   [$];
   int           w_beat    = 0;
 
+  logic [11:0]  reg_write_addr;
+  bit           reg_addr_waits = 0;
+  bit           reg_data_waits = 0;
+
   function automatic bit in_cpl_ring(input logic [39:0] a);
     return cpl_size != 0 && a >= cpl_base && a < cpl_base + 40'(64 * cpl_size);
   endfunction
@@ -249,7 +253,9 @@ module tb_top;
       b_len_q.delete();
       b_data_q.delete();
       b_cpl_q.delete();
-      w_beat = 0;
+      w_beat         = 0;
+      reg_addr_waits = 0;
+      reg_data_waits = 0;
     end else begin
       if (m_axi_awvalid && m_axi_awready) aw_q.push_back('{m_axi_awaddr, m_axi_awlen});
       if (m_axi_wvalid && m_axi_wready && aw_q.size() != 0) begin
@@ -296,9 +302,19 @@ module tb_top;
         for (int r = 0; r < 2; r++)
           if (ring_size[r] != 0 && m_axi_araddr >= ring_base[r] && m_axi_araddr < ring_base[r] + 40'(128 * ring_size[r]))
             desc_read[r][int'((m_axi_araddr - ring_base[r]) >> 7)] = 1;
-      if (s_axil_awvalid && s_axil_awready && first_doorbell < 0 &&
-          (s_axil_awaddr == REG_R0_TAIL || s_axil_awaddr == REG_R1_TAIL))
-        first_doorbell = cycle;
+
+      // First doorbell, taken with the later of its AW and W handshakes
+      if (s_axil_awvalid && s_axil_awready) begin
+        reg_write_addr = s_axil_awaddr;
+        reg_addr_waits = 1;
+      end
+      if (s_axil_wvalid && s_axil_wready) reg_data_waits = 1;
+      if (reg_addr_waits && reg_data_waits) begin
+        if (first_doorbell < 0 && (reg_write_addr == REG_R0_TAIL || reg_write_addr == REG_R1_TAIL))
+          first_doorbell = cycle;
+        reg_addr_waits = 0;
+        reg_data_waits = 0;
+      end
     end
   end
 
@@ -446,7 +462,7 @@ module tb_top;
   // reset of one cycle an ID read is presented with the doorbell.
   task automatic reset_in_traffic();
     logic [31:0] v;
-    int          beats, aw_at, ar_at;
+    int          beats, wr_at, ar_at;
     run_program(1);
     repeat (reset_at) @(posedge clk);
     $display("reset for %0d cycles at cycle %0d", reset_len, cycle);
@@ -456,14 +472,15 @@ module tb_top;
     rst_n <= 1'b1;
     @(posedge clk);
     if (reset_len == 1) begin
-      u_axil.write_and_read(REG_R0_TAIL, 32'h1, REG_ID, v, aw_at, ar_at);
-      expect_true(aw_at == 1, $sformatf("doorbell after reset accepted after %0d cycles, expected 1", aw_at));
+      u_axil.write_and_read(REG_R0_TAIL, 32'h1, REG_ID, v, wr_at, ar_at);
+      expect_true(wr_at == 1, $sformatf("doorbell after reset taken after %0d cycles, expected 1", wr_at));
       expect_true(v == ID_VALUE, $sformatf("ID read with the doorbell after reset returns %h", v));
-      $display("doorbell and ID read after reset accepted after %0d and %0d cycles", aw_at, ar_at);
+      $display("doorbell and ID read after reset taken after %0d and %0d cycles", wr_at, ar_at);
     end else begin
       u_axil.write_now(REG_R0_TAIL, 32'h1);
-      expect_true(u_axil.aw_cycles == 1,
-                  $sformatf("doorbell after reset accepted after %0d cycles, expected 1", u_axil.aw_cycles));
+      expect_true(u_axil.taken_cycles == 1,
+                  $sformatf("doorbell after reset taken after %0d cycles (AW %0d, W %0d), expected 1",
+                            u_axil.taken_cycles, u_axil.aw_cycles, u_axil.w_cycles));
     end
     u_axil.read(REG_ERR, v);
     expect_true(v == 32'h2, $sformatf("ERR reads %h after a doorbell on an empty ring, expected 2", v));
@@ -488,7 +505,7 @@ module tb_top;
   // one cycle, all before the program starts.
   task automatic check_registers();
     logic [31:0] v;
-    int          aw_at, ar_at;
+    int          wr_at, ar_at;
     logic [11:0] addr [$];
     logic [31:0] want [$];
     addr = '{12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C,
@@ -542,12 +559,12 @@ module tb_top;
     expect_true(v == 32'h0, $sformatf("IRQ_STATUS reads %h after ERR was cleared", v));
     u_axil.write(12'h048, 32'd0, 4'hF);
 
-    // Write and read accepted together, the write first
-    u_axil.write_and_read(REG_IRQ_TIMER, 32'h0012_3456, REG_IRQ_TIMER, v, aw_at, ar_at);
-    if (aw_at == ar_at)
+    // Write taken in the cycle the read is accepted, the write first
+    u_axil.write_and_read(REG_IRQ_TIMER, 32'h0012_3456, REG_IRQ_TIMER, v, wr_at, ar_at);
+    if (wr_at == ar_at)
       expect_true(v == 32'h0012_3456, $sformatf("IRQ_TIMER read with its write in one cycle returns %h", v));
     else
-      $display("registers: write and read accepted at cycles %0d and %0d, not together", aw_at, ar_at);
+      $display("registers: write taken at cycle %0d and read accepted at %0d, not together", wr_at, ar_at);
     u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
 
     // PERF_CLEAR reads zero

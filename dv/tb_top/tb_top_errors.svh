@@ -310,8 +310,9 @@
 
     @(posedge clk);
     u_axil.write_now(REG_R1_TAIL, 32'h1);
-    expect_true(u_axil.aw_cycles == 1,
-                $sformatf("doorbell after reset accepted after %0d cycles, expected 1", u_axil.aw_cycles));
+    expect_true(u_axil.taken_cycles == 1,
+                $sformatf("doorbell after reset taken after %0d cycles (AW %0d, W %0d), expected 1",
+                          u_axil.taken_cycles, u_axil.aw_cycles, u_axil.w_cycles));
     addr = '{REG_ERR, REG_IRQ_STATUS, REG_CTRL, REG_STATUS, REG_IRQ_COUNT, REG_IRQ_TIMER, REG_R0_HEAD, 12'h06C,
              REG_R1_TAIL, REG_C_TAIL, REG_C_HEAD, REG_TASKS};
     want = '{32'h2, 32'h2, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0};
