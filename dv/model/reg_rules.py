@@ -47,7 +47,8 @@ TAG_BASE = 0x4E000000
 # Register fields and timing of the interface chapter
 # -----------------------------------------------------------------------------
 # Cycles from a handshake at the ports to its effect (sections 4.1, 4.5 and
-# 4.7). The testbench adds them to the cycles it sees at the ports.
+# 4.7). The testbench adds them to the cycles it sees at the ports. Section
+# 4.1 gives no cycle for BVALID, and the port is held to the next cycle.
 TIMING = (
     ("read_value", 1),      # a read returns the value of this cycle
     ("entry_test", 3),      # entry's write response to irq, by the threshold test
@@ -58,6 +59,8 @@ TIMING = (
     ("expiry", 1),          # timer expiry to irq
     ("status_clear", 1),    # IRQ_STATUS write of one to irq low
     ("perf_clear", 2),      # PERF_CLEAR write to counters at zero
+    ("write_response", 1),  # register write taken to BVALID
+    ("read_response", 2),   # read accepted to RVALID
 )
 
 ALL_ONES = 0xFFFFFFFF

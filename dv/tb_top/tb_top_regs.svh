@@ -233,7 +233,7 @@
     end
     $fclose(fd);
     needed = '{"read_value", "entry_test", "entry_start", "head_start", "count_write", "timer_write", "expiry",
-               "status_clear", "perf_clear"};
+               "status_clear", "perf_clear", "write_response", "read_response"};
     foreach (needed[i])
       if (!rules_timing.exists(needed[i])) begin
         fail($sformatf("%s gives no timing %s", path, needed[i]));
@@ -279,6 +279,28 @@
       seen = first_rise(since, at + NO_RISE_CYCLES);
     end
     expect_true(good, $sformatf("%s: irq must be low from cycle %0d and rise in cycle %0d, it rose %s", what,
+                                since, at, seen < 0 ? "not at all" : $sformatf("in cycle %0d", seen)));
+  endtask
+
+  function automatic longint first_fall(input longint from, input longint last);
+    for (longint c = from; c <= last; c++)
+      if (rules_irq.exists(c) && !rules_irq[c]) return c;
+    return -1;
+  endfunction
+
+  // irq high from a cycle on and falling in exactly the given one
+  task automatic expect_fall(input longint since, input longint at, input string what);
+    longint seen;
+    bit     good;
+    seen = -1;
+    wait_cycle(at);
+    good = rules_irq.exists(at) && !rules_irq[at];
+    for (longint c = since; c < at; c++) if (!rules_irq.exists(c) || !rules_irq[c]) good = 0;
+    if (!good) begin
+      wait_cycle(at + NO_RISE_CYCLES);
+      seen = first_fall(since, at + NO_RISE_CYCLES);
+    end
+    expect_true(good, $sformatf("%s: irq must be high from cycle %0d and fall in cycle %0d, it fell %s", what,
                                 since, at, seen < 0 ? "not at all" : $sformatf("in cycle %0d", seen)));
   endtask
 
@@ -615,6 +637,7 @@
     u_axil.write(REG_ERR, ERR_CONFIG, 4'hF);
 
     rules_coalescing();
+    rules_split();
 
     u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
     u_axil.write(REG_IRQ_COUNT, 32'h1, 4'hF);
@@ -683,6 +706,212 @@
     expect_rise(at, rose, $sformatf("IRQ_TIMER of 100 written at count %0d, after 0", written - start));
     $display("coalescing: %0d threshold steps and four timeout writes checked", count_value.size());
     clear_cpl("IRQ_STATUS.CPL cleared after the timeout writes");
+  endtask
+
+  // ==========================================================================
+  // Address and data of a write apart
+  // ==========================================================================
+  // A round drives the port itself and presents nothing in its first cycle.
+  // The first write then presents its address and data on steps of their
+  // own. A second write, to IRQ_TIMER, waits behind it on each channel from
+  // the step after that channel's first handshake, so it must be accepted
+  // only in the cycle after the first response. A read of IRQ_TIMER can be
+  // presented on a step of its own. BREADY and RREADY stay high.
+  localparam int SPLIT_LIMIT = 64;
+  localparam int SPLIT_LAGS  = 4;
+
+  localparam int AXIL_AWREADY = 0;
+  localparam int AXIL_WREADY  = 1;
+  localparam int AXIL_ARREADY = 2;
+  localparam int AXIL_BVALID  = 3;
+  localparam int AXIL_RVALID  = 4;
+
+  function automatic string level(input bit value);
+    return value ? "high" : "low";
+  endfunction
+
+  task automatic split_round(input string what, input logic [11:0] addr, input logic [31:0] data, input int aw_step,
+                             input int w_step, input logic [31:0] queued, input int ar_step, output longint first,
+                             output longint taken, output longint ar_at, output logic [31:0] rdata);
+    int     aw_at [2], w_at [2], aw_n, w_n, read_at, responses, replies, steps, last, miss;
+    int     want_aw [2], want_w [2], want_b [2], want_r;
+    bit     seen [5][SPLIT_LIMIT];
+    bit     want [5][SPLIT_LIMIT];
+    string  names [5];
+    string  cause [5];
+    longint start;
+
+    // Cycles of the chapter, in steps from the first
+    want_aw[0] = aw_step;
+    want_w[0]  = w_step;
+    want_b[0]  = ((aw_step > w_step) ? aw_step : w_step) + rules_timing["write_response"];
+    want_aw[1] = want_b[0] + 1;
+    want_w[1]  = want_b[0] + 1;
+    want_b[1]  = want_b[0] + 1 + rules_timing["write_response"];
+    want_r     = ar_step + rules_timing["read_response"];
+    last       = ((ar_step >= 0 && want_r > want_b[1]) ? want_r : want_b[1]) + 2;
+    for (int s = 0; s < SPLIT_LIMIT; s++) begin
+      want[AXIL_AWREADY][s] = !((s > want_aw[0] && s <= want_b[0]) || (s > want_aw[1] && s <= want_b[1]));
+      want[AXIL_WREADY][s]  = !((s > want_w[0] && s <= want_b[0]) || (s > want_w[1] && s <= want_b[1]));
+      want[AXIL_ARREADY][s] = !(ar_step >= 0 && s > ar_step && s <= want_r);
+      want[AXIL_BVALID][s]  = s == want_b[0] || s == want_b[1];
+      want[AXIL_RVALID][s]  = ar_step >= 0 && s == want_r;
+    end
+
+    // Drive after each edge and sample in the middle of the cycle
+    aw_at     = '{-1, -1};
+    w_at      = '{-1, -1};
+    aw_n      = 0;
+    w_n       = 0;
+    read_at   = -1;
+    responses = 0;
+    replies   = 0;
+    rdata     = '0;
+    start     = -1;
+    u_axil.lock();
+    @(posedge clk);
+    for (steps = 0; steps < SPLIT_LIMIT; ) begin
+      u_axil.m_axil_awaddr  <= (aw_n == 0) ? addr : REG_IRQ_TIMER;
+      u_axil.m_axil_awvalid <= (aw_n == 0 && steps >= aw_step) || aw_n == 1;
+      u_axil.m_axil_wdata   <= (w_n == 0) ? data : queued;
+      u_axil.m_axil_wstrb   <= 4'hF;
+      u_axil.m_axil_wvalid  <= (w_n == 0 && steps >= w_step) || w_n == 1;
+      u_axil.m_axil_araddr  <= REG_IRQ_TIMER;
+      u_axil.m_axil_arvalid <= ar_step >= 0 && read_at < 0 && steps >= ar_step;
+      u_axil.m_axil_bready  <= 1'b1;
+      u_axil.m_axil_rready  <= 1'b1;
+
+      @(negedge clk);
+      if (steps == 0) start = cycle;
+      seen[AXIL_AWREADY][steps] = s_axil_awready;
+      seen[AXIL_WREADY][steps]  = s_axil_wready;
+      seen[AXIL_ARREADY][steps] = s_axil_arready;
+      seen[AXIL_BVALID][steps]  = s_axil_bvalid;
+      seen[AXIL_RVALID][steps]  = s_axil_rvalid;
+      if (u_axil.m_axil_awvalid && s_axil_awready && aw_n < 2) aw_at[aw_n++] = steps;
+      if (u_axil.m_axil_wvalid && s_axil_wready && w_n < 2) w_at[w_n++] = steps;
+      if (u_axil.m_axil_arvalid && s_axil_arready && read_at < 0) read_at = steps;
+      if (s_axil_bvalid) responses++;
+      if (s_axil_rvalid) begin
+        if (replies == 0) rdata = s_axil_rdata;
+        replies++;
+      end
+      @(posedge clk);
+      steps++;
+      if (steps >= last && aw_n == 2 && w_n == 2 && responses >= 2 && (ar_step < 0 || replies > 0)) break;
+    end
+    u_axil.abandon();
+    expect_true(aw_n == 2 && w_n == 2 && responses >= 2 && (ar_step < 0 || replies > 0),
+                $sformatf("%s: %0d addresses, %0d data, %0d write and %0d read responses after %0d cycles", what,
+                          aw_n, w_n, responses, replies, steps));
+
+    // Handshakes
+    expect_true(aw_at[0] == want_aw[0], $sformatf("%s: address accepted in cycle %0d, expected %0d", what,
+                                                  start + aw_at[0], start + want_aw[0]));
+    expect_true(w_at[0] == want_w[0], $sformatf("%s: data accepted in cycle %0d, expected %0d", what,
+                                                start + w_at[0], start + want_w[0]));
+    expect_true(aw_at[1] == want_aw[1], $sformatf("%s: next address, waiting, accepted in cycle %0d, expected %0d",
+                                                  what, start + aw_at[1], start + want_aw[1]));
+    expect_true(w_at[1] == want_w[1], $sformatf("%s: next data, waiting, accepted in cycle %0d, expected %0d",
+                                                what, start + w_at[1], start + want_w[1]));
+    if (ar_step >= 0)
+      expect_true(read_at == ar_step, $sformatf("%s: read accepted in cycle %0d, expected %0d", what,
+                                                start + read_at, start + ar_step));
+
+    // Readys and responses in every cycle of the round
+    names = '{"AWREADY", "WREADY", "ARREADY", "BVALID", "RVALID"};
+    cause = '{$sformatf("addresses accepted in cycles %0d and %0d", start + want_aw[0], start + want_aw[1]),
+              $sformatf("data accepted in cycles %0d and %0d", start + want_w[0], start + want_w[1]),
+              ar_step >= 0 ? $sformatf("read accepted in cycle %0d", start + ar_step) : "no read",
+              $sformatf("writes taken in cycles %0d and %0d", start + want_b[0] - rules_timing["write_response"],
+                        start + want_b[1] - rules_timing["write_response"]),
+              ar_step >= 0 ? $sformatf("read accepted in cycle %0d", start + ar_step) : "no read"};
+    foreach (names[c]) begin
+      miss = -1;
+      for (int s = steps - 1; s >= 0; s--) if (seen[c][s] != want[c][s]) miss = s;
+      if (miss < 0) passed++;
+      else fail($sformatf("%s: %s %s in cycle %0d, expected %s (%s)", what, names[c], level(seen[c][miss]),
+                          start + miss, level(want[c][miss]), cause[c]));
+    end
+
+    first = start + ((aw_at[0] < w_at[0]) ? aw_at[0] : w_at[0]);
+    taken = start + ((aw_at[0] > w_at[0]) ? aw_at[0] : w_at[0]);
+    ar_at = start + read_at;
+  endtask
+
+  // Address first and data first, 1 to SPLIT_LAGS cycles apart, then both
+  // together. Each pattern writes IRQ_COUNT over three waiting entries,
+  // clears IRQ_STATUS.CPL, and writes IRQ_TIMER twice, with a read accepted
+  // in the cycle of the first handshake and then in the cycle in which the
+  // write is taken. The timer has expired since its last start and is not
+  // started again here, so no IRQ_TIMER value can expire it.
+  task automatic rules_split();
+    string       what;
+    int          lag, aw_step, w_step, rounds;
+    longint      first, taken, ar_at;
+    logic [31:0] timer, value, queued, rdata;
+
+    read_expect(REG_C_TAIL, 32'd4, 32'hFFFF, "C_TAIL before the split writes");
+    read_expect(REG_C_HEAD, 32'd1, 32'hFFFF, "C_HEAD before the split writes");
+    u_axil.write(REG_IRQ_COUNT, 32'hFFFF, 4'hF);
+    u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
+    timer  = 32'h0;
+    value  = 32'h00F0_0000;
+    rounds = 0;
+
+    for (int p = 0; p <= 2 * SPLIT_LAGS; p++) begin
+      lag     = (p < 2 * SPLIT_LAGS) ? p / 2 + 1 : 0;
+      aw_step = (p % 2 == 1) ? 1 + lag : 1;
+      w_step  = (p % 2 == 0) ? 1 + lag : 1;
+      what    = (lag == 0)   ? "address and data together" :
+                (p % 2 == 0) ? $sformatf("address first, data %0d %s later", lag, lag == 1 ? "cycle" : "cycles") :
+                               $sformatf("data first, address %0d %s later", lag, lag == 1 ? "cycle" : "cycles");
+
+      // Threshold test of the later handshake
+      queued = value++;
+      split_round({"IRQ_COUNT of 2, ", what}, REG_IRQ_COUNT, 32'd2, aw_step, w_step, queued, -1, first, taken, ar_at,
+                  rdata);
+      timer = queued;
+      rounds++;
+      expect_rise(first, taken + rules_timing["count_write"],
+                  $sformatf("IRQ_COUNT of 2 over 3 waiting entries, %s, taken in cycle %0d", what, taken));
+
+      // IRQ_STATUS.CPL cleared by the later handshake
+      queued = value++;
+      split_round({"IRQ_STATUS of 1, ", what}, REG_IRQ_STATUS, 32'h1, aw_step, w_step, queued, -1, first, taken, ar_at,
+                  rdata);
+      timer = queued;
+      rounds++;
+      expect_fall(first, taken + rules_timing["status_clear"],
+                  $sformatf("IRQ_STATUS.CPL cleared, %s, taken in cycle %0d", what, taken));
+
+      // Read in the cycle of the first handshake
+      if (lag > 0) begin
+        queued = value + 1;
+        split_round({"IRQ_TIMER, ", what, ", read with the first handshake"}, REG_IRQ_TIMER, value, aw_step, w_step,
+                    queued, 1, first, taken, ar_at, rdata);
+        expect_true(rdata == timer,
+                    $sformatf("IRQ_TIMER, %s: read accepted in cycle %0d returns %h, expected %h from before the write taken in cycle %0d",
+                              what, ar_at, rdata, timer, taken));
+        timer = queued;
+        value += 2;
+        rounds++;
+      end
+
+      // Read in the cycle in which the write is taken
+      queued = value + 1;
+      split_round({"IRQ_TIMER, ", what, ", read as the write is taken"}, REG_IRQ_TIMER, value, aw_step, w_step, queued,
+                  1 + lag, first, taken, ar_at, rdata);
+      expect_true(rdata == value,
+                  $sformatf("IRQ_TIMER, %s: read accepted in cycle %0d returns %h, expected %h as written in cycle %0d",
+                            what, ar_at, rdata, value, taken));
+      timer = queued;
+      value += 2;
+      rounds++;
+    end
+    u_axil.write(REG_IRQ_TIMER, 32'h0, 4'hF);
+    $display("split writes: %0d rounds of two writes, address first and data first 1 to %0d cycles apart and together",
+             rounds, SPLIT_LAGS);
   endtask
 
   // ==========================================================================
