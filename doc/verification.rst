@@ -1036,8 +1036,9 @@ the 600-cycle latency of the reference slot and random response order.
                            without its strobe, ones written to every register, ring 0 resized
                            while idle after use, writes without strobes, the coalescing timer
                            against refused and unstrobed ``C_HEAD`` writes, ``IRQ_COUNT`` and
-                           ``IRQ_TIMER`` written while entries wait, and ``CTRL.ENABLE``
-                           cleared during an abort of ring 1
+                           ``IRQ_TIMER`` written while entries wait, writes whose address and
+                           data are presented apart, and ``CTRL.ENABLE`` cleared during an
+                           abort of ring 1
    irc_desc_buffers        IRC descriptors that fail on the IRC strides or on a buffer their
                            pass uses, each size one byte short of the IRC need and the CHAN
                            sizes of the first two at or above the need without IRC, two IRC
@@ -1071,11 +1072,13 @@ the cycles from a handshake to its effect (sections 4.1, 4.5 and 4.7), the
 value to write to each register of the map with the read expected after it,
 and the ``IRQ_COUNT`` values to write over three waiting entries, each with
 whether it must set ``IRQ_STATUS.CPL``. The testbench takes the cycle of
-every register handshake, entry write response and level of ``irq`` in the
-middle of the cycle, adds the cycles of the file, and requires ``irq`` to
-be low from the step's first write up to the expected cycle and high in
-it. Where no rise is expected, ``irq`` must stay low for 64 cycles. So every
-timing check below is exact to the cycle.
+every register read handshake, entry write response and level of ``irq`` in
+the middle of the cycle, and the cycle in which each register write is
+taken, which is that of the later of its AW and W handshakes. It adds the
+cycles of the file, and requires ``irq`` to be low from the step's first
+write up to the expected cycle and high in it. Where no rise is expected,
+``irq`` must stay low for 64 cycles. So every timing check below is exact to
+the cycle.
 
 The case runs the steps below in order.
 
@@ -1116,6 +1119,26 @@ The case runs the steps below in order.
   300 at a count of about 100 must expire it at 150, and 0 written at a
   count of about 100 must keep it from expiring until 100 is written at a
   count of about 400, which expires it in the next cycle.
+* With the same three entries waiting, the testbench drives the register
+  port itself and presents the address and the data of a write apart. The
+  address comes first with the data 1 to 4 cycles later, or the data first
+  with the address 1 to 4 cycles later, or both come together. Each of
+  these nine patterns writes ``IRQ_COUNT`` with 2, which must raise ``irq``
+  2 cycles after the write is taken, and ``IRQ_STATUS`` with 1, which must
+  lower it 1 cycle after. It then writes ``IRQ_TIMER`` twice. A read of
+  ``IRQ_TIMER`` accepted in the cycle of the first handshake must return
+  the value from before the write, and one accepted in the cycle in which
+  the write is taken must return the written value. Behind every write a
+  second write to ``IRQ_TIMER`` waits on each channel from the cycle after
+  that channel's handshake, and must be accepted in the cycle after the
+  first write response. In every cycle of these 35 rounds, including an
+  idle cycle before each, ``AWREADY``, ``WREADY`` and ``ARREADY`` must be
+  high while their channel is free and low from the cycle after their
+  handshake up to the cycle in which the write response or the read data
+  is accepted. ``BVALID`` must be high exactly once for each write, in the
+  cycle after it is taken, and ``RVALID`` two cycles after the read is
+  accepted. The interface chapter gives no cycle for ``BVALID``, and the
+  round takes the cycle after the write as the rule.
 * Ring 1 is aborted 1,500 cycles after a doorbell of four jobs and
   ``CTRL.ENABLE`` is cleared at once. The abort must finish with four
   entries, ``R1_HEAD`` at 4 and ``R1_ABORT`` at 0, and a fifth descriptor
@@ -1562,12 +1585,12 @@ Memory keeps its contents across the reset, and the expected file applies
 unchanged because every expected byte is written again with the same
 value.
 
-The interface chapter, section 3, asks for a reset in the middle of
-traffic and an access in the first cycle after it. ``reset_in_traffic``
-holds ``rst_n`` low for 4 cycles and ``reset_pulse`` for one, 1,500 cycles
-into ``occasions_2``. In the first cycle after the reset both write a
-doorbell to ring 0, which must be accepted at the first edge and refused
-with ``ERR.DOORBELL`` because the ring size is zero again, and
+The interface chapter, section 3, asks for a reset in the middle of traffic
+and an access in the first cycle after it. ``reset_in_traffic`` holds
+``rst_n`` low for 4 cycles and ``reset_pulse`` for one, 1,500 cycles into
+``occasions_2``. In the first cycle after the reset both write a doorbell to
+ring 0. Its address and data must both be accepted at the first edge, and it
+must be refused with ``ERR.DOORBELL`` because the ring size is zero again.
 ``reset_pulse`` presents a read of ``ID`` with it. The whole case then runs
 again. The error mixes reset the block for 1 to 16 cycles (section 3.9).
 
@@ -2203,13 +2226,13 @@ on the draw, because a high variance floor or saturated LLRs often hide
 them, so the READ_ERR bit of the statistics record is what tells the
 prescan read from the Solve read in every seed.
 
-One phase, drawn per seed, holds a reset. It comes 200 to 2,499 cycles
-after the phase's last doorbell and holds ``rst_n`` low for 1 to 16 cycles.
-A doorbell to ring 1 is written in the first cycle after reset and must be
-accepted at once and refused with ``ERR.DOORBELL``, because the ring size
-is zero again. The registers must then read as in the table below, after
-which ``ERR`` is cleared, the rings are programmed again and every job of
-the phase is rung again from slot 0.
+One phase, drawn per seed, holds a reset. It comes 200 to 2,499 cycles after
+the phase's last doorbell and holds ``rst_n`` low for 1 to 16 cycles. A
+doorbell to ring 1 is written in the first cycle after reset. Its address
+and data must both be accepted at once, and it must be refused with
+``ERR.DOORBELL``, because the ring size is zero again. The registers must
+then read as in the table below, after which ``ERR`` is cleared, the rings
+are programmed again and every job of the phase is rung again from slot 0.
 
 .. table:: Registers after the reset and the refused doorbell
 
