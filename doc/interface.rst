@@ -141,6 +141,7 @@ is taken in the cycle of the later of its AW and W handshakes, or of both
 when they meet, and it acts on the address and data of those handshakes.
 Sections 4.5 to 4.8 count a register write from this cycle. After a write is
 taken, no address or data is accepted until its response has been accepted.
+``s_axil_bvalid`` rises in the cycle after the write is taken.
 ``s_axil_arready`` is high while no earlier read waits for its data or for
 ``s_axil_rready``. The port raises ``s_axil_rvalid`` two cycles after a read
 is accepted, and the read returns the register's value in the cycle after
