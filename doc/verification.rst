@@ -1137,8 +1137,7 @@ The case runs the steps below in order.
   handshake up to the cycle in which the write response or the read data
   is accepted. ``BVALID`` must be high exactly once for each write, in the
   cycle after it is taken, and ``RVALID`` two cycles after the read is
-  accepted. The interface chapter gives no cycle for ``BVALID``, and the
-  round takes the cycle after the write as the rule.
+  accepted (interface chapter, section 4.1).
 * Ring 1 is aborted 1,500 cycles after a doorbell of four jobs and
   ``CTRL.ENABLE`` is cleared at once. The abort must finish with four
   entries, ``R1_HEAD`` at 4 and ``R1_ABORT`` at 0, and a fifth descriptor

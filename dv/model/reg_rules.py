@@ -47,8 +47,7 @@ TAG_BASE = 0x4E000000
 # Register fields and timing of the interface chapter
 # -----------------------------------------------------------------------------
 # Cycles from a handshake at the ports to its effect (sections 4.1, 4.5 and
-# 4.7). The testbench adds them to the cycles it sees at the ports. Section
-# 4.1 gives no cycle for BVALID, and the port is held to the next cycle.
+# 4.7). The testbench adds them to the cycles it sees at the ports.
 TIMING = (
     ("read_value", 1),      # a read returns the value of this cycle
     ("entry_test", 3),      # entry's write response to irq, by the threshold test
