@@ -78,9 +78,9 @@ the plan. C-1 to C-3 were found by measuring the reference slot on the RTL,
 which missed its targets of 196,608 cycles and 75% multiplier utilization
 before them. They are serious. C-4 departs from the plan,
 which asked for no divider. It is minor, because the case it avoids is an
-error in the rounding of a reported mean. C-5 to C-7 were found after
-release 1.1, in the demapper's arithmetic, at the interrupt port and in the
-constraints of the unit-by-unit sign-off. The changes are listed with the
+error in the rounding of a reported mean. C-5 to C-8 were found after
+release 1.1, in the demapper's arithmetic, at the interrupt port, in the
+constraints of the unit-by-unit sign-off and at the register port. The changes are listed with the
 case that showed them.
 
 .. table:: Changes after design
@@ -121,6 +121,12 @@ case that showed them.
                      unit's sign-off, and the joined path misses     off (sign-off chapter, section 2)
                      the cycle by 307 ps, because the output and
                      input budgets of 40% sum to 80% of the cycle
+   C-8     serious   With WVALID high and no response owed,          The readys leave registers that are set while
+                     AWVALID rises after a clock edge and AWREADY    their channel is free, gated by rst_n alone.
+                     and WREADY rise with it before the next edge,   AW and W are accepted apart and the write is
+                     and ARREADY follows ARVALID alike: the readys   taken at the later handshake (interface
+                     were gates of the port's valids, which the      chapter, section 4.1)
+                     AXI clock rule forbids
    ======  ========  ==============================================  ==============================================
 
 3 Review of later changes
@@ -348,6 +354,11 @@ test. The IR entries were measured on the RTL with IRC joined at the top.
            alone), ``make pnr-thm_regs`` (the same on the routed            of the interrupt pass after it
            netlist), ``sim-top-reg_rules``, ``sim-top-irq_coalesce``
    C-7     None                                                             not fixed, a known issue
+   C-8     ``make port-paths`` (no input of the block but ``rst_n``         pass. ``make port-paths`` fails on the
+           reaches an output, on its RTL), ``make irq-flop`` and            RTL before the fix
+           ``make pnr-thm_regs`` (the same for the register port and
+           ``irq`` on the register file's netlists),
+           ``sim-top-reg_rules`` (writes with AW and W apart)
    L-1     ``sim-ldl.pivot_low`` (pivots of -1, 0 and 1 with a bound on     pass
            the wait for each token), ``sim-top-identical_columns_n0``
    L-2     ``sim-ldl.identical_columns`` (the 40.004 dB pair, not flagged)  pass
