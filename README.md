@@ -10,7 +10,8 @@ one 393.216 MHz clock on ASAP7.
 
 This is release 1.1 of the block, with downlink precoder-weight jobs, the
 follow-ups of the release 1.1 review, and fixes of the demapper's SINR
-limit and of the interrupt output added since. Release 1.1 added
+limit, of the interrupt output and of the register port's readys added
+since. Release 1.1 added
 interference rejection combining (IRC) and a power-of-two exponent per
 layer to the first release. Every feature is in the RTL and runs at the
 top level, and every unit that the additions changed has been synthesized,
@@ -64,9 +65,10 @@ statistics record per PRB, whose SINR fields carry the column powers.
 
 ## Features
 
-- Two job rings, one completion ring, interrupt coalescing by count and
-  timer with the interrupt driven by a flip-flop, abort per ring,
-  performance counters (doc/interface.rst).
+- An AXI4-Lite register port whose readys and valids leave registers, two
+  job rings, one completion ring, interrupt coalescing by count and timer
+  with the interrupt driven by a flip-flop, abort per ring, performance
+  counters (doc/interface.rst).
 - Per-segment T = H^H H, block exponent from the larger of N0 and the
   largest diagonal entry of T, LDL factorization (Algorithm 1 of "Efficient
   VLSI Architectures for Matrix Inversion in Soft-Input Soft-Output MMSE
@@ -102,20 +104,22 @@ and the steps they run are listed in `tools/README.rst`.
 
 ## Build and test
 
-The test command is `make ci`, which runs `lint`, `elab`, `irq-flop`,
+The test command is `make ci`, which runs `lint`, `elab`, `port-paths`,
+`irq-flop`,
 `model-check`, `accuracy`, `accuracy-low-beta`, `mutants`, `coverage`,
 `formal` and `test`. It needs Verilator, slang, Verible, SymbiYosys,
 Python 3 with NumPy, SciPy and py3gpp, a C compiler, and the tools of
 `tools/README.rst`. `.ci/run` installs the Python packages and the compiler
-and calls it. `make irq-flop` and the layout and netlist targets also need
-`FLOW_HOME`, the folder of the OpenROAD flow scripts with the ASAP7
-platform, whose Liberty files the netlist check reads.
+and calls it. `make port-paths`, `make irq-flop` and the layout and netlist
+targets also need `FLOW_HOME`, the folder of the OpenROAD flow scripts with
+the ASAP7 platform, whose Liberty files synthesis reads.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang over the whole design, and Verible's format check of every RTL module |
 | `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
-| `make irq-flop` | synthesis of the register file, and a check that its netlist drives `irq` from a flip-flop through buffers or inverters alone |
+| `make port-paths` | a check that no input of the block but `rst_n` reaches one of its outputs without a register, on the RTL of the whole block |
+| `make irq-flop` | synthesis of the register file, and a check that its netlist drives `irq` from a flip-flop through buffers or inverters alone and that no input but `rst_n` reaches an output of the register port or `irq` |
 | `make model-check` | the models against independent references, and the vector files read back |
 | `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, with IRC at a channel level of rms 2^13, with layers 20 dB apart, with one layer's priors saturated at a time among them, and the precoder weights against double-precision RZF, failing on a missed accuracy target |
 | `make accuracy-low-beta` | the same on the feedback pass with the priors of one layer at a time saturated, over the four modulations |
@@ -210,8 +214,8 @@ the clock). The figures of the present RTL are listed below.
 | `thm_seq` | 28,835 | 6,827 | 4,121 | +325 ps | +1,334 ps | `make synth` |
 | `thm_dma` | 96,938 | 24,214 | 77,910 | +269 ps | +912 ps | `make synth` |
 | `thm_pack` | 20,533 | 3,747 | 2,755 | +428 ps | +1,857 ps | `make synth` |
-| `thm_regs` | 4,842 | 729 | 605 | +403 ps | +1,903 ps | `make synth` |
-| `thm_top` | 1,319,296 | 244,757 | 261,979 | +202 ps | +778 ps | `make synth-top` |
+| `thm_regs` | 5,007 | 780 | 638 | +1,003 ps | +1,873 ps | `make synth` |
+| `thm_top` | 1,318,331 | 244,799 | 261,979 | +238 ps | +780 ps | `make synth-top` |
 
 Every unit and the whole design are listed below beside release 1.1, whose
 figures are those of its own synthesis table. The precoder jobs, the
@@ -229,8 +233,8 @@ widths only and keeps its figures.
 | `thm_seq` | 28,426, 6,797, 4,063 um^2 | 28,835, 6,827, 4,121 um^2 | +1.4% |
 | `thm_dma` | 96,938, 24,214, 77,910 um^2 | 96,938, 24,214, 77,910 um^2 | 0.0% |
 | `thm_pack` | 20,809, 3,746, 2,776 um^2 | 20,533, 3,747, 2,755 um^2 | -0.8% |
-| `thm_regs` | 4,830, 728, 606 um^2 | 4,842, 729, 605 um^2 | -0.2% |
-| `thm_top` | 1,297,001, 242,020, 258,696 um^2 | 1,319,296, 244,757, 261,979 um^2 | +1.3% |
+| `thm_regs` | 4,830, 728, 606 um^2 | 5,007, 780, 638 um^2 | +5.3% |
+| `thm_top` | 1,297,001, 242,020, 258,696 um^2 | 1,318,331, 244,799, 261,979 um^2 | +1.3% |
 
 The whole design grew by 1.3% against a limit of 3% for the precoder jobs,
 and its units by about 4,300 um^2 (1.7%) when synthesized one by one. A run
@@ -238,6 +242,11 @@ of `make synth-top` on the tree before the demapper's two timing fixes
 (which add 181 registers) gave 259,687 um^2, so about 2,500 um^2 of the
 figure is the spread of synthesis from run to run. The SINR limit and the
 interrupt flip-flop left the area of their units within 1 um^2. The
+register port's readys from registers add 51 registers and 33 um^2 (5.4%)
+to the register file, most of them the address and data of a write held
+while its other half is awaited, where the readys alone need three. The
+whole design, synthesized again after it, has 42 registers more and the
+same area to the nearest um^2, within the spread of synthesis. The
 demapper's slack by ideal wires fell from +45 to +17 ps on a path of the
 normalization that neither change touches, where synthesis buffered a fan-out
 differently, and its laid-out slack is +290 ps. The demapper grew by
@@ -271,6 +280,7 @@ sets, as `make synth` built the unit then.
 | Sequencer, precoder decode, tasks and balance: cells, registers, area | 28,426, 6,797, 4,063 um^2 | 28,835, 6,827, 4,121 um^2 | `make synth-unit-thm_seq` |
 | Demapper, SINR mantissa limited with its exponent: cells, registers, area | 121,649, 27,245, 18,274 um^2 | 121,754, 27,245, 18,275 um^2 | `make synth-unit-thm_dmp` |
 | Register file, `irq` from a flip-flop: cells, registers, area | 4,830, 728, 606 um^2 | 4,842, 729, 605 um^2 | `make synth-unit-thm_regs` |
+| Register file, readys from registers with AW and W accepted apart: cells, registers, area | 4,842, 729, 605 um^2 | 5,007, 780, 638 um^2 | `make synth-unit-thm_regs` |
 
 Array B's fix keeps the lanes' operand registers apart, which synthesis had
 merged across lock-step lanes, and adds 1,135 registers. Its area grows by
@@ -297,9 +307,10 @@ neighbouring units, so the paths between units are not signed off
 
 Every unit was laid out again on the present RTL, the DMA, the mapper and
 the segment buffer among them for their renamed registers and named widths,
-and the demapper and the register file last, after the SINR limit and the
-interrupt flip-flop. The layout of the register file also passes the check
-that `irq` leaves a flip-flop. The figures are listed below (slack in ps,
+and the demapper and the register file last, after the SINR limit, the
+interrupt flip-flop and the register port's readys. The layout of the
+register file also passes the checks that `irq` leaves a flip-flop and that
+no input but `rst_n` reaches an output of the register port or `irq`. The figures are listed below (slack in ps,
 TNS zero everywhere).
 
 | Unit | Cells | Area (um^2) | Registers | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Make target |
@@ -307,7 +318,7 @@ TNS zero everywhere).
 | `thm_ldl` | 205,627 | 30,372 | 27,197 | 8 | +439 | +29 | +934 | +6 | 0 | equal | `make pnr-thm_ldl eq-thm_ldl` |
 | `thm_mfg` | 209,038 | 28,885 | 31,910 | 0 | +272 | +34 | +350 | +6 | 0 | equal | `make pnr-thm_mfg eq-thm_mfg` |
 | `thm_sub` | 715,837 | 98,008 | 116,440 | 4 | +383 | +20 | +906 | +6 | 0 | equal | `make pnr-thm_sub eq-thm_sub` |
-| `thm_regs` | 5,158 | 627 | 729 | 0 | +339 | +37 | +397 | +15 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
+| `thm_regs` | 5,365 | 663 | 780 | 0 | +330 | +38 | +394 | +14 | 0 | equal | `make pnr-thm_regs eq-thm_regs` |
 | `thm_seq` | 31,665 | 4,357 | 6,827 | 0 | +249 | +18 | +353 | +13 | 0 | equal | `make pnr-thm_seq eq-thm_seq` |
 | `thm_pack` | 22,320 | 2,871 | 3,747 | 0 | +361 | +32 | +412 | +12 | 0 | equal | `make pnr-thm_pack eq-thm_pack` |
 | `thm_dma` | 118,812 | 80,961 | 24,214 | 60 | +98 | +11 | +269 | +13 | 0 | equal | `make pnr-thm_dma eq-thm_dma` |
@@ -330,9 +341,9 @@ started from unknown values. Their results are listed below.
 
 | Run | Result | Make target |
 |---|---|---|
-| Top-level test `single_qpsk` on the netlist | passes, 62 checks (the 5 counter checks that need RTL names are left out) | `make gates-single_qpsk` |
-| Top-level IRC test `irc_interferer` on the netlist | passes, 70 checks | `make gates-irc_interferer` |
-| Top-level precoder test `prec_zero_column` on the netlist | passes, 62 checks | `make gates-prec_zero_column` |
+| Top-level test `single_qpsk` on the netlist | passes, 64 checks (the 5 counter checks that need RTL names are left out) | `make gates-single_qpsk` |
+| Top-level IRC test `irc_interferer` on the netlist | passes, 72 checks | `make gates-irc_interferer` |
+| Top-level precoder test `prec_zero_column` on the netlist | passes, 64 checks | `make gates-prec_zero_column` |
 | Reset from unknown state, every control output known after reset | passes, 715 checks; 1 of the 11 control outputs starts unknown and all are known after reset | `make gates-reset` |
 
 Two constraints were chosen for the layout and carry their reasons in the
@@ -584,7 +595,8 @@ and no data corruption or hang is known.
   the RTL's own decode, so a wrong row read consistently is caught only by
   the data comparison of the testbench.
 - The release closure of the additions is not done: the mutant draw over
-  their lines and those of the SINR limit and the interrupt flip-flop (only
+  their lines and those of the SINR limit, the interrupt flip-flop and the
+  register port's readys (only
   the demapper's precoder share, M78 to M82, is drawn), a proof of the
   demapper's buffer halves, and the release figures of the ID register and
   the header.
