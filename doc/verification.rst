@@ -2589,20 +2589,20 @@ throughput runs, which are left out for their length, and
 
 The last run of ``make coverage``, within ``make ci`` on eight jobs, gave
 the figures of the table below and passed, with every one of its runs
-passing, on the RTL with the precoder jobs and the signed column exponent of
-Whiten. The file ``build/cov/summary.txt`` lists the figures of every RTL
-file and unit. The top-level case ``spread_20`` is not among the coverage
-runs, and the sets ``ldl.spread20`` and ``sub.spread20`` are.
+passing, on the RTL with the register port's readys from registers. The
+file ``build/cov/summary.txt`` lists the figures of every RTL file and unit.
+The top-level case ``spread_20`` is not among the coverage runs, and the
+sets ``ldl.spread20`` and ``sub.spread20`` are.
 
 .. table:: Coverage of make coverage
 
    ==================================  ====================================
    Figure                              Result
    ==================================  ====================================
-   lines of the RTL                    97.9% of 2,003
-   branches of the RTL                 99.2% of 2,430
+   lines of the RTL                    97.9% of 2,002
+   branches of the RTL                 99.2% of 2,440
    lowest unit, lines                  LDL unit, 93.9%
-   lowest unit, branches               shared modules, 98.0%
+   lowest unit, branches               mapper and shared modules, 98.2%
    cover points                        249 of 251 hit, 2 excluded
    ==================================  ====================================
 

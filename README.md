@@ -362,9 +362,9 @@ them, and all pass (`dv/known_failures.txt` lists none). Line and branch coverag
 of the RTL over the unit and top-level tests, the IRC and precoder cases
 among them, is measured by `make coverage`, which fails below 90% or on a
 cover point of the test plan that is not hit and not excluded with its
-reason: 97.9% of 2,003 line points and 99.2% of 2,430 branch points,
+reason: 97.9% of 2,002 line points and 99.2% of 2,440 branch points,
 counted once per source location (lowest: the LDL unit at 93.9% of lines,
-the shared modules at 98.0% of branches), and 249 of the 251 cover points
+the mapper and the shared modules at 98.2% of branches), and 249 of the 251 cover points
 of the test plan hit, with 2 excluded with their reasons. The formal proofs
 of `make formal` (FIFO, register slice, segment buffer order, completion
 writer, DMA read IDs, DMA write bounds, packer retire, sequencer ring order
