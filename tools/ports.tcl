@@ -27,27 +27,13 @@ foreach word [lrange $argv 3 end] {
 if {$kind eq "rtl"} {
     set file_list $source
     set parameters {}
-    source [file join [file dirname [info script]] read.tcl]
 } elseif {$kind eq "netlist"} {
-    set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-    set libs {}
-    foreach group {AO INVBUF OA SIMPLE SEQ} {
-        lappend libs [lindex [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*] 0]
-    }
-    read_liberty $libs
-    set fh [open syn/macros.txt]
-    foreach line [split [read $fh] "\n"] {
-        set name [string trim $line]
-        if {$name ne "" && ![string match "#*" $name]} {
-            read_liberty $lib_dir/$name.lib
-        }
-    }
-    close $fh
-    read_verilog $source
+    set netlist $source
 } else {
     puts "ports: the first word is rtl or netlist, not $kind"
     exit 1
 }
+source [file join [file dirname [info script]] read.tcl]
 link_design $top
 
 set failed 0

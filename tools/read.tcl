@@ -1,7 +1,8 @@
 # ============================================================================
-# read.tcl : cells, macros and RTL of one module, for synthesis and reference
+# read.tcl : cells, macros and the RTL or netlist of one module
 # ============================================================================
-# Expects file_list, top and parameters from the script that sources it
+# Expects file_list, top and parameters from the script that sources it, or
+# netlist and top for a netlist
 
 # ----------------------------------------------------------------------------
 # Libraries
@@ -33,17 +34,21 @@ read_liberty $macros
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-set sources {}
-set fh [open $file_list]
-foreach word [split [read $fh]] {
-    if {$word ne "" && ![string match "+*" $word] && ![string match "-*" $word]} {
-        lappend sources $word
+if {[info exists netlist]} {
+    read_verilog $netlist
+} else {
+    set sources {}
+    set fh [open $file_list]
+    foreach word [split [read $fh]] {
+        if {$word ne "" && ![string match "+*" $word] && ![string match "-*" $word]} {
+            lappend sources $word
+        }
     }
+    close $fh
+    set parameter_args {}
+    foreach parameter $parameters {
+        lappend parameter_args -parameter $parameter
+    }
+    set_design_rules -same_polarity
+    read_rtl -top $top -include rtl -define THM_RAM_MACROS=1 {*}$parameter_args $sources
 }
-close $fh
-set parameter_args {}
-foreach parameter $parameters {
-    lappend parameter_args -parameter $parameter
-}
-set_design_rules -same_polarity
-read_rtl -top $top -include rtl -define THM_RAM_MACROS=1 {*}$parameter_args $sources
