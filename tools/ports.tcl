@@ -5,6 +5,8 @@
 #   paths=PATTERN,..  no output port named by the patterns (glob, * for all)
 #                     has an input port in its fan-in, but those of allow=
 #   allow=PORT,..     input ports that may reach those outputs
+#   gated=PATTERN,..  the outputs that the inputs of allow= may reach, when
+#                     not all of them
 #   flop=PORT,..      each named output leaves one register through buffers
 #                     or inverters alone
 # The fan-in of RTL follows the text, so it holds every path that the
@@ -13,12 +15,14 @@
 lassign $argv kind source top
 set paths {}
 set allow {}
+set gated {*}
 set flops {}
 foreach word [lrange $argv 3 end] {
     lassign [split $word =] key value
     switch -- $key {
         paths { set paths [split $value ,] }
         allow { set allow [split $value ,] }
+        gated { set gated [split $value ,] }
         flop  { set flops [split $value ,] }
         default { puts "ports: unknown word $word"; exit 1 }
     }
@@ -50,9 +54,15 @@ foreach pattern $paths {
         }
         incr found
         incr checked
+        set allowed {}
+        foreach gated_pattern $gated {
+            if {[string match $gated_pattern $name]} {
+                set allowed $allow
+            }
+        }
         foreach start [get_fanin -to $port -startpoints_only] {
             set start_name [get_full_name $start]
-            if {[get_property $start is_port] && [lsearch -exact $allow $start_name] < 0} {
+            if {[get_property $start is_port] && [lsearch -exact $allowed $start_name] < 0} {
                 puts "ports: input $start_name reaches output $name without a register"
                 set failed 1
             }
