@@ -601,18 +601,20 @@ synth-unit-%:
 	  { echo "synthesis of $* failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
 
 # Outputs of the block that no input reaches but through a register, as the
-# AXI clock rule asks. rst_n gates the readys and valids of both ports
-# (interface chapter, section 3). Checked on the RTL of the whole block, whose
-# paths hold every path of its netlist.
+# AXI clock rule asks. rst_n gates the readys and valids of both ports and no
+# other output (interface chapter, section 3). Checked on the RTL of the whole
+# block, whose paths hold every path of its netlist.
+RESET_GATED := s_axil_*valid,s_axil_*ready,m_axi_*valid,m_axi_*ready
+
 .PHONY: port-paths
 port-paths:
-	$(call ports_run,rtl $(RTL_F) $(TOP) 'paths=*' allow=rst_n)
+	$(call ports_run,rtl $(RTL_F) $(TOP) 'paths=*' allow=rst_n 'gated=$(RESET_GATED)')
 
 # Checks of the register file's synthesized and routed netlists: no input
 # reaches an output of the register port or irq, and irq leaves a flip-flop
 # through buffers or inverters alone, because the interrupt controller
 # samples it on its own clock and could take a glitch as an interrupt.
-PORT_CHECKS_thm_regs := 'paths=s_axil_*,irq' allow=rst_n flop=irq
+PORT_CHECKS_thm_regs := 'paths=s_axil_*,irq' allow=rst_n 'gated=$(RESET_GATED)' flop=irq
 
 .PHONY: irq-flop
 irq-flop: synth-unit-thm_regs

@@ -188,8 +188,9 @@ The last two checks read the routed netlist with the fan-in queries of
 synthesis, which know each cell from the PDK's Liberty files of the slow
 corner. The same checks run on the synthesized netlist of ``thm_regs`` in
 ``make irq-flop``, and ``make port-paths`` finds no input but ``rst_n`` in
-the fan-in of any output of the whole block, on its RTL. Both are part of
-``make ci``.
+the fan-in of any output of the whole block, on its RTL, and ``rst_n`` only
+in that of the readys and valids that the interface chapter, section 3,
+gates with it. Both are part of ``make ci``.
 
 A missing report, a missing section or a line that the check cannot parse
 fails the unit. An equivalence run that ends without an answer fails too.

@@ -118,7 +118,7 @@ the ASAP7 platform, whose Liberty files synthesis reads.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang over the whole design, and Verible's format check of every RTL module |
 | `make elab` | elaboration with no latch, loop, undriven or multiply driven net, and no array index that can pass its end |
-| `make port-paths` | a check that no input of the block but `rst_n` reaches one of its outputs without a register, on the RTL of the whole block |
+| `make port-paths` | a check that no input of the block but `rst_n` reaches one of its outputs without a register, and `rst_n` only the readys and valids that the interface chapter gates with it, on the RTL of the whole block |
 | `make irq-flop` | synthesis of the register file, and a check that its netlist drives `irq` from a flip-flop through buffers or inverters alone and that no input but `rst_n` reaches an output of the register port or `irq` |
 | `make model-check` | the models against independent references, and the vector files read back |
 | `make accuracy` | the bit-accurate model against the double-precision model, without and with IRC, with IRC at a channel level of rms 2^13, with layers 20 dB apart, with one layer's priors saturated at a time among them, and the precoder weights against double-precision RZF, failing on a missed accuracy target |
