@@ -260,48 +260,42 @@
     while (cycle <= at) @(posedge clk);
   endtask
 
-  function automatic longint first_rise(input longint from, input longint last);
+  // First cycle from `from` to `last` in which irq changes to the level
+  function automatic longint first_edge(input bit level, input longint from, input longint last);
     for (longint c = from; c <= last; c++)
-      if (rules_irq.exists(c) && rules_irq.exists(c - 1) && rules_irq[c] && !rules_irq[c - 1]) return c;
+      if (rules_irq.exists(c) && rules_irq.exists(c - 1) && rules_irq[c] == level && rules_irq[c - 1] != level)
+        return c;
     return -1;
   endfunction
 
-  // irq low from a cycle on and rising in exactly the given one
-  task automatic expect_rise(input longint since, input longint at, input string what);
+  function automatic longint first_rise(input longint from, input longint last);
+    return first_edge(1'b1, from, last);
+  endfunction
+
+  // irq at the other level from a cycle on and changing to the level in
+  // exactly the given one
+  task automatic expect_edge(input bit level, input longint since, input longint at, input string what);
     longint seen;
     bit     good;
     seen = -1;
     wait_cycle(at);
-    good = rules_irq.exists(at) && rules_irq[at];
-    for (longint c = since; c < at; c++) if (!rules_irq.exists(c) || rules_irq[c]) good = 0;
+    good = rules_irq.exists(at) && rules_irq[at] == level;
+    for (longint c = since; c < at; c++) if (!rules_irq.exists(c) || rules_irq[c] == level) good = 0;
     if (!good) begin
       wait_cycle(at + NO_RISE_CYCLES);
-      seen = first_rise(since, at + NO_RISE_CYCLES);
+      seen = first_edge(level, since, at + NO_RISE_CYCLES);
     end
-    expect_true(good, $sformatf("%s: irq must be low from cycle %0d and rise in cycle %0d, it rose %s", what,
-                                since, at, seen < 0 ? "not at all" : $sformatf("in cycle %0d", seen)));
+    expect_true(good, $sformatf("%s: irq must be %s from cycle %0d and %s in cycle %0d, it %s %s", what,
+                                level ? "low" : "high", since, level ? "rise" : "fall", at, level ? "rose" : "fell",
+                                seen < 0 ? "not at all" : $sformatf("in cycle %0d", seen)));
   endtask
 
-  function automatic longint first_fall(input longint from, input longint last);
-    for (longint c = from; c <= last; c++)
-      if (rules_irq.exists(c) && !rules_irq[c]) return c;
-    return -1;
-  endfunction
+  task automatic expect_rise(input longint since, input longint at, input string what);
+    expect_edge(1'b1, since, at, what);
+  endtask
 
-  // irq high from a cycle on and falling in exactly the given one
   task automatic expect_fall(input longint since, input longint at, input string what);
-    longint seen;
-    bit     good;
-    seen = -1;
-    wait_cycle(at);
-    good = rules_irq.exists(at) && !rules_irq[at];
-    for (longint c = since; c < at; c++) if (!rules_irq.exists(c) || !rules_irq[c]) good = 0;
-    if (!good) begin
-      wait_cycle(at + NO_RISE_CYCLES);
-      seen = first_fall(since, at + NO_RISE_CYCLES);
-    end
-    expect_true(good, $sformatf("%s: irq must be high from cycle %0d and fall in cycle %0d, it fell %s", what,
-                                since, at, seen < 0 ? "not at all" : $sformatf("in cycle %0d", seen)));
+    expect_edge(1'b0, since, at, what);
   endtask
 
   task automatic expect_low(input longint from, input longint last, input string what);
