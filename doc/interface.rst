@@ -406,6 +406,9 @@ multiplier.
 Combined multiplier utilization is ``MBUSY / (MULTS x CYCLES)``. ``ABUSY``
 and ``BBUSY`` add the number of busy complex MAC lanes of each array, so
 lane utilization is ``ABUSY / (32 x CYCLES)``.
+``IDBUSY`` adds, each cycle, the number of read IDs in use. An ID is in
+use from the first cycle of its ``m_axi_arvalid`` to the cycle after the
+last R beat of its burst, so a wait for ``m_axi_arready`` counts.
 
 4.8 Accesses that meet
 ----------------------
